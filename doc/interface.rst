@@ -1,0 +1,1067 @@
+Valdivia-EMB interface specification
+====================================
+
+Valdivia-EMB pools INT8 embedding rows into bags for recommendation inference.
+A host driver writes job descriptors into a ring in memory and rings a
+doorbell. For each job the engine reads a table set, a CSR stream of bag
+offsets, 64-bit categorical IDs and optional per-ID weights, gathers the rows
+of every bag from a 512-bit read port with up to ``NUM_READS`` reads in
+flight, pools them in INT32, requantizes to INT8, and writes one embedding and
+one status word per bag plus a status record per job. Every bad index, bad
+descriptor and memory error is contained to the bag or job that caused it.
+
+This specification states everything visible at the ports and registers. The
+hot-row cache and the interaction tile are specified here where they affect
+the host's view, and marked as not yet built where they are.
+
+Clock, reset and parameters
+---------------------------
+
+There is one clock, ``clk``, and one synchronous active-low reset, ``rst_n``.
+``rst_n`` is also the reset of the AXI4-Lite slave and of both AXI4 masters,
+so the interconnect or memory on those ports must be reset with the block.
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Name
+     - Default
+     - Legal values
+     - Meaning
+   * - ``NUM_SLOTS``
+     - 64
+     - 16 to 64
+     - bags in flight
+   * - ``NUM_READS``
+     - 256
+     - 32 to 256
+     - row reads in flight (miss entries)
+   * - ``CACHE_KB``
+     - 256
+     - 0, 64, 256
+     - hot-row cache size (cache not yet built, value only reported)
+   * - ``TILE_DIM``
+     - 16
+     - 8, 16
+     - interaction tile size (tile not yet built, value only reported)
+
+Fixed constants: ``MAX_FANOUT`` = 32 bags per row read, credit reserve = 8
+entries and nodes, return FIFO = 16 beats, maximum bag length = 1,024 IDs,
+up to 64 tables and 64 features per job.
+
+Reset
+~~~~~
+
+While ``rst_n`` is low every ready and valid output is low: no port accepts
+or starts a transfer. Registers take their reset values. In the first cycle
+after ``rst_n`` rises the register slave accepts reads and writes (AWREADY,
+WREADY and ARREADY may be high in that cycle). After reset the engine runs its
+initialization sweeps (miss entry free lists, ``NUM_READS`` + 8 cycles at
+most), during which ``STATUS.SWEEP`` is 1. A doorbell written during the sweep
+is accepted and recorded, and its job starts when the sweep ends and
+``CONTROL.ENABLE`` is set. No RAM content is relied on after reset.
+
+Ports
+-----
+
+.. list-table:: Clock, reset and interrupt
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low, sampled at the rising edge of ``clk``
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, ``|(INT_STATUS & INT_ENABLE)``, registered
+
+.. list-table:: AXI4-Lite register slave (``s_axil_``)
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``awaddr``, ``araddr``
+     - in
+     - 12
+     - byte address; bits 1:0 are ignored
+   * - ``awprot``, ``arprot``
+     - in
+     - 3
+     - ignored
+   * - ``awvalid``, ``awready``, ``wvalid``, ``wready``, ``bvalid``, ``bready``,
+       ``arvalid``, ``arready``, ``rvalid``, ``rready``
+     - 
+     - 1
+     - AXI4-Lite handshakes
+   * - ``wdata``, ``rdata``
+     - in, out
+     - 32
+     - data
+   * - ``wstrb``
+     - in
+     - 4
+     - byte strobes; a register byte is written only where its strobe is set
+   * - ``bresp``, ``rresp``
+     - out
+     - 2
+     - always OKAY
+
+The slave accepts AW and W independently and answers each write with one B
+after both have arrived. It handles one write and one read at a time. A read
+and a write that arrive in the same cycle are both accepted; the read returns
+the register value before the write. Unmapped addresses read as zero and
+ignore writes.
+
+.. list-table:: AXI4 row read master (``m_axi_row_``)
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``arid``
+     - out
+     - 8
+     - miss entry index
+   * - ``araddr``
+     - out
+     - 64
+     - 64-byte aligned
+   * - ``arlen``
+     - out
+     - 8
+     - beats minus one, 0 to 7
+   * - ``arsize``
+     - out
+     - 3
+     - always 6 (64 bytes)
+   * - ``arburst``
+     - out
+     - 2
+     - always INCR
+   * - ``arvalid``, ``arready``
+     - out, in
+     - 1
+     - handshake
+   * - ``rid``
+     - in
+     - 8
+     - ID of the beat
+   * - ``rdata``
+     - in
+     - 512
+     - 64 INT8 elements, element i in bits 8i+7:8i
+   * - ``rresp``
+     - in
+     - 2
+     - SLVERR and DECERR poison the row read
+   * - ``rlast``
+     - in
+     - 1
+     - last beat of the burst
+   * - ``rvalid``, ``rready``
+     - in, out
+     - 1
+     - handshake; the engine may hold ``rready`` low
+
+The master issues at most one AR per cycle and has at most ``NUM_READS`` row
+reads outstanding, each with a distinct ARID. A row that crosses a 4 KB
+boundary is read with two bursts, both with the same ARID, so AXI ordering
+keeps the halves in order. Beats of different IDs may be interleaved in any
+order. An ARID is not reused before every beat of its previous bursts has been
+accepted.
+
+.. list-table:: AXI4 256-bit master (``m_axi_``)
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``awid``, ``bid``, ``arid``, ``rid``
+     - out, in, out, in
+     - 4
+     - stream ID, see below
+   * - ``awaddr``, ``araddr``
+     - out
+     - 64
+     - byte address
+   * - ``awlen``, ``arlen``
+     - out
+     - 8
+     - beats minus one, at most 31
+   * - ``awsize``, ``arsize``
+     - out
+     - 3
+     - always 5 (32 bytes)
+   * - ``awburst``, ``arburst``
+     - out
+     - 2
+     - always INCR
+   * - ``wdata``, ``rdata``
+     - out, in
+     - 256
+     - little-endian, byte i in bits 8i+7:8i
+   * - ``wstrb``
+     - out
+     - 32
+     - byte strobes
+   * - ``wlast``, ``rlast``
+     - out, in
+     - 1
+     - last beat
+   * - ``bresp``, ``rresp``
+     - in
+     - 2
+     - SLVERR and DECERR are errors
+   * - handshakes
+     - 
+     - 1
+     - ``awvalid``/``awready``, ``wvalid``/``wready``, ``bvalid``/``bready``,
+       ``arvalid``/``arready``, ``rvalid``/``rready``
+
+No burst on this port crosses a 4 KB boundary. Reads carry a fixed ID per
+stream: 0 ring, descriptors, tables and feature map; 1 offsets; 2 IDs; 3
+weights (4 is reserved for dense vectors). Every read is issued only when
+space for all its data is reserved, so ``rready`` is always high after reset.
+Writes carry ID 0 for embeddings, 1 for status words and 2 for status records.
+An AW is issued only when all of its burst's data is buffered, W beats follow
+in AW order, and ``bready`` is always high after reset. The first W beat may
+precede its AW.
+
+Registers
+---------
+
+All registers are 32 bits. RW fields keep what was written; RO fields ignore
+writes; W1C bits clear where a one is written; W1S bits act when a one is
+written and read as zero. Counters are 32 bits, wrap, reset to zero and are
+cleared together by ``CONTROL.CLR_COUNTERS``.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 8 18 8 12 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields and side effects
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5644454D
+     - block identifier
+   * - 0x004
+     - ``CONFIG0``
+     - RO
+     - 
+     - [15:0] ``NUM_READS``, [31:16] ``NUM_SLOTS``
+   * - 0x008
+     - ``CONFIG1``
+     - RO
+     - 
+     - [15:0] ``CACHE_KB``, [23:16] ``TILE_DIM``, [31:24] ``MAX_FANOUT``
+   * - 0x00C
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - [31:16] major, [15:0] minor
+   * - 0x010
+     - ``CONTROL``
+     - RW, W1S
+     - 0
+     - [0] ``ENABLE`` (RW): fetch and start jobs; cleared by hardware when an
+       abort completes. [1] ``ABORT`` (W1S): start an abort. [2]
+       ``CLR_COUNTERS`` (W1S): clear every counter.
+   * - 0x014
+     - ``STATUS``
+     - RO
+     - 
+     - [0] ``BUSY``: a job is in flight. [1] ``ABORTING``. [2] ``SWEEP``:
+       post-reset initialization running. [3] ``IDLE``: no job in flight, no
+       transfer outstanding on any port. [4] ``ENABLED``: copy of
+       ``CONTROL.ENABLE``.
+   * - 0x018
+     - ``RING_BASE_LO``
+     - RW
+     - 0
+     - ring base [31:7]; bits 6:0 read as zero (128-byte aligned)
+   * - 0x01C
+     - ``RING_BASE_HI``
+     - RW
+     - 0
+     - ring base [63:32]
+   * - 0x020
+     - ``RING_LOG2``
+     - RW
+     - 0
+     - [3:0] log2 of the ring's entry count, 1 to 12; 0 holds the ring idle
+   * - 0x024
+     - ``DOORBELL``
+     - RW
+     - 0
+     - [15:0] producer index. Writing it makes the jobs up to it visible.
+   * - 0x028
+     - ``CONSUMER``
+     - RO
+     - 0
+     - [15:0] index of the oldest job whose status record is not yet written
+   * - 0x02C
+     - ``INT_STATUS``
+     - W1C
+     - 0
+     - [0] ``JOB_DONE``: coalesced completions. [1] ``JOB_ERROR``: a job ended
+       with a result other than OK or BAGS_BAD. [2] ``ABORT_DONE``. [3]
+       ``RECORD_ERR``: a status record write got an error response.
+   * - 0x030
+     - ``INT_ENABLE``
+     - RW
+     - 0
+     - [3:0] enables of ``INT_STATUS``
+   * - 0x034
+     - ``COAL_COUNT``
+     - RW
+     - 1
+     - [15:0] completions per ``JOB_DONE``; 0 acts as 1
+   * - 0x038
+     - ``COAL_TIMER``
+     - RW
+     - 0
+     - [31:0] cycles after the first uncounted completion at which
+       ``JOB_DONE`` is set anyway; 0 disables the timer
+   * - 0x03C
+     - ``WDOG_CYCLES``
+     - RW
+     - 100000
+     - [31:0] row read watchdog; 0 disables it
+   * - 0x040
+     - ``CNT_BUSY``
+     - RO
+     - 0
+     - cycles with ``STATUS.BUSY`` set
+   * - 0x044
+     - ``CNT_ROW_AR``
+     - RO
+     - 0
+     - AR handshakes on the row port
+   * - 0x048
+     - ``CNT_ROW_BEATS``
+     - RO
+     - 0
+     - R handshakes on the row port
+   * - 0x04C
+     - ``CNT_MERGES``
+     - RO
+     - 0
+     - row requests merged into an open read
+   * - 0x050
+     - ``CNT_BAGS``
+     - RO
+     - 0
+     - bags written
+   * - 0x054
+     - ``CNT_JOBS``
+     - RO
+     - 0
+     - status records written
+   * - 0x058
+     - ``CNT_ITEMS``
+     - RO
+     - 0
+     - ID items issued
+   * - 0x05C
+     - ``CNT_ROW_HOLD``
+     - RO
+     - 0
+     - cycles with row ``rvalid`` high and ``rready`` low
+   * - 0x080
+     - ``ERR_BAD_LEN``
+     - RO
+     - 0
+     - bags with cause BAD_LEN
+   * - 0x084
+     - ``ERR_BAD_OFFSETS``
+     - RO
+     - 0
+     - bags with cause BAD_OFFSETS
+   * - 0x088
+     - ``ERR_BAD_TABLE``
+     - RO
+     - 0
+     - bags with cause BAD_TABLE
+   * - 0x08C
+     - ``ERR_RANGE``
+     - RO
+     - 0
+     - bags with cause RANGE
+   * - 0x090
+     - ``ERR_FETCH``
+     - RO
+     - 0
+     - bags with cause FETCH
+   * - 0x094
+     - ``ERR_ROW``
+     - RO
+     - 0
+     - bags with cause ROW_ERR
+   * - 0x098
+     - ``ERR_TIMEOUT``
+     - RO
+     - 0
+     - bags with cause ROW_TIMEOUT
+   * - 0x09C
+     - ``ERR_BAD_DESC``
+     - RO
+     - 0
+     - jobs with result BAD_DESC
+   * - 0x0A0
+     - ``ERR_DESC_FETCH``
+     - RO
+     - 0
+     - jobs with result DESC_FETCH
+   * - 0x0A4
+     - ``ERR_WRITE``
+     - RO
+     - 0
+     - jobs with result WRITE_ERR
+   * - 0x0A8
+     - ``ERR_SAT``
+     - RO
+     - 0
+     - saturated lanes, summed over bags
+   * - 0x0AC
+     - ``ERR_RECORD``
+     - RO
+     - 0
+     - status record writes with an error response
+
+A bag with several cause bits counts once in each matching counter. Counters
+count an event in the cycle after it, and a read returns the value of the
+cycle in which the read is accepted.
+
+Job ring and doorbell
+---------------------
+
+The ring holds ``2^RING_LOG2`` descriptors of 128 bytes at ``RING_BASE``.
+Descriptor ``i`` lives at ``RING_BASE + 128 * (i mod 2^RING_LOG2)``. Indices
+are 16 bits and wrap at 2^16. The host writes descriptors and then the
+producer index to ``DOORBELL``. The ring holds at most ``2^RING_LOG2 - 1``
+jobs that are not yet consumed, and the host must keep ``DOORBELL -
+CONSUMER`` (mod 2^16) at or below that.
+
+While ``CONTROL.ENABLE`` is set and ``SWEEP`` is clear, the engine fetches
+descriptors in index order whenever ``DOORBELL`` differs from its fetch index
+and it has fewer than two jobs in flight. Jobs complete strictly in index
+order: each job's status record is written, and ``CONSUMER`` advances past
+it, only after the previous job's. A doorbell written while jobs are in
+flight only makes more jobs visible. Writing a ``DOORBELL`` value behind the
+fetch index is a host error with undefined results. ``RING_BASE`` and
+``RING_LOG2`` may be changed only while ``STATUS.BUSY`` is clear and
+``DOORBELL`` equals ``CONSUMER``.
+
+Two jobs are in flight at most. The second job's descriptor, table and
+feature map loads and its streams start while the first drains, so its bags
+follow the first job's bags without a gap. Results of the two jobs go to
+their own addresses, and the order of their write bursts on the bus is free
+except that a job's status record is written after every B response of that
+job and after the previous job's status record.
+
+Job descriptor
+~~~~~~~~~~~~~~
+
+Little-endian, 128 bytes. Addresses are byte addresses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 22 56
+
+   * - Offset
+     - Type
+     - Name
+     - Meaning and rule
+   * - 0x00
+     - u32
+     - ``control``
+     - [0] interaction, [1] projection, [2] INT32 interaction output, [3] keep
+       cache, [4] Gram diagonal. Other bits must be zero. Bits 0 and 1 must be
+       zero while the tile is not built.
+   * - 0x04
+     - u32
+     - ``samples``
+     - B, 1 to 65,535
+   * - 0x08
+     - u8
+     - ``features``
+     - F, 1 to 64
+   * - 0x09
+     - u8
+     - ``tables``
+     - T, 1 to 64
+   * - 0x0A
+     - u16
+     - ``proj_cols``
+     - projection columns P (interaction only)
+   * - 0x0C
+     - u32
+     - ``stride``
+     - sample stride S of the embedding output in bytes, a multiple of 64,
+       nonzero
+   * - 0x10
+     - u64
+     - ``table_addr``
+     - T table descriptors of 32 bytes, 32-byte aligned
+   * - 0x18
+     - u64
+     - ``fmap_addr``
+     - F feature map entries of 8 bytes, 32-byte aligned
+   * - 0x20
+     - u64
+     - ``offsets_addr``
+     - B*F + 1 offsets (u32), 4-byte aligned
+   * - 0x28
+     - u64
+     - ``ids_addr``
+     - IDs (u64), 8-byte aligned
+   * - 0x30
+     - u64
+     - ``weights_addr``
+     - per-ID weights (s8), one per ID, any alignment; read only for bags of
+       weighted-sum tables
+   * - 0x38
+     - u32
+     - ``num_ids``
+     - N, length of the ID array (and of the weight array)
+   * - 0x40
+     - u64
+     - ``emb_addr``
+     - embedding output, 64-byte aligned
+   * - 0x48
+     - u64
+     - ``status_addr``
+     - status words, 32-byte aligned
+   * - 0x50
+     - u64
+     - ``record_addr``
+     - status record, 32-byte aligned
+   * - 0x58
+     - u64
+     - ``dense_addr``
+     - dense vectors (interaction only)
+   * - 0x60
+     - u64
+     - ``inter_addr``
+     - interaction output (interaction only)
+   * - 0x68
+     - u64
+     - ``proj_addr``
+     - projection weights (projection only)
+   * - 0x70
+     - s32
+     - ``inter_mult``
+     - interaction requantization multiplier (interaction only)
+   * - 0x74
+     - u8
+     - ``inter_shift``
+     - interaction requantization shift (interaction only)
+   * - 0x78
+     - u32
+     - ``tag``
+     - copied into the status record
+
+Offsets 0x0E, 0x3C, 0x75 to 0x77 and 0x7C to 0x7F are reserved and ignored.
+A descriptor that breaks any rule above, or whose feature map breaks a rule
+below, is a bad descriptor: no stream is read, nothing is written but the
+status record, and the result is BAD_DESC. An error response while reading
+the descriptor, the table descriptors or the feature map gives result
+DESC_FETCH with the same effect, except that an error on the descriptor
+itself leaves ``record_addr`` unknown: the job is then consumed with no
+record, ``ERR_DESC_FETCH`` counts it and ``INT_STATUS.JOB_ERROR`` is set.
+
+Feature map entry
+~~~~~~~~~~~~~~~~~
+
+Entry f (8 bytes at ``fmap_addr + 8f``) gives the table of feature f and
+where its embedding goes in a sample. The host supplies the placement, so a
+bad table never moves the output of another feature.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Rule
+   * - 7:0
+     - ``table``
+     - table number; a value at or above T makes every bag of the feature a
+       BAD_TABLE bag
+   * - 11:8
+     - ``beats``
+     - output row beats Rf, 1 to 8 (Rf * 64 bytes); otherwise a bad descriptor
+   * - 31:12
+     - reserved
+     - ignored
+   * - 63:32
+     - ``offset``
+     - byte offset Pf of the feature in a sample, a multiple of 64, with
+       Pf + 64*Rf <= S; otherwise a bad descriptor
+
+Features may overlap in the output only if the host places them so.
+
+Table descriptor
+~~~~~~~~~~~~~~~~
+
+32 bytes at ``table_addr + 32t``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Bits
+     - Name
+     - Rule
+   * - 0-7
+     - 63:0
+     - ``base``
+     - row 0 address, 64-byte aligned
+   * - 8-15
+     - 63:0
+     - ``rows``
+     - row count, 1 to 2^32
+   * - 16-23
+     - 63:0
+     - ``seed``
+     - hash seed
+   * - 24-27
+     - 31:0
+     - ``mult``
+     - requantization multiplier M, signed Q31
+   * - 28
+     - 7:0
+     - ``shift``
+     - requantization right shift, 0 to 31
+   * - 29
+     - 3:0
+     - ``beats``
+     - row size R in 64-byte beats, 1 to 8
+   * - 29
+     - 4
+     - ``hashed``
+     - 1 hashed indexing, 0 direct
+   * - 29
+     - 6:5
+     - ``policy``
+     - out-of-range policy: 0 zero row, 1 clamp, 2 error; 3 is illegal
+   * - 29
+     - 7
+     - reserved
+     - must be zero
+   * - 30
+     - 1:0
+     - ``mode``
+     - pooling: 0 sum, 1 weighted sum, 2 mean, 3 max
+   * - 30
+     - 3:2
+     - reserved
+     - must be zero
+   * - 30
+     - 7:4
+     - ``mask``
+     - cache way allocation mask; 0 means no lookup and no allocation
+   * - 31
+     - 7:0
+     - reserved
+     - must be zero
+
+A table descriptor that breaks a rule is a bad table. Every bag of every
+feature that maps to a bad table, or whose ``beats`` differ from the feature's
+``Rf``, is a BAD_TABLE bag. Other features of the job are unaffected.
+
+Streams
+-------
+
+Bags are in sample-major order: bag ``k = s*F + f`` belongs to sample s and
+feature f, uses the table of feature f, and holds the IDs
+``ids[offsets[k] .. offsets[k+1] - 1]``. Its weights are
+``weights[offsets[k] .. offsets[k+1] - 1]`` when its table's mode is weighted
+sum. The engine reads each offset, ID and weight once per job in the common
+case; the order and size of its stream bursts are free.
+
+Bag validation uses the two bounds of the bag, in this order:
+
+1. If an offset beat holding ``offsets[k]`` or ``offsets[k+1]`` got an error
+   response, the bag has cause FETCH and no IDs are read.
+2. Otherwise, if ``offsets[k+1] < offsets[k]`` or ``offsets[k+1] > N``, the
+   bag has cause BAD_OFFSETS.
+3. Otherwise, if ``offsets[k+1] - offsets[k] > 1024``, the bag has cause
+   BAD_LEN.
+4. Independently, a bag of a feature with a bad table has cause BAD_TABLE.
+
+A bag with any of these causes reads no IDs. Each remaining ID of a good bag
+is read. An ID whose beat, or whose weight's beat, got an error response
+gives its bag cause FETCH and counts as a contribution without data. A beat
+is an aligned 32-byte block of the array, and an element's outcome is that of
+the beat that delivered it. A block shared by two bags may be read once for
+both or once for each.
+
+Output addresses
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Address
+     - Size
+   * - embedding of bag k = s*F + f
+     - ``emb_addr + s*S + Pf``
+     - 64*Rf bytes, INT8, element i at byte i
+   * - status word of bag k
+     - ``status_addr + 4k``
+     - 4 bytes
+   * - status record
+     - ``record_addr``
+     - 32 bytes
+
+A bag with any cause bit set has an embedding of 64*Rf zero bytes. Status
+words are written with byte strobes, so the bytes of neighbouring words that
+belong to other jobs are never written. Bytes of the embedding area not
+covered by a feature are not written.
+
+Status word
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Meaning
+   * - 0
+     - BAD_LEN
+     - more than 1,024 IDs
+   * - 1
+     - BAD_OFFSETS
+     - offsets not monotone, or beyond N
+   * - 2
+     - BAD_TABLE
+     - bad table, table number, or row size mismatch
+   * - 3
+     - RANGE
+     - an ID at or above the row count under the error policy
+   * - 4
+     - FETCH
+     - error response on an offset, ID or weight beat of the bag
+   * - 5
+     - ROW_ERR
+     - SLVERR or DECERR on a row read the bag used
+   * - 6
+     - ROW_TIMEOUT
+     - a row read the bag used expired under the watchdog
+   * - 15:7
+     - reserved
+     - zero
+   * - 31:16
+     - ``sat``
+     - lanes that saturated in requantization (0 when a cause is set)
+
+A word of all zeros except ``sat`` is a good bag. Bits 3, 5 and 6 can be set
+together with each other and with FETCH; bits 0 to 2 can be set only together
+with each other.
+
+Status record
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Meaning
+   * - 0x00
+     - ``tag``
+     - the descriptor's tag
+   * - 0x04
+     - ``result``
+     - [7:0] result code, [31:8] zero
+   * - 0x08
+     - ``bags``
+     - bags whose embedding and status word were written
+   * - 0x0C
+     - ``bad_bags``
+     - bags with a nonzero cause
+   * - 0x10
+     - ``sat``
+     - saturated lanes over the job
+   * - 0x14
+     - ``cycles``
+     - cycles from the descriptor fetch to the record write
+   * - 0x18
+     - ``ring_index``
+     - [15:0] ring index of the job
+   * - 0x1C
+     - reserved
+     - zero
+
+.. list-table:: Result codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - OK
+     - every bag good
+   * - 1
+     - BAGS_BAD
+     - at least one bag with a cause, no job-level error
+   * - 2
+     - BAD_DESC
+     - the descriptor or feature map broke a rule; nothing else written
+   * - 3
+     - DESC_FETCH
+     - error response on the table descriptors or feature map
+   * - 4
+     - WRITE_ERR
+     - an embedding or status word write got an error response
+   * - 5
+     - ABORTED
+     - the job was in flight when an abort started
+
+When several apply, ABORTED wins over WRITE_ERR, which wins over BAGS_BAD.
+
+Arithmetic
+----------
+
+All arithmetic is on two's complement integers. ``>>`` on unsigned values is
+a logical shift, ``>>>`` on signed values an arithmetic shift, products are
+exact unless stated.
+
+Row index
+~~~~~~~~~
+
+For a hashed table (``hashed`` = 1) the row of ID ``x`` is
+
+.. code-block:: text
+
+   z = x ^ seed
+   z = z ^ (z >> 30);  z = (z * 0xBF58476D1CE4E5B9) mod 2^64
+   z = z ^ (z >> 27);  z = (z * 0x94D049BB133111EB) mod 2^64
+   z = z ^ (z >> 31)
+   row = (z * rows) >> 64            (exact 64 x 33-bit product)
+
+which is always below ``rows``. For a direct table the row is ``x`` if
+``x < rows``. Otherwise the policy decides:
+
+- zero row: the ID contributes a row of zeros without a read. It counts in
+  the mean's divisor and takes part in max as zeros;
+- clamp: the ID reads row ``rows - 1``;
+- error: the bag gets cause RANGE, nothing is read, and the ID still counts
+  as one contribution.
+
+The row address is ``base + row * 64 * R``.
+
+Cache set hash
+~~~~~~~~~~~~~~
+
+Computed for every read (the cache that uses it is not yet built). With
+``t`` the table number and ``L`` the job's line length in beats (the largest
+R of its cache-enabled tables) and ``W`` = ``CACHE_KB * 1024 / (4 * 64)``
+beats per way:
+
+.. code-block:: text
+
+   sets = floor(W / L)
+   h    = ((t << 32) | row) * 0x9E3779B97F4A7C15  mod 2^64
+   set  = ((h >> 32) * sets) >> 32
+
+Pooling
+~~~~~~~
+
+Each bag of R beats has 64*R INT32 lanes. Lane j of row element ``e_j``
+(INT8) and ID weight ``w`` (INT8):
+
+- sum and mean: ``acc_j = sum(e_j)``
+- weighted sum: ``acc_j = sum(e_j * w)``
+- max: ``acc_j = max(e_j)``, where zero rows take part as zeros
+
+No legal bag overflows INT32 (1,024 * 128 * 128 < 2^31). An empty good bag
+(``offsets[k+1] = offsets[k]``) has ``acc_j = 0`` in every mode, and its
+embedding is all zeros.
+
+Requantization
+~~~~~~~~~~~~~~
+
+.. code-block:: text
+
+   srdhm(a, b):                        saturating rounding doubling high multiply
+     if a == b == -2^31: return 2^31 - 1
+     p = a * b                         (64-bit)
+     nudge = (p >= 0) ? 2^30 : 1 - 2^30
+     return trunc((p + nudge) / 2^31)  (division truncates toward zero)
+
+   rdiv(x, e):                         rounding right shift, half away from zero
+     mask = 2^e - 1
+     rem = x & mask
+     threshold = (mask >> 1) + (x < 0 ? 1 : 0)
+     return (x >>> e) + (rem > threshold ? 1 : 0)
+
+   out_j = clamp(rdiv(srdhm(acc_j, Meff), shift), -128, 127)
+
+``Meff = M`` for sum, weighted sum and max. For mean,
+``Meff = srdhm(M, recip[n])`` with n the bag's number of IDs (1 to 1,024),
+computed once per bag, where ``recip[n] = min(2^31 - 1, floor((2^31 +
+floor(n/2)) / n))``. A lane whose value before clamping lies outside -128 to
+127 counts as saturated. The bag's ``sat`` field is the number of its
+saturated lanes, and ``ERR_SAT`` and the record's ``sat`` sum them.
+
+Errors and containment
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Detected when
+     - Bags marked
+   * - BAD_LEN, BAD_OFFSETS
+     - offsets are validated
+     - the bag the offsets bound
+   * - BAD_TABLE
+     - the job's tables and feature map are loaded
+     - every bag of the feature
+   * - FETCH
+     - an error response on an offset, ID or weight beat
+     - every bag with a bound, ID or weight in the beat
+   * - RANGE
+     - a direct index at or above ``rows`` under the error policy
+     - the bag of the ID
+   * - ROW_ERR
+     - SLVERR or DECERR on any beat of a row read
+     - every bag whose request was served by that read
+   * - ROW_TIMEOUT
+     - a row read outstanding for ``WDOG_CYCLES`` counted cycles
+     - every bag whose request was served by that read
+
+Requests for one row from several bags in flight may be served by one read
+(merged) or by several; which is free. A read serves at most ``MAX_FANOUT``
+requests, and a request that arrives after the read's first beat was accepted
+gets its own read. So with a poisoned row every bag that asked for it gets
+ROW_ERR only if every read of the row is poisoned, as with a memory that
+always fails on that address. Every good bag is bit-exact whatever the
+merging.
+
+Watchdog
+~~~~~~~~
+
+Each row read has a coarse age that counts ``WDOG_CYCLES / 8`` counted cycles
+per step. A cycle in which the row port has ``rvalid`` high and ``rready`` low
+is not counted. A read expires between ``WDOG_CYCLES`` and
+``WDOG_CYCLES * 9/8 + NUM_READS`` counted cycles after its AR handshake. At
+expiry every bag served by the read gets ROW_TIMEOUT as that request's only
+outcome, data beats already pooled are discarded with the bag's output, and
+the read's ID stays in use until its response has arrived and been drained.
+
+Abort
+~~~~~
+
+Writing ``CONTROL.ABORT`` starts an abort: ``STATUS.ABORTING`` is set, no
+new descriptor, stream read or row read is issued, every outstanding row read
+is marked stale, and all bags in flight are dropped without status words.
+Write bursts already issued complete. The engine then waits for every
+outstanding transfer on both masters; stale row responses are accepted and
+dropped. It then writes a status record with result ABORTED for every job in
+flight (in ring order), advances ``CONSUMER`` past them, clears
+``CONTROL.ENABLE`` and ``STATUS.ABORTING``, and sets
+``INT_STATUS.ABORT_DONE``. The engine reaches idle within 2,000 cycles of the
+last row response or watchdog expiry, provided the 256-bit port accepts and
+answers its transfers within that time. Embedding and status words of aborted jobs may be partly
+written. An abort written while no job is in flight still completes with
+``ABORT_DONE``. An abort while an abort is running is ignored. A job whose
+record was written before the abort started keeps its record. A stale read
+can never deliver data, whatever the number of later aborts.
+
+Ordering and shared resources
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - one row requested by many bags in flight
+     - one or more reads; each bag gets the row once per request
+   * - the same ID twice in one bag
+     - two contributions
+   * - results of consecutive jobs
+     - each job's writes go to its own addresses; records in ring order
+   * - doorbell while busy
+     - accepted, more jobs become visible
+   * - doorbell during the post-reset sweep
+     - accepted; the job starts when the sweep ends
+   * - output areas overlapping inputs or each other
+     - undefined contents; the engine does not order writes against reads of
+       another stream
+   * - abort racing the last record write
+     - a record already issued on AW completes with its normal result and
+       that job is not aborted; every later job gets ABORTED
+   * - register read and write in one cycle
+     - both accepted; the read returns the old value
+   * - abort and ``ENABLE`` set in one write
+     - the abort runs and clears ``ENABLE`` at its end
+
+Bounds
+------
+
+- Oldest bag: once a row read's last beat is accepted and the bag is the
+  oldest, its slot completes within ``MAX_FANOUT * R + 64`` cycles (walker
+  term plus the return FIFO and pipeline), checked by an assertion.
+- Abort: idle within 2,000 cycles of the last row response or watchdog
+  expiry, with both masters' write and read channels ready.
+- Write port: a bag of R beats reads ``L*R`` row beats and writes ``2R``
+  256-bit beats and 4 bytes of status, so bags of one row (L = 1) cap the row
+  port at 50% busy.
+- Accumulator port: a bag of L rows costs L*R RMW reads and R readout reads,
+  bounding the row port at L/(L+1) of its beats.
+- Tile (not yet built): the Gram matrix of F+1 features at D = 64R elements
+  takes ``ceil((F+1)/TILE_DIM) * (ceil((F+1)/TILE_DIM)+1) / 2`` block passes of
+  D cycles plus about 100 cycles of fill and drain per sample; a projection of
+  P columns adds ``ceil((F+1)/TILE_DIM) * ceil(P/TILE_DIM)`` passes of D cycles.
+
+Performance targets
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Workload
+   * - at least 88% of row read-data beats busy
+     - uniform random IDs over 1M rows per table, 128-byte rows, cache off,
+       memory latency 192 +/- 64 cycles (uniform), 26 tables (one feature per
+       table), every bag of pooling factor 20, and separately every bag of
+       pooling factor 32, jobs of 8 samples (208 bags) run back to back, five
+       jobs, measured over jobs 2 to 5
+   * - at least 80%
+     - the same at 480 +/- 64 cycles
+   * - interaction tile stalls the embedding path in under 2% of cycles
+     - 26 tables, pooling 20 and 32, Zipf (alpha 1.05) rows over 1M rows,
+       Gram matrix alone and with a projection of P = 16 (tile not yet built)
+   * - every good bag bit-exact, every bad bag flagged with the right cause,
+       abort to idle within 2,000 cycles
+     - 1% malformed bags and 1% of row reads with an error response
+
+"Busy" is the fraction of cycles with ``rvalid`` and ``rready`` both high on
+the row port, over the window from the first row AR of the second job to the
+last row beat of the last job. Latency is from the AR handshake to the first
+R beat offered.

@@ -1,0 +1,812 @@
+// Valdivia-EMB top level, with the cache and the tile not yet instantiated.
+`include "vd_defines.vh"
+
+module vd_top #(
+    parameter NUM_SLOTS = 64,   // bags in flight, 16 to 64
+    parameter NUM_READS = 256,  // row reads in flight, 32 to 256
+    parameter CACHE_KB  = 256,  // 0, 64 or 256 (cache not instantiated yet)
+    parameter TILE_DIM  = 16    // 8 or 16 (tile not instantiated yet)
+) (
+    input wire clk,
+    input wire rst_n, // synchronous, also the AXI interfaces' reset
+
+    // AXI4-Lite register slave
+    input  wire [11:0] s_axil_awaddr,
+    input  wire [ 2:0] s_axil_awprot,
+    input  wire        s_axil_awvalid,
+    output wire        s_axil_awready,
+    input  wire [31:0] s_axil_wdata,
+    input  wire [ 3:0] s_axil_wstrb,
+    input  wire        s_axil_wvalid,
+    output wire        s_axil_wready,
+    output wire [ 1:0] s_axil_bresp,
+    output wire        s_axil_bvalid,
+    input  wire        s_axil_bready,
+    input  wire [11:0] s_axil_araddr,
+    input  wire [ 2:0] s_axil_arprot,
+    input  wire        s_axil_arvalid,
+    output wire        s_axil_arready,
+    output wire [31:0] s_axil_rdata,
+    output wire [ 1:0] s_axil_rresp,
+    output wire        s_axil_rvalid,
+    input  wire        s_axil_rready,
+
+    // AXI4 512-bit row read master
+    output wire [  7:0] m_axi_row_arid,
+    output wire [ 63:0] m_axi_row_araddr,
+    output wire [  7:0] m_axi_row_arlen,
+    output wire [  2:0] m_axi_row_arsize,   // always 3'b110 (64 bytes)
+    output wire [  1:0] m_axi_row_arburst,  // always INCR
+    output wire         m_axi_row_arvalid,
+    input  wire         m_axi_row_arready,
+    input  wire [  7:0] m_axi_row_rid,
+    input  wire [511:0] m_axi_row_rdata,
+    input  wire [  1:0] m_axi_row_rresp,
+    input  wire         m_axi_row_rlast,
+    input  wire         m_axi_row_rvalid,
+    output wire         m_axi_row_rready,
+
+    // AXI4 256-bit master
+    output wire [  3:0] m_axi_awid,
+    output wire [ 63:0] m_axi_awaddr,
+    output wire [  7:0] m_axi_awlen,
+    output wire [  2:0] m_axi_awsize,   // always 3'b101 (32 bytes)
+    output wire [  1:0] m_axi_awburst,  // always INCR
+    output wire         m_axi_awvalid,
+    input  wire         m_axi_awready,
+    output wire [255:0] m_axi_wdata,
+    output wire [ 31:0] m_axi_wstrb,
+    output wire         m_axi_wlast,
+    output wire         m_axi_wvalid,
+    input  wire         m_axi_wready,
+    input  wire [  3:0] m_axi_bid,
+    input  wire [  1:0] m_axi_bresp,
+    input  wire         m_axi_bvalid,
+    output wire         m_axi_bready,
+    output wire [  3:0] m_axi_arid,
+    output wire [ 63:0] m_axi_araddr,
+    output wire [  7:0] m_axi_arlen,
+    output wire [  2:0] m_axi_arsize,   // always 3'b101
+    output wire [  1:0] m_axi_arburst,  // always INCR
+    output wire         m_axi_arvalid,
+    input  wire         m_axi_arready,
+    input  wire [  3:0] m_axi_rid,
+    input  wire [255:0] m_axi_rdata,
+    input  wire [  1:0] m_axi_rresp,
+    input  wire         m_axi_rlast,
+    input  wire         m_axi_rvalid,
+    output wire         m_axi_rready,
+
+    output wire irq
+);
+
+  localparam NUM_RD = `VD_NUM_RD_PORTS;
+
+  // RESET AND ABORT
+  wire                 abort;
+  wire [`VD_GEN_W-1:0] cur_gen;
+  wire                 mshr_init_done;
+  wire                 fetch_idle;
+  wire                 seq_idle;
+  wire                 hash_idle;
+  wire                 mshr_idle;
+  wire                 pool_idle;
+  wire                 requant_idle;
+  wire                 writer_idle;
+  wire                 mux_idle;
+  wire                 units_idle;
+
+  assign units_idle = fetch_idle && seq_idle && hash_idle && mshr_idle && pool_idle &&
+                      requant_idle && writer_idle && mux_idle;
+
+  // REGISTER FILE TO COMMAND PROCESSOR
+  wire                         cfg_enable;
+  wire [       `VD_ADDR_W-1:0] cfg_ring_base;
+  wire [                  3:0] cfg_ring_log2;
+  wire [   `VD_RING_IDX_W-1:0] cfg_doorbell;
+  wire                         cfg_abort_req;
+  wire [                 31:0] cfg_wdog_cycles;
+  wire                         cmd_busy;
+  wire                         cmd_aborting;
+  wire                         cmd_sweep;
+  wire                         cmd_idle;
+  wire [   `VD_RING_IDX_W-1:0] cmd_consumer;
+  wire                         cmd_clr_enable;
+  wire                         evt_job_valid;
+  wire [    `VD_JOB_RES_W-1:0] evt_job_result;
+  wire                         evt_abort_done;
+  wire                         evt_record_err;
+
+  // 256-BIT READ PORTS
+  wire [           NUM_RD-1:0] rd_req_valid;
+  wire [           NUM_RD-1:0] rd_req_ready;
+  wire [NUM_RD*`VD_ADDR_W-1:0] rd_req_addr;
+  wire [         NUM_RD*8-1:0] rd_req_len;
+  wire [           NUM_RD-1:0] rd_resp_valid;
+  wire [    `VD_BUSDATA_W-1:0] rd_resp_data;
+  wire                         rd_resp_err;
+  wire                         rd_resp_last;
+
+  // TABLE AND FEATURE BROADCAST
+  wire                         tbl_wr_valid;
+  wire                         tbl_wr_bank;
+  wire [        `VD_TBL_W-1:0] tbl_wr_index;
+  wire [         `VD_TD_W-1:0] tbl_wr_data;
+  wire                         fm_wr_valid;
+  wire                         fm_wr_bank;
+  wire [       `VD_FEAT_W-1:0] fm_wr_index;
+  wire [         `VD_FM_W-1:0] fm_wr_data;
+
+  // JOB START
+  wire                         job_valid;
+  wire                         job_ready;
+  wire                         job_bank;
+  wire [        `VD_JOB_W-1:0] job_data;
+
+  // FETCHER TO SEQUENCER
+  wire                         fq_valid;
+  wire                         fq_ready;
+  wire                         fq_hdr;
+  wire                         fq_bank;
+  wire [        `VD_TBL_W-1:0] fq_table;
+  wire [       `VD_MODE_W-1:0] fq_mode;
+  wire [      `VD_BEATS_W-1:0] fq_beats;
+  wire [      `VD_CAUSE_W-1:0] fq_cause;
+  wire [        `VD_LEN_W-1:0] fq_count;
+  wire [       `VD_ADDR_W-1:0] fq_emb_addr;
+  wire [       `VD_ADDR_W-1:0] fq_stat_addr;
+  wire                         fq_job_last;
+  wire [        `VD_KEY_W-1:0] fq_key;
+  wire [        `VD_WGT_W-1:0] fq_weight;
+  wire                         fq_flag;
+
+  // SEQUENCER TO HASH
+  wire                         hq_valid;
+  wire                         hq_ready;
+  wire [       `VD_SLOT_W-1:0] hq_slot;
+  wire [        `VD_GEN_W-1:0] hq_gen;
+  wire                         hq_bank;
+  wire [        `VD_TBL_W-1:0] hq_table;
+  wire [       `VD_MODE_W-1:0] hq_mode;
+  wire [        `VD_KEY_W-1:0] hq_key;
+  wire [        `VD_WGT_W-1:0] hq_weight;
+  wire                         hq_flag;
+
+  // HASH TO MISS TRACKER
+  wire                         rq_valid;
+  wire                         rq_ready;
+  wire [       `VD_SLOT_W-1:0] rq_slot;
+  wire [        `VD_GEN_W-1:0] rq_gen;
+  wire                         rq_bank;
+  wire [        `VD_TBL_W-1:0] rq_table;
+  wire [        `VD_ROW_W-1:0] rq_row;
+  wire [       `VD_ADDR_W-1:0] rq_addr;
+  wire [      `VD_BEATS_W-1:0] rq_beats;
+  wire [        `VD_WGT_W-1:0] rq_weight;
+  wire [       `VD_MODE_W-1:0] rq_mode;
+  wire [        `VD_SET_W-1:0] rq_set;
+
+  // HASH TO SEQUENCER, OUTCOMES WITHOUT A READ
+  wire                         hc_valid;
+  wire [       `VD_SLOT_W-1:0] hc_slot;
+  wire [        `VD_GEN_W-1:0] hc_gen;
+  wire [      `VD_CAUSE_W-1:0] hc_cause;
+  wire                         hc_zero;
+
+  // OLDEST BAG
+  wire                         oldest_valid;
+  wire [       `VD_SLOT_W-1:0] oldest_slot;
+
+  // MISS TRACKER AND READ MASTER
+  wire                         ar_valid;
+  wire                         ar_ready;
+  wire [      `VD_ENTRY_W-1:0] ar_entry;
+  wire [       `VD_ADDR_W-1:0] ar_addr;
+  wire [      `VD_BEATS_W-1:0] ar_beats;
+  wire                         rb_valid;
+  wire                         rb_ready;
+  wire [      `VD_ENTRY_W-1:0] rb_entry;
+  wire [       `VD_BEAT_W-1:0] rb_beat;
+  wire [    `VD_ROWDATA_W-1:0] rb_data;
+  wire                         rb_err;
+  wire                         rb_last;
+
+  // FAN-OUT BEATS TO POOLING
+  wire                         pb_valid;
+  wire                         pb_ready;
+  wire [       `VD_SLOT_W-1:0] pb_slot;
+  wire [        `VD_GEN_W-1:0] pb_gen;
+  wire [       `VD_BEAT_W-1:0] pb_beat;
+  wire [    `VD_ROWDATA_W-1:0] pb_data;
+  wire [        `VD_WGT_W-1:0] pb_weight;
+  wire [       `VD_MODE_W-1:0] pb_mode;
+  wire [      `VD_CAUSE_W-1:0] pb_cause;
+  wire                         pb_last;
+
+  // CONTRIBUTIONS COUNTED
+  wire                         pc_valid;
+  wire [       `VD_SLOT_W-1:0] pc_slot;
+  wire [        `VD_GEN_W-1:0] pc_gen;
+  wire [      `VD_CAUSE_W-1:0] pc_cause;
+
+  // RETIREMENT
+  wire                         rt_valid;
+  wire                         rt_ready;
+  wire [       `VD_SLOT_W-1:0] rt_slot;
+  wire                         rt_bank;
+  wire [        `VD_TBL_W-1:0] rt_table;
+  wire [       `VD_MODE_W-1:0] rt_mode;
+  wire [      `VD_BEATS_W-1:0] rt_beats;
+  wire [      `VD_CAUSE_W-1:0] rt_cause;
+  wire [        `VD_LEN_W-1:0] rt_count;
+  wire                         rt_zero_seen;
+  wire [       `VD_ADDR_W-1:0] rt_emb_addr;
+  wire [       `VD_ADDR_W-1:0] rt_stat_addr;
+  wire                         rt_job_last;
+  wire                         rt_free_valid;
+  wire [       `VD_SLOT_W-1:0] rt_free_slot;
+
+  // ACCUMULATOR READOUT TO REQUANTIZER
+  wire                         ro_valid;
+  wire                         ro_ready;
+  wire [        `VD_ACC_W-1:0] ro_data;
+  wire [       `VD_BEAT_W-1:0] ro_beat;
+  wire                         ro_last;
+  wire                         ro_bank;
+  wire [        `VD_TBL_W-1:0] ro_table;
+  wire [       `VD_MODE_W-1:0] ro_mode;
+  wire [      `VD_BEATS_W-1:0] ro_beats;
+  wire [      `VD_CAUSE_W-1:0] ro_cause;
+  wire [        `VD_LEN_W-1:0] ro_count;
+  wire [       `VD_ADDR_W-1:0] ro_emb_addr;
+  wire [       `VD_ADDR_W-1:0] ro_stat_addr;
+  wire                         ro_job_last;
+
+  // REQUANTIZED BEATS TO WRITER
+  wire                         wq_valid;
+  wire                         wq_ready;
+  wire [    `VD_BUSDATA_W-1:0] wq_data;
+  wire                         wq_first;
+  wire                         wq_last;
+  wire                         wq_bank;
+  wire [      `VD_BEATS_W-1:0] wq_beats;
+  wire [       `VD_ADDR_W-1:0] wq_emb_addr;
+  wire [       `VD_ADDR_W-1:0] wq_stat_addr;
+  wire [                 31:0] wq_status;
+  wire                         wq_job_last;
+
+  // WRITER AND COMMAND PROCESSOR
+  wire                         bag_done_valid;
+  wire                         bag_done_bank;
+  wire [                 31:0] bag_done_status;
+  wire                         job_drained_valid;
+  wire                         job_drained_bank;
+  wire                         job_drained_err;
+  wire                         rec_valid;
+  wire                         rec_ready;
+  wire                         rec_bank;
+  wire [       `VD_ADDR_W-1:0] rec_addr;
+  wire [    `VD_BUSDATA_W-1:0] rec_data;
+  wire                         rec_done_valid;
+  wire                         rec_done_bank;
+  wire                         rec_done_err;
+
+  // PERFORMANCE EVENTS
+  wire                         evt_row_ar;
+  wire                         evt_row_beat;
+  wire                         evt_row_hold;
+  wire                         evt_merge;
+  wire                         evt_expire;
+
+  // REGISTER FILE
+  vd_regs #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .NUM_READS(NUM_READS),
+      .CACHE_KB (CACHE_KB),
+      .TILE_DIM (TILE_DIM)
+  ) u_regs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_awprot  (s_axil_awprot),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_wstrb   (s_axil_wstrb),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (s_axil_wready),
+      .s_axil_bresp   (s_axil_bresp),
+      .s_axil_bvalid  (s_axil_bvalid),
+      .s_axil_bready  (s_axil_bready),
+      .s_axil_araddr  (s_axil_araddr),
+      .s_axil_arprot  (s_axil_arprot),
+      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_rdata   (s_axil_rdata),
+      .s_axil_rresp   (s_axil_rresp),
+      .s_axil_rvalid  (s_axil_rvalid),
+      .s_axil_rready  (s_axil_rready),
+      .cfg_enable     (cfg_enable),
+      .cfg_ring_base  (cfg_ring_base),
+      .cfg_ring_log2  (cfg_ring_log2),
+      .cfg_doorbell   (cfg_doorbell),
+      .cfg_abort_req  (cfg_abort_req),
+      .cfg_wdog_cycles(cfg_wdog_cycles),
+      .cmd_busy       (cmd_busy),
+      .cmd_aborting   (cmd_aborting),
+      .cmd_sweep      (cmd_sweep),
+      .cmd_idle       (cmd_idle),
+      .cmd_consumer   (cmd_consumer),
+      .cmd_clr_enable (cmd_clr_enable),
+      .evt_job_valid  (evt_job_valid),
+      .evt_job_result (evt_job_result),
+      .evt_abort_done (evt_abort_done),
+      .evt_record_err (evt_record_err),
+      .evt_bag_valid  (bag_done_valid),
+      .evt_bag_status (bag_done_status),
+      .evt_item       (fq_valid && fq_ready && !fq_hdr),
+      .evt_row_ar     (evt_row_ar),
+      .evt_row_beat   (evt_row_beat),
+      .evt_row_hold   (evt_row_hold),
+      .evt_merge      (evt_merge),
+      .evt_expire     (evt_expire),
+      .irq            (irq)
+  );
+
+  // COMMAND PROCESSOR
+  vd_cmd u_cmd (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_enable       (cfg_enable),
+      .cfg_ring_base    (cfg_ring_base),
+      .cfg_ring_log2    (cfg_ring_log2),
+      .cfg_doorbell     (cfg_doorbell),
+      .cfg_abort_req    (cfg_abort_req),
+      .cmd_busy         (cmd_busy),
+      .cmd_aborting     (cmd_aborting),
+      .cmd_sweep        (cmd_sweep),
+      .cmd_idle         (cmd_idle),
+      .cmd_consumer     (cmd_consumer),
+      .cmd_clr_enable   (cmd_clr_enable),
+      .evt_job_valid    (evt_job_valid),
+      .evt_job_result   (evt_job_result),
+      .evt_abort_done   (evt_abort_done),
+      .evt_record_err   (evt_record_err),
+      .init_done        (mshr_init_done),
+      .units_idle       (units_idle),
+      .abort            (abort),
+      .rd_req_valid     (rd_req_valid[0]),
+      .rd_req_ready     (rd_req_ready[0]),
+      .rd_req_addr      (rd_req_addr[0*`VD_ADDR_W+:`VD_ADDR_W]),
+      .rd_req_len       (rd_req_len[0*8+:8]),
+      .rd_resp_valid    (rd_resp_valid[0]),
+      .rd_resp_data     (rd_resp_data),
+      .rd_resp_err      (rd_resp_err),
+      .rd_resp_last     (rd_resp_last),
+      .tbl_wr_valid     (tbl_wr_valid),
+      .tbl_wr_bank      (tbl_wr_bank),
+      .tbl_wr_index     (tbl_wr_index),
+      .tbl_wr_data      (tbl_wr_data),
+      .fm_wr_valid      (fm_wr_valid),
+      .fm_wr_bank       (fm_wr_bank),
+      .fm_wr_index      (fm_wr_index),
+      .fm_wr_data       (fm_wr_data),
+      .job_valid        (job_valid),
+      .job_ready        (job_ready),
+      .job_bank         (job_bank),
+      .job_data         (job_data),
+      .bag_done_valid   (bag_done_valid),
+      .bag_done_bank    (bag_done_bank),
+      .bag_done_status  (bag_done_status),
+      .job_drained_valid(job_drained_valid),
+      .job_drained_bank (job_drained_bank),
+      .job_drained_err  (job_drained_err),
+      .rec_valid        (rec_valid),
+      .rec_ready        (rec_ready),
+      .rec_bank         (rec_bank),
+      .rec_addr         (rec_addr),
+      .rec_data         (rec_data),
+      .rec_done_valid   (rec_done_valid),
+      .rec_done_bank    (rec_done_bank),
+      .rec_done_err     (rec_done_err)
+  );
+
+  // DESCRIPTOR AND INDEX FETCHER
+  vd_fetch u_fetch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort        (abort),
+      .idle         (fetch_idle),
+      .job_valid    (job_valid),
+      .job_ready    (job_ready),
+      .job_bank     (job_bank),
+      .job_data     (job_data),
+      .fm_wr_valid  (fm_wr_valid),
+      .fm_wr_bank   (fm_wr_bank),
+      .fm_wr_index  (fm_wr_index),
+      .fm_wr_data   (fm_wr_data),
+      .rd_req_valid (rd_req_valid[3:1]),
+      .rd_req_ready (rd_req_ready[3:1]),
+      .rd_req_addr  (rd_req_addr[4*`VD_ADDR_W-1:1*`VD_ADDR_W]),
+      .rd_req_len   (rd_req_len[4*8-1:1*8]),
+      .rd_resp_valid(rd_resp_valid[3:1]),
+      .rd_resp_data (rd_resp_data),
+      .rd_resp_err  (rd_resp_err),
+      .rd_resp_last (rd_resp_last),
+      .fq_valid     (fq_valid),
+      .fq_ready     (fq_ready),
+      .fq_hdr       (fq_hdr),
+      .fq_bank      (fq_bank),
+      .fq_table     (fq_table),
+      .fq_mode      (fq_mode),
+      .fq_beats     (fq_beats),
+      .fq_cause     (fq_cause),
+      .fq_count     (fq_count),
+      .fq_emb_addr  (fq_emb_addr),
+      .fq_stat_addr (fq_stat_addr),
+      .fq_job_last  (fq_job_last),
+      .fq_key       (fq_key),
+      .fq_weight    (fq_weight),
+      .fq_flag      (fq_flag)
+  );
+
+  // OUT-OF-ORDER SEQUENCER
+  vd_seq #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_seq (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort        (abort),
+      .idle         (seq_idle),
+      .cur_gen      (cur_gen),
+      .fq_valid     (fq_valid),
+      .fq_ready     (fq_ready),
+      .fq_hdr       (fq_hdr),
+      .fq_bank      (fq_bank),
+      .fq_table     (fq_table),
+      .fq_mode      (fq_mode),
+      .fq_beats     (fq_beats),
+      .fq_cause     (fq_cause),
+      .fq_count     (fq_count),
+      .fq_emb_addr  (fq_emb_addr),
+      .fq_stat_addr (fq_stat_addr),
+      .fq_job_last  (fq_job_last),
+      .fq_key       (fq_key),
+      .fq_weight    (fq_weight),
+      .fq_flag      (fq_flag),
+      .hq_valid     (hq_valid),
+      .hq_ready     (hq_ready),
+      .hq_slot      (hq_slot),
+      .hq_gen       (hq_gen),
+      .hq_bank      (hq_bank),
+      .hq_table     (hq_table),
+      .hq_mode      (hq_mode),
+      .hq_key       (hq_key),
+      .hq_weight    (hq_weight),
+      .hq_flag      (hq_flag),
+      .hc_valid     (hc_valid),
+      .hc_slot      (hc_slot),
+      .hc_gen       (hc_gen),
+      .hc_cause     (hc_cause),
+      .hc_zero      (hc_zero),
+      .pc_valid     (pc_valid),
+      .pc_slot      (pc_slot),
+      .pc_gen       (pc_gen),
+      .pc_cause     (pc_cause),
+      .oldest_valid (oldest_valid),
+      .oldest_slot  (oldest_slot),
+      .rt_valid     (rt_valid),
+      .rt_ready     (rt_ready),
+      .rt_slot      (rt_slot),
+      .rt_bank      (rt_bank),
+      .rt_table     (rt_table),
+      .rt_mode      (rt_mode),
+      .rt_beats     (rt_beats),
+      .rt_cause     (rt_cause),
+      .rt_count     (rt_count),
+      .rt_zero_seen (rt_zero_seen),
+      .rt_emb_addr  (rt_emb_addr),
+      .rt_stat_addr (rt_stat_addr),
+      .rt_job_last  (rt_job_last),
+      .rt_free_valid(rt_free_valid),
+      .rt_free_slot (rt_free_slot)
+  );
+
+  // HASH UNIT
+  vd_hash #(
+      .CACHE_KB(CACHE_KB)
+  ) u_hash (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .abort       (abort),
+      .idle        (hash_idle),
+      .tbl_wr_valid(tbl_wr_valid),
+      .tbl_wr_bank (tbl_wr_bank),
+      .tbl_wr_index(tbl_wr_index),
+      .tbl_wr_data (tbl_wr_data),
+      .hq_valid    (hq_valid),
+      .hq_ready    (hq_ready),
+      .hq_slot     (hq_slot),
+      .hq_gen      (hq_gen),
+      .hq_bank     (hq_bank),
+      .hq_table    (hq_table),
+      .hq_mode     (hq_mode),
+      .hq_key      (hq_key),
+      .hq_weight   (hq_weight),
+      .hq_flag     (hq_flag),
+      .rq_valid    (rq_valid),
+      .rq_ready    (rq_ready),
+      .rq_slot     (rq_slot),
+      .rq_gen      (rq_gen),
+      .rq_bank     (rq_bank),
+      .rq_table    (rq_table),
+      .rq_row      (rq_row),
+      .rq_addr     (rq_addr),
+      .rq_beats    (rq_beats),
+      .rq_weight   (rq_weight),
+      .rq_mode     (rq_mode),
+      .rq_set      (rq_set),
+      .hc_valid    (hc_valid),
+      .hc_slot     (hc_slot),
+      .hc_gen      (hc_gen),
+      .hc_cause    (hc_cause),
+      .hc_zero     (hc_zero)
+  );
+
+  // MISS TRACKER
+  vd_mshr #(
+      .NUM_READS(NUM_READS)
+  ) u_mshr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .abort          (abort),
+      .idle           (mshr_idle),
+      .init_done      (mshr_init_done),
+      .cfg_wdog_cycles(cfg_wdog_cycles),
+      .oldest_valid   (oldest_valid),
+      .oldest_slot    (oldest_slot),
+      .rq_valid       (rq_valid),
+      .rq_ready       (rq_ready),
+      .rq_slot        (rq_slot),
+      .rq_gen         (rq_gen),
+      .rq_bank        (rq_bank),
+      .rq_table       (rq_table),
+      .rq_row         (rq_row),
+      .rq_addr        (rq_addr),
+      .rq_beats       (rq_beats),
+      .rq_weight      (rq_weight),
+      .rq_mode        (rq_mode),
+      .ar_valid       (ar_valid),
+      .ar_ready       (ar_ready),
+      .ar_entry       (ar_entry),
+      .ar_addr        (ar_addr),
+      .ar_beats       (ar_beats),
+      .rb_valid       (rb_valid),
+      .rb_ready       (rb_ready),
+      .rb_entry       (rb_entry),
+      .rb_beat        (rb_beat),
+      .rb_data        (rb_data),
+      .rb_err         (rb_err),
+      .rb_last        (rb_last),
+      .row_hold       (evt_row_hold),
+      .pb_valid       (pb_valid),
+      .pb_ready       (pb_ready),
+      .pb_slot        (pb_slot),
+      .pb_gen         (pb_gen),
+      .pb_beat        (pb_beat),
+      .pb_data        (pb_data),
+      .pb_weight      (pb_weight),
+      .pb_mode        (pb_mode),
+      .pb_cause       (pb_cause),
+      .pb_last        (pb_last),
+      .evt_merge      (evt_merge),
+      .evt_expire     (evt_expire)
+  );
+
+  // ROW READ MASTER
+  vd_axi_rd #(
+      .NUM_READS(NUM_READS)
+  ) u_axi_rd (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ar_valid         (ar_valid),
+      .ar_ready         (ar_ready),
+      .ar_entry         (ar_entry),
+      .ar_addr          (ar_addr),
+      .ar_beats         (ar_beats),
+      .rb_valid         (rb_valid),
+      .rb_ready         (rb_ready),
+      .rb_entry         (rb_entry),
+      .rb_beat          (rb_beat),
+      .rb_data          (rb_data),
+      .rb_err           (rb_err),
+      .rb_last          (rb_last),
+      .row_hold         (evt_row_hold),
+      .evt_row_ar       (evt_row_ar),
+      .evt_row_beat     (evt_row_beat),
+      .m_axi_row_arid   (m_axi_row_arid),
+      .m_axi_row_araddr (m_axi_row_araddr),
+      .m_axi_row_arlen  (m_axi_row_arlen),
+      .m_axi_row_arsize (m_axi_row_arsize),
+      .m_axi_row_arburst(m_axi_row_arburst),
+      .m_axi_row_arvalid(m_axi_row_arvalid),
+      .m_axi_row_arready(m_axi_row_arready),
+      .m_axi_row_rid    (m_axi_row_rid),
+      .m_axi_row_rdata  (m_axi_row_rdata),
+      .m_axi_row_rresp  (m_axi_row_rresp),
+      .m_axi_row_rlast  (m_axi_row_rlast),
+      .m_axi_row_rvalid (m_axi_row_rvalid),
+      .m_axi_row_rready (m_axi_row_rready)
+  );
+
+  // POOLING UNIT
+  vd_pool #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_pool (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort        (abort),
+      .idle         (pool_idle),
+      .cur_gen      (cur_gen),
+      .pb_valid     (pb_valid),
+      .pb_ready     (pb_ready),
+      .pb_slot      (pb_slot),
+      .pb_gen       (pb_gen),
+      .pb_beat      (pb_beat),
+      .pb_data      (pb_data),
+      .pb_weight    (pb_weight),
+      .pb_mode      (pb_mode),
+      .pb_cause     (pb_cause),
+      .pb_last      (pb_last),
+      .pc_valid     (pc_valid),
+      .pc_slot      (pc_slot),
+      .pc_gen       (pc_gen),
+      .pc_cause     (pc_cause),
+      .rt_valid     (rt_valid),
+      .rt_ready     (rt_ready),
+      .rt_slot      (rt_slot),
+      .rt_bank      (rt_bank),
+      .rt_table     (rt_table),
+      .rt_mode      (rt_mode),
+      .rt_beats     (rt_beats),
+      .rt_cause     (rt_cause),
+      .rt_count     (rt_count),
+      .rt_zero_seen (rt_zero_seen),
+      .rt_emb_addr  (rt_emb_addr),
+      .rt_stat_addr (rt_stat_addr),
+      .rt_job_last  (rt_job_last),
+      .rt_free_valid(rt_free_valid),
+      .rt_free_slot (rt_free_slot),
+      .ro_valid     (ro_valid),
+      .ro_ready     (ro_ready),
+      .ro_data      (ro_data),
+      .ro_beat      (ro_beat),
+      .ro_last      (ro_last),
+      .ro_bank      (ro_bank),
+      .ro_table     (ro_table),
+      .ro_mode      (ro_mode),
+      .ro_beats     (ro_beats),
+      .ro_cause     (ro_cause),
+      .ro_count     (ro_count),
+      .ro_emb_addr  (ro_emb_addr),
+      .ro_stat_addr (ro_stat_addr),
+      .ro_job_last  (ro_job_last)
+  );
+
+  // REQUANTIZER
+  vd_requant u_requant (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .abort       (abort),
+      .idle        (requant_idle),
+      .tbl_wr_valid(tbl_wr_valid),
+      .tbl_wr_bank (tbl_wr_bank),
+      .tbl_wr_index(tbl_wr_index),
+      .tbl_wr_data (tbl_wr_data),
+      .ro_valid    (ro_valid),
+      .ro_ready    (ro_ready),
+      .ro_data     (ro_data),
+      .ro_beat     (ro_beat),
+      .ro_last     (ro_last),
+      .ro_bank     (ro_bank),
+      .ro_table    (ro_table),
+      .ro_mode     (ro_mode),
+      .ro_beats    (ro_beats),
+      .ro_cause    (ro_cause),
+      .ro_count    (ro_count),
+      .ro_emb_addr (ro_emb_addr),
+      .ro_stat_addr(ro_stat_addr),
+      .ro_job_last (ro_job_last),
+      .wq_valid    (wq_valid),
+      .wq_ready    (wq_ready),
+      .wq_data     (wq_data),
+      .wq_first    (wq_first),
+      .wq_last     (wq_last),
+      .wq_bank     (wq_bank),
+      .wq_beats    (wq_beats),
+      .wq_emb_addr (wq_emb_addr),
+      .wq_stat_addr(wq_stat_addr),
+      .wq_status   (wq_status),
+      .wq_job_last (wq_job_last)
+  );
+
+  // RESULT WRITER
+  vd_writer u_writer (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .abort            (abort),
+      .idle             (writer_idle),
+      .wq_valid         (wq_valid),
+      .wq_ready         (wq_ready),
+      .wq_data          (wq_data),
+      .wq_first         (wq_first),
+      .wq_last          (wq_last),
+      .wq_bank          (wq_bank),
+      .wq_beats         (wq_beats),
+      .wq_emb_addr      (wq_emb_addr),
+      .wq_stat_addr     (wq_stat_addr),
+      .wq_status        (wq_status),
+      .wq_job_last      (wq_job_last),
+      .bag_done_valid   (bag_done_valid),
+      .bag_done_bank    (bag_done_bank),
+      .bag_done_status  (bag_done_status),
+      .job_drained_valid(job_drained_valid),
+      .job_drained_bank (job_drained_bank),
+      .job_drained_err  (job_drained_err),
+      .rec_valid        (rec_valid),
+      .rec_ready        (rec_ready),
+      .rec_bank         (rec_bank),
+      .rec_addr         (rec_addr),
+      .rec_data         (rec_data),
+      .rec_done_valid   (rec_done_valid),
+      .rec_done_bank    (rec_done_bank),
+      .rec_done_err     (rec_done_err),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready)
+  );
+
+  // 256-BIT READ ARBITER
+  vd_axi_mux #(
+      .NUM_PORTS(NUM_RD)
+  ) u_axi_mux (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .idle         (mux_idle),
+      .rd_req_valid (rd_req_valid),
+      .rd_req_ready (rd_req_ready),
+      .rd_req_addr  (rd_req_addr),
+      .rd_req_len   (rd_req_len),
+      .rd_resp_valid(rd_resp_valid),
+      .rd_resp_data (rd_resp_data),
+      .rd_resp_err  (rd_resp_err),
+      .rd_resp_last (rd_resp_last),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
+
+endmodule
