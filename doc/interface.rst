@@ -1012,9 +1012,10 @@ Ordering and shared resources
    * - output areas overlapping inputs or each other
      - undefined contents; the engine does not order writes against reads of
        another stream
-   * - abort racing the last record write
-     - a record already issued on AW completes with its normal result and
-       that job is not aborted; every later job gets ABORTED
+   * - abort racing a job's completion
+     - the job's record is written exactly once, with its normal result if
+       the record write had started when the abort arrived and ABORTED
+       otherwise; ``CONSUMER`` passes it once
    * - register read and write in one cycle
      - both accepted; the read returns the old value
    * - abort and ``ENABLE`` set in one write
@@ -1037,6 +1038,53 @@ Bounds
   takes ``ceil((F+1)/TILE_DIM) * (ceil((F+1)/TILE_DIM)+1) / 2`` block passes of
   D cycles plus about 100 cycles of fill and drain per sample; a projection of
   P columns adds ``ceil((F+1)/TILE_DIM) * ceil(P/TILE_DIM)`` passes of D cycles.
+
+Hot-row cache (not yet built)
+-----------------------------
+
+The rules below bind the cache when it is built. Until then ``keep cache`` is
+ignored and every row request reads memory.
+
+- Lines are one row long. The job's line length L is the largest R among its
+  tables with a nonzero mask, and a lookup happens only for such tables.
+- A hit returns exactly the row's bytes, so outputs are the same with the
+  cache on or off, for any mask.
+- Keep cache is honoured only when every cache-relevant field (base, rows, R,
+  hashed, seed, mask) of every cache-enabled table and L equal those of the
+  previous job, and never for the first job after reset. Otherwise the job's
+  first lookup waits for the previous job's last fill and an invalidation
+  sweep.
+- After any abort, and after any job that ended before its required
+  invalidation sweep had finished, the next lookup waits for a full sweep
+  whatever its keep-cache flag says, because the cache may hold rows of a
+  table set that no later descriptor describes.
+- A line with a hit waiting for its data is never evicted. A fill that ends
+  with an error beat, an expiry or an abort leaves its victim invalid.
+
+Interaction and projection (not yet built)
+------------------------------------------
+
+A job with ``control`` bit 0 or 1 set ends with BAD_DESC until the tile is
+built. The rules below bind it when it is.
+
+- Feature 0 of the interaction is the sample's dense vector of 64*R0 bytes at
+  ``dense_addr + s * 64*R0``, where R0 is the largest Rf of the job, and
+  F + 1 is at most 32.
+- Per sample the engine writes the packed lower triangle of the (F+1) x (F+1)
+  Gram matrix in row-major order (i > j, or i >= j with the Gram diagonal
+  bit) as INT32, or as INT8 requantized with ``inter_mult`` and
+  ``inter_shift`` by the rules of the section Requantization, followed by the
+  optional projection X*W of (F+1) x P INT32 values, with W read from
+  ``proj_addr`` into the weight scratchpad.
+- Each sample also gets an interaction status word. An error response on the
+  sample's dense vector zeroes that sample's Gram matrix and projection and
+  sets FETCH in its interaction status word. An error response on a
+  projection weight read zeroes every projection of the job and sets a
+  projection-error result bit in the job's status record.
+- The next job's projection weights are loaded only after the tile has
+  finished the current job's last projection, and the next job's first
+  projection waits for its load to complete, so a job is never projected
+  with another job's weights.
 
 Performance targets
 -------------------

@@ -1,0 +1,163 @@
+Valdivia-EMB design review
+==========================
+
+The plan was reviewed before any design work by reviewers who had no part in
+it and saw only the requirements and the plan. Each finding below is a case
+that fails on the plan as first written, with the fix we took and the test or
+run that covers it. A second review of the revised plan added the cases S1 to
+S4. Covering tests that do not exist yet are marked so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 9 31 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A request matches an open entry in CAM stage 1 while, in the same
+       cycle, the entry's first beat is accepted, it expires or an abort marks
+       it stale. Stage 2 appends anyway, so the node misses beat 0, is never
+       walked, or pools another row after the entry is reused. The bag hangs
+       or is silently wrong.
+     - critical
+     - An entry closes for merging in the cycle of its first beat, expiry or
+       stale marking. Stage 2 re-checks with a bypass of close and free
+       events and recent allocations, and appends only under an unchanged
+       allocation tag.
+     - miss-merge Murphi model; ``mshr_merge_first_beat``,
+       ``mshr_merge_expiry``, ``mshr_merge_abort`` unit tests; top-level
+       merge-window sweep
+   * - R2
+     - Mixed row sizes with outputs at ``emb + k*R*64`` overlap.
+     - critical
+     - Outputs at ``emb + s*S + Pf``; the host supplies S and Pf (see S3).
+     - top-level mixed-row-size random test
+   * - R3
+     - A fill cut off mid-line leaves a valid tag over mixed data, or a
+       victim is chosen under an in-flight lookup.
+     - critical
+     - Fill-in-progress table, victim choice excludes pinned and filling
+       ways, tag written only after an all-OKAY fill, abandoned fill
+       invalidates its victim, a lookup matching a filling or fresh victim
+       way is a miss.
+     - cache pipeline Murphi model; cache tests not built yet
+   * - R4
+     - A fetch error inside a 1,024-row bag that already holds its slot
+       leaves its count short and retirement hangs.
+     - critical
+     - Every bag header states its item count and exactly that many items
+       follow; an item lost to a fetch error is emitted flagged.
+     - top-level ID-beat and weight-beat error tests in a 1,024-row bag
+   * - R5
+     - Keep cache across jobs with other tables or line length hits stale
+       rows; after reset tags and free lists are random and a doorbell can
+       start a job on them.
+     - major
+     - Post-reset sweeps run before the first job (the doorbell is accepted
+       and waits); keep cache only when every cache-relevant field matches,
+       never on the first job after reset.
+     - top-level doorbell in the first cycle after reset; keep-cache tests
+       not built yet
+   * - R6
+     - A line of 3, 5, 6 or 7 beats with a bit-field set index wraps sets
+       or wastes a quarter of the array.
+     - major
+     - ``set = (h[63:32] * sets) >> 32`` with ``sets = floor(W/L)``.
+     - hash unit test of the set index; cache sweep over L not built yet
+   * - R7
+     - A dense vector returning while retirement writes the freed feature
+       bank has nowhere to land without holding the R channel.
+     - major
+     - Dense vectors land in their own two-entry buffer, reserved before
+       the read.
+     - tile not built yet
+   * - R8
+     - An abort during a write burst drops W beats and idle never comes; a
+       reset with reads outstanding lets a late beat land in a reused entry.
+     - major
+     - AW only with the burst's data buffered; idle waits for every
+       transfer; ``rst_n`` resets the AXI interfaces too.
+     - top-level abort during a write burst; reset with reads outstanding
+   * - R9
+     - A 4 KB ID buffer with 4 KB bursts tops the row port out near 65% at
+       480 cycles latency.
+     - critical
+     - 8 KB ID buffer, ID bursts of at most 1 KB, weight bursts of at most
+       128 bytes.
+     - top-level bandwidth tests at 192 and 480 cycles
+   * - R10
+     - One ID repeated through a 1,024-row bag hangs about 500 nodes on one
+       entry; the walker holds RREADY for thousands of cycles and good reads
+       time out.
+     - major
+     - At most ``MAX_FANOUT`` nodes per entry; the watchdog does not count
+       cycles the engine holds RREADY; the completion bound has the walker
+       term.
+     - top-level repeated-ID test with a short watchdog; the oldest-bag
+       bound assertion
+   * - R11
+     - Jobs strictly in series leave the row port idle for about four
+       latencies per job.
+     - major
+     - Two jobs in flight with a double-banked table copy; items, slots and
+       entries carry the bank.
+     - top-level bandwidth tests on job sequences; back-to-back jobs with
+       different table sets
+   * - R12
+     - A projection of P = 64 or the 8x8 tile stalls the embedding path far
+       beyond 2%.
+     - major
+     - The specification states the tile's cycles per sample; the target is
+       measured on the 16x16 tile with the Gram matrix alone and with
+       P = 16.
+     - tile not built yet
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 9 31 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Two projection jobs in flight: the next job's weights overwrite the
+       single scratchpad while the current job still projects its last
+       samples, with good status.
+     - critical
+     - The next job's weights load only after the current job's last
+       projection, and its first projection waits for the load.
+     - tile not built yet; case in the test plan
+   * - S2
+     - An abort before a required invalidation sweep, then a job with keep
+       cache whose tables match the aborted job's, hits rows of an older
+       table set.
+     - critical
+     - A full sweep before the first lookup after any abort and after any
+       job that ended before its sweep finished.
+     - cache not built yet; case in the test plan
+   * - S3
+     - A feature on a bad table has no valid row size, so computed S and Pf
+       move every later feature's output or overrun the buffer.
+     - critical
+     - The host supplies S, Pf and Rf in the descriptor and feature map; a
+       table whose R differs from Rf is a bad table for that feature.
+     - top-level bad-table placement test
+   * - S4
+     - A dense vector or projection weight read error is reported nowhere
+       and corrupt interaction results look valid.
+     - major
+     - A per-sample interaction status word; dense errors zero the sample's
+       results, projection weight errors zero the job's projections and
+       flag the record.
+     - tile not built yet; case in the test plan

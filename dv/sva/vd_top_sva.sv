@@ -1,0 +1,186 @@
+// Cross-unit invariants of the main path, bound to vd_top.
+module vd_top_sva #(
+    parameter int NUM_SLOTS = 64,
+    parameter int RET_BOUND = 48
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        abort,
+    input logic        fq_valid,
+    input logic        fq_ready,
+    input logic        fq_hdr,
+    input logic [10:0] fq_count,
+    input logic [63:0] fq_emb_addr,
+    input logic [ 7:0] fq_cause,
+    input logic        rq_valid,
+    input logic        rq_ready,
+    input logic [ 5:0] rq_slot,
+    input logic [ 2:0] rq_gen,
+    input logic        hc_valid,
+    input logic [ 5:0] hc_slot,
+    input logic [ 2:0] hc_gen,
+    input logic        pc_valid,
+    input logic [ 5:0] pc_slot,
+    input logic [ 2:0] pc_gen,
+    input logic [ 2:0] cur_gen,
+    input logic        pb_valid,
+    input logic        pb_ready,
+    input logic [ 5:0] pb_slot,
+    input logic        pb_last,
+    input logic        oldest_valid,
+    input logic [ 5:0] oldest_slot,
+    input logic        rt_valid,
+    input logic        rt_ready,
+    input logic [ 5:0] rt_slot,
+    input logic [10:0] rt_count,
+    input logic [63:0] rt_emb_addr,
+    input logic [ 7:0] rt_cause
+);
+
+  // HEADER ORDER
+  typedef struct {
+    logic [10:0] count;
+    logic [63:0] emb_addr;
+    logic [7:0]  cause;
+  } bag_t;
+
+  bag_t        bags_q[$];
+  int unsigned reads_issued[NUM_SLOTS];
+  int unsigned reads_done[NUM_SLOTS];
+  int unsigned direct_done[NUM_SLOTS];
+  int unsigned last_pb_cycle[NUM_SLOTS];
+  int unsigned cycle;
+
+  wire hdr_fire = fq_valid && fq_ready && fq_hdr;
+  wire rq_fire = rq_valid && rq_ready;
+  wire rt_fire = rt_valid && rt_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      bags_q.delete();
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        reads_issued[i] <= 0;
+        reads_done[i]   <= 0;
+        direct_done[i]  <= 0;
+      end
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (hdr_fire) begin
+        bags_q.push_back('{count: fq_count, emb_addr: fq_emb_addr, cause: fq_cause});
+      end
+      if (rq_fire && rq_gen == cur_gen) begin
+        reads_issued[rq_slot] <= reads_issued[rq_slot] + 1;
+      end
+      if (hc_valid && hc_gen == cur_gen) begin
+        direct_done[hc_slot] <= direct_done[hc_slot] + 1;
+      end
+      if (pc_valid && pc_gen == cur_gen) begin
+        reads_done[pc_slot] <= reads_done[pc_slot] + 1;
+        // A read reports one outcome per requesting bag, never more
+        assert (reads_done[pc_slot] < reads_issued[pc_slot] || (rq_fire && rq_slot == pc_slot))
+        else $error("vd_top_sva: slot %0d got more read outcomes than reads issued", pc_slot);
+      end
+      if (pb_valid && pb_ready && pb_last) begin
+        last_pb_cycle[pb_slot] <= cycle;
+      end
+      if (rt_fire) begin
+        // Bags retire in header order with exactly their length of contributions
+        assert (bags_q.size() > 0)
+        else $error("vd_top_sva: retirement without a bag header");
+        if (bags_q.size() > 0) begin
+          assert (rt_count == bags_q[0].count && rt_emb_addr == bags_q[0].emb_addr)
+          else
+            $error(
+                "vd_top_sva: retired bag out of order or short (count %0d/%0d addr %h/%h)",
+                rt_count,
+                bags_q[0].count,
+                rt_emb_addr,
+                bags_q[0].emb_addr
+            );
+          assert ((rt_cause & bags_q[0].cause) == bags_q[0].cause)
+          else $error("vd_top_sva: retired bag lost its header cause");
+          void'(bags_q.pop_front());
+        end
+        assert (reads_done[rt_slot] == reads_issued[rt_slot])
+        else
+          $error(
+              "vd_top_sva: slot %0d retired with %0d of %0d read outcomes",
+              rt_slot,
+              reads_done[rt_slot],
+              reads_issued[rt_slot]
+          );
+        assert (reads_done[rt_slot] + direct_done[rt_slot] == rt_count)
+        else $error("vd_top_sva: slot %0d contributions do not add up to its count", rt_slot);
+        reads_issued[rt_slot] <= 0;
+        reads_done[rt_slot]   <= 0;
+        direct_done[rt_slot]  <= 0;
+      end
+    end
+  end
+
+  // OLDEST BAG BOUND
+  // Once the oldest slot has every read outcome in, it is offered for retirement within RET_BOUND cycles.
+  logic [15:0] complete_age;
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      complete_age <= '0;
+    end else if (oldest_valid && !rt_valid &&
+                 reads_done[oldest_slot] == reads_issued[oldest_slot] &&
+                 bags_q.size() > 0 &&
+                 reads_done[oldest_slot] + direct_done[oldest_slot] == bags_q[0].count) begin
+      complete_age <= complete_age + 1'b1;
+    end else begin
+      complete_age <= '0;
+    end
+  end
+
+  a_oldest_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) complete_age <= RET_BOUND)
+  else $error("vd_top_sva: oldest bag complete but not retired within %0d cycles", RET_BOUND);
+
+  a_rt_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rt_valid));
+
+  a_rt_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   rt_valid && !rt_ready |=> rt_valid && $stable(rt_slot));
+
+endmodule
+
+bind vd_top vd_top_sva #(
+    .NUM_SLOTS(NUM_SLOTS)
+) u_top_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .abort       (abort),
+    .fq_valid    (fq_valid),
+    .fq_ready    (fq_ready),
+    .fq_hdr      (fq_hdr),
+    .fq_count    (fq_count),
+    .fq_emb_addr (fq_emb_addr),
+    .fq_cause    (fq_cause),
+    .rq_valid    (rq_valid),
+    .rq_ready    (rq_ready),
+    .rq_slot     (rq_slot),
+    .rq_gen      (rq_gen),
+    .hc_valid    (hc_valid),
+    .hc_slot     (hc_slot),
+    .hc_gen      (hc_gen),
+    .pc_valid    (pc_valid),
+    .pc_slot     (pc_slot),
+    .pc_gen      (pc_gen),
+    .cur_gen     (cur_gen),
+    .pb_valid    (pb_valid),
+    .pb_ready    (pb_ready),
+    .pb_slot     (pb_slot),
+    .pb_last     (pb_last),
+    .oldest_valid(oldest_valid),
+    .oldest_slot (oldest_slot),
+    .rt_valid    (rt_valid),
+    .rt_ready    (rt_ready),
+    .rt_slot     (rt_slot),
+    .rt_count    (rt_count),
+    .rt_emb_addr (rt_emb_addr),
+    .rt_cause    (rt_cause)
+);
