@@ -1,0 +1,104 @@
+include tools/tools.mk
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -ec
+
+BUILD := build
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+TOP := vd_top
+TOP_F ?= rtl/vd_top.f
+SVA_F ?= dv/sva/sva.f
+SWEEP_MIN := -GNUM_SLOTS=16 -GNUM_READS=32
+
+TEST_LIST ?= dv/tests/tests.list
+TEST_LONG_LIST ?= dv/tests/tests_long.list
+TEST_VERILATOR_LIST ?= dv/tests/tests_verilator.list
+KNOWN_ISSUES := dv/tests/known_issues.txt
+
+RTL_SOURCES := $(wildcard rtl/*.v)
+DV_SOURCES := $(shell find dv -name '*.sv' 2>/dev/null)
+
+OPEN_TOOLS := verilator slang verible-verilog-format $(PYTHON) gcc shuf
+
+# LINT
+VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) lint/verilator.vlt
+SLANG_LINT := slang -f lint/slang.f --top $(TOP)
+
+# VERILATOR TESTBENCH
+VERILATOR_TB_FLAGS := --binary --timing --assert -j 0 --x-assign unique --x-initial unique
+VERILATOR_BUILD := verilator $(VERILATOR_TB_FLAGS) -f {filelist} --top-module {top} -Mdir {builddir} -o sim {build_args}
+VERILATOR_RUN := {builddir}/sim +verilator+seed+{seed} {plusargs}
+VERILATOR_RANDOM_INIT := +verilator+rand+reset+2
+
+RUN_TESTS := $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --known-issues $(KNOWN_ISSUES)
+
+.PHONY: all lint test test-long test-verilator elab model mutants format format-check \
+	check-tools clean
+
+all: lint test elab
+
+check-tools:
+	@for tool in $(OPEN_TOOLS) $(TOOL_COMMANDS); do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+	@echo "all tools found"
+
+$(TOP_F) $(SVA_F):
+	@echo "$@ is missing"; exit 1
+
+lint: $(TOP_F) $(SVA_F)
+	@for point in default min; do \
+	  params=""; [ $$point = min ] && params="$(SWEEP_MIN)"; \
+	  echo "== Verilator, $$point parameters"; \
+	  $(VERILATOR_LINT) -f $(TOP_F) $$params; \
+	  echo "== Verilator with assertions, $$point parameters"; \
+	  $(VERILATOR_LINT) --assert -f $(TOP_F) -f $(SVA_F) $$params; \
+	  echo "== slang, $$point parameters"; \
+	  $(SLANG_LINT) -f $(TOP_F) $$params; \
+	  echo "== slang with assertions, $$point parameters"; \
+	  $(SLANG_LINT) -f $(TOP_F) -f $(SVA_F) $$params; \
+	done
+	@echo "lint passed"
+
+test:
+	$(RUN_TESTS) --list $(TEST_LIST) --log-dir $(BUILD)/test \
+	  --run '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)'
+
+test-long:
+	$(RUN_TESTS) --list $(TEST_LONG_LIST) --log-dir $(BUILD)/test \
+	  --run '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)'
+
+test-verilator:
+	$(RUN_TESTS) --list $(TEST_VERILATOR_LIST) --log-dir $(BUILD)/test-verilator \
+	  --build-dir $(BUILD)/test-verilator/exe \
+	  --build '$(VERILATOR_BUILD)' --run '$(VERILATOR_RUN)' \
+	  --random-init '$(VERILATOR_RANDOM_INIT)'
+
+elab: $(TOP_F)
+	@for point in default min; do \
+	  params=""; [ $$point = min ] && params="$(SWEEP_MIN)"; \
+	  echo "== elaboration check, $$point parameters"; \
+	  $(SYNTH_LINT) --top $(TOP) -f $(TOP_F) $$params; \
+	done
+	@echo "elaboration check passed"
+
+model:
+	$(MAKE) -C dv/protocol
+
+# MUTANTS
+MUTANT_IDS ?=
+export SIM_RUN SIM_BUILD_CHECK SIM_RANDOM_INIT
+mutants:
+	bash scripts/mutants/run.sh $(MUTANT_IDS)
+
+# FORMAT
+format:
+	verible-verilog-format --inplace $(RTL_SOURCES) $(DV_SOURCES)
+
+format-check:
+	verible-verilog-format --verify --inplace $(RTL_SOURCES) $(DV_SOURCES)
+
+clean:
+	rm -rf $(BUILD)

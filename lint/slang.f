@@ -1,0 +1,3 @@
+-Weverything
+-Werror
+--error-limit=0
