@@ -1,0 +1,54 @@
+// Checker for every vd_fifo instance.
+module vd_fifo_sva #(
+    parameter int DEPTH   = 4,
+    parameter int COUNT_W = 3
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               clear,
+    input logic               in_valid,
+    input logic               in_ready,
+    input logic               out_valid,
+    input logic               out_ready,
+    input logic [COUNT_W-1:0] count
+);
+
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH);
+
+  a_no_x_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({in_valid, out_ready}));
+
+  a_push_tracks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !clear && in_valid && in_ready && !(out_valid && out_ready) |=> count == $past(
+      count
+  ) + 1);
+
+  a_pop_tracks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !clear && out_valid && out_ready && !(in_valid && in_ready) |=> count == $past(
+      count
+  ) - 1);
+
+  a_full_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) == DEPTH |-> !in_ready);
+
+  a_empty_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n) count == 0 |-> !out_valid);
+
+endmodule
+
+bind vd_fifo vd_fifo_sva #(
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W)
+) u_fifo_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .clear    (clear),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .count    (count)
+);
