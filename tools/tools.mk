@@ -1,0 +1,11 @@
+# SIMULATOR
+SIM_COMMANDS = poppy
+SIM_RUN = poppy sim -f {filelist} --top {top} --seed {seed} {args}
+SIM_BUILD_CHECK = poppy sim --lint-only -f {filelist} --top {top} {args}
+SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module {module}
+
+# ELABORATION CHECK
+SYNTH_COMMANDS = gatesyn
+SYNTH_LINT = gatesyn lint --rules chip --no-latches
+
+TOOL_COMMANDS = $(SIM_COMMANDS) $(SYNTH_COMMANDS)
