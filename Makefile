@@ -7,7 +7,7 @@ BUILD := build
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
-TOP := vd_top
+TOP ?= vd_top
 TOP_F ?= rtl/vd_top.f
 SVA_F ?= dv/sva/sva.f
 SWEEP_MIN := -GNUM_SLOTS=16 -GNUM_READS=32
