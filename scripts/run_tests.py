@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Run the lines of one or more test lists in parallel and judge each log.
-
-A list line reads `name top filelist seed [extra words]`. Extra words are
-handed to the simulator, except for two that the runner takes itself:
-`random-init=MODULE` starts MODULE from random two-state values, and
-`timeout=SECONDS` replaces the wall-clock limit of that test.
-"""
+"""Run test lists in parallel and judge each log."""
 
 import argparse
 import concurrent.futures
