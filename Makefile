@@ -34,8 +34,8 @@ VERILATOR_RANDOM_INIT := +verilator+rand+reset+2
 
 RUN_TESTS := $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --known-issues $(KNOWN_ISSUES)
 
-.PHONY: all lint test test-long test-verilator elab model mutants format format-check \
-	check-tools clean
+.PHONY: all lint lint-rtl lint-header lint-generated test test-long test-verilator elab model \
+	mutants format format-check check-tools clean
 
 all: lint test elab
 
@@ -48,7 +48,17 @@ check-tools:
 $(TOP_F) $(SVA_F):
 	@echo "$@ is missing"; exit 1
 
-lint: $(TOP_F) $(SVA_F)
+lint: lint-header lint-generated lint-rtl
+
+lint-header:
+	@mkdir -p $(BUILD)/header
+	gcc -std=c11 -Wall -Wextra -Werror -pedantic -Iinclude -c dv/unit/header/test_vd_regs.c \
+	  -o $(BUILD)/header/test_vd_regs.o
+
+lint-generated:
+	$(PYTHON) scripts/gen_recip_rom.py --check
+
+lint-rtl: $(TOP_F) $(SVA_F)
 	@for point in default min; do \
 	  params=""; [ $$point = min ] && params="$(SWEEP_MIN)"; \
 	  echo "== Verilator, $$point parameters"; \

@@ -1,0 +1,228 @@
+#include <stddef.h>
+
+#include "vd_regs.h"
+
+/* CHECK HELPERS */
+#define WIDE(x) ((unsigned long long)(x))
+#define CONTIGUOUS(mask, shift)                                   \
+  (((WIDE(mask) >> (shift)) & 1ull) &&                            \
+   (((WIDE(mask) >> (shift)) & ((WIDE(mask) >> (shift)) + 1ull)) == 0ull) && \
+   ((WIDE(mask) & ((1ull << (shift)) - 1ull)) == 0ull))
+#define FIELD_OK(field) CONTIGUOUS(field##_MASK, field##_SHIFT)
+#define CHECK_FIELD(field) _Static_assert(FIELD_OK(field), #field " is not one run of bits at its shift")
+
+/* Masks of at most 32 bits are disjoint exactly when their sum equals their union. */
+#define DISJOINT3(a, b, c) (WIDE(a) + WIDE(b) + WIDE(c) == (WIDE(a) | WIDE(b) | WIDE(c)))
+#define DISJOINT4(a, b, c, d) (WIDE(a) + WIDE(b) + WIDE(c) + WIDE(d) == (WIDE(a) | WIDE(b) | WIDE(c) | WIDE(d)))
+#define DISJOINT5(a, b, c, d, e) (DISJOINT4(a, b, c, d) && ((WIDE(a) | WIDE(b) | WIDE(c) | WIDE(d)) & WIDE(e)) == 0ull)
+
+/* REGISTER OFFSETS IN ORDER */
+#define IN_ORDER(first, second) \
+  _Static_assert((first) < (second) && (first) % 4u == 0u && (second) % 4u == 0u, #first " is not below " #second)
+
+IN_ORDER(VD_REG_ID, VD_REG_CONFIG0);
+IN_ORDER(VD_REG_CONFIG0, VD_REG_CONFIG1);
+IN_ORDER(VD_REG_CONFIG1, VD_REG_VERSION);
+IN_ORDER(VD_REG_VERSION, VD_REG_CONTROL);
+IN_ORDER(VD_REG_CONTROL, VD_REG_STATUS);
+IN_ORDER(VD_REG_STATUS, VD_REG_RING_BASE_LO);
+IN_ORDER(VD_REG_RING_BASE_LO, VD_REG_RING_BASE_HI);
+IN_ORDER(VD_REG_RING_BASE_HI, VD_REG_RING_LOG2);
+IN_ORDER(VD_REG_RING_LOG2, VD_REG_DOORBELL);
+IN_ORDER(VD_REG_DOORBELL, VD_REG_CONSUMER);
+IN_ORDER(VD_REG_CONSUMER, VD_REG_INT_STATUS);
+IN_ORDER(VD_REG_INT_STATUS, VD_REG_INT_ENABLE);
+IN_ORDER(VD_REG_INT_ENABLE, VD_REG_COAL_COUNT);
+IN_ORDER(VD_REG_COAL_COUNT, VD_REG_COAL_TIMER);
+IN_ORDER(VD_REG_COAL_TIMER, VD_REG_WDOG_CYCLES);
+IN_ORDER(VD_REG_WDOG_CYCLES, VD_REG_CNT_BUSY);
+IN_ORDER(VD_REG_CNT_BUSY, VD_REG_CNT_ROW_AR);
+IN_ORDER(VD_REG_CNT_ROW_AR, VD_REG_CNT_ROW_BEATS);
+IN_ORDER(VD_REG_CNT_ROW_BEATS, VD_REG_CNT_MERGES);
+IN_ORDER(VD_REG_CNT_MERGES, VD_REG_CNT_BAGS);
+IN_ORDER(VD_REG_CNT_BAGS, VD_REG_CNT_JOBS);
+IN_ORDER(VD_REG_CNT_JOBS, VD_REG_CNT_ITEMS);
+IN_ORDER(VD_REG_CNT_ITEMS, VD_REG_CNT_ROW_HOLD);
+IN_ORDER(VD_REG_CNT_ROW_HOLD, VD_REG_ERR_BAD_LEN);
+IN_ORDER(VD_REG_ERR_BAD_LEN, VD_REG_ERR_BAD_OFFSETS);
+IN_ORDER(VD_REG_ERR_BAD_OFFSETS, VD_REG_ERR_BAD_TABLE);
+IN_ORDER(VD_REG_ERR_BAD_TABLE, VD_REG_ERR_RANGE);
+IN_ORDER(VD_REG_ERR_RANGE, VD_REG_ERR_FETCH);
+IN_ORDER(VD_REG_ERR_FETCH, VD_REG_ERR_ROW);
+IN_ORDER(VD_REG_ERR_ROW, VD_REG_ERR_TIMEOUT);
+IN_ORDER(VD_REG_ERR_TIMEOUT, VD_REG_ERR_BAD_DESC);
+IN_ORDER(VD_REG_ERR_BAD_DESC, VD_REG_ERR_DESC_FETCH);
+IN_ORDER(VD_REG_ERR_DESC_FETCH, VD_REG_ERR_WRITE);
+IN_ORDER(VD_REG_ERR_WRITE, VD_REG_ERR_SAT);
+IN_ORDER(VD_REG_ERR_SAT, VD_REG_ERR_RECORD);
+IN_ORDER(VD_REG_ERR_RECORD, 0x1000u);
+
+/* REGISTER FIELDS */
+CHECK_FIELD(VD_CONFIG0_NUM_READS);
+CHECK_FIELD(VD_CONFIG0_NUM_SLOTS);
+_Static_assert(DISJOINT3(VD_CONFIG0_NUM_READS_MASK, VD_CONFIG0_NUM_SLOTS_MASK, 0u), "CONFIG0 fields overlap");
+
+CHECK_FIELD(VD_CONFIG1_CACHE_KB);
+CHECK_FIELD(VD_CONFIG1_TILE_DIM);
+CHECK_FIELD(VD_CONFIG1_MAX_FANOUT);
+_Static_assert(DISJOINT3(VD_CONFIG1_CACHE_KB_MASK, VD_CONFIG1_TILE_DIM_MASK, VD_CONFIG1_MAX_FANOUT_MASK),
+               "CONFIG1 fields overlap");
+
+CHECK_FIELD(VD_VERSION_MINOR);
+CHECK_FIELD(VD_VERSION_MAJOR);
+_Static_assert(DISJOINT3(VD_VERSION_MINOR_MASK, VD_VERSION_MAJOR_MASK, 0u), "VERSION fields overlap");
+_Static_assert(VD_FIELD_GET(VD_VERSION_VALUE, VD_VERSION_MAJOR) == 1u, "VERSION major is not 1");
+
+CHECK_FIELD(VD_CONTROL_ENABLE);
+CHECK_FIELD(VD_CONTROL_ABORT);
+CHECK_FIELD(VD_CONTROL_CLR_COUNTERS);
+_Static_assert(DISJOINT3(VD_CONTROL_ENABLE_MASK, VD_CONTROL_ABORT_MASK, VD_CONTROL_CLR_COUNTERS_MASK),
+               "CONTROL fields overlap");
+
+CHECK_FIELD(VD_STATUS_BUSY);
+CHECK_FIELD(VD_STATUS_ABORTING);
+CHECK_FIELD(VD_STATUS_SWEEP);
+CHECK_FIELD(VD_STATUS_IDLE);
+CHECK_FIELD(VD_STATUS_ENABLED);
+_Static_assert(DISJOINT5(VD_STATUS_BUSY_MASK, VD_STATUS_ABORTING_MASK, VD_STATUS_SWEEP_MASK, VD_STATUS_IDLE_MASK,
+                         VD_STATUS_ENABLED_MASK),
+               "STATUS fields overlap");
+
+_Static_assert(VD_RING_BASE_LO_ADDR_MASK == ~(VD_RING_ALIGN - 1u), "ring base mask does not match its alignment");
+CHECK_FIELD(VD_RING_LOG2_LOG2);
+_Static_assert(VD_RING_LOG2_MAX <= (VD_RING_LOG2_LOG2_MASK >> VD_RING_LOG2_LOG2_SHIFT), "RING_LOG2 too narrow");
+CHECK_FIELD(VD_DOORBELL_INDEX);
+CHECK_FIELD(VD_CONSUMER_INDEX);
+
+CHECK_FIELD(VD_INT_JOB_DONE);
+CHECK_FIELD(VD_INT_JOB_ERROR);
+CHECK_FIELD(VD_INT_ABORT_DONE);
+CHECK_FIELD(VD_INT_RECORD_ERR);
+_Static_assert(DISJOINT4(VD_INT_JOB_DONE_MASK, VD_INT_JOB_ERROR_MASK, VD_INT_ABORT_DONE_MASK, VD_INT_RECORD_ERR_MASK),
+               "interrupt bits overlap");
+_Static_assert((VD_INT_JOB_DONE_MASK | VD_INT_JOB_ERROR_MASK | VD_INT_ABORT_DONE_MASK | VD_INT_RECORD_ERR_MASK) ==
+                   VD_INT_ALL_MASK,
+               "VD_INT_ALL_MASK is not the union of the interrupt bits");
+CHECK_FIELD(VD_COAL_COUNT_COUNT);
+
+/* JOB DESCRIPTOR */
+#define AT(type, member, offset) \
+  _Static_assert(offsetof(struct type, member) == (offset), #type "." #member " is not at " #offset)
+
+_Static_assert(sizeof(struct vd_job_desc) == VD_JD_BYTES, "job descriptor size");
+_Static_assert(VD_JD_BYTES == VD_RING_ENTRY_BYTES, "ring entry size");
+AT(vd_job_desc, control, VD_JD_CONTROL);
+AT(vd_job_desc, samples, VD_JD_SAMPLES);
+AT(vd_job_desc, features, VD_JD_FEATURES);
+AT(vd_job_desc, tables, VD_JD_TABLES);
+AT(vd_job_desc, proj_cols, VD_JD_PROJ_COLS);
+AT(vd_job_desc, stride, VD_JD_STRIDE);
+AT(vd_job_desc, table_addr, VD_JD_TABLE_ADDR);
+AT(vd_job_desc, fmap_addr, VD_JD_FMAP_ADDR);
+AT(vd_job_desc, offsets_addr, VD_JD_OFFSETS_ADDR);
+AT(vd_job_desc, ids_addr, VD_JD_IDS_ADDR);
+AT(vd_job_desc, weights_addr, VD_JD_WEIGHTS_ADDR);
+AT(vd_job_desc, num_ids, VD_JD_NUM_IDS);
+AT(vd_job_desc, reserved_3c, 0x3Cu);
+AT(vd_job_desc, emb_addr, VD_JD_EMB_ADDR);
+AT(vd_job_desc, status_addr, VD_JD_STATUS_ADDR);
+AT(vd_job_desc, record_addr, VD_JD_RECORD_ADDR);
+AT(vd_job_desc, dense_addr, VD_JD_DENSE_ADDR);
+AT(vd_job_desc, inter_addr, VD_JD_INTER_ADDR);
+AT(vd_job_desc, proj_addr, VD_JD_PROJ_ADDR);
+AT(vd_job_desc, inter_mult, VD_JD_INTER_MULT);
+AT(vd_job_desc, inter_shift, VD_JD_INTER_SHIFT);
+AT(vd_job_desc, reserved_75, 0x75u);
+AT(vd_job_desc, tag, VD_JD_TAG);
+AT(vd_job_desc, reserved_7c, 0x7Cu);
+
+CHECK_FIELD(VD_JD_CONTROL_INTERACT);
+CHECK_FIELD(VD_JD_CONTROL_PROJECT);
+CHECK_FIELD(VD_JD_CONTROL_INTER_INT32);
+CHECK_FIELD(VD_JD_CONTROL_KEEP_CACHE);
+CHECK_FIELD(VD_JD_CONTROL_GRAM_DIAG);
+_Static_assert(DISJOINT5(VD_JD_CONTROL_INTERACT_MASK, VD_JD_CONTROL_PROJECT_MASK, VD_JD_CONTROL_INTER_INT32_MASK,
+                         VD_JD_CONTROL_KEEP_CACHE_MASK, VD_JD_CONTROL_GRAM_DIAG_MASK),
+               "descriptor control bits overlap");
+_Static_assert((VD_JD_CONTROL_INTERACT_MASK | VD_JD_CONTROL_PROJECT_MASK | VD_JD_CONTROL_INTER_INT32_MASK |
+                VD_JD_CONTROL_KEEP_CACHE_MASK | VD_JD_CONTROL_GRAM_DIAG_MASK) == VD_JD_CONTROL_DEFINED_MASK,
+               "descriptor control defined mask");
+
+/* FEATURE MAP ENTRY */
+CHECK_FIELD(VD_FMAP_TABLE);
+CHECK_FIELD(VD_FMAP_BEATS);
+CHECK_FIELD(VD_FMAP_RESERVED);
+CHECK_FIELD(VD_FMAP_OFFSET);
+_Static_assert((VD_FMAP_TABLE_MASK & VD_FMAP_BEATS_MASK) == 0u && (VD_FMAP_TABLE_MASK & VD_FMAP_RESERVED_MASK) == 0u &&
+                   (VD_FMAP_TABLE_MASK & VD_FMAP_OFFSET_MASK) == 0u &&
+                   (VD_FMAP_BEATS_MASK & VD_FMAP_RESERVED_MASK) == 0u &&
+                   (VD_FMAP_BEATS_MASK & VD_FMAP_OFFSET_MASK) == 0u &&
+                   (VD_FMAP_RESERVED_MASK & VD_FMAP_OFFSET_MASK) == 0u,
+               "feature map fields overlap");
+_Static_assert((VD_FMAP_TABLE_MASK | VD_FMAP_BEATS_MASK | VD_FMAP_RESERVED_MASK | VD_FMAP_OFFSET_MASK) == ~0ull,
+               "feature map fields leave a gap");
+_Static_assert(VD_FMAP_BYTES == sizeof(unsigned long long), "feature map entry size");
+
+/* TABLE DESCRIPTOR */
+_Static_assert(sizeof(struct vd_table_desc) == VD_TD_BYTES, "table descriptor size");
+AT(vd_table_desc, base, VD_TD_BASE);
+AT(vd_table_desc, rows, VD_TD_ROWS);
+AT(vd_table_desc, seed, VD_TD_SEED);
+AT(vd_table_desc, mult, VD_TD_MULT);
+AT(vd_table_desc, shift, VD_TD_SHIFT);
+AT(vd_table_desc, format, VD_TD_FORMAT);
+AT(vd_table_desc, pooling, VD_TD_POOLING);
+AT(vd_table_desc, reserved, VD_TD_RESERVED);
+
+CHECK_FIELD(VD_TD_FORMAT_BEATS);
+CHECK_FIELD(VD_TD_FORMAT_HASHED);
+CHECK_FIELD(VD_TD_FORMAT_POLICY);
+CHECK_FIELD(VD_TD_FORMAT_RESERVED);
+_Static_assert(DISJOINT4(VD_TD_FORMAT_BEATS_MASK, VD_TD_FORMAT_HASHED_MASK, VD_TD_FORMAT_POLICY_MASK,
+                         VD_TD_FORMAT_RESERVED_MASK),
+               "table format fields overlap");
+_Static_assert((VD_TD_FORMAT_BEATS_MASK | VD_TD_FORMAT_HASHED_MASK | VD_TD_FORMAT_POLICY_MASK |
+                VD_TD_FORMAT_RESERVED_MASK) == 0xFFu,
+               "table format fields leave a gap");
+CHECK_FIELD(VD_TD_POOLING_MODE);
+CHECK_FIELD(VD_TD_POOLING_RESERVED);
+CHECK_FIELD(VD_TD_POOLING_CACHE_MASK);
+_Static_assert(DISJOINT3(VD_TD_POOLING_MODE_MASK, VD_TD_POOLING_RESERVED_MASK, VD_TD_POOLING_CACHE_MASK_MASK),
+               "table pooling fields overlap");
+_Static_assert((VD_TD_POOLING_MODE_MASK | VD_TD_POOLING_RESERVED_MASK | VD_TD_POOLING_CACHE_MASK_MASK) == 0xFFu,
+               "table pooling fields leave a gap");
+_Static_assert(VD_MODE_MAX <= (VD_TD_POOLING_MODE_MASK >> VD_TD_POOLING_MODE_SHIFT), "mode field too narrow");
+_Static_assert(VD_POLICY_ERROR <= (VD_TD_FORMAT_POLICY_MASK >> VD_TD_FORMAT_POLICY_SHIFT), "policy field too narrow");
+_Static_assert(VD_MAX_ROW_BEATS <= (VD_TD_FORMAT_BEATS_MASK >> VD_TD_FORMAT_BEATS_SHIFT), "beats field too narrow");
+
+/* STATUS WORD */
+CHECK_FIELD(VD_SW_BAD_LEN);
+CHECK_FIELD(VD_SW_BAD_OFFSETS);
+CHECK_FIELD(VD_SW_BAD_TABLE);
+CHECK_FIELD(VD_SW_RANGE);
+CHECK_FIELD(VD_SW_FETCH);
+CHECK_FIELD(VD_SW_ROW_ERR);
+CHECK_FIELD(VD_SW_ROW_TIMEOUT);
+CHECK_FIELD(VD_SW_RESERVED);
+CHECK_FIELD(VD_SW_SAT);
+#define SW_CAUSES                                                                                           \
+  (WIDE(VD_SW_BAD_LEN_MASK) + WIDE(VD_SW_BAD_OFFSETS_MASK) + WIDE(VD_SW_BAD_TABLE_MASK) + WIDE(VD_SW_RANGE_MASK) + \
+   WIDE(VD_SW_FETCH_MASK) + WIDE(VD_SW_ROW_ERR_MASK) + WIDE(VD_SW_ROW_TIMEOUT_MASK))
+_Static_assert(SW_CAUSES == VD_SW_CAUSE_MASK, "cause bits overlap or differ from the cause mask");
+_Static_assert(DISJOINT3(VD_SW_CAUSE_MASK, VD_SW_RESERVED_MASK, VD_SW_SAT_MASK), "status word fields overlap");
+_Static_assert((VD_SW_CAUSE_MASK | VD_SW_RESERVED_MASK | VD_SW_SAT_MASK) == 0xFFFFFFFFu,
+               "status word fields leave a gap");
+
+/* STATUS RECORD */
+_Static_assert(sizeof(struct vd_status_record) == VD_SR_BYTES, "status record size");
+AT(vd_status_record, tag, VD_SR_TAG);
+AT(vd_status_record, result, VD_SR_RESULT);
+AT(vd_status_record, bags, VD_SR_BAGS);
+AT(vd_status_record, bad_bags, VD_SR_BAD_BAGS);
+AT(vd_status_record, sat, VD_SR_SAT);
+AT(vd_status_record, cycles, VD_SR_CYCLES);
+AT(vd_status_record, ring_index, VD_SR_RING_INDEX);
+AT(vd_status_record, reserved, VD_SR_RESERVED);
+CHECK_FIELD(VD_SR_RESULT_CODE);
+CHECK_FIELD(VD_SR_RING_INDEX_INDEX);
+_Static_assert(VD_RESULT_ABORTED <= (VD_SR_RESULT_CODE_MASK >> VD_SR_RESULT_CODE_SHIFT), "result field too narrow");

@@ -1,0 +1,317 @@
+#ifndef VD_REGS_H
+#define VD_REGS_H
+
+#include <stdint.h>
+
+/* FIELD HELPERS */
+#define VD_FIELD_GET(value, field) (((value) & field##_MASK) >> field##_SHIFT)
+#define VD_FIELD_SET(value, field) (((value) << field##_SHIFT) & field##_MASK)
+
+/* LIMITS */
+#define VD_MAX_FANOUT 32u
+#define VD_MAX_BAG_LEN 1024u
+#define VD_MAX_TABLES 64u
+#define VD_MAX_FEATURES 64u
+#define VD_MAX_SAMPLES 65535u
+#define VD_MAX_ROW_BEATS 8u
+#define VD_ROW_BEAT_BYTES 64u
+#define VD_BUS_BEAT_BYTES 32u
+
+/* REGISTER OFFSETS */
+#define VD_REG_ID 0x000u
+#define VD_REG_CONFIG0 0x004u
+#define VD_REG_CONFIG1 0x008u
+#define VD_REG_VERSION 0x00Cu
+#define VD_REG_CONTROL 0x010u
+#define VD_REG_STATUS 0x014u
+#define VD_REG_RING_BASE_LO 0x018u
+#define VD_REG_RING_BASE_HI 0x01Cu
+#define VD_REG_RING_LOG2 0x020u
+#define VD_REG_DOORBELL 0x024u
+#define VD_REG_CONSUMER 0x028u
+#define VD_REG_INT_STATUS 0x02Cu
+#define VD_REG_INT_ENABLE 0x030u
+#define VD_REG_COAL_COUNT 0x034u
+#define VD_REG_COAL_TIMER 0x038u
+#define VD_REG_WDOG_CYCLES 0x03Cu
+#define VD_REG_CNT_BUSY 0x040u
+#define VD_REG_CNT_ROW_AR 0x044u
+#define VD_REG_CNT_ROW_BEATS 0x048u
+#define VD_REG_CNT_MERGES 0x04Cu
+#define VD_REG_CNT_BAGS 0x050u
+#define VD_REG_CNT_JOBS 0x054u
+#define VD_REG_CNT_ITEMS 0x058u
+#define VD_REG_CNT_ROW_HOLD 0x05Cu
+#define VD_REG_ERR_BAD_LEN 0x080u
+#define VD_REG_ERR_BAD_OFFSETS 0x084u
+#define VD_REG_ERR_BAD_TABLE 0x088u
+#define VD_REG_ERR_RANGE 0x08Cu
+#define VD_REG_ERR_FETCH 0x090u
+#define VD_REG_ERR_ROW 0x094u
+#define VD_REG_ERR_TIMEOUT 0x098u
+#define VD_REG_ERR_BAD_DESC 0x09Cu
+#define VD_REG_ERR_DESC_FETCH 0x0A0u
+#define VD_REG_ERR_WRITE 0x0A4u
+#define VD_REG_ERR_SAT 0x0A8u
+#define VD_REG_ERR_RECORD 0x0ACu
+
+/* RESET AND FIXED VALUES */
+#define VD_ID_VALUE 0x5644454Du
+#define VD_VERSION_VALUE 0x00010000u
+#define VD_COAL_COUNT_RESET 1u
+#define VD_WDOG_CYCLES_RESET 100000u
+
+/* CONFIG0 */
+#define VD_CONFIG0_NUM_READS_SHIFT 0
+#define VD_CONFIG0_NUM_READS_MASK 0x0000FFFFu
+#define VD_CONFIG0_NUM_SLOTS_SHIFT 16
+#define VD_CONFIG0_NUM_SLOTS_MASK 0xFFFF0000u
+
+/* CONFIG1 */
+#define VD_CONFIG1_CACHE_KB_SHIFT 0
+#define VD_CONFIG1_CACHE_KB_MASK 0x0000FFFFu
+#define VD_CONFIG1_TILE_DIM_SHIFT 16
+#define VD_CONFIG1_TILE_DIM_MASK 0x00FF0000u
+#define VD_CONFIG1_MAX_FANOUT_SHIFT 24
+#define VD_CONFIG1_MAX_FANOUT_MASK 0xFF000000u
+
+/* VERSION */
+#define VD_VERSION_MINOR_SHIFT 0
+#define VD_VERSION_MINOR_MASK 0x0000FFFFu
+#define VD_VERSION_MAJOR_SHIFT 16
+#define VD_VERSION_MAJOR_MASK 0xFFFF0000u
+
+/* CONTROL */
+#define VD_CONTROL_ENABLE_SHIFT 0
+#define VD_CONTROL_ENABLE_MASK 0x00000001u
+#define VD_CONTROL_ABORT_SHIFT 1
+#define VD_CONTROL_ABORT_MASK 0x00000002u
+#define VD_CONTROL_CLR_COUNTERS_SHIFT 2
+#define VD_CONTROL_CLR_COUNTERS_MASK 0x00000004u
+
+/* STATUS */
+#define VD_STATUS_BUSY_SHIFT 0
+#define VD_STATUS_BUSY_MASK 0x00000001u
+#define VD_STATUS_ABORTING_SHIFT 1
+#define VD_STATUS_ABORTING_MASK 0x00000002u
+#define VD_STATUS_SWEEP_SHIFT 2
+#define VD_STATUS_SWEEP_MASK 0x00000004u
+#define VD_STATUS_IDLE_SHIFT 3
+#define VD_STATUS_IDLE_MASK 0x00000008u
+#define VD_STATUS_ENABLED_SHIFT 4
+#define VD_STATUS_ENABLED_MASK 0x00000010u
+
+/* RING */
+#define VD_RING_BASE_LO_ADDR_MASK 0xFFFFFF80u /* address bits 31:7 in place */
+#define VD_RING_LOG2_LOG2_SHIFT 0
+#define VD_RING_LOG2_LOG2_MASK 0x0000000Fu
+#define VD_RING_LOG2_MIN 1u
+#define VD_RING_LOG2_MAX 12u
+#define VD_DOORBELL_INDEX_SHIFT 0
+#define VD_DOORBELL_INDEX_MASK 0x0000FFFFu
+#define VD_CONSUMER_INDEX_SHIFT 0
+#define VD_CONSUMER_INDEX_MASK 0x0000FFFFu
+#define VD_RING_ENTRY_BYTES 128u
+#define VD_RING_ALIGN 128u
+
+/* INTERRUPTS, in INT_STATUS and INT_ENABLE */
+#define VD_INT_JOB_DONE_SHIFT 0
+#define VD_INT_JOB_DONE_MASK 0x00000001u
+#define VD_INT_JOB_ERROR_SHIFT 1
+#define VD_INT_JOB_ERROR_MASK 0x00000002u
+#define VD_INT_ABORT_DONE_SHIFT 2
+#define VD_INT_ABORT_DONE_MASK 0x00000004u
+#define VD_INT_RECORD_ERR_SHIFT 3
+#define VD_INT_RECORD_ERR_MASK 0x00000008u
+#define VD_INT_ALL_MASK 0x0000000Fu
+
+/* COALESCING */
+#define VD_COAL_COUNT_COUNT_SHIFT 0
+#define VD_COAL_COUNT_COUNT_MASK 0x0000FFFFu
+
+/* JOB DESCRIPTOR, byte offsets */
+#define VD_JD_BYTES 128u
+#define VD_JD_CONTROL 0x00u
+#define VD_JD_SAMPLES 0x04u
+#define VD_JD_FEATURES 0x08u
+#define VD_JD_TABLES 0x09u
+#define VD_JD_PROJ_COLS 0x0Au
+#define VD_JD_STRIDE 0x0Cu
+#define VD_JD_TABLE_ADDR 0x10u
+#define VD_JD_FMAP_ADDR 0x18u
+#define VD_JD_OFFSETS_ADDR 0x20u
+#define VD_JD_IDS_ADDR 0x28u
+#define VD_JD_WEIGHTS_ADDR 0x30u
+#define VD_JD_NUM_IDS 0x38u
+#define VD_JD_EMB_ADDR 0x40u
+#define VD_JD_STATUS_ADDR 0x48u
+#define VD_JD_RECORD_ADDR 0x50u
+#define VD_JD_DENSE_ADDR 0x58u
+#define VD_JD_INTER_ADDR 0x60u
+#define VD_JD_PROJ_ADDR 0x68u
+#define VD_JD_INTER_MULT 0x70u
+#define VD_JD_INTER_SHIFT 0x74u
+#define VD_JD_TAG 0x78u
+
+/* JOB DESCRIPTOR control word */
+#define VD_JD_CONTROL_INTERACT_SHIFT 0
+#define VD_JD_CONTROL_INTERACT_MASK 0x00000001u
+#define VD_JD_CONTROL_PROJECT_SHIFT 1
+#define VD_JD_CONTROL_PROJECT_MASK 0x00000002u
+#define VD_JD_CONTROL_INTER_INT32_SHIFT 2
+#define VD_JD_CONTROL_INTER_INT32_MASK 0x00000004u
+#define VD_JD_CONTROL_KEEP_CACHE_SHIFT 3
+#define VD_JD_CONTROL_KEEP_CACHE_MASK 0x00000008u
+#define VD_JD_CONTROL_GRAM_DIAG_SHIFT 4
+#define VD_JD_CONTROL_GRAM_DIAG_MASK 0x00000010u
+#define VD_JD_CONTROL_DEFINED_MASK 0x0000001Fu
+
+/* Reserved words are ignored by the engine and kept here to hold the layout. */
+struct vd_job_desc {
+  uint32_t control;
+  uint32_t samples;
+  uint8_t features;
+  uint8_t tables;
+  uint16_t proj_cols;
+  uint32_t stride;
+  uint64_t table_addr;
+  uint64_t fmap_addr;
+  uint64_t offsets_addr;
+  uint64_t ids_addr;
+  uint64_t weights_addr;
+  uint32_t num_ids;
+  uint32_t reserved_3c;
+  uint64_t emb_addr;
+  uint64_t status_addr;
+  uint64_t record_addr;
+  uint64_t dense_addr;
+  uint64_t inter_addr;
+  uint64_t proj_addr;
+  int32_t inter_mult;
+  uint8_t inter_shift;
+  uint8_t reserved_75[3];
+  uint32_t tag;
+  uint32_t reserved_7c;
+};
+
+/* FEATURE MAP ENTRY, one 64-bit word */
+#define VD_FMAP_BYTES 8u
+#define VD_FMAP_ALIGN 32u
+#define VD_FMAP_TABLE_SHIFT 0
+#define VD_FMAP_TABLE_MASK 0x00000000000000FFull
+#define VD_FMAP_BEATS_SHIFT 8
+#define VD_FMAP_BEATS_MASK 0x0000000000000F00ull
+#define VD_FMAP_RESERVED_SHIFT 12
+#define VD_FMAP_RESERVED_MASK 0x00000000FFFFF000ull
+#define VD_FMAP_OFFSET_SHIFT 32
+#define VD_FMAP_OFFSET_MASK 0xFFFFFFFF00000000ull
+
+/* TABLE DESCRIPTOR, byte offsets */
+#define VD_TD_BYTES 32u
+#define VD_TD_ALIGN 32u
+#define VD_TD_BASE 0u
+#define VD_TD_ROWS 8u
+#define VD_TD_SEED 16u
+#define VD_TD_MULT 24u
+#define VD_TD_SHIFT 28u
+#define VD_TD_FORMAT 29u
+#define VD_TD_POOLING 30u
+#define VD_TD_RESERVED 31u
+
+/* TABLE DESCRIPTOR format byte (byte 29) */
+#define VD_TD_FORMAT_BEATS_SHIFT 0
+#define VD_TD_FORMAT_BEATS_MASK 0x0Fu
+#define VD_TD_FORMAT_HASHED_SHIFT 4
+#define VD_TD_FORMAT_HASHED_MASK 0x10u
+#define VD_TD_FORMAT_POLICY_SHIFT 5
+#define VD_TD_FORMAT_POLICY_MASK 0x60u
+#define VD_TD_FORMAT_RESERVED_SHIFT 7
+#define VD_TD_FORMAT_RESERVED_MASK 0x80u
+
+/* TABLE DESCRIPTOR pooling byte (byte 30) */
+#define VD_TD_POOLING_MODE_SHIFT 0
+#define VD_TD_POOLING_MODE_MASK 0x03u
+#define VD_TD_POOLING_RESERVED_SHIFT 2
+#define VD_TD_POOLING_RESERVED_MASK 0x0Cu
+#define VD_TD_POOLING_CACHE_MASK_SHIFT 4
+#define VD_TD_POOLING_CACHE_MASK_MASK 0xF0u
+
+/* TABLE DESCRIPTOR encodings */
+#define VD_POLICY_ZERO 0u
+#define VD_POLICY_CLAMP 1u
+#define VD_POLICY_ERROR 2u
+#define VD_MODE_SUM 0u
+#define VD_MODE_WEIGHTED_SUM 1u
+#define VD_MODE_MEAN 2u
+#define VD_MODE_MAX 3u
+#define VD_TD_SHIFT_MAX 31u
+
+struct vd_table_desc {
+  uint64_t base;
+  uint64_t rows;
+  uint64_t seed;
+  int32_t mult;
+  uint8_t shift;
+  uint8_t format;
+  uint8_t pooling;
+  uint8_t reserved;
+};
+
+/* STATUS WORD */
+#define VD_SW_BYTES 4u
+#define VD_SW_BAD_LEN_SHIFT 0
+#define VD_SW_BAD_LEN_MASK 0x00000001u
+#define VD_SW_BAD_OFFSETS_SHIFT 1
+#define VD_SW_BAD_OFFSETS_MASK 0x00000002u
+#define VD_SW_BAD_TABLE_SHIFT 2
+#define VD_SW_BAD_TABLE_MASK 0x00000004u
+#define VD_SW_RANGE_SHIFT 3
+#define VD_SW_RANGE_MASK 0x00000008u
+#define VD_SW_FETCH_SHIFT 4
+#define VD_SW_FETCH_MASK 0x00000010u
+#define VD_SW_ROW_ERR_SHIFT 5
+#define VD_SW_ROW_ERR_MASK 0x00000020u
+#define VD_SW_ROW_TIMEOUT_SHIFT 6
+#define VD_SW_ROW_TIMEOUT_MASK 0x00000040u
+#define VD_SW_RESERVED_SHIFT 7
+#define VD_SW_RESERVED_MASK 0x0000FF80u
+#define VD_SW_SAT_SHIFT 16
+#define VD_SW_SAT_MASK 0xFFFF0000u
+#define VD_SW_CAUSE_MASK 0x0000007Fu
+
+/* STATUS RECORD, byte offsets */
+#define VD_SR_BYTES 32u
+#define VD_SR_ALIGN 32u
+#define VD_SR_TAG 0x00u
+#define VD_SR_RESULT 0x04u
+#define VD_SR_BAGS 0x08u
+#define VD_SR_BAD_BAGS 0x0Cu
+#define VD_SR_SAT 0x10u
+#define VD_SR_CYCLES 0x14u
+#define VD_SR_RING_INDEX 0x18u
+#define VD_SR_RESERVED 0x1Cu
+#define VD_SR_RESULT_CODE_SHIFT 0
+#define VD_SR_RESULT_CODE_MASK 0x000000FFu
+#define VD_SR_RING_INDEX_INDEX_SHIFT 0
+#define VD_SR_RING_INDEX_INDEX_MASK 0x0000FFFFu
+
+/* STATUS RECORD result codes */
+#define VD_RESULT_OK 0u
+#define VD_RESULT_BAGS_BAD 1u
+#define VD_RESULT_BAD_DESC 2u
+#define VD_RESULT_DESC_FETCH 3u
+#define VD_RESULT_WRITE_ERR 4u
+#define VD_RESULT_ABORTED 5u
+
+struct vd_status_record {
+  uint32_t tag;
+  uint32_t result;
+  uint32_t bags;
+  uint32_t bad_bags;
+  uint32_t sat;
+  uint32_t cycles;
+  uint32_t ring_index;
+  uint32_t reserved;
+};
+
+#endif
