@@ -579,7 +579,7 @@ Little-endian, 128 bytes. Addresses are byte addresses.
      - ``tag``
      - copied into the status record
 
-Offsets 0x0E, 0x3C, 0x75 to 0x77 and 0x7C to 0x7F are reserved and ignored.
+Offsets 0x3C, 0x75 to 0x77 and 0x7C to 0x7F are reserved and ignored.
 A descriptor that breaks any rule above, or whose feature map breaks a rule
 below, is a bad descriptor: no stream is read, nothing is written but the
 status record, and the result is BAD_DESC. An error response while reading

@@ -1,8 +1,8 @@
 // Synchronous first-word-fall-through FIFO in flops.
 module vd_fifo #(
-    parameter WIDTH = 32,
-    parameter DEPTH = 4,
-    parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter WIDTH   = 32,
+    parameter DEPTH   = 4,
+    parameter ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     parameter COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  wire               clk,
@@ -44,7 +44,9 @@ module vd_fifo #(
       if (pop) begin
         rd_ptr_reg <= (rd_ptr_reg == DEPTH[ADDR_W-1:0] - 1'b1) ? {ADDR_W{1'b0}} : rd_ptr_reg + 1'b1;
       end
-      case ({push, pop})
+      case ({
+        push, pop
+      })
         2'b10:   count_reg <= count_reg + 1'b1;
         2'b01:   count_reg <= count_reg - 1'b1;
         default: count_reg <= count_reg;

@@ -1,7 +1,7 @@
 // Two-port RAM wrapper, one write and one registered read port.
 module vd_ram_1r1w #(
-    parameter WIDTH = 32,
-    parameter DEPTH = 256,
+    parameter WIDTH  = 32,
+    parameter DEPTH  = 256,
     parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  wire              clk,

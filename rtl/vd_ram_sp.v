@@ -1,7 +1,7 @@
 // Single-port RAM wrapper with registered read.
 module vd_ram_sp #(
-    parameter WIDTH = 32,
-    parameter DEPTH = 256,
+    parameter WIDTH  = 32,
+    parameter DEPTH  = 256,
     parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  wire              clk,

@@ -44,16 +44,16 @@ module vd_top_sva #(
     logic [7:0]  cause;
   } bag_t;
 
-  bag_t        bags_q[$];
-  int unsigned reads_issued[NUM_SLOTS];
-  int unsigned reads_done[NUM_SLOTS];
-  int unsigned direct_done[NUM_SLOTS];
-  int unsigned last_pb_cycle[NUM_SLOTS];
+  bag_t        bags_q                                    [        $];
+  int unsigned reads_issued                              [NUM_SLOTS];
+  int unsigned reads_done                                [NUM_SLOTS];
+  int unsigned direct_done                               [NUM_SLOTS];
+  int unsigned last_pb_cycle                             [NUM_SLOTS];
   int unsigned cycle;
 
-  wire hdr_fire = fq_valid && fq_ready && fq_hdr;
-  wire rq_fire = rq_valid && rq_ready;
-  wire rt_fire = rt_valid && rt_ready;
+  wire         hdr_fire = fq_valid && fq_ready && fq_hdr;
+  wire         rq_fire = rq_valid && rq_ready;
+  wire         rt_fire = rt_valid && rt_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -144,7 +144,9 @@ module vd_top_sva #(
 
   a_rt_hold :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
-                   rt_valid && !rt_ready |=> rt_valid && $stable(rt_slot));
+                   rt_valid && !rt_ready |=> rt_valid && $stable(
+      rt_slot
+  ));
 
 endmodule
 
