@@ -12,7 +12,7 @@ TOP_F ?= rtl/vd_top.f
 SVA_F ?= dv/sva/sva.f
 SWEEP_MIN := -GNUM_SLOTS=16 -GNUM_READS=32
 
-TEST_LIST ?= dv/tests/tests.list
+TEST_LIST ?= dv/tests/tests.list $(wildcard dv/unit/*/tests.list) $(wildcard dv/tests/top.list)
 TEST_LONG_LIST ?= dv/tests/tests_long.list
 TEST_VERILATOR_LIST ?= dv/tests/tests_verilator.list
 KNOWN_ISSUES := dv/tests/known_issues.txt
@@ -73,7 +73,7 @@ lint-rtl: $(TOP_F) $(SVA_F)
 	@echo "lint passed"
 
 test:
-	$(RUN_TESTS) --list $(TEST_LIST) --log-dir $(BUILD)/test \
+	$(RUN_TESTS) $(addprefix --list ,$(TEST_LIST)) --log-dir $(BUILD)/test \
 	  --run '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)'
 
 test-long:
