@@ -1,0 +1,537 @@
+// Requantizer turning accumulator words into INT8 beats and status words.
+`include "vd_defines.vh"
+
+module vd_requant (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    /* verilator lint_off SYMRSVDWORD */
+    // port name shared by every unit of the top level
+    input  wire                     abort,
+    /* verilator lint_on SYMRSVDWORD */
+    output wire                     idle,
+    input  wire                     tbl_wr_valid,
+    input  wire                     tbl_wr_bank,
+    input  wire [    `VD_TBL_W-1:0] tbl_wr_index,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the multiplier and the shift of the record are kept here
+    input  wire [     `VD_TD_W-1:0] tbl_wr_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                     ro_valid,
+    output wire                     ro_ready,
+    input  wire [    `VD_ACC_W-1:0] ro_data,
+    input  wire [   `VD_BEAT_W-1:0] ro_beat,
+    input  wire                     ro_last,
+    input  wire                     ro_bank,
+    input  wire [    `VD_TBL_W-1:0] ro_table,
+    input  wire [   `VD_MODE_W-1:0] ro_mode,
+    input  wire [  `VD_BEATS_W-1:0] ro_beats,
+    input  wire [  `VD_CAUSE_W-1:0] ro_cause,
+    input  wire [    `VD_LEN_W-1:0] ro_count,
+    input  wire [   `VD_ADDR_W-1:0] ro_emb_addr,
+    input  wire [   `VD_ADDR_W-1:0] ro_stat_addr,
+    input  wire                     ro_job_last,
+    output wire                     wq_valid,
+    input  wire                     wq_ready,
+    output wire [`VD_BUSDATA_W-1:0] wq_data,
+    output wire                     wq_first,
+    output wire                     wq_last,
+    output wire                     wq_bank,
+    output wire [  `VD_BEATS_W-1:0] wq_beats,
+    output wire [   `VD_ADDR_W-1:0] wq_emb_addr,
+    output wire [   `VD_ADDR_W-1:0] wq_stat_addr,
+    output wire [             31:0] wq_status,
+    output wire                     wq_job_last
+);
+
+  // SIZES
+  localparam LANES = 32;
+  localparam LANE_W = 32;
+  localparam HALF_W = LANES * LANE_W;
+  localparam BYTE_W = 8;
+  localparam SHIFT_W = 5;
+  localparam MULT_W = 32;
+  localparam PP_W = 4 * 32;  // four partial products of one lane
+  localparam LOW_W = 34;  // low partial sum with its carries
+  localparam HIGH_W = 31;  // high partial sum modulo 2^31
+  localparam SUM_W = HIGH_W + 3;
+  localparam TABLE_W = MULT_W + SHIFT_W;
+  localparam TABLE_DEPTH = 2 * `VD_MAX_TABLES;
+  localparam RECIP_AW = 10;
+  localparam OUT_DEPTH = 8;  // beats in the pipeline and the output FIFO together
+  localparam OUT_CNT_W = 4;
+  localparam OUT_W = 1 + 1 + `VD_SAT_W + `VD_BUSDATA_W;
+  localparam HDR_DEPTH = 6;
+  localparam HDR_W = 1 + `VD_BEATS_W + 2 * `VD_ADDR_W + `VD_CAUSE_W + 1;
+  localparam HDR_JOB_LAST = 0;
+  localparam HDR_CAUSE = 1;
+  localparam HDR_STAT = HDR_CAUSE + `VD_CAUSE_W;
+  localparam HDR_EMB = HDR_STAT + `VD_ADDR_W;
+  localparam HDR_BEATS = HDR_EMB + `VD_ADDR_W;
+  localparam HDR_BANK = HDR_BEATS + `VD_BEATS_W;
+  localparam CTRL_FIRST = 0;  // first beat of the bag
+  localparam CTRL_LAST = 1;  // last beat of the bag
+  localparam CTRL_ZERO = 2;  // bag outputs zeros
+  localparam CTRL_W = 3;
+  localparam [LANE_W-1:0] INT32_MIN = 32'h8000_0000;
+  localparam [LANE_W-1:0] INT32_MAX = 32'h7fff_ffff;
+  localparam [LOW_W-1:0] NUDGE = 34'h0_4000_0000;
+
+  // MULTIPLY HELPERS
+  // A signed 32x32 product is built from four 17x17 partial products, then a
+  // low and a high partial sum, then a carry merge, one adder per stage.
+  function [PP_W-1:0] mul_partial;
+    input [31:0] a;
+    input [31:0] b;
+    reg signed [16:0] a_lo;
+    reg signed [16:0] a_hi;
+    reg signed [16:0] b_lo;
+    reg signed [16:0] b_hi;
+    reg signed [31:0] p_ll;
+    reg signed [31:0] p_lh;
+    reg signed [31:0] p_hl;
+    reg signed [31:0] p_hh;
+    begin
+      a_lo = {1'b0, a[15:0]};
+      a_hi = {a[31], a[31:16]};
+      b_lo = {1'b0, b[15:0]};
+      b_hi = {b[31], b[31:16]};
+      p_ll = a_lo * b_lo;
+      p_lh = a_lo * b_hi;
+      p_hl = a_hi * b_lo;
+      p_hh = a_hi * b_hi;
+      mul_partial = {p_hh, p_hl, p_lh, p_ll};
+    end
+  endfunction
+
+  // Only bits 62:31 of (a * b + 2^30) are kept, which equals the truncating
+  // division of the specification for both signs of the product. The sums
+  // keep high[30:0] and low[33:31].
+  /* verilator lint_off UNUSEDSIGNAL */
+  // bits below 31 of the low sum only carry into the result
+  function [SUM_W-1:0] mul_sum;
+    input [PP_W-1:0] pp;
+    reg [ LOW_W-1:0] low;
+    reg [HIGH_W-1:0] high;
+    begin
+      low = {2'b00, pp[31:0]} + NUDGE + {2'b00, pp[47:32], 16'h0000} + {2'b00, pp[79:64], 16'h0000};
+      high = pp[126:96] + {{15{pp[63]}}, pp[63:48]} + {{15{pp[95]}}, pp[95:80]};
+      mul_sum = {high, low[LOW_W-1:LOW_W-3]};
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function [LANE_W-1:0] mul_final;
+    input [SUM_W-1:0] sums;
+    input special;
+    reg [HIGH_W-1:0] high;
+    begin
+      high = sums[SUM_W-1:3] + {29'd0, sums[2:1]};
+      mul_final = special ? INT32_MAX : {high, sums[0]};
+    end
+  endfunction
+
+  // TABLE COPY
+  wire               table_rd_en;
+  wire [TABLE_W-1:0] table_rd_data;
+  wire [ MULT_W-1:0] table_mult;
+  wire [SHIFT_W-1:0] table_shift;
+
+  vd_ram_1r1w #(
+      .WIDTH(TABLE_W),
+      .DEPTH(TABLE_DEPTH)
+  ) u_table (
+      .clk    (clk),
+      .wr_en  (tbl_wr_valid),
+      .wr_addr({tbl_wr_bank, tbl_wr_index}),
+      .wr_data({tbl_wr_data[`VD_TD_SHIFT], tbl_wr_data[`VD_TD_MULT]}),
+      .rd_en  (table_rd_en),
+      .rd_addr({ro_bank, ro_table}),
+      .rd_data(table_rd_data)
+  );
+
+  assign table_mult  = table_rd_data[MULT_W-1:0];
+  assign table_shift = table_rd_data[TABLE_W-1:MULT_W];
+
+  // RECIPROCAL ROM
+  wire [        31:0] recip_data;
+  wire [RECIP_AW-1:0] recip_addr;
+
+  assign recip_addr = ro_count[RECIP_AW-1:0] - 1'b1;
+
+  vd_rom_recip u_recip (
+      .clk (clk),
+      .en  (table_rd_en),
+      .addr(recip_addr),
+      .data(recip_data)
+  );
+
+  // INPUT WORD
+  reg                  word_valid_reg;
+  reg                  word_half_reg;  // 1 once the low half has gone
+  reg  [`VD_ACC_W-1:0] word_data_reg;
+  reg                  word_first_reg;
+  reg                  word_last_reg;
+  reg                  word_zero_reg;  // flagged or empty bag
+  wire                 word_accept;
+  wire                 issue;
+  wire                 head_first;
+
+  // BAG CONTEXT LOOKUP
+  // The multiplier of the bag at the head of the readout is looked up while
+  // the previous word is still being issued, so only mean bags can stall.
+  reg                  launched_reg;
+  reg                  look_valid_reg;
+  reg                  look_mean_reg;
+  reg                  mean_valid_reg;
+  reg  [   MULT_W-1:0] mean_mult_reg;
+  reg  [   MULT_W-1:0] mean_recip_reg;
+  reg  [  SHIFT_W-1:0] mean_shift_reg;
+  reg                  mean_pp_valid_reg;
+  reg  [     PP_W-1:0] mean_pp_reg;
+  reg                  mean_special_reg;
+  reg  [  SHIFT_W-1:0] mean_pp_shift_reg;
+  reg                  mean_sum_valid_reg;
+  reg  [    SUM_W-1:0] mean_sum_reg;
+  reg                  mean_sum_special_reg;
+  reg  [  SHIFT_W-1:0] mean_sum_shift_reg;
+  reg                  pend_valid_reg;
+  reg  [   MULT_W-1:0] pend_mult_reg;
+  reg  [  SHIFT_W-1:0] pend_shift_reg;
+  reg  [   MULT_W-1:0] cur_mult_reg;
+  reg  [  SHIFT_W-1:0] cur_shift_reg;
+  wire                 lookup_free;
+  wire                 pend_take;
+
+  assign head_first = (ro_beat == {`VD_BEAT_W{1'b0}});
+  assign pend_take = issue && word_first_reg && !word_half_reg;
+  assign lookup_free = !look_valid_reg && !mean_valid_reg && !mean_pp_valid_reg &&
+                       !mean_sum_valid_reg && (!pend_valid_reg || pend_take);
+  assign table_rd_en = ro_valid && head_first && !launched_reg && lookup_free && !abort;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      launched_reg       <= 1'b0;
+      look_valid_reg     <= 1'b0;
+      mean_valid_reg     <= 1'b0;
+      mean_pp_valid_reg  <= 1'b0;
+      mean_sum_valid_reg <= 1'b0;
+      pend_valid_reg     <= 1'b0;
+    end else begin
+      if (word_accept) begin
+        launched_reg <= 1'b0;
+      end else if (table_rd_en) begin
+        launched_reg <= 1'b1;
+      end
+      look_valid_reg     <= table_rd_en;
+      mean_valid_reg     <= look_valid_reg && look_mean_reg;
+      mean_pp_valid_reg  <= mean_valid_reg;
+      mean_sum_valid_reg <= mean_pp_valid_reg;
+      if ((look_valid_reg && !look_mean_reg) || mean_sum_valid_reg) begin
+        pend_valid_reg <= 1'b1;
+      end else if (pend_take) begin
+        pend_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (table_rd_en) begin
+      look_mean_reg <= (ro_mode == `VD_MODE_MEAN);
+    end
+    if (look_valid_reg) begin
+      mean_mult_reg  <= table_mult;
+      mean_recip_reg <= recip_data;
+      mean_shift_reg <= table_shift;
+    end
+    if (mean_valid_reg) begin
+      mean_pp_reg       <= mul_partial(mean_mult_reg, mean_recip_reg);
+      mean_special_reg  <= (mean_mult_reg == INT32_MIN) && (mean_recip_reg == INT32_MIN);
+      mean_pp_shift_reg <= mean_shift_reg;
+    end
+    if (mean_pp_valid_reg) begin
+      mean_sum_reg         <= mul_sum(mean_pp_reg);
+      mean_sum_special_reg <= mean_special_reg;
+      mean_sum_shift_reg   <= mean_pp_shift_reg;
+    end
+    if (look_valid_reg && !look_mean_reg) begin
+      pend_mult_reg  <= table_mult;
+      pend_shift_reg <= table_shift;
+    end else if (mean_sum_valid_reg) begin
+      pend_mult_reg  <= mul_final(mean_sum_reg, mean_sum_special_reg);
+      pend_shift_reg <= mean_sum_shift_reg;
+    end
+    if (pend_take) begin
+      cur_mult_reg  <= pend_mult_reg;
+      cur_shift_reg <= pend_shift_reg;
+    end
+  end
+
+  // HEADER FIFO
+  wire             hdr_in_ready;
+  wire             hdr_out_valid;
+  wire [HDR_W-1:0] hdr_out_data;
+  wire             hdr_push;
+  wire             hdr_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // fill level read by the bound assertions only
+  wire [      2:0] hdr_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign hdr_push = word_accept && head_first;
+
+  vd_fifo #(
+      .WIDTH(HDR_W),
+      .DEPTH(HDR_DEPTH)
+  ) u_hdr_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (abort),
+      .in_valid (hdr_push),
+      .in_ready (hdr_in_ready),
+      .in_data  ({ro_bank, ro_beats, ro_emb_addr, ro_stat_addr, ro_cause, ro_job_last}),
+      .out_valid(hdr_out_valid),
+      .out_ready(hdr_pop),
+      .out_data (hdr_out_data),
+      .count    (hdr_count)
+  );
+
+  // WORD ACCEPT AND HALF ISSUE
+  reg  [OUT_CNT_W-1:0] out_used_reg;
+  wire                 credit_ok;
+  wire                 word_free;
+
+  assign credit_ok = (out_used_reg != OUT_DEPTH[OUT_CNT_W-1:0]);
+  assign issue = word_valid_reg && credit_ok &&
+                 (!word_first_reg || word_half_reg || pend_valid_reg);
+  assign word_free = !word_valid_reg || (issue && word_half_reg);
+  assign ro_ready = word_free && (!head_first || (launched_reg && hdr_in_ready));
+  assign word_accept = ro_valid && ro_ready && !abort;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      word_valid_reg <= 1'b0;
+      word_half_reg  <= 1'b0;
+    end else begin
+      if (word_accept) begin
+        word_valid_reg <= 1'b1;
+        word_half_reg  <= 1'b0;
+      end else if (issue) begin
+        word_valid_reg <= !word_half_reg;
+        word_half_reg  <= !word_half_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (word_accept) begin
+      word_data_reg  <= ro_data;
+      word_first_reg <= head_first;
+      word_last_reg  <= ro_last;
+      word_zero_reg  <= (ro_cause != {`VD_CAUSE_W{1'b0}}) || (ro_count == {`VD_LEN_W{1'b0}});
+    end
+  end
+
+  // LANE PIPELINE CONTROL
+  reg                stage1_valid_reg;
+  reg                stage2_valid_reg;
+  reg                stage3_valid_reg;
+  reg                stage4_valid_reg;
+  reg                stage5_valid_reg;
+  reg  [ CTRL_W-1:0] stage1_ctrl_reg;
+  reg  [ CTRL_W-1:0] stage2_ctrl_reg;
+  reg  [ CTRL_W-1:0] stage3_ctrl_reg;
+  reg  [ CTRL_W-1:0] stage4_ctrl_reg;
+  reg  [ CTRL_W-1:0] stage5_ctrl_reg;
+  reg  [SHIFT_W-1:0] stage1_shift_reg;
+  reg  [SHIFT_W-1:0] stage2_shift_reg;
+  reg  [SHIFT_W-1:0] stage3_shift_reg;
+  wire [ MULT_W-1:0] issue_mult;
+  wire [SHIFT_W-1:0] issue_shift;
+  wire [ HALF_W-1:0] issue_lanes;
+
+  assign issue_mult = pend_take ? pend_mult_reg : cur_mult_reg;
+  assign issue_shift = pend_take ? pend_shift_reg : cur_shift_reg;
+  assign issue_lanes = word_half_reg ? word_data_reg[2*HALF_W-1:HALF_W] : word_data_reg[HALF_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      stage1_valid_reg <= 1'b0;
+      stage2_valid_reg <= 1'b0;
+      stage3_valid_reg <= 1'b0;
+      stage4_valid_reg <= 1'b0;
+      stage5_valid_reg <= 1'b0;
+    end else begin
+      stage1_valid_reg <= issue;
+      stage2_valid_reg <= stage1_valid_reg;
+      stage3_valid_reg <= stage2_valid_reg;
+      stage4_valid_reg <= stage3_valid_reg;
+      stage5_valid_reg <= stage4_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    stage1_ctrl_reg[CTRL_FIRST] <= pend_take;
+    stage1_ctrl_reg[CTRL_LAST] <= word_last_reg && word_half_reg;
+    stage1_ctrl_reg[CTRL_ZERO] <= word_zero_reg;
+    stage1_shift_reg <= issue_shift;
+    stage2_ctrl_reg <= stage1_ctrl_reg;
+    stage2_shift_reg <= stage1_shift_reg;
+    stage3_ctrl_reg <= stage2_ctrl_reg;
+    stage3_shift_reg <= stage2_shift_reg;
+    stage4_ctrl_reg <= stage3_ctrl_reg;
+    stage5_ctrl_reg <= stage4_ctrl_reg;
+  end
+
+  // LANES
+  wire [LANES*BYTE_W-1:0] stage5_bytes;
+  wire [       LANES-1:0] stage5_sat;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      reg  [  PP_W-1:0] pp_reg;
+      reg               special_reg;
+      reg  [ SUM_W-1:0] sum_reg;
+      reg               sum_special_reg;
+      reg  [LANE_W-1:0] value_reg;
+      reg  [LANE_W-1:0] shifted_reg;
+      reg               round_up_reg;
+      reg  [BYTE_W-1:0] byte_reg;
+      reg               sat_reg;
+      wire [LANE_W-1:0] acc;
+      wire [LANE_W-1:0] mask;
+      wire [LANE_W-1:0] rem;
+      wire [LANE_W-1:0] threshold;
+      wire [LANE_W-1:0] rounded;
+      wire              over;
+      wire              under;
+
+      assign acc = issue_lanes[lane*LANE_W+:LANE_W];
+
+      // doubling high multiply
+      always @(posedge clk) begin
+        pp_reg          <= mul_partial(acc, issue_mult);
+        special_reg     <= (acc == INT32_MIN) && (issue_mult == INT32_MIN);
+        sum_reg         <= mul_sum(pp_reg);
+        sum_special_reg <= special_reg;
+        value_reg       <= mul_final(sum_reg, sum_special_reg);
+      end
+
+      // rounding shift
+      assign mask      = ~({LANE_W{1'b1}} << stage3_shift_reg);
+      assign rem       = value_reg & mask;
+      assign threshold = (mask >> 1) + {31'd0, value_reg[LANE_W-1]};
+
+      always @(posedge clk) begin
+        shifted_reg  <= $signed(value_reg) >>> stage3_shift_reg;
+        round_up_reg <= (rem > threshold);
+      end
+
+      // saturation
+      assign rounded = shifted_reg + {31'd0, round_up_reg};
+      assign over    = !rounded[LANE_W-1] && (rounded[LANE_W-2:BYTE_W-1] != {(LANE_W-BYTE_W){1'b0}});
+      assign under   = rounded[LANE_W-1] && (rounded[LANE_W-2:BYTE_W-1] != {(LANE_W-BYTE_W){1'b1}});
+
+      always @(posedge clk) begin
+        if (stage4_ctrl_reg[CTRL_ZERO]) begin
+          byte_reg <= {BYTE_W{1'b0}};
+          sat_reg  <= 1'b0;
+        end else begin
+          byte_reg <= over ? 8'h7f : (under ? 8'h80 : rounded[BYTE_W-1:0]);
+          sat_reg  <= over || under;
+        end
+      end
+
+      assign stage5_bytes[lane*BYTE_W+:BYTE_W] = byte_reg;
+      assign stage5_sat[lane] = sat_reg;
+    end
+  endgenerate
+
+  // SATURATION COUNT
+  reg     [`VD_SAT_W-1:0] sat_count_reg;
+  reg     [          5:0] sat_lanes;
+  wire    [`VD_SAT_W-1:0] sat_total;
+  integer                 index;
+
+  always @(*) begin
+    sat_lanes = 6'd0;
+    for (index = 0; index < LANES; index = index + 1) begin
+      sat_lanes = sat_lanes + {5'd0, stage5_sat[index]};
+    end
+  end
+
+  assign sat_total = (stage5_ctrl_reg[CTRL_FIRST] ? {`VD_SAT_W{1'b0}} : sat_count_reg) +
+                     {{(`VD_SAT_W - 6) {1'b0}}, sat_lanes};
+
+  always @(posedge clk) begin
+    if (stage5_valid_reg) begin
+      sat_count_reg <= sat_total;
+    end
+  end
+
+  // OUTPUT FIFO
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the credit count keeps this FIFO from filling, which the assertions check
+  wire             out_in_ready;
+  wire [      3:0] out_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire             out_valid;
+  wire [OUT_W-1:0] out_data;
+  wire             out_pop;
+
+  vd_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(abort),
+      .in_valid(stage5_valid_reg),
+      .in_ready(out_in_ready),
+      .in_data({stage5_ctrl_reg[CTRL_FIRST], stage5_ctrl_reg[CTRL_LAST], sat_total, stage5_bytes}),
+      .out_valid(out_valid),
+      .out_ready(wq_ready),
+      .out_data(out_data),
+      .count(out_count)
+  );
+
+  assign out_pop = out_valid && wq_ready;
+  assign hdr_pop = out_pop && wq_last;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      out_used_reg <= {OUT_CNT_W{1'b0}};
+    end else begin
+      case ({
+        issue, out_pop
+      })
+        2'b10:   out_used_reg <= out_used_reg + 1'b1;
+        2'b01:   out_used_reg <= out_used_reg - 1'b1;
+        default: out_used_reg <= out_used_reg;
+      endcase
+    end
+  end
+
+  // OUTPUTS
+  assign wq_valid = out_valid;
+  assign wq_first = out_data[OUT_W-1];
+  assign wq_last = out_data[OUT_W-2];
+  assign wq_data = out_data[`VD_BUSDATA_W-1:0];
+  assign wq_bank = hdr_out_data[HDR_BANK];
+  assign wq_beats = hdr_out_data[HDR_BEATS+:`VD_BEATS_W];
+  assign wq_emb_addr = hdr_out_data[HDR_EMB+:`VD_ADDR_W];
+  assign wq_stat_addr = hdr_out_data[HDR_STAT+:`VD_ADDR_W];
+  assign wq_job_last = hdr_out_data[HDR_JOB_LAST];
+  assign wq_status = {
+    {(16 - `VD_SAT_W) {1'b0}},
+    out_data[`VD_BUSDATA_W+:`VD_SAT_W],
+    8'h00,
+    hdr_out_data[HDR_CAUSE+:`VD_CAUSE_W]
+  };
+
+  assign idle = !word_valid_reg && !launched_reg && !look_valid_reg && !mean_valid_reg &&
+                !mean_pp_valid_reg && !mean_sum_valid_reg && !pend_valid_reg &&
+                !stage1_valid_reg && !stage2_valid_reg && !stage3_valid_reg &&
+                !stage4_valid_reg && !stage5_valid_reg && !out_valid && !hdr_out_valid;
+
+endmodule
