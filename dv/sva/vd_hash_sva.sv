@@ -1,0 +1,113 @@
+`include "vd_defines.vh"
+
+module vd_hash_sva #(
+    parameter OUT_DEPTH = 32,
+    parameter PEND_W = 6
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire abort,
+    input wire idle,
+
+    input wire                 tbl_wr_valid,
+    input wire                 tbl_wr_bank,
+    input wire [`VD_TBL_W-1:0] tbl_wr_index,
+    input wire                 table_rd_en,
+    input wire [  `VD_TBL_W:0] table_rd_addr,
+
+    input wire hq_valid,
+    input wire hq_ready,
+
+    input wire                   rq_valid,
+    input wire                   rq_ready,
+    input wire [ `VD_SLOT_W-1:0] rq_slot,
+    input wire [  `VD_GEN_W-1:0] rq_gen,
+    input wire                   rq_bank,
+    input wire [  `VD_TBL_W-1:0] rq_table,
+    input wire [  `VD_ROW_W-1:0] rq_row,
+    input wire [ `VD_ADDR_W-1:0] rq_addr,
+    input wire [`VD_BEATS_W-1:0] rq_beats,
+    input wire [  `VD_WGT_W-1:0] rq_weight,
+    input wire [ `VD_MODE_W-1:0] rq_mode,
+    input wire [  `VD_SET_W-1:0] rq_set,
+
+    input wire                   hc_valid,
+    input wire [`VD_CAUSE_W-1:0] hc_cause,
+    input wire                   hc_zero,
+
+    input wire              fifo_push,
+    input wire              fifo_in_ready,
+    input wire [PEND_W-1:0] fifo_count,
+    input wire [PEND_W-1:0] inflight_reg
+);
+
+  localparam [`VD_CAUSE_W-1:0] OUTCOME_CAUSES = (1 << `VD_CAUSE_BAD_TABLE) |
+      (1 << `VD_CAUSE_RANGE) | (1 << `VD_CAUSE_FETCH);
+  localparam [PEND_W:0] CREDITS = OUT_DEPTH;
+
+  // PAYLOAD AND HELPERS
+  wire [`VD_SLOT_W+`VD_GEN_W+1+`VD_TBL_W+`VD_ROW_W+`VD_ADDR_W+`VD_BEATS_W+`VD_WGT_W+`VD_MODE_W+`VD_SET_W-1:0]
+      rq_payload;
+  wire [PEND_W:0] credits_used;
+  wire rq_waiting;
+  wire cause_single;
+  wire zero_single;
+
+  assign rq_payload = {
+    rq_slot, rq_gen, rq_bank, rq_table, rq_row, rq_addr, rq_beats, rq_weight, rq_mode, rq_set
+  };
+  assign credits_used = {1'b0, inflight_reg} + {1'b0, fifo_count};
+  assign rq_waiting = rq_valid && !rq_ready && !abort;
+  assign cause_single = !hc_zero && $onehot(hc_cause) && (hc_cause & ~OUTCOME_CAUSES) == '0;
+  assign zero_single = hc_zero && hc_cause == '0;
+
+  // READ HANDSHAKE
+  // An abort flushes the FIFO, so it is the one legal way for a read to disappear.
+  rq_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_waiting |=> rq_valid);
+
+  rq_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_waiting |=> $stable(rq_payload));
+
+  outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {hq_valid, rq_valid, hc_valid, hq_ready, idle}
+  ));
+
+  rq_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_valid |-> rq_beats >= 4'd1 && rq_beats <= 4'd8 && rq_addr[5:0] == 6'd0);
+
+  // OUTPUT FIFO AND CREDITS
+  fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_in_ready);
+
+  fifo_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_valid |-> fifo_count != '0);
+
+  credits_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) credits_used <= CREDITS);
+
+  // OUTCOMES
+  outcome_single :
+  assert property (@(posedge clk) disable iff (!rst_n) hc_valid |-> zero_single || cause_single);
+
+  // TABLE COPY
+  // A bank is rewritten only while none of its items is in flight.
+  table_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(tbl_wr_valid && table_rd_en && {tbl_wr_bank, tbl_wr_index} == table_rd_addr));
+
+  // ABORT AND IDLE
+  abort_to_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |=> idle);
+
+  idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !rq_valid && !hc_valid);
+
+endmodule
+
+bind vd_hash vd_hash_sva #(
+    .OUT_DEPTH(OUT_DEPTH),
+    .PEND_W   (PEND_W)
+) u_sva (.*);

@@ -1,0 +1,603 @@
+// Hash unit turning stamped ID items into row reads or outcomes without a read.
+`include "vd_defines.vh"
+
+module vd_hash #(
+    parameter CACHE_KB = 256  // 0, 64 or 256
+) (
+    input  wire clk,
+    input  wire rst_n,
+    /* verilator lint_off SYMRSVDWORD */
+    // port name shared by every unit of the top level
+    input  wire abort,
+    /* verilator lint_on SYMRSVDWORD */
+    output wire idle,
+
+    // table copy writes
+    input wire                 tbl_wr_valid,
+    input wire                 tbl_wr_bank,
+    input wire [`VD_TBL_W-1:0] tbl_wr_index,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // multiplier, shift and mode of the record belong to the requantizer
+    input wire [ `VD_TD_W-1:0] tbl_wr_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // stamped items
+    input  wire                  hq_valid,
+    output wire                  hq_ready,
+    input  wire [`VD_SLOT_W-1:0] hq_slot,
+    input  wire [ `VD_GEN_W-1:0] hq_gen,
+    input  wire                  hq_bank,
+    input  wire [ `VD_TBL_W-1:0] hq_table,
+    input  wire [`VD_MODE_W-1:0] hq_mode,
+    input  wire [ `VD_KEY_W-1:0] hq_key,
+    input  wire [ `VD_WGT_W-1:0] hq_weight,
+    input  wire                  hq_flag,
+
+    // row reads
+    output wire                   rq_valid,
+    input  wire                   rq_ready,
+    output wire [ `VD_SLOT_W-1:0] rq_slot,
+    output wire [  `VD_GEN_W-1:0] rq_gen,
+    output wire                   rq_bank,
+    output wire [  `VD_TBL_W-1:0] rq_table,
+    output wire [  `VD_ROW_W-1:0] rq_row,
+    output wire [ `VD_ADDR_W-1:0] rq_addr,
+    output wire [`VD_BEATS_W-1:0] rq_beats,
+    output wire [  `VD_WGT_W-1:0] rq_weight,
+    output wire [ `VD_MODE_W-1:0] rq_mode,
+    output wire [  `VD_SET_W-1:0] rq_set,
+
+    // outcomes without a read
+    output wire                   hc_valid,
+    output wire [ `VD_SLOT_W-1:0] hc_slot,
+    output wire [  `VD_GEN_W-1:0] hc_gen,
+    output wire [`VD_CAUSE_W-1:0] hc_cause,
+    output wire                   hc_zero
+);
+
+  // CONSTANTS
+  localparam [63:0] MIX1 = 64'hBF58_476D_1CE4_E5B9;
+  localparam [63:0] MIX2 = 64'h94D0_49BB_1331_11EB;
+  localparam [63:0] GOLDEN = 64'h9E37_79B9_7F4A_7C15;
+
+  localparam BANKS = 2;
+  localparam TABLES = `VD_MAX_TABLES;
+  localparam TRAM_DEPTH = BANKS * TABLES;
+  localparam TRAM_ADDR_W = 1 + `VD_TBL_W;
+
+  localparam LINE_SHIFT = 6;  // 64-byte row beats
+  localparam BASE_W = `VD_ADDR_W - LINE_SHIFT;  // base address in beats
+  localparam SCALED_W = `VD_ROW_W + 3;  // row times beats, beats up to 8
+  localparam BASE_UPPER_W = BASE_W - SCALED_W;
+  localparam HALF_W = 32;
+  localparam SET_PART_W = 16 + `VD_SETS_W;
+
+  // sets per way for each line length, from W = CACHE_KB * 1024 / (4 * 64) beats per way
+  localparam WAY_BEATS = CACHE_KB * 4;
+  localparam [`VD_SETS_W-1:0] SETS_L1 = WAY_BEATS / 1;
+  localparam [`VD_SETS_W-1:0] SETS_L2 = WAY_BEATS / 2;
+  localparam [`VD_SETS_W-1:0] SETS_L3 = WAY_BEATS / 3;
+  localparam [`VD_SETS_W-1:0] SETS_L4 = WAY_BEATS / 4;
+  localparam [`VD_SETS_W-1:0] SETS_L5 = WAY_BEATS / 5;
+  localparam [`VD_SETS_W-1:0] SETS_L6 = WAY_BEATS / 6;
+  localparam [`VD_SETS_W-1:0] SETS_L7 = WAY_BEATS / 7;
+  localparam [`VD_SETS_W-1:0] SETS_L8 = WAY_BEATS / 8;
+
+  // pipeline stages, counted in cycles after the item is accepted
+  localparam MUL_LATENCY = 4;
+  localparam ST_FOLD = 2;
+  localparam ST_SHIFT1 = ST_FOLD + MUL_LATENCY + 1;
+  localparam ST_SHIFT2 = ST_SHIFT1 + MUL_LATENCY + 1;
+  localparam ST_REDUCE_OUT = ST_SHIFT2 + MUL_LATENCY;
+  localparam ST_ROW = ST_REDUCE_OUT + 1;
+  localparam ST_SCALE = ST_ROW + 1;
+  localparam ST_ADDR = ST_SCALE + 1;
+  localparam ST_SET_OUT = ST_ROW + MUL_LATENCY;
+  localparam ST_SET_PART = ST_SET_OUT + 1;
+
+  // Every item in flight may still need a FIFO entry, so the FIFO covers the whole pipeline.
+  localparam OUT_DEPTH = 32;
+  localparam PEND_W = $clog2(OUT_DEPTH + 1);
+
+  // item fields that travel to the FIFO
+  localparam ITEM_W = `VD_SLOT_W + `VD_GEN_W + 1 + `VD_TBL_W + `VD_MODE_W + `VD_WGT_W + `VD_BEATS_W;
+  localparam ITEM_BEATS_LSB = 0;
+  localparam ITEM_TABLE_LSB = `VD_BEATS_W + `VD_WGT_W + `VD_MODE_W;
+  localparam ITEM_GEN_LSB = ITEM_TABLE_LSB + `VD_TBL_W + 1;
+  localparam ITEM_SLOT_LSB = ITEM_GEN_LSB + `VD_GEN_W;
+  localparam BASE_PIPE_W = BASE_W + BASE_UPPER_W;
+  localparam DIRECT_W = 1 + `VD_ROW_W;
+  localparam RQ_W = ITEM_W + `VD_ROW_W + BASE_W + `VD_SET_W;
+
+  // table record fields kept in the copy
+  localparam TREC_W = 1 + BASE_W + `VD_RCNT_W + 64 + `VD_BEATS_W + 1 + `VD_POL_W;
+
+  integer                   k;
+
+  // TABLE COPY
+  wire                      table_wr_en = tbl_wr_valid;
+  wire    [TRAM_ADDR_W-1:0] table_wr_addr = {tbl_wr_bank, tbl_wr_index};
+  wire    [     TREC_W-1:0] table_wr_word;
+  wire                      table_rd_en;
+  wire    [TRAM_ADDR_W-1:0] table_rd_addr = {hq_bank, hq_table};
+  wire    [     TREC_W-1:0] table_rd_word;
+
+  wire                      rec_valid;
+  wire    [     BASE_W-1:0] rec_base;
+  wire    [ `VD_RCNT_W-1:0] rec_rows;
+  wire    [           63:0] rec_seed;
+  wire    [`VD_BEATS_W-1:0] rec_beats;
+  wire                      rec_hashed;
+  wire    [  `VD_POL_W-1:0] rec_policy;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a legal base is 64-byte aligned, so its low bits are dropped
+  wire    [ `VD_ADDR_W-1:0] wr_base = tbl_wr_data[`VD_TD_BASE];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign table_wr_word = {
+    tbl_wr_data[`VD_TD_VALID],
+    wr_base[`VD_ADDR_W-1:LINE_SHIFT],
+    tbl_wr_data[`VD_TD_ROWS],
+    tbl_wr_data[`VD_TD_SEED],
+    tbl_wr_data[`VD_TD_BEATS],
+    tbl_wr_data[`VD_TD_HASHED],
+    tbl_wr_data[`VD_TD_POLICY]
+  };
+
+  assign {rec_valid, rec_base, rec_rows, rec_seed, rec_beats, rec_hashed, rec_policy} =
+      table_rd_word;
+
+  vd_ram_1r1w #(
+      .WIDTH(TREC_W),
+      .DEPTH(TRAM_DEPTH)
+  ) u_table_ram (
+      .clk    (clk),
+      .wr_en  (table_wr_en),
+      .wr_addr(table_wr_addr),
+      .wr_data(table_wr_word),
+      .rd_en  (table_rd_en),
+      .rd_addr(table_rd_addr),
+      .rd_data(table_rd_word)
+  );
+
+  // LINE LENGTH PER BANK
+  // A bank load starts at index 0, so that write restarts the running maximum.
+  reg  [`VD_BEATS_W-1:0] line_beats_reg[0:BANKS-1];
+  wire [`VD_BEATS_W-1:0] wr_line_beats;
+
+  assign wr_line_beats = (tbl_wr_data[`VD_TD_VALID] && (tbl_wr_data[`VD_TD_MASK] != 0)) ?
+      tbl_wr_data[`VD_TD_BEATS] : {`VD_BEATS_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      line_beats_reg[0] <= {`VD_BEATS_W{1'b0}};
+      line_beats_reg[1] <= {`VD_BEATS_W{1'b0}};
+    end else if (tbl_wr_valid) begin
+      if (tbl_wr_index == {`VD_TBL_W{1'b0}} || wr_line_beats > line_beats_reg[tbl_wr_bank]) begin
+        line_beats_reg[tbl_wr_bank] <= wr_line_beats;
+      end
+    end
+  end
+
+  function [`VD_SETS_W-1:0] sets_for_line;
+    input [`VD_BEATS_W-1:0] line_beats;
+    begin
+      case (line_beats)
+        4'd1: sets_for_line = SETS_L1;
+        4'd2: sets_for_line = SETS_L2;
+        4'd3: sets_for_line = SETS_L3;
+        4'd4: sets_for_line = SETS_L4;
+        4'd5: sets_for_line = SETS_L5;
+        4'd6: sets_for_line = SETS_L6;
+        4'd7: sets_for_line = SETS_L7;
+        4'd8: sets_for_line = SETS_L8;
+        default: sets_for_line = {`VD_SETS_W{1'b0}};
+      endcase
+    end
+  endfunction
+
+  // CREDITS
+  // An item holds a credit from its acceptance until it leaves without a read or sits in the FIFO.
+  reg  [PEND_W-1:0] inflight_reg;
+  wire [PEND_W-1:0] fifo_count;
+  wire              accept = hq_valid && hq_ready;
+  wire              early_exit;  // item leaves at the classify stage without a read
+  wire              fifo_push;
+  wire              fifo_take;
+
+  assign hq_ready    = (inflight_reg + fifo_count) < OUT_DEPTH[PEND_W-1:0];
+  assign table_rd_en = accept;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      inflight_reg <= {PEND_W{1'b0}};
+    end else begin
+      inflight_reg <= inflight_reg + {{(PEND_W - 1) {1'b0}}, accept} -
+          {{(PEND_W - 1) {1'b0}}, early_exit} - {{(PEND_W - 1) {1'b0}}, fifo_take};
+    end
+  end
+
+  // STAGE 1 TABLE READ
+  reg                  s1_valid_reg;
+  reg [`VD_SLOT_W-1:0] s1_slot_reg;
+  reg [ `VD_GEN_W-1:0] s1_gen_reg;
+  reg                  s1_bank_reg;
+  reg [ `VD_TBL_W-1:0] s1_table_reg;
+  reg [`VD_MODE_W-1:0] s1_mode_reg;
+  reg [ `VD_KEY_W-1:0] s1_key_reg;
+  reg [ `VD_WGT_W-1:0] s1_weight_reg;
+  reg                  s1_flag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      s1_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= accept;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      s1_slot_reg   <= hq_slot;
+      s1_gen_reg    <= hq_gen;
+      s1_bank_reg   <= hq_bank;
+      s1_table_reg  <= hq_table;
+      s1_mode_reg   <= hq_mode;
+      s1_key_reg    <= hq_key;
+      s1_weight_reg <= hq_weight;
+      s1_flag_reg   <= hq_flag;
+    end
+  end
+
+  // STAGE 2 SEED FOLD AND RANGE
+  wire [           63:0] seeded = s1_key_reg ^ rec_seed;
+
+  reg                    s2_valid_reg;
+  reg  [     ITEM_W-1:0] s2_item_reg;
+  reg  [           63:0] s2_fold_reg;
+  reg                    s2_in_range_reg;
+  reg  [  `VD_ROW_W-1:0] s2_key_row_reg;
+  reg  [  `VD_ROW_W-1:0] s2_last_row_reg;
+  reg  [ `VD_RCNT_W-1:0] s2_rows_reg;
+  reg                    s2_table_ok_reg;
+  reg                    s2_hashed_reg;
+  reg  [  `VD_POL_W-1:0] s2_policy_reg;
+  reg                    s2_flag_reg;
+  reg  [BASE_PIPE_W-1:0] s2_base_reg;
+  reg  [ `VD_SETS_W-1:0] s2_sets_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= s1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_valid_reg) begin
+      s2_item_reg <= {
+        s1_slot_reg, s1_gen_reg, s1_bank_reg, s1_table_reg, s1_mode_reg, s1_weight_reg, rec_beats
+      };
+      s2_fold_reg <= seeded ^ (seeded >> 30);
+      s2_in_range_reg <= (s1_key_reg[`VD_KEY_W-1:`VD_RCNT_W] == 0) &&
+          (s1_key_reg[`VD_RCNT_W-1:0] < rec_rows);
+      s2_key_row_reg <= s1_key_reg[`VD_ROW_W-1:0];
+      s2_last_row_reg <= rec_rows[`VD_ROW_W-1:0] - {{(`VD_ROW_W - 1) {1'b0}}, 1'b1};
+      s2_rows_reg <= rec_rows;
+      s2_table_ok_reg <= rec_valid;
+      s2_hashed_reg <= rec_hashed;
+      s2_policy_reg <= rec_policy;
+      s2_flag_reg <= s1_flag_reg;
+      s2_base_reg <= {rec_base[BASE_W-1:SCALED_W] + {{(BASE_UPPER_W - 1) {1'b0}}, 1'b1}, rec_base};
+      s2_sets_reg <= sets_for_line(line_beats_reg[s1_bank_reg]);
+    end
+  end
+
+  // CLASSIFY
+  wire s2_read = s2_table_ok_reg && !s2_flag_reg &&
+      (s2_hashed_reg || s2_in_range_reg || (s2_policy_reg == `VD_POL_CLAMP));
+  wire [`VD_ROW_W-1:0] s2_direct_row = s2_in_range_reg ? s2_key_row_reg : s2_last_row_reg;
+
+  reg [`VD_CAUSE_W-1:0] s2_cause;
+  reg s2_zero;
+
+  always @(*) begin
+    s2_cause = {`VD_CAUSE_W{1'b0}};
+    s2_zero  = 1'b0;
+    if (!s2_table_ok_reg) begin
+      s2_cause[`VD_CAUSE_BAD_TABLE] = 1'b1;
+    end else if (s2_flag_reg) begin
+      s2_cause[`VD_CAUSE_FETCH] = 1'b1;
+    end else if (s2_policy_reg == `VD_POL_ZERO) begin
+      s2_zero = 1'b1;
+    end else begin
+      s2_cause[`VD_CAUSE_RANGE] = 1'b1;
+    end
+  end
+
+  assign early_exit = s2_valid_reg && !s2_read;
+
+  // OUTCOMES WITHOUT A READ
+  reg                   hc_valid_reg;
+  reg [ `VD_SLOT_W-1:0] hc_slot_reg;
+  reg [  `VD_GEN_W-1:0] hc_gen_reg;
+  reg [`VD_CAUSE_W-1:0] hc_cause_reg;
+  reg                   hc_zero_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      hc_valid_reg <= 1'b0;
+    end else begin
+      hc_valid_reg <= early_exit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (early_exit) begin
+      hc_slot_reg  <= s2_item_reg[ITEM_SLOT_LSB+:`VD_SLOT_W];
+      hc_gen_reg   <= s2_item_reg[ITEM_GEN_LSB+:`VD_GEN_W];
+      hc_cause_reg <= s2_cause;
+      hc_zero_reg  <= s2_zero;
+    end
+  end
+
+  assign hc_valid = hc_valid_reg;
+  assign hc_slot  = hc_slot_reg;
+  assign hc_gen   = hc_gen_reg;
+  assign hc_cause = hc_cause_reg;
+  assign hc_zero  = hc_zero_reg;
+
+  // MULTIPLIER RESULTS
+  /* verilator lint_off UNUSEDSIGNAL */
+  // each step keeps only its own slice of the 128-bit product
+  wire [          127:0] mix1_product;
+  wire [          127:0] mix2_product;
+  wire [          127:0] reduce_product;
+  wire [          127:0] set_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // SIDE PIPELINES
+  // These shift every cycle, and the valid bits of the main path qualify them.
+  reg  [     ITEM_W-1:0] item_pipe      [  ST_FOLD+1:ST_SET_PART];
+  reg  [ `VD_RCNT_W-1:0] rows_pipe      [    ST_FOLD+1:ST_SHIFT2];
+  reg  [   DIRECT_W-1:0] direct_pipe    [ST_FOLD+1:ST_REDUCE_OUT];
+  reg  [BASE_PIPE_W-1:0] base_pipe      [     ST_FOLD+1:ST_SCALE];
+  reg  [ `VD_SETS_W-1:0] sets_pipe      [   ST_FOLD+1:ST_SET_OUT];
+
+  always @(posedge clk) begin
+    item_pipe[ST_FOLD+1]   <= s2_item_reg;
+    rows_pipe[ST_FOLD+1]   <= s2_rows_reg;
+    direct_pipe[ST_FOLD+1] <= {s2_hashed_reg, s2_direct_row};
+    base_pipe[ST_FOLD+1]   <= s2_base_reg;
+    sets_pipe[ST_FOLD+1]   <= s2_sets_reg;
+    for (k = ST_FOLD + 2; k <= ST_SET_PART; k = k + 1) begin
+      item_pipe[k] <= item_pipe[k-1];
+    end
+    for (k = ST_FOLD + 2; k <= ST_SHIFT2; k = k + 1) begin
+      rows_pipe[k] <= rows_pipe[k-1];
+    end
+    for (k = ST_FOLD + 2; k <= ST_REDUCE_OUT; k = k + 1) begin
+      direct_pipe[k] <= direct_pipe[k-1];
+    end
+    for (k = ST_FOLD + 2; k <= ST_SCALE; k = k + 1) begin
+      base_pipe[k] <= base_pipe[k-1];
+    end
+    for (k = ST_FOLD + 2; k <= ST_SET_OUT; k = k + 1) begin
+      sets_pipe[k] <= sets_pipe[k-1];
+    end
+  end
+
+  // MIX MULTIPLY 1
+  wire mix1_valid;
+
+  vd_mul64 u_mix1 (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (abort),
+      .in_valid   (s2_valid_reg && s2_read),
+      .in_a       (s2_fold_reg),
+      .in_b       (MIX1),
+      .out_valid  (mix1_valid),
+      .out_product(mix1_product)
+  );
+
+  // STAGE 7 XOR SHIFT
+  wire [63:0] mix1_low = mix1_product[63:0];
+  reg         s7_valid_reg;
+  reg  [63:0] s7_mixed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      s7_valid_reg <= 1'b0;
+    end else begin
+      s7_valid_reg <= mix1_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mix1_valid) begin
+      s7_mixed_reg <= mix1_low ^ (mix1_low >> 27);
+    end
+  end
+
+  // MIX MULTIPLY 2
+  wire mix2_valid;
+
+  vd_mul64 u_mix2 (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (abort),
+      .in_valid   (s7_valid_reg),
+      .in_a       (s7_mixed_reg),
+      .in_b       (MIX2),
+      .out_valid  (mix2_valid),
+      .out_product(mix2_product)
+  );
+
+  // STAGE 12 XOR SHIFT
+  wire [63:0] mix2_low = mix2_product[63:0];
+  reg         s12_valid_reg;
+  reg  [63:0] s12_mixed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      s12_valid_reg <= 1'b0;
+    end else begin
+      s12_valid_reg <= mix2_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mix2_valid) begin
+      s12_mixed_reg <= mix2_low ^ (mix2_low >> 31);
+    end
+  end
+
+  // REDUCTION MULTIPLY
+  wire reduce_valid;
+
+  vd_mul64 u_reduce (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (abort),
+      .in_valid   (s12_valid_reg),
+      .in_a       (s12_mixed_reg),
+      .in_b       ({{(64 - `VD_RCNT_W) {1'b0}}, rows_pipe[ST_SHIFT2]}),
+      .out_valid  (reduce_valid),
+      .out_product(reduce_product)
+  );
+
+  // STAGE 17 ROW SELECT
+  wire                 direct_hashed = direct_pipe[ST_REDUCE_OUT][`VD_ROW_W];
+  wire [`VD_ROW_W-1:0] direct_row = direct_pipe[ST_REDUCE_OUT][`VD_ROW_W-1:0];
+  reg                  s17_valid_reg;
+  reg  [`VD_ROW_W-1:0] row_pipe                                               [ST_ROW:ST_SET_PART];
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      s17_valid_reg <= 1'b0;
+    end else begin
+      s17_valid_reg <= reduce_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    row_pipe[ST_ROW] <= direct_hashed ? reduce_product[64+:`VD_ROW_W] : direct_row;
+    for (k = ST_ROW + 1; k <= ST_SET_PART; k = k + 1) begin
+      row_pipe[k] <= row_pipe[k-1];
+    end
+  end
+
+  // ROW ADDRESS
+  // The low part of base and the scaled row are added first, and the carry picks the upper
+  // part or its increment, which was formed at the fold stage.
+  wire [`VD_BEATS_W-1:0] row_beats = item_pipe[ST_ROW][ITEM_BEATS_LSB+:`VD_BEATS_W];
+  wire [`VD_TBL_W-1:0] row_table = item_pipe[ST_ROW][ITEM_TABLE_LSB+:`VD_TBL_W];
+  reg [SCALED_W-1:0] s18_scaled_reg;
+  reg [BASE_W-1:0] addr_pipe[ST_ADDR:ST_SET_PART];
+
+  wire [BASE_PIPE_W-1:0] addr_base = base_pipe[ST_SCALE];
+  wire [SCALED_W-1:0] base_low = addr_base[SCALED_W-1:0];
+  wire [BASE_UPPER_W-1:0] base_upper = addr_base[BASE_W-1:SCALED_W];
+  wire [BASE_UPPER_W-1:0] base_upper_inc = addr_base[BASE_PIPE_W-1:BASE_W];
+  wire [SCALED_W:0] low_sum = {1'b0, base_low} + {1'b0, s18_scaled_reg};
+
+  always @(posedge clk) begin
+    s18_scaled_reg <= {{(SCALED_W - `VD_ROW_W) {1'b0}}, row_pipe[ST_ROW]} *
+        {{(SCALED_W - `VD_BEATS_W) {1'b0}}, row_beats};
+    addr_pipe[ST_ADDR] <= {low_sum[SCALED_W] ? base_upper_inc : base_upper, low_sum[SCALED_W-1:0]};
+    for (k = ST_ADDR + 1; k <= ST_SET_PART; k = k + 1) begin
+      addr_pipe[k] <= addr_pipe[k-1];
+    end
+  end
+
+  // SET HASH MULTIPLY
+  wire set_valid;
+
+  vd_mul64 u_set_hash (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (abort),
+      .in_valid   (s17_valid_reg),
+      .in_a       ({{(64 - HALF_W - `VD_TBL_W) {1'b0}}, row_table, row_pipe[ST_ROW]}),
+      .in_b       (GOLDEN),
+      .out_valid  (set_valid),
+      .out_product(set_product)
+  );
+
+  // STAGE 22 SET SCALING
+  // The 32 x 11 product is formed from two 16-bit halves here and summed on the FIFO write.
+  wire [    HALF_W-1:0] hash_high = set_product[HALF_W+:HALF_W];
+  wire [`VD_SETS_W-1:0] set_count = sets_pipe[ST_SET_OUT];
+  reg                   s22_valid_reg;
+  reg  [`VD_SETS_W-1:0] s22_part_low_reg;  // bits 26:16 of the low half product
+  reg  [SET_PART_W-1:0] s22_part_high_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      s22_valid_reg <= 1'b0;
+    end else begin
+      s22_valid_reg <= set_valid;
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the bits above the lower half's weight reach the set
+  wire [SET_PART_W-1:0] set_part_low = {{(SET_PART_W - 16) {1'b0}}, hash_high[15:0]} *
+      {{(SET_PART_W - `VD_SETS_W) {1'b0}}, set_count};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (set_valid) begin
+      s22_part_low_reg <= set_part_low[SET_PART_W-1:16];
+      s22_part_high_reg <= {{(SET_PART_W - 16) {1'b0}}, hash_high[31:16]} *
+          {{(SET_PART_W - `VD_SETS_W) {1'b0}}, set_count};
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the set is below the set count, so only bits 25:16 of the sum are kept
+  wire [SET_PART_W-1:0] set_sum = s22_part_high_reg + {{(SET_PART_W - `VD_SETS_W) {1'b0}}, s22_part_low_reg};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // OUTPUT FIFO
+  wire fifo_in_ready;
+  wire fifo_out_valid;
+  wire [RQ_W-1:0] fifo_in_data;
+  wire [RQ_W-1:0] fifo_out_data;
+
+  wire [ITEM_W-1:0] out_item;
+  wire [BASE_W-1:0] out_addr;
+
+  assign fifo_in_data = {
+    item_pipe[ST_SET_PART], row_pipe[ST_SET_PART], addr_pipe[ST_SET_PART], set_sum[16+:`VD_SET_W]
+  };
+  assign fifo_push = s22_valid_reg;
+  assign fifo_take = fifo_push && fifo_in_ready;
+
+  vd_fifo #(
+      .WIDTH(RQ_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (abort),
+      .in_valid (fifo_push),
+      .in_ready (fifo_in_ready),
+      .in_data  (fifo_in_data),
+      .out_valid(fifo_out_valid),
+      .out_ready(rq_ready),
+      .out_data (fifo_out_data),
+      .count    (fifo_count)
+  );
+
+  assign {out_item, rq_row, out_addr, rq_set} = fifo_out_data;
+  assign {rq_slot, rq_gen, rq_bank, rq_table, rq_mode, rq_weight, rq_beats} = out_item;
+  assign rq_addr = {out_addr, {LINE_SHIFT{1'b0}}};
+  assign rq_valid = fifo_out_valid;
+
+  assign idle = (inflight_reg == {PEND_W{1'b0}}) && !fifo_out_valid && !hc_valid_reg;
+
+endmodule
