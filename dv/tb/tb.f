@@ -1,0 +1,6 @@
++incdir+rtl
++incdir+dv/tb
+-f rtl/vd_top.f
+dv/tb/vd_clk_if.sv
+dv/tb/vd_tb_pkg.sv
+dv/tb/tb.sv

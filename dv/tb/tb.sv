@@ -1,0 +1,133 @@
+// Top-level testbench of the embedding-bag engine.
+module tb #(
+    parameter NUM_SLOTS = 64,
+    parameter NUM_READS = 256,
+    parameter CACHE_KB  = 256,
+    parameter TILE_DIM  = 16
+);
+  import vd_tb_pkg::*;
+
+  logic clk;
+  logic rst_n;
+  logic irq;
+
+  // BUNDLES
+  row_req_t row_req;
+  row_rsp_t row_rsp;
+  axi_req_t axi_req;
+  axi_rsp_t axi_rsp;
+  lite_req_t lite_req;
+  lite_rsp_t lite_rsp;
+
+  vd_clk_if clk_if (.clk(clk));
+
+  vd_top #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .NUM_READS(NUM_READS),
+      .CACHE_KB (CACHE_KB),
+      .TILE_DIM (TILE_DIM)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axil_awaddr    (lite_req.awaddr),
+      .s_axil_awprot    (3'b000),
+      .s_axil_awvalid   (lite_req.awvalid),
+      .s_axil_awready   (lite_rsp.awready),
+      .s_axil_wdata     (lite_req.wdata),
+      .s_axil_wstrb     (lite_req.wstrb),
+      .s_axil_wvalid    (lite_req.wvalid),
+      .s_axil_wready    (lite_rsp.wready),
+      .s_axil_bresp     (lite_rsp.bresp),
+      .s_axil_bvalid    (lite_rsp.bvalid),
+      .s_axil_bready    (lite_req.bready),
+      .s_axil_araddr    (lite_req.araddr),
+      .s_axil_arprot    (3'b000),
+      .s_axil_arvalid   (lite_req.arvalid),
+      .s_axil_arready   (lite_rsp.arready),
+      .s_axil_rdata     (lite_rsp.rdata),
+      .s_axil_rresp     (lite_rsp.rresp),
+      .s_axil_rvalid    (lite_rsp.rvalid),
+      .s_axil_rready    (lite_req.rready),
+      .m_axi_row_arid   (row_req.arid),
+      .m_axi_row_araddr (row_req.araddr),
+      .m_axi_row_arlen  (row_req.arlen),
+      .m_axi_row_arsize (row_req.arsize),
+      .m_axi_row_arburst(row_req.arburst),
+      .m_axi_row_arvalid(row_req.arvalid),
+      .m_axi_row_arready(row_rsp.arready),
+      .m_axi_row_rid    (row_rsp.rid),
+      .m_axi_row_rdata  (row_rsp.rdata),
+      .m_axi_row_rresp  (row_rsp.rresp),
+      .m_axi_row_rlast  (row_rsp.rlast),
+      .m_axi_row_rvalid (row_rsp.rvalid),
+      .m_axi_row_rready (row_req.rready),
+      .m_axi_awid       (axi_req.awid),
+      .m_axi_awaddr     (axi_req.awaddr),
+      .m_axi_awlen      (axi_req.awlen),
+      .m_axi_awsize     (axi_req.awsize),
+      .m_axi_awburst    (axi_req.awburst),
+      .m_axi_awvalid    (axi_req.awvalid),
+      .m_axi_awready    (axi_rsp.awready),
+      .m_axi_wdata      (axi_req.wdata),
+      .m_axi_wstrb      (axi_req.wstrb),
+      .m_axi_wlast      (axi_req.wlast),
+      .m_axi_wvalid     (axi_req.wvalid),
+      .m_axi_wready     (axi_rsp.wready),
+      .m_axi_bid        (axi_rsp.bid),
+      .m_axi_bresp      (axi_rsp.bresp),
+      .m_axi_bvalid     (axi_rsp.bvalid),
+      .m_axi_bready     (axi_req.bready),
+      .m_axi_arid       (axi_req.arid),
+      .m_axi_araddr     (axi_req.araddr),
+      .m_axi_arlen      (axi_req.arlen),
+      .m_axi_arsize     (axi_req.arsize),
+      .m_axi_arburst    (axi_req.arburst),
+      .m_axi_arvalid    (axi_req.arvalid),
+      .m_axi_arready    (axi_rsp.arready),
+      .m_axi_rid        (axi_rsp.rid),
+      .m_axi_rdata      (axi_rsp.rdata),
+      .m_axi_rresp      (axi_rsp.rresp),
+      .m_axi_rlast      (axi_rsp.rlast),
+      .m_axi_rvalid     (axi_rsp.rvalid),
+      .m_axi_rready     (axi_req.rready),
+      .irq              (irq)
+  );
+
+  // CLOCK
+  initial begin
+    clk = 0;
+    forever #1 clk = ~clk;
+  end
+
+  vd_env env;
+
+
+  // MODELS
+  always @(posedge clk) begin : models
+    row_rsp_t  row_next;
+    axi_rsp_t  axi_next;
+    lite_req_t lite_next;
+    bit        rst_n_next;
+    env.tick(row_req, axi_req, lite_rsp, irq, row_next, axi_next, lite_next, rst_n_next);
+    row_rsp  <= row_next;
+    axi_rsp  <= axi_next;
+    lite_req <= lite_next;
+    rst_n    <= rst_n_next;
+  end
+
+  // TEST
+  initial begin
+    string  name;
+    vd_test test;
+    rst_n = 0;
+    row_rsp = '0;
+    axi_rsp = '0;
+    lite_req = '0;
+    env = new(clk_if, NUM_SLOTS, NUM_READS, CACHE_KB, TILE_DIM);
+    if (!$value$plusargs("CASE=%s", name)) name = "smoke";
+    env.test_name = name;
+    test = make_test(name, env);
+    if (test == null) $fatal(1, "unknown test case %s", name);
+    test.run();
+  end
+endmodule

@@ -1,0 +1,359 @@
+// 256-BIT MEMORY (AXI4 slave for reads and writes)
+typedef struct {
+  int id;
+  longint unsigned address;
+  int beats;
+  int sent;
+  longint ready;
+} axi_burst_t;
+
+typedef struct {
+  logic [255:0] data;
+  logic [31:0] strb;
+  logic last;
+  longint cycle;
+} axi_wbeat_t;
+
+typedef struct {
+  int id;
+  longint unsigned address;
+  int beats;
+  bit [1:0] resp;
+  longint ready;
+} axi_bresp_t;
+
+typedef struct {
+  longint unsigned lo;
+  longint unsigned hi;
+  bit [1:0] resp;
+  bit on_read;
+  bit on_write;
+} axi_err_range_t;
+
+typedef class vd_scoreboard;
+
+class vd_axi_mem;
+  // knobs
+  int r_lat_min = 6;
+  int r_lat_max = 30;
+  int b_lat_min = 2;
+  int b_lat_max = 20;
+  int ar_stall_pct = 0;
+  int aw_stall_pct = 0;
+  int w_stall_pct = 0;
+  int r_gap_pct = 0;
+  int r_interleave_pct = 0;
+  int r_err_ppm = 0;
+  int r_err_id_mask = 4'b1100;  // random read errors only on the ID and weight streams
+  int b_err_ppm = 0;
+  axi_err_range_t err_ranges[$];
+  vd_scoreboard sb;
+
+  // storage and logs
+  bit [255:0] data[longint unsigned];
+  bit [31:0] dut_mask[longint unsigned];
+  byte read_seen[longint unsigned];  // block to 1 answered OKAY, 2 answered with an error
+
+  // channels
+  axi_burst_t reads[16][$];
+  axi_burst_t writes[$];
+  axi_wbeat_t wbeats[$];
+  axi_bresp_t bresps[$];
+  int current;
+  axi_rsp_t out;
+  axi_req_t previous;
+  longint write_bursts;
+  longint read_bursts;
+  int max_early_beats;
+
+  function new();
+    reset_state();
+  endfunction
+
+  function void reset_state();
+    for (int id = 0; id < 16; id++) reads[id].delete();
+    writes.delete();
+    wbeats.delete();
+    bresps.delete();
+    current = -1;
+    out = '0;
+    previous = '0;
+  endfunction
+
+  // HOST ACCESS
+  function bit [255:0] block_value(longint unsigned block);
+    if (data.exists(block)) return data[block];
+    return vd_ref::canary_block(block);
+  endfunction
+
+  function void host_write_byte(longint unsigned address, byte value);
+    bit [255:0] block;
+    block = block_value(address >> 5);
+    block[8*address[4:0]+:8] = value;
+    data[address>>5] = block;
+  endfunction
+
+  function void host_write(longint unsigned address, byte values[]);
+    foreach (values[i]) host_write_byte(address + i, values[i]);
+  endfunction
+
+  function byte read_byte(longint unsigned address);
+    bit [255:0] block;
+    block = block_value(address >> 5);
+    return byte'(block[8*address[4:0]+:8]);
+  endfunction
+
+  function bit [31:0] read32(longint unsigned address);
+    bit [31:0] value;
+    for (int i = 0; i < 4; i++) value[8*i+:8] = read_byte(address + i);
+    return value;
+  endfunction
+
+  function bit written(longint unsigned address);
+    if (!dut_mask.exists(address >> 5)) return 0;
+    return dut_mask[address>>5][address[4:0]];
+  endfunction
+
+  function bit [1:0] range_error(longint unsigned address, int beats, bit is_write);
+    foreach (err_ranges[i]) begin
+      if ((is_write ? err_ranges[i].on_write : err_ranges[i].on_read) &&
+          address < err_ranges[i].hi && address + 32 * beats > err_ranges[i].lo) begin
+        return err_ranges[i].resp;
+      end
+    end
+    return RESP_OKAY;
+  endfunction
+
+  function void add_error_range(longint unsigned lo, longint unsigned hi, bit on_read, bit on_write,
+                                bit [1:0] resp = RESP_SLVERR);
+    axi_err_range_t range;
+    range.lo = lo;
+    range.hi = hi;
+    range.resp = resp;
+    range.on_read = on_read;
+    range.on_write = on_write;
+    err_ranges.push_back(range);
+  endfunction
+
+  // CYCLE
+  function axi_rsp_t tick(axi_req_t in, bit in_reset, bit after_reset, longint cycle);
+    if (in_reset) begin
+      reset_state();
+      return out;
+    end
+    if ($isunknown({in.awvalid, in.wvalid, in.arvalid, in.bready, in.rready})) begin
+      vd_log::error($sformatf("256-bit port: a valid or ready is unknown at cycle %0d", cycle));
+    end
+    if (after_reset) begin
+      vd_log::check(in.rready === 1'b1, $sformatf("256-bit port: rready low at cycle %0d", cycle));
+      vd_log::check(in.bready === 1'b1, $sformatf("256-bit port: bready low at cycle %0d", cycle));
+    end
+    stability_checks(in, cycle);
+
+    // HANDSHAKES OF THE CYCLE THAT ENDED
+    if (out.rvalid && in.rready) accept_r(cycle);
+    if (out.bvalid && in.bready) accept_b(cycle);
+    if (out.arready && in.arvalid) accept_ar(in, cycle);
+    if (out.awready && in.awvalid) accept_aw(in, cycle);
+    if (out.wready && in.wvalid) begin
+      axi_wbeat_t beat;
+      beat.data  = in.wdata;
+      beat.strb  = in.wstrb;
+      beat.last  = in.wlast;
+      beat.cycle = cycle;
+      wbeats.push_back(beat);
+      if (writes.size() == 0 && wbeats.size() > max_early_beats) max_early_beats = wbeats.size();
+    end
+    previous = in;
+    drain_writes(cycle);
+
+    // NEXT OUTPUTS
+    out.arready = ($urandom_range(99) >= ar_stall_pct);
+    out.awready = ($urandom_range(99) >= aw_stall_pct);
+    out.wready  = ($urandom_range(99) >= w_stall_pct);
+    if (!(out.rvalid && !in.rready)) present_r(cycle);
+    if (!(out.bvalid && !in.bready)) begin
+      out.bvalid = 0;
+      if (bresps.size() != 0 && bresps[0].ready <= cycle) begin
+        out.bvalid = 1;
+        out.bid = 4'(bresps[0].id);
+        out.bresp = bresps[0].resp;
+      end
+    end
+    return out;
+  endfunction
+
+  function void stability_checks(axi_req_t in, longint cycle);
+    if (previous.arvalid && !out.arready) begin
+      vd_log::check(
+          in.arvalid && in.araddr == previous.araddr && in.arid == previous.arid &&
+                        in.arlen == previous.arlen,
+          $sformatf("256-bit AR withdrawn or changed before its handshake at cycle %0d", cycle));
+    end
+    if (previous.awvalid && !out.awready) begin
+      vd_log::check(
+          in.awvalid && in.awaddr == previous.awaddr && in.awid == previous.awid &&
+                        in.awlen == previous.awlen,
+          $sformatf("256-bit AW withdrawn or changed before its handshake at cycle %0d", cycle));
+    end
+    if (previous.wvalid && !out.wready) begin
+      vd_log::check(
+          in.wvalid && in.wdata == previous.wdata && in.wstrb == previous.wstrb &&
+                        in.wlast == previous.wlast,
+          $sformatf("256-bit W withdrawn or changed before its handshake at cycle %0d", cycle));
+    end
+  endfunction
+
+  function void check_burst(string channel, longint unsigned address, int length, int size,
+                            int burst);
+    vd_log::check(size == 5, $sformatf("%s: size %0d", channel, size));
+    vd_log::check(burst == BURST_INCR, $sformatf("%s: burst type %0d", channel, burst));
+    vd_log::check(length <= 31, $sformatf("%s: length %0d", channel, length));
+    vd_log::check(address[11:0] + 32 * (length + 1) <= 4096 + address[4:0], $sformatf(
+                  "%s: burst at 0x%0h of %0d beats crosses 4 KB", channel, address, length + 1));
+  endfunction
+
+  // READS
+  function void accept_ar(axi_req_t in, longint cycle);
+    axi_burst_t burst;
+    check_burst("256-bit AR", in.araddr, in.arlen, in.arsize, in.arburst);
+    vd_log::check(in.arid <= STREAM_WEIGHTS, $sformatf("256-bit AR: ID %0d", in.arid));
+    burst.id = in.arid;
+    burst.address = in.araddr;
+    burst.beats = in.arlen + 1;
+    burst.sent = 0;
+    burst.ready = cycle + $urandom_range(r_lat_max, r_lat_min);
+    reads[in.arid].push_back(burst);
+    read_bursts++;
+    if (sb != null) sb.on_stream_read(burst.id, burst.address, burst.beats, cycle);
+  endfunction
+
+  function void present_r(longint cycle);
+    int candidates[$];
+    out.rvalid = 0;
+    out.rlast  = 0;
+    if ($urandom_range(99) < r_gap_pct) return;
+    if (current >= 0 && reads[current].size() != 0 && reads[current][0].sent != 0 && $urandom_range(
+            99
+        ) >= r_interleave_pct) begin
+      present_beat(current, cycle);
+      return;
+    end
+    for (int id = 0; id < 16; id++) begin
+      if (reads[id].size() != 0 && reads[id][0].ready <= cycle) candidates.push_back(id);
+    end
+    if (candidates.size() == 0) return;
+    present_beat(candidates[$urandom_range(candidates.size()-1)], cycle);
+  endfunction
+
+  function void present_beat(int id, longint cycle);
+    longint unsigned address;
+    longint unsigned block;
+    bit [1:0] resp;
+    address = (reads[id][0].address & ~64'h1F) + 32 * reads[id][0].sent;
+    block = address >> 5;
+    resp = range_error(address, 1, 0);
+    if (resp == RESP_OKAY && r_err_ppm != 0 && r_err_id_mask[id] && $urandom_range(
+            999_999
+        ) < r_err_ppm) begin
+      resp = $urandom_range(1) ? RESP_SLVERR : RESP_DECERR;
+    end
+    out.rvalid = 1;
+    out.rid = 4'(id);
+    out.rdata = block_value(block);
+    out.rresp = resp;
+    out.rlast = (reads[id][0].sent == reads[id][0].beats - 1);
+    current = id;
+  endfunction
+
+  function void accept_r(longint cycle);
+    int id;
+    longint unsigned block;
+    id = out.rid;
+    block = ((reads[id][0].address & ~64'h1F) >> 5) + reads[id][0].sent;
+    if (!read_seen.exists(block)) read_seen[block] = 0;
+    read_seen[block] |= (out.rresp == RESP_OKAY) ? 8'd1 : 8'd2;
+    if (sb != null) sb.on_stream_beat(id, block, out.rresp, cycle);
+    reads[id][0].sent++;
+    if (reads[id][0].sent == reads[id][0].beats) begin
+      void'(reads[id].pop_front());
+      current = -1;
+    end
+  endfunction
+
+  // WRITES
+  function void accept_aw(axi_req_t in, longint cycle);
+    axi_burst_t burst;
+    check_burst("256-bit AW", in.awaddr, in.awlen, in.awsize, in.awburst);
+    vd_log::check(in.awid <= WRITE_RECORD, $sformatf("256-bit AW: ID %0d", in.awid));
+    burst.id = in.awid;
+    burst.address = in.awaddr;
+    burst.beats = in.awlen + 1;
+    burst.sent = 0;
+    burst.ready = 0;
+    writes.push_back(burst);
+    write_bursts++;
+    if (sb != null) sb.on_write_aw(burst.id, burst.address, burst.beats, cycle);
+  endfunction
+
+  function void drain_writes(longint cycle);
+    while (writes.size() != 0 && wbeats.size() != 0) begin
+      axi_wbeat_t beat;
+      longint unsigned address;
+      bit last_expected;
+      beat = wbeats.pop_front();
+      address = (writes[0].address & ~64'h1F) + 32 * writes[0].sent;
+      last_expected = (writes[0].sent == writes[0].beats - 1);
+      vd_log::check(beat.last == last_expected, $sformatf(
+                    "256-bit W: wlast %0d on beat %0d of a %0d-beat burst at 0x%0h",
+                    beat.last,
+                    writes[0].sent,
+                    writes[0].beats,
+                    writes[0].address
+                    ));
+      if (writes[0].sent == 0 && sb != null)
+        sb.on_write_first_beat(writes[0].id, writes[0].address, beat.cycle);
+      if (writes[0].sent == 0) begin
+        writes[0].ready = 0;
+      end
+      if (range_error(writes[0].address, writes[0].beats, 1) == RESP_OKAY) begin
+        bit [255:0] value;
+        bit [ 31:0] mask;
+        value = block_value(address >> 5);
+        mask  = dut_mask.exists(address >> 5) ? dut_mask[address>>5] : 32'd0;
+        for (int i = 0; i < 32; i++) begin
+          if (beat.strb[i]) begin
+            value[8*i+:8] = beat.data[8*i+:8];
+            mask[i] = 1;
+          end
+        end
+        data[address>>5] = value;
+        dut_mask[address>>5] = mask;
+        if (sb != null && beat.strb != 0) sb.on_write_data(writes[0].id, address, beat.strb, cycle);
+      end
+      writes[0].sent++;
+      if (writes[0].sent == writes[0].beats) begin
+        axi_bresp_t response;
+        response.id = writes[0].id;
+        response.address = writes[0].address;
+        response.beats = writes[0].beats;
+        response.resp = range_error(writes[0].address, writes[0].beats, 1);
+        if (response.resp == RESP_OKAY && b_err_ppm != 0 && $urandom_range(
+                999_999
+            ) < b_err_ppm) begin
+          response.resp = RESP_SLVERR;
+        end
+        response.ready = cycle + $urandom_range(b_lat_max, b_lat_min);
+        bresps.push_back(response);
+        void'(writes.pop_front());
+      end
+    end
+  endfunction
+
+  function void accept_b(longint cycle);
+    axi_bresp_t response;
+    response = bresps.pop_front();
+    if (sb != null)
+      sb.on_write_b(response.id, response.address, response.beats, response.resp, cycle);
+  endfunction
+endclass

@@ -1,0 +1,5 @@
+// Clock handle for the environment's waits.
+interface vd_clk_if (
+    input logic clk
+);
+endinterface

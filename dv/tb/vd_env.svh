@@ -1,0 +1,403 @@
+// ENVIRONMENT
+class vd_env;
+  virtual vd_clk_if vif;
+  vd_row_mem row;
+  vd_axi_mem mem;
+  vd_lite lite;
+  vd_scoreboard sb;
+  vd_alloc alloc;
+  vd_knobs knobs;
+  string test_name;
+  int num_slots;
+  int num_reads;
+  int cache_kb;
+  int tile_dim;
+
+  // clock, reset and watchdog
+  longint cycle;
+  longint max_cycles = 400_000;
+  bit rst_n;
+  int reset_left;
+  int reset_edges;
+  longint since_release;
+  longint release_cycle;
+
+  // host state
+  longint unsigned ring_base;
+  int ring_log2;
+  bit [15:0] producer;
+  bit [31:0] int_enable;
+  bit [15:0] coal_count = 1;
+  bit [31:0] coal_timer;
+  bit [31:0] wdog_cycles = 100_000;
+  bit enable_expected;
+  bit abort_done_expected;
+  bit check_merges = 1;
+  bit irq_level;
+  longint irq_rise_cycle = -1;
+  longint cycle_counter_clear;
+
+  function new(virtual vd_clk_if vif, int num_slots, int num_reads, int cache_kb, int tile_dim);
+    this.vif = vif;
+    this.num_slots = num_slots;
+    this.num_reads = num_reads;
+    this.cache_kb = cache_kb;
+    this.tile_dim = tile_dim;
+    row = new();
+    row.num_reads = num_reads;
+    mem = new();
+    lite = new();
+    sb = new(row, mem);
+    mem.sb = sb;
+    alloc = new();
+    knobs = new();
+    rst_n = 0;
+    reset_left = 10;
+  endfunction
+
+  // PLUSARGS
+  static function int arg(string name, int value);
+    int parsed;
+    if ($value$plusargs({name, "=%d"}, parsed)) return parsed;
+    return value;
+  endfunction
+
+  function void apply_plusargs();
+    knobs.samples_min = arg("SAMPLES_MIN", knobs.samples_min);
+    knobs.samples_max = arg("SAMPLES_MAX", knobs.samples_max);
+    knobs.features_max = arg("FEATURES_MAX", knobs.features_max);
+    knobs.tables_max = arg("TABLES_MAX", knobs.tables_max);
+    knobs.len_min = arg("LEN_MIN", knobs.len_min);
+    knobs.len_max = arg("LEN_MAX", knobs.len_max);
+    knobs.modes_mask = arg("MODES", knobs.modes_mask);
+    knobs.policy_mask = arg("POLICIES", knobs.policy_mask);
+    knobs.hashed_pct = arg("HASHED", knobs.hashed_pct);
+    knobs.beats_min = arg("BEATS_MIN", knobs.beats_min);
+    knobs.beats_max = arg("BEATS_MAX", knobs.beats_max);
+    knobs.malformed_pm = arg("MALFORMED", knobs.malformed_pm);
+    knobs.bad_table_pct = arg("BAD_TABLE", knobs.bad_table_pct);
+    knobs.hot_pct = arg("HOT", knobs.hot_pct);
+    row.lat_min = arg("LAT_MIN", row.lat_min);
+    row.lat_max = arg("LAT_MAX", row.lat_max);
+    row.ar_stall_pct = arg("ROW_AR_STALL", row.ar_stall_pct);
+    row.r_stall_pct = arg("ROW_R_STALL", row.r_stall_pct);
+    row.err_ppm = arg("ROW_ERR_PPM", row.err_ppm);
+    mem.aw_stall_pct = arg("AW_STALL", mem.aw_stall_pct);
+    mem.w_stall_pct = arg("W_STALL", mem.w_stall_pct);
+    mem.ar_stall_pct = arg("AR_STALL", mem.ar_stall_pct);
+    mem.r_gap_pct = arg("R_GAP", mem.r_gap_pct);
+    mem.r_err_ppm = arg("STREAM_ERR_PPM", mem.r_err_ppm);
+    max_cycles = arg("MAX_CYCLES", int'(max_cycles));
+    vd_log::verbose = arg("VERBOSE", 0);
+  endfunction
+
+  // CYCLE
+  function void tick(input row_req_t row_in, input axi_req_t axi_in, input lite_rsp_t lite_in,
+                     input logic irq_in, output row_rsp_t row_out, output axi_rsp_t axi_out,
+                     output lite_req_t lite_out, output bit rst_n_out);
+    bit in_reset;
+    bit reset_next;
+    cycle++;
+    if (cycle > max_cycles) begin
+      $fatal(1, "watchdog: test %s still running after %0d cycles", test_name, max_cycles);
+    end
+    in_reset = !rst_n;
+    if (reset_left > 0) reset_left--;
+    reset_next = reset_left > 0;
+    if (in_reset) begin
+      reset_edges++;
+      since_release = 0;
+    end else begin
+      reset_edges = 0;
+      since_release++;
+    end
+    if (in_reset && reset_edges >= 2) check_quiet(row_in, axi_in, lite_in, irq_in);
+    row_out  = row.tick(row_in, in_reset, cycle);
+    axi_out  = mem.tick(axi_in, in_reset, since_release >= 2, cycle);
+    lite_out = lite.tick(lite_in, in_reset, reset_next, cycle);
+    if (!in_reset) begin
+      if ($isunknown(irq_in)) vd_log::error($sformatf("irq unknown at cycle %0d", cycle));
+      if (irq_in && !irq_level) irq_rise_cycle = cycle;
+      irq_level = irq_in;
+    end else irq_level = 0;
+    if (in_reset && !reset_next) release_cycle = cycle;
+    rst_n = !reset_next;
+    rst_n_out = rst_n;
+  endfunction
+
+  function void check_quiet(row_req_t row_in, axi_req_t axi_in, lite_rsp_t lite_in, logic irq_in);
+    logic [15:0] outputs;
+    outputs = {
+      row_in.arvalid,
+      row_in.rready,
+      axi_in.awvalid,
+      axi_in.wvalid,
+      axi_in.bready,
+      axi_in.arvalid,
+      axi_in.rready,
+      lite_in.awready,
+      lite_in.wready,
+      lite_in.bvalid,
+      lite_in.arready,
+      lite_in.rvalid,
+      irq_in,
+      3'b000
+    };
+    vd_log::check(outputs === 16'd0, $sformatf(
+                  "ready, valid or irq not low in reset (0x%04h) at cycle %0d", outputs, cycle));
+  endfunction
+
+  // WAITS AND REGISTER ACCESS
+  task wait_cycles(int count);
+    repeat (count) @(posedge vif.clk);
+  endtask
+
+  task reset_dut(int cycles = 8);
+    reset_left = cycles + 1;
+    @(posedge vif.clk);
+    sb.new_epoch();
+    producer = 0;
+    enable_expected = 0;
+    abort_done_expected = 0;
+    while (reset_left > 0) @(posedge vif.clk);
+    wdog_cycles = 100_000;
+    coal_count = 1;
+    coal_timer = 0;
+    int_enable = 0;
+    row.wdog = wdog_cycles;
+    cycle_counter_clear = cycle;
+  endtask
+
+  task write_reg(bit [11:0] address, bit [31:0] data, bit [3:0] strb = 4'hF, bit no_delay = 0);
+    vd_lite_txn txn;
+    txn = lite.post(1, address, data, strb, no_delay);
+    while (!txn.done) @(posedge vif.clk);
+    case (address)
+      REG_WDOG_CYCLES: begin
+        wdog_cycles = data;
+        row.wdog = data;
+      end
+      REG_INT_ENABLE: int_enable = data & 32'hF;
+      REG_COAL_COUNT: coal_count = data[15:0];
+      REG_COAL_TIMER: coal_timer = data;
+      default: ;
+    endcase
+  endtask
+
+  task read_reg(bit [11:0] address, output bit [31:0] data, input bit no_delay = 0);
+    vd_lite_txn txn;
+    txn = lite.post(0, address, 0, 0, no_delay);
+    while (!txn.done) @(posedge vif.clk);
+    data = txn.rdata;
+  endtask
+
+  task expect_reg(bit [11:0] address, bit [31:0] expected, bit [31:0] mask = 32'hFFFF_FFFF,
+                  string name = "");
+    bit [31:0] value;
+    read_reg(address, value);
+    vd_log::check((value & mask) == (expected & mask), $sformatf(
+                  "register 0x%03h %s: got 0x%08h, expected 0x%08h (mask 0x%08h)",
+                  address,
+                  name,
+                  value,
+                  expected,
+                  mask
+                  ));
+  endtask
+
+  // RING AND JOBS
+  task setup_ring(int log2 = 4, bit enable = 1);
+    ring_log2 = log2;
+    ring_base = alloc.take(128 << log2, 128, 4096);
+    sb.ring_base = ring_base;
+    sb.ring_log2 = log2;
+    write_reg(REG_RING_BASE_LO, ring_base[31:0]);
+    write_reg(REG_RING_BASE_HI, ring_base[63:32]);
+    write_reg(REG_RING_LOG2, log2);
+    if (wdog_cycles != 100_000) write_reg(REG_WDOG_CYCLES, wdog_cycles);
+    if (enable) begin
+      write_reg(REG_CONTROL, 1 << CONTROL_ENABLE);
+      enable_expected = 1;
+    end
+  endtask
+
+  function vd_job make_job();
+    vd_job job = new();
+    job.knobs = knobs;
+    job.alloc = alloc;
+    if (!job.randomize()) vd_log::error("job randomization failed");
+    return job;
+  endfunction
+
+  function void write_image(vd_job job);
+    byte descriptor[128];
+    byte table_bytes[32];
+    byte bytes[];
+    job.pack_desc(descriptor);
+    bytes = new[128];
+    foreach (descriptor[i]) bytes[i] = descriptor[i];
+    mem.host_write(sb.slot_address(job.index), bytes);
+    foreach (job.tbl[t]) begin
+      job.tbl[t].pack(table_bytes);
+      bytes = new[32];
+      foreach (table_bytes[i]) bytes[i] = table_bytes[i];
+      mem.host_write(job.table_addr + 32 * t, bytes);
+    end
+    foreach (job.fmap_table[f]) begin
+      bit [63:0] entry;
+      entry = {job.fmap_offset[f], job.fmap_reserved[f], job.fmap_beats[f], job.fmap_table[f]};
+      for (int i = 0; i < 8; i++) mem.host_write_byte(job.fmap_addr + 8 * f + i, entry[8*i+:8]);
+    end
+    foreach (job.offsets[k]) begin
+      for (int i = 0; i < 4; i++)
+      mem.host_write_byte(job.offsets_addr + 4 * k + i, job.offsets[k][8*i+:8]);
+    end
+    foreach (job.ids[n]) begin
+      for (int i = 0; i < 8; i++) mem.host_write_byte(job.ids_addr + 8 * n + i, job.ids[n][8*i+:8]);
+    end
+    foreach (job.weights[n]) mem.host_write_byte(job.weights_addr + n, job.weights[n]);
+  endfunction
+
+  // Place a job in the ring once it has room; the doorbell is separate
+  task submit(vd_job job);
+    while (sb.jobs.size() - sb.finished_count() >= (1 << ring_log2) - 1) @(posedge vif.clk);
+    job.index = producer;
+    producer++;
+    write_image(job);
+    sb.add_job(job);
+    vd_log::debug(job.describe());
+  endtask
+
+  task doorbell(bit no_delay = 0);
+    sb.visible = sb.jobs.size();
+    write_reg(REG_DOORBELL, producer, 4'hF, no_delay);
+  endtask
+
+  task run_jobs(int count);
+    for (int j = 0; j < count; j++) begin
+      vd_job job;
+      job = make_job();
+      submit(job);
+      doorbell();
+    end
+  endtask
+
+  // Wait until every visible job finished and the engine is idle
+  task wait_done(longint timeout = 0);
+    bit [31:0] value;
+    longint start;
+    start = cycle;
+    while (sb.finished_count() < sb.visible) begin
+      wait_cycles(16);
+      if (timeout != 0 && cycle - start > timeout) begin
+        vd_log::error(
+            $sformatf(
+            "%0d of %0d jobs finished after %0d cycles", sb.finished_count(), sb.visible, timeout));
+        return;
+      end
+    end
+    wait_idle();
+  endtask
+
+  task wait_idle(int limit = 20_000);
+    bit [31:0] value;
+    longint start;
+    start = cycle;
+    forever begin
+      read_reg(REG_STATUS, value);
+      if (value[STATUS_IDLE] && !value[STATUS_BUSY]) break;
+      if (cycle - start > limit) begin
+        vd_log::error($sformatf(
+                      "engine not idle %0d cycles after the last job (STATUS 0x%0h)", limit, value
+                      ));
+        break;
+      end
+      wait_cycles(8);
+    end
+  endtask
+
+  // FINAL CHECKS
+  function void check_jobs(bit full = 1);
+    foreach (sb.jobs[j]) begin
+      if (!sb.jobs[j].checked && j < sb.visible) begin
+        sb.check_job(sb.jobs[j], full);
+        sb.count_requests(sb.jobs[j]);
+      end
+    end
+  endfunction
+
+  task check_counters();
+    bit [31:0] value;
+    expect_reg(REG_CNT_ROW_AR, row.ar_count, '1, "CNT_ROW_AR");
+    expect_reg(REG_CNT_ROW_BEATS, row.beat_count, '1, "CNT_ROW_BEATS");
+    expect_reg(REG_CNT_ROW_HOLD, row.hold_count, '1, "CNT_ROW_HOLD");
+    expect_reg(REG_CNT_JOBS, sb.jobs_recorded, '1, "CNT_JOBS");
+    expect_reg(REG_CNT_BAGS, sb.bags_written, '1, "CNT_BAGS");
+    expect_reg(REG_ERR_BAD_DESC, sb.bad_desc_jobs, '1, "ERR_BAD_DESC");
+    expect_reg(REG_ERR_DESC_FETCH, sb.desc_fetch_jobs, '1, "ERR_DESC_FETCH");
+    expect_reg(REG_ERR_WRITE, sb.write_err_jobs, '1, "ERR_WRITE");
+    expect_reg(REG_ERR_RECORD, sb.record_errors, '1, "ERR_RECORD");
+    if (sb.counters_exact) begin
+      for (int c = 0; c < NUM_CAUSES; c++) begin
+        expect_reg(REG_ERR_BASE + 4 * c, sb.cause_count[c], '1, $sformatf("cause %0d counter", c));
+      end
+      expect_reg(REG_ERR_SAT, sb.sat_total, '1, "ERR_SAT");
+    end
+    if (sb.items_exact && sb.counters_exact)
+      expect_reg(REG_CNT_ITEMS, sb.items_expected, '1, "CNT_ITEMS");
+    read_reg(REG_CNT_MERGES, value);
+    if (check_merges && sb.counters_exact && sb.items_exact && row.err_ppm == 0) begin
+      vd_log::check_eq("row reads plus CNT_MERGES against row requests", row.reads_count + value,
+                       sb.requests_expected);
+    end
+    read_reg(REG_CNT_BUSY, value);
+    vd_log::check(
+        value <= cycle - cycle_counter_clear, $sformatf(
+        "CNT_BUSY %0d above the %0d cycles since reset", value, cycle - cycle_counter_clear));
+    if (sb.jobs_recorded != 0) vd_log::check(value != 0, "CNT_BUSY is zero after jobs ran");
+  endtask
+
+  task check_status_and_irq();
+    bit [31:0] status;
+    bit [31:0] int_status;
+    read_reg(REG_STATUS, status);
+    vd_log::check_eq("STATUS.BUSY", status[STATUS_BUSY], 0);
+    vd_log::check_eq("STATUS.ABORTING", status[STATUS_ABORTING], 0);
+    vd_log::check_eq("STATUS.SWEEP", status[STATUS_SWEEP], 0);
+    vd_log::check_eq("STATUS.IDLE", status[STATUS_IDLE], 1);
+    vd_log::check_eq("STATUS.ENABLED", status[STATUS_ENABLED], enable_expected);
+    expect_reg(REG_CONSUMER, {16'd0, producer}, 32'h0000_FFFF, "CONSUMER");
+    read_reg(REG_INT_STATUS, int_status);
+    if (coal_count <= 1)
+      vd_log::check_eq("INT_STATUS.JOB_DONE", int_status[INT_JOB_DONE], sb.any_record);
+    vd_log::check_eq("INT_STATUS.JOB_ERROR", int_status[INT_JOB_ERROR], sb.any_error_job);
+    vd_log::check_eq("INT_STATUS.ABORT_DONE", int_status[INT_ABORT_DONE], abort_done_expected);
+    vd_log::check_eq("INT_STATUS.RECORD_ERR", int_status[INT_RECORD_ERR], sb.record_errors != 0);
+    check_irq();
+  endtask
+
+  task check_irq();
+    bit [31:0] int_status;
+    bit [31:0] enables;
+    read_reg(REG_INT_STATUS, int_status);
+    read_reg(REG_INT_ENABLE, enables);
+    wait_cycles(3);
+    vd_log::check_eq("irq against INT_STATUS and INT_ENABLE", irq_level,
+                     |(int_status & enables & 32'hF));
+  endtask
+
+  task final_checks(bit full = 1);
+    check_jobs(full);
+    sb.check_areas();
+    check_counters();
+    check_status_and_irq();
+  endtask
+
+  function void finish();
+    $display("checks %0d, failures %0d, cycles %0d", vd_log::checks, vd_log::errors, cycle);
+    if (vd_log::errors == 0 && vd_log::checks > 0) $display("TEST PASSED");
+    else if (vd_log::checks == 0) $error("no check ran");
+    else $display("test failed with %0d failures", vd_log::errors);
+    $finish;
+  endfunction
+endclass

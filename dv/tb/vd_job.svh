@@ -1,0 +1,532 @@
+// GENERATOR KNOBS
+class vd_knobs;
+  int samples_min = 1;
+  int samples_max = 4;
+  int features_min = 1;
+  int features_max = 6;
+  int tables_min = 1;
+  int tables_max = 4;
+  int len_min = 0;
+  int len_max = 24;
+  int empty_pct = 5;
+  int long_pct = 0;  // bags of exactly MAX_BAG IDs
+  int malformed_pm = 0;  // per mille of bags
+  int bad_table_pct = 0;
+  int bad_table_num_pct = 0;
+  int size_mismatch_pct = 0;
+  int hashed_pct = 50;
+  int policy_mask = 7;
+  int modes_mask = 15;
+  int beats_min = 1;
+  int beats_max = 8;
+  int rows_mask = 31;  // small, medium, exactly 2^32, large, fixed
+  longint unsigned fixed_rows = 1 << 20;
+  int oor_pct = 10;  // direct IDs at or above the row count
+  int repeat_pct = 10;  // ID repeated from the same bag
+  int hot_pct = 0;  // ID taken from a job-wide hot set
+  int hot_count = 1;
+  bit one_table_per_feature = 0;
+  bit weights_unaligned = 1;
+  int start_offset_max = 6;
+endclass
+
+// HOST ADDRESS ALLOCATOR
+class vd_alloc;
+  longint unsigned next_address = 64'h0000_0010_0000_0000;
+  int table_uid = 0;
+
+  function longint unsigned take(longint unsigned size, int align, int gap_max = 256);
+    longint unsigned address;
+    address = next_address + $urandom_range(gap_max, 0);
+    address = (address + align - 1) / align * align;
+    next_address = address + size;
+    return address;
+  endfunction
+
+  // Every table gets its own 4 TB region, so the row port address names the table
+  function longint unsigned table_region();
+    table_uid++;
+    return longint'(table_uid) << 42;
+  endfunction
+endclass
+
+// TABLE DESCRIPTOR
+class vd_table;
+  rand bit [3:0] beats;
+  rand bit [1:0] mode;
+  rand bit [1:0] policy;
+  rand bit [2:0] rows_kind;
+  int beats_min = 1;
+  int beats_max = 8;
+  int modes_mask = 15;
+  int policy_mask = 7;
+  int rows_mask = 31;
+
+  longint unsigned base;
+  longint unsigned rows;
+  longint unsigned seed;
+  int mult;
+  bit [7:0] shift;
+  bit hashed;
+  bit [3:0] mask;
+  bit reserved29;
+  bit [1:0] reserved30;
+  bit [7:0] reserved31;
+  longint unsigned fixed_rows;
+  int hashed_pct = 50;
+  longint unsigned region;
+
+  constraint c_beats {
+    beats >= beats_min;
+    beats <= beats_max;
+  }
+  constraint c_mode {((modes_mask >> mode) & 1) == 1;}
+  constraint c_policy {
+    policy != 3;
+    ((policy_mask >> policy) & 1) == 1;
+  }
+  constraint c_rows {
+    rows_kind < 5;
+    ((rows_mask >> rows_kind) & 1) == 1;
+  }
+
+  function void post_randomize();
+    case (rows_kind)
+      0: rows = $urandom_range(64, 1);
+      1: rows = $urandom_range(1 << 20, 65);
+      2: rows = 64'd1 << 32;
+      3: rows = (longint'($urandom) << 1 | 64'($urandom_range(1, 0))) % (64'd1 << 32) + 1;
+      default: rows = fixed_rows;
+    endcase
+    hashed = ($urandom_range(99) < hashed_pct);
+    seed   = {$urandom, $urandom};
+    shift  = 8'($urandom_range(8, 0));
+    if ($urandom_range(5) == 0) shift = 8'($urandom_range(31, 0));
+    case ($urandom_range(
+        5
+    ))
+      0: mult = $urandom_range(3) == 0 ? INT_MIN : INT_MAX;
+      1: mult = int'($urandom);
+      2: mult = -int'($urandom_range(32'h7FFF_FFFF, 32'h0010_0000));
+      default: mult = int'($urandom_range(32'h7FFF_FFFF, 32'h0010_0000));
+    endcase
+    if (mode == MODE_SUM || mode == MODE_WEIGHTED) begin
+      // Scale sums down so most lanes land inside INT8
+      if ($urandom_range(3) != 0) mult = mult / 64;
+    end
+    mask = 0;
+    reserved29 = 0;
+    reserved30 = 0;
+    reserved31 = 0;
+    base = region + 64 * longint'($urandom_range(32'h00FF_FFFF, 0));
+  endfunction
+
+  function bit bad();
+    return base[5:0] != 0 || rows == 0 || rows > (64'd1 << 32) || shift > 31 || beats == 0 ||
+        beats > 8 || policy == 3 || reserved29 || reserved30 != 0 || reserved31 != 0;
+  endfunction
+
+  // Break one rule of the table descriptor
+  function void break_rule(int rule);
+    case (rule % 9)
+      0: base += 32;
+      1: rows = 0;
+      2: rows = (64'd1 << 32) + 1 + $urandom_range(1000);
+      3: shift = 8'($urandom_range(255, 32));
+      4: beats = 0;
+      5: beats = 4'($urandom_range(15, 9));
+      6: policy = 3;
+      7: reserved29 = 1;
+      default:
+      if ($urandom_range(1)) reserved30 = 2'($urandom_range(3, 1));
+      else reserved31 = 8'($urandom_range(255, 1));
+    endcase
+  endfunction
+
+  function void pack(output byte data[32]);
+    for (int i = 0; i < 8; i++) begin
+      data[i] = byte'(base >> (8 * i));
+      data[8+i] = byte'(rows >> (8 * i));
+      data[16+i] = byte'(seed >> (8 * i));
+    end
+    for (int i = 0; i < 4; i++) data[24+i] = byte'(mult >> (8 * i));
+    data[28] = shift;
+    data[29] = {reserved29, policy, hashed, beats};
+    data[30] = {mask, reserved30, mode};
+    data[31] = reserved31;
+  endfunction
+
+  function longint unsigned row_address(longint unsigned row);
+    return base + row * 64 * beats;
+  endfunction
+
+  function string describe();
+    return $sformatf(
+        "base 0x%0h rows %0d beats %0d %s policy %0d mode %0d mult %0d shift %0d",
+        base,
+        rows,
+        beats,
+        hashed ? "hashed" : "direct",
+        policy,
+        mode,
+        mult,
+        shift
+    );
+  endfunction
+endclass
+
+// JOB
+class vd_job;
+  rand bit [31:0] samples;
+  rand bit [7:0] features;
+  rand bit [7:0] tables;
+  vd_knobs knobs;
+  vd_alloc alloc;
+
+  // descriptor
+  int index;
+  bit [31:0] control;
+  bit [15:0] proj_cols;
+  bit [31:0] stride;
+  longint unsigned table_addr;
+  longint unsigned fmap_addr;
+  longint unsigned offsets_addr;
+  longint unsigned ids_addr;
+  longint unsigned weights_addr;
+  bit [31:0] num_ids;
+  longint unsigned emb_addr;
+  longint unsigned status_addr;
+  longint unsigned record_addr;
+  longint unsigned dense_addr;
+  longint unsigned inter_addr;
+  longint unsigned proj_addr;
+  int inter_mult;
+  bit [7:0] inter_shift;
+  bit [31:0] tag;
+
+  vd_table tbl[$];
+  bit [7:0] fmap_table[$];
+  bit [3:0] fmap_beats[$];
+  bit [19:0] fmap_reserved[$];
+  bit [31:0] fmap_offset[$];
+  bit [31:0] offsets[$];
+  longint unsigned ids[$];
+  byte weights[$];
+
+  // run state, filled by the scoreboard
+  bit fetched;
+  longint desc_ar_cycle = -1;
+  longint desc_r_cycle = -1;
+  longint record_aw_cycle = -1;
+  longint record_w_cycle = -1;
+  longint record_b_cycle = -1;
+  int writes_open;
+  int writes_total;
+  bit write_err;
+  bit record_err;
+  bit record_seen;
+  bit dropped;  // lost to a reset
+  bit checked;
+  bit desc_err;  // the descriptor itself was answered with an error
+  bit table_err;  // table descriptors or feature map answered with an error
+
+  constraint c_shape {
+    samples >= knobs.samples_min;
+    samples <= knobs.samples_max;
+    features >= knobs.features_min;
+    features <= knobs.features_max;
+    tables >= knobs.tables_min;
+    tables <= knobs.tables_max;
+  }
+
+  function int bags();
+    return samples * features;
+  endfunction
+
+  function void post_randomize();
+    longint unsigned hot_ids[$];
+    int position;
+    int start;
+    int lengths[$];
+    int total;
+
+    // tables
+    tbl.delete();
+    for (int t = 0; t < tables; t++) begin
+      vd_table table_desc = new();
+      table_desc.beats_min = knobs.beats_min;
+      table_desc.beats_max = knobs.beats_max;
+      table_desc.modes_mask = knobs.modes_mask;
+      table_desc.policy_mask = knobs.policy_mask;
+      table_desc.rows_mask = knobs.rows_mask;
+      table_desc.fixed_rows = knobs.fixed_rows;
+      table_desc.hashed_pct = knobs.hashed_pct;
+      table_desc.region = alloc.table_region();
+      if (!table_desc.randomize()) vd_log::error("table randomization failed");
+      if ($urandom_range(99) < knobs.bad_table_pct) table_desc.break_rule($urandom);
+      tbl.push_back(table_desc);
+    end
+
+    // feature map and output placement
+    fmap_table.delete();
+    fmap_beats.delete();
+    fmap_reserved.delete();
+    fmap_offset.delete();
+    position = 0;
+    for (int f = 0; f < features; f++) begin
+      int table_number;
+      int beats;
+      table_number = knobs.one_table_per_feature ? f % tables : $urandom_range(tables - 1);
+      if ($urandom_range(99) < knobs.bad_table_num_pct)
+        table_number = tables + $urandom_range(255 - tables);
+      beats = (table_number < tables && tbl[table_number].beats inside {[1 : 8]}) ?
+          tbl[table_number].beats : $urandom_range(8, 1);
+      if ($urandom_range(99) < knobs.size_mismatch_pct) beats = beats % 8 + 1;
+      if ($urandom_range(3) == 0) position += 64;
+      fmap_table.push_back(8'(table_number));
+      fmap_beats.push_back(4'(beats));
+      fmap_reserved.push_back($urandom_range(3) == 0 ? 20'($urandom) : 20'd0);
+      fmap_offset.push_back(position);
+      position += 64 * beats;
+    end
+    stride = position + 64 * $urandom_range(2, 0);
+    if (features > 1 && $urandom_range(3) == 0) begin
+      // Reverse the placement so feature order and output order differ
+      for (int f = 0; f < features; f++) begin
+        fmap_offset[f] = stride - fmap_offset[f] - 64 * fmap_beats[f];
+      end
+    end
+
+    // bag lengths
+    for (int k = 0; k < bags(); k++) begin
+      int length;
+      length = $urandom_range(knobs.len_max, knobs.len_min);
+      if ($urandom_range(99) < knobs.empty_pct) length = 0;
+      if ($urandom_range(99) < knobs.long_pct) length = MAX_BAG;
+      if ($urandom_range(999) < knobs.malformed_pm && $urandom_range(2) == 0) begin
+        length = MAX_BAG + 1 + $urandom_range(40);
+      end
+      lengths.push_back(length);
+    end
+
+    // offsets
+    start = $urandom_range(knobs.start_offset_max, 0);
+    offsets.delete();
+    offsets.push_back(start);
+    total = start;
+    foreach (lengths[k]) begin
+      total += lengths[k];
+      offsets.push_back(total);
+    end
+    num_ids = total + $urandom_range(3, 0);
+    for (int k = 0; k < bags(); k++) begin
+      if ($urandom_range(999) < knobs.malformed_pm && $urandom_range(2) != 0) begin
+        if ($urandom_range(1) && offsets[k] > 0)
+          offsets[k+1] = offsets[k] - 1 - $urandom_range(offsets[k] - 1);
+        else offsets[k+1] = num_ids + 1 + $urandom_range(20);
+      end
+    end
+
+    // IDs and weights
+    for (int i = 0; i < knobs.hot_count; i++) hot_ids.push_back({$urandom, $urandom});
+    ids.delete();
+    weights.delete();
+    for (int i = 0; i < num_ids; i++) begin
+      ids.push_back({$urandom, $urandom});
+      weights.push_back(byte'($urandom));
+    end
+    for (int k = 0; k < bags(); k++) begin
+      int f;
+      int table_number;
+      f = k % features;
+      table_number = fmap_table[f];
+      if (offsets[k+1] < offsets[k] || offsets[k+1] > num_ids) continue;
+      for (int i = offsets[k]; i < offsets[k+1]; i++) begin
+        if (table_number < tables) ids[i] = pick_id(tbl[table_number], hot_ids[f%hot_ids.size()]);
+        if (i > offsets[k] && $urandom_range(99) < knobs.repeat_pct) begin
+          ids[i] = ids[$urandom_range(i-1, offsets[k])];
+        end
+      end
+    end
+
+    // placement of the streams and outputs
+    control = 0;
+    if ($urandom_range(3) == 0) control = 32'($urandom_range(7, 1)) << 2;
+    proj_cols = 16'($urandom);
+    tag = $urandom;
+    table_addr = alloc.take(32 * tables, 32);
+    fmap_addr = alloc.take(8 * features, 32);
+    offsets_addr = alloc.take(4 * offsets.size(), 4);
+    ids_addr = alloc.take(8 * num_ids + 8, 8);
+    weights_addr = alloc.take(num_ids + 1, knobs.weights_unaligned ? 1 : 32);
+    emb_addr = alloc.take(longint'(samples) * stride + 64, 64);
+    status_addr = alloc.take(4 * bags() + 4, 32);
+    record_addr = alloc.take(32, 32);
+    dense_addr = {$urandom, $urandom};
+    inter_addr = {$urandom, $urandom};
+    proj_addr = {$urandom, $urandom};
+    inter_mult = $urandom;
+    inter_shift = 8'($urandom);
+  endfunction
+
+  function longint unsigned pick_id(vd_table table_desc, longint unsigned hot_id);
+    longint unsigned id;
+    if ($urandom_range(99) < knobs.hot_pct) return hot_id;
+    if (table_desc.hashed) return {$urandom, $urandom};
+    if (table_desc.rows == 0) return {$urandom, $urandom};
+    id = {$urandom, $urandom} % table_desc.rows;
+    if ($urandom_range(99) < knobs.oor_pct) begin
+      case ($urandom_range(
+          2
+      ))
+        0: id = table_desc.rows;
+        1: id = table_desc.rows + $urandom_range(100);
+        default: id = {$urandom, $urandom} | (64'd1 << 63);
+      endcase
+    end
+    return id;
+  endfunction
+
+  // DESCRIPTOR RULES
+  function bit feature_bad(int f);
+    return fmap_beats[f] < 1 || fmap_beats[f] > 8 || fmap_offset[f][5:0] != 0 ||
+        longint'(fmap_offset[f]) + 64 * fmap_beats[f] > longint'(stride);
+  endfunction
+
+  function bit desc_bad();
+    if (control[31:5] != 0 || control[1:0] != 0) return 1;
+    if (samples < 1 || samples > 65535) return 1;
+    if (features < 1 || features > 64 || tables < 1 || tables > 64) return 1;
+    if (stride == 0 || stride[5:0] != 0) return 1;
+    if (table_addr[4:0] != 0 || fmap_addr[4:0] != 0 || offsets_addr[1:0] != 0) return 1;
+    if (ids_addr[2:0] != 0 || emb_addr[5:0] != 0 || status_addr[4:0] != 0) return 1;
+    if (record_addr[4:0] != 0) return 1;
+    for (int f = 0; f < features; f++) if (feature_bad(f)) return 1;
+    return 0;
+  endfunction
+
+  // Break one descriptor or feature map rule, keeping the record address usable
+  function string break_rule(int rule);
+    case (rule % 14)
+      0: begin
+        control[5+$urandom_range(26)] = 1;
+        return "control reserved bit";
+      end
+      1: begin
+        control[$urandom_range(1)] = 1;
+        return "interaction or projection without the tile";
+      end
+      2: begin
+        samples = 0;
+        return "zero samples";
+      end
+      3: begin
+        samples = 65536 + $urandom_range(1000);
+        return "too many samples";
+      end
+      4: begin
+        features = 0;
+        return "zero features";
+      end
+      5: begin
+        tables = 0;
+        return "zero tables";
+      end
+      6: begin
+        tables = 65 + $urandom_range(190);
+        return "too many tables";
+      end
+      7: begin
+        stride = stride + 32;
+        return "stride not a multiple of 64";
+      end
+      8: begin
+        stride = 0;
+        return "zero stride";
+      end
+      9: begin
+        case ($urandom_range(
+            5
+        ))
+          0: table_addr += 16;
+          1: fmap_addr += 8;
+          2: offsets_addr += 2;
+          3: ids_addr += 4;
+          4: emb_addr += 32;
+          default: status_addr += 4;
+        endcase
+        return "misaligned address";
+      end
+      10: begin
+        fmap_beats[$urandom_range(features-1)] = $urandom_range(1) ? 0 : 4'($urandom_range(15, 9));
+        return "feature beats out of range";
+      end
+      11: begin
+        int f = $urandom_range(features - 1);
+        fmap_offset[f] += 32;
+        return "feature offset not a multiple of 64";
+      end
+      12: begin
+        int f = $urandom_range(features - 1);
+        fmap_offset[f] = stride - 64 * fmap_beats[f] + 64;
+        return "feature beyond the stride";
+      end
+      default: begin
+        features = 65 + $urandom_range(100);
+        return "too many features";
+      end
+    endcase
+  endfunction
+
+  function void pack_desc(output byte data[128]);
+    foreach (data[i]) data[i] = 0;
+    put32(data, 'h00, control);
+    put32(data, 'h04, samples);
+    data['h08] = features;
+    data['h09] = tables;
+    put32(data, 'h0C, stride);
+    put64(data, 'h10, table_addr);
+    put64(data, 'h18, fmap_addr);
+    put64(data, 'h20, offsets_addr);
+    put64(data, 'h28, ids_addr);
+    put64(data, 'h30, weights_addr);
+    put32(data, 'h38, num_ids);
+    put32(data, 'h3C, $urandom);  // reserved
+    put64(data, 'h40, emb_addr);
+    put64(data, 'h48, status_addr);
+    put64(data, 'h50, record_addr);
+    put64(data, 'h58, dense_addr);
+    put64(data, 'h60, inter_addr);
+    put64(data, 'h68, proj_addr);
+    put32(data, 'h70, inter_mult);
+    data['h74] = inter_shift;
+    data['h75] = 8'($urandom);
+    data['h76] = 8'($urandom);
+    data['h77] = 8'($urandom);
+    put32(data, 'h78, tag);
+    put32(data, 'h7C, $urandom);
+    data['h0A] = proj_cols[7:0];
+    data['h0B] = proj_cols[15:8];
+  endfunction
+
+  static function void put32(inout byte data[128], input int offset, input bit [31:0] value);
+    for (int i = 0; i < 4; i++) data[offset+i] = value[8*i+:8];
+  endfunction
+
+  static function void put64(inout byte data[128], input int offset, input bit [63:0] value);
+    for (int i = 0; i < 8; i++) data[offset+i] = value[8*i+:8];
+  endfunction
+
+  function string describe();
+    return $sformatf(
+        "job %0d: B %0d F %0d T %0d S %0d N %0d tag 0x%0h",
+        index,
+        samples,
+        features,
+        tables,
+        stride,
+        num_ids,
+        tag
+    );
+  endfunction
+endclass

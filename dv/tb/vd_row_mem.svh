@@ -1,0 +1,294 @@
+// ROW READ MEMORY (512-bit AXI4 read slave)
+typedef struct {
+  longint unsigned address;
+  int beats;
+  int sent;
+  longint ready;
+} row_burst_t;
+
+localparam byte OUTCOME_GOOD = 1;
+localparam byte OUTCOME_ERR = 2;
+localparam byte OUTCOME_TIMEOUT = 4;
+
+class vd_row_mem;
+  // knobs
+  int lat_min = 20;
+  int lat_max = 40;
+  int ar_stall_pct = 0;
+  int r_stall_pct = 0;
+  int err_ppm = 0;
+  int interleave_pct = 30;
+  int num_reads = 256;
+  longint unsigned wdog = 100000;
+  bit [1:0] poison[longint unsigned];  // beat address to response
+  int slow[longint unsigned];  // row address to latency
+  int row_expect[longint unsigned];  // row address to beats, from the scoreboard
+
+  // outstanding reads, one a row port ID
+  row_burst_t bursts[256][$];
+  bit busy[256];
+  bit second_pending[256];
+  longint unsigned second_address[256];
+  int second_beats[256];
+  longint unsigned read_row[256];
+  longint read_ar_counted[256];
+  longint read_first_offer[256];
+  longint read_ready[256];
+  bit read_err[256];
+  bit in_eligible[256];
+  int eligible[$];
+  int wheel[longint][$];
+  int current;
+  int outstanding;
+  row_rsp_t out;
+  row_req_t previous;
+  longint counted;
+
+  // statistics
+  longint ar_count;
+  longint beat_count;
+  longint hold_count;
+  longint reads_count;
+  longint last_beat_cycle;
+  longint first_ar_cycle;
+  int max_outstanding;
+  longint unsigned measure_lo;
+  longint unsigned measure_hi;
+  longint window_start;
+  longint window_last;
+  longint window_beats;
+  longint error_beats;
+  byte outcome[longint unsigned];
+
+  function new();
+    reset_state();
+    measure_lo = 0;
+    measure_hi = 0;
+  endfunction
+
+  function void reset_state();
+    for (int id = 0; id < 256; id++) begin
+      bursts[id].delete();
+      busy[id] = 0;
+      second_pending[id] = 0;
+      in_eligible[id] = 0;
+    end
+    eligible.delete();
+    wheel.delete();
+    current = -1;
+    outstanding = 0;
+    out = '0;
+    previous = '0;
+    counted = 0;
+    ar_count = 0;
+    beat_count = 0;
+    hold_count = 0;
+    reads_count = 0;
+    last_beat_cycle = -1;
+    first_ar_cycle = -1;
+    max_outstanding = 0;
+    window_start = -1;
+    window_last = -1;
+    window_beats = 0;
+    error_beats = 0;
+  endfunction
+
+  function row_rsp_t tick(row_req_t in, bit in_reset, longint cycle);
+    if (in_reset) begin
+      reset_state();
+      return out;
+    end
+    if ($isunknown(in.arvalid) || $isunknown(in.rready)) begin
+      vd_log::error($sformatf("row port: arvalid or rready unknown at cycle %0d", cycle));
+    end
+    if (previous.arvalid && !out.arready) begin
+      vd_log::check(
+          in.arvalid && in.arid == previous.arid && in.araddr == previous.araddr &&
+                        in.arlen == previous.arlen,
+          $sformatf("row port: AR withdrawn or changed before its handshake at cycle %0d", cycle));
+    end
+
+    // HANDSHAKES OF THE CYCLE THAT ENDED
+    if (out.rvalid) begin
+      if (in.rready) accept_beat(cycle);
+      else hold_count++;
+    end
+    if (out.arready && in.arvalid) accept_ar(in, cycle);
+    if (!(out.rvalid && !in.rready)) counted++;
+    previous = in;
+
+    if (wheel.exists(cycle)) begin
+      for (int i = 0; i < wheel[cycle].size(); i++) make_eligible(wheel[cycle][i], cycle);
+      wheel.delete(cycle);
+    end
+
+    // NEXT OUTPUTS
+    out.arready = ($urandom_range(99) >= ar_stall_pct);
+    if (!(out.rvalid && !in.rready)) begin
+      int id;
+      out.rvalid = 0;
+      out.rlast  = 0;
+      if ($urandom_range(99) >= r_stall_pct) begin
+        id = pick(cycle);
+        if (id >= 0) present(id);
+      end
+    end
+    return out;
+  endfunction
+
+  function void make_eligible(int id, longint cycle);
+    if (bursts[id].size() != 0 && bursts[id][0].ready <= cycle && !in_eligible[id]) begin
+      in_eligible[id] = 1;
+      eligible.push_back(id);
+    end
+  endfunction
+
+  function int pick(longint cycle);
+    if (current >= 0 && bursts[current].size() != 0 && bursts[current][0].sent != 0 &&
+        $urandom_range(
+            99
+        ) >= interleave_pct) begin
+      return current;
+    end
+    while (eligible.size() != 0) begin
+      int index;
+      int id;
+      index = $urandom_range(eligible.size() - 1);
+      id = eligible[index];
+      if (bursts[id].size() != 0 && bursts[id][0].ready <= cycle) return id;
+      eligible.delete(index);
+      in_eligible[id] = 0;
+    end
+    return -1;
+  endfunction
+
+  function void present(int id);
+    longint unsigned address;
+    address = bursts[id][0].address + 64 * bursts[id][0].sent;
+    out.rvalid = 1;
+    out.rid = 8'(id);
+    out.rdata = vd_ref::row_beat(address);
+    out.rlast = (bursts[id][0].sent == bursts[id][0].beats - 1);
+    out.rresp = RESP_OKAY;
+    if (poison.exists(address)) out.rresp = poison[address];
+    else if (err_ppm != 0 && $urandom_range(999_999) < err_ppm) begin
+      out.rresp = $urandom_range(1) ? RESP_SLVERR : RESP_DECERR;
+    end
+    if (read_first_offer[id] < 0) read_first_offer[id] = counted - read_ar_counted[id];
+    current = id;
+  endfunction
+
+  function void accept_beat(longint cycle);
+    int id;
+    id = out.rid;
+    beat_count++;
+    last_beat_cycle = cycle;
+    if (window_start >= 0) begin
+      window_beats++;
+      window_last = cycle;
+    end
+    if (out.rresp != RESP_OKAY) begin
+      read_err[id] = 1;
+      error_beats++;
+    end
+    bursts[id][0].sent++;
+    if (bursts[id][0].sent == bursts[id][0].beats) begin
+      void'(bursts[id].pop_front());
+      current = -1;
+      if (bursts[id].size() == 0 && !second_pending[id]) finish_read(id);
+      else make_eligible(id, cycle);
+    end
+  endfunction
+
+  function void finish_read(int id);
+    longint age_last;
+    byte result;
+    age_last = counted - read_ar_counted[id];
+    result   = read_err[id] ? OUTCOME_ERR : OUTCOME_GOOD;
+    if (wdog != 0) begin
+      if (read_first_offer[id] > longint'(wdog + wdog / 8 + num_reads + 8))
+        result = OUTCOME_TIMEOUT;
+      else if (age_last + 8 >= longint'(wdog)) result |= OUTCOME_TIMEOUT;
+    end
+    if (outcome.exists(read_row[id])) outcome[read_row[id]] |= result;
+    else outcome[read_row[id]] = result;
+    busy[id] = 0;
+    outstanding--;
+  endfunction
+
+  function void accept_ar(row_req_t in, longint cycle);
+    int id;
+    int beats;
+    longint unsigned address;
+    row_burst_t burst;
+    id = in.arid;
+    address = in.araddr;
+    beats = in.arlen + 1;
+    ar_count++;
+    if (first_ar_cycle < 0) first_ar_cycle = cycle;
+
+    // PROTOCOL RULES
+    vd_log::check(in.arsize == 3'd6, $sformatf("row AR: arsize %0d", in.arsize));
+    vd_log::check(in.arburst == BURST_INCR, $sformatf("row AR: arburst %0d", in.arburst));
+    vd_log::check(in.arlen <= 7, $sformatf("row AR: arlen %0d", in.arlen));
+    vd_log::check(address[5:0] == 0, $sformatf("row AR: address 0x%0h not 64-byte aligned", address
+                  ));
+    vd_log::check(address[11:0] + 64 * beats <= 4096, $sformatf(
+                  "row AR: burst at 0x%0h of %0d beats crosses 4 KB", address, beats));
+    vd_log::check(id < num_reads, $sformatf("row AR: ARID %0d at or above NUM_READS", id));
+
+    if (second_pending[id]) begin
+      vd_log::check(address == second_address[id] && beats == second_beats[id], $sformatf(
+                    "row AR: ID %0d second half 0x%0h/%0d, expected 0x%0h/%0d",
+                    id,
+                    address,
+                    beats,
+                    second_address[id],
+                    second_beats[id]
+                    ));
+      second_pending[id] = 0;
+    end else begin
+      int total;
+      int first_beats;
+      vd_log::check(!busy[id], $sformatf(
+                    "row AR: ARID %0d reused while outstanding (0x%0h)", id, address));
+      total = beats;
+      if (row_expect.exists(address)) total = row_expect[address];
+      else
+        vd_log::error($sformatf("row AR: address 0x%0h is not a row any bag asked for", address));
+      first_beats = total;
+      if (address[11:0] + 64 * total > 4096) begin
+        first_beats = (4096 - address[11:0]) / 64;
+        second_pending[id] = 1;
+        second_address[id] = address + 64 * first_beats;
+        second_beats[id] = total - first_beats;
+      end
+      vd_log::check(beats == first_beats, $sformatf(
+                    "row AR: 0x%0h has %0d beats, expected %0d of a %0d-beat row",
+                    address,
+                    beats,
+                    first_beats,
+                    total
+                    ));
+      busy[id] = 1;
+      outstanding++;
+      reads_count++;
+      if (outstanding > max_outstanding) max_outstanding = outstanding;
+      vd_log::check(outstanding <= num_reads, "row port: more reads outstanding than NUM_READS");
+      read_row[id] = address;
+      read_ar_counted[id] = counted;
+      read_first_offer[id] = -1;
+      read_err[id] = 0;
+      read_ready[id] = cycle +
+          (slow.exists(address) ? slow[address] : $urandom_range(lat_max, lat_min));
+      if (window_start < 0 && address >= measure_lo && address < measure_hi) window_start = cycle;
+    end
+    burst.address = address;
+    burst.beats = beats;
+    burst.sent = 0;
+    burst.ready = read_ready[id] > cycle ? read_ready[id] : cycle;
+    bursts[id].push_back(burst);
+    if (burst.ready <= cycle) make_eligible(id, cycle);
+    else wheel[burst.ready].push_back(id);
+  endfunction
+endclass

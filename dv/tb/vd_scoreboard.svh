@@ -1,0 +1,699 @@
+// SCOREBOARD AND TRANSACTION-LEVEL REFERENCE MODEL
+class vd_bag_result;
+  bit [NUM_CAUSES-1:0] must;
+  bit [NUM_CAUSES-1:0] may;
+  bit good_possible;
+  int saturated;
+  byte embedding[];
+endclass
+
+class vd_scoreboard;
+  vd_row_mem row;
+  vd_axi_mem mem;
+  vd_job jobs[$];  // jobs of the current reset epoch, in ring order
+  vd_job all_jobs[$];
+  int next_fetch;
+  int visible;  // jobs made visible by the doorbell
+  longint unsigned ring_base;
+  int ring_log2;
+  longint abort_lo = -1;
+  longint abort_hi = -1;
+  bit stream_reads_checked = 1;
+
+  // totals since the counters were last cleared
+  longint bags_written;
+  longint jobs_recorded;
+  longint cause_count[NUM_CAUSES];
+  longint sat_total;
+  longint bad_desc_jobs;
+  longint desc_fetch_jobs;
+  longint write_err_jobs;
+  longint record_errors;
+  longint items_expected;
+  longint requests_expected;
+  bit counters_exact = 1;
+  bit items_exact = 1;
+  bit any_error_job;
+  bit any_record;
+
+  function new(vd_row_mem row, vd_axi_mem mem);
+    this.row = row;
+    this.mem = mem;
+    clear_totals();
+  endfunction
+
+  function void clear_totals();
+    bags_written  = 0;
+    jobs_recorded = 0;
+    foreach (cause_count[c]) cause_count[c] = 0;
+    sat_total = 0;
+    bad_desc_jobs = 0;
+    desc_fetch_jobs = 0;
+    write_err_jobs = 0;
+    record_errors = 0;
+    items_expected = 0;
+    requests_expected = 0;
+    counters_exact = 1;
+    items_exact = 1;
+    any_error_job = 0;
+    any_record = 0;
+  endfunction
+
+  // A reset drops every job in flight
+  function void new_epoch();
+    foreach (jobs[i]) if (!jobs[i].record_seen) jobs[i].dropped = 1;
+    jobs.delete();
+    next_fetch = 0;
+    visible = 0;
+    abort_lo = -1;
+    abort_hi = -1;
+    clear_totals();
+  endfunction
+
+  // ADMISSION
+  function void add_job(vd_job job);
+    jobs.push_back(job);
+    all_jobs.push_back(job);
+    if (job.desc_bad()) return;
+    for (int k = 0; k < job.bags(); k++) begin
+      int f;
+      int table_number;
+      vd_table table_desc;
+      f = k % job.features;
+      table_number = job.fmap_table[f];
+      if (table_number >= job.tables) continue;
+      table_desc = job.tbl[table_number];
+      if (table_desc.bad() || table_desc.beats != job.fmap_beats[f]) continue;
+      if (job.offsets[k+1] < job.offsets[k] || job.offsets[k+1] > job.num_ids) continue;
+      if (job.offsets[k+1] - job.offsets[k] > MAX_BAG) continue;
+      for (int i = job.offsets[k]; i < job.offsets[k+1]; i++) begin
+        longint unsigned address;
+        if (resolve_row(table_desc, job.ids[i], address))
+          row.row_expect[address] = table_desc.beats;
+      end
+    end
+  endfunction
+
+  // Row address of an ID; 0 when the ID reads nothing
+  static function bit resolve_row(vd_table table_desc, longint unsigned id,
+                                  output longint unsigned address);
+    longint unsigned row_index;
+    if (table_desc.hashed) row_index = vd_ref::hash_row(id, table_desc.seed, table_desc.rows);
+    else if (id < table_desc.rows) row_index = id;
+    else if (table_desc.policy == POLICY_CLAMP) row_index = table_desc.rows - 1;
+    else return 0;
+    address = table_desc.row_address(row_index);
+    return 1;
+  endfunction
+
+  // AREAS
+  static function bit overlaps(longint unsigned lo, longint unsigned hi, longint unsigned area_lo,
+                               longint unsigned area_size);
+    return lo < area_lo + area_size && hi > area_lo;
+  endfunction
+
+  function longint unsigned slot_address(int index);
+    return ring_base + 128 * (longint'(index) & ((longint'(1) << ring_log2) - 1));
+  endfunction
+
+  function longint unsigned emb_size(vd_job job);
+    return longint'(job.samples) * job.stride;
+  endfunction
+
+  function int stream_job(int id, longint unsigned lo, longint unsigned hi);
+    foreach (jobs[j]) begin
+      vd_job job = jobs[j];
+      if (!job.fetched) continue;
+      case (id)
+        STREAM_CONTROL: begin
+          if (overlaps(
+                  lo, hi, slot_address(job.index), 128
+              ) || overlaps(
+                  lo, hi, job.table_addr, 32 * job.tables
+              ) || overlaps(
+                  lo, hi, job.fmap_addr, 8 * job.features
+              )) begin
+            return j;
+          end
+        end
+        STREAM_OFFSETS: if (overlaps(lo, hi, job.offsets_addr, 4 * (job.bags() + 1))) return j;
+        STREAM_IDS: if (overlaps(lo, hi, job.ids_addr, 8 * job.num_ids)) return j;
+        default: if (overlaps(lo, hi, job.weights_addr, job.num_ids)) return j;
+      endcase
+    end
+    return -1;
+  endfunction
+
+  // BUS EVENTS OF THE 256-BIT PORT
+  function void on_stream_read(int id, longint unsigned address, int beats, longint cycle);
+    longint unsigned lo;
+    longint unsigned hi;
+    lo = address & ~64'h1F;
+    hi = lo + 32 * beats;
+    if (id == STREAM_CONTROL) begin
+      while (next_fetch < visible && next_fetch < jobs.size() && overlaps(
+          lo, hi, slot_address(jobs[next_fetch].index), 128
+      )) begin
+        jobs[next_fetch].fetched = 1;
+        jobs[next_fetch].desc_ar_cycle = cycle;
+        next_fetch++;
+      end
+      if (abort_hi >= 0 && cycle > abort_hi && cycle < abort_done_cycle()) begin
+        vd_log::error($sformatf("descriptor read at 0x%0h during an abort", address));
+      end
+    end
+    if (!stream_reads_checked) return;
+    for (int b = 0; b < beats; b++) begin
+      int j;
+      j = stream_job(id, lo + 32 * b, lo + 32 * b + 32);
+      if (j < 0) begin
+        vd_log::error($sformatf(
+                      "256-bit read ID %0d at 0x%0h (beat %0d of %0d) outside its stream",
+                      id,
+                      address,
+                      b,
+                      beats
+                      ));
+        break;
+      end
+      if (id != STREAM_CONTROL && jobs[j].desc_bad()) begin
+        vd_log::error($sformatf(
+                      "stream read ID %0d at 0x%0h for job %0d with a bad descriptor",
+                      id,
+                      address,
+                      jobs[j].index
+                      ));
+        break;
+      end
+    end
+  endfunction
+
+  longint abort_done_at = -1;
+  function longint abort_done_cycle();
+    return abort_done_at < 0 ? 64'h7FFF_FFFF_FFFF_FFFF : abort_done_at;
+  endfunction
+
+  function void on_stream_beat(int id, longint unsigned block, bit [1:0] resp, longint cycle);
+    longint unsigned lo;
+    lo = block << 5;
+    if (id != STREAM_CONTROL) return;
+    for (int j = jobs.size() - 1; j >= 0; j--) begin
+      vd_job job = jobs[j];
+      if (!job.fetched || job.record_seen) continue;
+      if (overlaps(lo, lo + 32, slot_address(job.index), 128)) begin
+        job.desc_r_cycle = cycle;
+        if (resp != RESP_OKAY) job.desc_err = 1;
+        return;
+      end
+      if (overlaps(
+              lo, lo + 32, job.table_addr, 32 * job.tables
+          ) || overlaps(
+              lo, lo + 32, job.fmap_addr, 8 * job.features
+          )) begin
+        if (resp != RESP_OKAY) job.table_err = 1;
+        return;
+      end
+    end
+  endfunction
+
+  function vd_job write_job(int id, longint unsigned lo, longint unsigned hi);
+    foreach (jobs[j]) begin
+      vd_job job = jobs[j];
+      if (!job.fetched) continue;
+      case (id)
+        WRITE_EMBEDDING: if (overlaps(lo, hi, job.emb_addr, emb_size(job))) return job;
+        WRITE_STATUS: if (overlaps(lo, hi, job.status_addr, 4 * job.bags())) return job;
+        default: if (overlaps(lo, hi, job.record_addr, 32)) return job;
+      endcase
+    end
+    return null;
+  endfunction
+
+  function void on_write_aw(int id, longint unsigned address, int beats, longint cycle);
+    vd_job job;
+    longint unsigned lo;
+    lo  = address & ~64'h1F;
+    job = write_job(id, lo, lo + 32 * beats);
+    if (job == null) begin
+      vd_log::error(
+          $sformatf(
+          "256-bit write ID %0d at 0x%0h (%0d beats) outside every output area", id, address, beats
+          ));
+      return;
+    end
+    if (id == WRITE_RECORD) begin
+      vd_log::check(
+          job.writes_open == 0, $sformatf(
+          "job %0d: record written with %0d writes still unanswered", job.index, job.writes_open));
+      foreach (jobs[j]) begin
+        if (jobs[j] == job) break;
+        if (jobs[j].fetched && !jobs[j].desc_err && !jobs[j].dropped) begin
+          vd_log::check(jobs[j].record_aw_cycle >= 0, $sformatf(
+                        "job %0d: record written before job %0d's record", job.index, jobs[j].index
+                        ));
+        end
+      end
+      vd_log::check(job.record_aw_cycle < 0, $sformatf("job %0d: second record", job.index));
+      job.record_aw_cycle = cycle;
+    end else begin
+      vd_log::check(job.record_aw_cycle < 0, $sformatf(
+                    "job %0d: output write at 0x%0h after its record", job.index, address));
+      job.writes_open++;
+      job.writes_total++;
+    end
+  endfunction
+
+  function void on_write_first_beat(int id, longint unsigned address, longint cycle);
+    vd_job job;
+    if (id != WRITE_RECORD) return;
+    job = write_job(id, address & ~64'h1F, (address & ~64'h1F) + 32);
+    if (job != null && job.record_w_cycle < 0) job.record_w_cycle = cycle;
+  endfunction
+
+  function void on_write_data(int id, longint unsigned address, bit [31:0] strb, longint cycle);
+  endfunction
+
+  function void on_write_b(int id, longint unsigned address, int beats, bit [1:0] resp,
+                           longint cycle);
+    vd_job job;
+    longint unsigned lo;
+    lo  = address & ~64'h1F;
+    job = write_job(id, lo, lo + 32 * beats);
+    if (job == null) return;
+    if (id == WRITE_RECORD) begin
+      job.record_b_cycle = cycle;
+      job.record_seen = 1;
+      if (resp != RESP_OKAY) job.record_err = 1;
+    end else begin
+      job.writes_open--;
+      if (resp != RESP_OKAY) job.write_err = 1;
+    end
+  endfunction
+
+  // Jobs finished from the host's view: a record, or a descriptor that could not be read
+  function int finished_count();
+    int count = 0;
+    foreach (jobs[j]) if (jobs[j].record_seen || (jobs[j].fetched && jobs[j].desc_err)) count++;
+    return count;
+  endfunction
+
+  // BLOCK OUTCOMES OF THE STREAMS
+  function byte block_state(longint unsigned address);
+    longint unsigned block;
+    block = address >> 5;
+    return mem.read_seen.exists(block) ? mem.read_seen[block] : 8'd0;
+  endfunction
+
+  // EXPECTED BAG
+  function vd_bag_result evaluate_bag(vd_job job, int k, bit quiet);
+    vd_bag_result result = new();
+    int f;
+    int table_number;
+    int beats_out;
+    bit bad_table;
+    vd_table table_desc;
+    byte offset_state;
+    int lo;
+    int hi;
+    int count;
+    int acc[];
+    bit first;
+
+    f = k % job.features;
+    table_number = job.fmap_table[f];
+    beats_out = job.fmap_beats[f];
+    result.embedding = new[64 * beats_out];
+    foreach (result.embedding[i]) result.embedding[i] = 0;
+    result.good_possible = 1;
+    result.saturated = 0;
+    bad_table = table_number >= job.tables;
+    if (!bad_table) begin
+      table_desc = job.tbl[table_number];
+      bad_table  = table_desc.bad() || table_desc.beats != beats_out;
+    end
+
+    // offsets
+    offset_state = block_state(job.offsets_addr + 4 * k) |
+        block_state(job.offsets_addr + 4 * k + 4);
+    if (offset_state == 0 && !bad_table && !quiet) begin
+      vd_log::error($sformatf("job %0d bag %0d: offsets never read", job.index, k));
+    end
+    lo = job.offsets[k];
+    hi = job.offsets[k+1];
+    if (offset_state == 2) begin
+      result.good_possible = 0;
+      if (bad_table) result.may = (1 << CAUSE_BAD_TABLE) | (1 << CAUSE_FETCH);
+      else result.must = 1 << CAUSE_FETCH;
+      return result;
+    end
+    if (bad_table) result.must[CAUSE_BAD_TABLE] = 1;
+    if (hi < lo || hi > job.num_ids) result.must[CAUSE_BAD_OFFSETS] = 1;
+    else if (hi - lo > MAX_BAG) result.must[CAUSE_BAD_LEN] = 1;
+    if (offset_state == 3) begin
+      // An offset beat answered both ways: FETCH or the normal outcome
+      result.may = result.must | (1 << CAUSE_FETCH);
+      if (result.must != 0) begin
+        result.must = 0;
+        result.good_possible = 0;
+        return result;
+      end
+      result.must = 0;
+    end
+    if (result.must != 0) begin
+      result.good_possible = 0;
+      return result;
+    end
+    if (result.may != 0) begin
+      // fall through with FETCH possible: IDs below decide the rest
+    end
+
+    // contributions
+    count = hi - lo;
+    acc   = new[64 * beats_out];
+    foreach (acc[i]) acc[i] = 0;
+    first = 1;
+    for (int i = lo; i < hi; i++) begin
+      byte id_state;
+      byte weight_state;
+      bit maybe;
+      longint unsigned id;
+      longint unsigned address;
+      byte weight;
+      byte row_data[];
+      id_state = block_state(job.ids_addr + 8 * i);
+      weight_state = (table_desc.mode == MODE_WEIGHTED) ? block_state(job.weights_addr + i) : 8'd1;
+      if ((id_state == 0 || weight_state == 0) && !quiet) begin
+        vd_log::error($sformatf("job %0d bag %0d: ID or weight %0d never read", job.index, k, i));
+      end
+      if (id_state == 2 || weight_state == 2) begin
+        result.must[CAUSE_FETCH] = 1;
+        result.good_possible = 0;
+        continue;
+      end
+      maybe = (id_state != 1 || weight_state != 1);
+      if (maybe) result.may[CAUSE_FETCH] = 1;
+      id = job.ids[i];
+      weight = job.weights[i];
+      if (!resolve_row(table_desc, id, address)) begin
+        if (table_desc.policy == POLICY_ERROR) begin
+          if (maybe) result.may[CAUSE_RANGE] = 1;
+          else begin
+            result.must[CAUSE_RANGE] = 1;
+            result.good_possible = 0;
+          end
+          continue;
+        end
+        row_data = new[64 * beats_out];
+        foreach (row_data[j]) row_data[j] = 0;
+      end else begin
+        byte state;
+        state = row.outcome.exists(address) ? row.outcome[address] : 8'd0;
+        if (state == 0 && !maybe && !quiet) begin
+          vd_log::error(
+              $sformatf(
+              "job %0d bag %0d: row 0x%0h of ID 0x%0h never read", job.index, k, address, id));
+        end
+        if (state & OUTCOME_ERR) begin
+          if (state == OUTCOME_ERR && !maybe) result.must[CAUSE_ROW_ERR] = 1;
+          else result.may[CAUSE_ROW_ERR] = 1;
+        end
+        if (state & OUTCOME_TIMEOUT) begin
+          if (state == OUTCOME_TIMEOUT && !maybe) result.must[CAUSE_ROW_TIMEOUT] = 1;
+          else result.may[CAUSE_ROW_TIMEOUT] = 1;
+        end
+        if (!(state & OUTCOME_GOOD) && !maybe) result.good_possible = 0;
+        vd_ref::row_bytes(address, beats_out, row_data);
+      end
+      vd_ref::accumulate(table_desc.mode, row_data, weight, first, acc);
+      first = 0;
+    end
+    if (result.must != 0) result.good_possible = 0;
+    if (result.good_possible) begin
+      vd_ref::requant(acc, table_desc.mode, table_desc.mult, table_desc.shift, count,
+                      result.embedding, result.saturated);
+    end
+    return result;
+  endfunction
+
+  // CHECK ONE JOB
+  function void check_job(vd_job job, bit full = 1);
+    bit [31:0] record[8];
+    int expected_result;
+    int bad_bags;
+    longint saturated;
+    bit aborted;
+    bit abort_possible;
+    string name;
+
+    name = $sformatf("job %0d", job.index);
+    job.checked = 1;
+    if (job.dropped) return;
+    vd_log::check(job.fetched, $sformatf("%s: descriptor never fetched", name));
+    if (!job.fetched) return;
+    if (job.desc_err) begin
+      vd_log::check(!job.record_seen && job.writes_total == 0, $sformatf(
+                    "%s: descriptor read failed but the job wrote", name));
+      desc_fetch_jobs++;
+      any_error_job = 1;
+      return;
+    end
+    vd_log::check(job.record_seen, $sformatf("%s: no status record", name));
+    if (!job.record_seen) return;
+    jobs_recorded++;
+    any_record = 1;
+    if (job.record_err) begin
+      record_errors++;
+      counters_exact = 0;
+      return;
+    end
+    for (int i = 0; i < 8; i++) begin
+      record[i] = mem.read32(job.record_addr + 4 * i);
+      vd_log::check(mem.written(job.record_addr + 4 * i) && mem.written(job.record_addr + 4 * i + 3
+                    ), $sformatf("%s: record word %0d not written", name, i));
+    end
+    vd_log::check_eq({name, " record tag"}, record[0], job.tag);
+    vd_log::check_eq({name, " record ring_index"}, record[6], {16'd0, 16'(job.index)});
+    vd_log::check_eq({name, " record reserved"}, record[7], 0);
+    vd_log::check_eq({name, " record result bits 31:8"}, record[1][31:8], 0);
+    check_cycles(job, record[5]);
+
+    // abort window
+    aborted = 0;
+    abort_possible = 0;
+    if (abort_lo >= 0 && job.record_aw_cycle >= abort_lo) begin
+      if (job.record_aw_cycle > abort_hi) aborted = 1;
+      else abort_possible = 1;
+    end
+    if (aborted || (abort_possible && record[1][7:0] == RESULT_ABORTED)) begin
+      vd_log::check_eq({name, " record result (aborted)"}, record[1][7:0], RESULT_ABORTED);
+      vd_log::check(record[2] <= job.bags(), $sformatf(
+                    "%s: aborted record counts %0d bags", name, record[2]));
+      bags_written += record[2];
+      counters_exact = 0;
+      items_exact = 0;
+      any_error_job = 1;
+      return;
+    end
+
+    if (job.table_err) begin
+      vd_log::check(
+          record[1][7:0] == RESULT_DESC_FETCH ||
+                        (job.desc_bad() && record[1][7:0] == RESULT_BAD_DESC),
+          $sformatf("%s: result %0d, expected DESC_FETCH", name, record[1][7:0]));
+      check_empty_record(job, record, name);
+      desc_fetch_jobs += (record[1][7:0] == RESULT_DESC_FETCH);
+      bad_desc_jobs += (record[1][7:0] == RESULT_BAD_DESC);
+      any_error_job = 1;
+      return;
+    end
+    if (job.desc_bad()) begin
+      vd_log::check_eq({name, " record result (bad descriptor)"}, record[1][7:0], RESULT_BAD_DESC);
+      check_empty_record(job, record, name);
+      bad_desc_jobs++;
+      any_error_job = 1;
+      return;
+    end
+
+    // bags
+    bad_bags  = 0;
+    saturated = 0;
+    if (job.write_err) begin
+      write_err_jobs++;
+      any_error_job  = 1;
+      counters_exact = 0;
+      vd_log::check_eq({name, " record result"}, record[1][7:0], RESULT_WRITE_ERR);
+      vd_log::check_eq({name, " record bags"}, record[2], job.bags());
+      bags_written += job.bags();
+      return;
+    end
+    for (int k = 0; k < job.bags(); k++) begin
+      bit [31:0] word;
+      bit bad;
+      word = check_bag(job, k, full);
+      bad  = word[NUM_CAUSES-1:0] != 0;
+      bad_bags += bad;
+      saturated += word[31:16];
+      for (int c = 0; c < NUM_CAUSES; c++) cause_count[c] += word[c];
+    end
+    expected_result = bad_bags != 0 ? RESULT_BAGS_BAD : RESULT_OK;
+    vd_log::check_eq({name, " record result"}, record[1][7:0], expected_result);
+    vd_log::check_eq({name, " record bags"}, record[2], job.bags());
+    vd_log::check_eq({name, " record bad_bags"}, record[3], bad_bags);
+    vd_log::check_eq({name, " record sat"}, record[4], saturated);
+    bags_written += job.bags();
+    sat_total += saturated;
+  endfunction
+
+  function void check_empty_record(vd_job job, bit [31:0] record[8], string name);
+    vd_log::check_eq({name, " record bags"}, record[2], 0);
+    vd_log::check_eq({name, " record bad_bags"}, record[3], 0);
+    vd_log::check_eq({name, " record sat"}, record[4], 0);
+    vd_log::check(job.writes_total == 0, $sformatf(
+                  "%s: %0d output writes for a job without bags", name, job.writes_total));
+  endfunction
+
+  function void check_cycles(vd_job job, bit [31:0] cycles);
+    longint low;
+    longint high;
+    longint write_start;
+    write_start = job.record_aw_cycle;
+    if (job.record_w_cycle >= 0 && job.record_w_cycle < write_start)
+      write_start = job.record_w_cycle;
+    low  = write_start - (job.desc_r_cycle >= 0 ? job.desc_r_cycle : job.desc_ar_cycle) - 16;
+    high = job.record_b_cycle - job.desc_ar_cycle + 16;
+    vd_log::check(longint'(cycles) >= low && longint'(cycles) <= high, $sformatf(
+                  "job %0d: record cycles %0d outside %0d to %0d", job.index, cycles, low, high));
+  endfunction
+
+  // One bag: the status word against the allowed causes, and the embedding
+  function bit [31:0] check_bag(vd_job job, int k, bit full);
+    vd_bag_result expected;
+    bit [31:0] word;
+    bit [NUM_CAUSES-1:0] causes;
+    longint unsigned status_address;
+    longint unsigned emb_address;
+    int s;
+    int f;
+    string name;
+
+    s = k / job.features;
+    f = k % job.features;
+    name = $sformatf("job %0d bag %0d (sample %0d feature %0d)", job.index, k, s, f);
+    status_address = job.status_addr + 4 * k;
+    emb_address = job.emb_addr + longint'(s) * job.stride + job.fmap_offset[f];
+    word = mem.read32(status_address);
+    vd_log::check(mem.written(status_address) && mem.written(status_address + 3), $sformatf(
+                  "%s: status word not written", name));
+    expected = evaluate_bag(job, k, 0);
+    causes   = word[NUM_CAUSES-1:0];
+    vd_log::checks++;
+    if ((causes & expected.must) != expected.must || (causes & ~(expected.must | expected.may)) != 0 ||
+        (!expected.good_possible && causes == 0)) begin
+      vd_log::error($sformatf(
+                    "%s: status 0x%0h, causes must 0x%0h may 0x%0h%s",
+                    name,
+                    word,
+                    expected.must,
+                    expected.may,
+                    expected.good_possible ? "" : " nonzero"
+                    ));
+    end
+    vd_log::check_eq({name, " status reserved bits"}, word[15:NUM_CAUSES], 0);
+    if (causes[2:0] != 0) begin
+      vd_log::check(causes[NUM_CAUSES-1:3] == 0, $sformatf(
+                    "%s: status 0x%0h mixes validation and later causes", name, word));
+    end
+    if (causes == 0) begin
+      vd_log::check_eq({name, " sat"}, word[31:16], expected.saturated);
+    end else begin
+      vd_log::check_eq({name, " sat of a bad bag"}, word[31:16], 0);
+    end
+    if (!full) return word;
+    for (int i = 0; i < expected.embedding.size(); i++) begin
+      byte got;
+      byte want;
+      got  = mem.read_byte(emb_address + i);
+      want = (causes == 0) ? expected.embedding[i] : 8'sd0;
+      if (got != want || !mem.written(emb_address + i)) begin
+        vd_log::error($sformatf(
+                      "%s: embedding byte %0d at 0x%0h is 0x%0h%s, expected 0x%0h",
+                      name,
+                      i,
+                      emb_address + i,
+                      got,
+                      mem.written(
+                          emb_address + i
+                      ) ? "" : " (not written)",
+                      want
+                      ));
+        break;
+      end
+    end
+    vd_log::checks++;
+    return word;
+  endfunction
+
+  // Expected row requests and items of a finished good job, for the counters
+  function void count_requests(vd_job job);
+    if (job.desc_bad() || job.table_err) return;
+    for (int k = 0; k < job.bags(); k++) begin
+      int f;
+      int table_number;
+      vd_table table_desc;
+      f = k % job.features;
+      table_number = job.fmap_table[f];
+      if (table_number >= job.tables) continue;
+      table_desc = job.tbl[table_number];
+      if (table_desc.bad() || table_desc.beats != job.fmap_beats[f]) continue;
+      if (job.offsets[k+1] < job.offsets[k] || job.offsets[k+1] > job.num_ids) continue;
+      if (job.offsets[k+1] - job.offsets[k] > MAX_BAG) continue;
+      items_expected += job.offsets[k+1] - job.offsets[k];
+      for (int i = job.offsets[k]; i < job.offsets[k+1]; i++) begin
+        longint unsigned address;
+        if (resolve_row(table_desc, job.ids[i], address)) requests_expected++;
+      end
+    end
+  endfunction
+
+  // Every byte the engine wrote lies in an output area of a job
+  function void check_areas();
+    bit [31:0] allowed[longint unsigned];
+    int reported;
+    foreach (all_jobs[j]) begin
+      vd_job job = all_jobs[j];
+      if (!job.fetched) continue;
+      allow(allowed, job.record_addr, 32);
+      if (job.desc_bad() && !job.dropped) continue;
+      for (int k = 0; k < job.bags(); k++) begin
+        int s;
+        int f;
+        s = k / job.features;
+        f = k % job.features;
+        if (f >= job.fmap_beats.size()) continue;
+        allow(allowed, job.status_addr + 4 * k, 4);
+        allow(allowed, job.emb_addr + longint'(s) * job.stride + job.fmap_offset[f],
+              64 * job.fmap_beats[f]);
+      end
+    end
+    reported = 0;
+    foreach (mem.dut_mask[block]) begin
+      bit [31:0] extra;
+      extra = mem.dut_mask[block] & ~(allowed.exists(block) ? allowed[block] : 32'd0);
+      vd_log::checks++;
+      if (extra != 0 && reported < 8) begin
+        reported++;
+        vd_log::error(
+            $sformatf(
+            "bytes written outside every output: block 0x%0h mask 0x%08h", block << 5, extra));
+      end
+    end
+  endfunction
+
+  static function void allow(ref bit [31:0] allowed[longint unsigned],
+                             input longint unsigned address, input longint unsigned size);
+    for (longint unsigned a = address; a < address + size; a++) begin
+      if (!allowed.exists(a >> 5)) allowed[a>>5] = 0;
+      allowed[a>>5][a[4:0]] = 1;
+    end
+  endfunction
+endclass
