@@ -4,7 +4,7 @@
 module vd_mul64 (
     input  wire         clk,
     input  wire         rst_n,
-    input  wire         flush,        // drops every operand pair in flight
+    input  wire         flush,       // drops every operand pair in flight
     input  wire         in_valid,
     input  wire [ 63:0] in_a,
     input  wire [ 63:0] in_b,
@@ -131,7 +131,7 @@ module vd_mul64 (
   // STAGE 3 SECTION SUMS
   // Each 32-bit section is added for both carry-ins, so the last stage only selects.
   reg [SECTION_W:0] section_plain_reg[0:SECTIONS-1];  // carry-in 0
-  reg [SECTION_W:0] section_inc_reg[0:SECTIONS-1];  // carry-in 1
+  reg [SECTION_W:0] section_inc_reg  [0:SECTIONS-1];  // carry-in 1
 
   always @(posedge clk) begin
     if (valid2_reg) begin
@@ -145,9 +145,9 @@ module vd_mul64 (
   end
 
   // STAGE 4 CARRY SELECT
-  reg  [PROD_W-1:0] product_reg;
-  reg  [PROD_W-1:0] product_next;
-  reg               carry_in;
+  reg [PROD_W-1:0] product_reg;
+  reg [PROD_W-1:0] product_next;
+  reg              carry_in;
 
   always @(*) begin
     carry_in = 1'b0;

@@ -104,9 +104,9 @@ module tb_hash #(
 
   // Row counts worth covering: the extremes of the legal range and both sides of 2^31.
   function automatic bit [32:0] draw_rows();
-    case ($urandom_range(
-        9
-    ))
+    int choice;
+    choice = $urandom_range(9);
+    case (choice)
       0: return 33'd1;
       1: return 33'd2;
       2: return 33'h1_0000_0000;
@@ -290,9 +290,9 @@ module tb_hash #(
   // STIMULUS
   // Keys for direct tables cluster around the row count so every policy is taken.
   function automatic bit [63:0] draw_key(table_t t);
-    case ($urandom_range(
-        7
-    ))
+    int choice;
+    choice = $urandom_range(7);
+    case (choice)
       0: return {31'd0, t.rows} - 64'd1;
       1: return {31'd0, t.rows};
       2: return {31'd0, t.rows} + 64'd1;
@@ -311,10 +311,10 @@ module tb_hash #(
   bit throughput_phase;
 
   function automatic void next_pattern();
+    int choice;
     throughput_phase = 1'b0;
-    case ($urandom_range(
-        4
-    ))
+    choice = $urandom_range(4);
+    case (choice)
       0: begin
         hq_valid_percent = 100;
         rq_ready_percent = 100;

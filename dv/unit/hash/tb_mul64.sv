@@ -27,10 +27,10 @@ module tb_mul64;
   // OPERANDS
   // Corner values mixed with random ones, so carries ripple across every section.
   function automatic bit [63:0] draw_operand();
+    int choice;
     bit [63:0] value;
-    case ($urandom_range(
-        11
-    ))
+    choice = $urandom_range(11);
+    case (choice)
       0: value = 64'd0;
       1: value = 64'd1;
       2: value = '1;
