@@ -1,0 +1,243 @@
+`include "vd_defines.vh"
+
+module vd_seq_sva #(
+    parameter NUM_SLOTS = 64,
+    parameter SLOT_AW = 6,
+    parameter RT_COUNT_W = 2
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire                 abort,
+    input wire                 idle,
+    input wire [`VD_GEN_W-1:0] cur_gen,
+
+    input wire                 fq_valid,
+    input wire                 fq_ready,
+    input wire                 fq_hdr,
+    input wire [`VD_LEN_W-1:0] fq_count,
+
+    input wire                  hq_valid,
+    input wire                  hq_ready,
+    input wire [`VD_SLOT_W-1:0] hq_slot,
+    input wire [ `VD_GEN_W-1:0] hq_gen,
+    input wire                  hq_bank,
+    input wire [ `VD_TBL_W-1:0] hq_table,
+    input wire [`VD_MODE_W-1:0] hq_mode,
+    input wire [ `VD_KEY_W-1:0] hq_key,
+    input wire [ `VD_WGT_W-1:0] hq_weight,
+    input wire                  hq_flag,
+
+    input wire                  hc_valid,
+    input wire [`VD_SLOT_W-1:0] hc_slot,
+    input wire [ `VD_GEN_W-1:0] hc_gen,
+    input wire                  pc_valid,
+    input wire [`VD_SLOT_W-1:0] pc_slot,
+    input wire [ `VD_GEN_W-1:0] pc_gen,
+
+    input wire                  oldest_valid,
+    input wire [`VD_SLOT_W-1:0] oldest_slot,
+
+    input wire                   rt_valid,
+    input wire                   rt_ready,
+    input wire [ `VD_SLOT_W-1:0] rt_slot,
+    input wire                   rt_bank,
+    input wire [  `VD_TBL_W-1:0] rt_table,
+    input wire [ `VD_MODE_W-1:0] rt_mode,
+    input wire [`VD_BEATS_W-1:0] rt_beats,
+    input wire [`VD_CAUSE_W-1:0] rt_cause,
+    input wire [  `VD_LEN_W-1:0] rt_count,
+    input wire                   rt_zero_seen,
+    input wire [ `VD_ADDR_W-1:0] rt_emb_addr,
+    input wire [ `VD_ADDR_W-1:0] rt_stat_addr,
+    input wire                   rt_job_last,
+    input wire                   rt_free_valid,
+    input wire [ `VD_SLOT_W-1:0] rt_free_slot,
+
+    input wire                  hdr_accept,
+    input wire                  launch,
+    input wire [   SLOT_AW-1:0] alloc_index,
+    input wire [   SLOT_AW-1:0] launch_index,
+    input wire                  fetch_valid_reg,
+    input wire                  rt_in_ready,
+    input wire [RT_COUNT_W-1:0] rt_count_used
+);
+
+  localparam SHADOW_SLOTS = 1 << `VD_SLOT_W;
+  localparam logic [`VD_SLOT_W-1:0] LAST_SLOT = `VD_SLOT_W'(unsigned'(NUM_SLOTS - 1));
+  localparam logic [`VD_LEN_W-1:0] ONE = 1;
+  localparam logic [`VD_LEN_W-1:0] TWO = 2;
+  localparam PAYLOAD_HQ_W = `VD_SLOT_W + `VD_GEN_W + 1 + `VD_TBL_W + `VD_MODE_W + `VD_KEY_W +
+      `VD_WGT_W + 1;
+  localparam PAYLOAD_RT_W = `VD_SLOT_W + 1 + `VD_TBL_W + `VD_MODE_W + `VD_BEATS_W +
+      `VD_CAUSE_W + `VD_LEN_W + 1 + 2 * `VD_ADDR_W + 1;
+
+  // SHADOW STATE
+  // The checker keeps its own slot book from the ports, independent of the design's pointers.
+  logic [  `VD_SLOT_W-1:0] next_alloc;
+  logic [  `VD_SLOT_W-1:0] next_retire;
+  logic [  `VD_SLOT_W-1:0] next_free;
+  // indexed by the full slot width, so a slot number past NUM_SLOTS still has an entry
+  logic [SHADOW_SLOTS-1:0] allocated;  // header in, slot not yet freed
+  logic [SHADOW_SLOTS-1:0] retired;  // handed over on rt_*, not yet freed
+  logic [   `VD_LEN_W-1:0] expected                                             [SHADOW_SLOTS];
+  logic [   `VD_LEN_W-1:0] received                                             [SHADOW_SLOTS];
+  logic [   `VD_LEN_W-1:0] items_left;
+
+  wire                     hc_counted = hc_valid && hc_gen == cur_gen && !abort;
+  wire                     pc_counted = pc_valid && pc_gen == cur_gen && !abort;
+  wire                     rt_taken = rt_valid && rt_ready;
+  wire                     fq_taken = fq_valid && fq_ready;
+
+  function automatic logic [`VD_SLOT_W-1:0] advance(logic [`VD_SLOT_W-1:0] slot);
+    return (slot == LAST_SLOT) ? '0 : slot + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      next_alloc  <= '0;
+      next_retire <= '0;
+      next_free   <= '0;
+      allocated   <= '0;
+      retired     <= '0;
+      items_left  <= '0;
+    end else begin
+      if (fq_taken && fq_hdr) begin
+        next_alloc            <= advance(next_alloc);
+        allocated[next_alloc] <= 1'b1;
+        expected[next_alloc]  <= fq_count;
+        received[next_alloc]  <= '0;
+        items_left            <= fq_count;
+      end else if (fq_taken) begin
+        items_left <= items_left - ONE;
+      end
+      if (hc_counted && pc_counted && hc_slot == pc_slot) begin
+        received[hc_slot] <= received[hc_slot] + TWO;
+      end else begin
+        if (hc_counted) received[hc_slot] <= received[hc_slot] + ONE;
+        if (pc_counted) received[pc_slot] <= received[pc_slot] + ONE;
+      end
+      if (rt_taken) begin
+        next_retire      <= advance(next_retire);
+        retired[rt_slot] <= 1'b1;
+      end
+      if (rt_free_valid) begin
+        next_free               <= advance(next_free);
+        allocated[rt_free_slot] <= 1'b0;
+        retired[rt_free_slot]   <= 1'b0;
+      end
+    end
+  end
+
+  // HELPERS
+  wire [PAYLOAD_HQ_W-1:0] hq_payload = {
+    hq_slot, hq_gen, hq_bank, hq_table, hq_mode, hq_key, hq_weight, hq_flag
+  };
+  wire [PAYLOAD_RT_W-1:0] rt_payload = {
+    rt_slot,
+    rt_bank,
+    rt_table,
+    rt_mode,
+    rt_beats,
+    rt_cause,
+    rt_count,
+    rt_zero_seen,
+    rt_emb_addr,
+    rt_stat_addr,
+    rt_job_last
+  };
+  wire same_slot = hc_counted && pc_counted && hc_slot == pc_slot;
+  wire [`VD_LEN_W:0] step = {1'b0, same_slot ? TWO : ONE};
+  wire [`VD_LEN_W:0] hc_total = {1'b0, received[hc_slot]} + step;
+  wire [`VD_LEN_W:0] pc_total = {1'b0, received[pc_slot]} + step;
+  wire hq_waiting = hq_valid && !hq_ready && !abort;
+  wire rt_waiting = rt_valid && !rt_ready && !abort;
+
+  // HANDSHAKES
+  outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {fq_ready, hq_valid, rt_valid, oldest_valid, idle, cur_gen}
+  ));
+
+  // Items pass straight through, so these also hold the fetcher to its side of the channel.
+  hq_held :
+  assert property (@(posedge clk) disable iff (!rst_n) hq_waiting |=> hq_valid || abort);
+
+  hq_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) hq_waiting |=> abort || $stable(hq_payload));
+
+  rt_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rt_waiting |=> rt_valid);
+
+  rt_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rt_waiting |=> $stable(rt_payload));
+
+  // BAG FRAMING
+  header_after_items :
+  assert property (@(posedge clk) disable iff (!rst_n) fq_valid && fq_hdr |-> items_left == '0);
+
+  items_after_header :
+  assert property (@(posedge clk) disable iff (!rst_n) fq_valid && !fq_hdr |-> items_left != '0);
+
+  header_needs_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_accept |-> !allocated[next_alloc]);
+
+  // SLOT ORDER AND COUNTS
+  retire_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) rt_valid |-> rt_slot == next_retire);
+
+  retire_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rt_valid |-> allocated[rt_slot] && received[rt_slot] == rt_count &&
+      expected[rt_slot] == rt_count);
+
+  hc_within_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hc_counted |-> hc_total <= {1'b0, expected[hc_slot]});
+
+  pc_within_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pc_counted |-> pc_total <= {1'b0, expected[pc_slot]});
+
+  hc_names_live_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hc_counted |-> allocated[hc_slot] && !retired[hc_slot]);
+
+  pc_names_live_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pc_counted |-> allocated[pc_slot] && !retired[pc_slot]);
+
+  free_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rt_free_valid |-> rt_free_slot == next_free && retired[rt_free_slot]);
+
+  oldest_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      oldest_valid |-> allocated[oldest_slot] && !retired[oldest_slot]);
+
+  // RETIREMENT FIFO AND HEADER RAM
+  rt_fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid_reg |-> rt_in_ready);
+
+  rt_fifo_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) rt_valid |-> rt_count_used != '0);
+
+  header_ram_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(hdr_accept && launch && alloc_index == launch_index));
+
+  // ABORT
+  abort_steps_generation :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |=> cur_gen == $past(
+      cur_gen
+  ) + 1'b1 && idle);
+
+  abort_blocks_input :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> !fq_ready && !hq_valid);
+
+endmodule
+
+bind vd_seq vd_seq_sva #(
+    .NUM_SLOTS (NUM_SLOTS),
+    .SLOT_AW   (SLOT_AW),
+    .RT_COUNT_W(RT_COUNT_W)
+) u_sva (.*);
