@@ -42,6 +42,17 @@ def recip(count):
     return min(INT_MAX, (2**31 + count // 2) // count)
 
 
+def hash_row(ids, seed, rows):
+    """Row index of hashed IDs; uint64 arithmetic wraps modulo 2^64."""
+    z = np.asarray(ids, dtype=np.uint64) ^ np.uint64(seed)
+    z = z ^ (z >> np.uint64(30))
+    z = z * np.uint64(0xBF58476D1CE4E5B9)
+    z = z ^ (z >> np.uint64(27))
+    z = z * np.uint64(0x94D049BB133111EB)
+    z = z ^ (z >> np.uint64(31))
+    return [(int(value) * rows) >> 64 for value in z]
+
+
 def pool(mode, rows, weights):
     if rows.shape[0] == 0:
         return np.zeros(rows.shape[1], dtype=np.int64)
@@ -125,6 +136,17 @@ def main():
             x = int(rng.integers(INT_MIN, INT_MAX, endpoint=True))
             exponent = int(rng.integers(0, 32))
             out.write(f"D {x} {exponent} {int(rdiv(x, exponent))}\n")
+
+        # HASHED ROW INDEX
+        with np.errstate(over="ignore"):
+            for _ in range(40):
+                seed = int(rng.integers(0, 2**64, dtype=np.uint64))
+                rows = int(rng.choice([1, 2, 3, 1000, 2**20, 2**32 - 1, 2**32,
+                                       int(rng.integers(1, 2**32, endpoint=True))]))
+                ids = rng.integers(0, 2**64, size=25, dtype=np.uint64)
+                ids[:3] = [0, 2**64 - 1, seed]
+                for identifier, row in zip(ids, hash_row(ids, seed, rows)):
+                    out.write(f"H {int(identifier):x} {seed:x} {rows:x} {row:x}\n")
 
         # RECIPROCAL TABLE
         for count in range(1, 1025):

@@ -89,6 +89,15 @@ module tb_model_vectors;
           void'($fscanf(fd, "%d %d", a, expected));
           check_scalar("recip", vd_ref::recip(a), expected, $sformatf("n %0d", a));
         end
+        "H": begin
+          longint unsigned id;
+          longint unsigned seed;
+          longint unsigned rows;
+          longint unsigned row;
+          void'($fscanf(fd, "%h %h %h %h", id, seed, rows, row));
+          check_scalar("hash_row", longint'(vd_ref::hash_row(id, seed, rows)), longint'(row),
+                       $sformatf("(0x%0h, 0x%0h, %0d)", id, seed, rows));
+        end
         "P": pool_vector();
         default: $fatal(1, "vector file: unknown line %s", tag);
       endcase

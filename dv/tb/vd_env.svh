@@ -29,7 +29,8 @@ class vd_env;
   bit [31:0] int_enable;
   bit [15:0] coal_count = 1;
   bit [31:0] coal_timer;
-  bit [31:0] wdog_cycles = 100_000;
+  bit [31:0] wdog_cycles = 100_000;  // value in the engine
+  bit [31:0] wdog_target = 100_000;  // value the test wants
   bit enable_expected;
   bit abort_done_expected;
   bit check_merges = 1;
@@ -214,7 +215,7 @@ class vd_env;
     write_reg(REG_RING_BASE_LO, ring_base[31:0]);
     write_reg(REG_RING_BASE_HI, ring_base[63:32]);
     write_reg(REG_RING_LOG2, log2);
-    if (wdog_cycles != 100_000) write_reg(REG_WDOG_CYCLES, wdog_cycles);
+    if (wdog_target != wdog_cycles) write_reg(REG_WDOG_CYCLES, wdog_target);
     if (enable) begin
       write_reg(REG_CONTROL, 1 << CONTROL_ENABLE);
       enable_expected = 1;
@@ -347,8 +348,15 @@ class vd_env;
       expect_reg(REG_CNT_ITEMS, sb.items_expected, '1, "CNT_ITEMS");
     read_reg(REG_CNT_MERGES, value);
     if (check_merges && sb.counters_exact && sb.items_exact && row.err_ppm == 0) begin
-      vd_log::check_eq("row reads plus CNT_MERGES against row requests", row.reads_count + value,
-                       sb.requests_expected);
+      vd_log::check(
+          row.reads_count + value >= sb.requests_min && row.reads_count + value <= sb.requests_max,
+          $sformatf(
+          "row reads %0d plus CNT_MERGES %0d outside the %0d to %0d requests",
+          row.reads_count,
+          value,
+          sb.requests_min,
+          sb.requests_max
+          ));
     end
     read_reg(REG_CNT_BUSY, value);
     vd_log::check(

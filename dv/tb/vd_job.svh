@@ -227,6 +227,7 @@ class vd_job;
   bit record_seen;
   bit dropped;  // lost to a reset
   bit checked;
+  bit [31:0] status_words[$];
   bit desc_err;  // the descriptor itself was answered with an error
   bit table_err;  // table descriptors or feature map answered with an error
 

@@ -3,6 +3,7 @@ class vd_bag_result;
   bit [NUM_CAUSES-1:0] must;
   bit [NUM_CAUSES-1:0] may;
   bit good_possible;
+  bit unread;  // an offset, ID, weight or row the bag needs was never read
   int saturated;
   byte embedding[];
 endclass
@@ -30,7 +31,8 @@ class vd_scoreboard;
   longint write_err_jobs;
   longint record_errors;
   longint items_expected;
-  longint requests_expected;
+  longint requests_min;  // requests of the bags that ended good
+  longint requests_max;  // requests of every bag that passed validation
   bit counters_exact = 1;
   bit items_exact = 1;
   bit any_error_job;
@@ -52,7 +54,8 @@ class vd_scoreboard;
     write_err_jobs = 0;
     record_errors = 0;
     items_expected = 0;
-    requests_expected = 0;
+    requests_min = 0;
+    requests_max = 0;
     counters_exact = 1;
     items_exact = 1;
     any_error_job = 0;
@@ -129,9 +132,9 @@ class vd_scoreboard;
           if (overlaps(
                   lo, hi, slot_address(job.index), 128
               ) || overlaps(
-                  lo, hi, job.table_addr, 32 * job.tables
+                  lo, hi, job.table_addr, 32 * (job.tables == 0 ? 1 : job.tables)
               ) || overlaps(
-                  lo, hi, job.fmap_addr, 8 * job.features
+                  lo, hi, job.fmap_addr, 8 * (job.features == 0 ? 1 : job.features)
               )) begin
             return j;
           end
@@ -335,9 +338,7 @@ class vd_scoreboard;
     // offsets
     offset_state = block_state(job.offsets_addr + 4 * k) |
         block_state(job.offsets_addr + 4 * k + 4);
-    if (offset_state == 0 && !bad_table && !quiet) begin
-      vd_log::error($sformatf("job %0d bag %0d: offsets never read", job.index, k));
-    end
+    if (offset_state == 0) result.unread = 1;
     lo = job.offsets[k];
     hi = job.offsets[k+1];
     if (offset_state == 2) begin
@@ -382,16 +383,14 @@ class vd_scoreboard;
       byte row_data[];
       id_state = block_state(job.ids_addr + 8 * i);
       weight_state = (table_desc.mode == MODE_WEIGHTED) ? block_state(job.weights_addr + i) : 8'd1;
-      if ((id_state == 0 || weight_state == 0) && !quiet) begin
-        vd_log::error($sformatf("job %0d bag %0d: ID or weight %0d never read", job.index, k, i));
-      end
+      if (id_state == 0 || weight_state == 0) result.unread = 1;
       if (id_state == 2 || weight_state == 2) begin
         result.must[CAUSE_FETCH] = 1;
         result.good_possible = 0;
         continue;
       end
       maybe = (id_state != 1 || weight_state != 1);
-      if (maybe) result.may[CAUSE_FETCH] = 1;
+      if ((id_state | weight_state) & 2) result.may[CAUSE_FETCH] = 1;
       id = job.ids[i];
       weight = job.weights[i];
       if (!resolve_row(table_desc, id, address)) begin
@@ -408,11 +407,7 @@ class vd_scoreboard;
       end else begin
         byte state;
         state = row.outcome.exists(address) ? row.outcome[address] : 8'd0;
-        if (state == 0 && !maybe && !quiet) begin
-          vd_log::error(
-              $sformatf(
-              "job %0d bag %0d: row 0x%0h of ID 0x%0h never read", job.index, k, address, id));
-        end
+        if (state == 0) result.unread = 1;
         if (state & OUTCOME_ERR) begin
           if (state == OUTCOME_ERR && !maybe) result.must[CAUSE_ROW_ERR] = 1;
           else result.may[CAUSE_ROW_ERR] = 1;
@@ -530,7 +525,8 @@ class vd_scoreboard;
       bit [31:0] word;
       bit bad;
       word = check_bag(job, k, full);
-      bad  = word[NUM_CAUSES-1:0] != 0;
+      job.status_words.push_back(word);
+      bad = word[NUM_CAUSES-1:0] != 0;
       bad_bags += bad;
       saturated += word[31:16];
       for (int c = 0; c < NUM_CAUSES; c++) cause_count[c] += word[c];
@@ -604,6 +600,8 @@ class vd_scoreboard;
                     "%s: status 0x%0h mixes validation and later causes", name, word));
     end
     if (causes == 0) begin
+      vd_log::check(!expected.unread, $sformatf(
+                    "%s: good, but an input it needs was never read", name));
       vd_log::check_eq({name, " sat"}, word[31:16], expected.saturated);
     end else begin
       vd_log::check_eq({name, " sat of a bad bag"}, word[31:16], 0);
@@ -635,6 +633,7 @@ class vd_scoreboard;
 
   // Expected row requests and items of a finished good job, for the counters
   function void count_requests(vd_job job);
+    int requests;
     if (job.desc_bad() || job.table_err) return;
     for (int k = 0; k < job.bags(); k++) begin
       int f;
@@ -648,9 +647,14 @@ class vd_scoreboard;
       if (job.offsets[k+1] < job.offsets[k] || job.offsets[k+1] > job.num_ids) continue;
       if (job.offsets[k+1] - job.offsets[k] > MAX_BAG) continue;
       items_expected += job.offsets[k+1] - job.offsets[k];
+      requests = 0;
       for (int i = job.offsets[k]; i < job.offsets[k+1]; i++) begin
         longint unsigned address;
-        if (resolve_row(table_desc, job.ids[i], address)) requests_expected++;
+        if (resolve_row(table_desc, job.ids[i], address)) requests++;
+      end
+      requests_max += requests;
+      if (job.status_words.size() > k && job.status_words[k][NUM_CAUSES-1:0] == 0) begin
+        requests_min += requests;
       end
     end
   endfunction
