@@ -207,7 +207,8 @@ module vd_hash #(
   wire              fifo_take;
 
   assign hq_ready    = (inflight_reg + fifo_count) < OUT_DEPTH[PEND_W-1:0];
-  assign table_rd_en = accept;
+  // Reset gates the table read, so its enable is known from the first reset edge.
+  assign table_rd_en = rst_n && accept;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin

@@ -247,7 +247,8 @@ module vd_seq #(
   wire launch_done = (remaining_reg[launch_index] == {`VD_LEN_W{1'b0}});
   wire                   rt_room = ({1'b0, rt_count_used} + {{RT_COUNT_W{1'b0}}, fetch_valid_reg}) <
       RT_DEPTH[RT_COUNT_W:0];
-  wire launch = (unlaunched_reg != {USED_W{1'b0}}) && launch_done && rt_room;
+  // Reset gates both enables of the header RAM, so they are known from the first reset edge.
+  wire launch = rst_n && (unlaunched_reg != {USED_W{1'b0}}) && launch_done && rt_room;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -288,7 +289,7 @@ module vd_seq #(
       .DEPTH(NUM_SLOTS)
   ) u_hdr_ram (
       .clk    (clk),
-      .wr_en  (hdr_accept),
+      .wr_en  (rst_n && hdr_accept),
       .wr_addr(alloc_index),
       .wr_data(hdr_wr_data),
       .rd_en  (launch),
