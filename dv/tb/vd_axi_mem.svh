@@ -224,6 +224,7 @@ class vd_axi_mem;
     burst.sent = 0;
     burst.ready = cycle + $urandom_range(r_lat_max, r_lat_min);
     reads[in.arid].push_back(burst);
+    vd_log::debug($sformatf("256-bit AR id %0d 0x%0h beats %0d", in.arid, in.araddr, burst.beats));
     read_bursts++;
     if (sb != null) sb.on_stream_read(burst.id, burst.address, burst.beats, cycle);
   endfunction
@@ -292,6 +293,7 @@ class vd_axi_mem;
     burst.sent = 0;
     burst.ready = 0;
     writes.push_back(burst);
+    vd_log::debug($sformatf("256-bit AW id %0d 0x%0h beats %0d", in.awid, in.awaddr, burst.beats));
     write_bursts++;
     if (sb != null) sb.on_write_aw(burst.id, burst.address, burst.beats, cycle);
   endfunction

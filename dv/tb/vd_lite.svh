@@ -72,6 +72,8 @@ class vd_lite;
       if (out.bready && in.bvalid) begin
         vd_log::check(aw_done && w_done, "register slave: B before both AW and W");
         vd_log::check(in.bresp == RESP_OKAY, $sformatf("register slave: bresp %0d", in.bresp));
+        vd_log::debug($sformatf(
+                      "register write 0x%03h = 0x%08h", write_current.address, write_current.data));
         write_current.done = 1;
         write_current.done_cycle = cycle;
         write_current = null;

@@ -1,0 +1,355 @@
+Valdivia-EMB verification plan
+==============================
+
+The top-level testbench drives ``vd_top`` through its three ports alone and
+judges every result against a transaction-level reference model written from
+the Valdivia-EMB interface specification. It does not look inside the design,
+so the same tests can run on the RTL, on a netlist or on a later
+microarchitecture. Unit testbenches and bound checkers cover the units, and
+they are described with the units.
+
+Environment
+-----------
+
+The testbench is class-based SystemVerilog in ``dv/tb``. One clocked process
+samples the ports, calls each model once per cycle and drives the answers with
+non-blocking assignments, so the models see exactly what the design saw at
+the edge. The tests run as class tasks on top of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - What it does
+   * - row memory
+     - 512-bit AXI4 read slave. Row data is a hash of the byte address, so it
+       needs no storage and the reference model computes the same bytes.
+       Latency is uniform between two knobs and is counted from the AR
+       handshake to the first beat offered. Bursts of different IDs return
+       out of order with interleaved beats. AR and R stalls, SLVERR and
+       DECERR per beat at a rate, and poisoned beat addresses that always
+       fail. It counts AR and R handshakes, hold cycles and the busy window.
+   * - 256-bit memory
+     - AXI4 slave for reads and writes over a sparse byte memory. Unwritten
+       memory reads as a canary pattern. Latency, AR, AW and W backpressure,
+       read gaps, interleaved read beats, and error responses on R and B at a
+       rate or per address range. It records every byte the engine writes.
+   * - register driver
+     - AXI4-Lite tasks for reads and writes with random gaps between AW, W
+       and BREADY. Accesses queued during reset start in the first cycle
+       after it.
+   * - reset driver
+     - ``rst_n`` for every model. The models drop their transfers in the
+       same cycle as the design.
+   * - job generator
+     - Constrained random tables, feature maps, offsets, IDs and weights.
+       ``randomize()`` is called once a table and once a job, and the arrays
+       are sized and filled in ``post_randomize``.
+   * - reference model
+     - Hash, direct indexing, policies, pooling, srdhm, the rounding shift,
+       the reciprocal table, saturation, status words, records, counters
+       and interrupts.
+   * - scoreboard
+     - Checks every output byte, status word, record, counter, register and
+       the ``irq`` pin, and watches the bus rules as they happen.
+
+Every test has a cycle watchdog that stops it with ``$fatal``. A test prints
+``TEST PASSED`` exactly once, and only when every check passed and at least
+one check ran. The tests start the design from a random two-state value with
+assertions on.
+
+Reference model and outcome sets
+--------------------------------
+
+The specification leaves merging and the watchdog's exact expiry free, so one
+bag can have more than one correct status. We do not guess the design's
+choice. The memory models log what they answered, and the model turns the log
+into a set of allowed outcomes for each bag.
+
+- Each row address collects the outcomes of all its reads: good, error, or
+  timeout. A read counts as timed out for sure when its first beat came more
+  than ``WDOG_CYCLES * 9/8 + NUM_READS`` counted cycles after its AR, and as
+  possibly timed out when its last beat came later than ``WDOG_CYCLES``
+  counted cycles. Hold cycles are not counted, as in the design.
+- Each 32-byte block of the offset, ID and weight arrays collects whether it
+  was answered OKAY, with an error, or both.
+- A bag gets a set of causes it must show and a set it may show. A good
+  status is allowed only when every row and block it needs could have been
+  good, and then the embedding and ``sat`` must be bit-exact. A bad status
+  must come with an all-zero embedding and ``sat`` of zero.
+- A good bag whose offsets, IDs, weights or rows were never read fails.
+
+With poisoned rows, address error ranges and rows slower than the watchdog,
+the sets have one member, so most tests check exact outcomes.
+
+The arithmetic is checked against an independent NumPy implementation.
+``dv/numpy/gen_vectors.py`` writes srdhm, rounding-shift, reciprocal, hash and
+pooling vectors with their expected accumulators, outputs and saturation
+counts into ``dv/tests/cases/numpy_vectors.txt`` (generated with a fixed
+seed and committed). The ``model_vectors`` test runs the testbench's own
+functions on them.
+
+Checks
+------
+
+.. list-table:: Results
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Result
+     - Check
+   * - embeddings
+     - every byte of every bag, zeros for bad bags, at ``emb_addr + s*S + Pf``
+   * - status words
+     - causes within the allowed set, reserved bits zero, ``sat`` exact for
+       good bags, validation causes never mixed with later ones
+   * - status records
+     - tag, result, bags, bad bags, saturation, ring index, reserved word,
+       and ``cycles`` between the descriptor fetch and the record write
+   * - untouched memory
+     - every byte the engine wrote lies in an embedding, status word or
+       record of a job, and bad-descriptor jobs write their record alone
+   * - registers
+     - ``CONSUMER``, ``STATUS``, ``INT_STATUS`` and every counter after the
+       run, with the bus counters against the models' own counts
+   * - row reads and merges
+     - every row AR names a row some bag asked for, with its row size, and
+       row reads plus ``CNT_MERGES`` lie between the requests of the good
+       bags and those of every validated bag
+   * - interrupt
+     - ``irq`` equals ``|(INT_STATUS & INT_ENABLE)``
+
+.. list-table:: Invariants checked every cycle
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port
+     - Invariant
+   * - all
+     - every ready, valid and ``irq`` low while in reset; no unknown valid
+       or ready; AR, AW and W held stable until their handshake
+   * - row port
+     - ARSIZE 6, INCR, ARLEN at most 7, 64-byte aligned, no burst across
+       4 KB, a row crossing 4 KB read as two bursts with one ARID, no ARID
+       at or above ``NUM_READS``, no ARID reused while outstanding, at most
+       ``NUM_READS`` reads outstanding
+   * - 256-bit port
+     - size 5, INCR, length at most 31, no burst across 4 KB, stream IDs
+       match the arrays they read, write IDs match the outputs they write,
+       WLAST on the last beat, RREADY and BREADY high after reset, no
+       stream read for a bad descriptor
+   * - ordering
+     - a record only after every B of its job and after the previous job's
+       record, no output write after its job's record, no descriptor read
+       during an abort
+   * - register slave
+     - OKAY responses, B only after AW and W, R only after AR
+
+Tests
+-----
+
+The tests are cases of one testbench (``+CASE=name``). Plusargs on the list
+line adjust latency, backpressure and the job mix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 53 25
+
+   * - Case
+     - Stimulus
+     - Review finding
+   * - ``model_vectors``
+     - reference arithmetic against NumPy
+     -
+   * - ``regs``
+     - reset values, RW fields with strobes, RO and unmapped addresses,
+       W1C, same-cycle read and write, an abort with no job, counter clear
+     -
+   * - ``smoke``
+     - one small sum-pooling job
+     -
+   * - ``modes``
+     - every pooling mode, indexing mode and policy, mixed row sizes
+     -
+   * - ``policies``
+     - direct tables with small row counts and many IDs out of range
+     -
+   * - ``hash``
+     - hashed tables, row counts up to exactly 2^32
+     -
+   * - ``cross4k``
+     - tables placed so rows cross 4 KB; at least one split read required
+     -
+   * - ``mixed_rows``
+     - up to ten features of 1 to 8 beats in one job
+     - R2
+   * - ``two_jobs``
+     - two jobs on different table sets; the second descriptor must be read
+       before the first record
+     - R11
+   * - ``repeat_ids``
+     - a hot ID in most bags and repeats inside bags, 64 bags in flight
+     -
+   * - ``poison``
+     - poisoned rows asked for by many bags, so merged reads fail alike
+     -
+   * - ``bag_extremes``
+     - empty bags and 1,024-row bags
+     -
+   * - ``bad_tables``
+     - bad tables, table numbers at or above T and row size mismatches
+       among good features
+     - S3
+   * - ``malformed``
+     - non-monotone offsets, offsets beyond N and bags over 1,024
+     -
+   * - ``backpressure``
+     - heavy stalls on every channel, interleaved read beats
+     -
+   * - ``fetch_err_long``
+     - an ID-beat error and a weight-beat error inside 1,024-row bags
+     - R4
+   * - ``merge_first_beat``
+     - one row asked for by consecutive bags at a fixed latency, swept over
+       the list so the first beat lands as later requests arrive
+     - R1
+   * - ``merge_expiry``
+     - the same with ``WDOG_CYCLES`` near the latency
+     - R1
+   * - ``merge_abort``
+     - the same with an abort when the first beats return
+     - R1
+   * - ``wdog_race``
+     - ``WDOG_CYCLES`` inside the latency range, and rows slower than the
+       watchdog
+     -
+   * - ``long_bag_wdog``
+     - one ID through 1,024-row bags of 512-byte rows with a short
+       watchdog; no good read may time out
+     - R10
+   * - ``abort``
+     - abort with ``NUM_READS`` reads outstanding and long latency, then
+       more jobs; idle within 2,000 cycles of the last response
+     - R8
+   * - ``abort_write``
+     - abort while a write burst is held by AW and W backpressure
+     - R8
+   * - ``reset_traffic``
+     - reset with row reads outstanding, a register read and write in the
+       first cycle after it, then new jobs
+     - R8
+   * - ``doorbell_first``
+     - a doorbell in the first cycle after reset, the ring and ``ENABLE``
+       programmed during the sweep
+     - R5
+   * - ``bad_desc``
+     - every descriptor and feature map rule broken once, errors on the
+       descriptor, the table descriptors and the feature map, good jobs in
+       between
+     -
+   * - ``write_err``
+     - error responses on an embedding write, a status word write and a
+       record write
+     -
+   * - ``stream_err``
+     - errors on offset beats and at a rate on ID and weight beats
+     -
+   * - ``coalesce``
+     - ``JOB_DONE`` by count, by timer, and with ``COAL_COUNT`` of zero
+     -
+   * - ``error_workload``
+     - 1% malformed bags, about 1% of row reads failing, an abort under
+       traffic
+     -
+   * - ``bandwidth``
+     - the performance workload at pooling 20 and 32, latency 192 and 480
+     - R9, R11
+   * - ``random``
+     - everything at once at moderate rates
+
+Several cases also run at ``NUM_SLOTS`` 16 and ``NUM_READS`` 32.
+
+Performance targets
+~~~~~~~~~~~~~~~~~~~
+
+The ``bandwidth`` case runs five jobs of 8 samples on 26 tables of 1M rows of
+128 bytes with uniform random IDs, back to back. Busy is the share of cycles
+with RVALID and RREADY high on the row port from the first row AR of the
+second job to the last row beat. The test prints ``MEASURE row_busy_pP_lL
+value`` and fails below 0.88 at 192 cycles or 0.80 at 480 cycles. The abort
+tests print ``MEASURE abort_to_idle`` and fail above 2,000 cycles.
+
+Cover points
+------------
+
+The tests are directed at these points, and the log of each run shows the
+split reads, the outstanding reads at an abort and the measured figures.
+
+- every pooling mode with hashed and direct tables, and every policy with
+  IDs in and out of range
+- row sizes 1 to 8 in one job, rows split at 4 KB
+- empty bags, 1,024-row bags and every malformed-bag kind
+- every descriptor rule and every descriptor fetch error
+- ROW_ERR, ROW_TIMEOUT, FETCH, RANGE, BAD_TABLE, BAD_OFFSETS and BAD_LEN,
+  alone and together
+- a merge in the cycle of a first beat, of an expiry and of an abort
+- ``NUM_READS`` reads outstanding at an abort, an abort during a write burst,
+  a reset with reads outstanding
+- register accesses and a doorbell in the first cycle after reset
+- WRITE_ERR, RECORD_ERR, DESC_FETCH, BAD_DESC and ABORTED results
+
+Running
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Runs
+   * - ``make test``
+     - the CI set, including ``dv/tests/top.list``
+   * - ``make test-long``
+     - longer seeds and the full bandwidth sweep from
+       ``dv/tests/top_long.list``
+   * - ``make test-verilator``
+     - the same testbench under Verilator, for coverage
+
+A failing test that stays failing is listed with its reason in
+``dv/tests/known_issues.txt``. The runner then reports it as a known issue,
+and the check itself is never weakened.
+
+Readings of the specification
+-----------------------------
+
+Where the specification left a choice, we took the reading a user would
+expect.
+
+- ``JOB_ERROR`` is set by every result other than OK and BAGS_BAD, ABORTED
+  included, and by a descriptor that could not be read.
+- A doorbell written in the first cycle after reset may be followed by the
+  ring registers and ``ENABLE`` while ``ENABLE`` is clear, before any job is
+  fetched.
+- Stream reads stay within their arrays, counted in whole 32-byte blocks.
+- ``CNT_ITEMS`` counts the IDs of every bag that passed validation. It is
+  checked only in runs without stream read errors.
+- A bag with a bad table and an error on its offsets may show BAD_TABLE,
+  FETCH or both.
+- A bad bag may skip the rest of its row reads, so merges are checked as a
+  range.
+
+Not built yet
+-------------
+
+The hot-row cache and the interaction tile are not built, so their tests do
+not exist yet. They are:
+
+- cache: a fill cut off by an error, an expiry or an abort, victim choice
+  against an in-flight lookup (R3), keep cache with a changed table or line
+  length (R5), every line length from 1 to 8 (R6), keep cache after an abort
+  (S2)
+- tile: a dense vector returning into a freed bank (R7), the stall target
+  with the Gram matrix alone and with a projection of 16 columns (R12), two
+  projection jobs in flight (S1), dense and projection weight read errors
+  (S4)
