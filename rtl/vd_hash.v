@@ -107,7 +107,7 @@ module vd_hash #(
   localparam ITEM_SLOT_LSB = ITEM_GEN_LSB + `VD_GEN_W;
   localparam BASE_PIPE_W = BASE_W + BASE_UPPER_W;
   localparam DIRECT_W = 1 + `VD_ROW_W;
-  localparam RQ_W = ITEM_W + `VD_ROW_W + BASE_W + `VD_SET_W;
+  localparam REQ_W = ITEM_W + `VD_ROW_W + `VD_SET_W;
 
   // table record fields kept in the copy
   localparam TREC_W = 1 + BASE_W + `VD_RCNT_W + 64 + `VD_BEATS_W + 1 + `VD_POL_W;
@@ -563,42 +563,64 @@ module vd_hash #(
   wire [SET_PART_W-1:0] set_sum = s22_part_high_reg + {{(SET_PART_W - `VD_SETS_W) {1'b0}}, s22_part_low_reg};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // OUTPUT FIFO
-  wire fifo_in_ready;
-  wire fifo_out_valid;
-  wire [RQ_W-1:0] fifo_in_data;
-  wire [RQ_W-1:0] fifo_out_data;
+  // OUTPUT FIFOS
+  // The request moves through two FIFOs in step, so each stays under the 4,096-bit limit for
+  // flop arrays.
+  wire req_in_ready;
+  wire req_out_valid;
+  wire [REQ_W-1:0] req_in_data;
+  wire [REQ_W-1:0] req_out_data;
+  wire addr_in_ready;
+  wire addr_out_valid;
+  wire [BASE_W-1:0] addr_out_data;
+  wire [PEND_W-1:0] addr_count;
+  wire fifo_pop;
 
   wire [ITEM_W-1:0] out_item;
-  wire [BASE_W-1:0] out_addr;
 
-  assign fifo_in_data = {
-    item_pipe[ST_SET_PART], row_pipe[ST_SET_PART], addr_pipe[ST_SET_PART], set_sum[16+:`VD_SET_W]
-  };
-  assign fifo_push = s22_valid_reg;
-  assign fifo_take = fifo_push && fifo_in_ready;
+  assign req_in_data = {item_pipe[ST_SET_PART], row_pipe[ST_SET_PART], set_sum[16+:`VD_SET_W]};
+  assign fifo_push   = s22_valid_reg;
+  assign fifo_take   = fifo_push && req_in_ready && addr_in_ready;
+  assign fifo_pop    = rq_valid && rq_ready;
 
   vd_fifo #(
-      .WIDTH(RQ_W),
+      .WIDTH(REQ_W),
       .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
+  ) u_req_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (abort),
       .in_valid (fifo_push),
-      .in_ready (fifo_in_ready),
-      .in_data  (fifo_in_data),
-      .out_valid(fifo_out_valid),
-      .out_ready(rq_ready),
-      .out_data (fifo_out_data),
+      .in_ready (req_in_ready),
+      .in_data  (req_in_data),
+      .out_valid(req_out_valid),
+      .out_ready(fifo_pop),
+      .out_data (req_out_data),
       .count    (fifo_count)
   );
 
-  assign {out_item, rq_row, out_addr, rq_set} = fifo_out_data;
-  assign {rq_slot, rq_gen, rq_bank, rq_table, rq_mode, rq_weight, rq_beats} = out_item;
-  assign rq_addr = {out_addr, {LINE_SHIFT{1'b0}}};
-  assign rq_valid = fifo_out_valid;
+  vd_fifo #(
+      .WIDTH(BASE_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_addr_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (abort),
+      .in_valid (fifo_push),
+      .in_ready (addr_in_ready),
+      .in_data  (addr_pipe[ST_SET_PART]),
+      .out_valid(addr_out_valid),
+      .out_ready(fifo_pop),
+      .out_data (addr_out_data),
+      .count    (addr_count)
+  );
 
-  assign idle = (inflight_reg == {PEND_W{1'b0}}) && !fifo_out_valid && !hc_valid_reg;
+  assign {out_item, rq_row, rq_set} = req_out_data;
+  assign {rq_slot, rq_gen, rq_bank, rq_table, rq_mode, rq_weight, rq_beats} = out_item;
+  assign rq_addr = {addr_out_data, {LINE_SHIFT{1'b0}}};
+  assign rq_valid = req_out_valid && addr_out_valid;
+
+  assign idle = (inflight_reg == {PEND_W{1'b0}}) && (fifo_count == {PEND_W{1'b0}}) &&
+      (addr_count == {PEND_W{1'b0}}) && !hc_valid_reg;
 
 endmodule
