@@ -10,17 +10,32 @@ module vd_ram_1r1w_sva #(
     input logic [ADDR_W-1:0] rd_addr
 );
 
+  // The wrapper has no reset, so checks start once the enables have been known for a cycle
+  logic armed;
+  initial armed = 1'b0;
+  always @(posedge clk) begin
+    if (!$isunknown({wr_en, rd_en})) armed <= 1'b1;
+  end
+
   a_wr_known :
-  assert property (@(posedge clk) !$isunknown(wr_en) && (wr_en -> !$isunknown(wr_addr)));
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
+      wr_en
+  ) && (wr_en -> !$isunknown(
+      wr_addr
+  )));
 
   a_rd_known :
-  assert property (@(posedge clk) !$isunknown(rd_en) && (rd_en -> !$isunknown(rd_addr)));
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
+      rd_en
+  ) && (rd_en -> !$isunknown(
+      rd_addr
+  )));
 
   a_wr_range :
-  assert property (@(posedge clk) wr_en |-> 32'(wr_addr) < DEPTH);
+  assert property (@(posedge clk) disable iff (!armed) wr_en |-> 32'(wr_addr) < DEPTH);
 
   a_rd_range :
-  assert property (@(posedge clk) rd_en |-> 32'(rd_addr) < DEPTH);
+  assert property (@(posedge clk) disable iff (!armed) rd_en |-> 32'(rd_addr) < DEPTH);
 
 endmodule
 

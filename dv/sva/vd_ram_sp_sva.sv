@@ -8,11 +8,22 @@ module vd_ram_sp_sva #(
     input logic [ADDR_W-1:0] addr
 );
 
+  // The wrapper has no reset, so checks start once the enables have been known for a cycle
+  logic armed;
+  initial armed = 1'b0;
+  always @(posedge clk) begin
+    if (!$isunknown(en)) armed <= 1'b1;
+  end
+
   a_en_known :
-  assert property (@(posedge clk) !$isunknown(en) && (en -> !$isunknown(addr)));
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
+      en
+  ) && (en -> !$isunknown(
+      addr
+  )));
 
   a_range :
-  assert property (@(posedge clk) en |-> 32'(addr) < DEPTH);
+  assert property (@(posedge clk) disable iff (!armed) en |-> 32'(addr) < DEPTH);
 
 endmodule
 
