@@ -1,0 +1,149 @@
+// Assertions for the fetcher: job handshake, bag stream and read ports.
+`include "vd_defines.vh"
+
+module vd_fetch_sva (
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    abort,
+    input wire                    idle,
+    input wire                    job_valid,
+    input wire                    job_ready,
+    input wire                    fm_wr_valid,
+    input wire                    fm_wr_bank,
+    input wire [             2:0] rd_req_valid,
+    input wire [             2:0] rd_req_ready,
+    input wire [3*`VD_ADDR_W-1:0] rd_req_addr,
+    input wire [         3*8-1:0] rd_req_len,
+    input wire                    fq_valid,
+    input wire                    fq_ready,
+    input wire                    fq_hdr,
+    input wire                    fq_bank,
+    input wire [   `VD_TBL_W-1:0] fq_table,
+    input wire [  `VD_MODE_W-1:0] fq_mode,
+    input wire [ `VD_BEATS_W-1:0] fq_beats,
+    input wire [ `VD_CAUSE_W-1:0] fq_cause,
+    input wire [   `VD_LEN_W-1:0] fq_count,
+    input wire [  `VD_ADDR_W-1:0] fq_emb_addr,
+    input wire [  `VD_ADDR_W-1:0] fq_stat_addr,
+    input wire                    fq_job_last,
+    input wire [   `VD_KEY_W-1:0] fq_key,
+    input wire [   `VD_WGT_W-1:0] fq_weight,
+    input wire                    fq_flag,
+    input wire                    job_open_reg,
+    input wire [             1:0] ctx_loaded,
+    input wire [             1:0] ctx_bank,
+    input wire                    bag_push,
+    input wire                    bag_in_ready
+);
+
+  localparam [`VD_CAUSE_W-1:0] TABLE_CAUSES = (1 << `VD_CAUSE_BAD_LEN) |
+      (1 << `VD_CAUSE_BAD_OFFSETS) | (1 << `VD_CAUSE_BAD_TABLE);
+  localparam [`VD_CAUSE_W-1:0] FETCH_CAUSE = 1 << `VD_CAUSE_FETCH;
+
+  wire fq_done = fq_valid && fq_ready;
+  wire [`VD_CAUSE_W-1:0] offset_causes = fq_cause & TABLE_CAUSES;
+
+  // JOB HANDSHAKE
+  job_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) job_ready |-> !job_open_reg);
+
+  job_no_unknown :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({job_ready, idle}));
+
+  feature_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fm_wr_valid |-> !(ctx_loaded[0] && ctx_bank[0] == fm_wr_bank) &&
+      !(ctx_loaded[1] && ctx_bank[1] == fm_wr_bank));
+
+  bag_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) bag_push |-> bag_in_ready);
+
+  // BAG STREAM
+  fq_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fq_valid && !fq_ready && !abort |=> fq_valid &&
+      $stable(
+      {fq_hdr, fq_bank, fq_table, fq_mode, fq_beats, fq_cause, fq_count, fq_emb_addr,
+               fq_stat_addr, fq_job_last, fq_key, fq_weight, fq_flag}
+  ));
+
+  fq_no_unknown :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(fq_valid));
+
+  fq_fields_known :
+  assert property (@(posedge clk) disable iff (!rst_n) fq_valid |-> !$isunknown(
+      {fq_hdr, fq_cause, fq_count, fq_job_last, fq_flag}
+  ));
+
+  header_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fq_valid && fq_hdr |-> fq_count <= `VD_MAX_BAG_LEN &&
+      (fq_cause == 8'd0 || fq_count == '0) &&
+      (fq_cause & ~(TABLE_CAUSES | FETCH_CAUSE)) == 8'd0 &&
+      !(offset_causes != 8'd0 && (fq_cause & FETCH_CAUSE) != 8'd0) &&
+      !(fq_cause[`VD_CAUSE_BAD_LEN] && fq_cause[`VD_CAUSE_BAD_OFFSETS]) &&
+      fq_emb_addr[5:0] == 6'd0);
+
+  // Exactly fq_count items follow each header.
+  reg [`VD_LEN_W-1:0] items_left_reg;
+  reg                 weighted_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      items_left_reg <= '0;
+      weighted_reg   <= 1'b0;
+    end else if (fq_done && fq_hdr) begin
+      items_left_reg <= fq_count;
+      weighted_reg   <= fq_mode == `VD_MODE_WSUM;
+    end else if (fq_done) begin
+      items_left_reg <= items_left_reg - 1'b1;
+    end
+  end
+
+  header_after_items :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      fq_valid && fq_hdr |-> items_left_reg == '0);
+
+  item_after_header :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      fq_valid && !fq_hdr |-> items_left_reg != '0);
+
+  weight_only_weighted :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      fq_valid && !fq_hdr && !weighted_reg |-> fq_weight == '0);
+
+  idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle |-> !fq_valid && rd_req_valid == 3'b000 && !job_open_reg);
+
+  // READ PORTS
+  genvar port;
+  generate
+    // Sampled functions take the slices directly, because Verilator mixes up generate-local
+    // wires inside them.
+    for (port = 0; port < 3; port = port + 1) begin : g_port
+      wire [`VD_ADDR_W-1:0] addr = rd_req_addr[port*`VD_ADDR_W+:`VD_ADDR_W];
+      wire [7:0] len = rd_req_len[port*8+:8];
+
+      req_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_req_valid[port] && !rd_req_ready[port] |=>
+          rd_req_valid[port] && $stable(
+          rd_req_addr[port*`VD_ADDR_W+:`VD_ADDR_W]
+      ) && $stable(
+          rd_req_len[port*8+:8]
+      ));
+
+      req_shape :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_req_valid[port] |-> addr[4:0] == 5'd0 && len <= 8'd31 &&
+          {1'b0, addr[11:5]} + {1'b0, len} < 9'd128);
+
+      req_no_unknown :
+      assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rd_req_valid[port]));
+    end
+  endgenerate
+
+endmodule
+
+bind vd_fetch vd_fetch_sva u_sva (.*);

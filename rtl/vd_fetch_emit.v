@@ -1,0 +1,232 @@
+// Bag header and item emitter with the output addresses of each bag.
+`include "vd_defines.vh"
+
+module vd_fetch_emit (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    /* verilator lint_off SYMRSVDWORD */
+    // The name is fixed by the top level.
+    input  wire                    abort,
+    /* verilator lint_on SYMRSVDWORD */
+    output wire                    idle,
+    input  wire [             1:0] ctx_taken,
+    input  wire [2*`VD_ADDR_W-1:0] ctx_emb,
+    input  wire [        2*32-1:0] ctx_stride,
+    input  wire [2*`VD_ADDR_W-1:0] ctx_status,
+    output wire                    sent_valid,      // last transfer of a job
+    input  wire                    bag_valid,
+    output wire                    bag_ready,
+    input  wire                    bag_ctx,
+    input  wire                    bag_bank,
+    input  wire [   `VD_TBL_W-1:0] bag_table,
+    input  wire [  `VD_MODE_W-1:0] bag_mode,
+    input  wire [ `VD_BEATS_W-1:0] bag_beats,
+    input  wire [ `VD_CAUSE_W-1:0] bag_cause,
+    input  wire [   `VD_LEN_W-1:0] bag_count,
+    input  wire                    bag_job_last,
+    input  wire                    bag_sample_end,
+    input  wire                    bag_weighted,
+    input  wire [            25:0] bag_offset,
+    input  wire                    id_valid,
+    output wire                    id_ready,
+    input  wire [   `VD_KEY_W-1:0] id_data,
+    input  wire                    id_err,
+    input  wire                    wt_valid,
+    output wire                    wt_ready,
+    input  wire [   `VD_WGT_W-1:0] wt_data,
+    input  wire                    wt_err,
+    output wire                    fq_valid,
+    input  wire                    fq_ready,
+    output wire                    fq_hdr,
+    output wire                    fq_bank,
+    output wire [   `VD_TBL_W-1:0] fq_table,
+    output wire [  `VD_MODE_W-1:0] fq_mode,
+    output wire [ `VD_BEATS_W-1:0] fq_beats,
+    output wire [ `VD_CAUSE_W-1:0] fq_cause,
+    output wire [   `VD_LEN_W-1:0] fq_count,
+    output wire [  `VD_ADDR_W-1:0] fq_emb_addr,
+    output wire [  `VD_ADDR_W-1:0] fq_stat_addr,
+    output wire                    fq_job_last,
+    output wire [   `VD_KEY_W-1:0] fq_key,
+    output wire [   `VD_WGT_W-1:0] fq_weight,
+    output wire                    fq_flag
+);
+
+  localparam OUT_W = 2 + 1 + `VD_TBL_W + `VD_MODE_W + `VD_BEATS_W + `VD_CAUSE_W + `VD_LEN_W +
+      2 * `VD_ADDR_W + 1 + `VD_KEY_W + `VD_WGT_W + 1;
+  localparam OUT_DEPTH = 2;
+
+  // NEXT BAG
+  reg                    next_valid_reg;
+  reg                    next_ctx_reg;
+  reg                    next_bank_reg;
+  reg  [  `VD_TBL_W-1:0] next_table_reg;
+  reg  [ `VD_MODE_W-1:0] next_mode_reg;
+  reg  [`VD_BEATS_W-1:0] next_beats_reg;
+  reg  [`VD_CAUSE_W-1:0] next_cause_reg;
+  reg  [  `VD_LEN_W-1:0] next_count_reg;
+  reg                    next_job_last_reg;
+  reg                    next_sample_end_reg;
+  reg                    next_weighted_reg;
+  reg  [           25:0] next_offset_reg;
+  wire                   header_go;
+
+  assign bag_ready = !next_valid_reg || header_go;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      next_valid_reg <= 1'b0;
+    end else if (bag_ready) begin
+      next_valid_reg <= bag_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bag_ready && bag_valid) begin
+      next_ctx_reg        <= bag_ctx;
+      next_bank_reg       <= bag_bank;
+      next_table_reg      <= bag_table;
+      next_mode_reg       <= bag_mode;
+      next_beats_reg      <= bag_beats;
+      next_cause_reg      <= bag_cause;
+      next_count_reg      <= bag_count;
+      next_job_last_reg   <= bag_job_last;
+      next_sample_end_reg <= bag_sample_end;
+      next_weighted_reg   <= bag_weighted;
+      next_offset_reg     <= bag_offset;
+    end
+  end
+
+  // OUTPUT ADDRESSES
+  // Each 64-bit sum adds the low words and picks the high word by the carry.
+  reg                   job_open_reg;
+  reg  [`VD_ADDR_W-1:0] sample_base_reg;
+  reg  [`VD_ADDR_W-1:0] stat_addr_reg;
+  wire [`VD_ADDR_W-1:0] base;
+  wire [`VD_ADDR_W-1:0] stat;
+  wire [          31:0] stride;
+  wire [          31:0] step;
+  wire [          32:0] emb_low;
+  wire [          32:0] next_low;
+  wire [          31:0] base_high_next;
+  wire [`VD_ADDR_W-1:0] emb;
+  wire [`VD_ADDR_W-1:0] sample_base_next;
+
+  assign base = job_open_reg ? sample_base_reg : ctx_emb[next_ctx_reg*`VD_ADDR_W+:`VD_ADDR_W];
+  assign stat = job_open_reg ? stat_addr_reg : ctx_status[next_ctx_reg*`VD_ADDR_W+:`VD_ADDR_W];
+  assign stride = ctx_stride[next_ctx_reg*32+:32];
+  assign step = next_sample_end_reg ? stride : 32'd0;
+  assign emb_low = {1'b0, base[31:0]} + {1'b0, next_offset_reg[25:0], 6'd0};
+  assign next_low = {1'b0, base[31:0]} + {1'b0, step};
+  assign base_high_next = base[63:32] + 1'b1;
+  assign emb = {emb_low[32] ? base_high_next : base[63:32], emb_low[31:0]};
+  assign sample_base_next = {next_low[32] ? base_high_next : base[63:32], next_low[31:0]};
+
+  // HEADERS AND ITEMS
+  reg                  items_reg;
+  reg  [`VD_LEN_W-1:0] remaining_reg;
+  reg                  weighted_reg;
+  reg                  job_last_reg;
+  wire                 out_in_ready;
+  wire                 item_go;
+  wire                 item_last;
+  wire                 push;
+  wire [    OUT_W-1:0] header_word;
+  wire [    OUT_W-1:0] item_word;
+
+  assign header_go = !items_reg && next_valid_reg && out_in_ready && !abort &&
+      (job_open_reg || ctx_taken[next_ctx_reg]);
+  assign item_go = items_reg && out_in_ready && !abort && id_valid && (!weighted_reg || wt_valid);
+  assign item_last = (remaining_reg == {{(`VD_LEN_W - 1) {1'b0}}, 1'b1});
+  assign id_ready = item_go;
+  assign wt_ready = item_go && weighted_reg;
+  assign push = header_go || item_go;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      items_reg    <= 1'b0;
+      job_open_reg <= 1'b0;
+    end else begin
+      if (header_go) begin
+        job_open_reg    <= !next_job_last_reg;
+        sample_base_reg <= sample_base_next;
+        stat_addr_reg   <= stat + 64'd4;
+        items_reg       <= (next_count_reg != {`VD_LEN_W{1'b0}});
+        remaining_reg   <= next_count_reg;
+        weighted_reg    <= next_weighted_reg;
+        job_last_reg    <= next_job_last_reg;
+      end else if (item_go) begin
+        remaining_reg <= remaining_reg - 1'b1;
+        if (item_last) begin
+          items_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign header_word = {
+    next_job_last_reg && (next_count_reg == {`VD_LEN_W{1'b0}}),
+    1'b1,
+    next_bank_reg,
+    next_table_reg,
+    next_mode_reg,
+    next_beats_reg,
+    next_cause_reg,
+    next_count_reg,
+    emb,
+    stat,
+    next_job_last_reg,
+    {`VD_KEY_W{1'b0}},
+    {`VD_WGT_W{1'b0}},
+    1'b0
+  };
+
+  assign item_word = {
+    job_last_reg && item_last,
+    1'b0,
+    1'b0,
+    {`VD_TBL_W{1'b0}},
+    {`VD_MODE_W{1'b0}},
+    {`VD_BEATS_W{1'b0}},
+    {`VD_CAUSE_W{1'b0}},
+    {`VD_LEN_W{1'b0}},
+    {`VD_ADDR_W{1'b0}},
+    {`VD_ADDR_W{1'b0}},
+    1'b0,
+    id_data,
+    weighted_reg ? wt_data : {`VD_WGT_W{1'b0}},
+    id_err || (weighted_reg && wt_err)
+  };
+
+  // OUTPUT QUEUE
+  wire                               out_valid;
+  wire [                  OUT_W-1:0] out_data;
+  wire                               out_job_end;
+  // Only the flags of the queue are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [$clog2(OUT_DEPTH + 1) - 1:0] out_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  vd_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (abort),
+      .in_valid (push),
+      .in_ready (out_in_ready),
+      .in_data  (header_go ? header_word : item_word),
+      .out_valid(out_valid),
+      .out_ready(fq_ready),
+      .out_data (out_data),
+      .count    (out_count)
+  );
+
+  assign {out_job_end, fq_hdr, fq_bank, fq_table, fq_mode, fq_beats, fq_cause, fq_count,
+          fq_emb_addr, fq_stat_addr, fq_job_last, fq_key, fq_weight, fq_flag} = out_data;
+  assign fq_valid = out_valid;
+  assign sent_valid = out_valid && fq_ready && out_job_end;
+  assign idle = !next_valid_reg && !items_reg && !job_open_reg && !out_valid;
+
+endmodule

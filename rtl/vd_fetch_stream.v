@@ -1,0 +1,508 @@
+// One 256-bit input stream: range reader, beat buffer and element unpacker.
+`include "vd_defines.vh"
+
+module vd_fetch_stream #(
+    parameter ELEM_W      = 64,   // element width, ELEM_W << ELEM_SHIFT is one beat
+    parameter ELEM_SHIFT  = 2,    // log2 of the elements per beat
+    parameter BUF_BEATS   = 256,  // beat buffer, a power of two
+    parameter MAX_BURST   = 32,   // beats per burst
+    parameter CNT_W       = 11,   // elements per range
+    parameter RANGE_DEPTH = 8,
+    parameter RANGE_ROOM  = 3,    // free range entries behind range_room
+    parameter QUEUE_DEPTH = 32    // ranges between reader and unpacker
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    /* verilator lint_off SYMRSVDWORD */
+    // The name is fixed by the top level.
+    input  wire                     abort,
+    /* verilator lint_on SYMRSVDWORD */
+    output wire                     idle,
+    input  wire [ 2*`VD_ADDR_W-1:0] ctx_addr,       // array base of each job context
+    input  wire                     range_valid,    // push
+    output wire                     range_room,
+    input  wire                     range_ctx,
+    input  wire [             31:0] range_start,
+    input  wire [        CNT_W-1:0] range_count,    // zero for a bare release
+    input  wire                     range_release,  // last range of its job
+    output wire                     rd_req_valid,
+    input  wire                     rd_req_ready,
+    output wire [   `VD_ADDR_W-1:0] rd_req_addr,
+    output wire [              7:0] rd_req_len,
+    input  wire                     rd_resp_valid,
+    input  wire [`VD_BUSDATA_W-1:0] rd_resp_data,
+    input  wire                     rd_resp_err,
+    output wire                     elem_valid,
+    input  wire                     elem_ready,
+    output wire [       ELEM_W-1:0] elem_data,
+    output wire                     elem_err
+);
+
+  localparam LANES = 1 << ELEM_SHIFT;
+  localparam SLOT_W = $clog2(BUF_BEATS);
+  localparam FREE_W = 9;  // up to 256 beats
+  localparam REL_W = 33 - ELEM_SHIFT;  // beat index inside the array
+  localparam LEN_W = 8;
+  localparam IDX_W = 33;
+  localparam RANGE_W = 1 + 32 + CNT_W + 1;
+  localparam QUEUE_W = 1 + ELEM_SHIFT + CNT_W + 1;
+  localparam BEAT_W = `VD_BUSDATA_W + 1;
+  localparam ELEM_DEPTH = 4;
+  localparam ELEM_COUNT_W = $clog2(ELEM_DEPTH + 1);
+  localparam BOUNDARY_BEATS = 128;  // 4 KB of 32-byte beats
+  localparam [LEN_W-1:0] MAX_LEN = MAX_BURST[LEN_W-1:0];
+  localparam [FREE_W-1:0] ALL_FREE = BUF_BEATS[FREE_W-1:0];
+  localparam RANGE_COUNT_W = $clog2(RANGE_DEPTH + 1);
+  localparam integer ROOM_LIMIT_INT = RANGE_DEPTH - RANGE_ROOM;
+  localparam [RANGE_COUNT_W-1:0] ROOM_LIMIT = ROOM_LIMIT_INT[RANGE_COUNT_W-1:0];
+
+  // ABORT DRAIN
+  // Reads already on the port land in reserved space and are dropped, then the state clears.
+  reg               abort_reg;
+  reg  [FREE_W-1:0] outstanding_reg;
+  reg               req_valid_reg;
+  wire              halt;
+  wire              clear_now;
+  wire              ctrl_rst;
+
+  assign halt      = abort || abort_reg;
+  assign clear_now = abort_reg && !req_valid_reg && (outstanding_reg == {FREE_W{1'b0}});
+  assign ctrl_rst  = !rst_n || clear_now;
+
+  always @(posedge clk) begin
+    if (ctrl_rst) begin
+      abort_reg <= 1'b0;
+    end else if (abort) begin
+      abort_reg <= 1'b1;
+    end
+  end
+
+  // RANGE INPUT
+  // The push is covered by range_room, and the assertions check the flag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                     range_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                     range_out_valid;
+  wire                     range_pop;
+  wire [      RANGE_W-1:0] range_out_data;
+  wire [RANGE_COUNT_W-1:0] range_fifo_count;
+  wire                     in_ctx;
+  wire [             31:0] in_start;
+  wire [        CNT_W-1:0] in_count;
+  wire                     in_release;
+
+  vd_fifo #(
+      .WIDTH(RANGE_W),
+      .DEPTH(RANGE_DEPTH)
+  ) u_range_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear_now),
+      .in_valid (range_valid && !halt),
+      .in_ready (range_in_ready),
+      .in_data  ({range_ctx, range_start, range_count, range_release}),
+      .out_valid(range_out_valid),
+      .out_ready(range_pop),
+      .out_data (range_out_data),
+      .count    (range_fifo_count)
+  );
+
+  assign range_room = !abort_reg && (range_fifo_count <= ROOM_LIMIT);
+  assign {in_ctx, in_start, in_count, in_release} = range_out_data;
+
+  // BEAT BOUNDS
+  // Stage one adds the lane offset of the base, stage two the element count.
+  reg                   prep_valid_reg;
+  reg                   prep_ctx_reg;
+  reg  [     IDX_W-1:0] prep_first_reg;
+  reg  [     CNT_W-1:0] prep_count_reg;
+  reg  [     CNT_W-1:0] prep_span_reg;
+  reg                   prep_release_reg;
+  reg                   bound_valid_reg;
+  reg                   bound_ctx_reg;
+  reg  [     REL_W-1:0] bound_first_reg;
+  reg  [     REL_W-1:0] bound_last_reg;
+  reg  [ELEM_SHIFT-1:0] bound_lane_reg;
+  reg  [     CNT_W-1:0] bound_count_reg;
+  reg                   bound_release_reg;
+  wire                  absorb;
+  wire                  bound_ready;
+  wire                  prep_ready;
+  wire [ELEM_SHIFT-1:0] in_lane_base;
+  // The lane bits of the last element do not matter.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     IDX_W-1:0] prep_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign in_lane_base = ctx_addr[in_ctx*`VD_ADDR_W+5-ELEM_SHIFT+:ELEM_SHIFT];
+  assign bound_ready  = !bound_valid_reg || absorb;
+  assign prep_ready   = !prep_valid_reg || bound_ready;
+  assign range_pop    = range_out_valid && prep_ready && !halt;
+  assign prep_last    = prep_first_reg + {{(IDX_W - CNT_W) {1'b0}}, prep_span_reg};
+
+  always @(posedge clk) begin
+    if (ctrl_rst) begin
+      prep_valid_reg  <= 1'b0;
+      bound_valid_reg <= 1'b0;
+    end else if (!halt) begin
+      if (prep_ready) begin
+        prep_valid_reg <= range_out_valid;
+      end
+      if (bound_ready) begin
+        bound_valid_reg <= prep_valid_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (range_pop) begin
+      prep_ctx_reg     <= in_ctx;
+      prep_first_reg   <= {1'b0, in_start} + {{(IDX_W - ELEM_SHIFT) {1'b0}}, in_lane_base};
+      prep_count_reg   <= in_count;
+      prep_span_reg    <= in_count - 1'b1;
+      prep_release_reg <= in_release;
+    end
+    if (prep_valid_reg && bound_ready && !halt) begin
+      bound_ctx_reg     <= prep_ctx_reg;
+      bound_first_reg   <= prep_first_reg[IDX_W-1:ELEM_SHIFT];
+      bound_last_reg    <= prep_last[IDX_W-1:ELEM_SHIFT];
+      bound_lane_reg    <= prep_first_reg[ELEM_SHIFT-1:0];
+      bound_count_reg   <= prep_count_reg;
+      bound_release_reg <= prep_release_reg;
+    end
+  end
+
+  // RUN OF BEATS
+  // Ranges that share or abut the run's last beat extend it, so one burst serves several bags.
+  reg              prev_valid_reg;
+  reg              prev_ctx_reg;
+  reg              run_ctx_reg;
+  reg  [REL_W-1:0] run_next_reg;  // next beat to request
+  reg  [REL_W-1:0] run_end_reg;  // last beat of the run
+  reg  [REL_W-1:0] run_after_reg;  // run_end_reg + 1
+  wire             queue_in_ready;
+  wire             bound_bare;
+  wire             run_pending;
+  wire             same_job;
+  wire             share;
+  wire             abut;
+  wire             can_absorb;
+  wire             issue_full;
+
+  assign bound_bare = (bound_count_reg == {CNT_W{1'b0}});
+  assign run_pending = (run_next_reg != run_after_reg);
+  assign same_job = prev_valid_reg && (bound_ctx_reg == prev_ctx_reg);
+  assign share = same_job && (bound_first_reg == run_end_reg);
+  assign abut = same_job && (bound_first_reg == run_after_reg);
+  assign can_absorb  = bound_valid_reg && !halt && queue_in_ready &&
+                       (bound_bare || share || abut || !run_pending);
+  assign absorb = can_absorb && !issue_full;
+
+  // BURST ISSUE
+  // The gap register lags the run by a cycle. It only grows on an absorb, so it is a safe lower
+  // bound for a full burst, but a short burst waits until it is exact.
+  reg  [ REL_W-1:0] gap_reg;
+  reg  [ LEN_W-1:0] cap_reg;
+  reg               issued_last_reg;
+  reg               absorbed_last_reg;
+  reg  [FREE_W-1:0] free_reg;
+  reg               req1_valid_reg;
+  reg               req1_ctx_reg;
+  reg  [ REL_W-1:0] req1_beat_reg;
+  reg  [ LEN_W-1:0] req1_len_reg;
+  wire [       6:0] run_boundary_beat;
+  wire [ LEN_W-1:0] to_boundary;
+  wire              gap_covers_cap;
+  wire              req1_free;
+  wire              issue_short;
+  wire              issue;
+  wire [ LEN_W-1:0] issue_len;
+  wire              release_beat;
+
+  assign run_boundary_beat = ctx_addr[run_ctx_reg*`VD_ADDR_W+5+:7] + run_next_reg[6:0];
+  assign to_boundary = BOUNDARY_BEATS[LEN_W-1:0] - {1'b0, run_boundary_beat};
+  assign gap_covers_cap = (gap_reg >= {{(REL_W - LEN_W) {1'b0}}, cap_reg});
+  assign req1_free = !req1_valid_reg || !req_valid_reg || rd_req_ready;
+  assign issue_full = !halt && !issued_last_reg && gap_covers_cap && req1_free &&
+                      (gap_reg != {REL_W{1'b0}}) &&
+                      (free_reg >= {{(FREE_W - LEN_W) {1'b0}}, cap_reg});
+  assign issue_short = !halt && !issued_last_reg && !absorbed_last_reg && !can_absorb &&
+                       !gap_covers_cap && (gap_reg != {REL_W{1'b0}}) && req1_free &&
+                       (free_reg >= {{(FREE_W - LEN_W) {1'b0}}, gap_reg[LEN_W-1:0]});
+  assign issue = issue_full || issue_short;
+  assign issue_len = issue_full ? cap_reg : gap_reg[LEN_W-1:0];
+
+  always @(posedge clk) begin
+    if (ctrl_rst) begin
+      prev_valid_reg    <= 1'b0;
+      prev_ctx_reg      <= 1'b0;
+      run_ctx_reg       <= 1'b0;
+      run_next_reg      <= {REL_W{1'b0}};
+      run_end_reg       <= {REL_W{1'b0}};
+      run_after_reg     <= {REL_W{1'b0}};
+      gap_reg           <= {REL_W{1'b0}};
+      cap_reg           <= {LEN_W{1'b0}};
+      issued_last_reg   <= 1'b0;
+      absorbed_last_reg <= 1'b0;
+    end else begin
+      gap_reg           <= run_after_reg - run_next_reg;
+      cap_reg           <= (to_boundary < MAX_LEN) ? to_boundary : MAX_LEN;
+      issued_last_reg   <= issue;
+      absorbed_last_reg <= absorb && !bound_bare;
+      if (absorb) begin
+        prev_valid_reg <= !bound_bare && !bound_release_reg;
+        prev_ctx_reg   <= bound_ctx_reg;
+        if (!bound_bare) begin
+          run_end_reg   <= bound_last_reg;
+          run_after_reg <= bound_last_reg + 1'b1;
+          if (!share && !abut) begin
+            run_ctx_reg  <= bound_ctx_reg;
+            run_next_reg <= bound_first_reg;
+          end
+        end
+      end
+      if (issue) begin
+        run_next_reg <= run_next_reg + {{(REL_W - LEN_W) {1'b0}}, issue_len};
+      end
+    end
+  end
+
+  // SPACE
+  always @(posedge clk) begin
+    if (ctrl_rst) begin
+      free_reg <= ALL_FREE;
+    end else begin
+      free_reg <= free_reg - (issue ? {{(FREE_W - LEN_W) {1'b0}}, issue_len} : {FREE_W{1'b0}}) +
+          {{(FREE_W - 1) {1'b0}}, release_beat};
+    end
+  end
+
+  // REQUEST STAGES
+  // The second stage forms the byte address, with the upper half picked by the lower carry.
+  reg  [`VD_ADDR_W-1:0] req_addr_reg;
+  reg  [           7:0] req_len_reg;
+  wire [          58:0] req1_base;
+  wire [          32:0] req1_low_sum;
+  wire [          26:0] req1_high;
+  wire                  req_load;
+
+  assign req1_base = ctx_addr[req1_ctx_reg*`VD_ADDR_W+5+:59];
+  assign req1_low_sum = {1'b0, req1_base[31:0]} + {{(33 - REL_W) {1'b0}}, req1_beat_reg};
+  assign req1_high = req1_low_sum[32] ? req1_base[58:32] + 1'b1 : req1_base[58:32];
+  assign req_load = req1_valid_reg && !halt && (!req_valid_reg || rd_req_ready);
+
+  always @(posedge clk) begin
+    if (ctrl_rst) begin
+      req1_valid_reg <= 1'b0;
+      req_valid_reg  <= 1'b0;
+    end else begin
+      if (abort) begin
+        req1_valid_reg <= 1'b0;
+      end else if (issue) begin
+        req1_valid_reg <= 1'b1;
+      end else if (req_load) begin
+        req1_valid_reg <= 1'b0;
+      end
+      if (req_load) begin
+        req_valid_reg <= 1'b1;
+      end else if (rd_req_ready) begin
+        req_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      req1_ctx_reg  <= run_ctx_reg;
+      req1_beat_reg <= run_next_reg;
+      req1_len_reg  <= issue_len;
+    end
+    if (req_load) begin
+      req_addr_reg <= {req1_high, req1_low_sum[31:0], 5'd0};
+      req_len_reg  <= req1_len_reg - 1'b1;
+    end
+  end
+
+  assign rd_req_valid = req_valid_reg;
+  assign rd_req_addr  = req_addr_reg;
+  assign rd_req_len   = req_len_reg;
+
+  // BEATS IN FLIGHT
+  wire req_done;
+
+  assign req_done = rd_req_valid && rd_req_ready;
+
+  always @(posedge clk) begin
+    if (ctrl_rst) begin
+      outstanding_reg <= {FREE_W{1'b0}};
+    end else begin
+      outstanding_reg <= outstanding_reg +
+          (req_done ? {{(FREE_W - 8) {1'b0}}, req_len_reg} + 1'b1 : {FREE_W{1'b0}}) -
+          {{(FREE_W - 1) {1'b0}}, rd_resp_valid};
+    end
+  end
+
+  // BEAT BUFFER
+  reg  [SLOT_W-1:0] write_slot_reg;
+  reg  [FREE_W-1:0] avail_reg;  // beats landed and not yet released
+  reg  [SLOT_W-1:0] head_reg;
+  wire              emit;
+  wire [BEAT_W-1:0] beat_rd_data;
+
+  vd_ram_1r1w #(
+      .WIDTH(BEAT_W),
+      .DEPTH(BUF_BEATS)
+  ) u_buffer (
+      .clk    (clk),
+      .wr_en  (rd_resp_valid),
+      .wr_addr(write_slot_reg),
+      .wr_data({rd_resp_err, rd_resp_data}),
+      .rd_en  (emit),
+      .rd_addr(head_reg),
+      .rd_data(beat_rd_data)
+  );
+
+  always @(posedge clk) begin
+    if (ctrl_rst) begin
+      write_slot_reg <= {SLOT_W{1'b0}};
+      avail_reg      <= {FREE_W{1'b0}};
+    end else begin
+      if (rd_resp_valid) begin
+        write_slot_reg <= write_slot_reg + 1'b1;
+      end
+      avail_reg <= avail_reg + {{(FREE_W - 1) {1'b0}}, rd_resp_valid} -
+          {{(FREE_W - 1) {1'b0}}, release_beat};
+    end
+  end
+
+  // RANGE QUEUE
+  wire                                 queue_out_valid;
+  wire [                  QUEUE_W-1:0] queue_out_data;
+  wire                                 load;
+  wire [$clog2(QUEUE_DEPTH + 1) - 1:0] queue_count;
+  wire                                 queue_share;
+  wire [               ELEM_SHIFT-1:0] queue_lane;
+  wire [                    CNT_W-1:0] queue_elems;
+  wire                                 queue_release;
+  wire                                 queue_bare;
+
+  vd_fifo #(
+      .WIDTH(QUEUE_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear_now),
+      .in_valid (absorb),
+      .in_ready (queue_in_ready),
+      .in_data  ({share, bound_lane_reg, bound_count_reg, bound_release_reg}),
+      .out_valid(queue_out_valid),
+      .out_ready(load),
+      .out_data (queue_out_data),
+      .count    (queue_count)
+  );
+
+  assign {queue_share, queue_lane, queue_elems, queue_release} = queue_out_data;
+  assign queue_bare = (queue_elems == {CNT_W{1'b0}});
+
+  // UNPACKER
+  // The beat of a range's last element is held until the next range shows whether it starts there.
+  reg                     active_reg;
+  reg                     holding_reg;
+  reg  [  ELEM_SHIFT-1:0] lane_reg;
+  reg  [       CNT_W-1:0] remaining_reg;
+  reg                     release_cur_reg;
+  reg                     unpack_valid_reg;
+  reg  [  ELEM_SHIFT-1:0] unpack_lane_reg;
+  wire [ELEM_COUNT_W-1:0] elem_count;
+  wire                    credit;
+  wire                    emit_last;
+  wire                    emit_wrap;
+  wire                    hold_now;
+  wire                    load_release;
+
+  assign credit = ({1'b0, elem_count} + {{ELEM_COUNT_W{1'b0}}, unpack_valid_reg}) < ELEM_DEPTH;
+  assign emit = active_reg && !halt && (avail_reg != {FREE_W{1'b0}}) && credit;
+  assign emit_last = emit && (remaining_reg == {{(CNT_W - 1) {1'b0}}, 1'b1});
+  assign emit_wrap = emit && !emit_last && (lane_reg == LANES - 1);
+  assign hold_now = holding_reg || (emit_last && !release_cur_reg);
+  assign load = queue_out_valid && !halt && (!active_reg || emit_last);
+  assign load_release = load && hold_now && (queue_bare || !queue_share);
+  assign release_beat = emit_wrap || (emit_last && release_cur_reg) || load_release;
+
+  always @(posedge clk) begin
+    if (ctrl_rst) begin
+      active_reg       <= 1'b0;
+      holding_reg      <= 1'b0;
+      head_reg         <= {SLOT_W{1'b0}};
+      lane_reg         <= {ELEM_SHIFT{1'b0}};
+      remaining_reg    <= {CNT_W{1'b0}};
+      release_cur_reg  <= 1'b0;
+      unpack_valid_reg <= 1'b0;
+    end else begin
+      unpack_valid_reg <= emit;
+      if (release_beat) begin
+        head_reg <= head_reg + 1'b1;
+      end
+      if (load) begin
+        active_reg      <= !queue_bare;
+        holding_reg     <= 1'b0;
+        lane_reg        <= queue_lane;
+        remaining_reg   <= queue_elems;
+        release_cur_reg <= queue_release;
+      end else if (emit) begin
+        lane_reg      <= lane_reg + 1'b1;
+        remaining_reg <= remaining_reg - 1'b1;
+        if (emit_last) begin
+          active_reg  <= 1'b0;
+          holding_reg <= !release_cur_reg;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (emit) begin
+      unpack_lane_reg <= lane_reg;
+    end
+  end
+
+  // ELEMENT QUEUE
+  wire              elem_out_valid;
+  // The credit keeps the queue from filling, and the assertions check the flag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire              elem_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ELEM_W-1:0] lane_data;
+  wire [  ELEM_W:0] elem_out_data;
+
+  assign lane_data = beat_rd_data[unpack_lane_reg*ELEM_W+:ELEM_W];
+
+  vd_fifo #(
+      .WIDTH(ELEM_W + 1),
+      .DEPTH(ELEM_DEPTH)
+  ) u_elem_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear_now),
+      .in_valid (unpack_valid_reg),
+      .in_ready (elem_in_ready),
+      .in_data  ({beat_rd_data[BEAT_W-1], lane_data}),
+      .out_valid(elem_out_valid),
+      .out_ready(elem_ready),
+      .out_data (elem_out_data),
+      .count    (elem_count)
+  );
+
+  assign elem_valid = elem_out_valid && !abort_reg;
+  assign elem_err = elem_out_data[ELEM_W];
+  assign elem_data = elem_out_data[ELEM_W-1:0];
+
+  assign idle = !abort_reg && (range_fifo_count == {RANGE_COUNT_W{1'b0}}) &&
+      !prep_valid_reg && !bound_valid_reg && !run_pending && (queue_count == {$clog2(
+      QUEUE_DEPTH + 1
+  ) {1'b0}}) && !active_reg && !holding_reg && !req1_valid_reg && !req_valid_reg &&
+      (outstanding_reg == {FREE_W{1'b0}}) && (free_reg == ALL_FREE) && !elem_out_valid &&
+      !unpack_valid_reg;
+
+endmodule
