@@ -42,18 +42,20 @@ module vd_top_sva #(
     logic [10:0] count;
     logic [63:0] emb_addr;
     logic [7:0]  cause;
+    int unsigned slot;
   } bag_t;
 
-  bag_t        bags_q                                    [        $];
-  int unsigned reads_issued                              [NUM_SLOTS];
-  int unsigned reads_done                                [NUM_SLOTS];
-  int unsigned direct_done                               [NUM_SLOTS];
-  int unsigned last_pb_cycle                             [NUM_SLOTS];
+  bag_t bags_q[$];
+  int unsigned reads_issued[NUM_SLOTS];
+  int unsigned reads_done[NUM_SLOTS];
+  int unsigned direct_done[NUM_SLOTS];
+  int unsigned last_pb_cycle[NUM_SLOTS];
   int unsigned cycle;
+  int unsigned next_slot;  // slots are allocated in ring order from 0 after reset or abort
 
-  wire         hdr_fire = fq_valid && fq_ready && fq_hdr;
-  wire         rq_fire = rq_valid && rq_ready;
-  wire         rt_fire = rt_valid && rt_ready;
+  wire hdr_fire = fq_valid && fq_ready && fq_hdr;
+  wire rq_fire = rq_valid && rq_ready;
+  wire rt_fire = rt_valid && rt_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -64,10 +66,13 @@ module vd_top_sva #(
         direct_done[i]  <= 0;
       end
       cycle <= 0;
+      next_slot <= 0;
     end else begin
       cycle <= cycle + 1;
       if (hdr_fire) begin
-        bags_q.push_back('{count: fq_count, emb_addr: fq_emb_addr, cause: fq_cause});
+        bags_q.push_back('{count: fq_count, emb_addr: fq_emb_addr, cause: fq_cause,
+                         slot: next_slot});
+        next_slot <= (next_slot + 1) % NUM_SLOTS;
       end
       if (rq_fire && rq_gen == cur_gen) begin
         reads_issued[rq_slot] <= reads_issued[rq_slot] + 1;
@@ -98,6 +103,8 @@ module vd_top_sva #(
                 rt_emb_addr,
                 bags_q[0].emb_addr
             );
+          assert (rt_slot == bags_q[0].slot)
+          else $error("vd_top_sva: retired slot %0d, expected %0d", rt_slot, bags_q[0].slot);
           assert ((rt_cause & bags_q[0].cause) == bags_q[0].cause)
           else $error("vd_top_sva: retired bag lost its header cause");
           void'(bags_q.pop_front());
@@ -120,18 +127,27 @@ module vd_top_sva #(
   end
 
   // OLDEST BAG BOUND
-  // Once the oldest slot has every read outcome in, it is offered for retirement within RET_BOUND cycles.
+  // Once the oldest bag has every outcome in, it is offered for retirement within RET_BOUND cycles.
   logic [15:0] complete_age;
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
       complete_age <= '0;
-    end else if (oldest_valid && !rt_valid &&
-                 reads_done[oldest_slot] == reads_issued[oldest_slot] &&
-                 bags_q.size() > 0 &&
-                 reads_done[oldest_slot] + direct_done[oldest_slot] == bags_q[0].count) begin
+    end else if (bags_q.size() > 0 && !rt_valid &&
+                 reads_done[bags_q[0].slot] == reads_issued[bags_q[0].slot] &&
+                 reads_done[bags_q[0].slot] + direct_done[bags_q[0].slot] == bags_q[0].count) begin
       complete_age <= complete_age + 1'b1;
     end else begin
       complete_age <= '0;
+    end
+  end
+
+  // The oldest slot the credit reserve sees is a bag in flight
+  always_ff @(posedge clk) begin
+    if (rst_n && !abort && oldest_valid) begin
+      automatic bit found = 1'b0;
+      foreach (bags_q[i]) if (bags_q[i].slot == oldest_slot) found = 1'b1;
+      assert (found)
+      else $error("vd_top_sva: oldest slot %0d holds no bag in flight", oldest_slot);
     end
   end
 
