@@ -552,6 +552,7 @@ module tb_fetch;
     longint unsigned key;
     bit [7:0]        weight;
     bit              flag;
+    bit              job_first;
     bit              job_end;
   } fq_item_t;
 
@@ -593,6 +594,7 @@ module tb_fetch;
       header.emb_addr = sample_base + job.fm[f].offset;
       header.stat_addr = job.status_addr + 4 * k;
       header.job_last = (k == job.bags() - 1);
+      header.job_first = (k == 0);
       header.job_end = header.job_last && header.count == 0;
       expected.push_back(header);
       for (int unsigned i = low; header.count != 0 && i < high; i++) begin
@@ -619,6 +621,8 @@ module tb_fetch;
   int     bad_seen;
   longint first_item_cycle;
   longint last_item_cycle;
+  longint job_end_cycle;
+  longint job_gap;
   bit     aborted;
 
   function automatic string describe(fq_item_t item);
@@ -683,7 +687,12 @@ module tb_fetch;
             ) && !want.flag)
           match = 1'b0;
         if (!match) fail($sformatf("saw %s, expected %s", describe(seen), describe(want)));
-        if (want.job_end) jobs_done++;
+        if (want.job_first && job_end_cycle >= 0 && cycle - job_end_cycle > job_gap)
+          job_gap = cycle - job_end_cycle;
+        if (want.job_end) begin
+          jobs_done++;
+          job_end_cycle = cycle;
+        end
       end
     end
   end
@@ -931,6 +940,35 @@ module tb_fetch;
     if (rate < goal) fail($sformatf("%s: %0.4f items per cycle, goal %0.4f", name, rate, goal));
   endtask
 
+  // Cycles from one job's last transfer to the next job's header, jobs back to back.
+  task automatic measure_job_gap(int count, int goal);
+    job_end_cycle = -1;
+    job_gap = 0;
+    jobs_done = 0;
+    for (int number = 0; number < count; number++) begin
+      fetch_job job;
+      job = new_job();
+      job.bad_table_percent = 0;
+      job.bad_offset_percent = 0;
+      job.long_percent = 0;
+      job.min_length = 20;
+      job.max_length = 20;
+      job.poison_count = 0;
+      if (!job.randomize() with {
+            samples == 4;
+            features == 8;
+          })
+        fail("job randomization failed");
+      load_memory(job);
+      run_job(job, number);
+    end
+    wait_drained(2_000_000);
+    $display("MEASURE fetch_job_gap_cycles %0d", job_gap);
+    checks++;
+    if (jobs_done != count) fail($sformatf("%0d of %0d jobs seen", jobs_done, count));
+    if (job_gap > goal) fail($sformatf("gap of %0d cycles between jobs, goal %0d", job_gap, goal));
+  endtask
+
   // MAIN
   initial begin
     string dump_file;
@@ -981,6 +1019,7 @@ module tb_fetch;
         cmd_enable = 1'b0;
         measure("fetch_items_per_cycle_long_bags", 200, 1024, 0.95);
         measure("fetch_items_per_cycle_pooling_20", 20, 20, 0.90);
+        measure_job_gap(4, 16);
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
