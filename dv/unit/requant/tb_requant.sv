@@ -378,7 +378,9 @@ module tb_requant;
     end
   endtask
 
+  // The readout source drops its word after the abort edge, as the pool does.
   always @(posedge clk) begin
+    if (abort) drop_input <= 1'b1;
     ro_fired <= ro_valid && ro_ready;
     cycle_count <= cycle_count + 1;
   end
@@ -514,7 +516,6 @@ module tb_requant;
       begin
         repeat ($urandom_range(200, 1)) @(negedge clk);
         abort = 1'b1;
-        drop_input = 1'b1;
         stop_traffic = 1'b1;
         @(negedge clk);
         abort = 1'b0;

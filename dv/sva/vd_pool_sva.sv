@@ -1,0 +1,156 @@
+// Checker for the pooling unit's handshakes, return FIFO and accumulator hazards.
+module vd_pool_sva #(
+    parameter int NUM_SLOTS = 64,
+    parameter int SLOT_AW   = 6,
+    parameter int ACC_AW    = 9
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              abort,
+    input logic              idle,
+    input logic [       2:0] cur_gen,
+    input logic              pb_valid,
+    input logic              pb_ready,
+    input logic [       5:0] pb_slot,
+    input logic [       2:0] pb_gen,
+    input logic [       2:0] pb_beat,
+    input logic [     511:0] pb_data,
+    input logic [       7:0] pb_weight,
+    input logic [       7:0] pb_cause,
+    input logic              pb_last,
+    input logic              pc_valid,
+    input logic [       2:0] pc_gen,
+    input logic              rt_valid,
+    input logic              rt_ready,
+    input logic [       5:0] rt_slot,
+    input logic [       3:0] rt_beats,
+    input logic              rt_free_valid,
+    input logic              ro_valid,
+    input logic              ro_ready,
+    input logic [    2047:0] ro_data,
+    input logic [       2:0] ro_beat,
+    input logic              ro_last,
+    input logic [       3:0] ro_beats,
+    input logic [       7:0] ro_cause,
+    input logic [      63:0] ro_emb_addr,
+    input logic [      63:0] ro_stat_addr,
+    input logic [       4:0] ret_count,
+    input logic              ret_pop,
+    input logic              ret_out_valid,
+    input logic              read_out,
+    input logic              read_active_reg,
+    input logic [       5:0] read_slot_reg,
+    input logic [ACC_AW-1:0] read_addr,
+    input logic              fetch_valid_reg,
+    input logic              out_valid_reg,
+    input logic              acc_wr_en,
+    input logic [ACC_AW-1:0] sum_addr_reg,
+    input logic              mul_valid_reg,
+    input logic              mul_flag_reg,
+    input logic [ACC_AW-1:0] mul_addr_reg,
+    input logic              old_valid_reg,
+    input logic              old_flag_reg,
+    input logic [ACC_AW-1:0] old_addr_reg,
+    input logic              add_valid_reg,
+    input logic              add_flag_reg,
+    input logic [ACC_AW-1:0] add_addr_reg,
+    input logic              sum_valid_reg,
+    input logic              sum_flag_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  function automatic logic same_slot(logic valid, logic flag, logic [ACC_AW-1:0] address,
+                                     logic [5:0] slot);
+    return valid && !flag && (address[ACC_AW-1:3] == slot[SLOT_AW-1:0]);
+  endfunction
+
+  // FAN-OUT BEATS
+  a_pb_ready_no_x :
+  assert property (disable iff (!rst_n) !$isunknown(pb_ready));
+
+  a_pb_held :
+  assert property (disable iff (!rst_n) pb_valid && !pb_ready && !abort |=> pb_valid);
+
+  a_pb_stable :
+  assert property (disable iff (!rst_n) pb_valid && !pb_ready && !abort |=> $stable(
+      {pb_slot, pb_gen, pb_beat, pb_data, pb_weight, pb_cause, pb_last}
+  ));
+
+  a_pb_ready_only_full :
+  assert property (disable iff (!rst_n) !pb_ready |-> ret_count == 5'd16);
+
+  a_flagged_is_last :
+  assert property (disable iff (!rst_n) pb_valid && pb_cause != 8'h00 |-> pb_last);
+
+  a_ret_no_underflow :
+  assert property (disable iff (!rst_n) ret_pop |-> ret_out_valid);
+
+  // RETIREMENT AND READOUT
+  a_rt_held :
+  assert property (disable iff (!rst_n) rt_valid && !rt_ready && !abort |=> rt_valid);
+
+  a_rt_stable :
+  assert property (disable iff (!rst_n) rt_valid && !rt_ready && !abort |=> $stable(
+      {rt_slot, rt_beats}
+  ));
+
+  a_ro_no_x :
+  assert property (disable iff (!rst_n) !$isunknown({ro_valid, rt_ready, pc_valid, rt_free_valid}));
+
+  a_ro_held :
+  assert property (disable iff (!rst_n) ro_valid && !ro_ready && !abort |=> ro_valid);
+
+  a_ro_stable :
+  assert property (disable iff (!rst_n) ro_valid && !ro_ready && !abort |=> $stable(
+      {ro_data, ro_beat, ro_last, ro_beats, ro_cause, ro_emb_addr, ro_stat_addr}
+  ));
+
+  a_ro_framing :
+  assert property (disable iff (!rst_n)
+      ro_valid |-> ({1'b0, ro_beat} < ro_beats) && (ro_last == ({1'b0, ro_beat} == ro_beats - 1)));
+
+  a_ro_no_overwrite :
+  assert property (disable iff (!rst_n) fetch_valid_reg |-> !out_valid_reg || ro_ready);
+
+  a_free_single :
+  assert property (disable iff (!rst_n) rt_free_valid |=> !rt_free_valid);
+
+  // ACCUMULATOR HAZARDS
+  // Every contribution of a retiring slot has landed, so no RMW of it is left.
+  a_readout_after_writes :
+  assert property (disable iff (!rst_n) read_out |-> !same_slot(
+      mul_valid_reg, mul_flag_reg, mul_addr_reg, read_slot_reg
+  ) && !same_slot(
+      old_valid_reg, old_flag_reg, old_addr_reg, read_slot_reg
+  ) && !same_slot(
+      add_valid_reg, add_flag_reg, add_addr_reg, read_slot_reg
+  ) && !same_slot(
+      sum_valid_reg, sum_flag_reg, sum_addr_reg, read_slot_reg
+  ));
+
+  a_readout_not_written :
+  assert property (disable iff (!rst_n) read_out && acc_wr_en |-> sum_addr_reg != read_addr);
+
+  a_readout_active :
+  assert property (disable iff (!rst_n) read_out |-> read_active_reg);
+
+  // CONTRIBUTIONS
+  a_count_current_gen :
+  assert property (disable iff (!rst_n) pc_valid && !abort |-> pc_gen == cur_gen);
+
+  // ABORT
+  a_abort_empties :
+  assert property (disable iff (!rst_n) abort |=> idle);
+
+  a_idle_quiet :
+  assert property (disable iff (!rst_n) idle |-> !ro_valid && !pc_valid);
+
+endmodule
+
+bind vd_pool vd_pool_sva #(
+    .NUM_SLOTS(NUM_SLOTS),
+    .SLOT_AW  (SLOT_AW),
+    .ACC_AW   (ACC_AW)
+) u_sva (.*);

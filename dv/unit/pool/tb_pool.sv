@@ -1,0 +1,672 @@
+`include "vd_defines.vh"
+
+module tb_pool #(
+    parameter int NUM_SLOTS = 64
+);
+
+  localparam int LANES = 64;
+  localparam int MAX_ACTIVE = (NUM_SLOTS < 24) ? NUM_SLOTS : 24;
+  localparam int TOTAL_BAGS = 1500;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int STALL_LIMIT = 3000;
+
+  // DUT SIGNALS
+  logic                     clk;
+  logic                     rst_n;
+  logic                     abort;
+  wire                      idle;
+  logic [    `VD_GEN_W-1:0] cur_gen;
+  logic                     pb_valid;
+  wire                      pb_ready;
+  logic [   `VD_SLOT_W-1:0] pb_slot;
+  logic [    `VD_GEN_W-1:0] pb_gen;
+  logic [   `VD_BEAT_W-1:0] pb_beat;
+  logic [`VD_ROWDATA_W-1:0] pb_data;
+  logic [    `VD_WGT_W-1:0] pb_weight;
+  logic [   `VD_MODE_W-1:0] pb_mode;
+  logic [  `VD_CAUSE_W-1:0] pb_cause;
+  logic                     pb_last;
+  wire                      pc_valid;
+  wire  [   `VD_SLOT_W-1:0] pc_slot;
+  wire  [    `VD_GEN_W-1:0] pc_gen;
+  wire  [  `VD_CAUSE_W-1:0] pc_cause;
+  logic                     rt_valid;
+  wire                      rt_ready;
+  logic [   `VD_SLOT_W-1:0] rt_slot;
+  logic                     rt_bank;
+  logic [    `VD_TBL_W-1:0] rt_table;
+  logic [   `VD_MODE_W-1:0] rt_mode;
+  logic [  `VD_BEATS_W-1:0] rt_beats;
+  logic [  `VD_CAUSE_W-1:0] rt_cause;
+  logic [    `VD_LEN_W-1:0] rt_count;
+  logic                     rt_zero_seen;
+  logic [   `VD_ADDR_W-1:0] rt_emb_addr;
+  logic [   `VD_ADDR_W-1:0] rt_stat_addr;
+  logic                     rt_job_last;
+  wire                      rt_free_valid;
+  wire  [   `VD_SLOT_W-1:0] rt_free_slot;
+  wire                      ro_valid;
+  logic                     ro_ready;
+  wire  [    `VD_ACC_W-1:0] ro_data;
+  wire  [   `VD_BEAT_W-1:0] ro_beat;
+  wire                      ro_last;
+  wire                      ro_bank;
+  wire  [    `VD_TBL_W-1:0] ro_table;
+  wire  [   `VD_MODE_W-1:0] ro_mode;
+  wire  [  `VD_BEATS_W-1:0] ro_beats;
+  wire  [  `VD_CAUSE_W-1:0] ro_cause;
+  wire  [    `VD_LEN_W-1:0] ro_count;
+  wire  [   `VD_ADDR_W-1:0] ro_emb_addr;
+  wire  [   `VD_ADDR_W-1:0] ro_stat_addr;
+  wire                      ro_job_last;
+
+  vd_pool #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort        (abort),
+      .idle         (idle),
+      .cur_gen      (cur_gen),
+      .pb_valid     (pb_valid),
+      .pb_ready     (pb_ready),
+      .pb_slot      (pb_slot),
+      .pb_gen       (pb_gen),
+      .pb_beat      (pb_beat),
+      .pb_data      (pb_data),
+      .pb_weight    (pb_weight),
+      .pb_mode      (pb_mode),
+      .pb_cause     (pb_cause),
+      .pb_last      (pb_last),
+      .pc_valid     (pc_valid),
+      .pc_slot      (pc_slot),
+      .pc_gen       (pc_gen),
+      .pc_cause     (pc_cause),
+      .rt_valid     (rt_valid),
+      .rt_ready     (rt_ready),
+      .rt_slot      (rt_slot),
+      .rt_bank      (rt_bank),
+      .rt_table     (rt_table),
+      .rt_mode      (rt_mode),
+      .rt_beats     (rt_beats),
+      .rt_cause     (rt_cause),
+      .rt_count     (rt_count),
+      .rt_zero_seen (rt_zero_seen),
+      .rt_emb_addr  (rt_emb_addr),
+      .rt_stat_addr (rt_stat_addr),
+      .rt_job_last  (rt_job_last),
+      .rt_free_valid(rt_free_valid),
+      .rt_free_slot (rt_free_slot),
+      .ro_valid     (ro_valid),
+      .ro_ready     (ro_ready),
+      .ro_data      (ro_data),
+      .ro_beat      (ro_beat),
+      .ro_last      (ro_last),
+      .ro_bank      (ro_bank),
+      .ro_table     (ro_table),
+      .ro_mode      (ro_mode),
+      .ro_beats     (ro_beats),
+      .ro_cause     (ro_cause),
+      .ro_count     (ro_count),
+      .ro_emb_addr  (ro_emb_addr),
+      .ro_stat_addr (ro_stat_addr),
+      .ro_job_last  (ro_job_last)
+  );
+
+  // BAG MODEL
+  class bag_model;
+    int slot;
+    int serial;
+    bit [1:0] mode;
+    int beats;
+    int length;  // contributions expected
+    int issued;  // contributions handed out
+    int done;  // contributions counted
+    bit zero_seen;
+    bit [7:0] cause;
+    bit bank;
+    bit [5:0] table_index;
+    bit [63:0] emb_addr;
+    bit [63:0] stat_addr;
+    bit job_last;
+    int acc[8][LANES];
+    bit written[8];
+
+    function new(int slot_index, int serial_number);
+      slot   = slot_index;
+      serial = serial_number;
+      mode   = 2'($urandom_range(3));
+      beats  = $urandom_range(8, 1);
+      case ($urandom_range(
+          9
+      ))
+        0: length = 0;
+        1: length = $urandom_range(40, 10);
+        default: length = $urandom_range(6, 1);
+      endcase
+      bank = 1'($urandom);
+      table_index = 6'($urandom);
+      emb_addr = {$urandom, $urandom};
+      stat_addr = {$urandom, $urandom};
+      job_last = ($urandom_range(9) == 0);
+    endfunction
+
+    // One row's beat for this bag, as the pooling rule of its mode says.
+    function void pool_beat(int beat, logic [511:0] data, logic [7:0] weight);
+      for (int lane = 0; lane < LANES; lane++) begin
+        int element;
+        int value;
+        element = $signed(data[lane*8+:8]);
+        value   = (mode == `VD_MODE_WSUM) ? element * $signed(weight) : element;
+        if (!written[beat]) acc[beat][lane] = value;
+        else if (mode == `VD_MODE_MAX)
+          acc[beat][lane] = (value > acc[beat][lane]) ? value : acc[beat][lane];
+        else acc[beat][lane] += value;
+      end
+      written[beat] = 1'b1;
+    endfunction
+
+    function logic [`VD_ACC_W-1:0] word(int beat);
+      logic [`VD_ACC_W-1:0] value;
+      value = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        int lane_value;
+        lane_value = written[beat] ? acc[beat][lane] : 0;
+        if (mode == `VD_MODE_MAX && zero_seen && lane_value < 0) lane_value = 0;
+        value[lane*32+:32] = lane_value;
+      end
+      return value;
+    endfunction
+  endclass
+
+  // PENDING RECORDS
+  typedef struct {
+    int slot;
+    bit [2:0] gen;
+    int beat;
+    logic [511:0] data;
+    logic [7:0] weight;
+    bit [1:0] mode;
+    bit [7:0] cause;
+    bit last;
+    bit stale;
+  } record_t;
+
+  typedef struct {
+    logic [`VD_ACC_W-1:0] data;
+    int beat;
+    bit last;
+    bag_model bag;
+  } word_t;
+
+  typedef struct {
+    int slot;
+    bit [2:0] gen;
+    bit [7:0] cause;
+  } count_t;
+
+  bag_model slots[NUM_SLOTS];
+  bag_model age_order[$];  // allocated bags, oldest first
+  int free_slots[$];
+  record_t records[$];
+  word_t expected_words[$];
+  count_t expected_counts[$];
+  bag_model reading[$];  // retired bags not yet freed
+
+  int errors;
+  int checks;
+  int bags_allocated;
+  int bags_retired;
+  int words_checked;
+  int counts_checked;
+  int same_word_pairs[4];  // consecutive records to one word at distance 1 to 3
+  int pb_full_cycles;
+  int ro_stall_cycles;
+  int stale_sent;
+  int aborts;
+  int zero_rule_lanes;
+  int unwritten_words;
+  int flagged_sent;
+  int cycle_count;
+  int last_progress;
+  int pb_percent;
+  int ro_percent;
+  int abort_percent_x10;
+  bit stop_new_bags;
+  int recent_addr[3];
+
+  // CLOCK AND WATCHDOG
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    if (rst_n && (cycle_count - last_progress) > STALL_LIMIT)
+      $fatal(1, "no progress for %0d cycles, %0d bags allocated", STALL_LIMIT, age_order.size());
+  end
+
+  // RECORD GENERATION
+  // A row read fans out to one or more bags of the same row size; a bag may
+  // appear several times, which sends back-to-back beats to one word.
+  function automatic void make_row();
+    bag_model candidates[$];
+    bag_model nodes[$];
+    logic [511:0] row_data[8];
+    logic [7:0] weights[$];
+    bag_model first;
+    int fanout;
+    bit flagged;
+    bit [7:0] flag_cause;
+    foreach (age_order[i])
+    if (age_order[i].issued < age_order[i].length) candidates.push_back(age_order[i]);
+    if (candidates.size() == 0) return;
+    first = candidates[$urandom_range(candidates.size()-1)];
+
+    // outcomes without a read are counted by the sequencer alone
+    if ($urandom_range(11) == 0) begin
+      first.issued++;
+      first.done++;
+      first.zero_seen = 1'b1;
+      last_progress   = cycle_count;
+      return;
+    end
+
+    fanout = ($urandom_range(3) == 0) ? $urandom_range(6, 2) : 1;
+    for (int node = 0; node < fanout; node++) begin
+      bag_model pick;
+      pick = (node == 0 || $urandom_range(2) == 0) ? first :
+          candidates[$urandom_range(candidates.size()-1)];
+      if (pick.beats != first.beats || pick.issued >= pick.length) continue;
+      pick.issued++;
+      nodes.push_back(pick);
+      weights.push_back(8'($urandom));
+    end
+
+    flagged = ($urandom_range(19) == 0);
+    flag_cause = ($urandom_range(1) == 0) ?
+        (8'd1 << `VD_CAUSE_ROW_ERR) : (8'd1 << `VD_CAUSE_ROW_TIMEOUT);
+    for (int beat = 0; beat < first.beats; beat++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        case ($urandom_range(
+            5
+        ))
+          0: row_data[beat][lane*8+:8] = 8'h80;
+          1: row_data[beat][lane*8+:8] = 8'h7f;
+          default: row_data[beat][lane*8+:8] = 8'($urandom);
+        endcase
+      end
+    end
+
+    if (flagged) begin
+      foreach (nodes[n]) begin
+        record_t record;
+        record.slot = nodes[n].slot;
+        record.gen = cur_gen;
+        record.beat = $urandom_range(7);
+        record.data = row_data[0];
+        record.weight = weights[n];
+        record.mode = nodes[n].mode;
+        record.cause = flag_cause;
+        record.last = 1'b1;
+        record.stale = 1'b0;
+        records.push_back(record);
+        flagged_sent++;
+      end
+    end else begin
+      for (int beat = 0; beat < first.beats; beat++) begin
+        foreach (nodes[n]) begin
+          record_t record;
+          record.slot = nodes[n].slot;
+          record.gen = cur_gen;
+          record.beat = beat;
+          record.data = row_data[beat];
+          record.weight = weights[n];
+          record.mode = nodes[n].mode;
+          record.cause = 8'h00;
+          record.last = (beat == first.beats - 1);
+          record.stale = 1'b0;
+          records.push_back(record);
+        end
+      end
+    end
+
+    // a beat of an older generation that must be dropped
+    if ($urandom_range(15) == 0) begin
+      record_t record;
+      record.slot = first.slot;
+      record.gen = cur_gen + 3'($urandom_range(7, 1));
+      record.beat = $urandom_range(first.beats - 1);
+      record.data = {16{32'h7f7f_7f7f}};
+      record.weight = 8'h7f;
+      record.mode = `VD_MODE_SUM;
+      record.cause = 8'h00;
+      record.last = 1'b1;
+      record.stale = 1'b1;
+      records.insert($urandom_range(records.size()), record);
+      stale_sent++;
+    end
+  endfunction
+
+  function automatic void allocate_bag();
+    bag_model bag;
+    int pick;
+    if (free_slots.size() == 0 || age_order.size() >= MAX_ACTIVE || stop_new_bags) return;
+    if (bags_allocated >= TOTAL_BAGS) return;
+    pick = $urandom_range(free_slots.size() - 1);
+    bag  = new(free_slots[pick], bags_allocated);
+    free_slots.delete(pick);
+    slots[bag.slot] = bag;
+    age_order.push_back(bag);
+    bags_allocated++;
+  endfunction
+
+  // ACCEPTED RECORD
+  function automatic void record_accepted(record_t record);
+    bag_model bag;
+    int address;
+    if (record.stale) return;
+    bag = slots[record.slot];
+    address = record.slot * 8 + record.beat;
+    if (record.cause == 0) begin
+      bag.pool_beat(record.beat, record.data, record.weight);
+      for (int distance = 1; distance <= 3; distance++)
+      if (recent_addr[distance-1] == address) same_word_pairs[distance]++;
+      recent_addr[2] = recent_addr[1];
+      recent_addr[1] = recent_addr[0];
+      recent_addr[0] = address;
+    end else begin
+      bag.cause |= record.cause;
+    end
+    if (record.last) begin
+      count_t count;
+      count.slot  = record.slot;
+      count.gen   = record.gen;
+      count.cause = record.cause;
+      expected_counts.push_back(count);
+    end
+  endfunction
+
+  // MONITORS
+  bit pb_fired;
+  bit rt_fired;
+  bit count_seen;
+  count_t count_value;
+
+  always @(posedge clk) begin
+    pb_fired   <= pb_valid && pb_ready && !abort;
+    rt_fired   <= rt_valid && rt_ready && !abort;
+    count_seen <= 1'b0;
+    if (rst_n && !abort && pc_valid) begin
+      count_seen <= 1'b1;
+      count_value.slot <= pc_slot;
+      count_value.gen <= pc_gen;
+      count_value.cause <= pc_cause;
+    end
+    if (pb_valid && !pb_ready) pb_full_cycles++;
+    if (ro_valid && !ro_ready) ro_stall_cycles++;
+  end
+
+  // readout words and freed slots
+  always @(posedge clk) begin
+    if (rst_n && !abort && ro_valid && ro_ready) begin
+      word_t word;
+      checks++;
+      words_checked++;
+      last_progress = cycle_count;
+      if (expected_words.size() == 0) begin
+        $error("readout word with none expected");
+        errors++;
+      end else begin
+        word = expected_words.pop_front();
+        if (ro_data !== word.data) begin
+          $error("slot %0d beat %0d mode %0d word differs", word.bag.slot, word.beat,
+                 word.bag.mode);
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (ro_data[lane*32+:32] !== word.data[lane*32+:32]) begin
+              $display("  lane %0d: %h, expected %h", lane, ro_data[lane*32+:32],
+                       word.data[lane*32+:32]);
+              break;
+            end
+          end
+          errors++;
+        end
+        if (ro_beat !== 3'(word.beat) || ro_last !== word.last || ro_bank !== word.bag.bank ||
+            ro_table !== word.bag.table_index || ro_mode !== word.bag.mode ||
+            ro_beats !== 4'(word.bag.beats) || ro_cause !== word.bag.cause ||
+            ro_count !== 11'(word.bag.length) || ro_emb_addr !== word.bag.emb_addr ||
+            ro_stat_addr !== word.bag.stat_addr || ro_job_last !== word.bag.job_last) begin
+          $error("slot %0d beat %0d fields differ", word.bag.slot, word.beat);
+          errors++;
+        end
+      end
+    end
+    if (rst_n && !abort && rt_free_valid) begin
+      checks++;
+      if (reading.size() == 0 || reading[0].slot != int'(rt_free_slot)) begin
+        $error("slot %0d freed out of order", rt_free_slot);
+        errors++;
+      end else begin
+        bag_model bag;
+        bag = reading.pop_front();
+        free_slots.push_back(bag.slot);
+        slots[bag.slot] = null;
+      end
+    end
+  end
+
+  // DRIVER
+  record_t current;
+  bit current_valid;
+
+  task automatic drive_cycle();
+    // count reported contributions
+    if (count_seen) begin
+      count_t expect_count;
+      checks++;
+      counts_checked++;
+      last_progress = cycle_count;
+      if (expected_counts.size() == 0) begin
+        $error("contribution of slot %0d with none expected", count_value.slot);
+        errors++;
+      end else begin
+        expect_count = expected_counts.pop_front();
+        if (count_value.slot != expect_count.slot || count_value.gen !== expect_count.gen ||
+            count_value.cause !== expect_count.cause) begin
+          $error("contribution slot %0d gen %0d cause %h, expected %0d %0d %h", count_value.slot,
+                 count_value.gen, count_value.cause, expect_count.slot, expect_count.gen,
+                 expect_count.cause);
+          errors++;
+        end else begin
+          slots[expect_count.slot].done++;
+        end
+      end
+    end
+
+    // fan-out beats
+    if (pb_fired && current_valid) begin
+      record_accepted(current);
+      current_valid = 1'b0;
+    end
+    if (!current_valid) begin
+      if (records.size() == 0) make_row();
+      if (records.size() != 0 && $urandom_range(99) < pb_percent) begin
+        current = records.pop_front();
+        current_valid = 1'b1;
+      end
+    end
+    pb_valid = current_valid;
+    if (current_valid) begin
+      pb_slot   = 6'(current.slot);
+      pb_gen    = current.gen;
+      pb_beat   = 3'(current.beat);
+      pb_data   = current.data;
+      pb_weight = current.weight;
+      pb_mode   = current.mode;
+      pb_cause  = current.cause;
+      pb_last   = current.last;
+    end
+
+    // retirement of the oldest bag once complete
+    if (rt_fired) begin
+      bag_model bag;
+      bag = age_order.pop_front();
+      for (int beat = 0; beat < bag.beats; beat++) begin
+        word_t word;
+        word.data = bag.word(beat);
+        word.beat = beat;
+        word.last = (beat == bag.beats - 1);
+        word.bag  = bag;
+        if (!bag.written[beat]) unwritten_words++;
+        if (bag.mode == `VD_MODE_MAX && bag.zero_seen && bag.written[beat]) begin
+          for (int lane = 0; lane < LANES; lane++) if (bag.acc[beat][lane] < 0) zero_rule_lanes++;
+        end
+        expected_words.push_back(word);
+      end
+      reading.push_back(bag);
+      bags_retired++;
+      last_progress = cycle_count;
+      rt_valid = 1'b0;
+    end
+    // an offer is held until it is taken
+    if (!rt_valid && age_order.size() != 0 && age_order[0].done == age_order[0].length &&
+        $urandom_range(
+            3
+        ) != 0) begin
+      bag_model bag;
+      bag          = age_order[0];
+      rt_valid     = 1'b1;
+      rt_slot      = 6'(bag.slot);
+      rt_bank      = bag.bank;
+      rt_table     = bag.table_index;
+      rt_mode      = bag.mode;
+      rt_beats     = 4'(bag.beats);
+      rt_cause     = bag.cause;
+      rt_count     = 11'(bag.length);
+      rt_zero_seen = bag.zero_seen;
+      rt_emb_addr  = bag.emb_addr;
+      rt_stat_addr = bag.stat_addr;
+      rt_job_last  = bag.job_last;
+    end
+
+    allocate_bag();
+    ro_ready = ($urandom_range(99) < ro_percent);
+  endtask
+
+  // ABORT
+  task automatic do_abort();
+    abort = 1'b1;
+    @(posedge clk);
+    #1;
+    cur_gen = cur_gen + 1'b1;
+    aborts++;
+    @(negedge clk);
+    abort = 1'b0;
+    // everything of the old generation is gone; a few of its beats still arrive
+    foreach (records[i]) records[i].stale = 1'b1;
+    if (current_valid) current.stale = 1'b1;
+    expected_words.delete();
+    expected_counts.delete();
+    age_order.delete();
+    reading.delete();
+    free_slots.delete();
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      slots[slot] = null;
+      free_slots.push_back(slot);
+    end
+    rt_valid = 1'b0;
+    last_progress = cycle_count;
+  endtask
+
+  // MAIN
+  initial begin
+    rst_n = 1'b0;
+    abort = 1'b0;
+    cur_gen = 3'd0;
+    pb_valid = 1'b0;
+    rt_valid = 1'b0;
+    ro_ready = 1'b0;
+    pb_slot = '0;
+    pb_gen = '0;
+    pb_beat = '0;
+    pb_data = '0;
+    pb_weight = '0;
+    pb_mode = '0;
+    pb_cause = '0;
+    pb_last = 1'b0;
+    rt_slot = '0;
+    rt_bank = 1'b0;
+    rt_table = '0;
+    rt_mode = '0;
+    rt_beats = '0;
+    rt_cause = '0;
+    rt_count = '0;
+    rt_zero_seen = 1'b0;
+    rt_emb_addr = '0;
+    rt_stat_addr = '0;
+    rt_job_last = 1'b0;
+    current_valid = 1'b0;
+    stop_new_bags = 1'b0;
+    recent_addr = '{-1, -1, -1};
+    for (int slot = 0; slot < NUM_SLOTS; slot++) free_slots.push_back(slot);
+    pb_percent = 100;
+    ro_percent = 100;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    while (bags_allocated < TOTAL_BAGS || age_order.size() != 0 || reading.size() != 0 ||
+           records.size() != 0 || current_valid) begin
+      // traffic phases
+      if (cycle_count % 500 == 0) begin
+        pb_percent = ($urandom_range(2) == 0) ? 100 : $urandom_range(100, 30);
+        ro_percent = ($urandom_range(2) == 0) ? 100 : $urandom_range(100, 10);
+      end
+      if (bags_retired > 100 && aborts < 8 && $urandom_range(1999) == 0) begin
+        do_abort();
+        continue;
+      end
+      drive_cycle();
+      @(negedge clk);
+    end
+
+    // wait for the last readout and check the unit empties
+    repeat (50) @(negedge clk);
+    checks++;
+    if (!idle || expected_words.size() != 0 || expected_counts.size() != 0) begin
+      $error("not idle at the end: idle %b, %0d words and %0d counts outstanding", idle,
+             expected_words.size(), expected_counts.size());
+      errors++;
+    end
+
+    $display("bags %0d, words %0d, counts %0d, checks %0d", bags_retired, words_checked,
+             counts_checked, checks);
+    $display("same word at distance 1/2/3: %0d/%0d/%0d, pb full %0d, ro stalls %0d",
+             same_word_pairs[1], same_word_pairs[2], same_word_pairs[3], pb_full_cycles,
+             ro_stall_cycles);
+    $display("stale %0d, flagged %0d, aborts %0d, zero-rule lanes %0d, unwritten words %0d",
+             stale_sent, flagged_sent, aborts, zero_rule_lanes, unwritten_words);
+    if (same_word_pairs[1] == 0 || same_word_pairs[2] == 0 || same_word_pairs[3] == 0) begin
+      $error("back-to-back beats to one word not covered");
+      errors++;
+    end
+    if (pb_full_cycles == 0 || ro_stall_cycles == 0 || stale_sent == 0 || flagged_sent == 0 ||
+        aborts == 0 || zero_rule_lanes == 0 || unwritten_words == 0) begin
+      $error("a corner case was not reached");
+      errors++;
+    end
+    if (checks == 0) begin
+      $error("no checks ran");
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,510 @@
+// Pooling unit accumulating fan-out beats into slot words and reading bags out.
+`include "vd_defines.vh"
+
+module vd_pool #(
+    parameter NUM_SLOTS = 64  // bags in flight, 16 to 64
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    /* verilator lint_off SYMRSVDWORD */
+    // port name shared by every unit of the top level
+    input  wire                     abort,
+    /* verilator lint_on SYMRSVDWORD */
+    output wire                     idle,
+    input  wire [    `VD_GEN_W-1:0] cur_gen,
+    input  wire                     pb_valid,
+    output wire                     pb_ready,
+    input  wire [   `VD_SLOT_W-1:0] pb_slot,
+    input  wire [    `VD_GEN_W-1:0] pb_gen,
+    input  wire [   `VD_BEAT_W-1:0] pb_beat,
+    input  wire [`VD_ROWDATA_W-1:0] pb_data,
+    input  wire [    `VD_WGT_W-1:0] pb_weight,
+    input  wire [   `VD_MODE_W-1:0] pb_mode,
+    input  wire [  `VD_CAUSE_W-1:0] pb_cause,
+    input  wire                     pb_last,
+    output wire                     pc_valid,
+    output wire [   `VD_SLOT_W-1:0] pc_slot,
+    output wire [    `VD_GEN_W-1:0] pc_gen,
+    output wire [  `VD_CAUSE_W-1:0] pc_cause,
+    input  wire                     rt_valid,
+    output wire                     rt_ready,
+    input  wire [   `VD_SLOT_W-1:0] rt_slot,
+    input  wire                     rt_bank,
+    input  wire [    `VD_TBL_W-1:0] rt_table,
+    input  wire [   `VD_MODE_W-1:0] rt_mode,
+    input  wire [  `VD_BEATS_W-1:0] rt_beats,
+    input  wire [  `VD_CAUSE_W-1:0] rt_cause,
+    input  wire [    `VD_LEN_W-1:0] rt_count,
+    input  wire                     rt_zero_seen,
+    input  wire [   `VD_ADDR_W-1:0] rt_emb_addr,
+    input  wire [   `VD_ADDR_W-1:0] rt_stat_addr,
+    input  wire                     rt_job_last,
+    output wire                     rt_free_valid,
+    output wire [   `VD_SLOT_W-1:0] rt_free_slot,
+    output wire                     ro_valid,
+    input  wire                     ro_ready,
+    output wire [    `VD_ACC_W-1:0] ro_data,
+    output wire [   `VD_BEAT_W-1:0] ro_beat,
+    output wire                     ro_last,
+    output wire                     ro_bank,
+    output wire [    `VD_TBL_W-1:0] ro_table,
+    output wire [   `VD_MODE_W-1:0] ro_mode,
+    output wire [  `VD_BEATS_W-1:0] ro_beats,
+    output wire [  `VD_CAUSE_W-1:0] ro_cause,
+    output wire [    `VD_LEN_W-1:0] ro_count,
+    output wire [   `VD_ADDR_W-1:0] ro_emb_addr,
+    output wire [   `VD_ADDR_W-1:0] ro_stat_addr,
+    output wire                     ro_job_last
+);
+
+  // SIZES
+  localparam LANES = `VD_LANES;
+  localparam LANE_W = 32;
+  localparam ELEM_W = 8;
+  localparam CONTRIB_W = 16;  // INT8 element times INT8 weight
+  localparam CONTRIB_ALL_W = LANES * CONTRIB_W;
+  localparam BEATS_PER_SLOT = 1 << `VD_BEAT_W;
+  localparam SLOT_AW = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
+  localparam ACC_AW = SLOT_AW + `VD_BEAT_W;
+  localparam ACC_DEPTH = NUM_SLOTS * BEATS_PER_SLOT;
+  localparam RET_DEPTH = `VD_RET_FIFO_DEPTH;
+  localparam RET_CNT_W = $clog2(RET_DEPTH + 1);
+
+  // RETURN FIFO FIELDS
+  localparam RET_DATA = 0;
+  localparam RET_LAST = RET_DATA + `VD_ROWDATA_W;
+  localparam RET_CAUSE = RET_LAST + 1;
+  localparam RET_MODE = RET_CAUSE + `VD_CAUSE_W;
+  localparam RET_WEIGHT = RET_MODE + `VD_MODE_W;
+  localparam RET_BEAT = RET_WEIGHT + `VD_WGT_W;
+  localparam RET_GEN = RET_BEAT + `VD_BEAT_W;
+  localparam RET_SLOT = RET_GEN + `VD_GEN_W;
+  localparam RET_W = RET_SLOT + `VD_SLOT_W;
+
+  // RETURN FIFO
+  wire                 ret_out_valid;
+  wire [    RET_W-1:0] ret_out_data;
+  wire                 ret_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // fill level read by the bound assertions only
+  wire [RET_CNT_W-1:0] ret_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  vd_fifo #(
+      .WIDTH(RET_W),
+      .DEPTH(RET_DEPTH)
+  ) u_ret_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (abort),
+      .in_valid (pb_valid),
+      .in_ready (pb_ready),
+      .in_data  ({pb_slot, pb_gen, pb_beat, pb_weight, pb_mode, pb_cause, pb_last, pb_data}),
+      .out_valid(ret_out_valid),
+      .out_ready(ret_pop),
+      .out_data (ret_out_data),
+      .count    (ret_count)
+  );
+
+  wire    [   `VD_SLOT_W-1:0] head_slot = ret_out_data[RET_SLOT+:`VD_SLOT_W];
+  wire    [    `VD_GEN_W-1:0] head_gen = ret_out_data[RET_GEN+:`VD_GEN_W];
+  wire    [   `VD_BEAT_W-1:0] head_beat = ret_out_data[RET_BEAT+:`VD_BEAT_W];
+  wire    [    `VD_WGT_W-1:0] head_weight = ret_out_data[RET_WEIGHT+:`VD_WGT_W];
+  wire    [   `VD_MODE_W-1:0] head_mode = ret_out_data[RET_MODE+:`VD_MODE_W];
+  wire    [  `VD_CAUSE_W-1:0] head_cause = ret_out_data[RET_CAUSE+:`VD_CAUSE_W];
+  wire                        head_last = ret_out_data[RET_LAST];
+  wire    [`VD_ROWDATA_W-1:0] head_data = ret_out_data[RET_DATA+:`VD_ROWDATA_W];
+  wire                        head_stale = (head_gen != cur_gen);
+
+  // WEIGHT MULTIPLY
+  reg     [CONTRIB_ALL_W-1:0] head_contrib;
+  integer                     lane;
+
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (head_mode == `VD_MODE_WSUM) begin
+        head_contrib[lane*CONTRIB_W+:CONTRIB_W] = $signed(head_data[lane*ELEM_W+:ELEM_W]) *
+            $signed(head_weight);
+      end else begin
+        head_contrib[lane*CONTRIB_W+:CONTRIB_W] = {
+          {(CONTRIB_W - ELEM_W) {head_data[lane*ELEM_W+ELEM_W-1]}}, head_data[lane*ELEM_W+:ELEM_W]
+        };
+      end
+    end
+  end
+
+  // CONTRIBUTION STAGE
+  reg                      mul_valid_reg;
+  reg                      mul_flag_reg;  // carries a cause, touches no word
+  reg  [  `VD_CAUSE_W-1:0] mul_cause_reg;
+  reg                      mul_last_reg;
+  reg  [   `VD_SLOT_W-1:0] mul_slot_reg;
+  reg  [    `VD_GEN_W-1:0] mul_gen_reg;
+  reg  [       ACC_AW-1:0] mul_addr_reg;
+  reg                      mul_max_reg;
+  reg  [CONTRIB_ALL_W-1:0] mul_contrib_reg;
+  wire                     mul_go;
+  wire                     mul_free;
+  wire                     read_out;  // readout owns the read port this cycle
+
+  assign mul_go   = mul_valid_reg && (mul_flag_reg || !read_out);
+  assign mul_free = !mul_valid_reg || mul_go;
+  assign ret_pop  = ret_out_valid && (head_stale || mul_free) && !abort;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      mul_valid_reg <= 1'b0;
+    end else if (mul_free) begin
+      mul_valid_reg <= ret_pop && !head_stale;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mul_free) begin
+      mul_flag_reg    <= (head_cause != {`VD_CAUSE_W{1'b0}});
+      mul_cause_reg   <= head_cause;
+      mul_last_reg    <= head_last;
+      mul_slot_reg    <= head_slot;
+      mul_gen_reg     <= head_gen;
+      mul_addr_reg    <= {head_slot[SLOT_AW-1:0], head_beat};
+      mul_max_reg     <= (head_mode == `VD_MODE_MAX);
+      mul_contrib_reg <= head_contrib;
+    end
+  end
+
+  // FIRST-WRITE BITS
+  reg     [BEATS_PER_SLOT-1:0] written_reg   [0:NUM_SLOTS-1];
+  wire                         rmw_read;
+  wire                         read_last;
+  reg     [    `VD_SLOT_W-1:0] read_slot_reg;
+  reg     [    `VD_BEAT_W-1:0] read_beat_reg;
+  integer                      slot;
+
+  assign rmw_read = mul_go && !mul_flag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
+        written_reg[slot] <= {BEATS_PER_SLOT{1'b0}};
+      end
+    end else begin
+      if (read_last) begin
+        written_reg[read_slot_reg[SLOT_AW-1:0]] <= {BEATS_PER_SLOT{1'b0}};
+      end
+      if (rmw_read) begin
+        written_reg[mul_addr_reg[ACC_AW-1:`VD_BEAT_W]][mul_addr_reg[`VD_BEAT_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // ACCUMULATOR
+  wire                 acc_rd_en;
+  wire [   ACC_AW-1:0] acc_rd_addr;
+  wire [   ACC_AW-1:0] read_addr;
+  wire [`VD_ACC_W-1:0] acc_rd_data;
+  wire                 acc_wr_en;
+  reg  [   ACC_AW-1:0] sum_addr_reg;
+  reg  [`VD_ACC_W-1:0] sum_data_reg;
+
+  assign read_addr   = {read_slot_reg[SLOT_AW-1:0], read_beat_reg};
+  // Both enables are held low in reset so that the RAM sees no X access.
+  assign acc_rd_en   = rst_n && (read_out || rmw_read);
+  assign acc_rd_addr = read_out ? read_addr : mul_addr_reg;
+
+  vd_ram_1r1w #(
+      .WIDTH(`VD_ACC_W),
+      .DEPTH(ACC_DEPTH)
+  ) u_acc (
+      .clk    (clk),
+      .wr_en  (acc_wr_en),
+      .wr_addr(sum_addr_reg),
+      .wr_data(sum_data_reg),
+      .rd_en  (acc_rd_en),
+      .rd_addr(acc_rd_addr),
+      .rd_data(acc_rd_data)
+  );
+
+  // RMW PIPELINE
+  // Read, old value, add or max, write, then one stage that remembers the
+  // write, because the RAM returns X for a word written in the cycle it is read.
+  reg                      old_valid_reg;
+  reg                      old_flag_reg;
+  reg  [  `VD_CAUSE_W-1:0] old_cause_reg;
+  reg                      old_last_reg;
+  reg  [   `VD_SLOT_W-1:0] old_slot_reg;
+  reg  [    `VD_GEN_W-1:0] old_gen_reg;
+  reg  [       ACC_AW-1:0] old_addr_reg;
+  reg                      old_max_reg;
+  reg                      old_written_reg;
+  reg  [CONTRIB_ALL_W-1:0] old_contrib_reg;
+
+  reg                      add_valid_reg;
+  reg                      add_flag_reg;
+  reg  [  `VD_CAUSE_W-1:0] add_cause_reg;
+  reg                      add_last_reg;
+  reg  [   `VD_SLOT_W-1:0] add_slot_reg;
+  reg  [    `VD_GEN_W-1:0] add_gen_reg;
+  reg  [       ACC_AW-1:0] add_addr_reg;
+  reg                      add_max_reg;
+  reg                      add_written_reg;
+  reg  [CONTRIB_ALL_W-1:0] add_contrib_reg;
+  reg  [    `VD_ACC_W-1:0] add_old_reg;
+
+  reg                      sum_valid_reg;
+  reg                      sum_flag_reg;
+  reg  [  `VD_CAUSE_W-1:0] sum_cause_reg;
+  reg                      sum_last_reg;
+  reg  [   `VD_SLOT_W-1:0] sum_slot_reg;
+  reg  [    `VD_GEN_W-1:0] sum_gen_reg;
+
+  reg                      done_valid_reg;
+  reg                      done_flag_reg;
+  reg  [  `VD_CAUSE_W-1:0] done_cause_reg;
+  reg                      done_last_reg;
+  reg  [   `VD_SLOT_W-1:0] done_slot_reg;
+  reg  [    `VD_GEN_W-1:0] done_gen_reg;
+  reg  [       ACC_AW-1:0] done_addr_reg;
+  reg  [    `VD_ACC_W-1:0] done_data_reg;
+
+  wire                     sum_match_old;
+  wire                     done_match_old;
+  wire                     sum_match_add;
+  wire [    `VD_ACC_W-1:0] add_operand;
+  wire                     add_has_old;
+  reg  [    `VD_ACC_W-1:0] add_result;
+
+  assign acc_wr_en      = rst_n && sum_valid_reg && !sum_flag_reg;
+  assign sum_match_old  = acc_wr_en && (sum_addr_reg == old_addr_reg);
+  assign done_match_old = done_valid_reg && !done_flag_reg && (done_addr_reg == old_addr_reg);
+  assign sum_match_add  = acc_wr_en && (sum_addr_reg == add_addr_reg);
+  assign add_operand    = sum_match_add ? sum_data_reg : add_old_reg;
+  assign add_has_old    = add_written_reg || sum_match_add;
+
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : add_lanes
+      reg signed [LANE_W-1:0] old_lane;
+      reg signed [LANE_W-1:0] new_lane;
+      old_lane = add_operand[lane*LANE_W+:LANE_W];
+      new_lane = {
+        {(LANE_W - CONTRIB_W) {add_contrib_reg[lane*CONTRIB_W+CONTRIB_W-1]}},
+        add_contrib_reg[lane*CONTRIB_W+:CONTRIB_W]
+      };
+      if (!add_has_old) begin
+        add_result[lane*LANE_W+:LANE_W] = new_lane;
+      end else if (add_max_reg) begin
+        add_result[lane*LANE_W+:LANE_W] = (new_lane > old_lane) ? new_lane : old_lane;
+      end else begin
+        add_result[lane*LANE_W+:LANE_W] = old_lane + new_lane;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      old_valid_reg  <= 1'b0;
+      add_valid_reg  <= 1'b0;
+      sum_valid_reg  <= 1'b0;
+      done_valid_reg <= 1'b0;
+    end else begin
+      old_valid_reg  <= mul_go;
+      add_valid_reg  <= old_valid_reg;
+      sum_valid_reg  <= add_valid_reg;
+      done_valid_reg <= sum_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    // read
+    old_flag_reg <= mul_flag_reg;
+    old_cause_reg <= mul_cause_reg;
+    old_last_reg <= mul_last_reg;
+    old_slot_reg <= mul_slot_reg;
+    old_gen_reg <= mul_gen_reg;
+    old_addr_reg <= mul_addr_reg;
+    old_max_reg <= mul_max_reg;
+    old_written_reg <= written_reg[mul_addr_reg[ACC_AW-1:`VD_BEAT_W]][mul_addr_reg[`VD_BEAT_W-1:0]];
+    old_contrib_reg <= mul_contrib_reg;
+
+    // old value, newest write first
+    add_flag_reg <= old_flag_reg;
+    add_cause_reg <= old_cause_reg;
+    add_last_reg <= old_last_reg;
+    add_slot_reg <= old_slot_reg;
+    add_gen_reg <= old_gen_reg;
+    add_addr_reg <= old_addr_reg;
+    add_max_reg <= old_max_reg;
+    add_written_reg <= old_written_reg || sum_match_old || done_match_old;
+    add_contrib_reg <= old_contrib_reg;
+    add_old_reg <= sum_match_old ? sum_data_reg : (done_match_old ? done_data_reg : acc_rd_data);
+
+    // add or max
+    sum_flag_reg <= add_flag_reg;
+    sum_cause_reg <= add_cause_reg;
+    sum_last_reg <= add_last_reg;
+    sum_slot_reg <= add_slot_reg;
+    sum_gen_reg <= add_gen_reg;
+    sum_addr_reg <= add_addr_reg;
+    sum_data_reg <= add_result;
+
+    // write landed
+    done_flag_reg <= sum_flag_reg;
+    done_cause_reg <= sum_cause_reg;
+    done_last_reg <= sum_last_reg;
+    done_slot_reg <= sum_slot_reg;
+    done_gen_reg <= sum_gen_reg;
+    done_addr_reg <= sum_addr_reg;
+    done_data_reg <= sum_data_reg;
+  end
+
+  // CONTRIBUTIONS
+  assign pc_valid = done_valid_reg && done_last_reg;
+  assign pc_slot  = done_slot_reg;
+  assign pc_gen   = done_gen_reg;
+  assign pc_cause = done_cause_reg;
+
+  // READOUT CONTEXT
+  reg                    read_active_reg;
+  reg  [`VD_BEATS_W-1:0] read_beats_reg;
+  reg                    read_zero_reg;  // max bag that saw a zero row
+  reg                    read_bank_reg;
+  reg  [  `VD_TBL_W-1:0] read_table_reg;
+  reg  [ `VD_MODE_W-1:0] read_mode_reg;
+  reg  [`VD_CAUSE_W-1:0] read_cause_reg;
+  reg  [  `VD_LEN_W-1:0] read_count_reg;
+  reg  [ `VD_ADDR_W-1:0] read_emb_addr_reg;
+  reg  [ `VD_ADDR_W-1:0] read_stat_addr_reg;
+  reg                    read_job_last_reg;
+  reg                    fetch_valid_reg;  // readout word on the RAM output
+  reg  [ `VD_BEAT_W-1:0] fetch_beat_reg;
+  reg                    fetch_last_reg;
+  reg                    fetch_written_reg;
+  reg                    free_valid_reg;
+  reg  [ `VD_SLOT_W-1:0] free_slot_reg;
+  reg                    out_valid_reg;
+  wire                   rt_fire;
+
+  assign rt_ready  = !read_active_reg;
+  assign rt_fire   = rt_valid && rt_ready && !abort;
+  assign read_out  = read_active_reg && !fetch_valid_reg && (!out_valid_reg || ro_ready);
+  assign read_last = read_out && ({1'b0, read_beat_reg} == read_beats_reg - 1'b1);
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      read_active_reg <= 1'b0;
+      fetch_valid_reg <= 1'b0;
+      free_valid_reg  <= 1'b0;
+    end else begin
+      if (rt_fire) begin
+        read_active_reg <= 1'b1;
+      end else if (read_last) begin
+        read_active_reg <= 1'b0;
+      end
+      fetch_valid_reg <= read_out;
+      free_valid_reg  <= read_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rt_fire) begin
+      read_slot_reg      <= rt_slot;
+      read_beat_reg      <= {`VD_BEAT_W{1'b0}};
+      read_beats_reg     <= rt_beats;
+      read_zero_reg      <= rt_zero_seen && (rt_mode == `VD_MODE_MAX);
+      read_bank_reg      <= rt_bank;
+      read_table_reg     <= rt_table;
+      read_mode_reg      <= rt_mode;
+      read_cause_reg     <= rt_cause;
+      read_count_reg     <= rt_count;
+      read_emb_addr_reg  <= rt_emb_addr;
+      read_stat_addr_reg <= rt_stat_addr;
+      read_job_last_reg  <= rt_job_last;
+    end else if (read_out) begin
+      read_beat_reg <= read_beat_reg + 1'b1;
+    end
+    if (read_out) begin
+      fetch_beat_reg    <= read_beat_reg;
+      fetch_last_reg    <= read_last;
+      fetch_written_reg <= written_reg[read_slot_reg[SLOT_AW-1:0]][read_beat_reg];
+    end
+    if (read_last) begin
+      free_slot_reg <= read_slot_reg;
+    end
+  end
+
+  assign rt_free_valid = free_valid_reg;
+  assign rt_free_slot  = free_slot_reg;
+
+  // READOUT WORD
+  reg [  `VD_ACC_W-1:0] out_data_reg;
+  reg [ `VD_BEAT_W-1:0] out_beat_reg;
+  reg                   out_last_reg;
+  reg                   out_bank_reg;
+  reg [  `VD_TBL_W-1:0] out_table_reg;
+  reg [ `VD_MODE_W-1:0] out_mode_reg;
+  reg [`VD_BEATS_W-1:0] out_beats_reg;
+  reg [`VD_CAUSE_W-1:0] out_cause_reg;
+  reg [  `VD_LEN_W-1:0] out_count_reg;
+  reg [ `VD_ADDR_W-1:0] out_emb_addr_reg;
+  reg [ `VD_ADDR_W-1:0] out_stat_addr_reg;
+  reg                   out_job_last_reg;
+  reg [  `VD_ACC_W-1:0] fetch_word;
+
+  // An unwritten word reads as zero, and a max bag that saw a zero row takes
+  // part as zeros, so its negative lanes read as zero.
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (!fetch_written_reg || (read_zero_reg && acc_rd_data[lane*LANE_W+LANE_W-1])) begin
+        fetch_word[lane*LANE_W+:LANE_W] = {LANE_W{1'b0}};
+      end else begin
+        fetch_word[lane*LANE_W+:LANE_W] = acc_rd_data[lane*LANE_W+:LANE_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      out_valid_reg <= 1'b0;
+    end else if (fetch_valid_reg) begin
+      out_valid_reg <= 1'b1;
+    end else if (ro_ready) begin
+      out_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fetch_valid_reg) begin
+      out_data_reg      <= fetch_word;
+      out_beat_reg      <= fetch_beat_reg;
+      out_last_reg      <= fetch_last_reg;
+      out_bank_reg      <= read_bank_reg;
+      out_table_reg     <= read_table_reg;
+      out_mode_reg      <= read_mode_reg;
+      out_beats_reg     <= read_beats_reg;
+      out_cause_reg     <= read_cause_reg;
+      out_count_reg     <= read_count_reg;
+      out_emb_addr_reg  <= read_emb_addr_reg;
+      out_stat_addr_reg <= read_stat_addr_reg;
+      out_job_last_reg  <= read_job_last_reg;
+    end
+  end
+
+  // OUTPUTS
+  assign ro_valid = out_valid_reg;
+  assign ro_data = out_data_reg;
+  assign ro_beat = out_beat_reg;
+  assign ro_last = out_last_reg;
+  assign ro_bank = out_bank_reg;
+  assign ro_table = out_table_reg;
+  assign ro_mode = out_mode_reg;
+  assign ro_beats = out_beats_reg;
+  assign ro_cause = out_cause_reg;
+  assign ro_count = out_count_reg;
+  assign ro_emb_addr = out_emb_addr_reg;
+  assign ro_stat_addr = out_stat_addr_reg;
+  assign ro_job_last = out_job_last_reg;
+
+  assign idle = !ret_out_valid && !mul_valid_reg && !old_valid_reg && !add_valid_reg &&
+                !sum_valid_reg && !done_valid_reg && !read_active_reg && !fetch_valid_reg &&
+                !out_valid_reg && !free_valid_reg;
+
+endmodule
