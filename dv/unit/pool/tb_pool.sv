@@ -637,6 +637,9 @@ module tb_pool #(
     end
 
     // wait for the last readout and check the unit empties
+    pb_valid = 1'b0;
+    rt_valid = 1'b0;
+    ro_ready = 1'b1;
     repeat (50) @(negedge clk);
     checks++;
     if (!idle || expected_words.size() != 0 || expected_counts.size() != 0) begin
