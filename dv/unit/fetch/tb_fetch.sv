@@ -843,6 +843,23 @@ module tb_fetch;
     load_memory(job);
     run_job(job, number++);
 
+    // every array across a 128 GB line and the outputs across a 4 GB line, so that each split
+    // address sum carries
+    lengths = {9, 30, 1, 17, 4};
+    job = manual_job(3, 5, lengths, 1'b1);
+    begin
+      longint unsigned line;
+      line = ((region_cursor >> 37) + 1) << 37;
+      job.ids_addr = line - 8 * 37;
+      job.offsets_addr = line + (64'd1 << 37) - 4 * 9;
+      job.weights_addr = line + (64'd2 << 37) - 13;
+      job.emb_addr = line + (64'd3 << 37) + (64'd1 << 32) - 64 * 3;
+      job.status_addr = line + (64'd4 << 37) + (64'd1 << 32) - 4 * 5;
+      region_cursor = line + (64'd5 << 37);
+    end
+    load_memory(job);
+    run_job(job, number++);
+
     // weighted bags with poisoned ID and weight beats inside a long bag
     lengths = {700, 300, 24};
     job = manual_job(2, 3, lengths, 1'b1);
