@@ -1,0 +1,121 @@
+// Assertions of the register file and its AXI4-Lite slave.
+`include "vd_defines.vh"
+
+module vd_regs_sva (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire                 s_axil_awvalid,
+    input wire                 s_axil_awready,
+    input wire                 s_axil_wvalid,
+    input wire                 s_axil_wready,
+    input wire [          1:0] s_axil_bresp,
+    input wire                 s_axil_bvalid,
+    input wire                 s_axil_bready,
+    input wire                 s_axil_arvalid,
+    input wire                 s_axil_arready,
+    input wire [         31:0] s_axil_rdata,
+    input wire [          1:0] s_axil_rresp,
+    input wire                 s_axil_rvalid,
+    input wire                 s_axil_rready,
+    input wire                 cfg_enable,
+    input wire                 cfg_abort_req,
+    input wire                 cmd_clr_enable,
+    input wire                 evt_abort_done,
+    input wire                 evt_record_err,
+    input wire                 aw_full_reg,
+    input wire                 w_full_reg,
+    input wire                 wr_fire,
+    input wire [`VD_INT_W-1:0] int_status_reg,
+    input wire [`VD_INT_W-1:0] int_enable_reg,
+    input wire                 irq
+);
+
+  // RESET
+  // Every ready and valid is low while reset is asserted.
+  reset_quiet :
+  assert property (@(posedge clk) !rst_n |->
+      !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
+
+  reset_accepts :
+  assert property (@(posedge clk) $rose(
+      rst_n
+  ) |-> s_axil_awready && s_axil_wready && s_axil_arready);
+
+  handshakes_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        s_axil_awready,
+        s_axil_wready,
+        s_axil_bvalid,
+        s_axil_arready,
+        s_axil_rvalid,
+        cfg_enable,
+        cfg_abort_req,
+        irq
+      }
+  ));
+
+  // HANDSHAKES
+  // The master keeps its requests up until they are taken.
+  aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awvalid && !s_axil_awready |=>
+      s_axil_awvalid);
+
+  w_held :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_wvalid && !s_axil_wready |=>
+      s_axil_wvalid);
+
+  ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_arvalid && !s_axil_arready |=>
+      s_axil_arvalid);
+
+  b_held :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready |=>
+      s_axil_bvalid);
+
+  r_held :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid && !s_axil_rready |=>
+      s_axil_rvalid && $stable(
+      s_axil_rdata
+  ));
+
+  responses_okay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_axil_bresp == `VD_AXI_OKAY) && (s_axil_rresp == `VD_AXI_OKAY));
+
+  one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> !wr_fire);
+
+  write_needs_both :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_fire |-> aw_full_reg && w_full_reg);
+
+  // INVARIANTS
+  abort_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_abort_req |=> !cfg_abort_req);
+
+  enable_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_clr_enable |=> !cfg_enable);
+
+  irq_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> irq == $past(
+      |(int_status_reg & int_enable_reg)
+  ));
+
+  abort_done_set :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_abort_done |=>
+      int_status_reg[`VD_INT_ABORT_DONE]);
+
+  record_err_set :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_record_err |=>
+      int_status_reg[`VD_INT_RECORD_ERR]);
+
+  abort_done_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      int_status_reg[`VD_INT_ABORT_DONE]
+  ) |-> $past(
+      evt_abort_done
+  ));
+
+endmodule
+
+bind vd_regs vd_regs_sva u_sva (.*);
