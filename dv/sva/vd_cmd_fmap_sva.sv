@@ -1,0 +1,34 @@
+// Assertions of the command processor's feature map path.
+`include "vd_defines.vh"
+
+module vd_cmd_fmap_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire beat_valid,
+    input wire fmap_buf_ready,
+    input wire fmap_buf_pop,
+    input wire fmap_buf_valid,
+    input wire table_valid,
+    input wire fm_take,
+    input wire restart,
+    input wire busy
+);
+
+  // FEATURE MAP BUFFER
+  buffer_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> fmap_buf_ready);
+
+  buffer_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) fmap_buf_pop |-> fmap_buf_valid);
+
+  // INVARIANTS
+  // The summary is written from table beats and read for features, never in one cycle.
+  summary_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n) !(table_valid && fm_take));
+
+  restart_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) restart |-> !busy);
+
+endmodule
+
+bind vd_cmd_fmap vd_cmd_fmap_sva u_sva (.*);

@@ -1,0 +1,34 @@
+// Assertions of the command processor's loader.
+`include "vd_defines.vh"
+
+module vd_cmd_load_sva (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       rd_resp_valid,
+    input wire [7:0] outstanding_reg,
+    input wire       req_valid_reg,
+    input wire [3:0] state_reg,
+    input wire       job_valid,
+    input wire       quiet,
+    input wire       tbl_wr_valid,
+    input wire       fm_wr_valid
+);
+
+  localparam [3:0] LD_IDLE = 4'd0;
+
+  // RESPONSE ACCOUNTING
+  response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_resp_valid |-> outstanding_reg != 8'd0);
+
+  idle_has_nothing_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) state_reg == LD_IDLE |->
+      !req_valid_reg && quiet);
+
+  // A job is offered only after its broadcasts are done.
+  offer_after_broadcast :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |->
+      quiet && !tbl_wr_valid && !fm_wr_valid);
+
+endmodule
+
+bind vd_cmd_load vd_cmd_load_sva u_sva (.*);
