@@ -80,11 +80,17 @@ module vd_axi_mux #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [AR_COUNT_W-1:0] ar_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [`VD_ADDR_W-1:0] grant_addr;
-  wire [           7:0] grant_len;
+  reg  [`VD_ADDR_W-1:0] grant_addr;
+  reg  [           7:0] grant_len;
 
-  assign grant_addr   = rd_req_addr[grant_port*`VD_ADDR_W+:`VD_ADDR_W];
-  assign grant_len    = rd_req_len[grant_port*8+:8];
+  always @(*) begin
+    grant_addr = {`VD_ADDR_W{1'b0}};
+    grant_len  = 8'd0;
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin
+      grant_addr = grant_addr | ({`VD_ADDR_W{grant[port]}} & rd_req_addr[port*`VD_ADDR_W+:`VD_ADDR_W]);
+      grant_len = grant_len | ({8{grant[port]}} & rd_req_len[port*8+:8]);
+    end
+  end
   assign ar_push      = (|rd_req_valid) && ar_in_ready;
   assign rd_req_ready = ar_in_ready ? grant : {NUM_PORTS{1'b0}};
 

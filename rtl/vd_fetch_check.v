@@ -73,7 +73,7 @@ module vd_fetch_check (
   );
 
   // OFFSET PAIRS
-  // The first offset of a job only opens it; every later one closes a bag.
+  // The first offset of a job only opens it, and every later one closes a bag.
   reg                   val_ctx_reg;
   reg                   first_reg;
   reg  [`VD_FEAT_W-1:0] feature_reg;
