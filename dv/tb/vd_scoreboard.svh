@@ -123,10 +123,20 @@ class vd_scoreboard;
     return longint'(job.samples) * job.stride;
   endfunction
 
+  // Jobs with a good descriptor are searched first, since a broken count can stretch an area
   function int stream_job(int id, longint unsigned lo, longint unsigned hi);
+    for (int pass = 0; pass < 2; pass++) begin
+      int j;
+      j = stream_job_pass(id, lo, hi, pass);
+      if (j >= 0) return j;
+    end
+    return -1;
+  endfunction
+
+  function int stream_job_pass(int id, longint unsigned lo, longint unsigned hi, int pass);
     foreach (jobs[j]) begin
       vd_job job = jobs[j];
-      if (!job.fetched) continue;
+      if (!job.fetched || (pass == 0 && job.desc_bad())) continue;
       case (id)
         STREAM_CONTROL: begin
           if (overlaps(
@@ -220,9 +230,18 @@ class vd_scoreboard;
   endfunction
 
   function vd_job write_job(int id, longint unsigned lo, longint unsigned hi);
+    for (int pass = 0; pass < 2; pass++) begin
+      vd_job job;
+      job = write_job_pass(id, lo, hi, pass);
+      if (job != null) return job;
+    end
+    return null;
+  endfunction
+
+  function vd_job write_job_pass(int id, longint unsigned lo, longint unsigned hi, int pass);
     foreach (jobs[j]) begin
       vd_job job = jobs[j];
-      if (!job.fetched) continue;
+      if (!job.fetched || (pass == 0 && job.desc_bad())) continue;
       case (id)
         WRITE_EMBEDDING: if (overlaps(lo, hi, job.emb_addr, emb_size(job))) return job;
         WRITE_STATUS: if (overlaps(lo, hi, job.status_addr, 4 * job.bags())) return job;
