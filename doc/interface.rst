@@ -306,7 +306,7 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
      - ``RING_LOG2``
      - RW
      - 0
-     - [3:0] log2 of the ring's entry count, 1 to 12; 0 holds the ring idle
+     - [3:0] log2 of the ring's entry count, 1 to 15; 0 holds the ring idle
    * - 0x024
      - ``DOORBELL``
      - RW
@@ -338,8 +338,8 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
      - ``COAL_TIMER``
      - RW
      - 0
-     - [31:0] cycles after the first uncounted completion at which
-       ``JOB_DONE`` is set anyway; 0 disables the timer
+     - [31:0] ``JOB_DONE`` is set T + 1 cycles after the first uncounted
+       completion if the count has not set it before; 0 disables the timer
    * - 0x03C
      - ``WDOG_CYCLES``
      - RW
@@ -374,7 +374,8 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
      - ``CNT_JOBS``
      - RO
      - 0
-     - status records written
+     - jobs consumed: status records written, plus jobs whose descriptor
+       read failed
    * - 0x058
      - ``CNT_ITEMS``
      - RO
@@ -446,7 +447,12 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
      - 0
      - status record writes with an error response
 
-A bag with several cause bits counts once in each matching counter. Counters
+A bag with several cause bits counts once in each matching counter. Every
+completion counts toward ``COAL_COUNT``, error results included. An event that
+sets an ``INT_STATUS`` bit in the cycle a W1C write clears it leaves the bit
+set. Register writes take effect in the cycle after both AW and W have been
+accepted. When the abort's clearing of ``CONTROL.ENABLE`` meets a host write
+of ``CONTROL`` in the same cycle, the clear wins. Counters
 count an event in the cycle after it, and a read returns the value of the
 cycle in which the read is accepted.
 
@@ -553,7 +559,8 @@ Little-endian, 128 bytes. Addresses are byte addresses.
    * - 0x50
      - u64
      - ``record_addr``
-     - status record, 32-byte aligned
+     - status record, 32-byte aligned; if it is not, the job is BAD_DESC and
+       its record is written at the address with bits 4:0 cleared
    * - 0x58
      - u64
      - ``dense_addr``
@@ -584,7 +591,8 @@ A descriptor that breaks any rule above, or whose feature map breaks a rule
 below, is a bad descriptor: no stream is read, nothing is written but the
 status record, and the result is BAD_DESC. An error response while reading
 the descriptor, the table descriptors or the feature map gives result
-DESC_FETCH with the same effect, except that an error on the descriptor
+DESC_FETCH with the same effect (it wins over a rule broken in the feature
+map), except that an error on the descriptor
 itself leaves ``record_addr`` unknown: the job is then consumed with no
 record, ``ERR_DESC_FETCH`` counts it and ``INT_STATUS.JOB_ERROR`` is set.
 
