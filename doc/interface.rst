@@ -705,15 +705,15 @@ feature f, uses the table of feature f, and holds the IDs
 sum. The engine reads each offset, ID and weight once per job in the common
 case; the order and size of its stream bursts are free.
 
-Bag validation uses the two bounds of the bag, in this order:
+Bag validation uses the feature's table and the two bounds of the bag:
 
-1. If an offset beat holding ``offsets[k]`` or ``offsets[k+1]`` got an error
-   response, the bag has cause FETCH and no IDs are read.
-2. Otherwise, if ``offsets[k+1] < offsets[k]`` or ``offsets[k+1] > N``, the
+1. A bag of a feature with a bad table has cause BAD_TABLE.
+2. If an offset beat holding ``offsets[k]`` or ``offsets[k+1]`` got an error
+   response, the bag has cause FETCH, unless it already has BAD_TABLE.
+3. Otherwise, if ``offsets[k+1] < offsets[k]`` or ``offsets[k+1] > N``, the
    bag has cause BAD_OFFSETS.
-3. Otherwise, if ``offsets[k+1] - offsets[k] > 1024``, the bag has cause
+4. Otherwise, if ``offsets[k+1] - offsets[k] > 1024``, the bag has cause
    BAD_LEN.
-4. Independently, a bag of a feature with a bad table has cause BAD_TABLE.
 
 A bag with any of these causes reads no IDs. Each remaining ID of a good bag
 is read. An ID whose beat, or whose weight's beat, got an error response
@@ -783,9 +783,10 @@ Status word
      - ``sat``
      - lanes that saturated in requantization (0 when a cause is set)
 
-A word of all zeros except ``sat`` is a good bag. Bits 3, 5 and 6 can be set
-together with each other and with FETCH; bits 0 to 2 can be set only together
-with each other.
+A word of all zeros except ``sat`` is a good bag. BAD_TABLE can be set
+together with BAD_OFFSETS or BAD_LEN, and FETCH alone. RANGE, FETCH, ROW_ERR
+and ROW_TIMEOUT can be set together in any combination, never with bits 0
+to 2.
 
 Status record
 ~~~~~~~~~~~~~
