@@ -784,7 +784,7 @@ Status word
      - lanes that saturated in requantization (0 when a cause is set)
 
 A word of all zeros except ``sat`` is a good bag. BAD_TABLE can be set
-together with BAD_OFFSETS or BAD_LEN, and FETCH alone. RANGE, FETCH, ROW_ERR
+together with BAD_OFFSETS or BAD_LEN. RANGE, FETCH, ROW_ERR
 and ROW_TIMEOUT can be set together in any combination, never with bits 0
 to 2.
 
@@ -985,8 +985,9 @@ Abort
 ~~~~~
 
 Writing ``CONTROL.ABORT`` starts an abort: ``STATUS.ABORTING`` is set, no
-new descriptor, stream read or row read is issued, every outstanding row read
-is marked stale, and all bags in flight are dropped without status words.
+new descriptor, stream read or row read is requested (256-bit reads already
+queued inside the engine, at most five, may still be issued and their data is
+dropped), every outstanding row read is marked stale, and all bags in flight are dropped without status words.
 Write bursts already issued complete. The engine then waits for every
 outstanding transfer on both masters; stale row responses are accepted and
 dropped. It then writes a status record with result ABORTED for every job in
