@@ -1,0 +1,173 @@
+// Checker for the result writer's AXI channels, queues and buffer pointers.
+module vd_writer_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         abort,
+    input logic         idle,
+    input logic         wq_valid,
+    input logic         wq_ready,
+    input logic [255:0] wq_data,
+    input logic         wq_first,
+    input logic         wq_last,
+    input logic [  3:0] wq_beats,
+    input logic [ 63:0] wq_emb_addr,
+    input logic [ 63:0] wq_stat_addr,
+    input logic [ 31:0] wq_status,
+    input logic         rec_valid,
+    input logic         rec_ready,
+    input logic [ 63:0] rec_addr,
+    input logic         bag_done_valid,
+    input logic         job_drained_valid,
+    input logic         rec_done_valid,
+    input logic [  3:0] m_axi_awid,
+    input logic [ 63:0] m_axi_awaddr,
+    input logic [  7:0] m_axi_awlen,
+    input logic [  2:0] m_axi_awsize,
+    input logic [  1:0] m_axi_awburst,
+    input logic         m_axi_awvalid,
+    input logic         m_axi_awready,
+    input logic [255:0] m_axi_wdata,
+    input logic [ 31:0] m_axi_wstrb,
+    input logic         m_axi_wlast,
+    input logic         m_axi_wvalid,
+    input logic         m_axi_wready,
+    input logic [  3:0] m_axi_bid,
+    input logic         m_axi_bvalid,
+    input logic         m_axi_bready,
+    input logic [  4:0] bag_beats_reg,
+    input logic [  5:0] emb_wr_ptr_reg,
+    input logic [  5:0] emb_aw_ptr_reg,
+    input logic [  5:0] emb_rd_ptr_reg,
+    input logic         cmd_push,
+    input logic         cmd_in_ready,
+    input logic         cmd_pop,
+    input logic         cmd_out_valid,
+    input logic         commit_cmd,
+    input logic         commit_emb,
+    input logic [  4:0] part_beats,
+    input logic         worder_push,
+    input logic         worder_in_ready,
+    input logic         pf_fill_reg,
+    input logic         pf_in_ready,
+    input logic         b_emb,
+    input logic         b_status,
+    input logic         b_record,
+    input logic         emb_bid_valid,
+    input logic         status_bid_valid,
+    input logic         rec_bid_valid,
+    input logic [  4:0] bag_count,
+    input logic [  4:0] released_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // AW CHANNEL
+  a_aw_no_x :
+  assert property (disable iff (!rst_n) !$isunknown({m_axi_awvalid, m_axi_wvalid, m_axi_bready}));
+
+  a_aw_held :
+  assert property (disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid);
+
+  a_aw_stable :
+  assert property (disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=> $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen}
+  ));
+
+  a_aw_fixed :
+  assert property (disable iff (!rst_n)
+      m_axi_awvalid |-> m_axi_awsize == 3'd5 && m_axi_awburst == 2'b01 && m_axi_awlen <= 8'd15);
+
+  a_aw_page :
+  assert property (disable iff (!rst_n)
+      m_axi_awvalid |-> {1'b0, m_axi_awaddr[11:0]} + 13'({m_axi_awlen, 5'd0}) + 13'd32 <= 13'd4096);
+
+  a_aw_id :
+  assert property (disable iff (!rst_n) m_axi_awvalid |-> m_axi_awid <= 4'd2);
+
+  // W CHANNEL
+  a_w_held :
+  assert property (disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid);
+
+  a_w_stable :
+  assert property (disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=> $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
+
+  // B CHANNEL
+  a_bready_after_reset :
+  assert property (disable iff (!rst_n) $past(rst_n) |-> m_axi_bready);
+
+  a_b_known_id :
+  assert property (disable iff (!rst_n) m_axi_bvalid |-> m_axi_bid <= 4'd2);
+
+  a_b_emb_outstanding :
+  assert property (disable iff (!rst_n) b_emb |-> emb_bid_valid);
+
+  a_b_status_outstanding :
+  assert property (disable iff (!rst_n) b_status |-> status_bid_valid);
+
+  a_b_record_outstanding :
+  assert property (disable iff (!rst_n) b_record |-> rec_bid_valid);
+
+  // INPUTS
+  a_wq_held :
+  assert property (disable iff (!rst_n) wq_valid && !wq_ready && !abort |=> wq_valid);
+
+  a_wq_stable :
+  assert property (disable iff (!rst_n) wq_valid && !wq_ready && !abort |=> $stable(
+      {wq_data, wq_first, wq_last, wq_emb_addr, wq_stat_addr, wq_status}
+  ));
+
+  a_wq_bag_length :
+  assert property (disable iff (!rst_n)
+      wq_valid && wq_ready && wq_last |-> bag_beats_reg + 5'd1 == {wq_beats, 1'b0});
+
+  a_wq_first_matches :
+  assert property (disable iff (!rst_n)
+      wq_valid && wq_ready |-> wq_first == (bag_beats_reg == 5'd0));
+
+  a_rec_held :
+  assert property (disable iff (!rst_n) rec_valid && !rec_ready |=> rec_valid && $stable(rec_addr));
+
+  a_reports_no_x :
+  assert property (disable iff (!rst_n) !$isunknown(
+      {wq_ready, rec_ready, bag_done_valid, job_drained_valid, rec_done_valid}
+  ));
+
+  // QUEUES AND BUFFER
+  a_cmd_no_overflow :
+  assert property (disable iff (!rst_n) cmd_push |-> cmd_in_ready);
+
+  a_cmd_no_underflow :
+  assert property (disable iff (!rst_n) cmd_pop |-> cmd_out_valid);
+
+  a_worder_no_overflow :
+  assert property (disable iff (!rst_n) worder_push |-> worder_in_ready);
+
+  a_prefetch_no_overflow :
+  assert property (disable iff (!rst_n) pf_fill_reg |-> pf_in_ready);
+
+  // Pointers keep their order: read, then committed end, then written end.
+  a_pointer_order :
+  assert property (disable iff (!rst_n)
+      6'(emb_aw_ptr_reg - emb_rd_ptr_reg) <= 6'(emb_wr_ptr_reg - emb_rd_ptr_reg) &&
+      6'(emb_wr_ptr_reg - emb_rd_ptr_reg) <= 6'd32);
+
+  a_burst_buffered :
+  assert property (disable iff (!rst_n)
+      commit_emb |-> 6'(emb_wr_ptr_reg - emb_aw_ptr_reg) >= {1'b0, part_beats});
+
+  a_released_bound :
+  assert property (disable iff (!rst_n) released_reg <= bag_count && bag_count <= 5'd16);
+
+  // ABORT
+  a_abort_no_commit :
+  assert property (disable iff (!rst_n) abort |-> !commit_cmd);
+
+  a_idle_quiet :
+  assert property (disable iff (!rst_n) idle |-> !m_axi_awvalid && !m_axi_wvalid);
+
+endmodule
+
+bind vd_writer vd_writer_sva u_sva (.*);
