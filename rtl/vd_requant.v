@@ -400,8 +400,8 @@ module vd_requant (
       reg               sat_reg;
       wire [LANE_W-1:0] acc;
       wire [LANE_W-1:0] mask;
-      wire [LANE_W-1:0] rem;
-      wire [LANE_W-1:0] threshold;
+      wire              half_bit;
+      wire              below_half;
       wire [LANE_W-1:0] rounded;
       wire              over;
       wire              under;
@@ -418,13 +418,16 @@ module vd_requant (
       end
 
       // rounding shift
-      assign mask      = ~({LANE_W{1'b1}} << stage3_shift_reg);
-      assign rem       = value_reg & mask;
-      assign threshold = (mask >> 1) + {31'd0, value_reg[LANE_W-1]};
+      // The remainder exceeds its threshold exactly when its top bit is set
+      // and, for a negative value, some lower bit too. This form avoids an add
+      // and a compare in series.
+      assign mask       = ~({LANE_W{1'b1}} << stage3_shift_reg);
+      assign half_bit   = |(value_reg & mask & ~(mask >> 1));
+      assign below_half = |(value_reg & (mask >> 1));
 
       always @(posedge clk) begin
         shifted_reg  <= $signed(value_reg) >>> stage3_shift_reg;
-        round_up_reg <= (rem > threshold);
+        round_up_reg <= half_bit && (!value_reg[LANE_W-1] || below_half);
       end
 
       // saturation
