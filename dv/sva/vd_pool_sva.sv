@@ -84,6 +84,10 @@ module vd_pool_sva #(
   a_flagged_is_last :
   assert property (disable iff (!rst_n) pb_valid && pb_cause != 8'h00 |-> pb_last);
 
+  // one beat per cycle whenever the readout leaves the read port alone
+  a_full_rate :
+  assert property (disable iff (!rst_n) ret_out_valid && !read_out && !abort |-> ret_pop);
+
   a_ret_no_underflow :
   assert property (disable iff (!rst_n) ret_pop |-> ret_out_valid);
 
