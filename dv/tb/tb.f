@@ -1,6 +1,7 @@
 +incdir+rtl
 +incdir+dv/tb
 -f rtl/vd_top.f
+-f dv/sva/sva.f
 dv/tb/vd_clk_if.sv
 dv/tb/vd_tb_pkg.sv
 dv/tb/tb.sv

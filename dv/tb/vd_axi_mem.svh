@@ -61,6 +61,7 @@ class vd_axi_mem;
   axi_bresp_t bresps[$];
   int current;
   axi_rsp_t out;
+  axi_rsp_t previous_out;  // answer presented while previous was sampled
   axi_req_t previous;
   longint write_bursts;
   longint read_bursts;
@@ -78,6 +79,7 @@ class vd_axi_mem;
     current = -1;
     out = '0;
     previous = '0;
+    previous_out = '0;
   endfunction
 
   // HOST ACCESS
@@ -165,6 +167,7 @@ class vd_axi_mem;
       if (writes.size() == 0 && wbeats.size() > max_early_beats) max_early_beats = wbeats.size();
     end
     previous = in;
+    previous_out = out;
     drain_writes(cycle);
 
     // NEXT OUTPUTS
@@ -184,19 +187,19 @@ class vd_axi_mem;
   endfunction
 
   function void stability_checks(axi_req_t in, longint cycle);
-    if (previous.arvalid && !out.arready) begin
+    if (previous.arvalid && !previous_out.arready) begin
       vd_log::check(
           in.arvalid && in.araddr == previous.araddr && in.arid == previous.arid &&
                         in.arlen == previous.arlen,
           $sformatf("256-bit AR withdrawn or changed before its handshake at cycle %0d", cycle));
     end
-    if (previous.awvalid && !out.awready) begin
+    if (previous.awvalid && !previous_out.awready) begin
       vd_log::check(
           in.awvalid && in.awaddr == previous.awaddr && in.awid == previous.awid &&
                         in.awlen == previous.awlen,
           $sformatf("256-bit AW withdrawn or changed before its handshake at cycle %0d", cycle));
     end
-    if (previous.wvalid && !out.wready) begin
+    if (previous.wvalid && !previous_out.wready) begin
       vd_log::check(
           in.wvalid && in.wdata == previous.wdata && in.wstrb == previous.wstrb &&
                         in.wlast == previous.wlast,

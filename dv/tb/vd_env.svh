@@ -90,6 +90,7 @@ class vd_env;
     mem.r_err_ppm = arg("STREAM_ERR_PPM", mem.r_err_ppm);
     max_cycles = arg("MAX_CYCLES", int'(max_cycles));
     vd_log::verbose = arg("VERBOSE", 0);
+    vd_ref::row_salt = ROW_SALT ^ longint'(arg("ROW_SALT", 0));
   endfunction
 
   // CYCLE

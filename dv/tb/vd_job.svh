@@ -228,6 +228,7 @@ class vd_job;
   bit dropped;  // lost to a reset
   bit checked;
   bit [31:0] status_words[$];
+  bit evaluated;  // every bag checked against the model
   bit desc_err;  // the descriptor itself was answered with an error
   bit table_err;  // table descriptors or feature map answered with an error
 
@@ -408,7 +409,7 @@ class vd_job;
 
   // Break one descriptor or feature map rule, keeping the record address usable
   function string break_rule(int rule);
-    case (rule % 14)
+    case (rule % 15)
       0: begin
         control[5+$urandom_range(26)] = 1;
         return "control reserved bit";
@@ -471,6 +472,10 @@ class vd_job;
         int f = $urandom_range(features - 1);
         fmap_offset[f] = stride - 64 * fmap_beats[f] + 64;
         return "feature beyond the stride";
+      end
+      13: begin
+        record_addr += 4 * $urandom_range(7, 1);
+        return "record address not 32-byte aligned";
       end
       default: begin
         features = 65 + $urandom_range(100);

@@ -1,5 +1,7 @@
 // REFERENCE ARITHMETIC
 class vd_ref;
+  static longint unsigned row_salt = ROW_SALT;
+
   static function longint unsigned mix64(longint unsigned value);
     longint unsigned z;
     z = value;
@@ -97,14 +99,14 @@ class vd_ref;
   // ROW MEMORY CONTENT
   static function byte row_byte(longint unsigned address);
     longint unsigned word;
-    word = mix64((address >> 3) ^ ROW_SALT);
+    word = mix64((address >> 3) ^ row_salt);
     return byte'(word >> (8 * address[2:0]));
   endfunction
 
   static function bit [511:0] row_beat(longint unsigned address);
     bit [511:0] beat;
     for (int word = 0; word < 8; word++) begin
-      beat[64*word+:64] = mix64(((address >> 3) + word) ^ ROW_SALT);
+      beat[64*word+:64] = mix64(((address >> 3) + word) ^ row_salt);
     end
     return beat;
   endfunction

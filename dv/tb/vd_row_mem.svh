@@ -41,6 +41,7 @@ class vd_row_mem;
   int current;
   int outstanding;
   row_rsp_t out;
+  row_rsp_t previous_out;  // answer presented while previous was sampled
   row_req_t previous;
   longint counted;
 
@@ -79,6 +80,7 @@ class vd_row_mem;
     outstanding = 0;
     out = '0;
     previous = '0;
+    previous_out = '0;
     counted = 0;
     ar_count = 0;
     beat_count = 0;
@@ -101,7 +103,7 @@ class vd_row_mem;
     if ($isunknown(in.arvalid) || $isunknown(in.rready)) begin
       vd_log::error($sformatf("row port: arvalid or rready unknown at cycle %0d", cycle));
     end
-    if (previous.arvalid && !out.arready) begin
+    if (previous.arvalid && !previous_out.arready) begin
       vd_log::check(
           in.arvalid && in.arid == previous.arid && in.araddr == previous.araddr &&
                         in.arlen == previous.arlen,
@@ -116,6 +118,7 @@ class vd_row_mem;
     if (out.arready && in.arvalid) accept_ar(in, cycle);
     if (!(out.rvalid && !in.rready)) counted++;
     previous = in;
+    previous_out = out;
 
     if (wheel.exists(cycle)) begin
       for (int i = 0; i < wheel[cycle].size(); i++) make_eligible(wheel[cycle][i], cycle);

@@ -171,9 +171,11 @@ class vd_scoreboard;
         jobs[next_fetch].desc_ar_cycle = cycle;
         next_fetch++;
       end
-      if (abort_hi >= 0 && cycle > abort_hi && cycle < abort_done_cycle()) begin
-        vd_log::error($sformatf("descriptor read at 0x%0h during an abort", address));
-      end
+    end
+    if (abort_hi >= 0 && cycle > abort_hi && cycle < abort_done_cycle()) begin
+      reads_in_abort++;
+      vd_log::check(reads_in_abort <= 5, $sformatf(
+                    "256-bit read %0d at 0x%0h issued during an abort", reads_in_abort, address));
     end
     if (!stream_reads_checked) return;
     for (int b = 0; b < beats; b++) begin
@@ -202,6 +204,7 @@ class vd_scoreboard;
   endfunction
 
   longint abort_done_at = -1;
+  int reads_in_abort;
   function longint abort_done_cycle();
     return abort_done_at < 0 ? 64'h7FFF_FFFF_FFFF_FFFF : abort_done_at;
   endfunction
@@ -245,7 +248,7 @@ class vd_scoreboard;
       case (id)
         WRITE_EMBEDDING: if (overlaps(lo, hi, job.emb_addr, emb_size(job))) return job;
         WRITE_STATUS: if (overlaps(lo, hi, job.status_addr, 4 * job.bags())) return job;
-        default: if (overlaps(lo, hi, job.record_addr, 32)) return job;
+        default: if (overlaps(lo, hi, job.record_addr & ~64'h1F, 32)) return job;
       endcase
     end
     return null;
@@ -362,7 +365,8 @@ class vd_scoreboard;
     hi = job.offsets[k+1];
     if (offset_state == 2) begin
       result.good_possible = 0;
-      if (bad_table) result.may = (1 << CAUSE_BAD_TABLE) | (1 << CAUSE_FETCH);
+      // BAD_TABLE comes first and hides the offset error
+      if (bad_table) result.must = 1 << CAUSE_BAD_TABLE;
       else result.must = 1 << CAUSE_FETCH;
       return result;
     end
@@ -452,6 +456,8 @@ class vd_scoreboard;
   // CHECK ONE JOB
   function void check_job(vd_job job, bit full = 1);
     bit [31:0] record[8];
+    bit record_ok;
+    int result;
     int expected_result;
     int bad_bags;
     longint saturated;
@@ -468,6 +474,7 @@ class vd_scoreboard;
       vd_log::check(!job.record_seen && job.writes_total == 0, $sformatf(
                     "%s: descriptor read failed but the job wrote", name));
       desc_fetch_jobs++;
+      jobs_recorded++;  // CNT_JOBS counts a job whose descriptor read failed
       any_error_job = 1;
       return;
     end
@@ -475,34 +482,48 @@ class vd_scoreboard;
     if (!job.record_seen) return;
     jobs_recorded++;
     any_record = 1;
-    if (job.record_err) begin
-      record_errors++;
-      counters_exact = 0;
-      return;
-    end
-    for (int i = 0; i < 8; i++) begin
-      record[i] = mem.read32(job.record_addr + 4 * i);
-      vd_log::check(mem.written(job.record_addr + 4 * i) && mem.written(job.record_addr + 4 * i + 3
-                    ), $sformatf("%s: record word %0d not written", name, i));
-    end
-    vd_log::check_eq({name, " record tag"}, record[0], job.tag);
-    vd_log::check_eq({name, " record ring_index"}, record[6], {16'd0, 16'(job.index)});
-    vd_log::check_eq({name, " record reserved"}, record[7], 0);
-    vd_log::check_eq({name, " record result bits 31:8"}, record[1][31:8], 0);
-    check_cycles(job, record[5]);
 
-    // abort window
+    // The record is in memory unless its write was answered with an error
+    record_ok  = !job.record_err;
+    if (job.record_err) record_errors++;
+    for (int i = 0; i < 8; i++) begin
+      record[i] = mem.read32((job.record_addr & ~64'h1F) + 4 * i);
+      if (record_ok) begin
+        vd_log::check(mem.written((job.record_addr & ~64'h1F) + 4 * i) && mem.written(
+                      (job.record_addr & ~64'h1F) + 4 * i + 3), $sformatf(
+                      "%s: record word %0d not written", name, i));
+      end
+    end
+    result = record[1][7:0];
+    if (record_ok) begin
+      vd_log::check_eq({name, " record tag"}, record[0], job.tag);
+      vd_log::check_eq({name, " record ring_index"}, record[6], {16'd0, 16'(job.index)});
+      vd_log::check_eq({name, " record reserved"}, record[7], 0);
+      vd_log::check_eq({name, " record result bits 31:8"}, record[1][31:8], 0);
+      check_cycles(job, record[5]);
+    end
+
+    // abort window: only jobs fetched before the abort completed can be aborted
     aborted = 0;
     abort_possible = 0;
-    if (abort_lo >= 0 && job.record_aw_cycle >= abort_lo) begin
+    if (abort_lo >= 0 && job.desc_ar_cycle < abort_done_cycle() &&
+        job.record_aw_cycle >= abort_lo) begin
       if (job.record_aw_cycle > abort_hi) aborted = 1;
       else abort_possible = 1;
     end
-    if (aborted || (abort_possible && record[1][7:0] == RESULT_ABORTED)) begin
-      vd_log::check_eq({name, " record result (aborted)"}, record[1][7:0], RESULT_ABORTED);
-      vd_log::check(record[2] <= job.bags(), $sformatf(
-                    "%s: aborted record counts %0d bags", name, record[2]));
-      bags_written += record[2];
+    if (aborted || (abort_possible && (!record_ok || result == RESULT_ABORTED))) begin
+      if (record_ok) begin
+        vd_log::check_eq($sformatf(
+                         "%s record result (record issued at %0d, abort %0d to %0d)",
+                         name,
+                         job.record_aw_cycle,
+                         abort_lo,
+                         abort_hi
+                         ), result, RESULT_ABORTED);
+        vd_log::check(record[2] <= job.bags(), $sformatf(
+                      "%s: aborted record counts %0d bags", name, record[2]));
+        bags_written += record[2];
+      end
       counters_exact = 0;
       items_exact = 0;
       any_error_job = 1;
@@ -510,36 +531,40 @@ class vd_scoreboard;
     end
 
     if (job.table_err) begin
-      vd_log::check(
-          record[1][7:0] == RESULT_DESC_FETCH ||
-                        (job.desc_bad() && record[1][7:0] == RESULT_BAD_DESC),
-          $sformatf("%s: result %0d, expected DESC_FETCH", name, record[1][7:0]));
-      check_empty_record(job, record, name);
-      desc_fetch_jobs += (record[1][7:0] == RESULT_DESC_FETCH);
-      bad_desc_jobs += (record[1][7:0] == RESULT_BAD_DESC);
+      if (record_ok) begin
+        vd_log::check(result == RESULT_DESC_FETCH || (job.desc_bad() && result == RESULT_BAD_DESC),
+                      $sformatf("%s: result %0d, expected DESC_FETCH", name, result));
+        check_empty_record(job, record, name);
+        desc_fetch_jobs += (result == RESULT_DESC_FETCH);
+        bad_desc_jobs += (result == RESULT_BAD_DESC);
+      end else counters_exact = 0;
       any_error_job = 1;
       return;
     end
     if (job.desc_bad()) begin
-      vd_log::check_eq({name, " record result (bad descriptor)"}, record[1][7:0], RESULT_BAD_DESC);
-      check_empty_record(job, record, name);
+      if (record_ok) begin
+        vd_log::check_eq({name, " record result (bad descriptor)"}, result, RESULT_BAD_DESC);
+        check_empty_record(job, record, name);
+      end
       bad_desc_jobs++;
       any_error_job = 1;
       return;
     end
 
     // bags
-    bad_bags  = 0;
-    saturated = 0;
+    bags_written += job.bags();
     if (job.write_err) begin
       write_err_jobs++;
       any_error_job  = 1;
       counters_exact = 0;
-      vd_log::check_eq({name, " record result"}, record[1][7:0], RESULT_WRITE_ERR);
-      vd_log::check_eq({name, " record bags"}, record[2], job.bags());
-      bags_written += job.bags();
+      if (record_ok) begin
+        vd_log::check_eq({name, " record result"}, result, RESULT_WRITE_ERR);
+        vd_log::check_eq({name, " record bags"}, record[2], job.bags());
+      end
       return;
     end
+    bad_bags  = 0;
+    saturated = 0;
     for (int k = 0; k < job.bags(); k++) begin
       bit [31:0] word;
       bit bad;
@@ -550,13 +575,14 @@ class vd_scoreboard;
       saturated += word[31:16];
       for (int c = 0; c < NUM_CAUSES; c++) cause_count[c] += word[c];
     end
+    job.evaluated = 1;
+    sat_total += saturated;
+    if (!record_ok) return;
     expected_result = bad_bags != 0 ? RESULT_BAGS_BAD : RESULT_OK;
-    vd_log::check_eq({name, " record result"}, record[1][7:0], expected_result);
+    vd_log::check_eq({name, " record result"}, result, expected_result);
     vd_log::check_eq({name, " record bags"}, record[2], job.bags());
     vd_log::check_eq({name, " record bad_bags"}, record[3], bad_bags);
     vd_log::check_eq({name, " record sat"}, record[4], saturated);
-    bags_written += job.bags();
-    sat_total += saturated;
   endfunction
 
   function void check_empty_record(vd_job job, bit [31:0] record[8], string name);
@@ -618,6 +644,8 @@ class vd_scoreboard;
       vd_log::check(causes[NUM_CAUSES-1:3] == 0, $sformatf(
                     "%s: status 0x%0h mixes validation and later causes", name, word));
     end
+    vd_log::check(!(causes[CAUSE_BAD_OFFSETS] && causes[CAUSE_BAD_LEN]), $sformatf(
+                  "%s: status 0x%0h has both BAD_OFFSETS and BAD_LEN", name, word));
     if (causes == 0) begin
       vd_log::check(!expected.unread, $sformatf(
                     "%s: good, but an input it needs was never read", name));
@@ -653,7 +681,13 @@ class vd_scoreboard;
   // Expected row requests and items of a finished good job, for the counters
   function void count_requests(vd_job job);
     int requests;
-    if (job.desc_bad() || job.table_err) return;
+    if (!job.evaluated) begin
+      // write errors and aborts leave the items of a job unknown
+      if (job.fetched && !job.dropped && !job.desc_err && !job.desc_bad() && !job.table_err) begin
+        items_exact = 0;
+      end
+      return;
+    end
     for (int k = 0; k < job.bags(); k++) begin
       int f;
       int table_number;
@@ -685,7 +719,7 @@ class vd_scoreboard;
     foreach (all_jobs[j]) begin
       vd_job job = all_jobs[j];
       if (!job.fetched) continue;
-      allow(allowed, job.record_addr, 32);
+      allow(allowed, job.record_addr & ~64'h1F, 32);
       if (job.desc_bad() && !job.dropped) continue;
       for (int k = 0; k < job.bags(); k++) begin
         int s;

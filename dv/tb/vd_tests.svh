@@ -38,6 +38,9 @@ virtual class vd_test;
     txn = env.lite.post(1, REG_CONTROL, (1 << CONTROL_ABORT) | (1 << CONTROL_ENABLE), 4'hF, 1);
     while (txn.accept_cycle < 0) @(posedge env.vif.clk);
     env.sb.abort_lo = txn.accept_cycle - 2;
+    env.sb.reads_in_abort = 0;
+    env.sb.abort_hi = 64'h7FFF_FFFF_FFFF_FFFF;
+    env.sb.abort_done_at = -1;
     while (!txn.done) @(posedge env.vif.clk);
     env.sb.abort_hi = txn.done_cycle + 2;
     start = env.cycle;
@@ -581,20 +584,20 @@ class vd_test_bad_desc extends vd_test;
   endfunction
   virtual task body();
     env.setup_ring(5);
-    for (int rule = 0; rule < 17; rule++) begin
+    for (int rule = 0; rule < 18; rule++) begin
       vd_job job;
       string what;
       job = env.make_job();
-      if (rule < 14) what = job.break_rule(rule);
+      if (rule < 15) what = job.break_rule(rule);
       else begin
         env.submit(job);
         case (rule)
-          14: begin
+          15: begin
             what = "error on the descriptor";
             env.mem.add_error_range(env.sb.slot_address(job.index) + 32 * $urandom_range(3),
                                     env.sb.slot_address(job.index) + 128, 1, 0);
           end
-          15: begin
+          16: begin
             what = "error on the table descriptors";
             env.mem.add_error_range(job.table_addr, job.table_addr + 32 * job.tables, 1, 0);
           end
@@ -604,7 +607,7 @@ class vd_test_bad_desc extends vd_test;
           end
         endcase
       end
-      if (rule < 14) env.submit(job);
+      if (rule < 15) env.submit(job);
       vd_log::info($sformatf("job %0d: %s", job.index, what));
       env.doorbell();
       // a good job between the bad ones
