@@ -78,6 +78,8 @@ class vd_env;
     knobs.malformed_pm = arg("MALFORMED", knobs.malformed_pm);
     knobs.bad_table_pct = arg("BAD_TABLE", knobs.bad_table_pct);
     knobs.hot_pct = arg("HOT", knobs.hot_pct);
+    knobs.oor_pct = arg("OOR", knobs.oor_pct);
+    knobs.repeat_pct = arg("REPEAT", knobs.repeat_pct);
     row.lat_min = arg("LAT_MIN", row.lat_min);
     row.lat_max = arg("LAT_MAX", row.lat_max);
     row.ar_stall_pct = arg("ROW_AR_STALL", row.ar_stall_pct);
@@ -348,6 +350,26 @@ class vd_env;
     if (sb.items_exact && sb.counters_exact)
       expect_reg(REG_CNT_ITEMS, sb.items_expected, '1, "CNT_ITEMS");
     read_reg(REG_CNT_MERGES, value);
+    vd_log::info($sformatf(
+                 "row reads %0d (%0d split), merges %0d, most outstanding %0d, error beats %0d",
+                 row.reads_count,
+                 row.ar_count - row.reads_count,
+                 value,
+                 row.max_outstanding,
+                 row.error_beats
+                 ));
+    vd_log::info($sformatf(
+                 "bags %0d: BAD_LEN %0d BAD_OFFSETS %0d BAD_TABLE %0d RANGE %0d FETCH %0d ROW_ERR %0d ROW_TIMEOUT %0d, saturated lanes %0d",
+                 sb.bags_written,
+                 sb.cause_count[0],
+                 sb.cause_count[1],
+                 sb.cause_count[2],
+                 sb.cause_count[3],
+                 sb.cause_count[4],
+                 sb.cause_count[5],
+                 sb.cause_count[6],
+                 sb.sat_total
+                 ));
     if (check_merges && sb.counters_exact && sb.items_exact && row.err_ppm == 0) begin
       vd_log::check(
           row.reads_count + value >= sb.requests_min && row.reads_count + value <= sb.requests_max,

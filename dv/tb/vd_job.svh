@@ -373,9 +373,12 @@ class vd_job;
 
   function longint unsigned pick_id(vd_table table_desc, longint unsigned hot_id);
     longint unsigned id;
-    if ($urandom_range(99) < knobs.hot_pct) return hot_id;
-    if (table_desc.hashed) return {$urandom, $urandom};
     if (table_desc.rows == 0) return {$urandom, $urandom};
+    if ($urandom_range(99) < knobs.hot_pct) begin
+      // A direct table keeps the hot ID in range, so every bag reads the same row
+      return table_desc.hashed ? hot_id : hot_id % table_desc.rows;
+    end
+    if (table_desc.hashed) return {$urandom, $urandom};
     id = {$urandom, $urandom} % table_desc.rows;
     if ($urandom_range(99) < knobs.oor_pct) begin
       case ($urandom_range(
