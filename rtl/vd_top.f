@@ -1,0 +1,27 @@
++incdir+rtl
+rtl/vd_ram_sp.v
+rtl/vd_ram_1r1w.v
+rtl/vd_fifo.v
+rtl/vd_rom_recip.v
+rtl/vd_mul64.v
+rtl/vd_regs.v
+rtl/vd_cmd_load.v
+rtl/vd_cmd_fmap.v
+rtl/vd_cmd.v
+rtl/vd_fetch_stream.v
+rtl/vd_fetch_check.v
+rtl/vd_fetch_emit.v
+rtl/vd_fetch.v
+rtl/vd_seq.v
+rtl/vd_hash.v
+rtl/vd_mshr_cam.v
+rtl/vd_mshr_queue.v
+rtl/vd_mshr_walk.v
+rtl/vd_mshr_expire.v
+rtl/vd_mshr.v
+rtl/vd_axi_rd.v
+rtl/vd_pool.v
+rtl/vd_requant.v
+rtl/vd_writer.v
+rtl/vd_axi_mux.v
+rtl/vd_top.v
