@@ -158,11 +158,12 @@ module vd_top_sva #(
   a_rt_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rt_valid));
 
+  // An abort may withdraw a retirement offer, so the hold rule yields to it
   a_rt_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
-                   rt_valid && !rt_ready |=> rt_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rt_valid && !rt_ready && !abort |=> abort || (rt_valid && $stable(
       rt_slot
-  ));
+  )));
 
 endmodule
 
