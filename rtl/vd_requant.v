@@ -304,7 +304,8 @@ module vd_requant (
   assign issue = word_valid_reg && credit_ok &&
                  (!word_first_reg || word_half_reg || pend_valid_reg);
   assign word_free = !word_valid_reg || (issue && word_half_reg);
-  assign ro_ready = word_free && (!head_first || (launched_reg && hdr_in_ready));
+  // Readout fields are unknown while ro_valid is low, so they must not reach ready
+  assign ro_ready = word_free && (!ro_valid || !head_first || (launched_reg && hdr_in_ready));
   assign word_accept = ro_valid && ro_ready && !abort;
 
   always @(posedge clk) begin
