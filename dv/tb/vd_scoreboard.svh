@@ -329,6 +329,13 @@ class vd_scoreboard;
     return mem.read_seen.exists(block) ? mem.read_seen[block] : 8'd0;
   endfunction
 
+  static function byte combine_bounds(byte low, byte high);
+    if (low == 2 || high == 2) return 2;
+    if (low == 0 || high == 0) return 0;
+    if (low == 3 || high == 3) return 3;
+    return 1;
+  endfunction
+
   // EXPECTED BAG
   function vd_bag_result evaluate_bag(vd_job job, int k, bit quiet);
     vd_bag_result result = new();
@@ -358,8 +365,9 @@ class vd_scoreboard;
     end
 
     // offsets
-    offset_state = block_state(job.offsets_addr + 4 * k) |
-        block_state(job.offsets_addr + 4 * k + 4);
+    // 2 when a bound's beat only failed, 3 when one was answered both ways
+    offset_state = combine_bounds(block_state(job.offsets_addr + 4 * k),
+                                  block_state(job.offsets_addr + 4 * k + 4));
     if (offset_state == 0) result.unread = 1;
     lo = job.offsets[k];
     hi = job.offsets[k+1];
@@ -451,6 +459,53 @@ class vd_scoreboard;
                       result.embedding, result.saturated);
     end
     return result;
+  endfunction
+
+  // Inputs of a bag for a failure message
+  function string describe_bag(vd_job job, int k);
+    string text;
+    int table_number;
+    vd_table table_desc;
+    table_number = job.fmap_table[k%job.features];
+    text = $sformatf(
+        "offsets %0d to %0d (blocks %0d %0d)",
+        job.offsets[k],
+        job.offsets[k+1],
+        block_state(
+            job.offsets_addr + 4 * k
+        ),
+        block_state(
+            job.offsets_addr + 4 * k + 4
+        )
+    );
+    if (table_number >= job.tables) return {text, ", table number out of range"};
+    table_desc = job.tbl[table_number];
+    text = {text, ", table ", table_desc.describe()};
+    for (int i = job.offsets[k]; i < job.offsets[k+1] && i < job.offsets[k] + 24; i++) begin
+      longint unsigned address;
+      string row_text;
+      if (i < 0 || i >= job.num_ids) break;
+      if (resolve_row(table_desc, job.ids[i], address)) begin
+        row_text = $sformatf("row 0x%0h outcome %0d", address,
+                             row.outcome.exists(address) ? row.outcome[address] : 0);
+      end else row_text = "no read";
+      text = {
+        text,
+        $sformatf(
+            "; ID %0d 0x%0h block %0d weight block %0d %s",
+            i,
+            job.ids[i],
+            block_state(
+                job.ids_addr + 8 * i
+            ),
+            block_state(
+                job.weights_addr + i
+            ),
+            row_text
+        )
+      };
+    end
+    return text;
   endfunction
 
   // CHECK ONE JOB
@@ -631,12 +686,15 @@ class vd_scoreboard;
     if ((causes & expected.must) != expected.must || (causes & ~(expected.must | expected.may)) != 0 ||
         (!expected.good_possible && causes == 0)) begin
       vd_log::error($sformatf(
-                    "%s: status 0x%0h, causes must 0x%0h may 0x%0h%s",
+                    "%s: status 0x%0h, causes must 0x%0h may 0x%0h%s; %s",
                     name,
                     word,
                     expected.must,
                     expected.may,
-                    expected.good_possible ? "" : " nonzero"
+                    expected.good_possible ? "" : " nonzero",
+                    describe_bag(
+                        job, k
+                    )
                     ));
     end
     vd_log::check_eq({name, " status reserved bits"}, word[15:NUM_CAUSES], 0);

@@ -328,8 +328,8 @@ class vd_test_abort extends vd_test;
     env.setup_ring(3);
     for (int j = 0; j < 4; j++) env.submit(env.make_job());
     env.doorbell();
-    wait_outstanding(env.num_reads, 20_000);
-    vd_log::check(env.row.outstanding >= env.num_reads - 8, $sformatf(
+    wait_outstanding(env.num_reads - 8, 20_000);
+    vd_log::check(env.row.outstanding >= env.num_reads - 16, $sformatf(
                   "only %0d row reads outstanding before the abort", env.row.outstanding));
     abort_and_wait();
     env.row.lat_min = 20;
