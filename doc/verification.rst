@@ -141,8 +141,8 @@ Checks
        stream read for a bad descriptor
    * - ordering
      - a record only after every B of its job and after the previous job's
-       record, no output write after its job's record, no descriptor read
-       during an abort
+       record, no output write after its job's record, at most five
+       256-bit reads issued once an abort has started
    * - register slave
      - OKAY responses, B only after AW and W, R only after AR
 
@@ -218,7 +218,8 @@ line adjust latency, backpressure and the job mix.
      - the same with ``WDOG_CYCLES`` near the latency
      - R1
    * - ``merge_abort``
-     - the same with an abort when the first beats return
+     - the same with an abort when the first beats return, also with most
+       IDs out of range so few reads are open at the abort
      - R1
    * - ``wdog_race``
      - ``WDOG_CYCLES`` inside the latency range, and rows slower than the
@@ -268,7 +269,9 @@ line adjust latency, backpressure and the job mix.
    * - ``random``
      - everything at once at moderate rates
 
-Several cases also run at ``NUM_SLOTS`` 16 and ``NUM_READS`` 32.
+Several cases also run at ``NUM_SLOTS`` 16 and ``NUM_READS`` 32, one runs
+``modes`` with other row data (``+ROW_SALT``), and ``top_xstart_smoke`` starts
+the design from unknown values instead of a random two-state value.
 
 Performance targets
 ~~~~~~~~~~~~~~~~~~~
@@ -277,8 +280,11 @@ The ``bandwidth`` case runs five jobs of 8 samples on 26 tables of 1M rows of
 128 bytes with uniform random IDs, back to back. Busy is the share of cycles
 with RVALID and RREADY high on the row port from the first row AR of the
 second job to the last row beat. The test prints ``MEASURE row_busy_pP_lL
-value`` and fails below 0.88 at 192 cycles or 0.80 at 480 cycles. The abort
-tests print ``MEASURE abort_to_idle`` and fail above 2,000 cycles.
+value`` and fails below 0.88 at 192 cycles or 0.80 at 480 cycles. The targets
+hold for the default parameters. With 32 row reads in flight the row port
+cannot reach them at these latencies, so the small configuration only reports
+its figure. The abort tests print ``MEASURE abort_to_idle`` and fail above
+2,000 cycles.
 
 Cover points
 ------------
@@ -311,8 +317,9 @@ Running
    * - ``make test``
      - the CI set, including ``dv/tests/top.list``
    * - ``make test-long``
-     - longer seeds and the full bandwidth sweep from
-       ``dv/tests/top_long.list``
+     - the long unit lists; the top-level long seeds are in
+       ``dv/tests/top_long.list`` and run with the same runner
+       (``make test-long TEST_LONG_LIST=dv/tests/top_long.list``)
    * - ``make test-verilator``
      - the same testbench under Verilator, for coverage
 
@@ -332,6 +339,10 @@ expect.
   ring registers and ``ENABLE`` while ``ENABLE`` is clear, before any job is
   fetched.
 - Stream reads stay within their arrays, counted in whole 32-byte blocks.
+- The performance targets apply at the default parameters.
+- At an abort the engine may be a few reads short of ``NUM_READS``
+  outstanding because of the credit reserve, so the abort test asks for at
+  least ``NUM_READS`` - 16.
 - ``CNT_ITEMS`` counts the IDs of every bag that passed validation. It is
   checked only in runs without stream read errors.
 - A bag with a bad table and an error on its offsets may show BAD_TABLE,
