@@ -28,8 +28,16 @@ module vd_fifo #(
 
   assign in_ready  = (count_reg != DEPTH[COUNT_W-1:0]);
   assign out_valid = (count_reg != {COUNT_W{1'b0}});
-  assign out_data  = mem[rd_ptr_reg];
   assign count     = count_reg;
+
+  // Depths that are not a power of two leave pointer codes past the end, which read as zero
+  generate
+    if ((1 << ADDR_W) == DEPTH) begin : g_pow2
+      assign out_data = mem[rd_ptr_reg];
+    end else begin : g_guard
+      assign out_data = (rd_ptr_reg < DEPTH[ADDR_W-1:0]) ? mem[rd_ptr_reg] : {WIDTH{1'b0}};
+    end
+  endgenerate
 
   // POINTERS
   always @(posedge clk) begin
