@@ -13,7 +13,7 @@ SVA_F ?= dv/sva/sva.f
 SWEEP_MIN := -GNUM_SLOTS=16 -GNUM_READS=32
 
 TEST_LIST ?= dv/tests/tests.list $(wildcard dv/unit/*/tests.list) $(wildcard dv/tests/top.list)
-TEST_LONG_LIST ?= dv/tests/tests_long.list
+TEST_LONG_LIST ?= dv/tests/top_long.list
 TEST_VERILATOR_LIST ?= dv/tests/tests_verilator.list
 KNOWN_ISSUES := dv/tests/known_issues.txt
 
@@ -27,7 +27,10 @@ VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) lint/verilator
 SLANG_LINT := slang -f lint/slang.f --top $(TOP)
 
 # VERILATOR TESTBENCH
-VERILATOR_TB_FLAGS := --binary --timing --assert -j 0 --x-assign unique --x-initial unique
+# The testbench mixes int arithmetic with sized fields, so width warnings are off for its build;
+# the design itself is linted with -Wall by the lint target.
+VERILATOR_TB_FLAGS := --binary --timing --assert -j 0 --x-assign unique --x-initial unique \
+  -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC
 VERILATOR_BUILD := verilator $(VERILATOR_TB_FLAGS) -f {filelist} --top-module {top} -Mdir {builddir} -o sim {build_args}
 VERILATOR_RUN := {builddir}/sim +verilator+seed+{seed} {plusargs}
 VERILATOR_RANDOM_INIT := +verilator+rand+reset+2
