@@ -1,0 +1,167 @@
+// Checker for the row read master's AXI port and beat channel.
+module vd_axi_rd_sva #(
+    parameter int NUM_READS = 256
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         ar_valid,
+    input logic         ar_ready,
+    input logic [  7:0] ar_entry,
+    input logic [  3:0] ar_beats,
+    input logic         split,
+    input logic         rb_valid,
+    input logic         rb_ready,
+    input logic [  7:0] rb_entry,
+    input logic [  2:0] rb_beat,
+    input logic [511:0] rb_data,
+    input logic         rb_err,
+    input logic         rb_last,
+    input logic [  7:0] m_axi_row_arid,
+    input logic [ 63:0] m_axi_row_araddr,
+    input logic [  7:0] m_axi_row_arlen,
+    input logic [  2:0] m_axi_row_arsize,
+    input logic [  1:0] m_axi_row_arburst,
+    input logic         m_axi_row_arvalid,
+    input logic         m_axi_row_arready,
+    input logic [  7:0] m_axi_row_rid,
+    input logic         m_axi_row_rvalid,
+    input logic         m_axi_row_rready
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  int failures = 0;
+
+  function automatic void report(string name);
+    failures++;
+    $error("%m: %s failed", name);
+  endfunction
+
+  localparam int INDEX_W = $clog2(NUM_READS);
+
+  wire ar_fire = m_axi_row_arvalid && m_axi_row_arready;
+  wire [INDEX_W-1:0] ar_index = m_axi_row_arid[INDEX_W-1:0];
+  wire [INDEX_W-1:0] r_index = m_axi_row_rid[INDEX_W-1:0];
+  wire r_fire = m_axi_row_rvalid && m_axi_row_rready;
+
+  // BEATS OUTSTANDING PER ID
+  int outstanding[NUM_READS];
+  bit second_due;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int id = 0; id < NUM_READS; id++) outstanding[id] <= 0;
+    end else begin
+      for (int id = 0; id < NUM_READS; id++) begin
+        outstanding[id] <= outstanding[id] +
+            ((ar_fire && int'(m_axi_row_arid) == id) ? int'(m_axi_row_arlen) + 1 : 0) -
+            ((r_fire && int'(m_axi_row_rid) == id) ? 1 : 0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) second_due <= 1'b0;
+    else if (ar_valid && ar_ready) second_due <= split;
+    else if (ar_fire) second_due <= 1'b0;
+  end
+
+  // AR CHANNEL
+  a_ar_no_x :
+  assert property (disable iff (!rst_n) !$isunknown(
+      {m_axi_row_arvalid, m_axi_row_rready, rb_valid}
+  ))
+  else report("a_ar_no_x");
+
+  a_ar_held :
+  assert property (disable iff (!rst_n) m_axi_row_arvalid && !m_axi_row_arready |=> m_axi_row_arvalid)
+  else report("a_ar_held");
+
+  a_ar_stable :
+  assert property (disable iff (!rst_n) m_axi_row_arvalid && !m_axi_row_arready |=> $stable(
+      {m_axi_row_arid, m_axi_row_araddr, m_axi_row_arlen, m_axi_row_arsize, m_axi_row_arburst}
+  ))
+  else report("a_ar_stable");
+
+  a_ar_shape :
+  assert property (disable iff (!rst_n)
+                   m_axi_row_arvalid |-> m_axi_row_arsize == 3'b110 && m_axi_row_arburst == 2'b01 &&
+                   m_axi_row_arlen <= 8'd7 && m_axi_row_araddr[5:0] == 6'd0 &&
+                   int'(m_axi_row_arid) < NUM_READS)
+  else report("a_ar_shape");
+
+  a_ar_page :
+  assert property (disable iff (!rst_n)
+                   m_axi_row_arvalid |-> {1'b0, m_axi_row_araddr[11:0]} +
+                   {1'b0, m_axi_row_arlen[5:0], 6'd0} + 13'd64 <= 13'd4096)
+  else report("a_ar_page");
+
+  // The second half of a split row follows at once with the same ID.
+  a_split_follows :
+  assert property (disable iff (!rst_n)
+                   ar_valid && ar_ready && split |=> m_axi_row_arvalid && m_axi_row_arid == $past(
+      ar_entry
+  ))
+  else report("a_split_follows");
+
+  // An ID is reused only once every beat of its earlier bursts is in.
+  a_id_free :
+  assert property (disable iff (!rst_n) ar_fire && !second_due |-> outstanding[ar_index] == 0)
+  else report("a_id_free");
+
+  a_beat_expected :
+  assert property (disable iff (!rst_n) r_fire |-> outstanding[r_index] != 0)
+  else report("a_beat_expected");
+
+  // BEAT CHANNEL
+  a_rb_held :
+  assert property (disable iff (!rst_n) rb_valid && !rb_ready |=> rb_valid)
+  else report("a_rb_held");
+
+  a_rb_stable :
+  assert property (disable iff (!rst_n) rb_valid && !rb_ready |=> $stable(
+      {rb_entry, rb_beat, rb_data, rb_err, rb_last}
+  ))
+  else report("a_rb_stable");
+
+  a_rb_known :
+  assert property (disable iff (!rst_n) rb_valid |-> !$isunknown(
+      {rb_entry, rb_beat, rb_err, rb_last}
+  ))
+  else report("a_rb_known");
+
+  a_beat_count :
+  assert property (disable iff (!rst_n) ar_valid |-> ar_beats != 4'd0 && ar_beats <= 4'd8)
+  else report("a_beat_count");
+
+endmodule
+
+bind vd_axi_rd vd_axi_rd_sva #(
+    .NUM_READS(NUM_READS)
+) u_axi_rd_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ar_valid         (ar_valid),
+    .ar_ready         (ar_ready),
+    .ar_entry         (ar_entry),
+    .ar_beats         (ar_beats),
+    .split            (split),
+    .rb_valid         (rb_valid),
+    .rb_ready         (rb_ready),
+    .rb_entry         (rb_entry),
+    .rb_beat          (rb_beat),
+    .rb_data          (rb_data),
+    .rb_err           (rb_err),
+    .rb_last          (rb_last),
+    .m_axi_row_arid   (m_axi_row_arid),
+    .m_axi_row_araddr (m_axi_row_araddr),
+    .m_axi_row_arlen  (m_axi_row_arlen),
+    .m_axi_row_arsize (m_axi_row_arsize),
+    .m_axi_row_arburst(m_axi_row_arburst),
+    .m_axi_row_arvalid(m_axi_row_arvalid),
+    .m_axi_row_arready(m_axi_row_arready),
+    .m_axi_row_rid    (m_axi_row_rid),
+    .m_axi_row_rvalid (m_axi_row_rvalid),
+    .m_axi_row_rready (m_axi_row_rready)
+);
