@@ -1,0 +1,482 @@
+// Checkers for the miss tracker and its key match, walker and index queues.
+module vd_mshr_sva #(
+    parameter int NUM_READS = 256,
+    parameter int INDEX_W   = 8,
+    parameter int ENTRY_CW  = 9,
+    parameter int NODE_CW   = 10
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 abort,
+    input logic                 idle,
+    input logic                 init_done,
+    input logic                 oldest_valid,
+    input logic [          5:0] oldest_slot,
+    input logic                 rq_ready,
+    input logic                 ar_valid,
+    input logic                 ar_ready,
+    input logic [          7:0] ar_entry,
+    input logic [         63:0] ar_addr,
+    input logic [          3:0] ar_beats,
+    input logic                 rb_valid,
+    input logic                 rb_ready,
+    input logic [  INDEX_W-1:0] rb_index,
+    input logic                 pb_valid,
+    input logic                 pb_ready,
+    input logic [          5:0] pb_slot,
+    input logic [          2:0] pb_gen,
+    input logic [          2:0] pb_beat,
+    input logic [        511:0] pb_data,
+    input logic [          7:0] pb_weight,
+    input logic [          1:0] pb_mode,
+    input logic [          7:0] pb_cause,
+    input logic                 pb_last,
+    input logic                 alloc,
+    input logic                 append,
+    input logic [  INDEX_W-1:0] target,
+    input logic [          5:0] s2_slot,
+    input logic                 ar_queue_ready,
+    input logic                 ar_issue,
+    input logic [  INDEX_W-1:0] ar_queue_entry,
+    input logic                 free_entry_valid,
+    input logic [ ENTRY_CW-1:0] free_entry_count,
+    input logic                 free_entry_push,
+    input logic                 free_node_valid,
+    input logic [  NODE_CW-1:0] free_node_count,
+    input logic                 node_free_valid,
+    input logic                 expire_valid,
+    input logic [  INDEX_W-1:0] expire_entry,
+    input logic [ ENTRY_CW-1:0] timeout_count,
+    input logic                 timeout_valid,
+    input logic                 timeout_pop,
+    input logic [  INDEX_W-1:0] timeout_entry,
+    input logic [NUM_READS-1:0] entry_open,
+    input logic [NUM_READS-1:0] entry_live,
+    input logic [NUM_READS-1:0] entry_expired,
+    input logic [NUM_READS-1:0] entry_stale,
+    input logic [NUM_READS-1:0] entry_outstanding,
+    input logic [NUM_READS-1:0] issued_reg,
+    input logic [NUM_READS-1:0] pending_reg
+);
+
+  localparam int NODE_COUNT = 2 * NUM_READS;
+  localparam int RESERVE = 8;
+  localparam logic [7:0] CAUSE_ROW_ERR = 8'h20;
+  localparam logic [7:0] CAUSE_TIMEOUT = 8'h40;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  int failures = 0;
+
+  function automatic void report(string name);
+    failures++;
+    $error("%m: %s failed", name);
+  endfunction
+
+  wire [NUM_READS-1:0] entry_used = entry_live | entry_expired | entry_stale;
+  wire                 s2_oldest = oldest_valid && (oldest_slot == s2_slot);
+
+  // HANDSHAKES DRIVEN
+  a_no_x :
+  assert property (disable iff (!rst_n) !$isunknown(
+      {rq_ready, ar_valid, rb_ready, pb_valid, idle, init_done}
+  ))
+  else report("a_no_x");
+
+  a_ar_held :
+  assert property (disable iff (!rst_n) ar_valid && !ar_ready |=> ar_valid)
+  else report("a_ar_held");
+
+  a_ar_stable :
+  assert property (disable iff (!rst_n) ar_valid && !ar_ready |=> $stable(
+      {ar_entry, ar_addr, ar_beats}
+  ))
+  else report("a_ar_stable");
+
+  a_ar_known :
+  assert property (disable iff (!rst_n) ar_valid |-> !$isunknown({ar_entry, ar_addr, ar_beats}))
+  else report("a_ar_known");
+
+  a_pb_held :
+  assert property (disable iff (!rst_n) pb_valid && !pb_ready |=> pb_valid)
+  else report("a_pb_held");
+
+  a_pb_stable :
+  assert property (disable iff (!rst_n) pb_valid && !pb_ready |=> $stable(
+      {pb_slot, pb_gen, pb_beat, pb_data, pb_weight, pb_mode, pb_cause, pb_last}
+  ))
+  else report("a_pb_stable");
+
+  a_pb_known :
+  assert property (disable iff (!rst_n) pb_valid |-> !$isunknown(
+      {pb_slot, pb_gen, pb_beat, pb_weight, pb_mode, pb_cause, pb_last}
+  ))
+  else report("a_pb_known");
+
+  a_no_ready_before_init :
+  assert property (disable iff (!rst_n) !init_done |-> !rq_ready && !rb_ready)
+  else report("a_no_ready_before_init");
+
+  // RECORDS
+  a_pb_cause :
+  assert property (disable iff (!rst_n)
+                   pb_valid |-> pb_cause == 8'd0 || pb_cause == CAUSE_ROW_ERR || pb_cause == CAUSE_TIMEOUT)
+  else report("a_pb_cause");
+
+  a_flagged_last :
+  assert property (disable iff (!rst_n) pb_valid && pb_cause != 8'd0 |-> pb_last)
+  else report("a_flagged_last");
+
+  // QUEUES
+  a_ar_queue_push :
+  assert property (disable iff (!rst_n) alloc |-> ar_queue_ready)
+  else report("a_ar_queue_push");
+
+  a_entry_pop :
+  assert property (disable iff (!rst_n) alloc |-> free_entry_valid)
+  else report("a_entry_pop");
+
+  a_node_pop :
+  assert property (disable iff (!rst_n) alloc || append |-> free_node_valid)
+  else report("a_node_pop");
+
+  a_entry_push :
+  assert property (disable iff (!rst_n) free_entry_push |-> int'(free_entry_count) < NUM_READS)
+  else report("a_entry_push");
+
+  a_node_push :
+  assert property (disable iff (!rst_n) node_free_valid && !abort |-> int'(free_node_count) < NODE_COUNT)
+  else report("a_node_push");
+
+  a_timeout_push :
+  assert property (disable iff (!rst_n) expire_valid |-> int'(timeout_count) < NUM_READS)
+  else report("a_timeout_push");
+
+  a_timeout_pop :
+  assert property (disable iff (!rst_n) timeout_pop |-> timeout_valid)
+  else report("a_timeout_pop");
+
+  // ENTRY INVARIANTS
+  a_free_count :
+  assert property (disable iff (!rst_n) int'(free_entry_count) == NUM_READS - $countones(
+      entry_used
+  ))
+  else report("a_free_count");
+
+  a_alloc_free :
+  assert property (disable iff (!rst_n) alloc |-> !entry_used[target])
+  else report("a_alloc_free");
+
+  a_append_open :
+  assert property (disable iff (!rst_n) append |-> entry_open[target])
+  else report("a_append_open");
+
+  a_one_action :
+  assert property (disable iff (!rst_n) !(alloc && append))
+  else report("a_one_action");
+
+  a_beat_issued :
+  assert property (disable iff (!rst_n) rb_valid |-> entry_used[rb_index] && issued_reg[rb_index])
+  else report("a_beat_issued");
+
+  a_issue_live :
+  assert property (disable iff (!rst_n) ar_issue |-> entry_used[ar_queue_entry] && !entry_stale[ar_queue_entry])
+  else report("a_issue_live");
+
+  a_expire_outstanding :
+  assert property (disable iff (!rst_n) expire_valid |-> entry_outstanding[expire_entry])
+  else report("a_expire_outstanding");
+
+  a_timeout_pending :
+  assert property (disable iff (!rst_n) timeout_pop |-> pending_reg[timeout_entry])
+  else report("a_timeout_pending");
+
+  a_pending_held :
+  assert property (disable iff (!rst_n) int'(timeout_count) == $countones(pending_reg))
+  else report("a_pending_held");
+
+  a_abort_stales :
+  assert property (disable iff (!rst_n) abort |=> (entry_live | entry_expired) == '0)
+  else report("a_abort_stales");
+
+  // CREDIT RESERVE
+  a_entry_reserve :
+  assert property (disable iff (!rst_n) alloc && !s2_oldest |-> int'(free_entry_count) > RESERVE)
+  else report("a_entry_reserve");
+
+  a_node_reserve :
+  assert property (disable iff (!rst_n) (alloc || append) && !s2_oldest |-> int'(free_node_count) > RESERVE)
+  else report("a_node_reserve");
+
+  // IDLE
+  a_idle_empty :
+  assert property (disable iff (!rst_n) idle |-> $past(entry_used) == '0)
+  else report("a_idle_empty");
+
+  a_idle_nodes :
+  assert property (disable iff (!rst_n) idle |-> int'($past(free_node_count)) == NODE_COUNT)
+  else report("a_idle_nodes");
+
+endmodule
+
+// Key match stages.
+// The tracker's checkers share one file with its submodules' checkers.
+/* verilator lint_off DECLFILENAME */
+module vd_mshr_cam_sva #(
+    parameter int NUM_READS = 256
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 abort,
+    input logic                 s2_valid_reg,
+    input logic [NUM_READS-1:0] s2_match_reg,
+    input logic                 req_valid,
+    input logic                 req_pop,
+    input logic                 alloc,
+    input logic                 append
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  int failures = 0;
+
+  function automatic void report(string name);
+    failures++;
+    $error("%m: %s failed", name);
+  endfunction
+
+  a_one_match :
+  assert property (disable iff (!rst_n) s2_valid_reg |-> $onehot0(s2_match_reg))
+  else report("a_one_match");
+
+  a_pop_valid :
+  assert property (disable iff (!rst_n) req_pop |-> req_valid)
+  else report("a_pop_valid");
+
+  a_act_valid :
+  assert property (disable iff (!rst_n) alloc || append |-> s2_valid_reg && !abort)
+  else report("a_act_valid");
+
+endmodule
+
+// Fan-out walker stages.
+module vd_mshr_walk_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       abort,
+    input logic       pb_ready,
+    input logic       rb_valid,
+    input logic       rb_ready,
+    input logic       take_beat,
+    input logic       take_timeout,
+    input logic       job_valid_reg,
+    input logic       job_first_reg,
+    input logic [5:0] job_left_reg,
+    input logic       job_issue,
+    input logic       read_valid_reg,
+    input logic       out_ready
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  int failures = 0;
+
+  function automatic void report(string name);
+    failures++;
+    $error("%m: %s failed", name);
+  endfunction
+
+  a_beat_offered :
+  assert property (disable iff (!rst_n) take_beat |-> rb_valid && rb_ready)
+  else report("a_beat_offered");
+
+  a_one_source :
+  assert property (disable iff (!rst_n) !(take_beat && take_timeout))
+  else report("a_one_source");
+
+  a_left_range :
+  assert property (disable iff (!rst_n) job_valid_reg |-> job_left_reg != 6'd0 && job_left_reg <= 6'd32)
+  else report("a_left_range");
+
+  // A later node's address is the link in the read data still held by the read stage.
+  a_link_held :
+  assert property (disable iff (!rst_n) job_issue && !job_first_reg |-> read_valid_reg)
+  else report("a_link_held");
+
+  // An abort clears the stages at its edge. It goes in the antecedent, where it is sampled,
+  // because a registered abort has already fallen when the disable condition is read.
+  a_read_held :
+  assert property (disable iff (!rst_n) read_valid_reg && !out_ready && !abort |=> read_valid_reg)
+  else report("a_read_held");
+
+  // With the pool ready, a waiting walk reads a node at least every other cycle.
+  a_walk_progress :
+  assert property (disable iff (!rst_n) (job_valid_reg && pb_ready && !abort) [* 3] |-> job_issue)
+  else report("a_walk_progress");
+
+  a_rb_ready_no_x :
+  assert property (disable iff (!rst_n) !$isunknown({rb_ready, take_beat, take_timeout}))
+  else report("a_rb_ready_no_x");
+
+endmodule
+
+// Index queues: free entries, free nodes, expired entries.
+module vd_mshr_queue_sva #(
+    parameter int COUNT   = 64,
+    parameter int COUNT_W = 7
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               restart,
+    input logic               push,
+    input logic               pop,
+    input logic               head_valid,
+    input logic [COUNT_W-1:0] count,
+    input logic               fetch_reg,
+    input logic               buffer_in_ready
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  int failures = 0;
+
+  function automatic void report(string name);
+    failures++;
+    $error("%m: %s failed", name);
+  endfunction
+
+  a_count_range :
+  assert property (disable iff (!rst_n) int'(count) <= COUNT)
+  else report("a_count_range");
+
+  a_no_push_full :
+  assert property (disable iff (!rst_n) push && !restart |-> int'(count) < COUNT)
+  else report("a_no_push_full");
+
+  a_no_pop_empty :
+  assert property (disable iff (!rst_n) pop && !restart |-> head_valid)
+  else report("a_no_pop_empty");
+
+  a_head_counted :
+  assert property (disable iff (!rst_n) head_valid |-> count != '0)
+  else report("a_head_counted");
+
+  a_buffer_room :
+  assert property (disable iff (!rst_n) fetch_reg |-> buffer_in_ready)
+  else report("a_buffer_room");
+
+  a_known :
+  assert property (disable iff (!rst_n) !$isunknown({push, pop, head_valid}))
+  else report("a_known");
+
+endmodule
+
+bind vd_mshr vd_mshr_sva #(
+    .NUM_READS(NUM_READS),
+    .INDEX_W  (INDEX_W),
+    .ENTRY_CW (ENTRY_COUNT_W),
+    .NODE_CW  (NODE_COUNT_W)
+) u_mshr_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .abort            (abort),
+    .idle             (idle),
+    .init_done        (init_done),
+    .oldest_valid     (oldest_valid),
+    .oldest_slot      (oldest_slot),
+    .rq_ready         (rq_ready),
+    .ar_valid         (ar_valid),
+    .ar_ready         (ar_ready),
+    .ar_entry         (ar_entry),
+    .ar_addr          (ar_addr),
+    .ar_beats         (ar_beats),
+    .rb_valid         (rb_valid),
+    .rb_ready         (rb_ready),
+    .rb_index         (rb_index),
+    .pb_valid         (pb_valid),
+    .pb_ready         (pb_ready),
+    .pb_slot          (pb_slot),
+    .pb_gen           (pb_gen),
+    .pb_beat          (pb_beat),
+    .pb_data          (pb_data),
+    .pb_weight        (pb_weight),
+    .pb_mode          (pb_mode),
+    .pb_cause         (pb_cause),
+    .pb_last          (pb_last),
+    .alloc            (alloc),
+    .append           (append),
+    .target           (target),
+    .s2_slot          (s2_slot),
+    .ar_queue_ready   (ar_queue_ready),
+    .ar_issue         (ar_issue),
+    .ar_queue_entry   (ar_queue_entry),
+    .free_entry_valid (free_entry_valid),
+    .free_entry_count (free_entry_count),
+    .free_entry_push  (free_entry_push),
+    .free_node_valid  (free_node_valid),
+    .free_node_count  (free_node_count),
+    .node_free_valid  (node_free_valid),
+    .expire_valid     (expire_valid),
+    .expire_entry     (expire_entry),
+    .timeout_count    (timeout_count),
+    .timeout_valid    (timeout_valid),
+    .timeout_pop      (timeout_pop),
+    .timeout_entry    (timeout_entry),
+    .entry_open       (entry_open),
+    .entry_live       (entry_live),
+    .entry_expired    (entry_expired),
+    .entry_stale      (entry_stale),
+    .entry_outstanding(entry_outstanding),
+    .issued_reg       (issued_reg),
+    .pending_reg      (pending_reg)
+);
+
+bind vd_mshr_cam vd_mshr_cam_sva #(
+    .NUM_READS(NUM_READS)
+) u_cam_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .abort       (abort),
+    .s2_valid_reg(s2_valid_reg),
+    .s2_match_reg(s2_match_reg),
+    .req_valid   (req_valid),
+    .req_pop     (req_pop),
+    .alloc       (alloc),
+    .append      (append)
+);
+
+bind vd_mshr_walk vd_mshr_walk_sva u_walk_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .abort         (abort),
+    .pb_ready      (pb_ready),
+    .rb_valid      (rb_valid),
+    .rb_ready      (rb_ready),
+    .take_beat     (take_beat),
+    .take_timeout  (take_timeout),
+    .job_valid_reg (job_valid_reg),
+    .job_first_reg (job_first_reg),
+    .job_left_reg  (job_left_reg),
+    .job_issue     (job_issue),
+    .read_valid_reg(read_valid_reg),
+    .out_ready     (out_ready)
+);
+
+bind vd_mshr_queue vd_mshr_queue_sva #(
+    .COUNT  (COUNT),
+    .COUNT_W(COUNT_W)
+) u_queue_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .restart        (restart),
+    .push           (push),
+    .pop            (pop),
+    .head_valid     (head_valid),
+    .count          (count),
+    .fetch_reg      (fetch_reg),
+    .buffer_in_ready(buffer_in_ready)
+);
