@@ -1,0 +1,1472 @@
+`include "vd_defines.vh"
+
+module tb_mshr #(
+    parameter NUM_READS = 32
+);
+
+  localparam NUM_SLOTS = 64;
+  localparam MAX_FANOUT = `VD_MAX_FANOUT;
+  localparam RESERVE = `VD_CREDIT_RESERVE;
+  localparam INIT_LIMIT = NUM_READS + 8;
+  localparam ABORT_IDLE_LIMIT = 2000;
+  localparam WATCHDOG_CYCLES = 4_000_000;
+  localparam longint HOLD = 64'h7fff_ffff_ffff;
+  localparam [7:0] CAUSE_ROW_ERR = 8'(1 << `VD_CAUSE_ROW_ERR);
+  localparam [7:0] CAUSE_TIMEOUT = 8'(1 << `VD_CAUSE_ROW_TIMEOUT);
+  // Input buffer and stage 2 of the tracker hold requests beyond its nodes.
+  localparam PIPE_REQUESTS = 3;
+
+  // REQUEST STATES
+  localparam REQ_QUEUED = 0;
+  localparam REQ_ACCEPTED = 1;
+  localparam REQ_DONE = 2;
+  localparam REQ_ABORTED = 3;
+
+  localparam OUT_DATA = 1;
+  localparam OUT_ERR = 2;
+  localparam OUT_TIMEOUT = 3;
+
+  // DUT SIGNALS
+  reg          clk;
+  reg          rst_n;
+  reg          abort;
+  reg          abort_request;
+  wire         idle;
+  wire         init_done;
+  reg  [ 31:0] cfg_wdog_cycles;
+  reg          oldest_valid;
+  reg  [  5:0] oldest_slot;
+  reg          rq_valid;
+  wire         rq_ready;
+  reg  [  5:0] rq_slot;
+  reg  [  2:0] rq_gen;
+  reg          rq_bank;
+  reg  [  5:0] rq_table;
+  reg  [ 31:0] rq_row;
+  reg  [ 63:0] rq_addr;
+  reg  [  3:0] rq_beats;
+  reg  [  7:0] rq_weight;
+  reg  [  1:0] rq_mode;
+  wire         ar_valid;
+  wire         ar_ready;
+  wire [  7:0] ar_entry;
+  wire [ 63:0] ar_addr;
+  wire [  3:0] ar_beats;
+  wire         rb_valid;
+  wire         rb_ready;
+  wire [  7:0] rb_entry;
+  wire [  2:0] rb_beat;
+  wire [511:0] rb_data;
+  wire         rb_err;
+  wire         rb_last;
+  wire         row_hold;
+  wire         pb_valid;
+  reg          pb_ready;
+  wire [  5:0] pb_slot;
+  wire [  2:0] pb_gen;
+  wire [  2:0] pb_beat;
+  wire [511:0] pb_data;
+  wire [  7:0] pb_weight;
+  wire [  1:0] pb_mode;
+  wire [  7:0] pb_cause;
+  wire         pb_last;
+  wire         evt_merge;
+  wire         evt_expire;
+  wire         evt_row_ar;
+  wire         evt_row_beat;
+  wire [  7:0] m_axi_row_arid;
+  wire [ 63:0] m_axi_row_araddr;
+  wire [  7:0] m_axi_row_arlen;
+  wire [  2:0] m_axi_row_arsize;
+  wire [  1:0] m_axi_row_arburst;
+  wire         m_axi_row_arvalid;
+  reg          m_axi_row_arready;
+  reg  [  7:0] m_axi_row_rid;
+  reg  [511:0] m_axi_row_rdata;
+  reg  [  1:0] m_axi_row_rresp;
+  reg          m_axi_row_rlast;
+  reg          m_axi_row_rvalid;
+  wire         m_axi_row_rready;
+
+  vd_mshr #(
+      .NUM_READS(NUM_READS)
+  ) u_mshr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .abort          (abort),
+      .idle           (idle),
+      .init_done      (init_done),
+      .cfg_wdog_cycles(cfg_wdog_cycles),
+      .oldest_valid   (oldest_valid),
+      .oldest_slot    (oldest_slot),
+      .rq_valid       (rq_valid),
+      .rq_ready       (rq_ready),
+      .rq_slot        (rq_slot),
+      .rq_gen         (rq_gen),
+      .rq_bank        (rq_bank),
+      .rq_table       (rq_table),
+      .rq_row         (rq_row),
+      .rq_addr        (rq_addr),
+      .rq_beats       (rq_beats),
+      .rq_weight      (rq_weight),
+      .rq_mode        (rq_mode),
+      .ar_valid       (ar_valid),
+      .ar_ready       (ar_ready),
+      .ar_entry       (ar_entry),
+      .ar_addr        (ar_addr),
+      .ar_beats       (ar_beats),
+      .rb_valid       (rb_valid),
+      .rb_ready       (rb_ready),
+      .rb_entry       (rb_entry),
+      .rb_beat        (rb_beat),
+      .rb_data        (rb_data),
+      .rb_err         (rb_err),
+      .rb_last        (rb_last),
+      .row_hold       (row_hold),
+      .pb_valid       (pb_valid),
+      .pb_ready       (pb_ready),
+      .pb_slot        (pb_slot),
+      .pb_gen         (pb_gen),
+      .pb_beat        (pb_beat),
+      .pb_data        (pb_data),
+      .pb_weight      (pb_weight),
+      .pb_mode        (pb_mode),
+      .pb_cause       (pb_cause),
+      .pb_last        (pb_last),
+      .evt_merge      (evt_merge),
+      .evt_expire     (evt_expire)
+  );
+
+  vd_axi_rd #(
+      .NUM_READS(NUM_READS)
+  ) u_axi_rd (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ar_valid         (ar_valid),
+      .ar_ready         (ar_ready),
+      .ar_entry         (ar_entry),
+      .ar_addr          (ar_addr),
+      .ar_beats         (ar_beats),
+      .rb_valid         (rb_valid),
+      .rb_ready         (rb_ready),
+      .rb_entry         (rb_entry),
+      .rb_beat          (rb_beat),
+      .rb_data          (rb_data),
+      .rb_err           (rb_err),
+      .rb_last          (rb_last),
+      .row_hold         (row_hold),
+      .evt_row_ar       (evt_row_ar),
+      .evt_row_beat     (evt_row_beat),
+      .m_axi_row_arid   (m_axi_row_arid),
+      .m_axi_row_araddr (m_axi_row_araddr),
+      .m_axi_row_arlen  (m_axi_row_arlen),
+      .m_axi_row_arsize (m_axi_row_arsize),
+      .m_axi_row_arburst(m_axi_row_arburst),
+      .m_axi_row_arvalid(m_axi_row_arvalid),
+      .m_axi_row_arready(m_axi_row_arready),
+      .m_axi_row_rid    (m_axi_row_rid),
+      .m_axi_row_rdata  (m_axi_row_rdata),
+      .m_axi_row_rresp  (m_axi_row_rresp),
+      .m_axi_row_rlast  (m_axi_row_rlast),
+      .m_axi_row_rvalid (m_axi_row_rvalid),
+      .m_axi_row_rready (m_axi_row_rready)
+  );
+
+  // MODEL OBJECTS
+  class row_c;
+    int        index;
+    bit        bank;
+    bit [ 5:0] table_id;
+    bit [31:0] row;
+    bit [63:0] addr;
+    int        beats;
+  endclass
+
+  class read_c;
+    int           serial;
+    row_c         row;
+    int           id;
+    longint       ar_cycle;
+    longint       ar_counted;
+    longint       latency;
+    int           bus_beats;
+    int           rb_beats;
+    bit           err             [8];
+    bit     [1:0] resp            [8];
+    bit           bad;
+    int           first_err;
+    bit           bus_done;
+    longint       last_bus_cycle;
+    longint       first_rb_cycle;
+    longint       last_rb_cycle;
+    longint       last_rb_counted;
+    bit           rb_done;
+    int           served;
+  endclass
+
+  class burst_c;
+    read_c  rd;
+    int     first_beat;
+    int     beats;
+    int     sent;
+    longint ready_cycle;
+  endclass
+
+  class bag_c;
+    int           number;
+    bit     [5:0] slot;
+    int           size;
+    int           done;
+    longint       oldest_since;
+  endclass
+
+  class request_c;
+    int           id;
+    bag_c         bag;
+    bit     [5:0] slot;
+    bit     [2:0] gen;
+    row_c         row;
+    bit     [7:0] weight;
+    bit     [1:0] mode;
+    longint       accept_cycle;
+    int           state;
+    int           next_beat;
+    int           serial;
+    int           outcome;
+  endclass
+
+  // MODEL STATE
+  row_c           rows                  [        $];
+  row_c           row_by_addr           [longint];
+  read_c          reads                 [int];
+  read_c          reads_of_row          [int]       [$];
+  burst_c         bursts                [NUM_READS] [$];
+  read_c          rb_side               [NUM_READS] [$];
+  read_c          split_open            [NUM_READS];
+  bit             hold_rows             [int];
+  bit             bad_rows              [int];
+  request_c       tokens                [int];
+  request_c       send_q                [        $];
+  bag_c           bags                  [        $];
+  bit             slot_busy             [NUM_SLOTS];
+  row_c           hot                   [        $];
+
+  int             errors;
+  int             checks;
+  longint         cycle;
+  longint         counted;
+  int             next_serial;
+  int             next_request;
+  int             next_bag;
+  bit       [2:0] gen;
+
+  // KNOBS
+  int             ar_ready_pct;
+  int             r_gap_pct;
+  int             lat_min;
+  int             lat_max;
+  int             late_pct;
+  int             late_min;
+  int             late_max;
+  int             err_read_pct;
+  bit             freeze;
+  int             pb_ready_pct;
+  int             rq_pct;
+  int             hot_pct;
+  int             split_pct;
+  int             beats_max;
+  int             abort_per_mille;
+  bit             bound_check;
+  bit             strict_abort;
+  bit             oldest_override;
+  bit       [5:0] oldest_override_slot;
+  bit             oldest_override_valid;
+
+  // COUNTERS
+  int             merges;
+  int             live_requests;
+  int             live_reads;
+  int             live_history          [        2];
+  int             reads_history         [        2];
+  int             expiries;
+  int             row_reads;
+  int             accepted;
+  int             outcomes              [        4];
+  int             aborts;
+  int             leaks;
+  longint         abort_cycle;
+  int             reads_after_abort;
+  int             max_fanout_seen;
+  int             bound_checks;
+  longint         last_bus_beat_cycle;
+
+  // race coverage
+  int             cov_first_beat_race;
+  int             cov_expiry_merge;
+  int             cov_abort_merge;
+  int             cov_expiry_race;
+  int             cov_fanout_close;
+  int             cov_entry_reserve;
+  int             cov_node_reserve;
+  int             cov_split;
+  int             cov_stale_drop;
+  int             cov_abort_stalled;
+
+  // memory driver state
+  bit             r_presenting;
+  int             r_id;
+  bit             rq_taken;
+
+  // CLOCK AND WATCHDOG
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+  // HELPERS
+  function automatic void fail(string message);
+    errors++;
+    $error("%0d: %s", cycle, message);
+  endfunction
+
+  function automatic bit [63:0] mix64(bit [63:0] value);
+    bit [63:0] z;
+    z = value + 64'h9E37_79B9_7F4A_7C15;
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  // Every read returns its own version of the row, so a record names the read that served it.
+  function automatic bit [511:0] beat_data(int serial, int beat, bit [63:0] addr);
+    bit [511:0] data;
+    bit [ 63:0] seed;
+    seed = mix64(addr ^ {32'(serial), 32'(beat)});
+    for (int word = 2; word < 8; word++) begin
+      seed = mix64(seed);
+      data[word*64+:64] = seed;
+    end
+    data[31:0]   = serial;
+    data[63:32]  = beat;
+    data[127:64] = addr;
+    return data;
+  endfunction
+
+  function automatic int token_of(bit [2:0] token_gen, bit [5:0] slot, bit [7:0] weight);
+    return int'({token_gen, slot, weight});
+  endfunction
+
+  function automatic longint upper_age();
+    longint step;
+    step = (longint'(cfg_wdog_cycles) + 7) / 8;
+    return 9 * step + longint'(NUM_READS) + 4;
+  endfunction
+
+  function automatic row_c new_row(int beats, bit crossing);
+    row_c   row;
+    longint offset;
+    row          = new();
+    row.index    = rows.size();
+    row.bank     = 1'($urandom_range(1, 0));
+    row.table_id = 6'($urandom_range(63, 0));
+    row.row      = row.index * 7 + 3;
+    row.beats    = beats;
+    if (crossing && beats > 1) begin
+      offset = 4096 - 64 * $urandom_range(beats - 1, 1);
+    end else begin
+      offset = 64 * $urandom_range(64 - beats, 0);
+    end
+    row.addr = 64'h0000_0040_0000_0000 + 64'(row.index) * 64'h2000 + 64'(offset);
+    rows.push_back(row);
+    row_by_addr[row.addr] = row;
+    return row;
+  endfunction
+
+  function automatic row_c pick_row();
+    int beats;
+    if (hot.size() > 0 && $urandom_range(99, 0) < hot_pct) begin
+      return hot[$urandom_range(hot.size()-1, 0)];
+    end
+    beats = $urandom_range(beats_max, 1);
+    return new_row(beats, $urandom_range(99, 0) < split_pct);
+  endfunction
+
+  function automatic int free_slot();
+    int start;
+    start = $urandom_range(NUM_SLOTS - 1, 0);
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      if (!slot_busy[(start+i)%NUM_SLOTS]) return (start + i) % NUM_SLOTS;
+    end
+    return -1;
+  endfunction
+
+  // Queue one bag whose items ask for the given rows, in bag order.
+  function automatic bag_c add_bag(int slot, row_c item_rows[$]);
+    bag_c           bag;
+    request_c       request;
+    bit       [1:0] mode;
+    if (slot < 0) $fatal(1, "no free slot for a bag");
+    bag        = new();
+    bag.number = next_bag++;
+    bag.slot   = 6'(slot);
+    bag.size   = item_rows.size();
+    bag.done   = 0;
+    if (bags.size() == 0) bag.oldest_since = cycle;
+    else bag.oldest_since = HOLD;
+    mode            = 2'($urandom_range(3, 0));
+    slot_busy[slot] = 1;
+    bags.push_back(bag);
+    foreach (item_rows[i]) begin
+      request                                = new();
+      request.id                             = next_request++;
+      request.bag                            = bag;
+      request.slot                           = 6'(slot);
+      request.gen                            = gen;
+      request.row                            = item_rows[i];
+      request.weight                         = 8'(i);
+      request.mode                           = mode;
+      request.state                          = REQ_QUEUED;
+      request.serial                         = 0;
+      request.next_beat                      = 0;
+      request.outcome                        = 0;
+      tokens[token_of(gen, 6'(slot), 8'(i))] = request;
+      send_q.push_back(request);
+    end
+    return bag;
+  endfunction
+
+  function automatic int open_requests();
+    return send_q.size() + live_requests;
+  endfunction
+
+  function automatic int reads_in_flight();
+    return live_reads;
+  endfunction
+
+  // MEMORY: AR SIDE
+  task automatic take_ar();
+    int     id;
+    int     beats;
+    read_c  rd;
+    burst_c burst;
+    row_c   row;
+    id    = int'(m_axi_row_arid);
+    beats = int'(m_axi_row_arlen) + 1;
+    checks++;
+    if (id >= NUM_READS) begin
+      fail($sformatf("ARID %0d beyond the entries", id));
+      return;
+    end
+    if (m_axi_row_arsize != 3'd6 || m_axi_row_arburst != 2'b01 || m_axi_row_araddr[5:0] != 0)
+      fail("AR size, burst or alignment wrong");
+    if (m_axi_row_arlen > 7) fail("AR longer than a row");
+    if ((m_axi_row_araddr & 64'hfff) + 64 * beats > 4096) fail("burst crosses 4 KB");
+
+    burst = new();
+    if (split_open[id] != null) begin
+      rd = split_open[id];
+      split_open[id] = null;
+      burst.first_beat = rd.row.beats - beats;
+      if (m_axi_row_araddr != ((rd.row.addr | 64'hfff) + 1) ||
+          64'(burst.first_beat) != ((rd.row.addr | 64'hfff) + 1 - rd.row.addr) / 64)
+        fail($sformatf("second half of ID %0d at %h does not continue its row", id, m_axi_row_araddr
+             ));
+    end else begin
+      if (bursts[id].size() != 0) fail($sformatf("ID %0d reused with beats outstanding", id));
+      if (!row_by_addr.exists(m_axi_row_araddr)) begin
+        fail($sformatf("AR for unknown address %h", m_axi_row_araddr));
+        return;
+      end
+      row               = row_by_addr[m_axi_row_araddr];
+      rd                = new();
+      rd.serial         = next_serial++;
+      rd.row            = row;
+      rd.id             = id;
+      rd.ar_cycle       = cycle;
+      rd.ar_counted     = counted;
+      rd.first_err      = 8;
+      rd.first_rb_cycle = -1;
+      rd.last_rb_cycle  = -1;
+      for (int beat = 0; beat < 8; beat++) begin
+        rd.err[beat]  = 0;
+        rd.resp[beat] = 2'b00;
+      end
+      if (bad_rows.exists(row.index) || $urandom_range(99, 0) < err_read_pct) begin
+        int beat;
+        beat          = $urandom_range(row.beats - 1, 0);
+        rd.err[beat]  = 1;
+        rd.resp[beat] = ($urandom_range(1, 0) != 0) ? 2'b10 : 2'b11;
+        rd.bad        = 1;
+        rd.first_err  = beat;
+        if (row.beats > 1 && $urandom_range(1, 0) != 0) begin
+          beat          = $urandom_range(row.beats - 1, 0);
+          rd.err[beat]  = 1;
+          rd.resp[beat] = 2'b10;
+          if (beat < rd.first_err) rd.first_err = beat;
+        end
+      end else if (row.beats > 1 && $urandom_range(9, 0) == 0) begin
+        rd.resp[$urandom_range(row.beats-1, 0)] = 2'b01;  // EXOKAY is no error
+      end
+      if (hold_rows.exists(row.index)) rd.latency = HOLD;
+      else if ($urandom_range(99, 0) < late_pct)
+        rd.latency = longint'($urandom_range(late_max, late_min));
+      else rd.latency = longint'($urandom_range(lat_max, lat_min));
+      reads[rd.serial] = rd;
+      reads_of_row[row.index].push_back(rd);
+      rb_side[id].push_back(rd);
+      if (abort_cycle >= 0 && cycle > abort_cycle) reads_after_abort++;
+      row_reads++;
+      live_reads++;
+      burst.first_beat = 0;
+      if (beats < row.beats) begin
+        cov_split++;
+        if (m_axi_row_araddr + 64 * beats != ((row.addr | 64'hfff) + 1))
+          fail("short burst does not end at the 4 KB boundary");
+        split_open[id] = rd;
+      end else if (beats != row.beats) begin
+        fail($sformatf("AR of %0d beats for a row of %0d", beats, row.beats));
+      end
+    end
+    burst.rd    = rd;
+    burst.beats = beats;
+    burst.sent  = 0;
+    burst.ready_cycle = (rd.latency == HOLD) ? HOLD : cycle + rd.latency;
+    bursts[id].push_back(burst);
+  endtask
+
+  // Hand a held read's bursts a release cycle.
+  function automatic void release_read(read_c rd, longint when);
+    rd.latency = when - rd.ar_cycle;
+    for (int i = 0; i < bursts[rd.id].size(); i++) begin
+      if (bursts[rd.id][i].rd == rd) bursts[rd.id][i].ready_cycle = when;
+    end
+  endfunction
+
+  function automatic int row_reads_of(row_c row);
+    if (!reads_of_row.exists(row.index)) return 0;
+    return reads_of_row[row.index].size();
+  endfunction
+
+  // MEMORY: R SIDE
+  task automatic take_r();
+    burst_c burst;
+    read_c  rd;
+    burst = bursts[r_id][0];
+    rd    = burst.rd;
+    burst.sent++;
+    rd.bus_beats++;
+    last_bus_beat_cycle = cycle;
+    if (burst.sent == burst.beats) void'(bursts[r_id].pop_front());
+    if (rd.bus_beats == rd.row.beats) begin
+      rd.bus_done       = 1;
+      rd.last_bus_cycle = cycle;
+    end
+    r_presenting = 0;
+  endtask
+
+  task automatic drive_r();
+    int     ready_ids[$];
+    int     id;
+    int     beat;
+    burst_c burst;
+    if (r_presenting) return;
+    m_axi_row_rvalid = 0;
+    if (freeze || $urandom_range(99, 0) < r_gap_pct) return;
+    for (int i = 0; i < NUM_READS; i++) begin
+      if (bursts[i].size() != 0 && bursts[i][0].ready_cycle <= cycle) ready_ids.push_back(i);
+    end
+    if (ready_ids.size() == 0) return;
+    id    = ready_ids[$urandom_range(ready_ids.size() - 1, 0)];
+    burst = bursts[id][0];
+    beat  = burst.first_beat + burst.sent;
+    m_axi_row_rvalid = 1;
+    m_axi_row_rid = 8'(id);
+    m_axi_row_rdata = beat_data(burst.rd.serial, beat, burst.rd.row.addr);
+    if (burst.rd.err[beat]) m_axi_row_rdata = ~m_axi_row_rdata;
+    m_axi_row_rresp = burst.rd.resp[beat];
+    m_axi_row_rlast = (burst.sent == burst.beats - 1);
+    r_presenting = 1;
+    r_id = id;
+  endtask
+
+  // BEATS INTO THE TRACKER
+  task automatic take_rb();
+    int            id;
+    int            beat;
+    read_c         rd;
+    bit    [511:0] expected;
+    id = int'(rb_entry);
+    checks++;
+    if (id >= NUM_READS || rb_side[id].size() == 0) begin
+      fail($sformatf("beat for entry %0d with no read outstanding", id));
+      return;
+    end
+    rd   = rb_side[id][0];
+    beat = rd.rb_beats;
+    if (beat >= rd.bus_beats) fail("beat reached the tracker before the bus took it");
+    expected = beat_data(rd.serial, beat, rd.row.addr);
+    if (rd.err[beat]) expected = ~expected;
+    if (rb_beat != 3'(beat) || rb_data != expected || rb_err != rd.err[beat] ||
+        rb_last != (beat == rd.row.beats - 1))
+      fail($sformatf("read master routed beat %0d of read %0d wrongly", beat, rd.serial));
+    if (beat == 0) rd.first_rb_cycle = cycle;
+    rd.rb_beats++;
+    if (rd.rb_beats == rd.row.beats) begin
+      rd.rb_done         = 1;
+      rd.last_rb_cycle   = cycle;
+      rd.last_rb_counted = counted;
+      live_reads--;
+      void'(rb_side[id].pop_front());
+    end
+  endtask
+
+  // RECORDS FROM THE WALKER
+  function automatic bit may_serve(read_c rd, request_c request);
+    return rd.first_rb_cycle < 0 || rd.first_rb_cycle > request.accept_cycle;
+  endfunction
+
+  function automatic void finish(request_c request, int outcome);
+    request.state   = REQ_DONE;
+    request.outcome = outcome;
+    live_requests--;
+    outcomes[outcome]++;
+    request.bag.done++;
+  endfunction
+
+  task automatic take_pb();
+    int       key;
+    request_c request;
+    read_c    rd;
+    bit       found;
+    checks++;
+    key = token_of(pb_gen, pb_slot, pb_weight);
+    if (!tokens.exists(key)) begin
+      fail($sformatf(
+           "record for slot %0d weight %0d gen %0d matches no request", pb_slot, pb_weight, pb_gen
+           ));
+      return;
+    end
+    request = tokens[key];
+    if (request.state == REQ_ABORTED) begin
+      leaks++;
+      if (strict_abort || leaks > 2)
+        fail($sformatf("record delivered for request %0d after the abort", request.id));
+      return;
+    end
+    if (request.state != REQ_ACCEPTED) begin
+      fail($sformatf("record for request %0d in state %0d", request.id, request.state));
+      return;
+    end
+    if (pb_mode != request.mode) fail("record carries another mode");
+
+    if (pb_cause == 8'd0) begin
+      if (!reads.exists(int'(pb_data[31:0]))) begin
+        fail($sformatf("data record for request %0d from no read", request.id));
+        return;
+      end
+      rd = reads[pb_data[31:0]];
+      if (rd.row != request.row) fail($sformatf("request %0d got another row", request.id));
+      if (pb_beat != 3'(request.next_beat))
+        fail($sformatf(
+             "request %0d got beat %0d, expected %0d", request.id, pb_beat, request.next_beat));
+      if (pb_data != beat_data(rd.serial, int'(pb_beat), rd.row.addr))
+        fail($sformatf("request %0d beat %0d data wrong", request.id, pb_beat));
+      if (int'(pb_beat) >= rd.first_err) fail("beat at or after an error beat delivered as data");
+      if (!may_serve(rd, request))
+        fail($sformatf(
+             "request %0d merged into read %0d after its first beat", request.id, rd.serial));
+      if (request.serial == 0) begin
+        request.serial = rd.serial;
+        rd.served++;
+        if (rd.served > max_fanout_seen) max_fanout_seen = rd.served;
+        if (rd.served > MAX_FANOUT) fail($sformatf("read %0d serves more than 32", rd.serial));
+      end else if (request.serial != rd.serial) begin
+        fail($sformatf("request %0d got beats of two reads", request.id));
+      end
+      request.next_beat++;
+      if (pb_last) begin
+        if (request.next_beat != rd.row.beats) fail("data outcome before the row's last beat");
+        if (rd.bad) fail($sformatf("poisoned read %0d delivered as data", rd.serial));
+        if (!rd.rb_done) fail("data outcome before the read's last beat");
+        else if (cfg_wdog_cycles != 0 && rd.last_rb_counted - rd.ar_counted > upper_age())
+          fail($sformatf("read %0d delivered data after it must have expired", rd.serial));
+        if (bound_check && request.bag.oldest_since <= rd.last_bus_cycle) begin
+          bound_checks++;
+          if (cycle - rd.last_bus_cycle > MAX_FANOUT * rd.row.beats + 64)
+            fail($sformatf(
+                 "oldest bag's outcome %0d cycles after the last beat", cycle - rd.last_bus_cycle));
+        end
+        finish(request, OUT_DATA);
+      end else if (request.next_beat >= rd.row.beats) begin
+        fail("last beat without pb_last");
+      end
+    end else if (pb_cause == CAUSE_ROW_ERR) begin
+      if (!pb_last) fail("flagged record without pb_last");
+      found = 0;
+      if (request.serial != 0) begin
+        rd    = reads[request.serial];
+        found = rd.bad && rd.rb_done;
+      end else begin
+        for (int i = 0; i < row_reads_of(request.row); i++) begin
+          rd = reads_of_row[request.row.index][i];
+          if (rd.bad && rd.rb_done && may_serve(
+                  rd, request
+              ) && (cfg_wdog_cycles == 0 || rd.last_rb_counted - rd.ar_counted <= upper_age()))
+            found = 1;
+        end
+      end
+      if (!found) fail($sformatf("ROW_ERR for request %0d with no poisoned read", request.id));
+      finish(request, OUT_ERR);
+    end else if (pb_cause == CAUSE_TIMEOUT) begin
+      if (!pb_last) fail("timeout record without pb_last");
+      found = 0;
+      if (cfg_wdog_cycles == 0) begin
+        fail("timeout with the watchdog off");
+      end else if (request.serial != 0) begin
+        rd    = reads[request.serial];
+        found = counted - rd.ar_counted >= longint'(cfg_wdog_cycles);
+      end else begin
+        for (int i = 0; i < row_reads_of(request.row); i++) begin
+          rd = reads_of_row[request.row.index][i];
+          if (may_serve(rd, request) && counted - rd.ar_counted >= longint'(cfg_wdog_cycles))
+            found = 1;
+        end
+      end
+      if (!found) fail($sformatf("ROW_TIMEOUT for request %0d before the watchdog", request.id));
+      finish(request, OUT_TIMEOUT);
+    end else begin
+      fail($sformatf("record with cause %h", pb_cause));
+    end
+  endtask
+
+  // ABORT
+  task automatic take_abort();
+    foreach (tokens[key]) begin
+      if (tokens[key].state == REQ_ACCEPTED || tokens[key].state == REQ_QUEUED) begin
+        tokens[key].state = REQ_ABORTED;
+      end
+    end
+    send_q.delete();
+    bags.delete();
+    live_requests = 0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) slot_busy[slot] = 0;
+    gen++;
+    aborts++;
+    leaks             = 0;
+    abort_cycle       = cycle;
+    reads_after_abort = 0;
+  endtask
+
+  always @(posedge clk) begin
+    abort <= rst_n && abort_request;
+  end
+
+  // MONITOR
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (!row_hold) counted++;
+
+      // idle is registered, so it reflects the state left by the edge before the last one
+      checks++;
+      if (idle && (reads_history[1] != 0 || live_history[1] != 0))
+        fail("idle with work outstanding");
+      live_history[1]  = live_history[0];
+      reads_history[1] = reads_history[0];
+
+      if (row_hold !== (m_axi_row_rvalid && !m_axi_row_rready)) fail("row_hold wrong");
+
+      // records first: one accepted in the abort cycle is a normal outcome
+      if (pb_valid && pb_ready) take_pb();
+      if (m_axi_row_arvalid && m_axi_row_arready) take_ar();
+      if (m_axi_row_rvalid && m_axi_row_rready) take_r();
+      if (rb_valid && rb_ready) take_rb();
+      if (rq_valid && rq_ready) begin
+        send_q[0].state        = REQ_ACCEPTED;
+        send_q[0].accept_cycle = cycle;
+        void'(send_q.pop_front());
+        accepted++;
+        live_requests++;
+        rq_taken = 1;
+      end
+      if (evt_merge) merges++;
+      if (evt_expire) expiries++;
+      if (evt_row_ar !== (m_axi_row_arvalid && m_axi_row_arready)) fail("evt_row_ar wrong");
+      if (evt_row_beat !== (m_axi_row_rvalid && m_axi_row_rready)) fail("evt_row_beat wrong");
+      if (abort) take_abort();
+
+      live_history[0]  = live_requests;
+      reads_history[0] = live_reads;
+
+      // white-box race coverage, counted only
+      if (u_mshr.u_cam.s2_valid_reg && u_mshr.u_cam.still_open && u_mshr.u_cam.closing)
+        cov_first_beat_race++;
+      if (u_mshr.append && u_mshr.expire_valid && u_mshr.target == u_mshr.expire_entry)
+        cov_expiry_merge++;
+      if (abort && u_mshr.u_cam.s2_valid_reg && u_mshr.u_cam.hit) cov_abort_merge++;
+      if (abort && u_mshr.u_walk.read_valid_reg && !u_mshr.u_walk.out_ready) cov_abort_stalled++;
+      if (u_mshr.u_expire.enable_reg && u_mshr.u_expire.due && u_mshr.u_expire.racing)
+        cov_expiry_race++;
+      if (u_mshr.append && u_mshr.fanout_reg[u_mshr.target] == MAX_FANOUT - 1) cov_fanout_close++;
+      if (u_mshr.u_cam.s2_valid_reg && !u_mshr.u_cam.is_oldest && !u_mshr.u_cam.hit &&
+          u_mshr.free_entry_count <= RESERVE && u_mshr.free_entry_count != 0)
+        cov_entry_reserve++;
+      if (u_mshr.u_cam.s2_valid_reg && !u_mshr.u_cam.is_oldest && u_mshr.u_cam.hit &&
+          u_mshr.free_node_count <= RESERVE && u_mshr.free_node_count != 0)
+        cov_node_reserve++;
+      if (u_mshr.ar_drop) cov_stale_drop++;
+    end
+  end
+
+  // DRIVERS
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      m_axi_row_arready = 0;
+      m_axi_row_rvalid  = 0;
+      rq_valid          = 0;
+      pb_ready          = 0;
+      r_presenting      = 0;
+      rq_taken          = 0;
+    end else begin
+      m_axi_row_arready = $urandom_range(99, 0) < ar_ready_pct;
+      drive_r();
+      pb_ready = $urandom_range(99, 0) < pb_ready_pct;
+
+      if (!rq_valid || rq_taken) begin
+        rq_valid = 0;
+        if (send_q.size() != 0 && $urandom_range(99, 0) < rq_pct) begin
+          rq_valid  = 1;
+          rq_slot   = send_q[0].slot;
+          rq_gen    = send_q[0].gen;
+          rq_bank   = send_q[0].row.bank;
+          rq_table  = send_q[0].row.table_id;
+          rq_row    = send_q[0].row.row;
+          rq_addr   = send_q[0].row.addr;
+          rq_beats  = 4'(send_q[0].row.beats);
+          rq_weight = send_q[0].weight;
+          rq_mode   = send_q[0].mode;
+        end
+      end
+      if (send_q.size() == 0) rq_valid = 0;
+      rq_taken = 0;
+
+      // bags retire in order once every item has its outcome
+      while (bags.size() != 0 && bags[0].done == bags[0].size) begin
+        slot_busy[bags[0].slot] = 0;
+        void'(bags.pop_front());
+        if (bags.size() != 0) bags[0].oldest_since = cycle;
+      end
+      if (oldest_override) begin
+        oldest_valid = oldest_override_valid;
+        oldest_slot  = oldest_override_slot;
+      end else begin
+        oldest_valid = bags.size() != 0;
+        oldest_slot  = (bags.size() != 0) ? bags[0].slot : 6'($urandom_range(63, 0));
+      end
+    end
+  end
+
+  // SEQUENCES
+  task automatic set_defaults();
+    ar_ready_pct    = 80;
+    r_gap_pct       = 10;
+    lat_min         = 10;
+    lat_max         = 60;
+    late_pct        = 0;
+    late_min        = 0;
+    late_max        = 0;
+    err_read_pct    = 0;
+    freeze          = 0;
+    pb_ready_pct    = 85;
+    rq_pct          = 80;
+    hot_pct         = 30;
+    split_pct       = 20;
+    beats_max       = 4;
+    abort_per_mille = 0;
+    bound_check     = 0;
+    strict_abort    = 0;
+    oldest_override = 0;
+  endtask
+
+  // Sequences act between the monitor at the rising edge and the drivers at the falling edge.
+  task automatic step();
+    @(posedge clk);
+    #2;
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) step();
+  endtask
+
+  // The abort comes from a register, as it does from the command processor.
+  task automatic pulse_abort();
+    abort_request = 1;
+    step();
+    abort_request = 0;
+    step();
+  endtask
+
+  // Wait until every live request has its outcome, every read has drained and the tracker is idle.
+  task automatic drain(string phase);
+    longint start;
+    start = cycle;
+    while (open_requests() != 0 || reads_in_flight() != 0 || bags.size() != 0) begin
+      step();
+      if (cycle - start > 400_000) begin
+        fail($sformatf(
+             "%s: did not drain (%0d open, %0d reads)", phase, open_requests(), reads_in_flight()));
+        return;
+      end
+    end
+    start = cycle;
+    while (!idle) begin
+      step();
+      if (cycle - start > 100) begin
+        fail($sformatf("%s: not idle after draining", phase));
+        return;
+      end
+    end
+  endtask
+
+  // After an abort: wait for idle within the bound once the last response is in, then forget
+  // the aborted requests.
+  task automatic settle_abort(string phase);
+    longint start;
+    start = cycle;
+    while (!idle) begin
+      step();
+      if (reads_in_flight() == 0 && cycle - last_bus_beat_cycle > ABORT_IDLE_LIMIT) begin
+        fail($sformatf("%s: not idle %0d cycles after the last response", phase, ABORT_IDLE_LIMIT));
+        return;
+      end
+      if (cycle - start > 400_000) begin
+        fail($sformatf("%s: never idle after the abort", phase));
+        return;
+      end
+    end
+    if (reads_after_abort > 1)
+      fail($sformatf("%s: %0d row reads after the abort", phase, reads_after_abort));
+    begin
+      int stale_keys[$];
+      foreach (tokens[key]) begin
+        if (tokens[key].state == REQ_ABORTED) stale_keys.push_back(key);
+      end
+      foreach (stale_keys[i]) tokens.delete(stale_keys[i]);
+    end
+    abort_cycle = -1;
+  endtask
+
+  // Random bags until the given number is issued, with aborts at the abort rate.
+  task automatic run_bags(string phase, int count, int items_max);
+    int   slot;
+    row_c item_rows      [$];
+    int   items;
+    int   merges_start;
+    int   reads_start;
+    int   accepted_start;
+    int   aborts_start;
+    merges_start   = merges;
+    reads_start    = row_reads;
+    accepted_start = accepted;
+    aborts_start   = aborts;
+    for (int bag = 0; bag < count; bag++) begin
+      slot = -1;
+      while (slot < 0 || open_requests() > 6 * NUM_READS) begin
+        step();
+        slot = free_slot();
+        if (abort_per_mille != 0 && $urandom_range(999, 0) < abort_per_mille) begin
+          pulse_abort();
+          settle_abort(phase);
+        end
+      end
+      items = $urandom_range(items_max, 1);
+      item_rows.delete();
+      for (int i = 0; i < items; i++) item_rows.push_back(pick_row());
+      void'(add_bag(slot, item_rows));
+    end
+    drain(phase);
+    if (aborts == aborts_start) begin
+      checks++;
+      if (merges - merges_start != (accepted - accepted_start) - (row_reads - reads_start))
+        fail($sformatf(
+             "%s: %0d merges counted for %0d requests and %0d reads",
+             phase,
+             merges - merges_start,
+             accepted - accepted_start,
+             row_reads - reads_start
+             ));
+    end
+    $display("%s: %0d requests, %0d reads, %0d merges, outcomes %0d/%0d/%0d, aborts %0d", phase,
+             accepted - accepted_start, row_reads - reads_start, merges - merges_start,
+             outcomes[OUT_DATA], outcomes[OUT_ERR], outcomes[OUT_TIMEOUT], aborts - aborts_start);
+  endtask
+
+  // Wait for the AR of a held row and return its read.
+  task automatic wait_read(row_c row, int count, output read_c rd);
+    longint start;
+    start = cycle;
+    while (row_reads_of(
+        row
+    ) < count) begin
+      step();
+      if (cycle - start > 10_000) begin
+        fail("held read never issued");
+        rd = null;
+        return;
+      end
+    end
+    rd = reads_of_row[row.index][count-1];
+  endtask
+
+  task automatic wait_accepted(int limit);
+    longint start;
+    start = cycle;
+    while (send_q.size() != 0 && cycle - start < longint'(limit)) step();
+  endtask
+
+  function automatic void release_row(row_c row, longint when);
+    hold_rows.delete(row.index);
+    for (int i = 0; i < row_reads_of(row); i++) begin
+      if (reads_of_row[row.index][i].latency == HOLD)
+        release_read(reads_of_row[row.index][i], when);
+    end
+  endfunction
+
+  // DIRECTED CASES
+  task automatic directed_fanout();
+    row_c row;
+    row_c one[$];
+    int first_read;
+    set_defaults();
+    pb_ready_pct = 100;
+    row = new_row(2, 0);
+    hold_rows[row.index] = 1;
+    one.push_back(row);
+    first_read = row_reads_of(row);
+    for (int slot = 0; slot < NUM_SLOTS; slot++) void'(add_bag(slot, one));
+    // a small tracker runs out of unreserved nodes before taking all 64
+    wait_accepted(1000);
+    wait_cycles(50);
+    release_row(row, cycle + 5);
+    drain("fanout");
+    checks++;
+    if (NUM_READS >= 36 && row_reads_of(row) - first_read != 2)
+      fail($sformatf(
+           "64 requests of one row took %0d reads, expected 2", row_reads_of(row) - first_read));
+    if (row_reads_of(row) - first_read < 2) fail("fan-out cap not applied");
+    $display("fanout: 64 requests in %0d reads, largest fan-out %0d", row_reads_of(row
+             ) - first_read, max_fanout_seen);
+  endtask
+
+  // A second request reaches stage 2 around the cycle the first beat is taken.
+  task automatic directed_first_beat();
+    row_c  row;
+    row_c  one[$];
+    read_c rd;
+    int    slot;
+    set_defaults();
+    pb_ready_pct = 100;
+    rq_pct       = 100;
+    r_gap_pct    = 0;
+    ar_ready_pct = 100;
+    for (int offset = -3; offset <= 5; offset++) begin
+      row = new_row(2, 0);
+      hold_rows[row.index] = 1;
+      one.delete();
+      one.push_back(row);
+      void'(add_bag(free_slot(), one));
+      wait_read(row, 1, rd);
+      hold_rows.delete(row.index);
+      wait_cycles(5);
+      slot = free_slot();
+      // the request is presented at the next negedge and taken at the following edge
+      release_read(rd, cycle + 1 + longint'(offset));
+      void'(add_bag(slot, one));
+      drain("first beat");
+    end
+  endtask
+
+  task automatic directed_error_merged();
+    row_c row;
+    row_c one [$];
+    set_defaults();
+    row = new_row(3, 0);
+    hold_rows[row.index] = 1;
+    bad_rows[row.index] = 1;
+    one.push_back(row);
+    for (int i = 0; i < 10; i++) void'(add_bag(free_slot(), one));
+    wait_accepted(100_000);
+    wait_cycles(20);
+    release_row(row, cycle + 2);
+    drain("error merged");
+    bad_rows.delete(row.index);
+    checks++;
+    if (row_reads_of(row) != 1) fail($sformatf("held row took %0d reads", row_reads_of(row)));
+  endtask
+
+  // Requests land in stage 2 in the cycles around the expiry walk's visit.
+  task automatic directed_expiry();
+    row_c  row;
+    row_c  one[$];
+    read_c rd;
+    int    target;
+    set_defaults();
+    pb_ready_pct    = 100;
+    rq_pct          = 100;
+    cfg_wdog_cycles = 64;
+    for (int round = 0; round < 4; round++) begin
+      row = new_row(1, 0);
+      hold_rows[row.index] = 1;
+      one.delete();
+      one.push_back(row);
+      void'(add_bag(free_slot(), one));
+      wait_read(row, 1, rd);
+      hold_rows.delete(row.index);
+      // once the entry is due, wait for the walk to come near it
+      while (u_mshr.u_expire.age_reg[rd.id] != 9) step();
+      target = (rd.id + NUM_READS - 4 + round) % NUM_READS;
+      while (int'(u_mshr.u_expire.scan_reg) != target) step();
+      for (int i = 0; i < 5; i++) void'(add_bag(free_slot(), one));
+      wait_accepted(100_000);
+      wait_cycles(300);
+      release_row(row, cycle + 10);
+      drain("expiry merge");
+    end
+    cfg_wdog_cycles = 32'd100000;
+  endtask
+
+  // The last beat of a read arrives around the cycle the walk would expire it.
+  task automatic directed_expiry_race();
+    row_c  row;
+    row_c  one[$];
+    read_c rd;
+    int    lead;
+    set_defaults();
+    pb_ready_pct    = 100;
+    r_gap_pct       = 0;
+    ar_ready_pct    = 100;
+    cfg_wdog_cycles = 64;
+    for (int offset = 0; offset < 6; offset++) begin
+      row = new_row(1, 0);
+      hold_rows[row.index] = 1;
+      one.delete();
+      one.push_back(row);
+      void'(add_bag(free_slot(), one));
+      wait_read(row, 1, rd);
+      while (u_mshr.u_expire.age_reg[rd.id] != 9) step();
+      // the beat is taken on the bus one cycle after it is offered and reaches the walker next
+      lead = 3 - offset;
+      while (int'(u_mshr.u_expire.scan_reg) != (rd.id + NUM_READS - lead) % NUM_READS) step();
+      release_read(rd, cycle);
+      drain("expiry race");
+    end
+    cfg_wdog_cycles = 32'd100000;
+  endtask
+
+  task automatic directed_abort_merge();
+    row_c  row;
+    row_c  one [$];
+    read_c rd;
+    set_defaults();
+    rq_pct = 100;
+    for (int offset = 0; offset < 5; offset++) begin
+      row = new_row(2, 0);
+      hold_rows[row.index] = 1;
+      one.delete();
+      one.push_back(row);
+      void'(add_bag(free_slot(), one));
+      wait_read(row, 1, rd);
+      wait_cycles(3);
+      void'(add_bag(free_slot(), one));
+      wait_cycles(offset);
+      pulse_abort();
+      release_row(row, cycle + 30);
+      settle_abort("abort merge");
+    end
+  endtask
+
+  // An abort while the pool holds the walker back with records queued.
+  task automatic directed_abort_stalled();
+    row_c row;
+    row_c one [$];
+    set_defaults();
+    pb_ready_pct = 0;
+    row = new_row(2, 0);
+    hold_rows[row.index] = 1;
+    one.push_back(row);
+    for (int i = 0; i < 12; i++) void'(add_bag(free_slot(), one));
+    wait_accepted(1000);
+    release_row(row, cycle + 2);
+    while (!(u_mshr.u_walk.read_valid_reg && !u_mshr.u_walk.out_ready)) step();
+    wait_cycles(3);
+    pulse_abort();
+    pb_ready_pct = 100;
+    settle_abort("abort stalled");
+    checks++;
+    if (leaks > 2) fail("more than the queued records came out after the abort");
+  endtask
+
+  // Younger bags may not take the last entries.
+  task automatic directed_reserve_entries();
+    row_c rows_list   [$];
+    row_c one         [$];
+    bag_c first;
+    int   younger;
+    int   reads_start;
+    set_defaults();
+    ar_ready_pct = 100;
+    rq_pct       = 100;
+    reads_start  = row_reads;
+    one.delete();
+    one.push_back(new_row(1, 0));
+    hold_rows[one[0].index] = 1;
+    rows_list.push_back(one[0]);
+    first   = add_bag(free_slot(), one);
+    // younger bags of distinct rows, one request more than the unreserved entries left
+    younger = NUM_READS - RESERVE;
+    while (younger > 0) begin
+      row_c many[$];
+      for (int i = 0; i < MAX_FANOUT && younger > 0; i++, younger--) begin
+        many.push_back(new_row(1, 0));
+        hold_rows[many[i].index] = 1;
+        rows_list.push_back(many[i]);
+      end
+      void'(add_bag(free_slot(), many));
+    end
+    wait_cycles(4 * NUM_READS + 100);
+    checks++;
+    if (row_reads - reads_start != NUM_READS - RESERVE)
+      fail($sformatf("bags took %0d entries with %0d reserved", row_reads - reads_start, RESERVE));
+    // the blocked request's bag becomes the oldest and may take a reserved entry
+    oldest_override       = 1;
+    oldest_override_valid = 1;
+    oldest_override_slot  = bags[bags.size()-1].slot;
+    wait_cycles(50);
+    checks++;
+    if (row_reads - reads_start != NUM_READS - RESERVE + 1)
+      fail("oldest bag could not take a reserved entry");
+    oldest_override = 0;
+    foreach (rows_list[i]) release_row(rows_list[i], cycle + 10 + longint'(i));
+    drain("entry reserve");
+  endtask
+
+  // Younger bags may not take the last nodes.
+  task automatic directed_reserve_nodes();
+    row_c row;
+    row_c one[$];
+    int accepted_start;
+    int limit;
+    set_defaults();
+    ar_ready_pct         = 100;
+    rq_pct               = 100;
+    row                  = new_row(1, 0);
+    hold_rows[row.index] = 1;
+    one.push_back(row);
+    accepted_start = accepted;
+    limit = 2 * NUM_READS - RESERVE;
+    // the first bag is the oldest, younger bags of 32 items follow until they must block
+    void'(add_bag(free_slot(), one));
+    for (int total = 1; total < limit + 2 * PIPE_REQUESTS; total += MAX_FANOUT) begin
+      row_c many[$];
+      for (int i = 0; i < MAX_FANOUT; i++) many.push_back(row);
+      void'(add_bag(free_slot(), many));
+    end
+    wait_cycles(4 * limit + 100);
+    checks++;
+    if (accepted - accepted_start > limit + PIPE_REQUESTS)
+      fail($sformatf(
+           "younger requests took %0d nodes with %0d reserved",
+           accepted - accepted_start - PIPE_REQUESTS,
+           RESERVE
+           ));
+    if (accepted - accepted_start < limit)
+      fail($sformatf("only %0d requests merged before the reserve", accepted - accepted_start));
+    release_row(row, cycle + 10);
+    drain("node reserve");
+  endtask
+
+  // Every entry outstanding when the abort comes, responses long after.
+  task automatic directed_abort_full();
+    row_c  rows_list[$];
+    row_c  item_rows[$];
+    read_c rd;
+    set_defaults();
+    ar_ready_pct = 100;
+    rq_pct       = 100;
+    strict_abort = 1;
+    for (int i = 0; i < NUM_READS; i++) begin
+      rows_list.push_back(new_row($urandom_range(4, 1), i % 3 == 0));
+      hold_rows[rows_list[i].index] = 1;
+      item_rows.push_back(rows_list[i]);
+    end
+    // one bag, so every request is the oldest bag's and may use the reserve
+    void'(add_bag(free_slot(), item_rows));
+    wait_accepted(100_000);
+    for (int i = 0; i < NUM_READS; i++) wait_read(rows_list[i], 1, rd);
+    wait_cycles(20);
+    pulse_abort();
+    wait_cycles(300);
+    checks++;
+    if (idle) fail("idle with every entry waiting for its response");
+    foreach (rows_list[i]) release_row(rows_list[i], cycle + 20 + 37 * i);
+    settle_abort("abort full");
+    strict_abort = 0;
+  endtask
+
+  // RANDOM PHASES
+  task automatic random_phases(int scale);
+    set_defaults();
+    hot.delete();
+    for (int i = 0; i < 6; i++) hot.push_back(new_row($urandom_range(4, 1), i == 0));
+
+    // clean reads with the pool always ready, checking the oldest-bag bound
+    pb_ready_pct = 100;
+    bound_check  = 1;
+    run_bags("clean", 40 * scale, 24);
+    bound_check = 0;
+
+    // errors, splits, jitter and backpressure everywhere
+    set_defaults();
+    err_read_pct = 15;
+    split_pct    = 40;
+    beats_max    = 8;
+    pb_ready_pct = 60;
+    r_gap_pct    = 30;
+    ar_ready_pct = 50;
+    lat_min      = 1;
+    lat_max      = 200;
+    run_bags("errors", 40 * scale, 24);
+
+    // late responses around and past the watchdog
+    set_defaults();
+    cfg_wdog_cycles = 400;
+    late_pct        = 25;
+    late_min        = 300;
+    late_max        = 900;
+    err_read_pct    = 5;
+    run_bags("timeouts", 30 * scale, 16);
+    cfg_wdog_cycles = 32'd100000;
+
+    // aborts in the middle of everything
+    set_defaults();
+    err_read_pct    = 5;
+    cfg_wdog_cycles = 600;
+    late_pct        = 10;
+    late_min        = 500;
+    late_max        = 900;
+    abort_per_mille = 15;
+    run_bags("aborts", 40 * scale, 16);
+    cfg_wdog_cycles = 32'd100000;
+
+    // hot rows only, heavy merging
+    set_defaults();
+    hot_pct = 95;
+    run_bags("hot", 30 * scale, 32);
+  endtask
+
+  // MAIN
+  initial begin
+    string  test;
+    longint init_cycles;
+    int     scale;
+    int     assertion_failures;
+    if (!$value$plusargs("test=%s", test)) test = "all";
+    if (!$value$plusargs("scale=%d", scale)) scale = 1;
+    errors          = 0;
+    checks          = 0;
+    cycle           = 0;
+    counted         = 0;
+    next_serial     = 1;
+    next_request    = 0;
+    next_bag        = 0;
+    gen             = 0;
+    abort_cycle     = -1;
+    abort_request   = 0;
+    cfg_wdog_cycles = 32'd100000;
+    oldest_valid    = 0;
+    oldest_slot     = 0;
+    for (int i = 0; i < NUM_READS; i++) split_open[i] = null;
+    set_defaults();
+
+    rst_n = 0;
+    repeat (4) @(negedge clk);
+    rst_n = 1;
+    init_cycles = 0;
+    while (!init_done) begin
+      checks++;
+      if (rq_ready || rb_ready) fail("ready before the sweep ended");
+      @(negedge clk);
+      init_cycles++;
+    end
+    if (init_cycles > longint'(INIT_LIMIT)) fail($sformatf("init took %0d cycles", init_cycles));
+
+    if (test == "all" || test == "directed") begin
+      $display("%0d: fanout", cycle);
+      directed_fanout();
+      $display("%0d: first_beat", cycle);
+      directed_first_beat();
+      $display("%0d: error_merged", cycle);
+      directed_error_merged();
+      $display("%0d: expiry", cycle);
+      directed_expiry();
+      $display("%0d: expiry_race", cycle);
+      directed_expiry_race();
+      $display("%0d: reserve_entries", cycle);
+      directed_reserve_entries();
+      $display("%0d: reserve_nodes", cycle);
+      directed_reserve_nodes();
+      $display("%0d: abort_merge", cycle);
+      directed_abort_merge();
+      $display("%0d: abort_stalled", cycle);
+      directed_abort_stalled();
+      $display("%0d: abort_full", cycle);
+      directed_abort_full();
+      // every node came back with the abort
+      $display("%0d: reserve_nodes after the abort", cycle);
+      directed_reserve_nodes();
+    end
+    if (test == "all" || test == "random") random_phases(scale);
+
+    // END OF TEST
+    $display("checks %0d, requests %0d, reads %0d, merges %0d, expiries %0d, aborts %0d", checks,
+             accepted, row_reads, merges, expiries, aborts);
+    $display("outcomes data %0d, row error %0d, timeout %0d, bound checks %0d, fan-out %0d",
+             outcomes[OUT_DATA], outcomes[OUT_ERR], outcomes[OUT_TIMEOUT], bound_checks,
+             max_fanout_seen);
+    $display("coverage: first beat %0d, expiry merge %0d, abort merge %0d, expiry race %0d",
+             cov_first_beat_race, cov_expiry_merge, cov_abort_merge, cov_expiry_race);
+    $display("coverage: cap %0d, entry reserve %0d, node reserve %0d, split %0d, stale drop %0d",
+             cov_fanout_close, cov_entry_reserve, cov_node_reserve, cov_split, cov_stale_drop);
+    if (merges == 0) fail("no merge seen");
+    if (test == "all" || test == "directed") begin
+      if (cov_first_beat_race == 0) fail("no merge in the cycle of a first beat");
+      if (cov_expiry_merge == 0) fail("no merge in the cycle of an expiry");
+      if (cov_abort_merge == 0) fail("no merge in the cycle of an abort");
+      if (cov_abort_stalled == 0) fail("no abort with the walker held back");
+      if (cov_expiry_race == 0) fail("no last beat in the cycle of an expiry");
+      if (cov_fanout_close == 0) fail("fan-out cap never reached");
+      if (cov_entry_reserve == 0 || cov_node_reserve == 0) fail("credit reserve never used");
+      if (outcomes[OUT_ERR] == 0 || outcomes[OUT_TIMEOUT] == 0) fail("flagged outcomes missing");
+    end
+    if (test == "all" || test == "random") begin
+      if (bound_checks == 0) fail("oldest-bag bound never checked");
+      if (outcomes[OUT_ERR] == 0 || outcomes[OUT_TIMEOUT] == 0 || aborts == 0)
+        fail("random phases missed errors, timeouts or aborts");
+    end
+    // failures of the tracker's and read master's own checkers
+    assertion_failures = u_mshr.u_mshr_sva.failures + u_mshr.u_cam.u_cam_sva.failures +
+        u_mshr.u_walk.u_walk_sva.failures + u_mshr.u_free_entries.u_queue_sva.failures +
+        u_mshr.u_free_nodes.u_queue_sva.failures + u_mshr.u_timeouts.u_queue_sva.failures +
+        u_axi_rd.u_axi_rd_sva.failures;
+    if (assertion_failures != 0) fail($sformatf("%0d assertion failures", assertion_failures));
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
