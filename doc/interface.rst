@@ -973,10 +973,11 @@ merging.
 Watchdog
 ~~~~~~~~
 
-Each row read has a coarse age that counts ``WDOG_CYCLES / 8`` counted cycles
-per step. A cycle in which the row port has ``rvalid`` high and ``rready`` low
-is not counted. A read expires between ``WDOG_CYCLES`` and
-``WDOG_CYCLES * 9/8 + NUM_READS`` counted cycles after its AR handshake. At
+Each row read has a coarse age that counts steps of ``ceil(WDOG_CYCLES / 8)``
+counted cycles. A cycle in which the row port has ``rvalid`` high and
+``rready`` low is not counted. A read expires at its ninth step, so between
+``WDOG_CYCLES`` and ``9 * ceil(WDOG_CYCLES / 8) + NUM_READS`` counted cycles
+after its AR handshake. At
 expiry every bag served by the read gets ROW_TIMEOUT as that request's only
 outcome, data beats already pooled are discarded with the bag's output, and
 the read's ID stays in use until its response has arrived and been drained.
@@ -1035,8 +1036,10 @@ Bounds
 ------
 
 - Oldest bag: once a row read's last beat is accepted and the bag is the
-  oldest, its slot completes within ``MAX_FANOUT * R + 64`` cycles (walker
-  term plus the return FIFO and pipeline), checked by an assertion.
+  oldest, its slot completes within ``MAX_FANOUT * (R + 1) + 64`` cycles
+  when the pool drains: the walker delivers the beat to at most
+  ``MAX_FANOUT`` requests per beat, may first finish one pending timeout walk
+  of ``MAX_FANOUT`` records, and the return FIFO and pipeline add the rest.
 - Abort: idle within 2,000 cycles of the last row response or watchdog
   expiry, with both masters' write and read channels ready.
 - Write port: a bag of R beats reads ``L*R`` row beats and writes ``2R``
