@@ -163,9 +163,11 @@ module vd_regs #(
     input [3:0] strobes;
     integer byte_index;
     begin
+      merge_bytes = old_value;
       for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin
-        merge_bytes[byte_index*8+:8] = strobes[byte_index] ? new_value[byte_index*8+:8] :
-                                                             old_value[byte_index*8+:8];
+        if (strobes[byte_index]) begin
+          merge_bytes[byte_index*8+:8] = new_value[byte_index*8+:8];
+        end
       end
     end
   endfunction

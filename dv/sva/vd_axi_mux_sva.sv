@@ -87,7 +87,10 @@ module vd_axi_mux_sva #(
     // Sampled functions take the slices directly, because Verilator mixes up generate-local
     // wires inside them.
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
+      // only the offset within a 4 KB page is checked
+      /* verilator lint_off UNUSEDSIGNAL */
       wire [`VD_ADDR_W-1:0] addr = rd_req_addr[port*`VD_ADDR_W+:`VD_ADDR_W];
+      /* verilator lint_on UNUSEDSIGNAL */
       wire [7:0] len = rd_req_len[port*8+:8];
       reg [7:0] passed_reg;  // grants to other ports while this one waits
 

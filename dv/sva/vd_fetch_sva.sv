@@ -6,7 +6,10 @@ module vd_fetch_sva (
     input wire                    rst_n,
     input wire                    abort,
     input wire                    idle,
+    // the job handshake is checked on ready alone
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire                    job_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire                    job_ready,
     input wire                    fm_wr_valid,
     input wire                    fm_wr_bank,
@@ -122,7 +125,10 @@ module vd_fetch_sva (
     // Sampled functions take the slices directly, because Verilator mixes up generate-local
     // wires inside them.
     for (port = 0; port < 3; port = port + 1) begin : g_port
+      // only the offset within a 4 KB page is checked
+      /* verilator lint_off UNUSEDSIGNAL */
       wire [`VD_ADDR_W-1:0] addr = rd_req_addr[port*`VD_ADDR_W+:`VD_ADDR_W];
+      /* verilator lint_on UNUSEDSIGNAL */
       wire [7:0] len = rd_req_len[port*8+:8];
 
       req_held :

@@ -1,6 +1,9 @@
 // Checker for the pooling unit's handshakes, return FIFO and accumulator hazards.
 module vd_pool_sva #(
+    // kept for the bind, which passes every parameter of the pool
+    /* verilator lint_off UNUSEDPARAM */
     parameter int NUM_SLOTS = 64,
+    /* verilator lint_on UNUSEDPARAM */
     parameter int SLOT_AW   = 6,
     parameter int ACC_AW    = 9
 ) (
@@ -61,10 +64,13 @@ module vd_pool_sva #(
   default clocking cb @(posedge clk);
   endclocking
 
+  // the beat bits of the word address are not part of the slot
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic same_slot(logic valid, logic flag, logic [ACC_AW-1:0] address,
                                      logic [5:0] slot);
     return valid && !flag && (address[ACC_AW-1:3] == slot[SLOT_AW-1:0]);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // FAN-OUT BEATS
   a_pb_ready_no_x :

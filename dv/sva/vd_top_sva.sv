@@ -23,10 +23,6 @@ module vd_top_sva #(
     input logic [ 5:0] pc_slot,
     input logic [ 2:0] pc_gen,
     input logic [ 2:0] cur_gen,
-    input logic        pb_valid,
-    input logic        pb_ready,
-    input logic [ 5:0] pb_slot,
-    input logic        pb_last,
     input logic        oldest_valid,
     input logic [ 5:0] oldest_slot,
     input logic        rt_valid,
@@ -46,10 +42,9 @@ module vd_top_sva #(
   } bag_t;
 
   bag_t bags_q[$];
-  int unsigned reads_issued[NUM_SLOTS];
-  int unsigned reads_done[NUM_SLOTS];
-  int unsigned direct_done[NUM_SLOTS];
-  int unsigned last_pb_cycle[NUM_SLOTS];
+  int unsigned reads_issued[64];  // indexed by the 6-bit slot, whatever NUM_SLOTS is
+  int unsigned reads_done[64];
+  int unsigned direct_done[64];
   int unsigned cycle;
   int unsigned next_slot;  // slots are allocated in ring order from 0 after reset or abort
 
@@ -60,7 +55,7 @@ module vd_top_sva #(
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
       bags_q.delete();
-      for (int i = 0; i < NUM_SLOTS; i++) begin
+      for (int i = 0; i < 64; i++) begin
         reads_issued[i] <= 0;
         reads_done[i]   <= 0;
         direct_done[i]  <= 0;
@@ -86,9 +81,6 @@ module vd_top_sva #(
         assert (reads_done[pc_slot] < reads_issued[pc_slot] || (rq_fire && rq_slot == pc_slot))
         else $error("vd_top_sva: slot %0d got more read outcomes than reads issued", pc_slot);
       end
-      if (pb_valid && pb_ready && pb_last) begin
-        last_pb_cycle[pb_slot] <= cycle;
-      end
       if (rt_fire) begin
         // Bags retire in header order with exactly their length of contributions
         assert (bags_q.size() > 0)
@@ -103,7 +95,7 @@ module vd_top_sva #(
                 rt_emb_addr,
                 bags_q[0].emb_addr
             );
-          assert (rt_slot == bags_q[0].slot)
+          assert (32'(rt_slot) == bags_q[0].slot)
           else $error("vd_top_sva: retired slot %0d, expected %0d", rt_slot, bags_q[0].slot);
           assert ((rt_cause & bags_q[0].cause) == bags_q[0].cause)
           else $error("vd_top_sva: retired bag lost its header cause");
@@ -117,7 +109,7 @@ module vd_top_sva #(
               reads_done[rt_slot],
               reads_issued[rt_slot]
           );
-        assert (reads_done[rt_slot] + direct_done[rt_slot] == rt_count)
+        assert (reads_done[rt_slot] + direct_done[rt_slot] == 32'(rt_count))
         else $error("vd_top_sva: slot %0d contributions do not add up to its count", rt_slot);
         reads_issued[rt_slot] <= 0;
         reads_done[rt_slot]   <= 0;
@@ -134,7 +126,7 @@ module vd_top_sva #(
       complete_age <= '0;
     end else if (bags_q.size() > 0 && !rt_valid &&
                  reads_done[bags_q[0].slot] == reads_issued[bags_q[0].slot] &&
-                 reads_done[bags_q[0].slot] + direct_done[bags_q[0].slot] == bags_q[0].count) begin
+                 reads_done[bags_q[0].slot] + direct_done[bags_q[0].slot] == 32'(bags_q[0].count)) begin
       complete_age <= complete_age + 1'b1;
     end else begin
       complete_age <= '0;
@@ -145,14 +137,14 @@ module vd_top_sva #(
   always_ff @(posedge clk) begin
     if (rst_n && !abort && oldest_valid) begin
       automatic bit found = 1'b0;
-      foreach (bags_q[i]) if (bags_q[i].slot == oldest_slot) found = 1'b1;
+      foreach (bags_q[i]) if (bags_q[i].slot == 32'(oldest_slot)) found = 1'b1;
       assert (found)
       else $error("vd_top_sva: oldest slot %0d holds no bag in flight", oldest_slot);
     end
   end
 
   a_oldest_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) complete_age <= RET_BOUND)
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(complete_age) <= RET_BOUND)
   else $error("vd_top_sva: oldest bag complete but not retired within %0d cycles", RET_BOUND);
 
   a_rt_valid_known :
@@ -190,10 +182,6 @@ bind vd_top vd_top_sva #(
     .pc_slot     (pc_slot),
     .pc_gen      (pc_gen),
     .cur_gen     (cur_gen),
-    .pb_valid    (pb_valid),
-    .pb_ready    (pb_ready),
-    .pb_slot     (pb_slot),
-    .pb_last     (pb_last),
     .oldest_valid(oldest_valid),
     .oldest_slot (oldest_slot),
     .rt_valid    (rt_valid),

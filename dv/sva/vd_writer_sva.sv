@@ -80,7 +80,7 @@ module vd_writer_sva (
 
   a_aw_page :
   assert property (disable iff (!rst_n)
-      m_axi_awvalid |-> {1'b0, m_axi_awaddr[11:0]} + 13'({m_axi_awlen, 5'd0}) + 13'd32 <= 13'd4096);
+      m_axi_awvalid |-> {1'b0, m_axi_awaddr[11:0]} + {m_axi_awlen, 5'd0} + 13'd32 <= 13'd4096);
 
   a_aw_id :
   assert property (disable iff (!rst_n) m_axi_awvalid |-> m_axi_awid <= 4'd2);
@@ -151,12 +151,12 @@ module vd_writer_sva (
   // Pointers keep their order: read, then committed end, then written end.
   a_pointer_order :
   assert property (disable iff (!rst_n)
-      6'(emb_aw_ptr_reg - emb_rd_ptr_reg) <= 6'(emb_wr_ptr_reg - emb_rd_ptr_reg) &&
-      6'(emb_wr_ptr_reg - emb_rd_ptr_reg) <= 6'd32);
+      (emb_aw_ptr_reg - emb_rd_ptr_reg) <= (emb_wr_ptr_reg - emb_rd_ptr_reg) &&
+      (emb_wr_ptr_reg - emb_rd_ptr_reg) <= 6'd32);
 
   a_burst_buffered :
   assert property (disable iff (!rst_n)
-      commit_emb |-> 6'(emb_wr_ptr_reg - emb_aw_ptr_reg) >= {1'b0, part_beats});
+      commit_emb |-> (emb_wr_ptr_reg - emb_aw_ptr_reg) >= {1'b0, part_beats});
 
   a_released_bound :
   assert property (disable iff (!rst_n) released_reg <= bag_count && bag_count <= 5'd16);
