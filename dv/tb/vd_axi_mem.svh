@@ -65,6 +65,8 @@ class vd_axi_mem;
   axi_req_t previous;
   longint write_bursts;
   longint read_bursts;
+  longint aw_offer_cycle = -1;  // first cycle of the AW waiting for its handshake
+  longint w_offer_cycle = -1;
   int max_early_beats;
 
   function new();
@@ -80,6 +82,8 @@ class vd_axi_mem;
     out = '0;
     previous = '0;
     previous_out = '0;
+    aw_offer_cycle = -1;
+    w_offer_cycle = -1;
   endfunction
 
   // HOST ACCESS
@@ -152,6 +156,10 @@ class vd_axi_mem;
     end
     stability_checks(in, cycle);
 
+    // OFFERS STILL WAITING
+    if (in.awvalid && aw_offer_cycle < 0) aw_offer_cycle = cycle;
+    if (in.wvalid && w_offer_cycle < 0) w_offer_cycle = cycle;
+
     // HANDSHAKES OF THE CYCLE THAT ENDED
     if (out.rvalid && in.rready) accept_r(cycle);
     if (out.bvalid && in.bready) accept_b(cycle);
@@ -159,10 +167,11 @@ class vd_axi_mem;
     if (out.awready && in.awvalid) accept_aw(in, cycle);
     if (out.wready && in.wvalid) begin
       axi_wbeat_t beat;
-      beat.data  = in.wdata;
-      beat.strb  = in.wstrb;
-      beat.last  = in.wlast;
-      beat.cycle = cycle;
+      beat.data = in.wdata;
+      beat.strb = in.wstrb;
+      beat.last = in.wlast;
+      beat.cycle = w_offer_cycle;
+      w_offer_cycle = -1;
       wbeats.push_back(beat);
       if (writes.size() == 0 && wbeats.size() > max_early_beats) max_early_beats = wbeats.size();
     end
@@ -298,7 +307,8 @@ class vd_axi_mem;
     writes.push_back(burst);
     vd_log::debug($sformatf("256-bit AW id %0d 0x%0h beats %0d", in.awid, in.awaddr, burst.beats));
     write_bursts++;
-    if (sb != null) sb.on_write_aw(burst.id, burst.address, burst.beats, cycle);
+    if (sb != null) sb.on_write_aw(burst.id, burst.address, burst.beats, cycle, aw_offer_cycle);
+    aw_offer_cycle = -1;
   endfunction
 
   function void drain_writes(longint cycle);

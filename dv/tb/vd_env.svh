@@ -36,6 +36,8 @@ class vd_env;
   bit check_merges = 1;
   bit irq_level;
   longint irq_rise_cycle = -1;
+  bit trace_irq;
+  bit irq_trace[longint];  // irq level by cycle while traced
   longint cycle_counter_clear;
 
   function new(virtual vd_clk_if vif, int num_slots, int num_reads, int cache_kb, int tile_dim);
@@ -80,6 +82,15 @@ class vd_env;
     knobs.hot_pct = arg("HOT", knobs.hot_pct);
     knobs.oor_pct = arg("OOR", knobs.oor_pct);
     knobs.repeat_pct = arg("REPEAT", knobs.repeat_pct);
+    knobs.features_min = arg("FEATURES_MIN", knobs.features_min);
+    knobs.tables_min = arg("TABLES_MIN", knobs.tables_min);
+    knobs.empty_pct = arg("EMPTY", knobs.empty_pct);
+    knobs.long_pct = arg("LONG", knobs.long_pct);
+    knobs.hot_count = arg("HOT_COUNT", knobs.hot_count);
+    knobs.rows_mask = arg("ROWS_MASK", knobs.rows_mask);
+    knobs.fixed_rows = arg("FIXED_ROWS", int'(knobs.fixed_rows));
+    row.interleave_pct = arg("ROW_INTERLEAVE", row.interleave_pct);
+    mem.r_interleave_pct = arg("R_INTERLEAVE", mem.r_interleave_pct);
     row.lat_min = arg("LAT_MIN", row.lat_min);
     row.lat_max = arg("LAT_MAX", row.lat_max);
     row.ar_stall_pct = arg("ROW_AR_STALL", row.ar_stall_pct);
@@ -91,7 +102,12 @@ class vd_env;
     mem.r_gap_pct = arg("R_GAP", mem.r_gap_pct);
     mem.r_err_ppm = arg("STREAM_ERR_PPM", mem.r_err_ppm);
     max_cycles = arg("MAX_CYCLES", int'(max_cycles));
-    vd_log::verbose = arg("VERBOSE", 0);
+    // A short watchdog makes the number of row reads depend on expiries
+    if ($test$plusargs("WDOG_CYCLES=")) begin
+      wdog_target  = arg("WDOG_CYCLES", 0);
+      check_merges = 0;
+    end
+    vd_log::verbose  = arg("VERBOSE", 0);
     vd_ref::row_salt = ROW_SALT ^ longint'(arg("ROW_SALT", 0));
   endfunction
 
@@ -122,6 +138,7 @@ class vd_env;
     if (!in_reset) begin
       if ($isunknown(irq_in)) vd_log::error($sformatf("irq unknown at cycle %0d", cycle));
       if (irq_in && !irq_level) irq_rise_cycle = cycle;
+      if (trace_irq) irq_trace[cycle] = irq_in;
       irq_level = irq_in;
     end else irq_level = 0;
     if (in_reset && !reset_next) release_cycle = cycle;

@@ -218,6 +218,8 @@ class vd_job;
   longint desc_ar_cycle = -1;
   longint desc_r_cycle = -1;
   longint record_aw_cycle = -1;
+  longint record_offer_cycle = -1;
+  longint last_b_cycle = -1;
   longint record_w_cycle = -1;
   longint record_b_cycle = -1;
   int writes_open;

@@ -200,7 +200,20 @@ class vd_scoreboard;
                       ));
         break;
       end
+      if (id == STREAM_WEIGHTS && !has_weighted_table(jobs[j])) begin
+        vd_log::error($sformatf(
+                      "weight read at 0x%0h for job %0d, which has no weighted-sum table",
+                      address,
+                      jobs[j].index
+                      ));
+        break;
+      end
     end
+  endfunction
+
+  static function bit has_weighted_table(vd_job job);
+    foreach (job.tbl[t]) if (job.tbl[t].mode == MODE_WEIGHTED) return 1;
+    return 0;
   endfunction
 
   longint abort_done_at = -1;
@@ -254,7 +267,8 @@ class vd_scoreboard;
     return null;
   endfunction
 
-  function void on_write_aw(int id, longint unsigned address, int beats, longint cycle);
+  function void on_write_aw(int id, longint unsigned address, int beats, longint cycle,
+                            longint offer_cycle);
     vd_job job;
     longint unsigned lo;
     lo  = address & ~64'h1F;
@@ -280,6 +294,7 @@ class vd_scoreboard;
       end
       vd_log::check(job.record_aw_cycle < 0, $sformatf("job %0d: second record", job.index));
       job.record_aw_cycle = cycle;
+      job.record_offer_cycle = offer_cycle;
     end else begin
       vd_log::check(job.record_aw_cycle < 0, $sformatf(
                     "job %0d: output write at 0x%0h after its record", job.index, address));
@@ -311,6 +326,7 @@ class vd_scoreboard;
       if (resp != RESP_OKAY) job.record_err = 1;
     end else begin
       job.writes_open--;
+      job.last_b_cycle = cycle;
       if (resp != RESP_OKAY) job.write_err = 1;
     end
   endfunction
@@ -652,13 +668,27 @@ class vd_scoreboard;
     longint low;
     longint high;
     longint write_start;
-    write_start = job.record_aw_cycle;
+    // The record's data is fixed before it is offered, and it may then wait behind other
+    // writes, so the count can end as early as the job's last B response
+    write_start = job.record_offer_cycle >= 0 ? job.record_offer_cycle : job.record_aw_cycle;
+    if (job.last_b_cycle >= 0 && job.last_b_cycle < write_start) write_start = job.last_b_cycle;
     if (job.record_w_cycle >= 0 && job.record_w_cycle < write_start)
       write_start = job.record_w_cycle;
     low  = write_start - (job.desc_r_cycle >= 0 ? job.desc_r_cycle : job.desc_ar_cycle) - 16;
     high = job.record_b_cycle - job.desc_ar_cycle + 16;
     vd_log::check(longint'(cycles) >= low && longint'(cycles) <= high, $sformatf(
-                  "job %0d: record cycles %0d outside %0d to %0d", job.index, cycles, low, high));
+                  "job %0d: record cycles %0d outside %0d to %0d (descriptor AR %0d R %0d, record offered %0d AW %0d W %0d B %0d)",
+                  job.index,
+                  cycles,
+                  low,
+                  high,
+                  job.desc_ar_cycle,
+                  job.desc_r_cycle,
+                  job.record_offer_cycle,
+                  job.record_aw_cycle,
+                  job.record_w_cycle,
+                  job.record_b_cycle
+                  ));
   endfunction
 
   // One bag: the status word against the allowed causes, and the embedding

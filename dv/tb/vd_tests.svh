@@ -993,6 +993,348 @@ class vd_test_regs extends vd_test;
   endtask
 endclass
 
+// Sweep flag, ignored address bits, byte strobes on W1S and W1C bits, an idle ring and a second abort
+class vd_test_reg_edges extends vd_test;
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+  virtual function void configure();
+    env.knobs.samples_min = 16;
+    env.knobs.samples_max = 16;
+    env.knobs.features_min = 4;
+    env.knobs.features_max = 4;
+    env.knobs.len_min = 8;
+    env.knobs.len_max = 16;
+    env.knobs.oor_pct = 0;
+    env.knobs.hashed_pct = 100;
+    env.row.lat_min = 1500;
+    env.row.lat_max = 1900;
+  endfunction
+
+  task expect_int_status(bit [31:0] expected, string when);
+    env.expect_reg(REG_INT_STATUS, expected, 32'hF, {"INT_STATUS ", when});
+  endtask
+
+  virtual task body();
+    bit [31:0] value;
+    longint sweep_end;
+    longint reads_before;
+    vd_lite_txn txn;
+
+    // sweep flag
+    env.read_reg(REG_STATUS, value, 1);
+    vd_log::check_eq("STATUS.SWEEP in the first read after reset", value[STATUS_SWEEP], 1);
+    sweep_end = -1;
+    while (sweep_end < 0 && env.cycle - env.release_cycle < 4 * env.num_reads + 200) begin
+      txn = env.lite.post(0, REG_STATUS, 0, 0, 1);
+      while (!txn.done) @(posedge env.vif.clk);
+      if (!txn.rdata[STATUS_SWEEP]) sweep_end = txn.accept_cycle;
+    end
+    vd_log::info($sformatf("SWEEP seen clear %0d cycles after reset", sweep_end - env.release_cycle
+                 ));
+    vd_log::check(sweep_end >= 0 && sweep_end - env.release_cycle <= env.num_reads + 8 + 4,
+                  $sformatf(
+                  "SWEEP still set %0d cycles after reset, NUM_READS %0d",
+                  sweep_end - env.release_cycle,
+                  env.num_reads
+                  ));
+
+    // address bits 1:0 are ignored
+    env.write_reg(REG_COAL_TIMER | 12'h3, 32'h0000_1357);
+    env.expect_reg(REG_COAL_TIMER, 32'h0000_1357, '1, "COAL_TIMER written at offset 0x03B");
+    env.expect_reg(REG_COAL_TIMER | 12'h2, 32'h0000_1357, '1, "COAL_TIMER read at offset 0x03A");
+    env.write_reg(REG_COAL_TIMER | 12'h1, 0);
+    env.expect_reg(REG_COAL_TIMER, 0, '1, "COAL_TIMER written at offset 0x039");
+
+    // strobes guard the W1S and W1C bits
+    env.write_reg(REG_CONTROL, 1 << CONTROL_ABORT, 4'b0000);
+    env.write_reg(REG_CONTROL, 1 << CONTROL_ABORT, 4'b1110);
+    env.wait_cycles(60);
+    expect_int_status(0, "after ABORT written without its strobe");
+    env.expect_reg(REG_STATUS, 0, 1 << STATUS_ABORTING, "STATUS.ABORTING");
+    env.write_reg(REG_CONTROL, (1 << CONTROL_ABORT), 4'b0001);
+    env.wait_cycles(60);
+    expect_int_status(1 << INT_ABORT_DONE, "after an idle abort");
+    env.write_reg(REG_INT_STATUS, 32'hF, 4'b1110);
+    expect_int_status(1 << INT_ABORT_DONE, "after W1C without the strobe of byte 0");
+    env.write_reg(REG_INT_STATUS, 1 << INT_ABORT_DONE, 4'b0001);
+    expect_int_status(0, "after W1C with the strobe of byte 0");
+    env.write_reg(REG_RING_LOG2, 32'h0000_0300, 4'b0010);
+    env.expect_reg(REG_RING_LOG2, 0, 32'hF, "RING_LOG2 after a write of byte 1 only");
+
+    // RING_LOG2 of zero holds the ring idle
+    env.write_reg(REG_RING_BASE_LO, 32'h0000_4000);
+    env.write_reg(REG_CONTROL, 1 << CONTROL_ENABLE);
+    reads_before = env.mem.read_bursts;
+    env.write_reg(REG_DOORBELL, 1);
+    env.wait_cycles(400);
+    vd_log::check(env.mem.read_bursts == reads_before, $sformatf(
+                  "%0d 256-bit reads with RING_LOG2 zero", env.mem.read_bursts - reads_before));
+    env.expect_reg(REG_STATUS, 0, 1 << STATUS_BUSY, "STATUS.BUSY with RING_LOG2 zero");
+    env.expect_reg(REG_CONSUMER, 0, 32'hFFFF, "CONSUMER with RING_LOG2 zero");
+    env.write_reg(REG_DOORBELL, 0);
+    env.write_reg(REG_CONTROL, 0);
+
+    // a second ABORT while the first runs is ignored
+    env.setup_ring(3);
+    for (int j = 0; j < 2; j++) env.submit(env.make_job());
+    env.doorbell();
+    wait_outstanding(env.num_reads / 2, 20_000);
+    fork
+      abort_and_wait();
+      begin
+        env.wait_cycles(40);
+        env.read_reg(REG_STATUS, value);
+        vd_log::check_eq("STATUS.ABORTING before the second ABORT", value[STATUS_ABORTING], 1);
+        env.write_reg(REG_CONTROL, 1 << CONTROL_ABORT);
+      end
+    join
+    env.write_reg(REG_INT_STATUS, 1 << INT_ABORT_DONE);
+    env.abort_done_expected = 0;
+    env.wait_cycles(3000);
+    // the aborted records set JOB_DONE and JOB_ERROR
+    env.expect_reg(REG_INT_STATUS, 0, 1 << INT_ABORT_DONE,
+                   "INT_STATUS.ABORT_DONE 3,000 cycles after the first abort ended");
+    env.expect_reg(REG_STATUS, 0, 1 << STATUS_ABORTING, "STATUS.ABORTING after the abort");
+    env.row.lat_min = 20;
+    env.row.lat_max = 80;
+    enable();
+    env.submit(env.make_job());
+    env.doorbell();
+    env.wait_done();
+    env.final_checks();
+  endtask
+endclass
+
+// Rings of two entries and of 2^15 entries, with the ring moved while idle
+class vd_test_ring_edges extends vd_test;
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+  virtual function void configure();
+    env.knobs.samples_max = 2;
+    env.knobs.features_max = 3;
+    env.knobs.len_max = 6;
+  endfunction
+  virtual task body();
+    // one job at most in a ring of two
+    env.setup_ring(1);
+    env.run_jobs(5);
+    env.wait_done();
+    env.expect_reg(REG_CONSUMER, 5, 32'hFFFF, "CONSUMER after five jobs in a ring of two");
+
+    // move the ring while idle; indices carry on
+    env.setup_ring(15, 0);
+    env.submit(env.make_job());
+    env.submit(env.make_job());
+    env.doorbell();
+    env.submit(env.make_job());
+    env.doorbell();
+    env.wait_done();
+
+    // back to a ring of two at a new base
+    env.setup_ring(1, 0);
+    env.run_jobs(3);
+    env.wait_done();
+    env.final_checks();
+  endtask
+endclass
+
+// 64 features on 64 tables
+class vd_test_wide_job extends vd_test;
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+  virtual function void configure();
+    env.knobs.samples_min = 1;
+    env.knobs.samples_max = 3;
+    env.knobs.features_min = 64;
+    env.knobs.features_max = 64;
+    env.knobs.tables_min = 64;
+    env.knobs.tables_max = 64;
+    env.knobs.len_max = 5;
+    env.knobs.beats_max = 3;
+    env.knobs.one_table_per_feature = 1;
+  endfunction
+  virtual task body();
+    env.setup_ring(3);
+    for (int j = 0; j < 2; j++) env.submit(env.make_job());
+    // the second job shares its tables out of order
+    env.knobs.one_table_per_feature = 0;
+    env.knobs.bad_table_num_pct = 5;
+    env.submit(env.make_job());
+    env.doorbell();
+    env.wait_done();
+    env.final_checks();
+  endtask
+endclass
+
+// Completion counting with bad descriptors, the timer's delay, and a timer the count overtakes
+class vd_test_coal_edges extends vd_test;
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+  virtual function void configure();
+    env.knobs.samples_max = 1;
+    env.knobs.features_max = 2;
+    env.knobs.len_max = 4;
+  endfunction
+  task expect_done(bit value, string when);
+    bit [31:0] status;
+    env.read_reg(REG_INT_STATUS, status);
+    vd_log::check_eq({"JOB_DONE ", when}, status[INT_JOB_DONE], value);
+  endtask
+  task timer_delay(int timer);
+    vd_job  job;
+    longint delay;
+    env.write_reg(REG_COAL_TIMER, timer);
+    env.irq_rise_cycle = -1;
+    job = env.make_job();
+    env.submit(job);
+    env.doorbell();
+    env.wait_done();
+    env.wait_cycles(timer + 40);
+    delay = env.irq_rise_cycle - job.record_b_cycle;
+    vd_log::info($sformatf("COAL_TIMER %0d: irq %0d cycles after the record's B", timer, delay));
+    vd_log::check(env.irq_rise_cycle >= 0 && delay >= timer + 1 && delay <= timer + 1 + 12,
+                  $sformatf("COAL_TIMER %0d: irq %0d cycles after the record's B", timer, delay));
+    env.write_reg(REG_INT_STATUS, 1 << INT_JOB_DONE);
+  endtask
+  virtual task body();
+    vd_job job;
+    env.setup_ring(3);
+    env.write_reg(REG_INT_ENABLE, 1 << INT_JOB_DONE);
+
+    // bad descriptors count as completions
+    env.write_reg(REG_COAL_COUNT, 3);
+    for (int j = 0; j < 2; j++) begin
+      job = env.make_job();
+      void'(job.break_rule(j == 0 ? 2 : 8));
+      env.submit(job);
+      env.doorbell();
+      env.wait_done();
+    end
+    expect_done(0, "after 2 of 3 completions, both bad descriptors");
+    env.run_jobs(1);
+    env.wait_done();
+    expect_done(1, "after 3 of 3 completions, two of them bad descriptors");
+    env.check_jobs();
+    env.write_reg(REG_INT_STATUS, 1 << INT_JOB_ERROR | 1 << INT_JOB_DONE);
+    env.sb.any_error_job = 0;
+
+    // the timer's delay after one completion
+    env.write_reg(REG_COAL_COUNT, 100);
+    timer_delay(1);
+    timer_delay(37);
+    timer_delay(300);
+
+    // the count sets JOB_DONE first; no completion is left for the timer
+    env.write_reg(REG_COAL_COUNT, 2);
+    env.write_reg(REG_COAL_TIMER, 3000);
+    env.submit(env.make_job());
+    env.submit(env.make_job());
+    env.doorbell();
+    env.wait_done();
+    expect_done(1, "after 2 of 2 completions");
+    env.write_reg(REG_INT_STATUS, 1 << INT_JOB_DONE);
+    env.wait_cycles(3500);
+    expect_done(0, "after the timer would have run out, with no uncounted completion");
+    env.write_reg(REG_COAL_TIMER, 0);
+    env.write_reg(REG_COAL_COUNT, 1);
+    env.run_jobs(1);
+    env.wait_done();
+    env.final_checks();
+  endtask
+endclass
+
+// JOB_DONE set in the cycle a W1C write clears it stays set
+class vd_test_w1c_race extends vd_test;
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+  virtual function void configure();
+    env.knobs.samples_max = 1;
+    env.knobs.features_max = 1;
+    env.knobs.len_max = 2;
+    env.knobs.empty_pct = 30;
+    env.lite.delay_max = 0;
+  endfunction
+  virtual task body();
+    vd_job job;
+    vd_job raced[$];
+    int delay;
+    int delays[$];
+    int first;
+    bit done;
+    int near;
+    longint clears[$];
+    env.setup_ring(4);
+    env.write_reg(REG_INT_ENABLE, 1 << INT_JOB_DONE);
+    env.trace_irq = 1;
+
+    // delay from a record's B to the interrupt, with no W1C near it
+    for (int j = 0; j < 4; j++) begin
+      env.irq_rise_cycle = -1;
+      job = env.make_job();
+      env.submit(job);
+      env.doorbell();
+      env.wait_done();
+      env.wait_cycles(20);
+      delays.push_back(int'(env.irq_rise_cycle - job.record_b_cycle));
+      env.write_reg(REG_INT_STATUS, 1 << INT_JOB_DONE);
+    end
+    vd_log::info($sformatf("record B to irq: %p", delays));
+    foreach (delays[i])
+      vd_log::check(delays[i] == delays[0] && delays[0] > 0, $sformatf(
+                    "record B to irq varies or is not positive: %p", delays));
+    delay = delays[0];
+
+    // completions under back-to-back W1C writes
+    first = env.sb.jobs.size();
+    done  = 0;
+    fork
+      begin
+        for (int j = 0; j < 40; j++) begin
+          job = env.make_job();
+          env.submit(job);
+          raced.push_back(job);
+          env.doorbell(1);
+        end
+        env.wait_done();
+        done = 1;
+      end
+      while (!done) begin
+        vd_lite_txn txn;
+        txn = env.lite.post(1, REG_INT_STATUS, 1 << INT_JOB_DONE, 4'hF, 1);
+        while (!txn.done) @(posedge env.vif.clk);
+        clears.push_back(txn.accept_cycle);
+      end
+    join
+    env.wait_cycles(delay + 4);
+    near = 0;
+    foreach (raced[i]) begin
+      longint at;
+      at = raced[i].record_b_cycle + delay;
+      vd_log::check(
+          env.irq_trace.exists(at) && env.irq_trace[at], $sformatf(
+          "job %0d: irq low %0d cycles after its record's B (cycle %0d)", raced[i].index, delay, at
+          ));
+      foreach (clears[c]) if (clears[c] >= at - 4 && clears[c] <= at) near++;
+    end
+    vd_log::info(
+        $sformatf(
+        "%0d W1C writes, %0d of them within 4 cycles before a completion's irq", clears.size(), near
+        ));
+    vd_log::check(near >= 3, $sformatf("only %0d W1C writes met a completion", near));
+    env.trace_irq = 0;
+    env.check_jobs();
+    env.write_reg(REG_INT_STATUS, 1 << INT_JOB_DONE);
+    env.write_reg(REG_INT_ENABLE, 0);
+    env.sb.any_record = 0;
+    env.final_checks();
+  endtask
+endclass
+
 function vd_test make_test(string name, vd_env env);
   vd_test_smoke smoke;
   vd_test_jobs jobs;
@@ -1014,6 +1356,11 @@ function vd_test make_test(string name, vd_env env);
   vd_test_write_err write_err;
   vd_test_stream_err stream_err;
   vd_test_regs regs;
+  vd_test_reg_edges reg_edges;
+  vd_test_ring_edges ring_edges;
+  vd_test_wide_job wide_job;
+  vd_test_coal_edges coal_edges;
+  vd_test_w1c_race w1c_race;
   case (name)
     "smoke": begin
       smoke = new(env);
@@ -1095,6 +1442,26 @@ function vd_test make_test(string name, vd_env env);
     "regs": begin
       regs = new(env);
       return regs;
+    end
+    "reg_edges": begin
+      reg_edges = new(env);
+      return reg_edges;
+    end
+    "ring_edges": begin
+      ring_edges = new(env);
+      return ring_edges;
+    end
+    "wide_job": begin
+      wide_job = new(env);
+      return wide_job;
+    end
+    "coal_edges": begin
+      coal_edges = new(env);
+      return coal_edges;
+    end
+    "w1c_race": begin
+      w1c_race = new(env);
+      return w1c_race;
     end
     default: return null;
   endcase
