@@ -10,9 +10,11 @@ out="${MUTANT_OUT:-build/mutants}"
 timeout="${MUTANT_TIMEOUT:-300}"
 jobs="${JOBS:-$(nproc)}"
 lists=(--list dv/tests/tests.list)
-if [ -f dv/tests/tests_long.list ]; then
-  lists+=(--list dv/tests/tests_long.list)
-fi
+for list in dv/unit/*/tests.list dv/tests/top.list; do
+  if [ -f "$list" ]; then
+    lists+=(--list "$list")
+  fi
+done
 
 for variable in SIM_RUN SIM_BUILD_CHECK SIM_RANDOM_INIT; do
   if [ -z "${!variable:-}" ]; then
