@@ -268,6 +268,23 @@ line adjust latency, backpressure and the job mix.
      - R9, R11
    * - ``random``
      - everything at once at moderate rates
+   * - ``reg_edges``
+     - the sweep flag after reset, ignored address bits, writes without
+       their byte strobes, an idle ring, a second abort during an abort
+     -
+   * - ``ring_edges``
+     - rings of 2 and 2^15 entries, base and size moved while idle
+     -
+   * - ``wide_job``
+     - 64 features on 64 tables, shared out of order, with bad table numbers
+     -
+   * - ``coal_edges``
+     - bad descriptors counted toward ``COAL_COUNT``, the ``COAL_TIMER``
+       delay, no timer interrupt after the count fired
+     -
+   * - ``w1c_race``
+     - W1C writes of ``JOB_DONE`` landing within a few cycles of completions
+     -
 
 Several cases also run at ``NUM_SLOTS`` 16 and ``NUM_READS`` 32, one runs
 ``modes`` with other row data (``+ROW_SALT``), and ``top_xstart_smoke`` starts
@@ -317,11 +334,16 @@ Running
    * - ``make test``
      - the CI set, including ``dv/tests/top.list``
    * - ``make test-long``
-     - the long unit lists; the top-level long seeds are in
-       ``dv/tests/top_long.list`` and run with the same runner
-       (``make test-long TEST_LONG_LIST=dv/tests/top_long.list``)
+     - the top-level long seeds and extreme knobs of
+       ``dv/tests/top_long.list``
    * - ``make test-verilator``
-     - the same testbench under Verilator, for coverage
+     - eight cases of the same testbench built and run under Verilator,
+       which will measure coverage
+   * - ``make mutants``
+     - the deliberate test bugs of ``dv/mutants/table.tsv``, each against
+       its catching unit test
+   * - ``make model``
+     - the two Murphi protocol models (outside CI)
 
 A failing test that stays failing is listed with its reason in
 ``dv/tests/known_issues.txt``. The runner then reports it as a known issue,
@@ -349,6 +371,48 @@ expect.
   FETCH or both.
 - A bad bag may skip the rest of its row reads, so merges are checked as a
   range.
+
+Unit testbenches
+----------------
+
+The hardest units have testbenches of their own in ``dv/unit``, each with a
+model written from the specification and its own cycle watchdog. The miss
+tracker's bench pairs an AXI row memory that gives every read its own copy of
+the row with a scoreboard that traces each data record to the read that
+served it, and it fails if any of the named races (a merge in the cycle of a
+first beat, of an expiry, of an abort) is never hit. The sequencer's bench
+drives both contribution ports in random order, including one slot twice in
+a cycle, and aborts with old-generation contributions arriving afterwards.
+The other units (register file and command processor, fetcher and read
+arbiter, hash unit and multiplier, pool, requantizer, writer, FIFO, RAM
+wrappers and reciprocal ROM) have benches of the same kind.
+
+Bound checkers
+--------------
+
+Every unit has a checker module in ``dv/sva`` bound into it, with concurrent
+assertions on its handshakes (valid held, payload stable, no unknown valid
+after reset), its FIFOs and its invariants. ``vd_top_sva`` checks across
+units that bags retire in header order with exactly their length of
+contributions, that every row request gets exactly one outcome, and that the
+oldest bag is offered for retirement within 48 cycles of its last outcome.
+The miss tracker's checker bounds the walker term of the specification's
+oldest-bag bound. The checkers run in every unit and top-level test.
+
+Protocol models
+---------------
+
+``dv/protocol`` holds two Murphi models, run by ``make model`` with rumur.
+``miss_merge.m`` models the messages of the miss tracker (request, merge,
+first beat, last beat, error beat, expiry, abort, late response, ID reuse)
+at 2 entries, 2 rows, 3 slots and a fan-out of 2, where a message a state
+does not expect is an error, and checks ownership, data, order, one outcome
+per request and freedom from deadlock. ``cache_fill.m`` models the planned
+cache's lookup and fill pipeline cycle by cycle at 1 set, 2 ways and 2-beat
+lines. ``make -C dv/protocol counterexamples`` switches off each protocol
+rule in turn and requires each model to fail, which shows that every rule is
+needed. Each counterexample met while building the models is covered by a
+directed test of the miss tracker's bench or the top-level merge cases.
 
 Not built yet
 -------------
