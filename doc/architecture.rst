@@ -178,24 +178,107 @@ Pipelines and budgets
    * - Path
      - Stages
    * - Hash
-     - Table copy read (1), mix multiply 1 (4), xor-shift (1), mix multiply 2
-       (4), xor-shift (1), reduction multiply (4), range and address (2). Fixed
-       latency, credit-protected output FIFO.
+     - Table copy read (2), mix multiply 1 (4), xor-shift, mix multiply 2
+       (4), xor-shift, reduction multiply (4), range and address, then the
+       set hash (constant multiply, 4, and a 32 x 11 scaling, 1). 23 cycles
+       from acceptance to ``rq_valid``. Outcomes without a read leave at
+       stage 3. The pipeline never stalls: an output FIFO of 32 entries
+       (two FIFOs moving in step, each under the 4,096-bit flop limit) and a
+       credit count gate the input.
    * - Miss CAM
-     - Stage 1 compares the key with every open entry and registers a one-hot
-       match; stage 2 re-checks the entry is open, applies the bypass of
-       close, free and recent allocations, and appends or allocates.
+     - Stage 1 compares the key with every open entry and registers a
+       one-hot match. Stage 2 re-checks that the entry is open and its
+       allocation tag unchanged, and appends or allocates. Only an
+       allocation one cycle ahead needs a bypass, because stage 1 sees an
+       entry allocated two cycles ahead.
+   * - Fan-out walk
+     - One node per cycle. Each node links back to the previous one, so an
+       append is one node write and an entry keeps only its newest node and
+       a count.
    * - Accumulate
-     - RAM read (1), registered read data and forwarding mux (1), weight
-       multiply is done before the loop, add or max (1), write (1). Forwarding
-       covers every stage between read and write.
+     - Return FIFO (16 beats), weight multiply, RAM read, registered read
+       data with forwarding from every stage up to the write, add or max,
+       write. ``pc_*`` is sent one cycle after the write, so a retirement
+       never reads a word still being written.
+   * - Readout
+     - One accumulator word every two cycles, the requantizer's rate, with
+       priority over RMW reads on the read port.
    * - Requantize
-     - Doubling high multiply (2), rounding shift (1), saturation and count (1).
+     - Per-bag multiplier lookup while the previous word drains (mean adds
+       the recip ROM and one srdhm, about 5 cycles), then five lane stages
+       (partial products, sums, rounding, shift, saturation) at 32 lanes
+       per cycle, and an 8-beat output FIFO guarded by credits.
    * - ``vd_mul64``
-     - Four stages: 16-bit partial products, two adder-tree stages, final add.
+     - 16-bit partial products, a carry-save tree, 32-bit section sums for
+       both carry-ins, then a carry select.
 
 A 32-bit add takes about 1.1 ns and a 16x16 multiply about 1.5 ns at the slow
-corner, so no stage holds more than one of either.
+corner, so no stage holds more than one of either. Trial synthesis of single
+units at the slow corner, with the RAMs left as black boxes, met 2.08 ns for
+the multiplier, hash unit, sequencer, fetcher, arbiter and miss tracker. The
+whole design has not been synthesized yet.
+
+Row port budget
+~~~~~~~~~~~~~~~
+
+At 128-byte rows a full port needs about 130 rows in flight at 192 cycles of
+latency and about 250 at 480. With 256 entries less the reserve of 8, the
+measured figures sit at the accumulator port's bound of L/(L+1) (95% at
+pooling 20, 97% at pooling 32) at both latencies.
+
+Unit notes
+----------
+
+Command processor
+  ``vd_cmd_load`` fetches the descriptor (4 beats), the table descriptors
+  (bursts of up to 32 beats, never across 4 KB) and checks them.
+  ``vd_cmd_fmap`` buffers a whole feature map (16 beats) and broadcasts the
+  feature records with their ok bit. ``vd_cmd`` keeps the two job banks in
+  ring order, composes records, advances the consumer index and runs the
+  abort. An offered job or record that has not been accepted is withdrawn
+  when an abort starts; an accepted record always completes.
+
+Fetcher
+  ``vd_fetch_stream`` is used three times (offsets, IDs, weights). Each
+  stream keeps a queue of address runs, merges runs of consecutive good
+  bags that share or abut a 32-byte block, and issues a burst only into
+  space it has reserved: offsets up to 256 bytes, IDs up to 1 KB into
+  8 KB, weights up to 128 bytes into 1 KB. ``vd_fetch_check`` validates
+  bags from two offsets at a time, and ``vd_fetch_emit`` emits headers and
+  items, building output addresses by running sums. The next job's offset
+  and ID reads start while the current job's last items are emitted.
+
+Read arbiter
+  Round robin over the four read streams into a two-deep AR queue, so no
+  path runs from ARREADY to a stream. R is registered and routed by RID.
+
+Sequencer
+  Slots are allocated in ring order from slot 0 after reset or abort. Per
+  slot a remaining-count register is decremented by both contribution
+  ports (registered for one cycle), and the header fields sit in a 1R1W
+  RAM read ahead into a four-entry retirement FIFO. ``oldest_slot`` names
+  the oldest slot whose contributions are not all in.
+
+Miss tracker
+  Free entries and free nodes come first from a counter of never-used
+  indices and then from RAM queues, so there is no post-reset sweep and
+  ``init_done`` rises a few cycles after reset. An abort returns every node
+  at once. The watchdog prescaler steps every ``ceil(WDOG_CYCLES / 8)``
+  counted cycles and an expiry walk visits one entry per cycle. Beats and
+  timeout walks take turns on the walker.
+
+Row read master
+  One AR per row, two at a 4 KB crossing, ARREADY passed straight through
+  so an entry's age starts at the bus handshake. A per-entry beat counter
+  gives the beat index and the row's last beat. A last beat without RLAST
+  is treated as an error beat.
+
+Writer
+  A 32-beat embedding buffer, AW only for a fully buffered burst, one
+  status line of eight words filled by address and flushed on a line
+  change or at a job's last bag, and per-bank B accounting. W beats may
+  precede their AW. A bag is reported done when its status line's AW is
+  committed.
 
 RAMs
 ----
@@ -210,21 +293,29 @@ RAMs
      - NUM_SLOTS x 8 words x 2,048 bits
      - ``vd_ram_1r1w``
    * - Fan-out nodes
-     - 2 x NUM_READS nodes
+     - 2 x NUM_READS x 28 bits
      - ``vd_ram_1r1w``
    * - Entry data (address, beats)
-     - NUM_READS words
+     - NUM_READS x 68 bits
+     - ``vd_ram_1r1w``
+   * - Free entry, free node and timeout queues
+     - NUM_READS or 2 x NUM_READS indices
      - ``vd_ram_1r1w``
    * - ID, weight and offset buffers
      - 8 KB, 1 KB, 1 KB
      - ``vd_ram_1r1w``
-   * - Table copies
+   * - Bag headers in slots
+     - NUM_SLOTS words
+     - ``vd_ram_1r1w``
+   * - Table copies (hash unit, requantizer)
      - 2 banks x 64 records
      - ``vd_ram_1r1w``
 
 RAM wrappers have a registered read. A read of the address written in the same
 cycle returns X in simulation, so every user forwards. Arrays over 4,096 bits
-map to macros at synthesis, smaller ones to flops.
+map to macros at synthesis, smaller ones to flops. The node and entry RAMs
+are deeper than the 1R1W macros of the ASAP7 kit (128 words), so the wrapper
+will combine several.
 
 Flow control
 ------------
@@ -235,8 +326,42 @@ Flow control
   FIFO in front of the pool. The pool always drains, so there is no cycle of
   waits.
 - The credit reserve keeps ``VD_CREDIT_RESERVE`` miss entries and fan-out
-  nodes for items of the oldest bag. Items enter the miss tracker in bag
-  order, so the oldest bag's items are always ahead of younger ones, and the
-  reserve bounds the oldest bag's wait for entries when reads of younger bags
-  hold them.
+  nodes for requests of the oldest bag. Requests enter the miss tracker in
+  bag order, so while the oldest bag still has requests to make they are
+  ahead of every younger one. The reserve therefore only binds on younger
+  bags when entries or nodes run short, where it keeps room for the oldest
+  bag's reads once they reach the head.
 - Bags retire strictly in slot order. The writer writes them in that order.
+
+Protocol decisions
+------------------
+
+The Murphi model of the miss-merge messages found, at 2 entries, 2 rows and
+a fan-out of 2, each of the hazards below when its rule was switched off. The
+RTL follows every rule.
+
+- Stage 2 re-checks that the entry is still open, or it appends to an entry
+  whose first beat arrived between compare and append.
+- The allocation tag is checked, or a request follows an entry that was
+  freed and reallocated to another row.
+- An entry closes on its first beat, or a node appended after beat 0 sees
+  beat 1 first.
+- An expired entry stays reserved until its late response drains, and is
+  freed only after both the drain and its timeout walk.
+- An abort marks every allocated entry stale, not only open ones, with a
+  sticky stale bit rather than a generation compare, because a narrow
+  generation wraps after enough aborts.
+- A merge in the cycle of an expiry is accepted and that request gets
+  ROW_TIMEOUT. A merge in the cycle of a first beat is refused and gets a
+  read of its own.
+- An abort flushes both CAM stages and cancels the walker's current walk
+  and any owed timeout walks.
+
+The cache pipeline model (1 set, 2 ways, 2-beat lines) fixed these rules for
+the cache, which is not built yet: a lookup matching a way in the
+fill-in-progress table is a miss; a victim chosen in the cycle of a
+compare is seen by that compare; pinned ways are never victims; a tag is
+committed only after a clean fill and invalidated on an abandoned one; the
+fill-in-progress entry is released in the cycle of its tag write; and a tag
+write takes the tag RAM port, so the lookup waits that cycle. A lookup enters
+only with hit-queue room, so nothing stalls after the tag read.
