@@ -30,14 +30,15 @@ First review
        stale marking. Stage 2 re-checks with a bypass of close and free
        events and recent allocations, and appends only under an unchanged
        allocation tag.
-     - miss-merge Murphi model; ``mshr_merge_first_beat``,
-       ``mshr_merge_expiry``, ``mshr_merge_abort`` unit tests; top-level
-       merge-window sweep
+     - miss-merge Murphi model (``make model``); the directed races of
+       ``mshr_n32_directed`` and ``mshr_n256_directed``; top-level
+       ``top_merge_lat4`` to ``top_merge_lat32``, ``top_merge_expiry``,
+       ``top_merge_abort``
    * - R2
      - Mixed row sizes with outputs at ``emb + k*R*64`` overlap.
      - critical
      - Outputs at ``emb + s*S + Pf``; the host supplies S and Pf (see S3).
-     - top-level mixed-row-size random test
+     - ``top_mixed_rows``, ``top_modes``
    * - R3
      - A fill cut off mid-line leaves a valid tag over mixed data, or a
        victim is chosen under an in-flight lookup.
@@ -46,14 +47,15 @@ First review
        ways, tag written only after an all-OKAY fill, abandoned fill
        invalidates its victim, a lookup matching a filling or fresh victim
        way is a miss.
-     - cache pipeline Murphi model; cache tests not built yet
+     - cache pipeline Murphi model (``make model``); cache tests not built
+       yet
    * - R4
      - A fetch error inside a 1,024-row bag that already holds its slot
        leaves its count short and retirement hangs.
      - critical
      - Every bag header states its item count and exactly that many items
        follow; an item lost to a fetch error is emitted flagged.
-     - top-level ID-beat and weight-beat error tests in a 1,024-row bag
+     - ``top_fetch_err_long``, ``fetch_random_errors``
    * - R5
      - Keep cache across jobs with other tables or line length hits stale
        rows; after reset tags and free lists are random and a doorbell can
@@ -62,14 +64,15 @@ First review
      - Post-reset sweeps run before the first job (the doorbell is accepted
        and waits); keep cache only when every cache-relevant field matches,
        never on the first job after reset.
-     - top-level doorbell in the first cycle after reset; keep-cache tests
+     - ``top_doorbell_first``, ``top_reg_edges`` (sweep flag); keep-cache tests
        not built yet
    * - R6
      - A line of 3, 5, 6 or 7 beats with a bit-field set index wraps sets
        or wastes a quarter of the array.
      - major
      - ``set = (h[63:32] * sets) >> 32`` with ``sets = floor(W/L)``.
-     - hash unit test of the set index; cache sweep over L not built yet
+     - ``hash_cache256``, ``hash_cache64``, ``hash_cache0`` check the set
+       index for every line length; cache sweep over L not built yet
    * - R7
      - A dense vector returning while retirement writes the freed feature
        bank has nowhere to land without holding the R channel.
@@ -83,14 +86,15 @@ First review
      - major
      - AW only with the burst's data buffered; idle waits for every
        transfer; ``rst_n`` resets the AXI interfaces too.
-     - top-level abort during a write burst; reset with reads outstanding
+     - ``top_abort_write``, ``top_abort``, ``top_reset_traffic``
    * - R9
      - A 4 KB ID buffer with 4 KB bursts tops the row port out near 65% at
        480 cycles latency.
      - critical
      - 8 KB ID buffer, ID bursts of at most 1 KB, weight bursts of at most
        128 bytes.
-     - top-level bandwidth tests at 192 and 480 cycles
+     - ``top_bw_p20_l192``, ``top_bw_p20_l480``, ``top_bw_p32_l192``,
+       ``top_bw_p32_l480``
    * - R10
      - One ID repeated through a 1,024-row bag hangs about 500 nodes on one
        entry; the walker holds RREADY for thousands of cycles and good reads
@@ -99,16 +103,16 @@ First review
      - At most ``MAX_FANOUT`` nodes per entry; the watchdog does not count
        cycles the engine holds RREADY; the completion bound has the walker
        term.
-     - top-level repeated-ID test with a short watchdog; the oldest-bag
-       bound assertion
+     - ``top_long_bag_wdog``, ``top_repeat_ids``; the walker bound
+       assertion of the miss tracker's checker
    * - R11
      - Jobs strictly in series leave the row port idle for about four
        latencies per job.
      - major
      - Two jobs in flight with a double-banked table copy; items, slots and
        entries carry the bank.
-     - top-level bandwidth tests on job sequences; back-to-back jobs with
-       different table sets
+     - the four ``top_bw_*`` tests (five jobs back to back),
+       ``top_two_jobs``
    * - R12
      - A projection of P = 64 or the 8x8 tile stalls the embedding path far
        beyond 2%.
@@ -152,7 +156,7 @@ Second review
      - critical
      - The host supplies S, Pf and Rf in the descriptor and feature map; a
        table whose R differs from Rf is a bad table for that feature.
-     - top-level bad-table placement test
+     - ``top_bad_tables``, ``top_wide_job``
    * - S4
      - A dense vector or projection weight read error is reported nowhere
        and corrupt interaction results look valid.

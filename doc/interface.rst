@@ -814,7 +814,9 @@ Status record
      - saturated lanes over the job
    * - 0x14
      - ``cycles``
-     - cycles from the descriptor fetch to the record write
+     - cycles from the acceptance of the descriptor read to the cycle the
+       record is ready to write; the record may then wait behind other
+       writes
    * - 0x18
      - ``ring_index``
      - [15:0] ring index of the job
