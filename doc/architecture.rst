@@ -83,7 +83,6 @@ Internal channels
 Every channel is a valid/ready handshake unless it is marked *push*, in which
 case the receiver accepts every cycle. Field widths are named in the shared
 include file. A transfer happens in a cycle where both valid and ready are high.
-Valid never depends combinationally on ready.
 
 Table and feature broadcast (push)
   ``tbl_wr_*`` writes the parsed table record of ``(bank, index)`` into every
