@@ -1266,7 +1266,7 @@ class vd_test_w1c_race extends vd_test;
     int delays[$];
     int first;
     bit done;
-    int near;
+    int close_clears;
     longint clears[$];
     env.setup_ring(4);
     env.write_reg(REG_INT_ENABLE, 1 << INT_JOB_DONE);
@@ -1311,7 +1311,7 @@ class vd_test_w1c_race extends vd_test;
       end
     join
     env.wait_cycles(delay + 4);
-    near = 0;
+    close_clears = 0;
     foreach (raced[i]) begin
       longint at;
       at = raced[i].record_b_cycle + delay;
@@ -1319,13 +1319,15 @@ class vd_test_w1c_race extends vd_test;
           env.irq_trace.exists(at) && env.irq_trace[at], $sformatf(
           "job %0d: irq low %0d cycles after its record's B (cycle %0d)", raced[i].index, delay, at
           ));
-      foreach (clears[c]) if (clears[c] >= at - 4 && clears[c] <= at) near++;
+      foreach (clears[c]) if (clears[c] >= at - 4 && clears[c] <= at) close_clears++;
     end
-    vd_log::info(
-        $sformatf(
-        "%0d W1C writes, %0d of them within 4 cycles before a completion's irq", clears.size(), near
-        ));
-    vd_log::check(near >= 3, $sformatf("only %0d W1C writes met a completion", near));
+    vd_log::info($sformatf(
+                 "%0d W1C writes, %0d of them within 4 cycles before a completion's irq",
+                 clears.size(),
+                 close_clears
+                 ));
+    vd_log::check(close_clears >= 3, $sformatf("only %0d W1C writes met a completion", close_clears
+                  ));
     env.trace_irq = 0;
     env.check_jobs();
     env.write_reg(REG_INT_STATUS, 1 << INT_JOB_DONE);
