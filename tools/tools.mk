@@ -8,4 +8,8 @@ SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module {module}
 SYNTH_COMMANDS = gatesyn
 SYNTH_LINT = gatesyn lint --rules chip --no-latches
 
+# SYNTHESIS
+# Takes the top, file list, constraints, corner settings, output folder and thread count
+SYNTH_RUN = bash tools/synth.sh
+
 TOOL_COMMANDS = $(SIM_COMMANDS) $(SYNTH_COMMANDS)
