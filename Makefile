@@ -38,7 +38,7 @@ VERILATOR_RANDOM_INIT := +verilator+rand+reset+2
 RUN_TESTS := $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --known-issues $(KNOWN_ISSUES)
 
 .PHONY: all lint lint-rtl lint-header lint-generated test test-long test-verilator elab model \
-	mutants format format-check check-tools clean
+	mutants format format-check check-tools clean synth
 
 all: lint test elab
 
@@ -99,6 +99,10 @@ elab: $(TOP_F)
 
 model:
 	$(MAKE) -C dv/protocol
+
+# SYNTHESIS
+synth: $(TOP_F)
+	$(SYNTH_RUN) $(TOP) $(TOP_F) syn/vd_top.sdc syn/asap7_slow.tcl $(BUILD)/synth $(JOBS)
 
 # MUTANTS
 MUTANT_IDS ?=
