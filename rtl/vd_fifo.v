@@ -18,7 +18,12 @@ module vd_fifo #(
 );
 
   // STORAGE
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  // Wide FIFOs are kept as several arrays of at most 4,096 bits, the largest
+  // the flow builds from flops.
+  localparam MAX_BITS = 4096;
+  localparam SLICE_W = (DEPTH >= MAX_BITS) ? 1 : ((WIDTH * DEPTH <= MAX_BITS) ? WIDTH : (MAX_BITS / DEPTH));
+  localparam SLICES = (WIDTH + SLICE_W - 1) / SLICE_W;
+
   reg [ADDR_W-1:0] wr_ptr_reg;
   reg [ADDR_W-1:0] rd_ptr_reg;
   reg [COUNT_W-1:0] count_reg;
@@ -29,15 +34,6 @@ module vd_fifo #(
   assign in_ready  = (count_reg != DEPTH[COUNT_W-1:0]);
   assign out_valid = (count_reg != {COUNT_W{1'b0}});
   assign count     = count_reg;
-
-  // Depths that are not a power of two leave pointer codes past the end, which read as zero
-  generate
-    if ((1 << ADDR_W) == DEPTH) begin : g_pow2
-      assign out_data = mem[rd_ptr_reg];
-    end else begin : g_guard
-      assign out_data = (rd_ptr_reg < DEPTH[ADDR_W-1:0]) ? mem[rd_ptr_reg] : {WIDTH{1'b0}};
-    end
-  endgenerate
 
   // POINTERS
   always @(posedge clk) begin
@@ -63,10 +59,25 @@ module vd_fifo #(
   end
 
   // DATA
-  always @(posedge clk) begin
-    if (push) begin
-      mem[wr_ptr_reg] <= in_data;
+  // Depths that are not a power of two leave pointer codes past the end, which read as zero
+  wire rd_in_range = ((1 << ADDR_W) == DEPTH) || (rd_ptr_reg < DEPTH[ADDR_W-1:0]);
+
+  genvar slice;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+      localparam LO = slice * SLICE_W;
+      localparam W = (LO + SLICE_W > WIDTH) ? (WIDTH - LO) : SLICE_W;
+
+      reg [W-1:0] mem[0:DEPTH-1];
+
+      always @(posedge clk) begin
+        if (push) begin
+          mem[wr_ptr_reg] <= in_data[LO+:W];
+        end
+      end
+
+      assign out_data[LO+:W] = rd_in_range ? mem[rd_ptr_reg] : {W{1'b0}};
     end
-  end
+  endgenerate
 
 endmodule
