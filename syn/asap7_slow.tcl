@@ -26,9 +26,9 @@ set dont_use_cells {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 # and one write port, so the RAMs are generated or chosen at floorplanning.
 set blackbox_modules {vd_ram_1r1w vd_ram_sp}
 
-# The FIFOs are built from flops, and the largest (the pool's return FIFO, 16 x 543) holds
-# 8,688 bits. The limit stays near that, so that a RAM written outside its wrapper stops the run.
-set memory_max_bits 16384
+# FIFOs are built from flops in arrays of at most 4,096 bits, so a larger array is a RAM
+# written outside its wrapper and stops the run.
+set memory_max_bits 4096
 
 # RESET
 set reset_port rst_n
