@@ -238,6 +238,9 @@ module vd_pool #(
   reg                      old_written_reg;
   reg  [CONTRIB_ALL_W-1:0] old_contrib_reg;
 
+  reg                      old_match_sum_reg;  // sum stage writes this word
+  reg                      old_match_done_reg;  // done stage wrote this word
+
   reg                      add_valid_reg;
   reg                      add_flag_reg;
   reg  [  `VD_CAUSE_W-1:0] add_cause_reg;
@@ -246,9 +249,10 @@ module vd_pool #(
   reg  [    `VD_GEN_W-1:0] add_gen_reg;
   reg  [       ACC_AW-1:0] add_addr_reg;
   reg                      add_max_reg;
-  reg                      add_written_reg;
   reg  [CONTRIB_ALL_W-1:0] add_contrib_reg;
   reg  [    `VD_ACC_W-1:0] add_old_reg;
+  reg                      add_forward_reg;  // sum stage writes this word
+  reg                      add_has_old_reg;
 
   reg                      sum_valid_reg;
   reg                      sum_flag_reg;
@@ -258,38 +262,56 @@ module vd_pool #(
   reg  [    `VD_GEN_W-1:0] sum_gen_reg;
 
   reg                      done_valid_reg;
-  reg                      done_flag_reg;
   reg  [  `VD_CAUSE_W-1:0] done_cause_reg;
   reg                      done_last_reg;
   reg  [   `VD_SLOT_W-1:0] done_slot_reg;
   reg  [    `VD_GEN_W-1:0] done_gen_reg;
-  reg  [       ACC_AW-1:0] done_addr_reg;
   reg  [    `VD_ACC_W-1:0] done_data_reg;
 
-  wire                     sum_match_old;
-  wire                     done_match_old;
-  wire                     sum_match_add;
-  wire [    `VD_ACC_W-1:0] add_operand;
-  wire                     add_has_old;
+  wire                     mul_match_add;
+  wire                     mul_match_sum;
+  wire                     old_match_add;
+  wire                     old_has_old;
   reg  [    `VD_ACC_W-1:0] add_result;
 
-  assign acc_wr_en      = rst_n && sum_valid_reg && !sum_flag_reg;
-  assign sum_match_old  = acc_wr_en && (sum_addr_reg == old_addr_reg);
-  assign done_match_old = done_valid_reg && !done_flag_reg && (done_addr_reg == old_addr_reg);
-  assign sum_match_add  = acc_wr_en && (sum_addr_reg == add_addr_reg);
-  assign add_operand    = sum_match_add ? sum_data_reg : add_old_reg;
-  assign add_has_old    = add_written_reg || sum_match_add;
+  // FORWARDING MATCHES
+  // Each match is taken one stage ahead from the registered addresses of the
+  // stages behind, so the 2,048-bit selects start from flops.
+  assign acc_wr_en = rst_n && sum_valid_reg && !sum_flag_reg;
+  assign mul_match_add = add_valid_reg && !add_flag_reg && (add_addr_reg == mul_addr_reg);
+  assign mul_match_sum = sum_valid_reg && !sum_flag_reg && (sum_addr_reg == mul_addr_reg);
+  assign old_match_add = add_valid_reg && !add_flag_reg && (add_addr_reg == old_addr_reg);
+  assign old_has_old = old_written_reg || old_match_sum_reg || old_match_done_reg || old_match_add;
 
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      old_match_sum_reg  <= 1'b0;
+      old_match_done_reg <= 1'b0;
+      add_forward_reg    <= 1'b0;
+      add_has_old_reg    <= 1'b0;
+    end else begin
+      old_match_sum_reg  <= mul_match_add;
+      old_match_done_reg <= mul_match_sum;
+      add_forward_reg    <= old_match_add;
+      add_has_old_reg    <= old_has_old;
+    end
+  end
+
+  // ADD OR MAX
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin : add_lanes
       reg signed [LANE_W-1:0] old_lane;
       reg signed [LANE_W-1:0] new_lane;
-      old_lane = add_operand[lane*LANE_W+:LANE_W];
+      if (add_forward_reg) begin
+        old_lane = sum_data_reg[lane*LANE_W+:LANE_W];
+      end else begin
+        old_lane = add_old_reg[lane*LANE_W+:LANE_W];
+      end
       new_lane = {
         {(LANE_W - CONTRIB_W) {add_contrib_reg[lane*CONTRIB_W+CONTRIB_W-1]}},
         add_contrib_reg[lane*CONTRIB_W+:CONTRIB_W]
       };
-      if (!add_has_old) begin
+      if (!add_has_old_reg) begin
         add_result[lane*LANE_W+:LANE_W] = new_lane;
       end else if (add_max_reg) begin
         add_result[lane*LANE_W+:LANE_W] = (new_lane > old_lane) ? new_lane : old_lane;
@@ -333,9 +355,14 @@ module vd_pool #(
     add_gen_reg <= old_gen_reg;
     add_addr_reg <= old_addr_reg;
     add_max_reg <= old_max_reg;
-    add_written_reg <= old_written_reg || sum_match_old || done_match_old;
     add_contrib_reg <= old_contrib_reg;
-    add_old_reg <= sum_match_old ? sum_data_reg : (done_match_old ? done_data_reg : acc_rd_data);
+    if (old_match_sum_reg) begin
+      add_old_reg <= sum_data_reg;
+    end else if (old_match_done_reg) begin
+      add_old_reg <= done_data_reg;
+    end else begin
+      add_old_reg <= acc_rd_data;
+    end
 
     // add or max
     sum_flag_reg <= add_flag_reg;
@@ -347,12 +374,10 @@ module vd_pool #(
     sum_data_reg <= add_result;
 
     // write landed
-    done_flag_reg <= sum_flag_reg;
     done_cause_reg <= sum_cause_reg;
     done_last_reg <= sum_last_reg;
     done_slot_reg <= sum_slot_reg;
     done_gen_reg <= sum_gen_reg;
-    done_addr_reg <= sum_addr_reg;
     done_data_reg <= sum_data_reg;
   end
 

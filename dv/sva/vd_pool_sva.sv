@@ -58,7 +58,9 @@ module vd_pool_sva #(
     input logic              add_flag_reg,
     input logic [ACC_AW-1:0] add_addr_reg,
     input logic              sum_valid_reg,
-    input logic              sum_flag_reg
+    input logic              sum_flag_reg,
+    input logic              old_match_sum_reg,
+    input logic              add_forward_reg
 );
 
   default clocking cb @(posedge clk);
@@ -142,6 +144,15 @@ module vd_pool_sva #(
 
   a_readout_not_written :
   assert property (disable iff (!rst_n) read_out && acc_wr_en |-> sum_addr_reg != read_addr);
+
+  // the matches taken a stage early agree with the addresses they stand for
+  a_old_match_early :
+  assert property (disable iff (!rst_n)
+      old_valid_reg |-> old_match_sum_reg == (acc_wr_en && sum_addr_reg == old_addr_reg));
+
+  a_add_forward_early :
+  assert property (disable iff (!rst_n)
+      add_valid_reg |-> add_forward_reg == (acc_wr_en && sum_addr_reg == add_addr_reg));
 
   a_readout_active :
   assert property (disable iff (!rst_n) read_out |-> read_active_reg);
