@@ -14,9 +14,10 @@ module vd_mul64 (
 
   localparam DIGIT_W = 16;
   localparam DIGITS = 4;
+  localparam OPERAND_W = 64;
   localparam PART_W = 2 * DIGIT_W;
   localparam PROD_W = 128;
-  localparam SECTION_W = 32;
+  localparam SECTION_W = 16;
   localparam SECTIONS = PROD_W / SECTION_W;
 
   integer i;
@@ -42,21 +43,39 @@ module vd_mul64 (
     end
   end
 
-  // STAGE 1 PARTIAL PRODUCTS
+  // STAGE 1 OPERAND COPIES
+  // Copy j of a meets digit j of b, and copy i of b meets digit i of a, so each
+  // flop drives one partial product. The block is marked keep because synthesis
+  // would otherwise join the equal copies again.
+  reg [OPERAND_W-1:0] a_copy_reg[0:DIGITS-1];
+  reg [OPERAND_W-1:0] b_copy_reg[0:DIGITS-1];
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (in_valid) begin
+      for (i = 0; i < DIGITS; i = i + 1) begin
+        a_copy_reg[i] <= in_a;
+        b_copy_reg[i] <= in_b;
+      end
+    end
+  end
+
+  // STAGE 2 PARTIAL PRODUCTS
   // part_reg[4*j+i] holds digit i of a times digit j of b, weight 2^(16*(i+j)).
   reg [PART_W-1:0] part_reg[0:DIGITS*DIGITS-1];
 
   always @(posedge clk) begin
-    if (in_valid) begin
+    if (valid1_reg) begin
       for (j = 0; j < DIGITS; j = j + 1) begin
         for (i = 0; i < DIGITS; i = i + 1) begin
-          part_reg[DIGITS*j+i] <= in_a[DIGIT_W*i+:DIGIT_W] * in_b[DIGIT_W*j+:DIGIT_W];
+          part_reg[DIGITS*j+i] <= a_copy_reg[j][DIGIT_W*i+:DIGIT_W] *
+              b_copy_reg[i][DIGIT_W*j+:DIGIT_W];
         end
       end
     end
   end
 
-  // STAGE 2 CARRY-SAVE TREE
+  // STAGE 3 CARRY-SAVE TREE
   // Products of even and of odd a digits never overlap within one b digit, so each b digit
   // gives two 64-bit rows. Rows at offsets 0 and 64 share one operand, leaving seven.
   wire [PROD_W-1:0] operand0;
@@ -118,28 +137,18 @@ module vd_mul64 (
     1'b0
   };
 
-  reg [PROD_W-1:0] sum_reg;
-  reg [PROD_W-1:0] carry_reg;
-
-  always @(posedge clk) begin
-    if (valid1_reg) begin
-      sum_reg   <= sum4;
-      carry_reg <= carry4;
-    end
-  end
-
-  // STAGE 3 SECTION SUMS
-  // Each 32-bit section is added for both carry-ins, so the last stage only selects.
+  // SECTION SUMS
+  // Each 16-bit section is added for both carry-ins, so the last stage only selects.
   reg [SECTION_W:0] section_plain_reg[0:SECTIONS-1];  // carry-in 0
-  reg [SECTION_W:0] section_inc_reg  [0:SECTIONS-1];  // carry-in 1
+  reg [SECTION_W:0] section_inc_reg[0:SECTIONS-1];  // carry-in 1
 
   always @(posedge clk) begin
     if (valid2_reg) begin
       for (i = 0; i < SECTIONS; i = i + 1) begin
-        section_plain_reg[i] <= {1'b0, sum_reg[SECTION_W*i+:SECTION_W]} +
-            {1'b0, carry_reg[SECTION_W*i+:SECTION_W]};
-        section_inc_reg[i] <= {1'b0, sum_reg[SECTION_W*i+:SECTION_W]} +
-            {1'b0, carry_reg[SECTION_W*i+:SECTION_W]} + {{SECTION_W{1'b0}}, 1'b1};
+        section_plain_reg[i] <= {1'b0, sum4[SECTION_W*i+:SECTION_W]} +
+            {1'b0, carry4[SECTION_W*i+:SECTION_W]};
+        section_inc_reg[i] <= {1'b0, sum4[SECTION_W*i+:SECTION_W]} +
+            {1'b0, carry4[SECTION_W*i+:SECTION_W]} + {{SECTION_W{1'b0}}, 1'b1};
       end
     end
   end
