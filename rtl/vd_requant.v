@@ -166,41 +166,44 @@ module vd_requant (
   );
 
   // INPUT WORD
-  reg                  word_valid_reg;
-  reg                  word_half_reg;  // 1 once the low half has gone
-  reg  [`VD_ACC_W-1:0] word_data_reg;
-  reg                  word_first_reg;
-  reg                  word_last_reg;
-  reg                  word_zero_reg;  // flagged or empty bag
-  wire                 word_accept;
-  wire                 issue;
-  wire                 head_first;
+  reg                word_valid_reg;
+  reg                word_half_reg;  // 1 once the low half has gone
+  reg  [ HALF_W-1:0] word_lanes_reg;  // half that issues next
+  reg  [ HALF_W-1:0] word_upper_reg;
+  reg                word_first_reg;
+  reg                word_last_reg;
+  reg                word_zero_reg;  // flagged or empty bag
+  wire               word_accept;
+  wire               issue;
+  wire               head_first;
 
   // BAG CONTEXT LOOKUP
   // The multiplier of the bag at the head of the readout is looked up while
   // the previous word is still being issued, so only mean bags can stall.
-  reg                  launched_reg;
-  reg                  look_valid_reg;
-  reg                  look_mean_reg;
-  reg                  mean_valid_reg;
-  reg  [   MULT_W-1:0] mean_mult_reg;
-  reg  [   MULT_W-1:0] mean_recip_reg;
-  reg  [  SHIFT_W-1:0] mean_shift_reg;
-  reg                  mean_pp_valid_reg;
-  reg  [     PP_W-1:0] mean_pp_reg;
-  reg                  mean_special_reg;
-  reg  [  SHIFT_W-1:0] mean_pp_shift_reg;
-  reg                  mean_sum_valid_reg;
-  reg  [    SUM_W-1:0] mean_sum_reg;
-  reg                  mean_sum_special_reg;
-  reg  [  SHIFT_W-1:0] mean_sum_shift_reg;
-  reg                  pend_valid_reg;
-  reg  [   MULT_W-1:0] pend_mult_reg;
-  reg  [  SHIFT_W-1:0] pend_shift_reg;
-  reg  [   MULT_W-1:0] cur_mult_reg;
-  reg  [  SHIFT_W-1:0] cur_shift_reg;
-  wire                 lookup_free;
-  wire                 pend_take;
+  reg                launched_reg;
+  reg                look_valid_reg;
+  reg                look_mean_reg;
+  reg                mean_valid_reg;
+  reg  [ MULT_W-1:0] mean_mult_reg;
+  reg  [ MULT_W-1:0] mean_recip_reg;
+  reg  [SHIFT_W-1:0] mean_shift_reg;
+  reg                mean_pp_valid_reg;
+  reg  [   PP_W-1:0] mean_pp_reg;
+  reg                mean_special_reg;
+  reg  [SHIFT_W-1:0] mean_pp_shift_reg;
+  reg                mean_sum_valid_reg;
+  reg  [  SUM_W-1:0] mean_sum_reg;
+  reg                mean_sum_special_reg;
+  reg  [SHIFT_W-1:0] mean_sum_shift_reg;
+  reg                pend_valid_reg;
+  reg  [ MULT_W-1:0] pend_mult_reg;
+  reg  [SHIFT_W-1:0] pend_shift_reg;
+  reg  [ MULT_W-1:0] cur_mult_reg;
+  reg  [SHIFT_W-1:0] cur_shift_reg;
+  reg  [ MULT_W-1:0] pend_mult_next;
+  wire [ MULT_W-1:0] cur_mult_next;
+  wire               lookup_free;
+  wire               pend_take;
 
   assign head_first = (ro_beat == {`VD_BEAT_W{1'b0}});
   assign pend_take = issue && word_first_reg && !word_half_reg;
@@ -234,6 +237,18 @@ module vd_requant (
     end
   end
 
+  always @(*) begin
+    if (look_valid_reg && !look_mean_reg) begin
+      pend_mult_next = table_mult;
+    end else if (mean_sum_valid_reg) begin
+      pend_mult_next = mul_final(mean_sum_reg, mean_sum_special_reg);
+    end else begin
+      pend_mult_next = pend_mult_reg;
+    end
+  end
+
+  assign cur_mult_next = pend_take ? pend_mult_reg : cur_mult_reg;
+
   always @(posedge clk) begin
     if (table_rd_en) begin
       look_mean_reg <= (ro_mode == `VD_MODE_MEAN);
@@ -254,14 +269,13 @@ module vd_requant (
       mean_sum_shift_reg   <= mean_pp_shift_reg;
     end
     if (look_valid_reg && !look_mean_reg) begin
-      pend_mult_reg  <= table_mult;
       pend_shift_reg <= table_shift;
     end else if (mean_sum_valid_reg) begin
-      pend_mult_reg  <= mul_final(mean_sum_reg, mean_sum_special_reg);
       pend_shift_reg <= mean_sum_shift_reg;
     end
+    pend_mult_reg <= pend_mult_next;
+    cur_mult_reg  <= cur_mult_next;
     if (pend_take) begin
-      cur_mult_reg  <= pend_mult_reg;
       cur_shift_reg <= pend_shift_reg;
     end
   end
@@ -323,9 +337,19 @@ module vd_requant (
     end
   end
 
+  // The word is split on acceptance, and the upper half moves down when the
+  // lower one issues, so the lane multiplies start from flops.
   always @(posedge clk) begin
     if (word_accept) begin
-      word_data_reg  <= ro_data;
+      word_lanes_reg <= ro_data[HALF_W-1:0];
+      word_upper_reg <= ro_data[2*HALF_W-1:HALF_W];
+    end else if (issue && !word_half_reg) begin
+      word_lanes_reg <= word_upper_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (word_accept) begin
       word_first_reg <= head_first;
       word_last_reg  <= ro_last;
       word_zero_reg  <= (ro_cause != {`VD_CAUSE_W{1'b0}}) || (ro_count == {`VD_LEN_W{1'b0}});
@@ -346,13 +370,21 @@ module vd_requant (
   reg  [SHIFT_W-1:0] stage1_shift_reg;
   reg  [SHIFT_W-1:0] stage2_shift_reg;
   reg  [SHIFT_W-1:0] stage3_shift_reg;
-  wire [ MULT_W-1:0] issue_mult;
+  reg  [ MULT_W-1:0] issue_mult_reg;  // multiplier of the next issue
+  wire               first_half_next;
   wire [SHIFT_W-1:0] issue_shift;
-  wire [ HALF_W-1:0] issue_lanes;
 
-  assign issue_mult = pend_take ? pend_mult_reg : cur_mult_reg;
+  // The multiplier is chosen a cycle ahead from the next values of the word
+  // and context registers, so the lane multiplies start from a flop. It only
+  // has to be right on an issue, which needs an accepted word and so no abort
+  // in the cycle before.
+  assign first_half_next = word_accept ? head_first : (word_first_reg && (issue == word_half_reg));
+
+  always @(posedge clk) begin
+    issue_mult_reg <= first_half_next ? pend_mult_next : cur_mult_next;
+  end
+
   assign issue_shift = pend_take ? pend_shift_reg : cur_shift_reg;
-  assign issue_lanes = word_half_reg ? word_data_reg[2*HALF_W-1:HALF_W] : word_data_reg[HALF_W-1:0];
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -407,12 +439,12 @@ module vd_requant (
       wire              over;
       wire              under;
 
-      assign acc = issue_lanes[lane*LANE_W+:LANE_W];
+      assign acc = word_lanes_reg[lane*LANE_W+:LANE_W];
 
       // doubling high multiply
       always @(posedge clk) begin
-        pp_reg          <= mul_partial(acc, issue_mult);
-        special_reg     <= (acc == INT32_MIN) && (issue_mult == INT32_MIN);
+        pp_reg          <= mul_partial(acc, issue_mult_reg);
+        special_reg     <= (acc == INT32_MIN) && (issue_mult_reg == INT32_MIN);
         sum_reg         <= mul_sum(pp_reg);
         sum_special_reg <= special_reg;
         value_reg       <= mul_final(sum_reg, sum_special_reg);

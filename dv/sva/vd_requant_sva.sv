@@ -34,7 +34,11 @@ module vd_requant_sva (
     input logic         hdr_pop,
     input logic         hdr_out_valid,
     input logic         pend_take,
-    input logic         pend_valid_reg
+    input logic         pend_valid_reg,
+    input logic         issue,
+    input logic [ 31:0] issue_mult_reg,
+    input logic [ 31:0] pend_mult_reg,
+    input logic [ 31:0] cur_mult_reg
 );
 
   default clocking cb @(posedge clk);
@@ -83,6 +87,11 @@ module vd_requant_sva (
   // BAG CONTEXT
   a_first_half_has_context :
   assert property (disable iff (!rst_n) pend_take |-> pend_valid_reg);
+
+  // the multiplier chosen a cycle ahead is the one of the bag that issues
+  a_issue_mult :
+  assert property (disable iff (!rst_n)
+      issue |-> issue_mult_reg == (pend_take ? pend_mult_reg : cur_mult_reg));
 
   a_table_read_not_written :
   assert property (disable iff (!rst_n)
