@@ -197,25 +197,32 @@ Pipelines and budgets
    * - Accumulate
      - Return FIFO (16 beats), weight multiply, RAM read, registered read
        data with forwarding from every stage up to the write, add or max,
-       write. ``pc_*`` is sent one cycle after the write, so a retirement
+       write. The forwarding matches are computed a stage early from the
+       registered addresses, so the add stage holds one select and the lane
+       add. ``pc_*`` is sent one cycle after the write, so a retirement
        never reads a word still being written.
    * - Readout
      - One accumulator word every two cycles, the requantizer's rate, with
        priority over RMW reads on the read port.
    * - Requantize
      - Per-bag multiplier lookup while the previous word drains (mean adds
-       the recip ROM and one srdhm, about 5 cycles), then five lane stages
+       the recip ROM and one srdhm, about 5 cycles). The word is split into
+       halves when it is accepted and the multiplier is chosen a cycle
+       ahead, so the lane multiplies start from flops. Then five lane stages
        (partial products, sums, rounding, shift, saturation) at 32 lanes
        per cycle, and an 8-beat output FIFO guarded by credits.
    * - ``vd_mul64``
-     - 16-bit partial products, a carry-save tree, 32-bit section sums for
-       both carry-ins, then a carry select.
+     - Operand copies, one per partial product; 16-bit partial products; a
+       carry-save tree with 16-bit section sums for both carry-ins; a carry
+       select.
 
 A 32-bit add takes about 1.1 ns and a 16x16 multiply about 1.5 ns at the slow
-corner, so no stage holds more than one of either. Trial synthesis of single
-units at the slow corner, with the RAMs left as black boxes, met 2.08 ns for
-the multiplier, hash unit, sequencer, fetcher, arbiter and miss tracker. The
-whole design has not been synthesized yet.
+corner, so no stage holds more than one of either. ``make synth`` synthesizes
+the whole design at the slow corner with the RAMs as black boxes. Its layout
+estimate meets 2.08 ns with 18.7 ps to spare, on the requantizer's lane
+multiplies. Timed before buffering, with ideal clocks, the netlist misses by
+up to 162 ps on the 16x16 multiplies (requantizer lanes, hash reduction) and
+the fetcher's sample address.
 
 Row port budget
 ~~~~~~~~~~~~~~~
