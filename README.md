@@ -83,6 +83,7 @@ make lint test test-verilator elab
 | `make test-long` | longer seeds of the top-level tests |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` against their catching tests |
 | `make model` | the Murphi protocol models (needs the `rumur` package; not in CI) |
+| `make synth` | synthesis of the whole design at the slow corner with a timing summary (not in CI) |
 
 ## Measured results
 
@@ -100,8 +101,20 @@ on the bus over jobs 2 to 5 of five back-to-back jobs of 208 bags (26 tables,
 
 Abort to idle took 36 to 180 cycles in the abort tests (`make test`), against
 the 2,000-cycle bound. The interaction tile's stall target is not measured
-because the tile is not built. Synthesis, layout and timing have not been run
-on the whole design yet.
+because the tile is not built.
+
+Synthesis of the whole design at the ASAP7 slow corner, 480 MHz, RAMs as
+black boxes (`make synth`, see `tools/README.rst`):
+
+| Measure | Value |
+| --- | --- |
+| Cells | about 397,000 (86,600 registers) |
+| Standard-cell area | about 58,200 um2, RAMs not counted |
+| Worst setup slack, layout estimate | +18.7 ps |
+| Worst setup slack, netlist before buffering | -162 ps |
+| Latches, combinational loops | none |
+
+Placement and routing have not been run.
 
 ## Known issues
 
@@ -111,10 +124,11 @@ The rest:
 - The hot-row cache and the interaction tile are not built. The interaction
   stall target (under 2% of cycles) is therefore not measured, and the cache
   and tile tests of the test plan do not exist yet.
-- The whole design has not been synthesized, placed or timed. Single units
-  met 2.08 ns in trial synthesis with their RAMs as black boxes. The
-  requantizer's `ro_ready` reaches the pool's accumulator read enable within
-  one cycle, a path to watch in the first full run.
+- The design has not been placed and routed, hold is not timed, and RAM
+  pins are timed by an assumed budget. The synthesis estimate meets 480 MHz
+  by only 18.7 ps, and the netlist before buffering misses by up to 162 ps on
+  the 16x16 multiplies of the requantizer and the hash reduction and on the
+  fetcher's sample address; these need finer pipelining before layout.
 - The fan-out node RAM (512 x 28 bits) and the miss entry RAM (256 x 68
   bits) are deeper than the kit's 1R1W macros, so the RAM wrapper must
   combine several before synthesis maps them.
