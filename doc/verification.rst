@@ -268,6 +268,7 @@ line adjust latency, backpressure and the job mix.
      - R9, R11
    * - ``random``
      - everything at once at moderate rates
+     -
    * - ``reg_edges``
      - the sweep flag after reset, ignored address bits, writes without
        their byte strobes, an idle ring, a second abort during an abort
