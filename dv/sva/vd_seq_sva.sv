@@ -11,10 +11,18 @@ module vd_seq_sva #(
     input wire                 idle,
     input wire [`VD_GEN_W-1:0] cur_gen,
 
-    input wire                 fq_valid,
-    input wire                 fq_ready,
-    input wire                 fq_hdr,
-    input wire [`VD_LEN_W-1:0] fq_count,
+    input wire                   fq_valid,
+    input wire                   fq_ready,
+    input wire                   fq_hdr,
+    input wire                   fq_bank,
+    input wire [  `VD_TBL_W-1:0] fq_table,
+    input wire [ `VD_MODE_W-1:0] fq_mode,
+    input wire [`VD_BEATS_W-1:0] fq_beats,
+    input wire [`VD_CAUSE_W-1:0] fq_cause,
+    input wire [  `VD_LEN_W-1:0] fq_count,
+    input wire [ `VD_ADDR_W-1:0] fq_emb_addr,
+    input wire [ `VD_ADDR_W-1:0] fq_stat_addr,
+    input wire                   fq_job_last,
 
     input wire                  hq_valid,
     input wire                  hq_ready,
@@ -27,12 +35,15 @@ module vd_seq_sva #(
     input wire [ `VD_WGT_W-1:0] hq_weight,
     input wire                  hq_flag,
 
-    input wire                  hc_valid,
-    input wire [`VD_SLOT_W-1:0] hc_slot,
-    input wire [ `VD_GEN_W-1:0] hc_gen,
-    input wire                  pc_valid,
-    input wire [`VD_SLOT_W-1:0] pc_slot,
-    input wire [ `VD_GEN_W-1:0] pc_gen,
+    input wire                   hc_valid,
+    input wire [ `VD_SLOT_W-1:0] hc_slot,
+    input wire [  `VD_GEN_W-1:0] hc_gen,
+    input wire [`VD_CAUSE_W-1:0] hc_cause,
+    input wire                   hc_zero,
+    input wire                   pc_valid,
+    input wire [ `VD_SLOT_W-1:0] pc_slot,
+    input wire [  `VD_GEN_W-1:0] pc_gen,
+    input wire [`VD_CAUSE_W-1:0] pc_cause,
 
     input wire                  oldest_valid,
     input wire [`VD_SLOT_W-1:0] oldest_slot,
@@ -66,6 +77,8 @@ module vd_seq_sva #(
   localparam logic [`VD_SLOT_W-1:0] LAST_SLOT = `VD_SLOT_W'(unsigned'(NUM_SLOTS - 1));
   localparam logic [`VD_LEN_W-1:0] ONE = 1;
   localparam logic [`VD_LEN_W-1:0] TWO = 2;
+  localparam RETIRE_BOUND = 3;
+  localparam HDR_W = 1 + `VD_TBL_W + `VD_MODE_W + `VD_BEATS_W + `VD_LEN_W + 2 * `VD_ADDR_W + 1;
   localparam PAYLOAD_HQ_W = `VD_SLOT_W + `VD_GEN_W + 1 + `VD_TBL_W + `VD_MODE_W + `VD_KEY_W +
       `VD_WGT_W + 1;
   localparam PAYLOAD_RT_W = `VD_SLOT_W + 1 + `VD_TBL_W + `VD_MODE_W + `VD_BEATS_W +
@@ -73,20 +86,32 @@ module vd_seq_sva #(
 
   // SHADOW STATE
   // The checker keeps its own slot book from the ports, independent of the design's pointers.
-  logic [  `VD_SLOT_W-1:0] next_alloc;
-  logic [  `VD_SLOT_W-1:0] next_retire;
-  logic [  `VD_SLOT_W-1:0] next_free;
+  logic [`VD_SLOT_W-1:0] next_alloc;
+  logic [`VD_SLOT_W-1:0] next_retire;
+  logic [`VD_SLOT_W-1:0] next_free;
   // indexed by the full slot width, so a slot number past NUM_SLOTS still has an entry
   logic [SHADOW_SLOTS-1:0] allocated;  // header in, slot not yet freed
   logic [SHADOW_SLOTS-1:0] retired;  // handed over on rt_*, not yet freed
-  logic [   `VD_LEN_W-1:0] expected                                             [SHADOW_SLOTS];
-  logic [   `VD_LEN_W-1:0] received                                             [SHADOW_SLOTS];
-  logic [   `VD_LEN_W-1:0] items_left;
+  logic [`VD_LEN_W-1:0] expected[SHADOW_SLOTS];
+  logic [`VD_LEN_W-1:0] received[SHADOW_SLOTS];
+  logic [`VD_LEN_W-1:0] items_left;
+  logic [`VD_SLOT_W-1:0] cur_slot;
+  logic [HDR_W-1:0] header[SHADOW_SLOTS];
+  logic [`VD_CAUSE_W-1:0] cause[SHADOW_SLOTS];
+  logic [SHADOW_SLOTS-1:0] zero_seen;
+  logic [3:0] retire_wait;
 
-  wire                     hc_counted = hc_valid && hc_gen == cur_gen && !abort;
-  wire                     pc_counted = pc_valid && pc_gen == cur_gen && !abort;
-  wire                     rt_taken = rt_valid && rt_ready;
-  wire                     fq_taken = fq_valid && fq_ready;
+  wire hc_counted = hc_valid && hc_gen == cur_gen && !abort;
+  wire pc_counted = pc_valid && pc_gen == cur_gen && !abort;
+  wire rt_taken = rt_valid && rt_ready;
+  wire fq_taken = fq_valid && fq_ready;
+
+  wire [HDR_W-1:0] fq_header = {
+    fq_bank, fq_table, fq_mode, fq_beats, fq_count, fq_emb_addr, fq_stat_addr, fq_job_last
+  };
+  wire [HDR_W-1:0] rt_header = {
+    rt_bank, rt_table, rt_mode, rt_beats, rt_count, rt_emb_addr, rt_stat_addr, rt_job_last
+  };
 
   function automatic logic [`VD_SLOT_W-1:0] advance(logic [`VD_SLOT_W-1:0] slot);
     return (slot == LAST_SLOT) ? '0 : slot + 1'b1;
@@ -103,18 +128,31 @@ module vd_seq_sva #(
     end else begin
       if (fq_taken && fq_hdr) begin
         next_alloc            <= advance(next_alloc);
+        cur_slot              <= next_alloc;
         allocated[next_alloc] <= 1'b1;
         expected[next_alloc]  <= fq_count;
         received[next_alloc]  <= '0;
         items_left            <= fq_count;
+        header[next_alloc]    <= fq_header;
+        cause[next_alloc]     <= fq_cause;
+        zero_seen[next_alloc] <= 1'b0;
       end else if (fq_taken) begin
         items_left <= items_left - ONE;
       end
       if (hc_counted && pc_counted && hc_slot == pc_slot) begin
         received[hc_slot] <= received[hc_slot] + TWO;
+        cause[hc_slot]    <= cause[hc_slot] | hc_cause | pc_cause;
+        zero_seen[hc_slot] <= zero_seen[hc_slot] | hc_zero;
       end else begin
-        if (hc_counted) received[hc_slot] <= received[hc_slot] + ONE;
-        if (pc_counted) received[pc_slot] <= received[pc_slot] + ONE;
+        if (hc_counted) begin
+          received[hc_slot]  <= received[hc_slot] + ONE;
+          cause[hc_slot]     <= cause[hc_slot] | hc_cause;
+          zero_seen[hc_slot] <= zero_seen[hc_slot] | hc_zero;
+        end
+        if (pc_counted) begin
+          received[pc_slot] <= received[pc_slot] + ONE;
+          cause[pc_slot]    <= cause[pc_slot] | pc_cause;
+        end
       end
       if (rt_taken) begin
         next_retire      <= advance(next_retire);
@@ -125,6 +163,19 @@ module vd_seq_sva #(
         allocated[rt_free_slot] <= 1'b0;
         retired[rt_free_slot]   <= 1'b0;
       end
+    end
+  end
+
+  // The oldest unretired bag, once complete, is offered within a few cycles.
+  wire head_complete = allocated[next_retire] && !retired[next_retire] &&
+      received[next_retire] == expected[next_retire];
+  wire head_offered = rt_valid && rt_slot == next_retire;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort || !head_complete || head_offered) begin
+      retire_wait <= '0;
+    end else begin
+      retire_wait <= retire_wait + 1'b1;
     end
   end
 
@@ -171,6 +222,11 @@ module vd_seq_sva #(
   rt_stable :
   assert property (@(posedge clk) disable iff (!rst_n) rt_waiting |=> $stable(rt_payload));
 
+  // RING ORDER
+  hq_in_ring_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hq_valid |-> hq_slot == cur_slot && hq_gen == cur_gen && allocated[cur_slot]);
+
   // BAG FRAMING
   header_after_items :
   assert property (@(posedge clk) disable iff (!rst_n) fq_valid && fq_hdr |-> items_left == '0);
@@ -205,6 +261,14 @@ module vd_seq_sva #(
   pc_names_live_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       pc_counted |-> allocated[pc_slot] && !retired[pc_slot]);
+
+  retire_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rt_valid |-> rt_header == header[rt_slot] && rt_cause == cause[rt_slot] &&
+      rt_zero_seen == zero_seen[rt_slot]);
+
+  retire_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_wait <= RETIRE_BOUND);
 
   free_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
