@@ -38,7 +38,7 @@ VERILATOR_RANDOM_INIT := +verilator+rand+reset+2
 RUN_TESTS := $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --known-issues $(KNOWN_ISSUES)
 
 .PHONY: all lint lint-rtl lint-header lint-generated test test-long test-verilator elab model \
-	mutants format format-check check-tools clean synth
+	mutants formal format format-check check-tools clean synth
 
 all: lint test elab
 
@@ -109,6 +109,27 @@ MUTANT_IDS ?=
 export SIM_RUN SIM_BUILD_CHECK SIM_RANDOM_INIT
 mutants:
 	bash scripts/mutants/run.sh $(MUTANT_IDS)
+
+# FORMAL
+# Every job must pass. A failure, an error, an undecided proof or a timeout fails the target.
+FORMAL_JOBS := $(wildcard dv/formal/*.sby)
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@status=0; \
+	for job in $(FORMAL_JOBS); do \
+	  name=$$(basename $$job .sby); \
+	  start=$$(date +%s); \
+	  if TMPDIR=/tmp sby -f -d $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1; then \
+	    result=PASS; \
+	  else \
+	    result=FAIL; status=1; \
+	  fi; \
+	  done_line=$$(grep -o 'DONE (.*' $(BUILD)/formal/$$name.log | tail -n 1 || true); \
+	  printf '%-5s %-16s %-24s %4d s  %s\n' $$result $$name "$${done_line:-no result}" \
+	    $$(( $$(date +%s) - start )) $(BUILD)/formal/$$name.log; \
+	done; \
+	exit $$status
 
 # FORMAT
 format:
