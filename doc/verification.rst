@@ -400,6 +400,41 @@ oldest bag is offered for retirement within 48 cycles of its last outcome.
 The miss tracker's checker bounds the walker term of the specification's
 oldest-bag bound. The checkers run in every unit and top-level test.
 
+Formal proofs
+-------------
+
+``make formal`` (outside CI) runs every SymbiYosys job in ``dv/formal`` and
+fails on any result but a pass. The sequencer's wrapper drives the unit at
+``NUM_SLOTS`` = 4 from a legal fetcher and pool and keeps a shadow record of
+every slot: expected and received contributions, header fields and cause
+bits. Current-generation contributions come only for stamped items still
+owed; older-generation ones may name any slot at any time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Size
+     - Mode
+     - Depth
+     - Time
+   * - ``vd_seq``
+     - ``NUM_SLOTS`` = 4
+     - bmc (smtbmc, yices)
+     - 11 cycles from reset
+     - 94 s
+
+Up to that depth the job proves that slots are allocated in ring order and
+never while held, that items carry their bag's slot and the current
+generation, that retirement follows allocation order with exactly the bag's
+count of current-generation contributions, that the retired header fields,
+causes and zero flag are those given, and that a complete oldest bag is
+offered within 3 cycles. The same properties run as concurrent SVA in the
+sequencer's bound checker. k-induction did not converge, so the proof is
+bounded, and depth 11 completes only bags of a few items. The miss merge is
+not yet proved formally; its rules are covered by the Murphi model and the
+miss tracker's directed races.
+
 Protocol models
 ---------------
 

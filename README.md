@@ -84,6 +84,7 @@ make lint test test-verilator elab
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` against their catching tests |
 | `make model` | the Murphi protocol models (needs the `rumur` package; not in CI) |
 | `make synth` | synthesis of the whole design at the slow corner with a timing summary (not in CI) |
+| `make formal` | the bounded SymbiYosys proof of the sequencer (not in CI) |
 
 ## Measured results
 
@@ -139,8 +140,9 @@ The rest:
 - With bags much shorter than 20 IDs and latency near 544 cycles, the
   fetcher's 32-entry run queues and 64-entry bag queue limit how far it runs
   ahead; only bags of 20 IDs and more were measured.
-- SymbiYosys proofs of the slot allocator and the miss merge, line and
-  branch coverage, and cover groups are not done. The top-level cover
+- The sequencer's SymbiYosys proof is bounded (depth 11 at four slots), and
+  the miss merge has no SymbiYosys proof yet. Line and branch coverage and
+  cover groups are not done. The top-level cover
   points are directed and reported in the logs.
 - The top-level scoreboard checks bags served by randomly failing reads
   against a set of allowed outcomes, which is looser than an exact check;
