@@ -447,8 +447,35 @@ per request and freedom from deadlock. ``cache_fill.m`` models the planned
 cache's lookup and fill pipeline cycle by cycle at 1 set, 2 ways and 2-beat
 lines. ``make -C dv/protocol counterexamples`` switches off each protocol
 rule in turn and requires each model to fail, which shows that every rule is
-needed. Each counterexample met while building the models is covered by a
-directed test of the miss tracker's bench or the top-level merge cases.
+needed. The counterexamples met while building the models map to tests as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Counterexample
+     - Test
+   * - append to an entry whose first beat came between compare and append;
+       a node appended after beat 0 sees beat 1 first
+     - ``mshr_n32_directed``, ``mshr_n256_directed`` (merge in the cycle of
+       a first beat), ``top_merge_lat4`` to ``top_merge_lat32``
+   * - a follower takes an entry freed and reallocated to another row
+     - the random runs of the miss tracker at 32 entries, where entries are
+       reused constantly; no directed test forces the window
+   * - two back-to-back requests for one row open two entries
+     - ``mshr_n32_directed`` (one row from 64 slots), ``top_repeat_ids``
+   * - a late response for an expired entry; an entry freed before its
+       timeout walk
+     - ``mshr_n32_directed`` (expiry racing a late response),
+       ``top_wdog_race``, ``top_merge_expiry``
+   * - an entry in mid-walk at an abort delivers to a dropped slot
+     - ``mshr_n32_directed`` (abort while the pool stalls the walker),
+       ``top_merge_abort``
+   * - a narrow generation wraps and a stale entry delivers to a live slot
+     - ``seq_slots64`` (nine aborts), ``top_abort`` followed by new jobs
+   * - the seven cache pipeline counterexamples
+     - not built yet
 
 Not built yet
 -------------
