@@ -86,9 +86,11 @@
 `define VD_RID_IDS 4'd2
 `define VD_RID_WEIGHTS 4'd3
 `define VD_RID_DENSE 4'd4
+`define VD_RID_PROJ 4'd5
 `define VD_WID_EMB 4'd0
 `define VD_WID_STATUS 4'd1
 `define VD_WID_RECORD 4'd2
+`define VD_WID_INTER 4'd3
 `define VD_NUM_RD_PORTS 4    // cmd, offsets, IDs, weights
 
 // JOB DESCRIPTOR (128 bytes, byte offsets)
@@ -186,6 +188,20 @@
 `define VD_SR_SAT 159:128
 `define VD_SR_CYCLES 191:160
 `define VD_SR_RING_IDX 207:192
+`define VD_SR_PROJ_ERR 40    // result bit 8, projection weights got an error response
+
+// INTERACTION STATUS WORD
+`define VD_IS_FETCH 4        // dense vector read error, sample results zeroed
+`define VD_IS_PROJ_ERR 8     // projection weights read error, projection zeroed
+`define VD_IS_SAT 31:16      // saturated INT8 interaction outputs
+
+// CACHE
+`define VD_WAYS 4
+`define VD_CTAG_W 38         // cache tag, table and row
+`define VD_FCTX_W 56         // fill context carried by a miss entry, opaque to the miss tracker
+
+// REQUANTIZER LANE
+`define VD_RQL_LAT 6          // cycles from operands to result in vd_requant_lane
 
 // REGISTER OFFSETS
 `define VD_REG_ADDR_W 12
@@ -213,6 +229,13 @@
 `define VD_REG_CNT_JOBS 12'h054
 `define VD_REG_CNT_ITEMS 12'h058
 `define VD_REG_CNT_RHOLD 12'h05C
+`define VD_REG_CNT_CACHE_HIT 12'h060
+`define VD_REG_CNT_CACHE_MISS 12'h064
+`define VD_REG_CNT_CACHE_FILL 12'h068
+`define VD_REG_CNT_CACHE_EVICT 12'h06C
+`define VD_REG_CNT_CACHE_FLUSH 12'h070
+`define VD_REG_CNT_TILE_STALL 12'h074
+`define VD_REG_CNT_SAMPLES 12'h078
 `define VD_REG_ERR_BAD_LEN 12'h080
 `define VD_REG_ERR_BAD_OFFSETS 12'h084
 `define VD_REG_ERR_BAD_TABLE 12'h088
