@@ -201,7 +201,7 @@
 `define VD_FCTX_W 56         // fill context carried by a miss entry, opaque to the miss tracker
 
 // REQUANTIZER LANE
-`define VD_RQL_LAT 6          // cycles from operands to result in vd_requant_lane
+`define VD_RQL_LAT 3          // cycles from operands to result in vd_requant_lane
 
 // REGISTER OFFSETS
 `define VD_REG_ADDR_W 12

@@ -50,10 +50,7 @@ module vd_requant (
   localparam BYTE_W = 8;
   localparam SHIFT_W = 5;
   localparam MULT_W = 32;
-  localparam PP_W = 4 * 32;  // four partial products of one lane
-  localparam LOW_W = 34;  // low partial sum with its carries
-  localparam HIGH_W = 31;  // high partial sum modulo 2^31
-  localparam SUM_W = HIGH_W + 3;
+  localparam LAT = `VD_RQL_LAT;
   localparam TABLE_W = MULT_W + SHIFT_W;
   localparam TABLE_DEPTH = 2 * `VD_MAX_TABLES;
   localparam RECIP_AW = 10;
@@ -72,63 +69,6 @@ module vd_requant (
   localparam CTRL_LAST = 1;  // last beat of the bag
   localparam CTRL_ZERO = 2;  // bag outputs zeros
   localparam CTRL_W = 3;
-  localparam [LANE_W-1:0] INT32_MIN = 32'h8000_0000;
-  localparam [LANE_W-1:0] INT32_MAX = 32'h7fff_ffff;
-  localparam [LOW_W-1:0] NUDGE = 34'h0_4000_0000;
-
-  // MULTIPLY HELPERS
-  // A signed 32x32 product is built from four 17x17 partial products, then a
-  // low and a high partial sum, then a carry merge, one adder per stage.
-  function [PP_W-1:0] mul_partial;
-    input [31:0] a;
-    input [31:0] b;
-    reg signed [16:0] a_lo;
-    reg signed [16:0] a_hi;
-    reg signed [16:0] b_lo;
-    reg signed [16:0] b_hi;
-    reg signed [31:0] p_ll;
-    reg signed [31:0] p_lh;
-    reg signed [31:0] p_hl;
-    reg signed [31:0] p_hh;
-    begin
-      a_lo = {1'b0, a[15:0]};
-      a_hi = {a[31], a[31:16]};
-      b_lo = {1'b0, b[15:0]};
-      b_hi = {b[31], b[31:16]};
-      p_ll = a_lo * b_lo;
-      p_lh = a_lo * b_hi;
-      p_hl = a_hi * b_lo;
-      p_hh = a_hi * b_hi;
-      mul_partial = {p_hh, p_hl, p_lh, p_ll};
-    end
-  endfunction
-
-  // Only bits 62:31 of (a * b + 2^30) are kept, which equals the truncating
-  // division of the specification for both signs of the product. The sums
-  // keep high[30:0] and low[33:31].
-  /* verilator lint_off UNUSEDSIGNAL */
-  // bits below 31 of the low sum only carry into the result
-  function [SUM_W-1:0] mul_sum;
-    input [PP_W-1:0] pp;
-    reg [ LOW_W-1:0] low;
-    reg [HIGH_W-1:0] high;
-    begin
-      low = {2'b00, pp[31:0]} + NUDGE + {2'b00, pp[47:32], 16'h0000} + {2'b00, pp[79:64], 16'h0000};
-      high = pp[126:96] + {{15{pp[63]}}, pp[63:48]} + {{15{pp[95]}}, pp[95:80]};
-      mul_sum = {high, low[LOW_W-1:LOW_W-3]};
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function [LANE_W-1:0] mul_final;
-    input [SUM_W-1:0] sums;
-    input special;
-    reg [HIGH_W-1:0] high;
-    begin
-      high = sums[SUM_W-1:3] + {29'd0, sums[2:1]};
-      mul_final = special ? INT32_MAX : {high, sums[0]};
-    end
-  endfunction
 
   // TABLE COPY
   wire               table_rd_en;
@@ -168,7 +108,7 @@ module vd_requant (
   // INPUT WORD
   reg                word_valid_reg;
   reg                word_half_reg;  // 1 once the low half has gone
-  reg  [ HALF_W-1:0] word_lanes_reg;  // half that issues next
+  reg  [ HALF_W-1:0] word_lower_reg;
   reg  [ HALF_W-1:0] word_upper_reg;
   reg                word_first_reg;
   reg                word_last_reg;
@@ -183,18 +123,10 @@ module vd_requant (
   reg                launched_reg;
   reg                look_valid_reg;
   reg                look_mean_reg;
-  reg                mean_valid_reg;
-  reg  [ MULT_W-1:0] mean_mult_reg;
-  reg  [ MULT_W-1:0] mean_recip_reg;
+  reg                mean_valid_reg;  // operands in the multiply
+  reg                mean_done_reg;  // product at the multiply output
   reg  [SHIFT_W-1:0] mean_shift_reg;
-  reg                mean_pp_valid_reg;
-  reg  [   PP_W-1:0] mean_pp_reg;
-  reg                mean_special_reg;
-  reg  [SHIFT_W-1:0] mean_pp_shift_reg;
-  reg                mean_sum_valid_reg;
-  reg  [  SUM_W-1:0] mean_sum_reg;
-  reg                mean_sum_special_reg;
-  reg  [SHIFT_W-1:0] mean_sum_shift_reg;
+  wire [ MULT_W-1:0] mean_mult;
   reg                pend_valid_reg;
   reg  [ MULT_W-1:0] pend_mult_reg;
   reg  [SHIFT_W-1:0] pend_shift_reg;
@@ -207,29 +139,27 @@ module vd_requant (
 
   assign head_first = (ro_beat == {`VD_BEAT_W{1'b0}});
   assign pend_take = issue && word_first_reg && !word_half_reg;
-  assign lookup_free = !look_valid_reg && !mean_valid_reg && !mean_pp_valid_reg &&
-                       !mean_sum_valid_reg && (!pend_valid_reg || pend_take);
+  assign lookup_free = !look_valid_reg && !mean_valid_reg && !mean_done_reg &&
+                       (!pend_valid_reg || pend_take);
   assign table_rd_en = ro_valid && head_first && !launched_reg && lookup_free && !abort;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
-      launched_reg       <= 1'b0;
-      look_valid_reg     <= 1'b0;
-      mean_valid_reg     <= 1'b0;
-      mean_pp_valid_reg  <= 1'b0;
-      mean_sum_valid_reg <= 1'b0;
-      pend_valid_reg     <= 1'b0;
+      launched_reg   <= 1'b0;
+      look_valid_reg <= 1'b0;
+      mean_valid_reg <= 1'b0;
+      mean_done_reg  <= 1'b0;
+      pend_valid_reg <= 1'b0;
     end else begin
       if (word_accept) begin
         launched_reg <= 1'b0;
       end else if (table_rd_en) begin
         launched_reg <= 1'b1;
       end
-      look_valid_reg     <= table_rd_en;
-      mean_valid_reg     <= look_valid_reg && look_mean_reg;
-      mean_pp_valid_reg  <= mean_valid_reg;
-      mean_sum_valid_reg <= mean_pp_valid_reg;
-      if ((look_valid_reg && !look_mean_reg) || mean_sum_valid_reg) begin
+      look_valid_reg <= table_rd_en;
+      mean_valid_reg <= look_valid_reg && look_mean_reg;
+      mean_done_reg  <= mean_valid_reg;
+      if ((look_valid_reg && !look_mean_reg) || mean_done_reg) begin
         pend_valid_reg <= 1'b1;
       end else if (pend_take) begin
         pend_valid_reg <= 1'b0;
@@ -240,8 +170,8 @@ module vd_requant (
   always @(*) begin
     if (look_valid_reg && !look_mean_reg) begin
       pend_mult_next = table_mult;
-    end else if (mean_sum_valid_reg) begin
-      pend_mult_next = mul_final(mean_sum_reg, mean_sum_special_reg);
+    end else if (mean_done_reg) begin
+      pend_mult_next = mean_mult;
     end else begin
       pend_mult_next = pend_mult_reg;
     end
@@ -249,29 +179,26 @@ module vd_requant (
 
   assign cur_mult_next = pend_take ? pend_mult_reg : cur_mult_reg;
 
+  // The mean multiplier takes its operands straight from the table copy and
+  // the ROM, which hold them in the cycle after the lookup.
+  vd_srdhm u_mean_mult (
+      .clk   (clk),
+      .a     (table_mult),
+      .b     (recip_data),
+      .result(mean_mult)
+  );
+
   always @(posedge clk) begin
     if (table_rd_en) begin
       look_mean_reg <= (ro_mode == `VD_MODE_MEAN);
     end
     if (look_valid_reg) begin
-      mean_mult_reg  <= table_mult;
-      mean_recip_reg <= recip_data;
       mean_shift_reg <= table_shift;
-    end
-    if (mean_valid_reg) begin
-      mean_pp_reg       <= mul_partial(mean_mult_reg, mean_recip_reg);
-      mean_special_reg  <= (mean_mult_reg == INT32_MIN) && (mean_recip_reg == INT32_MIN);
-      mean_pp_shift_reg <= mean_shift_reg;
-    end
-    if (mean_pp_valid_reg) begin
-      mean_sum_reg         <= mul_sum(mean_pp_reg);
-      mean_sum_special_reg <= mean_special_reg;
-      mean_sum_shift_reg   <= mean_pp_shift_reg;
     end
     if (look_valid_reg && !look_mean_reg) begin
       pend_shift_reg <= table_shift;
-    end else if (mean_sum_valid_reg) begin
-      pend_shift_reg <= mean_sum_shift_reg;
+    end else if (mean_done_reg) begin
+      pend_shift_reg <= mean_shift_reg;
     end
     pend_mult_reg <= pend_mult_next;
     cur_mult_reg  <= cur_mult_next;
@@ -337,14 +264,10 @@ module vd_requant (
     end
   end
 
-  // The word is split on acceptance, and the upper half moves down when the
-  // lower one issues, so the lane multiplies start from flops.
   always @(posedge clk) begin
     if (word_accept) begin
-      word_lanes_reg <= ro_data[HALF_W-1:0];
+      word_lower_reg <= ro_data[HALF_W-1:0];
       word_upper_reg <= ro_data[2*HALF_W-1:HALF_W];
-    end else if (issue && !word_half_reg) begin
-      word_lanes_reg <= word_upper_reg;
     end
   end
 
@@ -357,150 +280,81 @@ module vd_requant (
   end
 
   // LANE PIPELINE CONTROL
-  reg                stage1_valid_reg;
-  reg                stage2_valid_reg;
-  reg                stage3_valid_reg;
-  reg                stage4_valid_reg;
-  reg                stage5_valid_reg;
-  reg  [ CTRL_W-1:0] stage1_ctrl_reg;
-  reg  [ CTRL_W-1:0] stage2_ctrl_reg;
-  reg  [ CTRL_W-1:0] stage3_ctrl_reg;
-  reg  [ CTRL_W-1:0] stage4_ctrl_reg;
-  reg  [ CTRL_W-1:0] stage5_ctrl_reg;
-  reg  [SHIFT_W-1:0] stage1_shift_reg;
-  reg  [SHIFT_W-1:0] stage2_shift_reg;
-  reg  [SHIFT_W-1:0] stage3_shift_reg;
-  reg  [ MULT_W-1:0] issue_mult_reg;  // multiplier of the next issue
-  wire               first_half_next;
-  wire [SHIFT_W-1:0] issue_shift;
+  reg     [    LAT-1:0] lane_valid_reg;
+  reg     [ CTRL_W-1:0] lane_ctrl_reg  [0:LAT-1];
+  wire                  lanes_valid;
+  wire    [ CTRL_W-1:0] lanes_ctrl;
+  wire    [ HALF_W-1:0] issue_lanes;
+  wire    [ MULT_W-1:0] issue_mult;
+  wire    [SHIFT_W-1:0] issue_shift;
+  integer               index;
 
-  // The multiplier is chosen a cycle ahead from the next values of the word
-  // and context registers, so the lane multiplies start from a flop. It only
-  // has to be right on an issue, which needs an accepted word and so no abort
-  // in the cycle before.
-  assign first_half_next = word_accept ? head_first : (word_first_reg && (issue == word_half_reg));
-
-  always @(posedge clk) begin
-    issue_mult_reg <= first_half_next ? pend_mult_next : cur_mult_next;
-  end
-
+  assign issue_lanes = word_half_reg ? word_upper_reg : word_lower_reg;
+  assign issue_mult  = pend_take ? pend_mult_reg : cur_mult_reg;
   assign issue_shift = pend_take ? pend_shift_reg : cur_shift_reg;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
-      stage1_valid_reg <= 1'b0;
-      stage2_valid_reg <= 1'b0;
-      stage3_valid_reg <= 1'b0;
-      stage4_valid_reg <= 1'b0;
-      stage5_valid_reg <= 1'b0;
+      lane_valid_reg <= {LAT{1'b0}};
     end else begin
-      stage1_valid_reg <= issue;
-      stage2_valid_reg <= stage1_valid_reg;
-      stage3_valid_reg <= stage2_valid_reg;
-      stage4_valid_reg <= stage3_valid_reg;
-      stage5_valid_reg <= stage4_valid_reg;
+      lane_valid_reg <= {lane_valid_reg[LAT-2:0], issue};
     end
   end
 
   always @(posedge clk) begin
-    stage1_ctrl_reg[CTRL_FIRST] <= pend_take;
-    stage1_ctrl_reg[CTRL_LAST] <= word_last_reg && word_half_reg;
-    stage1_ctrl_reg[CTRL_ZERO] <= word_zero_reg;
-    stage1_shift_reg <= issue_shift;
-    stage2_ctrl_reg <= stage1_ctrl_reg;
-    stage2_shift_reg <= stage1_shift_reg;
-    stage3_ctrl_reg <= stage2_ctrl_reg;
-    stage3_shift_reg <= stage2_shift_reg;
-    stage4_ctrl_reg <= stage3_ctrl_reg;
-    stage5_ctrl_reg <= stage4_ctrl_reg;
+    lane_ctrl_reg[0][CTRL_FIRST] <= pend_take;
+    lane_ctrl_reg[0][CTRL_LAST]  <= word_last_reg && word_half_reg;
+    lane_ctrl_reg[0][CTRL_ZERO]  <= word_zero_reg;
+    for (index = 1; index < LAT; index = index + 1) begin
+      lane_ctrl_reg[index] <= lane_ctrl_reg[index-1];
+    end
   end
 
+  assign lanes_valid = lane_valid_reg[LAT-1];
+  assign lanes_ctrl  = lane_ctrl_reg[LAT-1];
+
   // LANES
-  wire [LANES*BYTE_W-1:0] stage5_bytes;
-  wire [       LANES-1:0] stage5_sat;
+  // A flagged or empty bag writes zeros whatever its accumulator words hold.
+  wire [LANES*BYTE_W-1:0] lanes_bytes;
+  wire [       LANES-1:0] lanes_sat;
 
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      reg  [  PP_W-1:0] pp_reg;
-      reg               special_reg;
-      reg  [ SUM_W-1:0] sum_reg;
-      reg               sum_special_reg;
-      reg  [LANE_W-1:0] value_reg;
-      reg  [LANE_W-1:0] shifted_reg;
-      reg               round_up_reg;
-      reg  [BYTE_W-1:0] byte_reg;
-      reg               sat_reg;
-      wire [LANE_W-1:0] acc;
-      wire [LANE_W-1:0] mask;
-      wire              half_bit;
-      wire              below_half;
-      wire [LANE_W-1:0] rounded;
-      wire              over;
-      wire              under;
+      wire [BYTE_W-1:0] q;
+      wire              sat;
 
-      assign acc = word_lanes_reg[lane*LANE_W+:LANE_W];
+      vd_requant_lane u_lane (
+          .clk  (clk),
+          .acc  (issue_lanes[lane*LANE_W+:LANE_W]),
+          .mult (issue_mult),
+          .shift(issue_shift),
+          .q    (q),
+          .sat  (sat)
+      );
 
-      // doubling high multiply
-      always @(posedge clk) begin
-        pp_reg          <= mul_partial(acc, issue_mult_reg);
-        special_reg     <= (acc == INT32_MIN) && (issue_mult_reg == INT32_MIN);
-        sum_reg         <= mul_sum(pp_reg);
-        sum_special_reg <= special_reg;
-        value_reg       <= mul_final(sum_reg, sum_special_reg);
-      end
-
-      // rounding shift
-      // The remainder exceeds its threshold exactly when its top bit is set
-      // and, for a negative value, some lower bit too. This form avoids an add
-      // and a compare in series.
-      assign mask       = ~({LANE_W{1'b1}} << stage3_shift_reg);
-      assign half_bit   = |(value_reg & mask & ~(mask >> 1));
-      assign below_half = |(value_reg & (mask >> 1));
-
-      always @(posedge clk) begin
-        shifted_reg  <= $signed(value_reg) >>> stage3_shift_reg;
-        round_up_reg <= half_bit && (!value_reg[LANE_W-1] || below_half);
-      end
-
-      // saturation
-      assign rounded = shifted_reg + {31'd0, round_up_reg};
-      assign over    = !rounded[LANE_W-1] && (rounded[LANE_W-2:BYTE_W-1] != {(LANE_W-BYTE_W){1'b0}});
-      assign under   = rounded[LANE_W-1] && (rounded[LANE_W-2:BYTE_W-1] != {(LANE_W-BYTE_W){1'b1}});
-
-      always @(posedge clk) begin
-        if (stage4_ctrl_reg[CTRL_ZERO]) begin
-          byte_reg <= {BYTE_W{1'b0}};
-          sat_reg  <= 1'b0;
-        end else begin
-          byte_reg <= over ? 8'h7f : (under ? 8'h80 : rounded[BYTE_W-1:0]);
-          sat_reg  <= over || under;
-        end
-      end
-
-      assign stage5_bytes[lane*BYTE_W+:BYTE_W] = byte_reg;
-      assign stage5_sat[lane] = sat_reg;
+      assign lanes_bytes[lane*BYTE_W+:BYTE_W] = lanes_ctrl[CTRL_ZERO] ? {BYTE_W{1'b0}} : q;
+      assign lanes_sat[lane] = sat && !lanes_ctrl[CTRL_ZERO];
     end
   endgenerate
 
   // SATURATION COUNT
-  reg     [`VD_SAT_W-1:0] sat_count_reg;
-  reg     [          5:0] sat_lanes;
-  wire    [`VD_SAT_W-1:0] sat_total;
-  integer                 index;
+  reg  [`VD_SAT_W-1:0] sat_count_reg;
+  reg  [          5:0] sat_lanes;
+  wire [`VD_SAT_W-1:0] sat_total;
 
   always @(*) begin
     sat_lanes = 6'd0;
     for (index = 0; index < LANES; index = index + 1) begin
-      sat_lanes = sat_lanes + {5'd0, stage5_sat[index]};
+      sat_lanes = sat_lanes + {5'd0, lanes_sat[index]};
     end
   end
 
-  assign sat_total = (stage5_ctrl_reg[CTRL_FIRST] ? {`VD_SAT_W{1'b0}} : sat_count_reg) +
+  assign sat_total = (lanes_ctrl[CTRL_FIRST] ? {`VD_SAT_W{1'b0}} : sat_count_reg) +
                      {{(`VD_SAT_W - 6) {1'b0}}, sat_lanes};
 
   always @(posedge clk) begin
-    if (stage5_valid_reg) begin
+    if (lanes_valid) begin
       sat_count_reg <= sat_total;
     end
   end
@@ -522,9 +376,9 @@ module vd_requant (
       .clk(clk),
       .rst_n(rst_n),
       .clear(abort),
-      .in_valid(stage5_valid_reg),
+      .in_valid(lanes_valid),
       .in_ready(out_in_ready),
-      .in_data({stage5_ctrl_reg[CTRL_FIRST], stage5_ctrl_reg[CTRL_LAST], sat_total, stage5_bytes}),
+      .in_data({lanes_ctrl[CTRL_FIRST], lanes_ctrl[CTRL_LAST], sat_total, lanes_bytes}),
       .out_valid(out_valid),
       .out_ready(wq_ready),
       .out_data(out_data),
@@ -566,8 +420,7 @@ module vd_requant (
   };
 
   assign idle = !word_valid_reg && !launched_reg && !look_valid_reg && !mean_valid_reg &&
-                !mean_pp_valid_reg && !mean_sum_valid_reg && !pend_valid_reg &&
-                !stage1_valid_reg && !stage2_valid_reg && !stage3_valid_reg &&
-                !stage4_valid_reg && !stage5_valid_reg && !out_valid && !hdr_out_valid;
+                !mean_done_reg && !pend_valid_reg && (lane_valid_reg == {LAT{1'b0}}) &&
+                !out_valid && !hdr_out_valid;
 
 endmodule

@@ -26,7 +26,7 @@ module vd_requant_sva (
     input logic [ 31:0] wq_status,
     input logic         wq_job_last,
     input logic         table_rd_en,
-    input logic         stage5_valid_reg,
+    input logic         lanes_valid,
     input logic         out_in_ready,
     input logic [  3:0] out_used_reg,
     input logic         hdr_push,
@@ -35,10 +35,7 @@ module vd_requant_sva (
     input logic         hdr_out_valid,
     input logic         pend_take,
     input logic         pend_valid_reg,
-    input logic         issue,
-    input logic [ 31:0] issue_mult_reg,
-    input logic [ 31:0] pend_mult_reg,
-    input logic [ 31:0] cur_mult_reg
+    input logic         word_half_reg
 );
 
   default clocking cb @(posedge clk);
@@ -70,7 +67,7 @@ module vd_requant_sva (
 
   // QUEUES
   a_out_no_overflow :
-  assert property (disable iff (!rst_n) stage5_valid_reg |-> out_in_ready);
+  assert property (disable iff (!rst_n) lanes_valid |-> out_in_ready);
 
   a_credit_range :
   assert property (disable iff (!rst_n) out_used_reg <= 4'd8);
@@ -88,10 +85,9 @@ module vd_requant_sva (
   a_first_half_has_context :
   assert property (disable iff (!rst_n) pend_take |-> pend_valid_reg);
 
-  // the multiplier chosen a cycle ahead is the one of the bag that issues
-  a_issue_mult :
-  assert property (disable iff (!rst_n)
-      issue |-> issue_mult_reg == (pend_take ? pend_mult_reg : cur_mult_reg));
+  // a bag's context is taken with its first half only
+  a_context_first_half :
+  assert property (disable iff (!rst_n) pend_take |-> !word_half_reg);
 
   a_table_read_not_written :
   assert property (disable iff (!rst_n)
