@@ -35,9 +35,17 @@ VERILATOR_BUILD := verilator $(VERILATOR_TB_FLAGS) -f {filelist} --top-module {t
 VERILATOR_RUN := {builddir}/sim +verilator+seed+{seed} {plusargs}
 VERILATOR_RANDOM_INIT := +verilator+rand+reset+2
 
+# COVERAGE
+COVERAGE_LIST ?= dv/tests/coverage.list
+COVERAGE_MIN ?= 90
+VERILATOR_COV_BUILD := verilator $(VERILATOR_TB_FLAGS) --coverage-line --coverage-user -f {filelist} \
+  --top-module {top} -Mdir {builddir} -o sim {build_args}
+VERILATOR_COV_RUN := {builddir}/sim +verilator+seed+{seed} \
+  +verilator+coverage+file+$(BUILD)/coverage/data/{name}.dat {plusargs}
+
 RUN_TESTS := $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --known-issues $(KNOWN_ISSUES)
 
-.PHONY: all lint lint-rtl lint-header lint-generated test test-long test-verilator elab model \
+.PHONY: all lint lint-rtl lint-header lint-generated test test-long test-verilator coverage elab model \
 	mutants formal format format-check check-tools clean synth
 
 all: lint test elab
@@ -88,6 +96,15 @@ test-verilator:
 	  --build-dir $(BUILD)/test-verilator/exe \
 	  --build '$(VERILATOR_BUILD)' --run '$(VERILATOR_RUN)' \
 	  --random-init '$(VERILATOR_RANDOM_INIT)'
+
+coverage:
+	@rm -rf $(BUILD)/coverage/data; mkdir -p $(BUILD)/coverage/data
+	$(RUN_TESTS) --list $(COVERAGE_LIST) --log-dir $(BUILD)/coverage \
+	  --build-dir $(BUILD)/coverage/exe \
+	  --build '$(VERILATOR_COV_BUILD)' --run '$(VERILATOR_COV_RUN)' \
+	  --random-init '$(VERILATOR_RANDOM_INIT)'
+	$(PYTHON) scripts/coverage_report.py '$(BUILD)/coverage/data/*.dat' --min $(COVERAGE_MIN) \
+	  --exclusions dv/coverage/exclusions.txt --known-issues $(KNOWN_ISSUES)
 
 elab: $(TOP_F)
 	@for point in default min; do \
