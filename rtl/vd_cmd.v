@@ -56,6 +56,14 @@ module vd_cmd (
     output wire                 job_bank,
     output wire [`VD_JOB_W-1:0] job_data,
 
+    // interaction path
+    output wire                ij_valid,
+    input  wire                ij_ready,
+    output wire                ij_bank,
+    output wire [`VD_IJ_W-1:0] ij_data,
+    input  wire                pe_valid,  // a projection weight read of the job failed
+    input  wire                pe_bank,
+
     // writer
     input  wire                     bag_done_valid,
     input  wire                     bag_done_bank,
@@ -106,6 +114,7 @@ module vd_cmd (
   reg [NUM_BANKS-1:0] no_record_reg;  // descriptor read failed
   reg [NUM_BANKS-1:0] fetch_fail_reg;  // tables or feature map read failed
   reg [NUM_BANKS-1:0] write_err_reg;
+  reg [NUM_BANKS-1:0] proj_err_reg;
   reg [`VD_RING_IDX_W-1:0] ring_index_reg[0:NUM_BANKS-1];
   reg [31:0] tag_reg[0:NUM_BANKS-1];
   reg [`VD_ADDR_W-1:REC_ALIGN] record_addr_reg[0:NUM_BANKS-1];
@@ -183,7 +192,11 @@ module vd_cmd (
       .job_valid       (job_valid),
       .job_ready       (job_ready),
       .job_bank        (job_bank),
-      .job_data        (job_data)
+      .job_data        (job_data),
+      .ij_valid        (ij_valid),
+      .ij_ready        (ij_ready),
+      .ij_bank         (ij_bank),
+      .ij_data         (ij_data)
   );
 
   // WRITER EVENTS
@@ -258,6 +271,7 @@ module vd_cmd (
     head_record                  = {`VD_BUSDATA_W{1'b0}};
     head_record[`VD_SR_TAG]      = tag_reg[head_reg];
     head_record[`VD_SR_RESULT]   = head_result;
+    head_record[`VD_SR_PROJ_ERR] = proj_err_reg[head_reg] && running_reg[head_reg] && !flush_reg;
     head_record[`VD_SR_BAGS]     = bags_reg[head_reg];
     head_record[`VD_SR_BAD_BAGS] = bad_bags_reg[head_reg];
     head_record[`VD_SR_SAT]      = sat_reg[head_reg];
@@ -357,6 +371,7 @@ module vd_cmd (
       no_record_reg  <= {NUM_BANKS{1'b0}};
       fetch_fail_reg <= {NUM_BANKS{1'b0}};
       write_err_reg  <= {NUM_BANKS{1'b0}};
+      proj_err_reg   <= {NUM_BANKS{1'b0}};
       for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
         bags_reg[bank]     <= {COUNT_W{1'b0}};
         bad_bags_reg[bank] <= {COUNT_W{1'b0}};
@@ -371,6 +386,7 @@ module vd_cmd (
           no_record_reg[bank]  <= 1'b0;
           fetch_fail_reg[bank] <= 1'b0;
           write_err_reg[bank]  <= 1'b0;
+          proj_err_reg[bank]   <= 1'b0;
           bags_reg[bank]       <= {COUNT_W{1'b0}};
           bad_bags_reg[bank]   <= {COUNT_W{1'b0}};
           sat_reg[bank]        <= {COUNT_W{1'b0}};
@@ -397,6 +413,10 @@ module vd_cmd (
           bags_reg[bank]     <= bags_reg[bank] + 1'b1;
           bad_bags_reg[bank] <= bad_bags_reg[bank] + {{(COUNT_W - 1) {1'b0}}, bag_bad_reg};
           sat_reg[bank]      <= sat_reg[bank] + {{(COUNT_W - SAT_W) {1'b0}}, bag_sat_reg};
+        end
+
+        if (pe_valid && (pe_bank == bank[0]) && busy_reg[bank] && !final_reg[bank]) begin
+          proj_err_reg[bank] <= 1'b1;
         end
 
         if (drained_valid_reg && (drained_bank_reg == bank[0]) && running_reg[bank] &&

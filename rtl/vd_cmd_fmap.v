@@ -30,9 +30,10 @@ module vd_cmd_fmap (
     output wire [`VD_FEAT_W-1:0] fm_wr_index,
     output wire [  `VD_FM_W-1:0] fm_wr_data,
 
-    output wire fmap_bad,
-    output wire fmap_err,
-    output wire busy
+    output wire                   fmap_bad,
+    output wire                   fmap_err,
+    output wire [`VD_BEATS_W-1:0] max_beats,  // R0, the largest Rf of the job
+    output wire                   busy
 );
 
   localparam COUNT_W = `VD_FEAT_W + 1;  // features of a job, 1 to 64
@@ -50,13 +51,14 @@ module vd_cmd_fmap (
   // table summary: valid, beats, mode
   localparam SUM_W = 1 + `VD_BEATS_W + `VD_MODE_W;
 
-  reg                  fmap_bad_reg;
-  reg                  fmap_err_reg;
+  reg                    fmap_bad_reg;
+  reg                    fmap_err_reg;
+  reg  [`VD_BEATS_W-1:0] max_beats_reg;
 
   // TABLE SUMMARY
-  wire                 summary_rd_en;
-  wire [`VD_TBL_W-1:0] summary_rd_addr;
-  wire [    SUM_W-1:0] summary_rd_data;
+  wire                   summary_rd_en;
+  wire [  `VD_TBL_W-1:0] summary_rd_addr;
+  wire [      SUM_W-1:0] summary_rd_data;
 
   vd_ram_1r1w #(
       .WIDTH(SUM_W),
@@ -173,6 +175,14 @@ module vd_cmd_fmap (
   reg f2_rule_ok_reg;
 
   always @(posedge clk) begin
+    if (!rst_n || restart) begin
+      max_beats_reg <= {`VD_BEATS_W{1'b0}};
+    end else if (f1_valid_reg && (f1_beats_reg > max_beats_reg)) begin
+      max_beats_reg <= f1_beats_reg;
+    end
+  end
+
+  always @(posedge clk) begin
     if (!rst_n) begin
       f2_valid_reg <= 1'b0;
     end else begin
@@ -236,6 +246,7 @@ module vd_cmd_fmap (
 
   assign fmap_bad = fmap_bad_reg;
   assign fmap_err = fmap_err_reg;
+  assign max_beats = max_beats_reg;
   assign busy = (fmap_buf_count != {FM_BUF_COUNT_W{1'b0}}) || f1_valid_reg || f2_valid_reg ||
       fm_valid_reg;
 

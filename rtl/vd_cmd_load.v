@@ -49,7 +49,13 @@ module vd_cmd_load (
     output wire                 job_valid,
     input  wire                 job_ready,
     output wire                 job_bank,
-    output wire [`VD_JOB_W-1:0] job_data
+    output wire [`VD_JOB_W-1:0] job_data,
+
+    // interaction job, offered ahead of the job start
+    output wire                ij_valid,
+    input  wire                ij_ready,
+    output wire                ij_bank,
+    output wire [`VD_IJ_W-1:0] ij_data
 );
 
   localparam BEAT_BYTES = `VD_BUSDATA_W / 8;
@@ -109,10 +115,25 @@ module vd_cmd_load (
   localparam RECORD_LSB = lsb_of(`VD_JD_RECORD_ADDR);
   localparam TAG_BEAT = beat_of(`VD_JD_TAG);
   localparam TAG_LSB = lsb_of(`VD_JD_TAG);
+  localparam COLS_BEAT = beat_of(`VD_JD_PROJ_COLS);
+  localparam COLS_LSB = lsb_of(`VD_JD_PROJ_COLS);
+  localparam DENSE_BEAT = beat_of(`VD_JD_DENSE_ADDR);
+  localparam DENSE_LSB = lsb_of(`VD_JD_DENSE_ADDR);
+  localparam INTER_BEAT = beat_of(`VD_JD_INTER_ADDR);
+  localparam INTER_LSB = lsb_of(`VD_JD_INTER_ADDR);
+  localparam PROJ_BEAT = beat_of(`VD_JD_PROJ_ADDR);
+  localparam PROJ_LSB = lsb_of(`VD_JD_PROJ_ADDR);
+  localparam MULT_BEAT = beat_of(`VD_JD_INTER_MULT);
+  localparam MULT_LSB = lsb_of(`VD_JD_INTER_MULT);
+  localparam SHIFT_BEAT = beat_of(`VD_JD_INTER_SHIFT);
+  localparam SHIFT_LSB = lsb_of(`VD_JD_INTER_SHIFT);
 
   localparam [31:0] MAX_SAMPLES = 32'd65535;
   localparam [7:0] MAX_TABLES = `VD_MAX_TABLES;
   localparam [7:0] MAX_FEATURES = `VD_MAX_FEATURES;
+  localparam [7:0] MAX_INTER_FEATURES = 8'd31;  // F + 1 rows in the Gram matrix, at most 32
+  localparam [15:0] MAX_COLS = 16'd256;
+  localparam [12:0] MAX_PROJ_BEATS = 13'd1024;  // R0 * P, the 64 KB weight scratchpad
 
   // LOADER STATES
   localparam [3:0] LD_IDLE = 4'd0;
@@ -125,6 +146,7 @@ module vd_cmd_load (
   localparam [3:0] LD_WAIT = 4'd7;
   localparam [3:0] LD_OFFER = 4'd8;
   localparam [3:0] LD_DRAIN = 4'd9;
+  localparam [3:0] LD_INTER = 4'd10;
 
   // The last flag is implied by the beat count, so it is not used.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -161,6 +183,19 @@ module vd_cmd_load (
   reg [`VD_ADDR_W-1:0] status_addr_reg;
   reg [`VD_ADDR_W-1:0] record_addr_reg;
   reg [31:0] tag_reg;
+  reg interact_reg;
+  reg project_reg;
+  reg int32_reg;
+  reg diag_reg;
+  reg [8:0] cols_reg;
+  reg [`VD_ADDR_W-1:0] dense_addr_reg;
+  reg [`VD_ADDR_W-1:0] inter_addr_reg;
+  reg [`VD_ADDR_W-1:0] proj_addr_reg;
+  reg [31:0] inter_mult_reg;
+  reg [4:0] inter_shift_reg;
+  reg proj_over_reg;
+  reg ij_valid_reg;
+  wire [`VD_BEATS_W-1:0] max_beats;
 
   // response side
   reg resp_valid_reg;
@@ -213,6 +248,7 @@ module vd_cmd_load (
       outstanding_reg <= {OUTSTANDING_W{1'b0}};
       req_valid_reg   <= 1'b0;
       job_valid_reg   <= 1'b0;
+      ij_valid_reg    <= 1'b0;
     end else begin
       if (req_take) begin
         req_valid_reg <= 1'b0;
@@ -287,12 +323,27 @@ module vd_cmd_load (
 
         LD_WAIT: begin
           if (quiet) begin
-            if (stop || table_err_reg || fmap_err || fmap_bad) begin
+            if (stop || table_err_reg || fmap_err || fmap_bad || proj_over_reg) begin
               state_reg <= LD_IDLE;
+            end else if (interact_reg) begin
+              state_reg    <= LD_INTER;
+              ij_valid_reg <= 1'b1;
             end else begin
               state_reg     <= LD_OFFER;
               job_valid_reg <= 1'b1;
             end
+          end
+        end
+
+        // The interaction path learns of the job before any of its bags can retire.
+        LD_INTER: begin
+          if (stop) begin
+            state_reg    <= LD_IDLE;
+            ij_valid_reg <= 1'b0;
+          end else if (ij_ready) begin
+            state_reg     <= LD_OFFER;
+            ij_valid_reg  <= 1'b0;
+            job_valid_reg <= 1'b1;
           end
         end
 
@@ -373,9 +424,13 @@ module vd_cmd_load (
   // DESCRIPTOR CAPTURE
   wire [31:0] beat_control = resp_beat[CONTROL_LSB+:32];
   wire [31:0] beat_samples = resp_beat[SAMPLES_LSB+:32];
-  wire [ 7:0] beat_features = resp_beat[FEATURES_LSB+:8];
-  wire [ 7:0] beat_tables = resp_beat[TABLES_LSB+:8];
+  wire [7:0] beat_features = resp_beat[FEATURES_LSB+:8];
+  wire [7:0] beat_tables = resp_beat[TABLES_LSB+:8];
   wire [31:0] beat_stride = resp_beat[STRIDE_LSB+:32];
+  wire [15:0] beat_cols = resp_beat[COLS_LSB+:16];
+  wire [7:0] beat_shift = resp_beat[SHIFT_LSB+:8];
+  wire beat_interact = beat_control[`VD_JC_INTERACT];
+  wire beat_project = beat_control[`VD_JC_PROJECT];
 
   function in_range;
     input [7:0] value;
@@ -391,7 +446,26 @@ module vd_cmd_load (
     desc_rule_broken = 1'b0;
     if (desc_index == CONTROL_BEAT) begin
       desc_rule_broken = desc_rule_broken || ((beat_control & ~`VD_JC_DEFINED_MASK) != 32'd0) ||
-          beat_control[`VD_JC_INTERACT] || beat_control[`VD_JC_PROJECT];
+          (beat_project && !beat_interact);
+    end
+    if (desc_index == FEATURES_BEAT) begin
+      desc_rule_broken = desc_rule_broken || (beat_interact && (beat_features > MAX_INTER_FEATURES));
+    end
+    if (desc_index == COLS_BEAT) begin
+      desc_rule_broken = desc_rule_broken ||
+          (beat_project && ((beat_cols == 16'd0) || (beat_cols > MAX_COLS)));
+    end
+    if (desc_index == DENSE_BEAT) begin
+      desc_rule_broken = desc_rule_broken || (interact_reg && (resp_beat[DENSE_LSB+:6] != 6'd0));
+    end
+    if (desc_index == INTER_BEAT) begin
+      desc_rule_broken = desc_rule_broken || (interact_reg && (resp_beat[INTER_LSB+:5] != 5'd0));
+    end
+    if (desc_index == PROJ_BEAT) begin
+      desc_rule_broken = desc_rule_broken || (project_reg && (resp_beat[PROJ_LSB+:6] != 6'd0));
+    end
+    if (desc_index == SHIFT_BEAT) begin
+      desc_rule_broken = desc_rule_broken || (interact_reg && (beat_shift[7:5] != 3'd0));
     end
     if (desc_index == SAMPLES_BEAT) begin
       desc_rule_broken = desc_rule_broken || (beat_samples == 32'd0) ||
@@ -496,7 +570,39 @@ module vd_cmd_load (
       if (desc_index == TAG_BEAT) begin
         tag_reg <= resp_beat[TAG_LSB+:32];
       end
+      if (desc_index == CONTROL_BEAT) begin
+        interact_reg <= beat_interact;
+        project_reg  <= beat_project;
+        int32_reg    <= beat_control[`VD_JC_INTER_INT32];
+        diag_reg     <= beat_control[`VD_JC_GRAM_DIAG];
+      end
+      if (desc_index == COLS_BEAT) begin
+        cols_reg <= beat_cols[8:0];
+      end
+      if (desc_index == DENSE_BEAT) begin
+        dense_addr_reg <= resp_beat[DENSE_LSB+:64];
+      end
+      if (desc_index == INTER_BEAT) begin
+        inter_addr_reg <= resp_beat[INTER_LSB+:64];
+      end
+      if (desc_index == PROJ_BEAT) begin
+        proj_addr_reg <= resp_beat[PROJ_LSB+:64];
+      end
+      if (desc_index == MULT_BEAT) begin
+        inter_mult_reg <= resp_beat[MULT_LSB+:32];
+      end
+      if (desc_index == SHIFT_BEAT) begin
+        inter_shift_reg <= beat_shift[4:0];
+      end
     end
+  end
+
+  // PROJECTION SIZE RULE
+  // R0 is known only once the feature map has passed, and the loader waits for that anyway.
+  wire [12:0] proj_beats = cols_reg * max_beats;
+
+  always @(posedge clk) begin
+    proj_over_reg <= interact_reg && project_reg && (proj_beats > MAX_PROJ_BEATS);
   end
 
   // TABLE PARSE
@@ -578,6 +684,7 @@ module vd_cmd_load (
       .fm_wr_data  (fm_wr_data),
       .fmap_bad    (fmap_bad),
       .fmap_err    (fmap_err),
+      .max_beats   (max_beats),
       .busy        (fmap_busy)
   );
 
@@ -600,8 +707,30 @@ module vd_cmd_load (
   end
 
   assign job_valid = job_valid_reg;
-  assign job_bank = bank_reg;
-  assign job_data = job_record;
+  assign job_bank  = bank_reg;
+  assign job_data  = job_record;
+
+  // INTERACTION JOB RECORD
+  reg [`VD_IJ_W-1:0] ij_record;
+  always @(*) begin
+    ij_record                    = {`VD_IJ_W{1'b0}};
+    ij_record[`VD_IJ_PROJECT]    = project_reg;
+    ij_record[`VD_IJ_INT32]      = int32_reg;
+    ij_record[`VD_IJ_DIAG]       = diag_reg;
+    ij_record[`VD_IJ_FEATURES]   = features_reg[5:0];
+    ij_record[`VD_IJ_R0]         = max_beats;
+    ij_record[`VD_IJ_COLS]       = cols_reg;
+    ij_record[`VD_IJ_SAMPLES]    = samples_reg;
+    ij_record[`VD_IJ_SHIFT]      = inter_shift_reg;
+    ij_record[`VD_IJ_MULT]       = inter_mult_reg;
+    ij_record[`VD_IJ_DENSE_ADDR] = dense_addr_reg;
+    ij_record[`VD_IJ_INTER_ADDR] = inter_addr_reg;
+    ij_record[`VD_IJ_PROJ_ADDR]  = proj_addr_reg;
+  end
+
+  assign ij_valid = ij_valid_reg;
+  assign ij_bank = bank_reg;
+  assign ij_data = ij_record;
 
   // EVENTS TO THE COMMAND PROCESSOR
   assign launched = (state_reg == LD_RING) && launch_ok && !stop;
@@ -612,7 +741,7 @@ module vd_cmd_load (
   assign desc_tag = tag_reg;
   assign desc_record_addr = record_addr_reg;
   assign load_fail = (state_reg == LD_WAIT) && quiet && !stop &&
-      (table_err_reg || fmap_err || fmap_bad);
+      (table_err_reg || fmap_err || fmap_bad || proj_over_reg);
   assign load_fail_fetch = table_err_reg || fmap_err;
   assign job_taken = (state_reg == LD_OFFER) && job_ready;
   assign load_bank = bank_reg;

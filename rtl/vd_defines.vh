@@ -92,6 +92,7 @@
 `define VD_WID_RECORD 4'd2
 `define VD_WID_INTER 4'd3
 `define VD_NUM_RD_PORTS 4    // cmd, offsets, IDs, weights
+`define VD_NUM_RD_ALL 6      // with dense vectors and projection weights
 
 // JOB DESCRIPTOR (128 bytes, byte offsets)
 `define VD_JD_BYTES 128
@@ -179,6 +180,21 @@
 `define VD_JOB_EMB_ADDR 310:247
 `define VD_JOB_STRIDE 342:311
 `define VD_JOB_STATUS_ADDR 406:343
+
+// INTERACTION JOB RECORD (command processor to interaction path)
+`define VD_IJ_W 267
+`define VD_IJ_PROJECT 0
+`define VD_IJ_INT32 1
+`define VD_IJ_DIAG 2
+`define VD_IJ_FEATURES 8:3       // F, 1 to 31
+`define VD_IJ_R0 12:9            // largest Rf of the job
+`define VD_IJ_COLS 21:13         // P, 1 to 256
+`define VD_IJ_SAMPLES 37:22
+`define VD_IJ_SHIFT 42:38
+`define VD_IJ_MULT 74:43
+`define VD_IJ_DENSE_ADDR 138:75
+`define VD_IJ_INTER_ADDR 202:139
+`define VD_IJ_PROJ_ADDR 266:203
 
 // STATUS RECORD (32 bytes, bit positions in the 256-bit beat)
 `define VD_SR_TAG 31:0

@@ -21,7 +21,12 @@ rtl/vd_mshr_expire.v
 rtl/vd_mshr.v
 rtl/vd_axi_rd.v
 rtl/vd_pool.v
+rtl/vd_srdhm.v
+rtl/vd_requant_lane.v
 rtl/vd_requant.v
 rtl/vd_writer.v
 rtl/vd_axi_mux.v
+rtl/vd_inter_rd.v
+rtl/vd_inter_out.v
+rtl/vd_inter.v
 rtl/vd_top.v

@@ -1,11 +1,11 @@
-// Valdivia-EMB top level, with the cache and the tile not yet instantiated.
+// Valdivia-EMB top level, with the cache not yet instantiated.
 `include "vd_defines.vh"
 
 module vd_top #(
     parameter NUM_SLOTS = 64,   // bags in flight, 16 to 64
     parameter NUM_READS = 256,  // row reads in flight, 32 to 256
     parameter CACHE_KB  = 256,  // 0, 64 or 256 (cache not instantiated yet)
-    parameter TILE_DIM  = 16    // 8 or 16 (tile not instantiated yet)
+    parameter TILE_DIM  = 16    // 8 or 16
 ) (
     input wire clk,
     input wire rst_n, // synchronous, also the AXI interfaces' reset
@@ -80,7 +80,7 @@ module vd_top #(
     output wire irq
 );
 
-  localparam NUM_RD = `VD_NUM_RD_PORTS;
+  localparam NUM_RD = `VD_NUM_RD_ALL;
 
   // RESET AND ABORT
   wire                 abort;
@@ -94,10 +94,12 @@ module vd_top #(
   wire                 requant_idle;
   wire                 writer_idle;
   wire                 mux_idle;
+  wire                 inter_idle;
+  wire                 tile_idle;
   wire                 units_idle;
 
   assign units_idle = fetch_idle && seq_idle && hash_idle && mshr_idle && pool_idle &&
-                      requant_idle && writer_idle && mux_idle;
+                      requant_idle && writer_idle && mux_idle && inter_idle && tile_idle;
 
   // REGISTER FILE TO COMMAND PROCESSOR
   wire                         cfg_enable;
@@ -274,6 +276,61 @@ module vd_top #(
   wire [       `VD_ADDR_W-1:0] wq_stat_addr;
   wire [                 31:0] wq_status;
   wire                         wq_job_last;
+  wire                         ww_valid;
+  wire                         ww_ready;
+
+  // INTERACTION JOBS
+  wire                         ij_valid;
+  wire                         ij_ready;
+  wire                         ij_bank;
+  wire [         `VD_IJ_W-1:0] ij_data;
+  wire                         pe_valid;
+  wire                         pe_bank;
+
+  // INTERACTION PATH AND TILE
+  wire                         tj_valid;
+  wire                         tj_ready;
+  wire [                  5:0] tj_features;
+  wire [                  3:0] tj_r0;
+  wire                         tj_diag;
+  wire                         tj_project;
+  wire [                  8:0] tj_cols;
+  wire [                 15:0] tj_samples;
+  wire                         fe_valid;
+  wire                         fe_ready;
+  wire [    `VD_BUSDATA_W-1:0] fe_data;
+  wire [                  3:0] fe_beats;
+  wire                         fe_first;
+  wire                         fe_last;
+  wire                         dn_valid;
+  wire [    `VD_BUSDATA_W-1:0] dn_data;
+  wire                         dn_err;
+  wire                         dn_last;
+  wire                         dn_release;
+  wire                         wl_valid;
+  wire                         wl_ready;
+  wire                         wt_valid;
+  wire [                 10:0] wt_addr;
+  wire [    `VD_BUSDATA_W-1:0] wt_data;
+  wire                         wt_err;
+  wire                         wt_done;
+  wire                         wt_done_err;
+  wire                         tr_valid;
+  wire                         tr_ready;
+  wire [    `VD_BUSDATA_W-1:0] tr_data;
+  wire [                  3:0] tr_count;
+  wire                         tr_proj;
+  wire                         tr_sample_last;
+  wire [                 31:0] tr_status;
+
+  // INTERACTION OUTPUT TO WRITER
+  wire                         iw_valid;
+  wire                         iw_ready;
+  wire [    `VD_BUSDATA_W-1:0] iw_data;
+  wire [       `VD_ADDR_W-1:0] iw_addr;
+  wire                         iw_last;
+  wire                         iw_bank;
+  wire                         iw_job_last;
 
   // WRITER AND COMMAND PROCESSOR
   wire                         bag_done_valid;
@@ -297,6 +354,11 @@ module vd_top #(
   wire                         evt_row_hold;
   wire                         evt_merge;
   wire                         evt_expire;
+  // vd_regs takes these once its tile counters are in
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                         evt_tile_stall;
+  wire                         evt_sample;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // REGISTER FILE
   vd_regs #(
@@ -395,6 +457,12 @@ module vd_top #(
       .job_ready        (job_ready),
       .job_bank         (job_bank),
       .job_data         (job_data),
+      .ij_valid         (ij_valid),
+      .ij_ready         (ij_ready),
+      .ij_bank          (ij_bank),
+      .ij_data          (ij_data),
+      .pe_valid         (pe_valid),
+      .pe_bank          (pe_bank),
       .bag_done_valid   (bag_done_valid),
       .bag_done_bank    (bag_done_bank),
       .bag_done_status  (bag_done_status),
@@ -736,8 +804,8 @@ module vd_top #(
       .rst_n            (rst_n),
       .abort            (abort),
       .idle             (writer_idle),
-      .wq_valid         (wq_valid),
-      .wq_ready         (wq_ready),
+      .wq_valid         (ww_valid),
+      .wq_ready         (ww_ready),
       .wq_data          (wq_data),
       .wq_first         (wq_first),
       .wq_last          (wq_last),
@@ -747,6 +815,15 @@ module vd_top #(
       .wq_stat_addr     (wq_stat_addr),
       .wq_status        (wq_status),
       .wq_job_last      (wq_job_last),
+      .iw_valid         (iw_valid),
+      .iw_ready         (iw_ready),
+      .iw_data          (iw_data),
+      .iw_addr          (iw_addr),
+      .iw_last          (iw_last),
+      .iw_bank          (iw_bank),
+      .iw_job_last      (iw_job_last),
+      .inter_open_valid (ij_valid && ij_ready),
+      .inter_open_bank  (ij_bank),
       .bag_done_valid   (bag_done_valid),
       .bag_done_bank    (bag_done_bank),
       .bag_done_status  (bag_done_status),
@@ -777,6 +854,125 @@ module vd_top #(
       .m_axi_bresp      (m_axi_bresp),
       .m_axi_bvalid     (m_axi_bvalid),
       .m_axi_bready     (m_axi_bready)
+  );
+
+  // INTERACTION PATH
+  vd_inter u_inter (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .abort         (abort),
+      .idle          (inter_idle),
+      .ij_valid      (ij_valid),
+      .ij_ready      (ij_ready),
+      .ij_bank       (ij_bank),
+      .ij_data       (ij_data),
+      .pe_valid      (pe_valid),
+      .pe_bank       (pe_bank),
+      .wq_valid      (wq_valid),
+      .wq_ready      (wq_ready),
+      .wq_data       (wq_data),
+      .wq_first      (wq_first),
+      .wq_last       (wq_last),
+      .wq_bank       (wq_bank),
+      .wq_beats      (wq_beats),
+      .wq_job_last   (wq_job_last),
+      .ww_valid      (ww_valid),
+      .ww_ready      (ww_ready),
+      .tj_valid      (tj_valid),
+      .tj_ready      (tj_ready),
+      .tj_features   (tj_features),
+      .tj_r0         (tj_r0),
+      .tj_diag       (tj_diag),
+      .tj_project    (tj_project),
+      .tj_cols       (tj_cols),
+      .tj_samples    (tj_samples),
+      .fe_valid      (fe_valid),
+      .fe_ready      (fe_ready),
+      .fe_data       (fe_data),
+      .fe_beats      (fe_beats),
+      .fe_first      (fe_first),
+      .fe_last       (fe_last),
+      .dn_valid      (dn_valid),
+      .dn_data       (dn_data),
+      .dn_err        (dn_err),
+      .dn_last       (dn_last),
+      .dn_release    (dn_release),
+      .wl_valid      (wl_valid),
+      .wl_ready      (wl_ready),
+      .wt_valid      (wt_valid),
+      .wt_addr       (wt_addr),
+      .wt_data       (wt_data),
+      .wt_err        (wt_err),
+      .wt_done       (wt_done),
+      .wt_done_err   (wt_done_err),
+      .tr_valid      (tr_valid),
+      .tr_ready      (tr_ready),
+      .tr_data       (tr_data),
+      .tr_count      (tr_count),
+      .tr_proj       (tr_proj),
+      .tr_sample_last(tr_sample_last),
+      .tr_status     (tr_status),
+      .rd_req_valid  (rd_req_valid[5:4]),
+      .rd_req_ready  (rd_req_ready[5:4]),
+      .rd_req_addr   (rd_req_addr[6*`VD_ADDR_W-1:4*`VD_ADDR_W]),
+      .rd_req_len    (rd_req_len[6*8-1:4*8]),
+      .rd_resp_valid (rd_resp_valid[5:4]),
+      .rd_resp_data  (rd_resp_data),
+      .rd_resp_err   (rd_resp_err),
+      .rd_resp_last  (rd_resp_last),
+      .iw_valid      (iw_valid),
+      .iw_ready      (iw_ready),
+      .iw_data       (iw_data),
+      .iw_addr       (iw_addr),
+      .iw_last       (iw_last),
+      .iw_bank       (iw_bank),
+      .iw_job_last   (iw_job_last),
+      .evt_sample    (evt_sample)
+  );
+
+  // INTERACTION TILE
+  vd_tile #(
+      .TILE_DIM(TILE_DIM)
+  ) u_tile (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .abort         (abort),
+      .idle          (tile_idle),
+      .tj_valid      (tj_valid),
+      .tj_ready      (tj_ready),
+      .tj_features   (tj_features),
+      .tj_r0         (tj_r0),
+      .tj_diag       (tj_diag),
+      .tj_project    (tj_project),
+      .tj_cols       (tj_cols),
+      .tj_samples    (tj_samples),
+      .fe_valid      (fe_valid),
+      .fe_ready      (fe_ready),
+      .fe_data       (fe_data),
+      .fe_beats      (fe_beats),
+      .fe_first      (fe_first),
+      .fe_last       (fe_last),
+      .dn_valid      (dn_valid),
+      .dn_data       (dn_data),
+      .dn_err        (dn_err),
+      .dn_last       (dn_last),
+      .dn_release    (dn_release),
+      .wl_valid      (wl_valid),
+      .wl_ready      (wl_ready),
+      .wt_valid      (wt_valid),
+      .wt_addr       (wt_addr),
+      .wt_data       (wt_data),
+      .wt_err        (wt_err),
+      .wt_done       (wt_done),
+      .wt_done_err   (wt_done_err),
+      .tr_valid      (tr_valid),
+      .tr_ready      (tr_ready),
+      .tr_data       (tr_data),
+      .tr_count      (tr_count),
+      .tr_proj       (tr_proj),
+      .tr_sample_last(tr_sample_last),
+      .tr_status     (tr_status),
+      .evt_tile_stall(evt_tile_stall)
   );
 
   // 256-BIT READ ARBITER

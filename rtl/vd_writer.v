@@ -1,64 +1,73 @@
-// Result writer for embeddings, packed status words and status records.
+// Result writer for embeddings, packed status words, interaction output and status records.
 `include "vd_defines.vh"
 
 module vd_writer (
-    input  wire                     clk,
-    input  wire                     rst_n,
+    input wire clk,
+    input wire rst_n,
     /* verilator lint_off SYMRSVDWORD */
     // port name shared by every unit of the top level
-    input  wire                     abort,
+    input wire abort,
     /* verilator lint_on SYMRSVDWORD */
-    output wire                     idle,
-    input  wire                     wq_valid,
-    output wire                     wq_ready,
-    input  wire [`VD_BUSDATA_W-1:0] wq_data,
-    input  wire                     wq_first,
-    input  wire                     wq_last,
-    input  wire                     wq_bank,
+    output wire idle,
+    input wire wq_valid,
+    output wire wq_ready,
+    input wire [`VD_BUSDATA_W-1:0] wq_data,
+    input wire wq_first,
+    input wire wq_last,
+    input wire wq_bank,
     /* verilator lint_off UNUSEDSIGNAL */
     // the burst length comes from the beats counted, the checker compares both
-    input  wire [  `VD_BEATS_W-1:0] wq_beats,
+    input wire [`VD_BEATS_W-1:0] wq_beats,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [   `VD_ADDR_W-1:0] wq_emb_addr,
+    input wire [`VD_ADDR_W-1:0] wq_emb_addr,
     /* verilator lint_off UNUSEDSIGNAL */
     // status words are 4-byte aligned
-    input  wire [   `VD_ADDR_W-1:0] wq_stat_addr,
+    input wire [`VD_ADDR_W-1:0] wq_stat_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [             31:0] wq_status,
-    input  wire                     wq_job_last,
-    output wire                     bag_done_valid,
-    output wire                     bag_done_bank,
-    output wire [             31:0] bag_done_status,
-    output wire                     job_drained_valid,
-    output wire                     job_drained_bank,
-    output wire                     job_drained_err,
-    input  wire                     rec_valid,
-    output wire                     rec_ready,
-    input  wire                     rec_bank,
-    input  wire [   `VD_ADDR_W-1:0] rec_addr,
-    input  wire [`VD_BUSDATA_W-1:0] rec_data,
-    output wire                     rec_done_valid,
-    output wire                     rec_done_bank,
-    output wire                     rec_done_err,
-    output wire [ `VD_BUS_ID_W-1:0] m_axi_awid,
-    output wire [   `VD_ADDR_W-1:0] m_axi_awaddr,
-    output wire [              7:0] m_axi_awlen,
-    output wire [              2:0] m_axi_awsize,
-    output wire [              1:0] m_axi_awburst,
-    output wire                     m_axi_awvalid,
-    input  wire                     m_axi_awready,
+    input wire [31:0] wq_status,
+    input wire wq_job_last,
+    input wire iw_valid,
+    output wire iw_ready,
+    input wire [`VD_BUSDATA_W-1:0] iw_data,
+    input wire [`VD_ADDR_W-1:0] iw_addr,  // first beat of the burst
+    input wire iw_last,  // last beat of the burst
+    input wire iw_bank,
+    input wire iw_job_last,  // last burst of the job's interaction output
+    input wire inter_open_valid,  // an interaction job of the bank started
+    input wire inter_open_bank,
+    output wire bag_done_valid,
+    output wire bag_done_bank,
+    output wire [31:0] bag_done_status,
+    output wire job_drained_valid,
+    output wire job_drained_bank,
+    output wire job_drained_err,
+    input wire rec_valid,
+    output wire rec_ready,
+    input wire rec_bank,
+    input wire [`VD_ADDR_W-1:0] rec_addr,
+    input wire [`VD_BUSDATA_W-1:0] rec_data,
+    output wire rec_done_valid,
+    output wire rec_done_bank,
+    output wire rec_done_err,
+    output wire [`VD_BUS_ID_W-1:0] m_axi_awid,
+    output wire [`VD_ADDR_W-1:0] m_axi_awaddr,
+    output wire [7:0] m_axi_awlen,
+    output wire [2:0] m_axi_awsize,
+    output wire [1:0] m_axi_awburst,
+    output wire m_axi_awvalid,
+    input wire m_axi_awready,
     output wire [`VD_BUSDATA_W-1:0] m_axi_wdata,
-    output wire [             31:0] m_axi_wstrb,
-    output wire                     m_axi_wlast,
-    output wire                     m_axi_wvalid,
-    input  wire                     m_axi_wready,
-    input  wire [ `VD_BUS_ID_W-1:0] m_axi_bid,
+    output wire [31:0] m_axi_wstrb,
+    output wire m_axi_wlast,
+    output wire m_axi_wvalid,
+    input wire m_axi_wready,
+    input wire [`VD_BUS_ID_W-1:0] m_axi_bid,
     /* verilator lint_off UNUSEDSIGNAL */
     // only SLVERR and DECERR count, which share bit 1
-    input  wire [              1:0] m_axi_bresp,
+    input wire [1:0] m_axi_bresp,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                     m_axi_bvalid,
-    output wire                     m_axi_bready
+    input wire m_axi_bvalid,
+    output wire m_axi_bready
 );
 
   // SIZES
@@ -87,6 +96,10 @@ module vd_writer (
   localparam BAG_AW = 4;
   localparam BAG_PTR_W = BAG_AW + 1;
   localparam BAG_W = 1 + WORD_W;
+  localparam INTER_DEPTH = 16;  // beats, a full buffer always holds a whole burst
+  localparam INTER_CNT_W = 5;
+  localparam ICMD_DEPTH = 4;
+  localparam ICMD_CNT_W = 3;
 
   // COMMAND FIELDS
   localparam CMD_DATA = 0;
@@ -104,7 +117,15 @@ module vd_writer (
   localparam WO_STRB = WO_DATA + DATA_W;
   localparam WO_BEATS = WO_STRB + STRB_W;
   localparam WO_EMB = WO_BEATS + BURST_W;
-  localparam WO_W = WO_EMB + 1;
+  localparam WO_INTER = WO_EMB + 1;
+  localparam WO_W = WO_INTER + 1;
+
+  // INTERACTION BURST FIELDS
+  localparam IC_JOB_LAST = 0;
+  localparam IC_BANK = 1;
+  localparam IC_BEATS = 2;
+  localparam IC_ADDR = IC_BEATS + BURST_W;
+  localparam IC_W = IC_ADDR + `VD_ADDR_W;
 
   // INPUT BAG
   reg  [    BURST_W-1:0] bag_beats_reg;
@@ -265,6 +286,98 @@ module vd_writer (
 
   assign rec_ready = !rec_pending_reg;
 
+  // INTERACTION BEATS
+  // Beats wait in their own FIFO, and a burst is queued for commit once its last beat is in.
+  reg  [    BURST_W-1:0] iw_beats_reg;
+  reg  [INTER_CNT_W-1:0] inter_pending_reg;  // beats of bursts not yet committed
+  reg  [INTER_CNT_W-1:0] inter_drop_reg;  // uncommitted beats left behind by an abort
+  wire                   iw_fire;
+  wire                   inter_in_ready;
+  wire                   inter_out_valid;
+  wire [     DATA_W-1:0] inter_out_data;
+  wire                   inter_pop;
+  wire                   inter_drop;
+  wire [INTER_CNT_W-1:0] inter_count;
+  wire                   icmd_push;
+  wire                   icmd_valid;
+  wire [       IC_W-1:0] icmd_data;
+  wire                   icmd_pop;
+  wire [ ICMD_CNT_W-1:0] icmd_count;
+  wire                   commit_inter;
+
+  assign iw_ready = !abort && inter_in_ready && (icmd_count != ICMD_DEPTH[ICMD_CNT_W-1:0]) &&
+                    (inter_drop_reg == {INTER_CNT_W{1'b0}});
+  assign iw_fire = iw_valid && iw_ready;
+  assign icmd_push = iw_fire && iw_last;
+  assign inter_drop = (inter_drop_reg != {INTER_CNT_W{1'b0}}) && (inter_count == inter_drop_reg);
+
+  vd_fifo #(
+      .WIDTH(DATA_W),
+      .DEPTH(INTER_DEPTH)
+  ) u_inter_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (iw_fire),
+      .in_ready (inter_in_ready),
+      .in_data  (iw_data),
+      .out_valid(inter_out_valid),
+      .out_ready(inter_pop),
+      .out_data (inter_out_data),
+      .count    (inter_count)
+  );
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the count check on the input stands in for the ready
+  wire icmd_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  vd_fifo #(
+      .WIDTH(IC_W),
+      .DEPTH(ICMD_DEPTH)
+  ) u_icmd_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (abort),
+      .in_valid (icmd_push),
+      .in_ready (icmd_in_ready),
+      .in_data  ({iw_addr, iw_beats_reg + 1'b1, iw_bank, iw_job_last}),
+      .out_valid(icmd_valid),
+      .out_ready(icmd_pop),
+      .out_data (icmd_data),
+      .count    (icmd_count)
+  );
+
+  wire [`VD_ADDR_W-1:0] ihead_addr = icmd_data[IC_ADDR+:`VD_ADDR_W];
+  wire [   BURST_W-1:0] ihead_beats = icmd_data[IC_BEATS+:BURST_W];
+  wire                  ihead_bank = icmd_data[IC_BANK];
+  wire                  ihead_job_last = icmd_data[IC_JOB_LAST];
+
+  assign icmd_pop = commit_inter;
+
+  // An abort drops the beats of bursts that were not committed. They sit behind the
+  // committed ones, so they are popped once only they are left.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      iw_beats_reg      <= {BURST_W{1'b0}};
+      inter_pending_reg <= {INTER_CNT_W{1'b0}};
+      inter_drop_reg    <= {INTER_CNT_W{1'b0}};
+    end else if (abort) begin
+      iw_beats_reg      <= {BURST_W{1'b0}};
+      inter_pending_reg <= {INTER_CNT_W{1'b0}};
+      inter_drop_reg    <= inter_drop_reg + inter_pending_reg;
+    end else begin
+      if (iw_fire) begin
+        iw_beats_reg <= iw_last ? {BURST_W{1'b0}} : iw_beats_reg + 1'b1;
+      end
+      inter_pending_reg <= inter_pending_reg + {{(INTER_CNT_W - 1) {1'b0}}, iw_fire} -
+          (commit_inter ? ihead_beats : {BURST_W{1'b0}});
+      if (inter_drop) begin
+        inter_drop_reg <= inter_drop_reg - 1'b1;
+      end
+    end
+  end
+
   // AW COMMIT
   // A burst is committed when it enters the AW register, because AWVALID is
   // then held until AWREADY; its W beats may go out ahead of the handshake.
@@ -277,7 +390,11 @@ module vd_writer (
   wire                    emb_bid_ready;
   wire                    status_bid_ready;
   wire                    rec_bid_ready;
+  wire                    inter_bid_ready;
   wire                    commit_rec;
+  wire                    cmd_can;
+  wire                    inter_can;
+  reg                     prefer_inter_reg;
   wire                    commit_cmd;
   wire                    commit_emb;
   wire                    commit_line;
@@ -285,20 +402,30 @@ module vd_writer (
 
   assign aw_free = !aw_valid_reg || m_axi_awready;
   assign commit_rec = aw_free && rec_pending_reg && worder_in_ready && rec_bid_ready;
-  assign commit_cmd = aw_free && !commit_rec && !abort && cmd_out_valid && worder_in_ready &&
-                      (head_status ? status_bid_ready && (job_in_ready || !head_job_last) :
-                                     emb_bid_ready);
+  assign cmd_can = aw_free && !commit_rec && !abort && cmd_out_valid && worder_in_ready &&
+                   (head_status ? status_bid_ready && (job_in_ready || !head_job_last) :
+                                  emb_bid_ready);
+  assign inter_can = aw_free && !commit_rec && !abort && icmd_valid && worder_in_ready &&
+                     inter_bid_ready;
+  assign commit_cmd = cmd_can && !(inter_can && prefer_inter_reg);
+  assign commit_inter = inter_can && !(cmd_can && !prefer_inter_reg);
   assign commit_emb = commit_cmd && !head_status;
   assign commit_line = commit_cmd && head_status;
   assign cmd_pop = commit_cmd && part_final;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      aw_valid_reg    <= 1'b0;
-      rec_pending_reg <= 1'b0;
-      split_reg       <= 1'b0;
+      aw_valid_reg     <= 1'b0;
+      rec_pending_reg  <= 1'b0;
+      split_reg        <= 1'b0;
+      prefer_inter_reg <= 1'b0;
     end else begin
-      if (commit_rec || commit_cmd) begin
+      if (commit_cmd) begin
+        prefer_inter_reg <= 1'b1;
+      end else if (commit_inter) begin
+        prefer_inter_reg <= 1'b0;
+      end
+      if (commit_rec || commit_cmd || commit_inter) begin
         aw_valid_reg <= 1'b1;
       end else if (m_axi_awready) begin
         aw_valid_reg <= 1'b0;
@@ -333,6 +460,10 @@ module vd_writer (
       aw_id_reg   <= head_status ? `VD_WID_STATUS : `VD_WID_EMB;
       aw_addr_reg <= part_addr;
       aw_len_reg  <= {{(8 - BURST_W) {1'b0}}, part_beats - 1'b1};
+    end else if (commit_inter) begin
+      aw_id_reg   <= `VD_WID_INTER;
+      aw_addr_reg <= ihead_addr;
+      aw_len_reg  <= {{(8 - BURST_W) {1'b0}}, ihead_beats - 1'b1};
     end
   end
 
@@ -363,10 +494,11 @@ module vd_writer (
   wire [     2:0] worder_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign worder_push = commit_rec || commit_cmd;
-  assign worder_in_data = commit_rec ? {1'b0, {{(BURST_W - 1) {1'b0}}, 1'b1}, {STRB_W{1'b1}},
+  assign worder_push = commit_rec || commit_cmd || commit_inter;
+  assign worder_in_data = commit_rec ? {2'b00, {{(BURST_W - 1) {1'b0}}, 1'b1}, {STRB_W{1'b1}},
                                         rec_data_reg} :
-      {!head_status, part_beats, head_strb, head_data};
+      commit_inter ? {2'b10, ihead_beats, {STRB_W{1'b1}}, {DATA_W{1'b0}}} :
+      {1'b0, !head_status, part_beats, head_strb, head_data};
 
   vd_fifo #(
       .WIDTH(WO_W),
@@ -385,6 +517,8 @@ module vd_writer (
   );
 
   wire                wo_emb = worder_out_data[WO_EMB];
+  wire                wo_inter = worder_out_data[WO_INTER];
+  wire                wo_stream = wo_emb || wo_inter;
   wire [ BURST_W-1:0] wo_beats = worder_out_data[WO_BEATS+:BURST_W];
   wire [  STRB_W-1:0] wo_strb = worder_out_data[WO_STRB+:STRB_W];
   wire [  DATA_W-1:0] wo_data = worder_out_data[WO_DATA+:DATA_W];
@@ -450,11 +584,13 @@ module vd_writer (
   wire               w_load;
   wire               w_final;
 
-  assign w_free     = !w_valid_reg || m_axi_wready;
-  assign w_load     = w_free && worder_out_valid && (!wo_emb || pf_out_valid);
-  assign w_final    = !wo_emb || (w_beat_reg == wo_beats - 1'b1);
+  assign w_free = !w_valid_reg || m_axi_wready;
+  assign w_load     = w_free && worder_out_valid &&
+                      (wo_emb ? pf_out_valid : (!wo_inter || inter_out_valid));
+  assign w_final = !wo_stream || (w_beat_reg == wo_beats - 1'b1);
   assign worder_pop = w_load && w_final;
-  assign pf_pop     = w_load && wo_emb;
+  assign pf_pop = w_load && wo_emb;
+  assign inter_pop = (w_load && wo_inter) || inter_drop;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -472,8 +608,8 @@ module vd_writer (
 
   always @(posedge clk) begin
     if (w_load) begin
-      w_data_reg <= wo_emb ? pf_out_data : wo_data;
-      w_strb_reg <= wo_emb ? {STRB_W{1'b1}} : wo_strb;
+      w_data_reg <= wo_emb ? pf_out_data : (wo_inter ? inter_out_data : wo_data);
+      w_strb_reg <= wo_stream ? {STRB_W{1'b1}} : wo_strb;
       w_last_reg <= w_final;
     end
   end
@@ -485,6 +621,8 @@ module vd_writer (
   wire       b_emb;
   wire       b_status;
   wire       b_record;
+  wire       b_inter;
+  wire       inter_bid_bank;
   wire       emb_bid_bank;
   wire       status_bid_bank;
   wire       rec_bid_bank;
@@ -493,6 +631,8 @@ module vd_writer (
   wire       emb_bid_valid;
   wire       status_bid_valid;
   wire       rec_bid_valid;
+  wire       inter_bid_valid;
+  wire [4:0] inter_bid_count;
   wire [4:0] emb_bid_count;
   wire [4:0] status_bid_count;
   wire [1:0] rec_bid_count;
@@ -503,6 +643,7 @@ module vd_writer (
   assign b_emb    = b_fire && (m_axi_bid == `VD_WID_EMB);
   assign b_status = b_fire && (m_axi_bid == `VD_WID_STATUS);
   assign b_record = b_fire && (m_axi_bid == `VD_WID_RECORD);
+  assign b_inter  = b_fire && (m_axi_bid == `VD_WID_INTER);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -542,6 +683,22 @@ module vd_writer (
       .out_ready(b_status),
       .out_data (status_bid_bank),
       .count    (status_bid_count)
+  );
+
+  vd_fifo #(
+      .WIDTH(1),
+      .DEPTH(BID_DEPTH)
+  ) u_inter_bid_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (commit_inter),
+      .in_ready (inter_bid_ready),
+      .in_data  (ihead_bank),
+      .out_valid(inter_bid_valid),
+      .out_ready(b_inter),
+      .out_data (inter_bid_bank),
+      .count    (inter_bid_count)
   );
 
   vd_fifo #(
@@ -626,27 +783,29 @@ module vd_writer (
   end
 
   // B ACCOUNTING PER BANK
-  reg     [OUT_CNT_W-1:0] outstanding_reg                                      [0:1];
-  reg     [          1:0] err_reg;
-  reg                     draining_reg;  // abort seen, old responses still due
-  reg                     drained_valid_reg;
-  reg                     drained_bank_reg;
-  reg                     drained_err_reg;
-  wire                    b_write;
-  wire                    b_bank;
-  wire                    job_head_valid;
-  wire                    job_head_bank;
-  wire                    job_drained;
+  reg [OUT_CNT_W-1:0] outstanding_reg[0:1];
+  reg [1:0] err_reg;
+  reg [1:0] inter_wait_reg;  // interaction job whose last burst is not committed
+  reg draining_reg;  // abort seen, old responses still due
+  reg drained_valid_reg;
+  reg drained_bank_reg;
+  reg drained_err_reg;
+  wire b_write;
+  wire b_bank;
+  wire job_head_valid;
+  wire job_head_bank;
+  wire job_drained;
   /* verilator lint_off UNUSEDSIGNAL */
   // queue ready and fill level read by the bound assertions only
-  wire    [          1:0] job_count;
+  wire [1:0] job_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  integer                 bank;
+  integer bank;
 
-  assign b_write = b_emb || b_status;
-  assign b_bank = b_emb ? emb_bid_bank : status_bid_bank;
+  assign b_write = b_emb || b_status || b_inter;
+  assign b_bank = b_emb ? emb_bid_bank : (b_status ? status_bid_bank : inter_bid_bank);
   assign job_drained = job_head_valid && (outstanding_reg[job_head_bank] == {OUT_CNT_W{1'b0}}) &&
-                       (released_reg == {BAG_PTR_W{1'b0}}) && !abort;
+                       (released_reg == {BAG_PTR_W{1'b0}}) && !inter_wait_reg[job_head_bank] &&
+                       !abort;
 
   // jobs whose last status line is committed, oldest first
   vd_fifo #(
@@ -671,17 +830,28 @@ module vd_writer (
         outstanding_reg[bank] <= {OUT_CNT_W{1'b0}};
       end
       err_reg           <= 2'b00;
+      inter_wait_reg    <= 2'b00;
       draining_reg      <= 1'b0;
       drained_valid_reg <= 1'b0;
     end else begin
       for (bank = 0; bank < 2; bank = bank + 1) begin
         case ({
-          commit_cmd && (head_bank == bank[0]), b_write && (b_bank == bank[0])
+          (commit_cmd && (head_bank == bank[0])) || (commit_inter && (ihead_bank == bank[0])),
+          b_write && (b_bank == bank[0])
         })
           2'b10:   outstanding_reg[bank] <= outstanding_reg[bank] + 1'b1;
           2'b01:   outstanding_reg[bank] <= outstanding_reg[bank] - 1'b1;
           default: outstanding_reg[bank] <= outstanding_reg[bank];
         endcase
+      end
+      for (bank = 0; bank < 2; bank = bank + 1) begin
+        if (abort) begin
+          inter_wait_reg[bank] <= 1'b0;
+        end else if (inter_open_valid && (inter_open_bank == bank[0])) begin
+          inter_wait_reg[bank] <= 1'b1;
+        end else if (commit_inter && ihead_job_last && (ihead_bank == bank[0])) begin
+          inter_wait_reg[bank] <= 1'b0;
+        end
       end
       if (abort) begin
         err_reg      <= 2'b00;
@@ -737,6 +907,8 @@ module vd_writer (
                 (pf_used_reg == {PF_CNT_W{1'b0}}) && !worder_out_valid && !w_valid_reg &&
                 !aw_valid_reg && !rec_pending_reg && !rec_bid_valid && !emb_bid_valid &&
                 !status_bid_valid && (bag_count == {BAG_PTR_W{1'b0}}) && !bag_done_valid_reg &&
-                !job_head_valid && !drained_valid_reg && !rec_done_valid_reg;
+                !job_head_valid && !drained_valid_reg && !rec_done_valid_reg &&
+                (iw_beats_reg == {BURST_W{1'b0}}) && !inter_out_valid && !icmd_valid &&
+                !inter_bid_valid && (inter_drop_reg == {INTER_CNT_W{1'b0}});
 
 endmodule

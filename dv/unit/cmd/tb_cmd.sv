@@ -98,6 +98,12 @@ module tb_cmd #(
   reg job_ready;
   wire job_bank;
   wire [`VD_JOB_W-1:0] job_data;
+  wire ij_valid;
+  reg ij_ready;
+  wire ij_bank;
+  wire [`VD_IJ_W-1:0] ij_data;
+  reg pe_valid;
+  reg pe_bank;
   reg bag_done_valid;
   reg bag_done_bank;
   reg [31:0] bag_done_status;
@@ -205,6 +211,12 @@ module tb_cmd #(
       .job_ready        (job_ready),
       .job_bank         (job_bank),
       .job_data         (job_data),
+      .ij_valid         (ij_valid),
+      .ij_ready         (ij_ready),
+      .ij_bank          (ij_bank),
+      .ij_data          (ij_data),
+      .pe_valid         (pe_valid),
+      .pe_bank          (pe_bank),
       .bag_done_valid   (bag_done_valid),
       .bag_done_bank    (bag_done_bank),
       .bag_done_status  (bag_done_status),
@@ -262,6 +274,8 @@ module tb_cmd #(
     bit rec_err;
     bit drained;
     bit drain_err;
+    bit ij_seen;
+    bit proj_err;
     longint desc_cycle;
     longint rec_rise_cycle;
     int bags;
@@ -319,11 +333,32 @@ module tb_cmd #(
     function int fmap_beats();
       return (features() + 3) / 4;
     endfunction
+    function bit interact();
+      return control() [0];
+    endfunction
+    function bit project();
+      return control() [1];
+    endfunction
+    function int cols();
+      return field('h0A, 2);
+    endfunction
+    // R0, the largest Rf of the feature map
+    function int r0();
+      int largest = 0;
+      for (int f = 0; f < features(); f++) if (fmap[f][11:8] > largest) largest = fmap[f][11:8];
+      return largest;
+    endfunction
 
     // rules of the job descriptor, in the order of the specification
     function bit desc_ok();
       bit [31:0] ctl = control();
-      if ((ctl & ~32'h1F) != 0 || ctl[0] || ctl[1]) return 0;
+      if ((ctl & ~32'h1F) != 0) return 0;
+      if (ctl[1] && !ctl[0]) return 0;
+      if (ctl[0] && features() > 31) return 0;
+      if (ctl[1] && (cols() == 0 || cols() > 256)) return 0;
+      if (ctl[0] && (field('h58, 8) % 64 != 0 || field('h60, 8) % 32 != 0)) return 0;
+      if (ctl[0] && field('h74, 1) > 31) return 0;
+      if (ctl[1] && field('h68, 8) % 64 != 0) return 0;
       if (samples() == 0 || samples() > 65535) return 0;
       if (features() == 0 || features() > 64) return 0;
       if (table_count() == 0 || table_count() > 64) return 0;
@@ -344,6 +379,7 @@ module tb_cmd #(
         if (offset % 64 != 0) return 0;
         if (offset + 64 * beats > longint'(stride())) return 0;
       end
+      if (project() && 64 * r0() * cols() > 65536) return 0;
       return 1;
     endfunction
 
@@ -418,6 +454,24 @@ module tb_cmd #(
       return record;
     endfunction
 
+    // interaction job record, from the descriptor layout of the specification
+    function bit [`VD_IJ_W-1:0] ij_record();
+      bit [`VD_IJ_W-1:0] record = 0;
+      record[`VD_IJ_PROJECT] = project();
+      record[`VD_IJ_INT32] = control() [2];
+      record[`VD_IJ_DIAG] = control() [4];
+      record[`VD_IJ_FEATURES] = features();
+      record[`VD_IJ_R0] = r0();
+      record[`VD_IJ_COLS] = cols();
+      record[`VD_IJ_SAMPLES] = samples();
+      record[`VD_IJ_SHIFT] = field('h74, 1);
+      record[`VD_IJ_MULT] = field('h70, 4);
+      record[`VD_IJ_DENSE_ADDR] = field('h58, 8);
+      record[`VD_IJ_INTER_ADDR] = field('h60, 8);
+      record[`VD_IJ_PROJ_ADDR] = field('h68, 8);
+      return record;
+    endfunction
+
     function bit [`VD_JOB_W-1:0] job_record();
       bit [`VD_JOB_W-1:0] record = 0;
       record[`VD_JOB_OFFSETS_ADDR] = field('h20, 8);
@@ -452,9 +506,10 @@ module tb_cmd #(
   endfunction
 
   // A job that breaks no rule; bad tables and unknown table numbers are allowed at low rates.
-  function automatic job_t make_job(int index);
+  function automatic job_t make_job(int index, bit force_inter = 0);
     job_t job = new(index);
-    int features = small_count(64);
+    bit inter = force_inter || chance(30);
+    int features = small_count(inter ? 31 : 64);
     int table_count = small_count(64);
     int stride_rows = $urandom_range(8, 40);
     int beats_of[$];
@@ -549,7 +604,23 @@ module tb_cmd #(
       entry[63:32] = 64 * $urandom_range(0, stride_rows - beats);
       job.fmap.push_back(entry);
     end
+    if (inter) make_inter(job, chance(50));
     return job;
+  endfunction
+
+  // Interaction fields that break no rule, with a projection if asked.
+  function automatic void make_inter(job_t job, bit project);
+    int largest_cols;
+    job.set_field('h00, 4, job.control() | 32'h1 | (project ? 32'h2 : 32'h0));
+    job.set_field('h58, 8, random64() & ~64'h3F);
+    job.set_field('h60, 8, random64() & ~64'h1F);
+    job.set_field('h68, 8, random64() & ~64'h3F);
+    job.set_field('h70, 4, $urandom);
+    job.set_field('h74, 1, $urandom_range(31));
+    largest_cols = 1024 / job.r0();
+    if (largest_cols > 256) largest_cols = 256;
+    job.set_field('h0A, 2, chance(20) ? largest_cols : $urandom_range(1, largest_cols));
+    job.label = project ? "projection" : "interaction";
   endfunction
 
   // Exactly one descriptor or feature map rule broken.
@@ -557,16 +628,19 @@ module tb_cmd #(
     job_t job = make_job(index);
     int   f = $urandom_range(job.features() - 1);
     case (rule)
-      0: job.set_field('h00, 4, job.control() | (32'h20 << $urandom_range(26)));
-      1: job.set_field('h00, 4, job.control() | 32'h1);
-      2: job.set_field('h00, 4, job.control() | 32'h2);
-      3: job.set_field('h04, 4, 0);
-      4: job.set_field('h04, 4, 65536 + $urandom_range(1000));
-      5: job.set_field('h08, 1, 0);
-      6: job.set_field('h08, 1, $urandom_range(65, 255));
-      7: job.set_field('h09, 1, 0);
-      8: job.set_field('h09, 1, $urandom_range(65, 255));
-      9: job.set_field('h0C, 4, 0);
+      0:  job.set_field('h00, 4, job.control() | (32'h20 << $urandom_range(26)));
+      1:  job.set_field('h00, 4, (job.control() & ~32'h1) | 32'h2);
+      2: begin
+        job.set_field('h00, 4, job.control() | 32'h1);
+        job.set_field('h08, 1, $urandom_range(32, 64));
+      end
+      3:  job.set_field('h04, 4, 0);
+      4:  job.set_field('h04, 4, 65536 + $urandom_range(1000));
+      5:  job.set_field('h08, 1, 0);
+      6:  job.set_field('h08, 1, $urandom_range(65, 255));
+      7:  job.set_field('h09, 1, 0);
+      8:  job.set_field('h09, 1, $urandom_range(65, 255));
+      9:  job.set_field('h0C, 4, 0);
       10: job.set_field('h0C, 4, job.stride() + $urandom_range(1, 63));
       11: job.set_field('h10, 8, job.table_addr() + $urandom_range(1, 31));
       12: job.set_field('h18, 8, job.fmap_addr() + $urandom_range(1, 31));
@@ -578,13 +652,33 @@ module tb_cmd #(
       18: job.fmap[f][11:8] = 0;
       19: job.fmap[f][11:8] = $urandom_range(9, 15);
       20: job.fmap[f][63:32] = job.fmap[f][63:32] + $urandom_range(1, 63);
-      default: job.fmap[f][63:32] = job.stride() - 64 * job.fmap[f][11:8] + 64;
+      21: job.fmap[f][63:32] = job.stride() - 64 * job.fmap[f][11:8] + 64;
+      default: begin
+        // interaction rules on a job that otherwise keeps them all
+        job = make_job(index, 1);
+        make_inter(job, rule >= 25);
+        case (rule)
+          22: job.set_field('h58, 8, job.field('h58, 8) + $urandom_range(1, 63));
+          23: job.set_field('h60, 8, job.field('h60, 8) + $urandom_range(1, 31));
+          24: job.set_field('h74, 1, $urandom_range(32, 255));
+          25: job.set_field('h0A, 2, 0);
+          26: job.set_field('h0A, 2, $urandom_range(257, 65535));
+          27: job.set_field('h68, 8, job.field('h68, 8) + $urandom_range(1, 63));
+          default: begin
+            // a feature of eight beats makes R0 = 8, so 129 columns overflow the scratchpad
+            f = $urandom_range(job.features() - 1);
+            job.fmap[f][11:8] = 8;
+            job.fmap[f][63:32] = 64 * $urandom_range(0, job.stride() / 64 - 8);
+            job.set_field('h0A, 2, $urandom_range(129, 256));
+          end
+        endcase
+      end
     endcase
     job.label = $sformatf("rule %0d", rule);
     return job;
   endfunction
 
-  localparam NUM_RULES = 22;
+  localparam NUM_RULES = 29;
 
   // STATE SHARED BY THE MODELS
   job_t jobs[int];  // by ring index
@@ -642,6 +736,8 @@ module tb_cmd #(
   int cover_split_bursts;
   int cover_no_record;
   int cover_record_race;
+  int cover_ij;
+  int cover_proj_err;
 
   task automatic fail(string text);
     $error("%0d: %s", cycle, text);
@@ -870,6 +966,9 @@ module tb_cmd #(
         fail("job offered that should not run");
       end else begin
         if (job_bank !== loading.bank[0]) fail("job offered on the wrong bank");
+        if (loading.interact() && !loading.ij_seen) begin
+          fail($sformatf("job %0d started before its interaction record", loading.index));
+        end
         if (job_data !== loading.job_record()) begin
           fail($sformatf(
                "job %0d record %h, expected %h", loading.index, job_data, loading.job_record()));
@@ -891,6 +990,26 @@ module tb_cmd #(
     if (job_valid && loading != null && loading.outcome() != OUT_RUN) begin
       fail("job offered for a job that failed its loads");
     end
+    if (ij_valid && ij_ready) begin
+      checks++;
+      if (loading == null || loading.outcome() != OUT_RUN || !loading.interact() ||
+          loading.ij_seen) begin
+        fail("interaction record for a job that should not send one");
+      end else begin
+        if (ij_bank !== loading.bank[0]) fail("interaction record on the wrong bank");
+        if (ij_data !== loading.ij_record()) begin
+          fail($sformatf(
+               "job %0d interaction record %h, expected %h",
+               loading.index,
+               ij_data,
+               loading.ij_record()
+               ));
+        end
+        loading.ij_seen = 1;
+        cover_ij++;
+      end
+    end
+    if (ij_valid && aborting) fail("interaction record offered during an abort");
   endtask
 
   // UNITS
@@ -908,6 +1027,15 @@ module tb_cmd #(
     job_drained_valid = 0;
     job_drained_bank  = $urandom;
     job_drained_err   = $urandom;
+    pe_valid          = 0;
+    pe_bank           = $urandom;
+    // a failed weight read is reported while the projection job runs
+    if (rst_n && !aborting && unit_jobs.size() != 0 && unit_jobs[0].project() && chance(3)) begin
+      pe_valid = 1;
+      pe_bank  = unit_jobs[0].bank[0];
+      if (!unit_jobs[0].proj_err) cover_proj_err++;
+      unit_jobs[0].proj_err = 1;
+    end
     if (rst_n && !aborting && unit_jobs.size() != 0 && cycle >= next_bag) begin
       job = unit_jobs[0];
       if (bags_left < 0) bags_left = $urandom_range(0, 30);
@@ -948,6 +1076,7 @@ module tb_cmd #(
     units_idle = rst_n && unit_jobs.size() == 0 && drain_jobs.size() == 0 && rec_pending == null &&
         !(aborting && cycle < abort_idle_cycle);
     job_ready = rst_n && !fetch_stall && unit_jobs.size() == 0 && chance(30);
+    ij_ready = rst_n && !fetch_stall && chance(40);
   endtask
 
   // WRITER
@@ -1006,6 +1135,7 @@ module tb_cmd #(
     expected[127:96] = job.bad_bags;
     expected[159:128] = job.sat;
     expected[207:192] = job.index;
+    expected[40] = job.proj_err && !job.aborted && job.outcome() == OUT_RUN;
     if ({rec_data[255:192], rec_data[159:0]} !== {expected[255:192], expected[159:0]}) begin
       fail($sformatf(
            "job %0d (%s) record\n  %h\n  expected\n  %h", job.index, job.label, rec_data, expected
@@ -1479,13 +1609,14 @@ module tb_cmd #(
         "aborts: idle %0d, running %0d, reads %0d, offer %0d, record offer %0d, record wait %0d",
         cover_abort_idle, cover_abort_running, cover_abort_reads, cover_abort_offer,
         cover_abort_record_offer, cover_abort_record_wait);
+    $display("interaction records %0d, projection errors %0d", cover_ij, cover_proj_err);
     $display("results: ok %0d, bags bad %0d, bad desc %0d, desc fetch %0d, write %0d, aborted %0d",
              tally_result[0], tally_result[1], tally_result[2], tally_result[3], tally_result[4],
              tally_result[5]);
     if (cover_two_in_flight == 0 || cover_split_bursts == 0 || cover_abort_idle == 0 ||
         cover_abort_running == 0 || cover_abort_reads == 0 || cover_no_record < 4 ||
         cover_abort_offer == 0 || cover_abort_record_offer == 0 || cover_abort_record_wait == 0 ||
-        cover_record_race == 0 ||
+        cover_record_race == 0 || cover_ij < 10 || cover_proj_err < 3 ||
         tally_result[RES_BAD_DESC] < NUM_RULES || tally_result[RES_ABORTED] == 0 ||
         tally_result[RES_WRITE_ERR] == 0 || tally_result[RES_BAGS_BAD] == 0) begin
       fail("a scenario was not reached");

@@ -23,6 +23,15 @@ module tb_writer;
   logic [   `VD_ADDR_W-1:0] wq_stat_addr;
   logic [             31:0] wq_status;
   logic                     wq_job_last;
+  logic                     iw_valid;
+  wire                      iw_ready;
+  logic [`VD_BUSDATA_W-1:0] iw_data;
+  logic [   `VD_ADDR_W-1:0] iw_addr;
+  logic                     iw_last;
+  logic                     iw_bank;
+  logic                     iw_job_last;
+  logic                     inter_open_valid;
+  logic                     inter_open_bank;
   wire                      bag_done_valid;
   wire                      bag_done_bank;
   wire  [             31:0] bag_done_status;
@@ -70,6 +79,15 @@ module tb_writer;
       .wq_stat_addr     (wq_stat_addr),
       .wq_status        (wq_status),
       .wq_job_last      (wq_job_last),
+      .iw_valid         (iw_valid),
+      .iw_ready         (iw_ready),
+      .iw_data          (iw_data),
+      .iw_addr          (iw_addr),
+      .iw_last          (iw_last),
+      .iw_bank          (iw_bank),
+      .iw_job_last      (iw_job_last),
+      .inter_open_valid (inter_open_valid),
+      .inter_open_bank  (inter_open_bank),
       .bag_done_valid   (bag_done_valid),
       .bag_done_bank    (bag_done_bank),
       .bag_done_status  (bag_done_status),
@@ -114,9 +132,17 @@ module tb_writer;
     logic [255:0] data[];
   endclass
 
+  class burst_item;
+    longint addr;
+    int beats;
+    logic [255:0] data[];
+  endclass
+
   class job_item;
     int index;
     bit bank;
+    bit inter;
+    burst_item bursts[$];
     int bags;
     bit aborted;
     bit err;
@@ -165,6 +191,7 @@ module tb_writer;
   int emb_owner[longint][$];  // burst address to jobs, oldest first
   int line_owner[longint][$];  // status line address to jobs, oldest first
   int record_owner[longint];
+  int inter_owner[longint][$];  // interaction burst address to jobs, oldest first
 
   // SCOREBOARD
   job_item jobs[$];
@@ -184,6 +211,8 @@ module tb_writer;
   int b_errors_injected;
   int splits;
   int aborts;
+  int inter_jobs;
+  int inter_bursts_done;
   int records_sent;
   int records_done;
   int aw_percent;
@@ -193,12 +222,14 @@ module tb_writer;
   bit drop_input;
   bit abort_window;
   bit wq_fired;
+  bit iw_fired;
   bit rec_fired;
   bit aw_pending_at_abort;
   bit b_fired;
   longint emb_next;
   longint stat_next;
   longint record_next;
+  longint inter_next;
 
   // CLOCK AND WATCHDOG
   initial begin
@@ -252,6 +283,31 @@ module tb_writer;
       foreach (bag.data[beat]) bag.data[beat] = {8{$urandom}};
       job.items.push_back(bag);
     end
+    // interaction output of some jobs: bursts of 1 to 16 beats inside a 4 KB page
+    job.inter = ($urandom_range(99) < 40);
+    if (job.inter) begin
+      int count;
+      count = $urandom_range(6, 1);
+      for (int n = 0; n < count; n++) begin
+        burst_item burst;
+        longint room;
+        burst = new();
+        if ($urandom_range(3) == 0) begin
+          longint page_end;
+          page_end = ((inter_next + PAGE) & ~(PAGE - 1)) - 32 * $urandom_range(4, 1);
+          if (page_end < inter_next) page_end += PAGE;
+          inter_next = page_end;
+        end
+        burst.addr = inter_next;
+        burst.beats = $urandom_range(16, 1);
+        room = (PAGE - (burst.addr % PAGE)) / 32;
+        if (burst.beats > room) burst.beats = room;
+        burst.data = new[burst.beats];
+        foreach (burst.data[beat]) burst.data[beat] = {8{$urandom}};
+        inter_next += 32 * burst.beats + 32 * $urandom_range(1);
+        job.bursts.push_back(burst);
+      end
+    end
     return job;
   endfunction
 
@@ -283,7 +339,68 @@ module tb_writer;
       if (line != previous_line) line_owner[line].push_back(job.index);
       previous_line = line;
     end
+    foreach (job.bursts[n]) begin
+      burst_item burst;
+      burst = job.bursts[n];
+      for (int beat = 0; beat < burst.beats; beat++) begin
+        for (int b = 0; b < 32; b++) begin
+          mem_expected[burst.addr+32*beat+b] = burst.data[beat][8*b+:8];
+          owner_job[burst.addr+32*beat+b] = job.index;
+        end
+      end
+      inter_owner[burst.addr].push_back(job.index);
+    end
   endfunction
+
+  // IW SOURCE
+  // The interaction path names its job to the writer before the job's first bag.
+  task automatic open_job(job_item job);
+    if (!job.inter) return;
+    inter_open_valid = 1'b1;
+    inter_open_bank  = job.bank;
+    @(negedge clk);
+    inter_open_valid = 1'b0;
+    inter_jobs++;
+  endtask
+
+  task automatic send_inter(job_item job);
+    foreach (job.bursts[n]) begin
+      burst_item burst;
+      burst = job.bursts[n];
+      for (int beat = 0; beat < burst.beats; beat++) begin
+        while ($urandom_range(
+            99
+        ) >= wq_percent) begin
+          iw_valid = 1'b0;
+          @(negedge clk);
+          if (drop_input) return;
+        end
+        iw_valid    = 1'b1;
+        iw_data     = burst.data[beat];
+        iw_addr     = burst.addr;
+        iw_last     = (beat == burst.beats - 1);
+        iw_bank     = job.bank;
+        iw_job_last = (n == job.bursts.size() - 1);
+        do begin
+          @(negedge clk);
+          if (drop_input) begin
+            iw_valid = 1'b0;
+            return;
+          end
+        end while (!iw_fired);
+        iw_valid = 1'b0;
+      end
+      inter_bursts_done++;
+    end
+  endtask
+
+  task automatic send_all(job_item job);
+    open_job(job);
+    fork
+      send_job(job);
+      send_inter(job);
+    join
+  endtask
 
   // WQ SOURCE
   task automatic send_job(job_item job);
@@ -323,6 +440,7 @@ module tb_writer;
 
   always @(posedge clk) begin
     wq_fired <= wq_valid && wq_ready;
+    iw_fired <= iw_valid && iw_ready;
     if (abort) drop_input <= 1'b1;
   end
 
@@ -378,6 +496,12 @@ module tb_writer;
           errors++;
         end else aw.job = line_owner[aw.addr].pop_front();
       end
+      `VD_WID_INTER: begin
+        if (!inter_owner.exists(aw.addr) || inter_owner[aw.addr].size() == 0) begin
+          $error("interaction burst at %h not expected", aw.addr);
+          errors++;
+        end else aw.job = inter_owner[aw.addr].pop_front();
+      end
       `VD_WID_RECORD: begin
         if (aw.beats != 1 || !record_owner.exists(aw.addr)) begin
           $error("record at %h not expected", aw.addr);
@@ -409,8 +533,8 @@ module tb_writer;
           else write_count[addr] = 1;
         end
       end
-      if (aw.id == `VD_WID_EMB && w.strb !== '1) begin
-        $error("embedding beat with strobes %h", w.strb);
+      if ((aw.id == `VD_WID_EMB || aw.id == `VD_WID_INTER) && w.strb !== '1) begin
+        $error("embedding or interaction beat with strobes %h", w.strb);
         errors++;
       end
       if (w.last !== (current_beat == aw.beats - 1)) begin
@@ -621,7 +745,7 @@ module tb_writer;
     int start;
     start = cycle_count;
     while (!(idle && aw_queue.size() == 0 && w_queue.size() == 0 && b_pending.size() == 0 &&
-             !m_axi_bvalid && !rec_valid)) begin
+             !m_axi_bvalid && !rec_valid && !iw_valid)) begin
       @(negedge clk);
       if (cycle_count - start > limit) $fatal(1, "writer not idle after %0d cycles", limit);
     end
@@ -642,8 +766,9 @@ module tb_writer;
     drain_order.push_back(job);
     beats = 0;
     foreach (job.items[k]) beats += job.items[k].beats;
+    foreach (job.bursts[n]) beats += job.bursts[n].beats;
     start = cycle_count;
-    send_job(job);
+    send_all(job);
     while (!job.drained) @(negedge clk);
     checks++;
     if (w_count < beats || cycle_count - start > beats + 80) begin
@@ -660,7 +785,7 @@ module tb_writer;
     expect_job(job);
     drain_order.push_back(job);
     fork
-      send_job(job);
+      send_all(job);
       begin
         repeat ($urandom_range(300, 10)) @(negedge clk);
         // a record taken just before the abort must still be written
@@ -702,6 +827,14 @@ module tb_writer;
     wq_stat_addr = '0;
     wq_status = '0;
     wq_job_last = 1'b0;
+    iw_valid = 1'b0;
+    iw_data = '0;
+    iw_addr = '0;
+    iw_last = 1'b0;
+    iw_bank = 1'b0;
+    iw_job_last = 1'b0;
+    inter_open_valid = 1'b0;
+    inter_open_bank = 1'b0;
     m_axi_bvalid = 1'b0;
     m_axi_bid = '0;
     m_axi_bresp = '0;
@@ -712,6 +845,7 @@ module tb_writer;
     emb_next = 64'h0000_0001_0000_0000;
     stat_next = 64'h0000_0002_0000_0000;
     record_next = 64'h0000_0003_0000_0000;
+    inter_next = 64'h0000_0004_0000_0000;
     aw_percent = 100;
     w_percent = 100;
     wq_percent = 100;
@@ -743,7 +877,7 @@ module tb_writer;
       jobs.push_back(job);
       expect_job(job);
       drain_order.push_back(job);
-      send_job(job);
+      send_all(job);
     end
 
     wait_idle(20000);
@@ -769,7 +903,9 @@ module tb_writer;
     end
     $display("jobs %0d, AW %0d, W %0d, splits %0d, B errors %0d, records %0d, aborts %0d",
              jobs.size(), aw_count, w_count, splits, b_errors_injected, records_done, aborts);
-    if (splits == 0 || b_errors_injected == 0 || aborts == 0 || records_done == 0) begin
+    $display("interaction jobs %0d, interaction bursts %0d", inter_jobs, inter_bursts_done);
+    if (splits == 0 || b_errors_injected == 0 || aborts == 0 || records_done == 0 ||
+        inter_jobs < 5 || inter_bursts_done < 10) begin
       $error("a corner case was not reached");
       errors++;
     end
