@@ -7,6 +7,9 @@ dv/sva/vd_fetch_stream_sva.sv
 dv/sva/vd_fetch_sva.sv
 dv/sva/vd_fifo_sva.sv
 dv/sva/vd_hash_sva.sv
+dv/sva/vd_inter_out_sva.sv
+dv/sva/vd_inter_rd_sva.sv
+dv/sva/vd_inter_sva.sv
 dv/sva/vd_mshr_sva.sv
 dv/sva/vd_pool_sva.sv
 dv/sva/vd_ram_1r1w_sva.sv

@@ -1,4 +1,6 @@
-// Cross-unit invariants of the main path, bound to vd_top.
+// Cross-unit invariants, bound to vd_top.
+`include "vd_defines.vh"
+
 module vd_top_sva #(
     parameter int NUM_SLOTS = 64,
     parameter int RET_BOUND = 48
@@ -30,7 +32,28 @@ module vd_top_sva #(
     input logic [ 5:0] rt_slot,
     input logic [10:0] rt_count,
     input logic [63:0] rt_emb_addr,
-    input logic [ 7:0] rt_cause
+    input logic [ 7:0] rt_cause,
+    input logic        aborting,
+    input logic        ij_valid,
+    input logic        ij_ready,
+    input logic        ij_bank,
+    input logic        iw_valid,
+    input logic        iw_ready,
+    input logic        iw_last,
+    input logic        iw_bank,
+    input logic        iw_job_last,
+    input logic [ 3:0] m_axi_awid,
+    input logic        m_axi_awvalid,
+    input logic        m_axi_awready,
+    input logic [ 3:0] m_axi_bid,
+    input logic        m_axi_bvalid,
+    input logic        m_axi_bready,
+    input logic        rec_valid,
+    input logic        rec_ready,
+    input logic        rec_bank,
+    input logic        dn_valid,
+    input logic        dn_last,
+    input logic        dn_release
 );
 
   // HEADER ORDER
@@ -157,37 +180,120 @@ module vd_top_sva #(
       rt_slot
   )));
 
+  // INTERACTION OUTPUT BEFORE THE RECORD
+  // Interaction bursts reach the bus in the order they left the interaction path, and
+  // their responses come back in that order, so each burst's bank is known at its B.
+  // A job's record may only be asked for once its last interaction burst has its B.
+  // An abort ends jobs without their interaction output, so the books restart after it.
+  logic inter_open[2];
+  logic inter_last_seen[2];
+  int unsigned inter_pending[2];
+  logic aw_bank_q[$];
+  logic b_bank_q[$];
+  int unsigned dense_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || aborting) begin
+      for (int b = 0; b < 2; b++) begin
+        inter_open[b] <= 1'b0;
+        inter_last_seen[b] <= 1'b0;
+        inter_pending[b] <= 0;
+      end
+      aw_bank_q.delete();
+      b_bank_q.delete();
+      dense_held <= 0;
+    end else begin
+      if (ij_valid && ij_ready) begin
+        assert (!inter_open[ij_bank])
+        else $error("vd_top_sva: interaction job on bank %0d, which holds one", ij_bank);
+        inter_open[ij_bank] <= 1'b1;
+        inter_last_seen[ij_bank] <= 1'b0;
+      end
+      if (iw_valid && iw_ready && iw_last) begin
+        aw_bank_q.push_back(iw_bank);
+        if (iw_job_last) inter_last_seen[iw_bank] <= 1'b1;
+      end
+      if (m_axi_awvalid && m_axi_awready && m_axi_awid == `VD_WID_INTER) begin
+        assert (aw_bank_q.size() > 0)
+        else $error("vd_top_sva: interaction AW with no burst handed to the writer");
+        if (aw_bank_q.size() > 0) b_bank_q.push_back(aw_bank_q.pop_front());
+      end
+      for (int b = 0; b < 2; b++) begin
+        inter_pending[b] <= inter_pending[b] +
+            ((iw_valid && iw_ready && iw_last && iw_bank == b[0]) ? 1 : 0) -
+            ((m_axi_bvalid && m_axi_bready && m_axi_bid == `VD_WID_INTER && b_bank_q.size() > 0 &&
+              b_bank_q[0] == b[0]) ? 1 : 0);
+      end
+      if (m_axi_bvalid && m_axi_bready && m_axi_bid == `VD_WID_INTER) begin
+        assert (b_bank_q.size() > 0)
+        else $error("vd_top_sva: interaction B with no burst on the bus");
+        if (b_bank_q.size() > 0) void'(b_bank_q.pop_front());
+      end
+      if (rec_valid && rec_ready && inter_open[rec_bank]) begin
+        assert (inter_last_seen[rec_bank] && inter_pending[rec_bank] == 0)
+        else
+          $error("vd_top_sva: record of bank %0d before its interaction writes are done", rec_bank);
+        inter_open[rec_bank] <= 1'b0;
+      end
+      // the tile holds at most two dense vectors
+      dense_held <= dense_held + ((dn_valid && dn_last) ? 1 : 0) - (dn_release ? 1 : 0);
+      assert (dense_held <= 2)
+      else $error("vd_top_sva: %0d dense vectors held by the tile", dense_held);
+    end
+  end
+
 endmodule
 
 bind vd_top vd_top_sva #(
     .NUM_SLOTS(NUM_SLOTS)
 ) u_top_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .abort       (abort),
-    .fq_valid    (fq_valid),
-    .fq_ready    (fq_ready),
-    .fq_hdr      (fq_hdr),
-    .fq_count    (fq_count),
-    .fq_emb_addr (fq_emb_addr),
-    .fq_cause    (fq_cause),
-    .rq_valid    (rq_valid),
-    .rq_ready    (rq_ready),
-    .rq_slot     (rq_slot),
-    .rq_gen      (rq_gen),
-    .hc_valid    (hc_valid),
-    .hc_slot     (hc_slot),
-    .hc_gen      (hc_gen),
-    .pc_valid    (pc_valid),
-    .pc_slot     (pc_slot),
-    .pc_gen      (pc_gen),
-    .cur_gen     (cur_gen),
-    .oldest_valid(oldest_valid),
-    .oldest_slot (oldest_slot),
-    .rt_valid    (rt_valid),
-    .rt_ready    (rt_ready),
-    .rt_slot     (rt_slot),
-    .rt_count    (rt_count),
-    .rt_emb_addr (rt_emb_addr),
-    .rt_cause    (rt_cause)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .abort        (abort),
+    .fq_valid     (fq_valid),
+    .fq_ready     (fq_ready),
+    .fq_hdr       (fq_hdr),
+    .fq_count     (fq_count),
+    .fq_emb_addr  (fq_emb_addr),
+    .fq_cause     (fq_cause),
+    .rq_valid     (rq_valid),
+    .rq_ready     (rq_ready),
+    .rq_slot      (rq_slot),
+    .rq_gen       (rq_gen),
+    .hc_valid     (hc_valid),
+    .hc_slot      (hc_slot),
+    .hc_gen       (hc_gen),
+    .pc_valid     (pc_valid),
+    .pc_slot      (pc_slot),
+    .pc_gen       (pc_gen),
+    .cur_gen      (cur_gen),
+    .oldest_valid (oldest_valid),
+    .oldest_slot  (oldest_slot),
+    .rt_valid     (rt_valid),
+    .rt_ready     (rt_ready),
+    .rt_slot      (rt_slot),
+    .rt_count     (rt_count),
+    .rt_emb_addr  (rt_emb_addr),
+    .rt_cause     (rt_cause),
+    .aborting     (cmd_aborting),
+    .ij_valid     (ij_valid),
+    .ij_ready     (ij_ready),
+    .ij_bank      (ij_bank),
+    .iw_valid     (iw_valid),
+    .iw_ready     (iw_ready),
+    .iw_last      (iw_last),
+    .iw_bank      (iw_bank),
+    .iw_job_last  (iw_job_last),
+    .m_axi_awid   (m_axi_awid),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_bid    (m_axi_bid),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_bready (m_axi_bready),
+    .rec_valid    (rec_valid),
+    .rec_ready    (rec_ready),
+    .rec_bank     (rec_bank),
+    .dn_valid     (dn_valid),
+    .dn_last      (dn_last),
+    .dn_release   (dn_release)
 );

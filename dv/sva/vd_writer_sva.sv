@@ -56,7 +56,27 @@ module vd_writer_sva (
     input logic         status_bid_valid,
     input logic         rec_bid_valid,
     input logic [  4:0] bag_count,
-    input logic [  4:0] released_reg
+    input logic [  4:0] released_reg,
+    input logic         iw_valid,
+    input logic         iw_ready,
+    input logic [255:0] iw_data,
+    input logic [ 63:0] iw_addr,
+    input logic         iw_last,
+    input logic         iw_bank,
+    input logic         iw_job_last,
+    input logic         b_inter,
+    input logic         inter_bid_valid,
+    input logic         icmd_push,
+    input logic [  2:0] icmd_count,
+    input logic         commit_inter,
+    input logic [  4:0] ihead_beats,
+    input logic [  4:0] inter_count,
+    input logic [  4:0] inter_pending_reg,
+    input logic [  4:0] inter_drop_reg,
+    input logic [  4:0] iw_beats_reg,
+    input logic [  1:0] inter_wait_reg,
+    input logic         job_drained,
+    input logic         job_head_bank
 );
 
   default clocking cb @(posedge clk);
@@ -83,7 +103,7 @@ module vd_writer_sva (
       m_axi_awvalid |-> {1'b0, m_axi_awaddr[11:0]} + {m_axi_awlen, 5'd0} + 13'd32 <= 13'd4096);
 
   a_aw_id :
-  assert property (disable iff (!rst_n) m_axi_awvalid |-> m_axi_awid <= 4'd2);
+  assert property (disable iff (!rst_n) m_axi_awvalid |-> m_axi_awid <= 4'd3);
 
   // W CHANNEL
   a_w_held :
@@ -99,7 +119,7 @@ module vd_writer_sva (
   assert property (disable iff (!rst_n) $past(rst_n) |-> m_axi_bready);
 
   a_b_known_id :
-  assert property (disable iff (!rst_n) m_axi_bvalid |-> m_axi_bid <= 4'd2);
+  assert property (disable iff (!rst_n) m_axi_bvalid |-> m_axi_bid <= 4'd3);
 
   a_b_emb_outstanding :
   assert property (disable iff (!rst_n) b_emb |-> emb_bid_valid);
@@ -109,6 +129,9 @@ module vd_writer_sva (
 
   a_b_record_outstanding :
   assert property (disable iff (!rst_n) b_record |-> rec_bid_valid);
+
+  a_b_inter_outstanding :
+  assert property (disable iff (!rst_n) b_inter |-> inter_bid_valid);
 
   // INPUTS
   a_wq_held :
@@ -126,6 +149,17 @@ module vd_writer_sva (
   a_wq_first_matches :
   assert property (disable iff (!rst_n)
       wq_valid && wq_ready |-> wq_first == (bag_beats_reg == 5'd0));
+
+  a_iw_held :
+  assert property (disable iff (!rst_n) iw_valid && !iw_ready && !abort |=> iw_valid && $stable(
+      {iw_data, iw_addr, iw_last, iw_bank, iw_job_last}
+  ));
+
+  // an interaction burst is at most 16 beats and stays inside its 4 KB page
+  a_iw_burst :
+  assert property (disable iff (!rst_n)
+      iw_valid && iw_ready |-> iw_beats_reg <= 5'd15 && iw_addr[4:0] == 5'd0 &&
+      {1'b0, iw_addr[11:0]} + {3'd0, iw_beats_reg, 5'd0} + 13'd32 <= 13'd4096);
 
   a_rec_held :
   assert property (disable iff (!rst_n) rec_valid && !rec_ready |=> rec_valid && $stable(rec_addr));
@@ -157,6 +191,23 @@ module vd_writer_sva (
   a_burst_buffered :
   assert property (disable iff (!rst_n)
       commit_emb |-> (emb_wr_ptr_reg - emb_aw_ptr_reg) >= {1'b0, part_beats});
+
+  // interaction beats: buffered, not yet committed, and left to drop after an abort
+  a_inter_counts :
+  assert property (disable iff (!rst_n)
+      inter_pending_reg + inter_drop_reg <= inter_count && inter_count <= 5'd16);
+
+  a_inter_burst_buffered :
+  assert property (disable iff (!rst_n) commit_inter |-> inter_pending_reg >= ihead_beats);
+
+  a_icmd_no_overflow :
+  assert property (disable iff (!rst_n) icmd_push |-> icmd_count < 3'd4);
+
+  a_inter_no_commit_on_abort :
+  assert property (disable iff (!rst_n) abort |-> !commit_inter);
+
+  a_drained_after_inter :
+  assert property (disable iff (!rst_n) job_drained |-> !inter_wait_reg[job_head_bank]);
 
   a_released_bound :
   assert property (disable iff (!rst_n) released_reg <= bag_count && bag_count <= 5'd16);

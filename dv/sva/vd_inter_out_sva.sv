@@ -1,0 +1,63 @@
+// Checker for the interaction result formatter.
+module vd_inter_out_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       b_valid,
+    input logic       b_proj,
+    input logic       b_sample_last,
+    input logic       tri_last,
+    input logic [6:0] tri_index_reg,
+    input logic       status_hold_reg,
+    input logic       emit_data,
+    input logic       out_push,
+    input logic       data_in_ready,
+    input logic       meta_in_ready,
+    input logic [1:0] ad_state_reg,
+    input logic [4:0] owed_reg,
+    input logic [4:0] out_count,
+    input logic       job_valid,
+    input logic       job_done,
+    input logic       tr_valid,
+    input logic       tr_ready
+);
+
+  localparam [1:0] AD_READY = 2'd3;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // OUTPUT QUEUE
+  a_push_room :
+  assert property (disable iff (!rst_n) out_push |-> data_in_ready && meta_in_ready);
+
+  a_one_push :
+  assert property (disable iff (!rst_n) !(emit_data && status_hold_reg));
+
+  a_reservations :
+  assert property (disable iff (!rst_n) 6'(owed_reg) + 6'(out_count) + 6'(status_hold_reg) <= 6'd16);
+
+  // SAMPLES
+  // Data beats only go out while the sample's addresses are ready, and the status word
+  // has a cycle of its own after the last result.
+  a_addresses_ready :
+  assert property (disable iff (!rst_n) b_valid |-> ad_state_reg == AD_READY);
+
+  a_status_slot :
+  assert property (disable iff (!rst_n) b_valid && b_sample_last |=> !b_valid && status_hold_reg);
+
+  // The tile's triangle is exactly ceil(T/8) beats long.
+  a_triangle_length :
+  assert property (disable iff (!rst_n) b_valid && b_proj |-> tri_index_reg == 7'd0);
+
+  a_triangle_end :
+  assert property (disable iff (!rst_n) b_valid && !b_proj && b_sample_last |-> tri_last);
+
+  a_job_done_once :
+  assert property (disable iff (!rst_n) job_done |-> job_valid);
+
+  a_results_with_job :
+  assert property (disable iff (!rst_n) tr_valid && tr_ready |-> job_valid);
+
+endmodule
+
+bind vd_inter_out vd_inter_out_sva u_sva (.*);

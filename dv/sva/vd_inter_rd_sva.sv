@@ -1,0 +1,97 @@
+// Checker for the dense vector and projection weight reads.
+module vd_inter_rd_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         abort,
+    input logic [  1:0] rd_req_valid,
+    input logic [  1:0] rd_req_ready,
+    input logic [127:0] rd_req_addr,
+    input logic [ 15:0] rd_req_len,
+    input logic [  1:0] rd_resp_valid,
+    input logic [  1:0] credit_reg,
+    input logic         dn_start,
+    input logic         dn_release,
+    input logic         dn_valid,
+    input logic         dn_last,
+    input logic         sb_valid,
+    input logic         sb_in_ready,
+    input logic [  2:0] wt_state_reg,
+    input logic [ 11:0] dn_out_reg,
+    input logic [ 11:0] wt_out_reg,
+    input logic         wl_valid,
+    input logic         wl_ready,
+    input logic         wt_done,
+    input logic         wt_valid
+);
+
+  localparam [2:0] WT_IDLE = 3'd0;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // REQUESTS
+  a_req_held :
+  assert property (disable iff (!rst_n)
+      rd_req_valid[0] && !rd_req_ready[0] && !abort |=> rd_req_valid[0] && $stable(
+      {rd_req_addr[63:0], rd_req_len[7:0]}
+  ));
+
+  a_req_held_weights :
+  assert property (disable iff (!rst_n)
+      rd_req_valid[1] && !rd_req_ready[1] && !abort |=> rd_req_valid[1] && $stable(
+      {rd_req_addr[127:64], rd_req_len[15:8]}
+  ));
+
+  // a burst stays inside its 4 KB page and within 32 beats
+  a_req_page :
+  assert property (disable iff (!rst_n)
+      rd_req_valid[0] |-> rd_req_len[7:0] <= 8'd15 && rd_req_addr[4:0] == 5'd0 &&
+      {1'b0, rd_req_addr[11:0]} + {rd_req_len[7:0], 5'd0} + 13'd32 <= 13'd4096);
+
+  a_req_page_weights :
+  assert property (disable iff (!rst_n)
+      rd_req_valid[1] |-> rd_req_len[15:8] <= 8'd31 && rd_req_addr[68:64] == 5'd0 &&
+      {1'b0, rd_req_addr[75:64]} + {rd_req_len[15:8], 5'd0} + 13'd32 <= 13'd4096);
+
+  // DENSE ENTRIES
+  // A dense read goes out only into an entry reserved for it, and the tile never
+  // returns more entries than it has.
+  a_credit_bound :
+  assert property (disable iff (!rst_n) credit_reg <= 2'd2);
+
+  a_start_with_credit :
+  assert property (disable iff (!rst_n) dn_start |-> credit_reg != 2'd0);
+
+  a_release_owed :
+  assert property (disable iff (!rst_n) dn_release |-> credit_reg != 2'd2 || dn_start);
+
+  a_sample_queue :
+  assert property (disable iff (!rst_n) dn_start |-> sb_in_ready);
+
+  a_dense_expected :
+  assert property (disable iff (!rst_n) dn_valid |-> sb_valid);
+
+  // WEIGHTS
+  // Weight reads follow the tile's load request and push into the reserved scratchpad.
+  a_weights_after_request :
+  assert property (disable iff (!rst_n) rd_req_valid[1] |-> wt_state_reg != WT_IDLE);
+
+  a_wl_only_idle :
+  assert property (disable iff (!rst_n) wl_valid && wl_ready |-> wt_state_reg == WT_IDLE);
+
+  a_done_after_beats :
+  assert property (disable iff (!rst_n) wt_done |-> !wt_valid);
+
+  // RESPONSES
+  a_dense_response_expected :
+  assert property (disable iff (!rst_n) rd_resp_valid[0] |-> dn_out_reg != 12'd0);
+
+  a_weight_response_expected :
+  assert property (disable iff (!rst_n) rd_resp_valid[1] |-> wt_out_reg != 12'd0);
+
+  a_dense_last :
+  assert property (disable iff (!rst_n) dn_valid && dn_last |-> sb_valid);
+
+endmodule
+
+bind vd_inter_rd vd_inter_rd_sva u_sva (.*);
