@@ -24,4 +24,12 @@ rtl/vd_pool.v
 rtl/vd_requant.v
 rtl/vd_writer.v
 rtl/vd_axi_mux.v
+rtl/vd_tile_pe.v
+rtl/vd_tile_array.v
+rtl/vd_tile_fbuf.v
+rtl/vd_tile_wbuf.v
+rtl/vd_tile_feed.v
+rtl/vd_tile_ctrl.v
+rtl/vd_tile_out.v
+rtl/vd_tile.v
 rtl/vd_top.v

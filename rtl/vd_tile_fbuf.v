@@ -1,0 +1,262 @@
+// Feature banks and dense buffer of the interaction tile.
+module vd_tile_fbuf (
+    input  wire         clk,
+    input  wire         rst_n,
+    /* verilator lint_off SYMRSVDWORD */
+    // port name shared by every unit of the top level
+    input  wire         abort,
+    /* verilator lint_on SYMRSVDWORD */
+    output wire         idle,
+    // job configuration
+    input  wire         tj_valid,
+    output wire         tj_ready,
+    input  wire [  5:0] tj_features,
+    input  wire [  3:0] tj_r0,
+    input  wire         tj_diag,
+    input  wire         tj_project,
+    input  wire [  8:0] tj_cols,
+    input  wire [ 15:0] tj_samples,
+    output wire         job_announce,      // a projecting job was taken
+    // feature beats
+    input  wire         fe_valid,
+    output wire         fe_ready,
+    input  wire [255:0] fe_data,
+    input  wire [  3:0] fe_beats,
+    input  wire         fe_first,
+    input  wire         fe_last,
+    output wire         evt_tile_stall,
+    // dense beats
+    input  wire         dn_valid,
+    input  wire [255:0] dn_data,
+    input  wire         dn_err,
+    input  wire         dn_last,
+    output wire         dn_release,
+    // sample handed to the scheduler
+    output wire         sample_ready,
+    output wire [  4:0] sample_features,
+    output wire [  3:0] sample_r0,
+    output wire         sample_diag,
+    output wire         sample_project,
+    output wire [  8:0] sample_cols,
+    output wire         sample_job_last,
+    output wire         sample_fetch_err,
+    input  wire         sample_release,
+    // operand reads, data one cycle later
+    input  wire         rd_valid,
+    input  wire [  4:0] rd_row,
+    input  wire [  3:0] rd_beat,
+    output wire [255:0] rd_data,
+    // ownership, for the checker
+    output wire [  1:0] bank_full,
+    output wire         bank_write_sel,
+    output wire         bank_read_sel,
+    output wire [  1:0] dense_full
+);
+
+  localparam BANK_DEPTH = 512;  // 32 rows of 16 beats
+  localparam DENSE_DEPTH = 32;  // two entries of 16 beats
+  localparam META_W = 5 + 4 + 1 + 1 + 9 + 1;
+
+  // WRITE JOB
+  reg         job_active_reg;
+  reg  [ 4:0] job_features_reg;
+  reg  [ 3:0] job_r0_reg;
+  reg         job_diag_reg;
+  reg         job_project_reg;
+  reg  [ 8:0] job_cols_reg;
+  reg  [15:0] job_samples_reg;
+
+  wire        tj_fire = tj_valid && tj_ready;
+  assign tj_ready     = !job_active_reg && !abort;
+  assign job_announce = tj_fire && tj_project;
+
+  // FEATURE WRITES
+  reg        write_bank_reg;
+  reg        read_bank_reg;
+  reg [ 1:0] bank_full_reg;
+  reg [ 4:0] write_feature_reg;
+  reg [ 3:0] write_beat_reg;
+  reg [15:0] write_sample_reg;
+
+  assign fe_ready       = job_active_reg && !bank_full_reg[write_bank_reg] && !abort;
+  assign evt_tile_stall = fe_valid && job_active_reg && bank_full_reg[write_bank_reg];
+
+  wire fe_fire = fe_valid && fe_ready;
+  wire [3:0] write_beat = fe_first ? 4'd0 : write_beat_reg;
+  wire last_feature = (write_feature_reg == job_features_reg - 5'd1);
+  wire last_sample = (write_sample_reg == job_samples_reg - 16'd1);
+  wire sample_done = fe_fire && fe_last && last_feature;
+
+  reg [3:0] row_beats_reg[0:1][0:31];  // Rf of each row, later beats read as zero
+  reg [META_W-1:0] meta_reg[0:1];
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      job_active_reg    <= 1'b0;
+      write_bank_reg    <= 1'b0;
+      read_bank_reg     <= 1'b0;
+      bank_full_reg     <= 2'b00;
+      write_feature_reg <= 5'd0;
+      write_beat_reg    <= 4'd0;
+      write_sample_reg  <= 16'd0;
+    end else begin
+      if (tj_fire) begin
+        job_active_reg   <= 1'b1;
+        write_sample_reg <= 16'd0;
+      end
+      if (fe_fire) begin
+        write_beat_reg <= write_beat + 4'd1;
+        if (fe_last) begin
+          write_feature_reg <= last_feature ? 5'd0 : write_feature_reg + 5'd1;
+        end
+      end
+      if (sample_done) begin
+        write_bank_reg   <= !write_bank_reg;
+        write_sample_reg <= write_sample_reg + 16'd1;
+        if (last_sample) begin
+          job_active_reg <= 1'b0;
+        end
+      end
+      if (sample_release) begin
+        read_bank_reg <= !read_bank_reg;
+      end
+      bank_full_reg <= (bank_full_reg | ({1'b0, sample_done} << write_bank_reg)) &
+          ~({1'b0, sample_release} << read_bank_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tj_fire) begin
+      job_features_reg <= tj_features[4:0];
+      job_r0_reg       <= tj_r0;
+      job_diag_reg     <= tj_diag;
+      job_project_reg  <= tj_project;
+      job_cols_reg     <= tj_cols;
+      job_samples_reg  <= tj_samples;
+    end
+    if (fe_fire && fe_first) begin
+      row_beats_reg[write_bank_reg][write_feature_reg] <= fe_beats;
+    end
+    if (sample_done) begin
+      meta_reg[write_bank_reg] <= {
+        job_features_reg, job_r0_reg, job_diag_reg, job_project_reg, job_cols_reg, last_sample
+      };
+    end
+  end
+
+  // DENSE WRITES
+  reg       dense_write_reg;
+  reg       dense_read_reg;
+  reg [1:0] dense_full_reg;
+  reg [1:0] dense_err_reg;
+  reg [3:0] dense_beat_reg;
+  reg       release_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      dense_write_reg <= 1'b0;
+      dense_read_reg  <= 1'b0;
+      dense_full_reg  <= 2'b00;
+      dense_err_reg   <= 2'b00;
+      dense_beat_reg  <= 4'd0;
+      release_reg     <= 1'b0;
+    end else begin
+      release_reg <= sample_release;
+      if (dn_valid) begin
+        dense_beat_reg <= dn_last ? 4'd0 : dense_beat_reg + 4'd1;
+        if (dn_last) begin
+          dense_write_reg <= !dense_write_reg;
+        end
+      end
+      if (sample_release) begin
+        dense_read_reg <= !dense_read_reg;
+      end
+      dense_full_reg <= (dense_full_reg | ({1'b0, dn_valid && dn_last} << dense_write_reg)) &
+          ~({1'b0, sample_release} << dense_read_reg);
+      dense_err_reg <= (dense_err_reg | ({1'b0, dn_valid && dn_err} << dense_write_reg)) &
+          ~({1'b0, sample_release} << dense_read_reg);
+    end
+  end
+
+  assign dn_release = release_reg;
+
+  // SAMPLE HAND-OVER
+  wire [META_W-1:0] read_meta = meta_reg[read_bank_reg];
+
+  assign sample_ready     = bank_full_reg[read_bank_reg] && dense_full_reg[dense_read_reg];
+  assign sample_features  = read_meta[META_W-1-:5];
+  assign sample_r0        = read_meta[META_W-6-:4];
+  assign sample_diag      = read_meta[11];
+  assign sample_project   = read_meta[10];
+  assign sample_cols      = read_meta[9:1];
+  assign sample_job_last  = read_meta[0];
+  assign sample_fetch_err = dense_err_reg[dense_read_reg];
+
+  // OPERAND READS
+  wire [4:0] rd_feature = rd_row - 5'd1;
+  wire rd_dense = rd_valid && (rd_row == 5'd0);
+  wire       rd_bank = rd_valid && (rd_row != 5'd0) && (rd_row <= sample_features) &&
+      ({1'b0, rd_beat[3:1]} < row_beats_reg[read_bank_reg][rd_feature]);
+  reg rd_dense_reg;
+  reg rd_bank_reg;
+  reg rd_bank_sel_reg;
+
+  always @(posedge clk) begin
+    rd_dense_reg    <= rd_dense;
+    rd_bank_reg     <= rd_bank;
+    rd_bank_sel_reg <= read_bank_reg;
+  end
+
+  // RAMS
+  wire [255:0] bank_rdata  [0:1];
+  wire [255:0] dense_rdata;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      wire write_here = fe_fire && (write_bank_reg == bank);
+      wire read_here = rd_bank && (read_bank_reg == bank);
+
+      vd_ram_sp #(
+          .WIDTH(256),
+          .DEPTH(BANK_DEPTH)
+      ) u_bank (
+          .clk  (clk),
+          .en   (write_here || read_here),
+          .we   (write_here),
+          .addr (write_here ? {write_feature_reg, write_beat} : {rd_feature, rd_beat}),
+          .wdata(fe_data),
+          .rdata(bank_rdata[bank])
+      );
+    end
+  endgenerate
+
+  vd_ram_1r1w #(
+      .WIDTH(256),
+      .DEPTH(DENSE_DEPTH)
+  ) u_dense (
+      .clk    (clk),
+      .wr_en  (dn_valid),
+      .wr_addr({dense_write_reg, dense_beat_reg}),
+      .wr_data(dn_data),
+      .rd_en  (rd_dense),
+      .rd_addr({dense_read_reg, rd_beat}),
+      .rd_data(dense_rdata)
+  );
+
+  assign rd_data = rd_dense_reg ? dense_rdata : (rd_bank_reg ? bank_rdata[rd_bank_sel_reg] : 256'd0);
+
+  assign idle = !job_active_reg && (bank_full_reg == 2'b00) && (dense_full_reg == 2'b00) &&
+      (dense_beat_reg == 4'd0) && !release_reg;
+
+  // F is at most 31
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_bits = tj_features[5];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign bank_full      = bank_full_reg;
+  assign bank_write_sel = write_bank_reg;
+  assign bank_read_sel  = read_bank_reg;
+  assign dense_full     = dense_full_reg;
+
+endmodule
