@@ -14,5 +14,6 @@ dv/sva/vd_ram_sp_sva.sv
 dv/sva/vd_regs_sva.sv
 dv/sva/vd_requant_sva.sv
 dv/sva/vd_seq_sva.sv
+dv/sva/vd_tile_sva.sv
 dv/sva/vd_top_sva.sv
 dv/sva/vd_writer_sva.sv

@@ -1,0 +1,237 @@
+// Checker for the interaction tile's buffers, handshakes and result order.
+module vd_tile_sva #(
+    parameter int TILE_DIM = 16,
+    parameter int RING_W   = $clog2(64 * TILE_DIM)
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                abort,
+    input logic                idle,
+    input logic                tj_valid,
+    input logic                tj_ready,
+    input logic [         5:0] tj_features,
+    input logic [         3:0] tj_r0,
+    input logic [         8:0] tj_cols,
+    input logic [        15:0] tj_samples,
+    input logic                fe_valid,
+    input logic                fe_ready,
+    input logic [       255:0] fe_data,
+    input logic                fe_first,
+    input logic                fe_last,
+    input logic                dn_valid,
+    input logic                dn_release,
+    input logic                wl_valid,
+    input logic                wl_ready,
+    input logic                wt_valid,
+    input logic                wt_done,
+    input logic                tr_valid,
+    input logic                tr_ready,
+    input logic [       255:0] tr_data,
+    input logic [         3:0] tr_count,
+    input logic                tr_proj,
+    input logic                tr_sample_last,
+    input logic [        31:0] tr_status,
+    input logic                evt_tile_stall,
+    input logic [         1:0] bank_full,
+    input logic                bank_write_sel,
+    input logic                bank_read_sel,
+    input logic [         1:0] dense_full,
+    input logic                bank_read,
+    input logic                weights_reading,
+    input logic                weights_ready,
+    input logic                proj_read,
+    input logic                cap_valid,
+    input logic                draining,
+    input logic [         7:0] ring_write,
+    input logic [8*RING_W-1:0] ring_write_addr,
+    input logic                ring_read,
+    input logic [  RING_W-1:0] ring_read_addr
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // FEATURE BANK OWNERSHIP
+  a_write_owns_bank :
+  assert property (fe_valid && fe_ready |-> !bank_full[bank_write_sel]);
+
+  a_read_owns_bank :
+  assert property (bank_read |-> bank_full[bank_read_sel]);
+
+  a_banks_apart :
+  assert property (fe_valid && fe_ready && bank_read |-> bank_write_sel != bank_read_sel);
+
+  a_ready_unless_full :
+  assert property (fe_valid && !fe_ready && !abort && tj_ready == 1'b0 |-> bank_full == 2'b11);
+
+  a_stall_event :
+  assert property (evt_tile_stall |-> fe_valid && !fe_ready && bank_full[bank_write_sel]);
+
+  // DENSE BUFFER
+  a_dense_no_overflow :
+  assert property (dn_valid |-> dense_full != 2'b11);
+
+  a_release_of_full :
+  assert property (dn_release |-> $past(dense_full) != 2'b00);
+
+  // WEIGHT SCRATCHPAD
+  a_no_load_while_reading :
+  assert property (wt_valid |-> !weights_reading);
+
+  a_request_after_reads :
+  assert property (wl_valid |-> !weights_reading && !weights_ready);
+
+  a_projection_has_weights :
+  assert property (proj_read |-> weights_ready);
+
+  // DRAIN AND RING
+  a_one_capture_in_flight :
+  assert property (cap_valid |=> !cap_valid [* 60]);
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < 8; lane++) begin : g_lane
+      a_ring_no_collision :
+      assert property (ring_write[lane] && ring_read |-> ring_write_addr[RING_W*lane+:RING_W] != ring_read_addr);
+    end
+  endgenerate
+
+  // RESULT HANDSHAKE
+  a_tr_no_x :
+  assert property (!$isunknown(
+      tr_valid
+  ) && (tr_valid -> !$isunknown(
+      {tr_count, tr_proj, tr_sample_last, tr_status}
+  )));
+
+  a_tr_held :
+  assert property (tr_valid && !tr_ready && !abort |=> tr_valid);
+
+  a_tr_stable :
+  assert property (tr_valid && !tr_ready && !abort |=> $stable(
+      {tr_data, tr_count, tr_proj, tr_sample_last, tr_status}
+  ));
+
+  a_tr_count :
+  assert property (tr_valid |-> tr_count >= 4'd1 && tr_count <= 4'd8);
+
+  a_tr_status_bits :
+  assert property (tr_valid |-> (tr_status & ~32'h0000_0110) == 32'd0);
+
+  // RESULT ORDER
+  // A sample is its triangle, then its projection; only a section's last beat is partial.
+  logic prev_valid;
+  logic prev_proj;
+  logic prev_last;
+  logic prev_partial;
+  logic [31:0] prev_status;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      prev_valid <= 1'b0;
+    end else if (tr_valid && tr_ready) begin
+      prev_valid   <= 1'b1;
+      prev_proj    <= tr_proj;
+      prev_last    <= tr_sample_last;
+      prev_partial <= (tr_count != 4'd8);
+      prev_status  <= tr_status;
+    end
+  end
+
+  a_sample_starts_with_gram :
+  assert property (tr_valid && prev_valid && prev_last && !abort |-> !tr_proj);
+
+  a_projection_runs_to_end :
+  assert property (tr_valid && prev_valid && prev_proj && !prev_last && !abort |-> tr_proj);
+
+  a_partial_ends_section :
+  assert property (tr_valid && prev_valid && prev_partial && !prev_last && !abort |->
+      !prev_proj && tr_proj);
+
+  a_status_per_sample :
+  assert property (tr_valid && prev_valid && !prev_last && !abort |-> tr_status == prev_status);
+
+  // INPUT HANDSHAKES
+  a_tj_held :
+  assert property (tj_valid && !tj_ready && !abort |=> tj_valid && $stable(
+      {tj_features, tj_r0, tj_cols, tj_samples}
+  ));
+
+  a_fe_held :
+  assert property (fe_valid && !fe_ready && !abort |=> fe_valid && $stable(
+      {fe_data, fe_first, fe_last}
+  ));
+
+  a_wl_held :
+  assert property (wl_valid && !wl_ready && !abort |=> wl_valid);
+
+  a_done_alone :
+  assert property (wt_done |-> !wt_valid);
+
+  // ABORT
+  a_abort_empties :
+  assert property (abort |=> idle);
+
+  a_idle_quiet :
+  assert property (idle |-> !tr_valid && !draining && !wl_valid);
+
+endmodule
+
+bind vd_tile vd_tile_sva #(
+    .TILE_DIM(TILE_DIM)
+) u_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .abort(abort),
+    .idle(idle),
+    .tj_valid(tj_valid),
+    .tj_ready(tj_ready),
+    .tj_features(tj_features),
+    .tj_r0(tj_r0),
+    .tj_cols(tj_cols),
+    .tj_samples(tj_samples),
+    .fe_valid(fe_valid),
+    .fe_ready(fe_ready),
+    .fe_data(fe_data),
+    .fe_first(fe_first),
+    .fe_last(fe_last),
+    .dn_valid(dn_valid),
+    .dn_release(dn_release),
+    .wl_valid(wl_valid),
+    .wl_ready(wl_ready),
+    .wt_valid(wt_valid),
+    .wt_done(wt_done),
+    .tr_valid(tr_valid),
+    .tr_ready(tr_ready),
+    .tr_data(tr_data),
+    .tr_count(tr_count),
+    .tr_proj(tr_proj),
+    .tr_sample_last(tr_sample_last),
+    .tr_status(tr_status),
+    .evt_tile_stall(evt_tile_stall),
+    .bank_full(bank_full),
+    .bank_write_sel(bank_write_sel),
+    .bank_read_sel(bank_read_sel),
+    .dense_full(dense_full),
+    .bank_read(u_fbuf.rd_bank),
+    .weights_reading(weights_reading),
+    .weights_ready(weights_ready),
+    .proj_read(w_valid),
+    .cap_valid(cap_valid),
+    .draining(draining),
+    .ring_write(u_out.lane_en_reg),
+    .ring_write_addr({
+      u_out.lane_addr_reg[7],
+      u_out.lane_addr_reg[6],
+      u_out.lane_addr_reg[5],
+      u_out.lane_addr_reg[4],
+      u_out.lane_addr_reg[3],
+      u_out.lane_addr_reg[2],
+      u_out.lane_addr_reg[1],
+      u_out.lane_addr_reg[0]
+    }),
+    .ring_read(u_out.read_issue),
+    .ring_read_addr(u_out.ring_read_addr)
+);
