@@ -29,4 +29,12 @@ rtl/vd_axi_mux.v
 rtl/vd_inter_rd.v
 rtl/vd_inter_out.v
 rtl/vd_inter.v
+rtl/vd_tile_pe.v
+rtl/vd_tile_array.v
+rtl/vd_tile_fbuf.v
+rtl/vd_tile_wbuf.v
+rtl/vd_tile_feed.v
+rtl/vd_tile_ctrl.v
+rtl/vd_tile_out.v
+rtl/vd_tile.v
 rtl/vd_top.v
