@@ -244,8 +244,9 @@ module vd_inter (
 
   // FEATURE TAP
   // A beat of an interaction job goes to the writer and the tile in the same cycle.
+  // The bank of an idle requantizer output can be unknown, so it is looked at only with a beat.
   reg [1:0] inter_bank_reg;
-  wire is_inter = inter_bank_reg[wq_bank];
+  wire is_inter = wq_valid && inter_bank_reg[wq_bank];
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
