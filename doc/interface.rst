@@ -11,8 +11,8 @@ one status word per bag plus a status record per job. Every bad index, bad
 descriptor and memory error is contained to the bag or job that caused it.
 
 This specification states everything visible at the ports and registers. The
-hot-row cache and the interaction tile are specified here where they affect
-the host's view, and marked as not yet built where they are.
+hot-row cache is specified here where it affects the host's view, and marked
+as not yet built.
 
 Clock, reset and parameters
 ---------------------------
@@ -43,7 +43,7 @@ so the interconnect or memory on those ports must be reset with the block.
    * - ``TILE_DIM``
      - 16
      - 8, 16
-     - interaction tile size (tile not yet built, value only reported)
+     - interaction tile size (the tile is TILE_DIM x TILE_DIM multipliers)
 
 Fixed constants: ``MAX_FANOUT`` = 32 bags per row read, credit reserve = 8
 entries and nodes, return FIFO = 16 beats, maximum bag length = 1,024 IDs,
@@ -233,9 +233,10 @@ accepted.
 
 No burst on this port crosses a 4 KB boundary. Reads carry a fixed ID per
 stream: 0 ring, descriptors, tables and feature map; 1 offsets; 2 IDs; 3
-weights (4 is reserved for dense vectors). Every read is issued only when
+weights; 4 dense vectors; 5 projection weights. Every read is issued only when
 space for all its data is reserved, so ``rready`` is always high after reset.
-Writes carry ID 0 for embeddings, 1 for status words and 2 for status records.
+Writes carry ID 0 for embeddings, 1 for status words, 2 for status records and
+3 for interaction output.
 An AW is issued only when all of its burst's data is buffered, W beats follow
 in AW order, and ``bready`` is always high after reset. The first W beat may
 precede its AW.
@@ -500,8 +501,9 @@ Little-endian, 128 bytes. Addresses are byte addresses.
      - u32
      - ``control``
      - [0] interaction, [1] projection, [2] INT32 interaction output, [3] keep
-       cache, [4] Gram diagonal. Other bits must be zero. Bits 0 and 1 must be
-       zero while the tile is not built.
+       cache, [4] Gram diagonal. Other bits must be zero. The interaction
+       fields below are ignored while bits 0 and 1 are clear, and their rules
+       are given in the section Interaction and projection.
    * - 0x04
      - u32
      - ``samples``
@@ -517,7 +519,7 @@ Little-endian, 128 bytes. Addresses are byte addresses.
    * - 0x0A
      - u16
      - ``proj_cols``
-     - projection columns P (interaction only)
+     - projection columns P
    * - 0x0C
      - u32
      - ``stride``
@@ -564,23 +566,23 @@ Little-endian, 128 bytes. Addresses are byte addresses.
    * - 0x58
      - u64
      - ``dense_addr``
-     - dense vectors (interaction only)
+     - dense vectors
    * - 0x60
      - u64
      - ``inter_addr``
-     - interaction output (interaction only)
+     - interaction output
    * - 0x68
      - u64
      - ``proj_addr``
-     - projection weights (projection only)
+     - projection weights
    * - 0x70
      - s32
      - ``inter_mult``
-     - interaction requantization multiplier (interaction only)
+     - interaction requantization multiplier M, signed Q31
    * - 0x74
      - u8
      - ``inter_shift``
-     - interaction requantization shift (interaction only)
+     - interaction requantization right shift
    * - 0x78
      - u32
      - ``tag``
@@ -802,7 +804,9 @@ Status record
      - the descriptor's tag
    * - 0x04
      - ``result``
-     - [7:0] result code, [31:8] zero
+     - [7:0] result code, [8] PROJ_ERR, [31:9] zero. PROJ_ERR is set when a
+       projection weight read of the job got an error response, and is zero
+       in records with result BAD_DESC, DESC_FETCH or ABORTED.
    * - 0x08
      - ``bags``
      - bags whose embedding and status word were written
@@ -1049,10 +1053,11 @@ Bounds
   port at 50% busy.
 - Accumulator port: a bag of L rows costs L*R RMW reads and R readout reads,
   bounding the row port at L/(L+1) of its beats.
-- Tile (not yet built): the Gram matrix of F+1 features at D = 64R elements
-  takes ``ceil((F+1)/TILE_DIM) * (ceil((F+1)/TILE_DIM)+1) / 2`` block passes of
-  D cycles plus about 100 cycles of fill and drain per sample; a projection of
-  P columns adds ``ceil((F+1)/TILE_DIM) * ceil(P/TILE_DIM)`` passes of D cycles.
+- Tile: with ``N = ceil((F+1)/TILE_DIM)``, the Gram matrix of a sample at
+  D = 64*R0 elements takes ``N * (N+1) / 2`` block passes of D cycles plus
+  about 100 cycles of fill and drain, and a projection of P columns adds
+  ``N * ceil(P/TILE_DIM)`` passes of D cycles. Retirement is held only while
+  both feature banks of the tile are full.
 
 Hot-row cache (not yet built)
 -----------------------------
@@ -1076,30 +1081,122 @@ ignored and every row request reads memory.
 - A line with a hit waiting for its data is never evicted. A fill that ends
   with an error beat, an expiry or an abort leaves its victim invalid.
 
-Interaction and projection (not yet built)
-------------------------------------------
+Interaction and projection
+--------------------------
 
-A job with ``control`` bit 0 or 1 set ends with BAD_DESC until the tile is
-built. The rules below bind it when it is.
+A job with ``control`` bit 0 set is an interaction job. Its bags are pooled
+and written as in any other job, and for every sample s the engine also forms
+the INT8 matrix X of F + 1 rows and D = 64*R0 columns, where R0 is the largest
+Rf of the job's features:
 
-- Feature 0 of the interaction is the sample's dense vector of 64*R0 bytes at
-  ``dense_addr + s * 64*R0``, where R0 is the largest Rf of the job, and
-  F + 1 is at most 32.
-- Per sample the engine writes the packed lower triangle of the (F+1) x (F+1)
-  Gram matrix in row-major order (i > j, or i >= j with the Gram diagonal
-  bit) as INT32, or as INT8 requantized with ``inter_mult`` and
-  ``inter_shift`` by the rules of the section Requantization, followed by the
-  optional projection X*W of (F+1) x P INT32 values, with W read from
-  ``proj_addr`` into the weight scratchpad.
-- Each sample also gets an interaction status word. An error response on the
-  sample's dense vector zeroes that sample's Gram matrix and projection and
-  sets FETCH in its interaction status word. An error response on a
-  projection weight read zeroes every projection of the job and sets a
-  projection-error result bit in the job's status record.
-- The next job's projection weights are loaded only after the tile has
-  finished the current job's last projection, and the next job's first
-  projection waits for its load to complete, so a job is never projected
-  with another job's weights.
+- row 0 is the sample's dense vector, 64*R0 bytes at ``dense_addr + s*64*R0``;
+- row f + 1 is the embedding of feature f exactly as it is written to the
+  embedding output, zero padded to D bytes when Rf < R0. A bag with a cause
+  enters as its zero embedding.
+
+From X the engine computes the Gram matrix G = X X^T and, with ``control``
+bit 1, the projection X W. W is a D x P INT8 matrix stored row-major, row k at
+``proj_addr + k*P``. Every value is an exact INT32 sum; no legal input can
+overflow it.
+
+Descriptor rules
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - When
+     - Rule
+   * - bit 1 set
+     - bit 0 set
+   * - bit 0 set
+     - F + 1 <= 32, ``dense_addr`` 64-byte aligned, ``inter_addr`` 32-byte
+       aligned, ``inter_shift`` from 0 to 31
+   * - bit 1 set
+     - P from 1 to 256, ``proj_addr`` 64-byte aligned, 64*R0*P <= 65,536
+
+A job that breaks one of these rules is a bad descriptor. The last rule
+depends on the feature map and is checked with the feature map's rules, so an
+error response on the feature map wins over it.
+
+Output
+~~~~~~
+
+Sample s of the job is written at ``inter_addr + s*Si`` in 32-byte beats with
+full byte strobes. With E the size of a triangle value (4 bytes with
+``control`` bit 2, INT32 output, and 1 byte otherwise, INT8 output):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Content
+   * - 0 to 31
+     - interaction status word (u32 at byte 0), bytes 4 to 31 zero
+   * - 32 to 32 + Tb - 1
+     - T triangle values in row-major order over (i, j) with i > j, or
+       i >= j with ``control`` bit 4 (Gram diagonal), each E bytes
+       little-endian, then zeros up to Tb
+   * - 32 + Tb to Si - 1
+     - with ``control`` bit 1 only: (F+1)*P INT32 projection values in
+       row-major order over (i, p), then zeros up to Pb
+
+where T = (F+1)F/2, or (F+1)(F+2)/2 with the diagonal,
+Tb = 32*ceil(T*E/32), Pb = 32*ceil((F+1)*P*4/32) with a projection and 0
+without, and Si = 32 + Tb + Pb.
+
+With INT8 output each Gram value is requantized by the rules of the section
+Requantization, with Meff = ``inter_mult`` and the shift ``inter_shift``.
+The projection is always INT32.
+
+.. list-table:: Interaction status word
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Meaning
+   * - 3:0
+     - reserved
+     - zero
+   * - 4
+     - FETCH
+     - error response on a beat of the sample's dense vector; the sample's
+       triangle and projection are zero
+   * - 7:5
+     - reserved
+     - zero
+   * - 8
+     - PROJ_ERR
+     - error response on a projection weight read of the job; the sample's
+       projection is zero
+   * - 15:9
+     - reserved
+     - zero
+   * - 31:16
+     - ``sat``
+     - INT8 triangle values whose value before clamping lay outside -128 to
+       127 (0 with INT32 output)
+
+Errors
+~~~~~~
+
+- An error response on the dense vector of a sample affects that sample only.
+- An error response on any projection weight read of a job zeroes every
+  projection of the job, sets PROJ_ERR in every sample's status word and sets
+  PROJ_ERR (bit 8 of ``result``) in the job's status record.
+- Neither changes the job's result code. An error response on an interaction
+  output write gives WRITE_ERR, as for the other writes of the job.
+
+Weights and ordering
+~~~~~~~~~~~~~~~~~~~~
+
+The weights of a projection job are read into the tile's 64 KB weight
+scratchpad only after the tile has finished the previous projection job's
+last projection, and the job's first projection waits until its weights are
+loaded, so a job is never projected with another job's weights. Dense vectors
+are read sample by sample ahead of the bags that need them, at most two
+samples ahead of the tile. A job's status record is written only after every
+interaction write of the job has its B response.
 
 Performance targets
 -------------------
@@ -1119,7 +1216,7 @@ Performance targets
      - the same at 480 +/- 64 cycles
    * - interaction tile stalls the embedding path in under 2% of cycles
      - 26 tables, pooling 20 and 32, Zipf (alpha 1.05) rows over 1M rows,
-       Gram matrix alone and with a projection of P = 16 (tile not yet built)
+       Gram matrix alone and with a projection of P = 16
    * - every good bag bit-exact, every bad bag flagged with the right cause,
        abort to idle within 2,000 cycles
      - 1% malformed bags and 1% of row reads with an error response
