@@ -286,6 +286,127 @@ Writer
   precede their AW. A bag is reported done when its status line's AW is
   committed.
 
+Interaction tile
+----------------
+
+``vd_tile`` computes, per sample, the packed lower triangle of the Gram
+matrix G = X X^T and the optional projection X W, where X holds the sample's
+dense vector in row 0 and its F feature embeddings in rows 1 to F, each
+D = 64 * R0 bytes long. It is built around a ``TILE_DIM`` x ``TILE_DIM``
+output-stationary systolic array (16 by default, 8 also supported) with one
+INT8 multiply and one INT32 accumulate per cell per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Role
+   * - ``vd_tile_fbuf``
+     - job intake, two feature banks, the dense buffer, operand reads
+   * - ``vd_tile_wbuf``
+     - weight load handshake, scratchpad, window reads
+   * - ``vd_tile_ctrl``
+     - sample and pass sequencing, operand slots, capture tokens, result
+       placement
+   * - ``vd_tile_feed``
+     - operand shift registers, row delay, weight skew
+   * - ``vd_tile_array``, ``vd_tile_pe``
+     - the cells
+   * - ``vd_tile_out``
+     - drain of captured sums into the result ring, reader, ``tr_*`` beats
+
+Passes
+  A sample's work is a sequence of block passes of D cycles each. The Gram
+  passes cover blocks (I, J) with J <= I, row by row, and the projection
+  passes cover (I, Jp) for every block of ``TILE_DIM`` weight columns, again
+  row by row. Passes follow each other without a gap while they can be
+  issued, so a sample costs ``ceil((F+1)/TILE_DIM) * (ceil((F+1)/TILE_DIM)+1) / 2``
+  Gram passes plus ``ceil((F+1)/TILE_DIM) * ceil(P/TILE_DIM)`` projection
+  passes, plus a few cycles of set-up between samples.
+
+Operand feed
+  Each feature bank holds 32 rows of 16 beats of 32 bytes (512 x 256 bits,
+  one port). Within every 32-cycle beat period the scheduler reads one beat
+  per cycle: rows of block I in slots 0 to ``TILE_DIM``-1, rows of block J in
+  the next ``TILE_DIM`` slots (Gram passes only). Each beat is loaded into a
+  32-byte shift register that feeds one array row or column a byte per
+  cycle, so the staggered loads produce the systolic skew by themselves.
+  Row operands wait ``TILE_DIM`` more cycles to meet the column operands,
+  which are loaded later in the period. At ``TILE_DIM`` = 16 the bank port is
+  busy in every cycle of a pass.
+
+  Row 0 comes from the dense buffer (two entries of 16 beats, 1R1W) and rows
+  past F read as zeros. A feature with Rf < R0 reads zeros from beat 2 Rf on,
+  using the Rf recorded with its first beat, so short rows are never padded
+  in the RAM.
+
+Weights
+  The scratchpad is two one-port banks of 1,024 x 256 bits, even and odd
+  32-byte words of the row-major W, so a load takes one beat per cycle in any
+  order. For element k of column block Jp the window starts at byte
+  k * P + Jp * ``TILE_DIM``, kept as a running sum. One read of each bank and
+  a byte rotate give the ``TILE_DIM`` columns, and columns at or past P are
+  forced to zero. Reads are delayed by ``TILE_DIM`` cycles to meet the row
+  operands, and a triangle of registers skews the columns.
+
+  ``wl_valid`` is raised for the next projecting job once no projection read
+  is in flight and the previous job's weights are released, which happens
+  with its last projection step. A projection pass is issued only while the
+  loaded weights are ready, so a job never runs on another job's weights.
+
+Cells and capture
+  A cell registers its operands (passed on to its neighbours), multiplies in
+  the next stage and accumulates in the one after. Two control bits travel
+  with the row operands: start replaces the sum with the first product of a
+  pass, and capture copies the finished sum to the cell's shadow register in
+  the same cycle. A pass that follows another without a gap captures its
+  predecessor with its own start. Otherwise a lone start and capture token
+  (flush) is sent when the array would idle. Captures are therefore at least
+  64 cycles apart.
+
+Result ring
+  ``3 * TILE_DIM + 4`` cycles after a capture is launched every shadow
+  register holds its sum, and the drain reads them a row of 8 values at a
+  time (``TILE_DIM * TILE_DIM / 8`` cycles), long before the next capture
+  reaches the same row. Each group of 8 values goes to its packed position:
+  the triangle index i(i-1)/2 + j (i(i+1)/2 + j with the diagonal) or i P + p,
+  counted from the section's base in a ring of 512 x ``TILE_DIM`` INT32
+  values. The ring is 8 lanes of 32 bits (1R1W), so a group that starts at
+  any position is one rotate and one write per lane.
+
+  Each section (triangle or projection) starts on a fresh 8-value word. When
+  the last pass of a block row has drained, the frontier moves to the end of
+  that block row, and the reader may read every whole word below it. A pass
+  is issued only if the ring has room for the end of its block row beyond
+  the reader, so the drain never waits and never overwrites unread values,
+  and the reader never reads a word that is being written.
+
+  The reader follows a queue of sample descriptors (words and the count of
+  the last word of each section, FETCH and PROJ_ERR). Every beat holds 8
+  values except the last beat of each section. A sample's FETCH zeroes both
+  sections and PROJ_ERR zeroes the projection. The descriptor of a
+  projecting sample is queued at its first projection pass, when the load
+  result of the job's weights is known, so its triangle waits in the ring
+  until then.
+
+Buffer ownership
+  Retirement writes sample s+1 into one feature bank while the scheduler
+  reads sample s from the other. A bank is released, with its dense entry
+  (``dn_release``), at the last step of the sample's last pass. ``fe_ready``
+  falls only while both banks are full, and ``evt_tile_stall`` marks those
+  cycles with a beat offered. A new job's configuration (``tj_*``) is taken
+  once the previous job's last feature beat has been written.
+
+Abort
+  An abort clears every valid bit, counter, bank flag, credit and queue in
+  one cycle, so the tile is idle in the next cycle. Tokens still in the array
+  only start or capture sums inside the cells, and the drain starts only on a
+  new capture, so they need no clearing beyond reset.
+
+The unit testbench measures, at both array sizes, passes x D + 8 cycles per
+sample in steady state (``make test``, case ``perf`` of the tile's unit
+tests).
+
 RAMs
 ----
 
@@ -315,6 +436,18 @@ RAMs
      - ``vd_ram_1r1w``
    * - Table copies (hash unit, requantizer)
      - 2 banks x 64 records
+     - ``vd_ram_1r1w``
+   * - Tile feature banks
+     - 2 x 512 x 256 bits
+     - ``vd_ram_sp``
+   * - Tile dense buffer
+     - 32 x 256 bits
+     - ``vd_ram_1r1w``
+   * - Tile weight scratchpad (even and odd words)
+     - 2 x 1,024 x 256 bits
+     - ``vd_ram_sp``
+   * - Tile result ring
+     - 8 lanes x 64 x TILE_DIM x 32 bits
      - ``vd_ram_1r1w``
 
 RAM wrappers have a registered read. A read of the address written in the same

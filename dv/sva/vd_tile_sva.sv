@@ -41,6 +41,9 @@ module vd_tile_sva #(
     input logic                weights_ready,
     input logic                proj_read,
     input logic                cap_valid,
+    input logic                flush,
+    input logic                ring_full,
+    input logic                projection_waits,
     input logic                draining,
     input logic [         7:0] ring_write,
     input logic [8*RING_W-1:0] ring_write_addr,
@@ -170,6 +173,45 @@ module vd_tile_sva #(
   a_done_alone :
   assert property (wt_done |-> !wt_valid);
 
+  // COVER
+  c_both_banks_full :
+  cover property (fe_valid && bank_full == 2'b11);
+
+  c_dense_both_full :
+  cover property (dense_full == 2'b11);
+
+  c_load_waits_for_reads :
+  cover property (weights_reading && !weights_ready && !wl_valid);
+
+  c_ring_full :
+  cover property (ring_full);
+
+  c_projection_waits :
+  cover property (projection_waits);
+
+  c_back_to_back_capture :
+  cover property (cap_valid && !$past(flush));
+
+  // Hit counts of the cover points, which the testbench requires per case.
+  int ring_full_hits;
+  int projection_wait_hits;
+  int back_to_back_hits;
+  int both_full_hits;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_full_hits       <= 0;
+      projection_wait_hits <= 0;
+      back_to_back_hits    <= 0;
+      both_full_hits       <= 0;
+    end else begin
+      if (ring_full) ring_full_hits <= ring_full_hits + 1;
+      if (projection_waits) projection_wait_hits <= projection_wait_hits + 1;
+      if (cap_valid && !$past(flush)) back_to_back_hits <= back_to_back_hits + 1;
+      if (fe_valid && bank_full == 2'b11) both_full_hits <= both_full_hits + 1;
+    end
+  end
+
   // ABORT
   a_abort_empties :
   assert property (abort |=> idle);
@@ -220,6 +262,10 @@ bind vd_tile vd_tile_sva #(
     .weights_ready(weights_ready),
     .proj_read(w_valid),
     .cap_valid(cap_valid),
+    .flush(u_ctrl.flush),
+    .ring_full(u_ctrl.next_ready && u_ctrl.passes_left_reg && !u_ctrl.space_ok),
+    .projection_waits(u_ctrl.next_ready && u_ctrl.passes_left_reg && u_ctrl.pos_proj_reg &&
+                      !weights_ready),
     .draining(draining),
     .ring_write(u_out.lane_en_reg),
     .ring_write_addr({

@@ -241,6 +241,7 @@ module tb_tile #(
   int dn_percent;
   int stall_cycles;
   int max_abort_idle;
+  int busy_interrupts;
 
   // CLOCK AND WATCHDOG
   initial begin
@@ -521,6 +522,7 @@ module tb_tile #(
       begin
         repeat (delay) @(posedge clk);
         #1;
+        if (!idle) busy_interrupts++;
         if (use_reset) rst_n = 1'b0;
         else abort = 1'b1;
         epoch++;
@@ -635,6 +637,8 @@ module tb_tile #(
     add_job(tile_job::new(31, 1, 1, 1, 100, 1));
     add_job(tile_job::new(17, 1, 0, 1, 256, 1));
     add_job(tile_job::new(5, 4, 1, 1, 256, 1));
+    // the whole scratchpad: 64 * 8 * 128 bytes
+    add_job(tile_job::new(31, 8, 0, 1, 128, 1));
     run_all();
   endtask
 
@@ -669,8 +673,17 @@ module tb_tile #(
     fe_percent = 60;
     dn_percent = 40;
     add_job(tile_job::new(31, 2, 1, 1, 48, 3));
-    add_job(tile_job::new(4, 1, 0, 1, 256, 3));
-    run_all();
+    add_job(tile_job::new(31, 1, 1, 1, 256, 3));
+    fork
+      run_all();
+      begin
+        // results held back long enough to fill the ring
+        repeat (1500) @(posedge clk);
+        tr_percent = 0;
+        repeat (12000) @(posedge clk);
+        tr_percent = 15;
+      end
+    join
     tr_percent = 100;
     fe_percent = 100;
     dn_percent = 100;
@@ -688,6 +701,7 @@ module tb_tile #(
   endtask
 
   task automatic case_interrupt(bit use_reset);
+    busy_interrupts = 0;
     for (int n = 0; n < 4; n++) begin
       add_job(tile_job::new(31, 4, 1, 1, 40, 3));
       add_job(tile_job::new(9, 2, 0, 1, 16, 2));
@@ -695,6 +709,10 @@ module tb_tile #(
       // the tile must come back clean
       add_job(tile_job::new(12, 2, 1, 1, 19, 2));
       run_all();
+    end
+    if (busy_interrupts != 4) begin
+      $error("only %0d of 4 interruptions found the tile busy", busy_interrupts);
+      errors++;
     end
   endtask
 
@@ -704,6 +722,13 @@ module tb_tile #(
     measure("gram_r8", tile_job::new(25, 8, 0, 0, 1, 6, 0));
     measure("small", tile_job::new(7, 1, 0, 0, 1, 12, 0));
   endtask
+
+  function automatic void require_hits(string what, int hits);
+    if (hits == 0) begin
+      $error("the case never reached: %s", what);
+      errors++;
+    end
+  endfunction
 
   // MAIN
   initial begin
@@ -739,6 +764,15 @@ module tb_tile #(
       "perf": case_perf();
       default: $fatal(1, "unknown case %s", name);
     endcase
+
+    // situations each case is there to reach, counted by the checker
+    if (name == "backpressure") require_hits("ring full", dut.u_sva.ring_full_hits);
+    if (name == "back_to_back")
+      require_hits("projection waiting for weights", dut.u_sva.projection_wait_hits);
+    if (name == "full") begin
+      require_hits("back-to-back capture", dut.u_sva.back_to_back_hits);
+      require_hits("both feature banks full", dut.u_sva.both_full_hits);
+    end
 
     if (samples_checked == 0) begin
       $error("no sample was checked");
