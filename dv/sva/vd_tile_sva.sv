@@ -3,52 +3,56 @@ module vd_tile_sva #(
     parameter int TILE_DIM = 16,
     parameter int RING_W   = $clog2(64 * TILE_DIM)
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                abort,
-    input logic                idle,
-    input logic                tj_valid,
-    input logic                tj_ready,
-    input logic [         5:0] tj_features,
-    input logic [         3:0] tj_r0,
-    input logic [         8:0] tj_cols,
-    input logic [        15:0] tj_samples,
-    input logic                fe_valid,
-    input logic                fe_ready,
-    input logic [       255:0] fe_data,
-    input logic                fe_first,
-    input logic                fe_last,
-    input logic                dn_valid,
-    input logic                dn_release,
-    input logic                wl_valid,
-    input logic                wl_ready,
-    input logic                wt_valid,
-    input logic                wt_done,
-    input logic                tr_valid,
-    input logic                tr_ready,
-    input logic [       255:0] tr_data,
-    input logic [         3:0] tr_count,
-    input logic                tr_proj,
-    input logic                tr_sample_last,
-    input logic [        31:0] tr_status,
-    input logic                evt_tile_stall,
-    input logic [         1:0] bank_full,
-    input logic                bank_write_sel,
-    input logic                bank_read_sel,
-    input logic [         1:0] dense_full,
-    input logic                bank_read,
-    input logic                weights_reading,
-    input logic                weights_ready,
-    input logic                proj_read,
-    input logic                cap_valid,
-    input logic                flush,
-    input logic                ring_full,
-    input logic                projection_waits,
-    input logic                draining,
-    input logic [         7:0] ring_write,
-    input logic [8*RING_W-1:0] ring_write_addr,
-    input logic                ring_read,
-    input logic [  RING_W-1:0] ring_read_addr
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        abort,
+    input logic                        idle,
+    input logic                        tj_valid,
+    input logic                        tj_ready,
+    input logic [                 5:0] tj_features,
+    input logic [                 3:0] tj_r0,
+    input logic [                 8:0] tj_cols,
+    input logic [                15:0] tj_samples,
+    input logic                        fe_valid,
+    input logic                        fe_ready,
+    input logic [               255:0] fe_data,
+    input logic                        fe_first,
+    input logic                        fe_last,
+    input logic                        dn_valid,
+    input logic                        dn_release,
+    input logic                        wl_valid,
+    input logic                        wl_ready,
+    input logic                        wt_valid,
+    input logic                        wt_done,
+    input logic                        tr_valid,
+    input logic                        tr_ready,
+    input logic [               255:0] tr_data,
+    input logic [                 3:0] tr_count,
+    input logic                        tr_proj,
+    input logic                        tr_sample_last,
+    input logic [                31:0] tr_status,
+    input logic                        evt_tile_stall,
+    input logic [                 1:0] bank_full,
+    input logic                        bank_write_sel,
+    input logic                        bank_read_sel,
+    input logic [                 1:0] dense_full,
+    input logic                        bank_read,
+    input logic                        weights_reading,
+    input logic                        weights_ready,
+    input logic                        proj_read,
+    input logic                        cap_valid,
+    input logic                        flush,
+    input logic                        ring_full,
+    input logic                        projection_waits,
+    input logic                        draining,
+    input logic                        drain_start,
+    input logic                        drain_active,
+    input logic [$clog2(TILE_DIM)-1:0] drain_row,
+    input logic                        capture_waiting,
+    input logic [                 7:0] ring_write,
+    input logic [        8*RING_W-1:0] ring_write_addr,
+    input logic                        ring_read,
+    input logic [          RING_W-1:0] ring_read_addr
 );
 
   default clocking cb @(posedge clk);
@@ -100,6 +104,29 @@ module vd_tile_sva #(
       assert property (ring_write[lane] && ring_read |-> ring_write_addr[RING_W*lane+:RING_W] != ring_read_addr);
     end
   endgenerate
+
+  // A drain that outlives the next capture must read each shadow row before the new capture
+  // token reaches that row, TILE_DIM + 4 + row cycles after the capture leaves the scheduler.
+  int   since_capture;
+  logic drain_overtaken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      since_capture   <= 0;
+      drain_overtaken <= 1'b0;
+    end else begin
+      since_capture <= cap_valid ? 0 : since_capture + 1;
+      if (drain_start) drain_overtaken <= 1'b0;
+      else if (cap_valid && drain_active) drain_overtaken <= 1'b1;
+    end
+  end
+
+  a_drain_before_recapture :
+  assert property (drain_active && drain_overtaken |->
+      since_capture <= TILE_DIM + 4 + int'(drain_row));
+
+  a_one_capture_waiting :
+  assert property (cap_valid |-> !capture_waiting);
 
   // RESULT HANDSHAKE
   a_tr_no_x :
@@ -267,6 +294,10 @@ bind vd_tile vd_tile_sva #(
     .projection_waits(u_ctrl.next_ready && u_ctrl.passes_left_reg && u_ctrl.pos_proj_reg &&
                       !weights_ready),
     .draining(draining),
+    .drain_start(u_out.wait_done),
+    .drain_active(u_out.drain_active_reg),
+    .drain_row(u_out.drain_row),
+    .capture_waiting(u_out.wait_active_reg),
     .ring_write(u_out.lane_en_reg),
     .ring_write_addr({
       u_out.lane_addr_reg[7],
