@@ -1,4 +1,4 @@
-// Interaction tile: Gram matrix and projection of each sample's feature rows.
+// Interaction tile computing the Gram matrix and projection of each sample.
 module vd_tile #(
     parameter TILE_DIM = 16  // array side, 8 or 16
 ) (

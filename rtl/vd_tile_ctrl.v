@@ -255,7 +255,7 @@ module vd_tile_ctrl #(
   wire [6:0] row_stop = ({5'd0, pos_row_reg} + 7'd1) << ROW_W;
 
   // NEXT PASS SIZES
-  // Two cycles after each issue; a pass lasts at least 64 cycles.
+  // Ready three cycles after each issue, well inside the 64 cycles of the shortest pass.
   wire [IDX_W-1:0] section_base = pos_proj_reg ? proj_base_reg : gram_base_reg;
   wire [IDX_W-1:0] section_span = pos_proj_reg ? proj_span : gram_span;
 
@@ -431,6 +431,7 @@ module vd_tile_ctrl #(
                        frontier_end[2:0], step_count[9], alloc_reg[2:0], gram_round[2:0],
                        proj_round[2:0]};
   /* verilator lint_on UNUSEDSIGNAL */
+
   assign idle = (state_reg == S_IDLE) && !act_valid_reg && !acc_live_reg &&
       (token_capture_reg == {TOKEN_DELAY{1'b0}}) && !sample_release && !cap_valid && !desc_valid;
 
