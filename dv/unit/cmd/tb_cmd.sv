@@ -1076,7 +1076,7 @@ module tb_cmd #(
     units_idle = rst_n && unit_jobs.size() == 0 && drain_jobs.size() == 0 && rec_pending == null &&
         !(aborting && cycle < abort_idle_cycle);
     job_ready = rst_n && !fetch_stall && unit_jobs.size() == 0 && chance(30);
-    ij_ready = rst_n && !fetch_stall && chance(40);
+    ij_ready = rst_n && chance(40);
   endtask
 
   // WRITER

@@ -610,14 +610,15 @@ module tb_inter;
         end
       end
 
-      // dense vectors in sample order, into reserved entries only
+      // dense vectors in sample order, into reserved entries only, possibly ahead of the
+      // job's config
       if (dn_valid) begin
         job_t job;
         checks++;
-        if (dn_job >= tile_jobs.size()) begin
-          fail("dense beat before its job config");
+        if (dn_job >= inter_jobs.size()) begin
+          fail("dense beat with no interaction job");
         end else begin
-          job = inter_jobs[tile_jobs[dn_job]];
+          job = inter_jobs[dn_job];
           if (dn_beat == 0) begin
             if (dense_entries == 2) fail("dense vector with both entries in use");
             dense_entries++;
