@@ -7,10 +7,8 @@ clock crossings. This note describes the units, the channels between them, the
 pipelines, RAMs and flow control. What is visible at the ports is specified in
 the Valdivia-EMB interface specification, which wins wherever the two differ.
 
-The hot-row cache and the interaction tile are planned and specified but not
-yet instantiated. Their parameters (``CACHE_KB``, ``TILE_DIM``) are accepted and
-reported in ``CONFIG1``, and a job that asks for interaction or projection ends
-with a bad-descriptor status.
+The hot-row cache is planned and specified but not yet instantiated. Its
+parameter ``CACHE_KB`` is accepted and reported in ``CONFIG1``.
 
 Block
 -----
@@ -22,7 +20,7 @@ Block
                    irq          v                               v             v
                              vd_fetch --bag headers, items--> vd_seq --> vd_hash
                                 |                              ^  ^  |      |
-      m_axi AR/R <-- vd_axi_mux-+ (4 read streams)   outcomes  |  |  |      | reads
+      m_axi AR/R <-- vd_axi_mux-+ (6 read streams)   outcomes  |  |  |      | reads
                                                   without read-+  |  |      v
                                                                   |  |   vd_mshr <--> vd_axi_rd <--> m_axi_row
                                                       counted     |  |      | fan-out beats
@@ -31,7 +29,9 @@ Block
                                                            retire    |      | readout
                                                                      +----> v
                                                                         vd_requant
-                                                                            |
+                                                 dense, weights             | beats
+                                     vd_axi_mux <-------------------- vd_inter <--> vd_tile
+                                                                            | beats, interaction output
       m_axi AW/W/B <---------------------------------------------------- vd_writer --> vd_cmd (records)
 
 Units
@@ -71,8 +71,16 @@ Units
    * - ``vd_requant``
      - Per-bag effective multiplier, 32 lanes per cycle, saturation counts,
        status word.
+   * - ``vd_inter``, ``vd_inter_rd``, ``vd_inter_out``
+     - Interaction job queue, feature tap from the requantizer to the tile,
+       dense vector and projection weight reads, tile job configs, INT8
+       requantization of Gram values, interaction output bursts.
+   * - ``vd_tile``
+     - Gram triangle and projection per sample on a ``TILE_DIM`` x
+       ``TILE_DIM`` array, feature and dense buffers, weight scratchpad.
    * - ``vd_writer``
-     - Embedding bursts, packed status words, status records, B accounting.
+     - Embedding bursts, packed status words, interaction output bursts,
+       status records, B accounting.
    * - ``vd_axi_mux``
      - Read arbitration of the 256-bit port with one fixed ID per stream and
        R routing by ID.
@@ -156,9 +164,39 @@ Retirement (``rt_*``) and readout (``ro_*``)
 
 Writer to command processor
   ``bag_done_*`` reports each bag's status word once its writes are issued.
-  ``job_drained_*`` reports that every write of a job (embeddings and status
-  words) has its B response, with the OR of their errors. ``rec_*`` asks the
-  writer to write a status record, and ``rec_done_*`` reports its B response.
+  ``job_drained_*`` reports that every write of a job (embeddings, status
+  words and interaction output) has its B response, with the OR of their
+  errors. ``rec_*`` asks the writer to write a status record, and
+  ``rec_done_*`` reports its B response.
+
+Interaction jobs (``ij_*``) and projection errors (``pe_*``, push)
+  One ``ij_*`` transfer per interaction job, after the job's broadcasts and
+  before its ``job_*`` record, with the bank and the flags, B, F, R0, P, the
+  dense, interaction and weight addresses, the multiplier and the shift. The
+  same handshake tells the writer that the bank's job has interaction
+  output. ``pe_*`` names the bank of a job whose weight load had an error
+  beat, which sets PROJ_ERR in its record.
+
+Feature tap (``fe_*``)
+  The requantizer's ``wq_*`` beats of an interaction job go to the writer and
+  to the tile in the same cycle. ``wq_ready`` is the writer's ready and, for
+  an interaction job's beat, the tile's ``fe_ready``, which is low only while
+  both feature banks are full. This is the only way the tile can hold the
+  embedding path.
+
+Tile channels
+  ``tj_*`` carries one job config per interaction job in job order. ``dn_*``
+  pushes dense beats in sample order, and the tile returns a dense entry with
+  a ``dn_release`` pulse. After a ``wl_*`` handshake ``wt_*`` pushes the
+  job's weight beats with their scratchpad index and then one ``wt_done``.
+  ``tr_*`` returns eight INT32 values a beat, the triangle first and then the
+  projection, with the sample's FETCH and PROJ_ERR bits.
+
+Interaction output (``iw_*``)
+  32-byte beats from the interaction path to the writer, grouped in bursts of
+  up to 16 beats inside a 4 KB page. Every beat carries its burst's start
+  address and bank; ``iw_last`` ends a burst and ``iw_job_last`` marks the
+  job's last burst.
 
 Abort
   ``abort`` is a one-cycle pulse from the command processor. The sequencer
@@ -211,6 +249,13 @@ Pipelines and budgets
        ahead, so the lane multiplies start from flops. Then five lane stages
        (partial products, sums, rounding, shift, saturation) at 32 lanes
        per cycle, and an 8-beat output FIFO guarded by credits.
+   * - Interaction output
+     - Result accepted, ``VD_RQL_LAT`` lane stages beside a side pipeline of
+       the raw values, then packing, burst framing and a 16-beat output FIFO
+       whose room is reserved when a result is accepted. A sample's first
+       result waits until the previous sample has left the pipeline and the
+       next sample's addresses are ready, about ``VD_RQL_LAT`` + 5 cycles a
+       sample.
    * - ``vd_mul64``
      - Operand copies, one per partial product; 16-bit partial products; a
        carry-save tree with 16-bit section sums for both carry-ins; a carry
@@ -255,7 +300,7 @@ Fetcher
   and ID reads start while the current job's last items are emitted.
 
 Read arbiter
-  Round robin over the four read streams into a two-deep AR queue, so no
+  Round robin over the six read streams into a two-deep AR queue, so no
   path runs from ARREADY to a stream. R is registered and routed by RID.
 
 Sequencer
@@ -284,7 +329,36 @@ Writer
   status line of eight words filled by address and flushed on a line
   change or at a job's last bag, and per-bank B accounting. W beats may
   precede their AW. A bag is reported done when its status line's AW is
-  committed.
+  committed. Interaction beats wait in a FIFO of 16 beats of their own, and
+  a burst is queued for its AW once its last beat is in, so a full FIFO
+  always holds a whole burst. Interaction and embedding or status commits
+  take turns. An abort drops the interaction beats of bursts not yet
+  committed after the committed ones have gone out. A job's drain report
+  also waits for the commit of its last interaction burst.
+
+Interaction path
+  ``vd_inter`` keeps up to two interaction jobs in order. Their sizes (T, the
+  triangle's result beats, Si and the weight beats) are worked out in three
+  short stages as a job arrives, and the tile config, dense reads, weight
+  loads and output each walk the queue with a pointer of their own. The
+  output side frees an entry after the job's last status word, and it is
+  always the last to finish a job.
+
+  ``vd_inter_rd`` reads each sample's dense vector (2*R0 beats, split at a
+  4 KB page) as soon as a dense entry is free, with two credits that the
+  tile returns by ``dn_release``. Weights are read in bursts of up to 32
+  beats only after the tile's load request, so the scratchpad is the space
+  reserved for them. Beats of reads issued before an abort are counted and
+  dropped.
+
+  ``vd_inter_out`` takes results at one beat a cycle. INT32 values go out
+  as they come; for INT8 output eight ``vd_requant_lane`` instances turn
+  each beat into eight bytes and four beats fill one output beat. Each
+  sample's data beats are written from ``base + 32`` in bursts that end at
+  16 beats, at a 4 KB page and at the sample's end; the status word follows
+  as a burst of its own, once the saturation count is complete. The next
+  sample's base is added in two 32-bit halves while the current sample
+  runs.
 
 Interaction tile
 ----------------
@@ -471,6 +545,12 @@ Flow control
   bags when entries or nodes run short, where it keeps room for the oldest
   bag's reads once they reach the head.
 - Bags retire strictly in slot order. The writer writes them in that order.
+- Dense reads go only into a dense entry of the tile that is free, and weight
+  reads only after the tile asks for the next job's weights, so the tile
+  takes their data as it arrives.
+- Retirement waits for the tile only while both feature banks are full. The
+  tile's results wait for room in the interaction output FIFO, which drains
+  into the writer.
 
 Protocol decisions
 ------------------
