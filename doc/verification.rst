@@ -388,6 +388,20 @@ The other units (register file and command processor, fetcher and read
 arbiter, hash unit and multiplier, pool, requantizer, writer, FIFO, RAM
 wrappers and reciprocal ROM) have benches of the same kind.
 
+The interaction path's bench (``dv/unit/inter``) plays the command processor,
+the requantizer, a loop model of the tile, both read streams and the writer.
+Jobs of 2 to 32 rows, R0 up to 8, INT32 and INT8 output, with and without the
+diagonal and a projection, run back to back with random backpressure on every
+handshake, dense and weight error beats, read bursts at 4 KB pages and two
+aborts. Every byte of every sample's output is compared with an image built
+from the specification's layout and requantization rules. The bench also
+fails if a dense vector arrives without a free entry, if weight beats arrive
+out of order or for the wrong job, or if a dense read at a page end, a
+projection error or 40 samples are never reached. The command
+processor's bench checks the interaction record against the descriptor and
+breaks each interaction rule once, and the writer's bench mixes interaction
+bursts into its jobs and checks that no drain report comes before them.
+
 Bound checkers
 --------------
 
@@ -397,6 +411,9 @@ after reset), its FIFOs and its invariants. ``vd_top_sva`` checks across
 units that bags retire in header order with exactly their length of
 contributions, that every row request gets exactly one outcome, and that the
 oldest bag is offered for retirement within 48 cycles of its last outcome.
+It also checks that a job's record is asked for only after its last
+interaction burst has its B response, and that the tile never holds more
+than two dense vectors.
 The miss tracker's checker bounds the walker term of the specification's
 oldest-bag bound. The checkers run in every unit and top-level test.
 

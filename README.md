@@ -5,7 +5,9 @@ host driver posts jobs in a ring in memory. For each job the engine reads the
 table set, the bag offsets, 64-bit categorical IDs and optional per-ID weights,
 gathers rows from a 512-bit AXI4 read port with up to 256 reads in flight,
 pools them in INT32 lanes, requantizes to INT8 and writes one embedding and
-one status word per bag and a status record per job. Malformed bags, bad
+one status word per bag and a status record per job. Interaction jobs also
+get the Gram matrix of each sample's dense vector and embeddings, with an
+optional projection. Malformed bags, bad
 tables and memory errors are contained to the bag or job that caused them.
 
 The RTL is Verilog-2005 for one clock at 480 MHz on ASAP7. The testbench is
@@ -25,7 +27,9 @@ class-based SystemVerilog.
                                                               | retire, readout
                                                               v
                                                          vd_requant
-                                                              |
+                                   dense, weights             | beats
+                       vd_axi_mux <-------------------- vd_inter <--> vd_tile
+                                                              | beats, interaction output
    m_axi AW/W/B <------------------------------------- vd_writer --> records via vd_cmd
 ```
 
@@ -51,11 +55,13 @@ class-based SystemVerilog.
   generated reciprocal table and saturation counts.
 - Per-bag status words, per-job status records, and write bursts issued only
   with their data buffered.
+- Feature interaction per sample: the Gram triangle of the dense vector and
+  the sample's embeddings, in INT32 or requantized INT8, and an optional
+  INT32 projection, on a tile that takes the retired embeddings as they are
+  written; dense vectors and projection weights on two more read streams.
 
-Not built yet: the hot-row cache and the interaction tile. Their parameters
-are accepted and reported, and a job that asks for interaction or projection
-ends with a bad-descriptor result. The specification already states their
-rules.
+Not built yet: the hot-row cache. Its parameter is accepted and reported,
+and the specification already states its rules.
 
 ## Documents
 
@@ -101,8 +107,7 @@ on the bus over jobs 2 to 5 of five back-to-back jobs of 208 bags (26 tables,
 | pooling 32, latency 480 +/- 64 | 80% | 96.9% |
 
 Abort to idle took 36 to 180 cycles in the abort tests (`make test`), against
-the 2,000-cycle bound. The interaction tile's stall target is not measured
-because the tile is not built.
+the 2,000-cycle bound.
 
 Synthesis of the whole design at the ASAP7 slow corner, 480 MHz, RAMs as
 black boxes (`make synth`, see `tools/README.rst`):
@@ -122,9 +127,9 @@ Placement and routing have not been run.
 Failing tests are listed in `dv/tests/known_issues.txt` (none at present).
 The rest:
 
-- The hot-row cache and the interaction tile are not built. The interaction
-  stall target (under 2% of cycles) is therefore not measured, and the cache
-  and tile tests of the test plan do not exist yet.
+- The hot-row cache is not built, and its tests of the test plan do not
+  exist yet. The interaction stall target (under 2% of cycles) is not yet
+  measured at the top level.
 - The design has not been placed and routed, hold is not timed, and RAM
   pins are timed by an assumed budget. The synthesis estimate meets 480 MHz
   by only 18.7 ps, and the netlist before buffering misses by up to 162 ps on
