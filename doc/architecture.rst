@@ -7,10 +7,8 @@ clock crossings. This note describes the units, the channels between them, the
 pipelines, RAMs and flow control. What is visible at the ports is specified in
 the Valdivia-EMB interface specification, which wins wherever the two differ.
 
-The hot-row cache and the interaction tile are planned and specified but not
-yet instantiated. Their parameters (``CACHE_KB``, ``TILE_DIM``) are accepted and
-reported in ``CONFIG1``, and a job that asks for interaction or projection ends
-with a bad-descriptor status.
+The hot-row cache is planned and specified but not yet instantiated. Its
+parameter ``CACHE_KB`` is accepted and reported in ``CONFIG1``.
 
 Block
 -----
@@ -22,7 +20,7 @@ Block
                    irq          v                               v             v
                              vd_fetch --bag headers, items--> vd_seq --> vd_hash
                                 |                              ^  ^  |      |
-      m_axi AR/R <-- vd_axi_mux-+ (4 read streams)   outcomes  |  |  |      | reads
+      m_axi AR/R <-- vd_axi_mux-+ (6 read streams)   outcomes  |  |  |      | reads
                                                   without read-+  |  |      v
                                                                   |  |   vd_mshr <--> vd_axi_rd <--> m_axi_row
                                                       counted     |  |      | fan-out beats
@@ -31,7 +29,9 @@ Block
                                                            retire    |      | readout
                                                                      +----> v
                                                                         vd_requant
-                                                                            |
+                                                 dense, weights             | beats
+                                     vd_axi_mux <-------------------- vd_inter <--> vd_tile
+                                                                            | beats, interaction output
       m_axi AW/W/B <---------------------------------------------------- vd_writer --> vd_cmd (records)
 
 Units
@@ -71,8 +71,16 @@ Units
    * - ``vd_requant``
      - Per-bag effective multiplier, 32 lanes per cycle, saturation counts,
        status word.
+   * - ``vd_inter``, ``vd_inter_rd``, ``vd_inter_out``
+     - Interaction job queue, feature tap from the requantizer to the tile,
+       dense vector and projection weight reads, tile job configs, INT8
+       requantization of Gram values, interaction output bursts.
+   * - ``vd_tile``
+     - Gram triangle and projection per sample on a ``TILE_DIM`` x
+       ``TILE_DIM`` array, feature and dense buffers, weight scratchpad.
    * - ``vd_writer``
-     - Embedding bursts, packed status words, status records, B accounting.
+     - Embedding bursts, packed status words, interaction output bursts,
+       status records, B accounting.
    * - ``vd_axi_mux``
      - Read arbitration of the 256-bit port with one fixed ID per stream and
        R routing by ID.
@@ -156,9 +164,39 @@ Retirement (``rt_*``) and readout (``ro_*``)
 
 Writer to command processor
   ``bag_done_*`` reports each bag's status word once its writes are issued.
-  ``job_drained_*`` reports that every write of a job (embeddings and status
-  words) has its B response, with the OR of their errors. ``rec_*`` asks the
-  writer to write a status record, and ``rec_done_*`` reports its B response.
+  ``job_drained_*`` reports that every write of a job (embeddings, status
+  words and interaction output) has its B response, with the OR of their
+  errors. ``rec_*`` asks the writer to write a status record, and
+  ``rec_done_*`` reports its B response.
+
+Interaction jobs (``ij_*``) and projection errors (``pe_*``, push)
+  One ``ij_*`` transfer per interaction job, after the job's broadcasts and
+  before its ``job_*`` record, with the bank and the flags, B, F, R0, P, the
+  dense, interaction and weight addresses, the multiplier and the shift. The
+  same handshake tells the writer that the bank's job has interaction
+  output. ``pe_*`` names the bank of a job whose weight load had an error
+  beat, which sets PROJ_ERR in its record.
+
+Feature tap (``fe_*``)
+  The requantizer's ``wq_*`` beats of an interaction job go to the writer and
+  to the tile in the same cycle. ``wq_ready`` is the writer's ready and, for
+  an interaction job's beat, the tile's ``fe_ready``, which is low only while
+  both feature banks are full. This is the only way the tile can hold the
+  embedding path.
+
+Tile channels
+  ``tj_*`` carries one job config per interaction job in job order. ``dn_*``
+  pushes dense beats in sample order, and the tile returns a dense entry with
+  a ``dn_release`` pulse. After a ``wl_*`` handshake ``wt_*`` pushes the
+  job's weight beats with their scratchpad index and then one ``wt_done``.
+  ``tr_*`` returns eight INT32 values a beat, the triangle first and then the
+  projection, with the sample's FETCH and PROJ_ERR bits.
+
+Interaction output (``iw_*``)
+  32-byte beats from the interaction path to the writer, grouped in bursts of
+  up to 16 beats inside a 4 KB page. Every beat carries its burst's start
+  address and bank; ``iw_last`` ends a burst and ``iw_job_last`` marks the
+  job's last burst.
 
 Abort
   ``abort`` is a one-cycle pulse from the command processor. The sequencer
@@ -211,6 +249,13 @@ Pipelines and budgets
        ahead, so the lane multiplies start from flops. Then five lane stages
        (partial products, sums, rounding, shift, saturation) at 32 lanes
        per cycle, and an 8-beat output FIFO guarded by credits.
+   * - Interaction output
+     - Result accepted, ``VD_RQL_LAT`` lane stages beside a side pipeline of
+       the raw values, then packing, burst framing and a 16-beat output FIFO
+       whose room is reserved when a result is accepted. A sample's first
+       result waits until the previous sample has left the pipeline and the
+       next sample's addresses are ready, about ``VD_RQL_LAT`` + 5 cycles a
+       sample.
    * - ``vd_mul64``
      - Operand copies, one per partial product; 16-bit partial products; a
        carry-save tree with 16-bit section sums for both carry-ins; a carry
@@ -255,7 +300,7 @@ Fetcher
   and ID reads start while the current job's last items are emitted.
 
 Read arbiter
-  Round robin over the four read streams into a two-deep AR queue, so no
+  Round robin over the six read streams into a two-deep AR queue, so no
   path runs from ARREADY to a stream. R is registered and routed by RID.
 
 Sequencer
@@ -284,7 +329,157 @@ Writer
   status line of eight words filled by address and flushed on a line
   change or at a job's last bag, and per-bank B accounting. W beats may
   precede their AW. A bag is reported done when its status line's AW is
-  committed.
+  committed. Interaction beats wait in a FIFO of 16 beats of their own, and
+  a burst is queued for its AW once its last beat is in, so a full FIFO
+  always holds a whole burst. Interaction and embedding or status commits
+  take turns. An abort drops the interaction beats of bursts not yet
+  committed after the committed ones have gone out. A job's drain report
+  also waits for the commit of its last interaction burst.
+
+Interaction path
+  ``vd_inter`` keeps up to two interaction jobs in order. Their sizes (T, the
+  triangle's result beats, Si and the weight beats) are worked out in three
+  short stages as a job arrives, and the tile config, dense reads, weight
+  loads and output each walk the queue with a pointer of their own. The
+  output side frees an entry after the job's last status word, and it is
+  always the last to finish a job.
+
+  ``vd_inter_rd`` reads each sample's dense vector (2*R0 beats, split at a
+  4 KB page) as soon as a dense entry is free, with two credits that the
+  tile returns by ``dn_release``. Weights are read in bursts of up to 32
+  beats only after the tile's load request, so the scratchpad is the space
+  reserved for them. Beats of reads issued before an abort are counted and
+  dropped.
+
+  ``vd_inter_out`` takes results at one beat a cycle. INT32 values go out
+  as they come; for INT8 output eight ``vd_requant_lane`` instances turn
+  each beat into eight bytes and four beats fill one output beat. Each
+  sample's data beats are written from ``base + 32`` in bursts that end at
+  16 beats, at a 4 KB page and at the sample's end; the status word follows
+  as a burst of its own, once the saturation count is complete. The next
+  sample's base is added in two 32-bit halves while the current sample
+  runs.
+
+Interaction tile
+----------------
+
+``vd_tile`` computes, per sample, the packed lower triangle of the Gram
+matrix G = X X^T and the optional projection X W, where X holds the sample's
+dense vector in row 0 and its F feature embeddings in rows 1 to F, each
+D = 64 * R0 bytes long. It is built around a ``TILE_DIM`` x ``TILE_DIM``
+output-stationary systolic array (16 by default, 8 also supported) with one
+INT8 multiply and one INT32 accumulate per cell per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Role
+   * - ``vd_tile_fbuf``
+     - job intake, two feature banks, the dense buffer, operand reads
+   * - ``vd_tile_wbuf``
+     - weight load handshake, scratchpad, window reads
+   * - ``vd_tile_ctrl``
+     - sample and pass sequencing, operand slots, capture tokens, result
+       placement
+   * - ``vd_tile_feed``
+     - operand shift registers, row delay, weight skew
+   * - ``vd_tile_array``, ``vd_tile_pe``
+     - the cells
+   * - ``vd_tile_out``
+     - drain of captured sums into the result ring, reader, ``tr_*`` beats
+
+Passes
+  A sample's work is a sequence of block passes of D cycles each. The Gram
+  passes cover blocks (I, J) with J <= I, row by row, and the projection
+  passes cover (I, Jp) for every block of ``TILE_DIM`` weight columns, again
+  row by row. Passes follow each other without a gap while they can be
+  issued, so a sample costs ``ceil((F+1)/TILE_DIM) * (ceil((F+1)/TILE_DIM)+1) / 2``
+  Gram passes plus ``ceil((F+1)/TILE_DIM) * ceil(P/TILE_DIM)`` projection
+  passes, plus a few cycles of set-up between samples.
+
+Operand feed
+  Each feature bank holds 32 rows of 16 beats of 32 bytes (512 x 256 bits,
+  one port). Within every 32-cycle beat period the scheduler reads one beat
+  per cycle: rows of block I in slots 0 to ``TILE_DIM``-1, rows of block J in
+  the next ``TILE_DIM`` slots (Gram passes only). Each beat is loaded into a
+  32-byte shift register that feeds one array row or column a byte per
+  cycle, so the staggered loads produce the systolic skew by themselves.
+  Row operands wait ``TILE_DIM`` more cycles to meet the column operands,
+  which are loaded later in the period. At ``TILE_DIM`` = 16 the bank port is
+  busy in every cycle of a pass.
+
+  Row 0 comes from the dense buffer (two entries of 16 beats, 1R1W) and rows
+  past F read as zeros. A feature with Rf < R0 reads zeros from beat 2 Rf on,
+  using the Rf recorded with its first beat, so short rows are never padded
+  in the RAM.
+
+Weights
+  The scratchpad is two one-port banks of 1,024 x 256 bits, even and odd
+  32-byte words of the row-major W, so a load takes one beat per cycle in any
+  order. For element k of column block Jp the window starts at byte
+  k * P + Jp * ``TILE_DIM``, kept as a running sum. One read of each bank and
+  a byte rotate give the ``TILE_DIM`` columns, and columns at or past P are
+  forced to zero. Reads are delayed by ``TILE_DIM`` cycles to meet the row
+  operands, and a triangle of registers skews the columns.
+
+  ``wl_valid`` is raised for the next projecting job once no projection read
+  is in flight and the previous job's weights are released, which happens
+  with its last projection step. A projection pass is issued only while the
+  loaded weights are ready, so a job never runs on another job's weights.
+
+Cells and capture
+  A cell registers its operands (passed on to its neighbours), multiplies in
+  the next stage and accumulates in the one after. Two control bits travel
+  with the row operands: start replaces the sum with the first product of a
+  pass, and capture copies the finished sum to the cell's shadow register in
+  the same cycle. A pass that follows another without a gap captures its
+  predecessor with its own start. Otherwise a lone start and capture token
+  (flush) is sent when the array would idle. Captures are therefore at least
+  64 cycles apart.
+
+Result ring
+  ``3 * TILE_DIM + 4`` cycles after a capture is launched every shadow
+  register holds its sum, and the drain reads them a row of 8 values at a
+  time (``TILE_DIM * TILE_DIM / 8`` cycles), long before the next capture
+  reaches the same row. Each group of 8 values goes to its packed position:
+  the triangle index i(i-1)/2 + j (i(i+1)/2 + j with the diagonal) or i P + p,
+  counted from the section's base in a ring of 512 x ``TILE_DIM`` INT32
+  values. The ring is 8 lanes of 32 bits (1R1W), so a group that starts at
+  any position is one rotate and one write per lane.
+
+  Each section (triangle or projection) starts on a fresh 8-value word. When
+  the last pass of a block row has drained, the frontier moves to the end of
+  that block row, and the reader may read every whole word below it. A pass
+  is issued only if the ring has room for the end of its block row beyond
+  the reader, so the drain never waits and never overwrites unread values,
+  and the reader never reads a word that is being written.
+
+  The reader follows a queue of sample descriptors (words and the count of
+  the last word of each section, FETCH and PROJ_ERR). Every beat holds 8
+  values except the last beat of each section. A sample's FETCH zeroes both
+  sections and PROJ_ERR zeroes the projection. The descriptor of a
+  projecting sample is queued at its first projection pass, when the load
+  result of the job's weights is known, so its triangle waits in the ring
+  until then.
+
+Buffer ownership
+  Retirement writes sample s+1 into one feature bank while the scheduler
+  reads sample s from the other. A bank is released, with its dense entry
+  (``dn_release``), at the last step of the sample's last pass. ``fe_ready``
+  falls only while both banks are full, and ``evt_tile_stall`` marks those
+  cycles with a beat offered. A new job's configuration (``tj_*``) is taken
+  once the previous job's last feature beat has been written.
+
+Abort
+  An abort clears every valid bit, counter, bank flag, credit and queue in
+  one cycle, so the tile is idle in the next cycle. Tokens still in the array
+  only start or capture sums inside the cells, and the drain starts only on a
+  new capture, so they need no clearing beyond reset.
+
+The unit testbench measures, at both array sizes, passes x D + 8 cycles per
+sample in steady state (``make test``, case ``perf`` of the tile's unit
+tests).
 
 RAMs
 ----
@@ -316,6 +511,18 @@ RAMs
    * - Table copies (hash unit, requantizer)
      - 2 banks x 64 records
      - ``vd_ram_1r1w``
+   * - Tile feature banks
+     - 2 x 512 x 256 bits
+     - ``vd_ram_sp``
+   * - Tile dense buffer
+     - 32 x 256 bits
+     - ``vd_ram_1r1w``
+   * - Tile weight scratchpad (even and odd words)
+     - 2 x 1,024 x 256 bits
+     - ``vd_ram_sp``
+   * - Tile result ring
+     - 8 lanes x 64 x TILE_DIM x 32 bits
+     - ``vd_ram_1r1w``
 
 RAM wrappers have a registered read. A read of the address written in the same
 cycle returns X in simulation, so every user forwards. Arrays over 4,096 bits
@@ -338,6 +545,12 @@ Flow control
   bags when entries or nodes run short, where it keeps room for the oldest
   bag's reads once they reach the head.
 - Bags retire strictly in slot order. The writer writes them in that order.
+- Dense reads go only into a dense entry of the tile that is free, and weight
+  reads only after the tile asks for the next job's weights, so the tile
+  takes their data as it arrives.
+- Retirement waits for the tile only while both feature banks are full. The
+  tile's results wait for room in the interaction output FIFO, which drains
+  into the writer.
 
 Protocol decisions
 ------------------
