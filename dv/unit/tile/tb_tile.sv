@@ -132,13 +132,13 @@ module tb_tile #(
       dense = new[samples];
       emb = new[samples];
       dense_err = new[samples];
-      foreach (dense[s]) begin
+      for (int s = 0; s < samples; s++) begin
         dense[s] = new[64 * r0];
-        foreach (dense[s][k]) dense[s][k] = pick_byte();
+        for (int k = 0; k < 64 * r0; k++) dense[s][k] = pick_byte();
         emb[s] = new[features];
-        foreach (emb[s][f]) begin
+        for (int f = 0; f < features; f++) begin
           emb[s][f] = new[64 * rf[f]];
-          foreach (emb[s][f][k]) emb[s][f][k] = pick_byte();
+          for (int k = 0; k < 64 * rf[f]; k++) emb[s][f][k] = pick_byte();
         end
         dense_err[s] = 1'b0;
       end
@@ -260,6 +260,23 @@ module tb_tile #(
     if (evt_tile_stall) stall_cycles <= stall_cycles + 1;
   end
 
+  // Drivers act one time unit after a rising edge and learn of handshakes from these flags,
+  // registered at the edge, so that they never race the design's own updates.
+  logic tj_fired;
+  logic fe_fired;
+  logic wl_fired;
+
+  always @(posedge clk) begin
+    tj_fired <= tj_valid && tj_ready;
+    fe_fired <= fe_valid && fe_ready;
+    wl_fired <= wl_valid && wl_ready;
+  end
+
+  task automatic tick();
+    @(posedge clk);
+    #1;
+  endtask
+
   // JOB CONFIG DRIVER
   task automatic drive_job_config(tile_job job, int my_epoch);
     tj_valid    = 1'b1;
@@ -269,8 +286,8 @@ module tb_tile #(
     tj_project  = job.project;
     tj_cols     = job.cols[8:0];
     tj_samples  = job.samples[15:0];
-    do @(posedge clk); while (!(tj_valid && tj_ready) && epoch == my_epoch);
-    #1 tj_valid = 1'b0;
+    do tick(); while (!tj_fired && epoch == my_epoch);
+    tj_valid = 1'b0;
   endtask
 
   // FEATURE DRIVER
@@ -281,23 +298,22 @@ module tb_tile #(
           while ($urandom_range(
               99
           ) >= fe_percent) begin
-            @(posedge clk);
+            tick();
             if (epoch != my_epoch) return;
           end
-          #1;
           fe_valid = 1'b1;
           for (int e = 0; e < 32; e++) fe_data[8*e+:8] = job.emb[s][f][32*b+e];
           fe_beats = job.rf[f][3:0];
           fe_first = (b == 0);
           fe_last  = (b == 2 * job.rf[f] - 1);
           do begin
-            @(posedge clk);
+            tick();
             if (epoch != my_epoch) begin
-              #1 fe_valid = 1'b0;
+              fe_valid = 1'b0;
               return;
             end
-          end while (!fe_ready);
-          #1 fe_valid = 1'b0;
+          end while (!fe_fired);
+          fe_valid = 1'b0;
         end
       end
     end
@@ -315,34 +331,38 @@ module tb_tile #(
   endtask
 
   // DENSE DRIVER
-  int dense_credits;
+  // Two entries are free after reset and abort; each release returns one.
+  int dense_released;
 
   always @(posedge clk) begin
-    if (dn_release) dense_credits <= dense_credits + 1;
+    if (dn_release) dense_released <= dense_released + 1;
   end
 
   task automatic run_dense(int my_epoch);
+    int released_before;
+    int sent;
+    released_before = dense_released;
+    sent = 0;
     foreach (jobs[j]) begin
       for (int s = 0; s < jobs[j].samples; s++) begin
         int bad_beat;
-        while (dense_credits == 0 || $urandom_range(
+        while (2 + dense_released - released_before - sent == 0 || $urandom_range(
             99
         ) >= dn_percent) begin
-          @(posedge clk);
+          tick();
           if (epoch != my_epoch) return;
         end
-        dense_credits = dense_credits - 1;
+        sent++;
         bad_beat = jobs[j].dense_err[s] ? $urandom_range(2 * jobs[j].r0 - 1) : -1;
         for (int b = 0; b < 2 * jobs[j].r0; b++) begin
-          #1;
           dn_valid = 1'b1;
           for (int e = 0; e < 32; e++) dn_data[8*e+:8] = jobs[j].dense[s][32*b+e];
           dn_err  = (b == bad_beat);
           dn_last = (b == 2 * jobs[j].r0 - 1);
-          @(posedge clk);
-          #1 dn_valid = 1'b0;
+          tick();
+          dn_valid = 1'b0;
           if (epoch != my_epoch) return;
-          if ($urandom_range(3) == 0) @(posedge clk);
+          if ($urandom_range(3) == 0) tick();
         end
       end
     end
@@ -357,24 +377,24 @@ module tb_tile #(
       bit any_err;
       job = weight_jobs.pop_front();
       while (!wl_valid) begin
-        @(posedge clk);
+        tick();
         if (epoch != my_epoch) return;
       end
       repeat ($urandom_range(
           6
       )) begin
-        @(posedge clk);
+        tick();
         if (epoch != my_epoch) return;
       end
-      #1 wl_ready = 1'b1;
+      wl_ready = 1'b1;
       do begin
-        @(posedge clk);
+        tick();
         if (epoch != my_epoch) begin
-          #1 wl_ready = 1'b0;
+          wl_ready = 1'b0;
           return;
         end
-      end while (!wl_valid);
-      #1 wl_ready = 1'b0;
+      end while (!wl_fired);
+      wl_ready = 1'b0;
       beats = job.weight.size() / 32;
       for (int b = 0; b < beats; b++) order.push_back(b);
       order.shuffle();
@@ -387,17 +407,16 @@ module tb_tile #(
         for (int e = 0; e < 32; e++) wt_data[8*e+:8] = job.weight[32*b+e];
         wt_err = job.weight_beat_err[b];
         any_err |= job.weight_beat_err[b];
-        @(posedge clk);
-        #1 wt_valid = 1'b0;
+        tick();
+        wt_valid = 1'b0;
         if (epoch != my_epoch) return;
-        if ($urandom_range(7) == 0) @(posedge clk);
+        if ($urandom_range(7) == 0) tick();
       end
-      repeat ($urandom_range(3)) @(posedge clk);
-      #1;
+      repeat ($urandom_range(3)) tick();
       wt_done = 1'b1;
       wt_done_err = any_err;
-      @(posedge clk);
-      #1 wt_done = 1'b0;
+      tick();
+      wt_done = 1'b0;
       wt_done_err = 1'b0;
     end
   endtask
@@ -479,7 +498,7 @@ module tb_tile #(
     int guard;
     guard = 0;
     while (expected.size() != 0 || !idle) begin
-      @(posedge clk);
+      tick();
       guard++;
       if (guard > limit) begin
         $error("no drain after %0d cycles: %0d beats outstanding, idle %b", limit, expected.size(),
@@ -494,7 +513,6 @@ module tb_tile #(
   task automatic run_all(int limit = 1000000);
     int my_epoch;
     my_epoch = epoch;
-    dense_credits = 2;
     fork
       run_job_inputs(my_epoch);
       run_dense(my_epoch);
@@ -510,7 +528,6 @@ module tb_tile #(
     int my_epoch;
     int waited;
     my_epoch = epoch;
-    dense_credits = 2;
     fork
       begin
         fork
@@ -520,20 +537,19 @@ module tb_tile #(
         join
       end
       begin
-        repeat (delay) @(posedge clk);
-        #1;
+        repeat (delay) tick();
         if (!idle) busy_interrupts++;
         if (use_reset) rst_n = 1'b0;
         else abort = 1'b1;
-        epoch++;
-        @(posedge clk);
-        #1;
+        // The sources see the abort from the next cycle on, as a source that registers it would.
+        #1 epoch++;
+        tick();
         idle_inputs();
         abort = 1'b0;
         expected.delete();
         if (use_reset) begin
-          repeat (3) @(posedge clk);
-          #1 rst_n = 1'b1;
+          repeat (3) tick();
+          rst_n = 1'b1;
         end
       end
     join
@@ -542,7 +558,7 @@ module tb_tile #(
     expected.delete();
     waited = 0;
     while (!idle || tr_valid) begin
-      @(posedge clk);
+      tick();
       waited++;
       if (waited > IDLE_LIMIT) begin
         $error("not idle %0d cycles after %s", IDLE_LIMIT, use_reset ? "reset" : "abort");
@@ -594,6 +610,13 @@ module tb_tile #(
     end
   endtask
 
+  function automatic tile_job job_of(int features, int r0, bit diag, bit project, int cols,
+                                     int samples, bit mixed_rf = 1, int data_style = 0);
+    tile_job job;
+    job = new(features, r0, diag, project, cols, samples, mixed_rf, data_style);
+    return job;
+  endfunction
+
   function automatic tile_job random_job(int max_samples);
     tile_job job;
     int features;
@@ -612,33 +635,33 @@ module tb_tile #(
   // CASES
   task automatic case_small();
     // F + 1 = 2, diagonal off and on, Gram alone and with P = 1 and P = 16
-    add_job(tile_job::new(1, 1, 0, 0, 1, 3));
-    add_job(tile_job::new(1, 2, 1, 0, 1, 2));
-    add_job(tile_job::new(1, 1, 0, 1, 1, 2));
-    add_job(tile_job::new(1, 3, 1, 1, 16, 2));
+    add_job(job_of(1, 1, 0, 0, 1, 3));
+    add_job(job_of(1, 2, 1, 0, 1, 2));
+    add_job(job_of(1, 1, 0, 1, 1, 2));
+    add_job(job_of(1, 3, 1, 1, 16, 2));
     run_all();
   endtask
 
   task automatic case_full();
     // F + 1 = 32, mixed Rf up to R0 = 8, diagonal off and on
-    add_job(tile_job::new(31, 8, 0, 0, 1, 2));
-    add_job(tile_job::new(31, 8, 1, 0, 1, 2));
-    add_job(tile_job::new(31, 5, 1, 1, 16, 2));
-    add_job(tile_job::new(31, 1, 0, 0, 1, 3, 1, 1));
-    add_job(tile_job::new(31, 2, 1, 1, 24, 1, 0, 2));
+    add_job(job_of(31, 8, 0, 0, 1, 2));
+    add_job(job_of(31, 8, 1, 0, 1, 2));
+    add_job(job_of(31, 5, 1, 1, 16, 2));
+    add_job(job_of(31, 1, 0, 0, 1, 3, 1, 1));
+    add_job(job_of(31, 2, 1, 1, 24, 1, 0, 2));
     run_all();
   endtask
 
   task automatic case_proj();
     // P = 16, P = 1, P not a multiple of the tile, P = 256 at small R0
-    add_job(tile_job::new(9, 2, 0, 1, 16, 2));
-    add_job(tile_job::new(20, 3, 1, 1, 1, 2));
-    add_job(tile_job::new(13, 2, 0, 1, 23, 2));
-    add_job(tile_job::new(31, 1, 1, 1, 100, 1));
-    add_job(tile_job::new(17, 1, 0, 1, 256, 1));
-    add_job(tile_job::new(5, 4, 1, 1, 256, 1));
+    add_job(job_of(9, 2, 0, 1, 16, 2));
+    add_job(job_of(20, 3, 1, 1, 1, 2));
+    add_job(job_of(13, 2, 0, 1, 23, 2));
+    add_job(job_of(31, 1, 1, 1, 100, 1));
+    add_job(job_of(17, 1, 0, 1, 256, 1));
+    add_job(job_of(5, 4, 1, 1, 256, 1));
     // the whole scratchpad: 64 * 8 * 128 bytes
-    add_job(tile_job::new(31, 8, 0, 1, 128, 1));
+    add_job(job_of(31, 8, 0, 1, 128, 1));
     run_all();
   endtask
 
@@ -655,16 +678,16 @@ module tb_tile #(
     job.dense_err[2] = 1'b1;
     add_job(job);
     // next job's weights are clean again
-    add_job(tile_job::new(6, 2, 0, 1, 9, 2));
+    add_job(job_of(6, 2, 0, 1, 9, 2));
     run_all();
   endtask
 
   task automatic case_back_to_back();
     // two projection jobs with different weights, then a Gram job and a third projection
-    add_job(tile_job::new(15, 2, 0, 1, 32, 3));
-    add_job(tile_job::new(15, 2, 0, 1, 32, 3));
-    add_job(tile_job::new(3, 1, 1, 0, 1, 2));
-    add_job(tile_job::new(7, 4, 1, 1, 40, 2));
+    add_job(job_of(15, 2, 0, 1, 32, 3));
+    add_job(job_of(15, 2, 0, 1, 32, 3));
+    add_job(job_of(3, 1, 1, 0, 1, 2));
+    add_job(job_of(7, 4, 1, 1, 40, 2));
     run_all();
   endtask
 
@@ -672,8 +695,8 @@ module tb_tile #(
     tr_percent = 15;
     fe_percent = 60;
     dn_percent = 40;
-    add_job(tile_job::new(31, 2, 1, 1, 48, 3));
-    add_job(tile_job::new(31, 1, 1, 1, 256, 3));
+    add_job(job_of(31, 2, 1, 1, 48, 3));
+    add_job(job_of(31, 1, 1, 1, 256, 3));
     fork
       run_all();
       begin
@@ -703,11 +726,11 @@ module tb_tile #(
   task automatic case_interrupt(bit use_reset);
     busy_interrupts = 0;
     for (int n = 0; n < 4; n++) begin
-      add_job(tile_job::new(31, 4, 1, 1, 40, 3));
-      add_job(tile_job::new(9, 2, 0, 1, 16, 2));
+      add_job(job_of(31, 4, 1, 1, 40, 3));
+      add_job(job_of(9, 2, 0, 1, 16, 2));
       run_interrupted(use_reset, $urandom_range(3000, 50));
       // the tile must come back clean
-      add_job(tile_job::new(12, 2, 1, 1, 19, 2));
+      add_job(job_of(12, 2, 1, 1, 19, 2));
       run_all();
     end
     if (busy_interrupts != 4) begin
@@ -717,10 +740,10 @@ module tb_tile #(
   endtask
 
   task automatic case_perf();
-    measure("gram", tile_job::new(31, 2, 1, 0, 1, 10, 0));
-    measure("proj16", tile_job::new(31, 2, 1, 1, 16, 10, 0));
-    measure("gram_r8", tile_job::new(25, 8, 0, 0, 1, 6, 0));
-    measure("small", tile_job::new(7, 1, 0, 0, 1, 12, 0));
+    measure("gram", job_of(31, 2, 1, 0, 1, 10, 0));
+    measure("proj16", job_of(31, 2, 1, 1, 16, 10, 0));
+    measure("gram_r8", job_of(25, 8, 0, 0, 1, 6, 0));
+    measure("small", job_of(7, 1, 0, 0, 1, 12, 0));
   endtask
 
   function automatic void require_hits(string what, int hits);
@@ -747,9 +770,9 @@ module tb_tile #(
     rst_n = 1'b0;
     abort = 1'b0;
     idle_inputs();
-    repeat (5) @(posedge clk);
-    #1 rst_n = 1'b1;
-    @(posedge clk);
+    repeat (5) tick();
+    rst_n = 1'b1;
+    tick();
 
     case (name)
       "small": case_small();
