@@ -184,18 +184,19 @@ module vd_tile_sva #(
   assert property (tr_valid && prev_valid && !prev_last && !abort |-> tr_status == prev_status);
 
   // INPUT HANDSHAKES
+  // A source may drop its offer in the abort cycle, as every unit does.
   a_tj_held :
-  assert property (tj_valid && !tj_ready && !abort |=> tj_valid && $stable(
+  assert property (tj_valid && !tj_ready && !abort |=> abort || (tj_valid && $stable(
       {tj_features, tj_r0, tj_cols, tj_samples}
-  ));
+  )));
 
   a_fe_held :
-  assert property (fe_valid && !fe_ready && !abort |=> fe_valid && $stable(
+  assert property (fe_valid && !fe_ready && !abort |=> abort || (fe_valid && $stable(
       {fe_data, fe_first, fe_last}
-  ));
+  )));
 
   a_wl_held :
-  assert property (wl_valid && !wl_ready && !abort |=> wl_valid);
+  assert property (wl_valid && !wl_ready && !abort |=> abort || wl_valid);
 
   a_done_alone :
   assert property (wt_done |-> !wt_valid);

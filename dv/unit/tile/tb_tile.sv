@@ -541,8 +541,9 @@ module tb_tile #(
         if (!idle) busy_interrupts++;
         if (use_reset) rst_n = 1'b0;
         else abort = 1'b1;
-        // The sources see the abort from the next cycle on, as a source that registers it would.
-        #1 epoch++;
+        // Sources may drop their offers in the abort cycle or in the next one.
+        if ($urandom_range(1)) #1;
+        epoch++;
         tick();
         idle_inputs();
         abort = 1'b0;
