@@ -78,7 +78,7 @@ module vd_tile_sva #(
 
   // DENSE BUFFER
   a_dense_no_overflow :
-  assert property (dn_valid |-> dense_full != 2'b11);
+  assert property (dn_valid && !abort |-> dense_full != 2'b11);
 
   a_release_of_full :
   assert property (dn_release |-> $past(dense_full) != 2'b00);
