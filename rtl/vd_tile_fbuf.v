@@ -79,7 +79,7 @@ module vd_tile_fbuf (
   reg [15:0] write_sample_reg;
 
   assign fe_ready       = job_active_reg && !bank_full_reg[write_bank_reg] && !abort;
-  assign evt_tile_stall = fe_valid && job_active_reg && bank_full_reg[write_bank_reg];
+  assign evt_tile_stall = fe_valid && job_active_reg && bank_full_reg[write_bank_reg] && !abort;
 
   wire fe_fire = fe_valid && fe_ready;
   wire [3:0] write_beat = fe_first ? 4'd0 : write_beat_reg;

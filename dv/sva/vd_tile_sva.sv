@@ -76,6 +76,9 @@ module vd_tile_sva #(
   a_stall_event :
   assert property (evt_tile_stall |-> fe_valid && !fe_ready && bank_full[bank_write_sel]);
 
+  a_stall_counted :
+  assert property (fe_valid && !fe_ready && !abort && !tj_ready |-> evt_tile_stall);
+
   // DENSE BUFFER
   a_dense_no_overflow :
   assert property (dn_valid && !abort |-> dense_full != 2'b11);
