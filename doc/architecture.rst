@@ -330,7 +330,8 @@ Operand feed
   per cycle: rows of block I in slots 0 to ``TILE_DIM``-1, rows of block J in
   the next ``TILE_DIM`` slots (Gram passes only). Each beat is loaded into a
   32-byte shift register that feeds one array row or column a byte per
-  cycle, so the staggered loads produce the systolic skew by themselves.
+  cycle. We stagger the loads so that they produce the systolic skew by
+  themselves, which saves a skew line on every operand.
   Row operands wait ``TILE_DIM`` more cycles to meet the column operands,
   which are loaded later in the period. At ``TILE_DIM`` = 16 the bank port is
   busy in every cycle of a pass.
@@ -371,8 +372,10 @@ Result ring
   reaches the same row. Each group of 8 values goes to its packed position:
   the triangle index i(i-1)/2 + j (i(i+1)/2 + j with the diagonal) or i P + p,
   counted from the section's base in a ring of 512 x ``TILE_DIM`` INT32
-  values. The ring is 8 lanes of 32 bits (1R1W), so a group that starts at
-  any position is one rotate and one write per lane.
+  values. That is twice the largest projection block row (``TILE_DIM`` x 256
+  values), so one block row is read out while the next one is computed. The
+  ring is 8 lanes of 32 bits (1R1W), so a group that starts at any position
+  is one rotate and one write per lane.
 
   Each section (triangle or projection) starts on a fresh 8-value word. When
   the last pass of a block row has drained, the frontier moves to the end of
