@@ -727,6 +727,8 @@ module tb_tile #(
   task automatic case_interrupt(bit use_reset);
     busy_interrupts = 0;
     for (int n = 0; n < 4; n++) begin
+      // slow readers too, so that some interruptions find the result ring full
+      tr_percent = (n % 2 == 0) ? 5 : 90;
       add_job(job_of(31, 4, 1, 1, 40, 3));
       add_job(job_of(9, 2, 0, 1, 16, 2));
       run_interrupted(use_reset, $urandom_range(3000, 50));
