@@ -60,6 +60,13 @@ module vd_regs #(
     input wire                     evt_row_hold,
     input wire                     evt_merge,
     input wire                     evt_expire,
+    input wire                     evt_cache_hit,
+    input wire                     evt_cache_miss,
+    input wire                     evt_cache_fill,
+    input wire                     evt_cache_evict,
+    input wire                     evt_cache_flush,
+    input wire                     evt_tile_stall,
+    input wire                     evt_sample,
 
     output wire irq
 );
@@ -89,7 +96,14 @@ module vd_regs #(
   localparam C_DESC_FETCH = 16;
   localparam C_WRITE = 17;
   localparam C_RECORD = 18;
-  localparam NUM_EVENTS = 19;
+  localparam C_CACHE_HIT = 19;
+  localparam C_CACHE_MISS = 20;
+  localparam C_CACHE_FILL = 21;
+  localparam C_CACHE_EVICT = 22;
+  localparam C_CACHE_FLUSH = 23;
+  localparam C_TILE_STALL = 24;
+  localparam C_SAMPLES = 25;
+  localparam NUM_EVENTS = 26;
 
   localparam [31:0] CONFIG0_VALUE = (NUM_SLOTS << 16) | NUM_READS;
   localparam [31:0] CONFIG1_VALUE = (`VD_MAX_FANOUT << 24) | (TILE_DIM << 16) | CACHE_KB;
@@ -292,6 +306,13 @@ module vd_regs #(
     events[C_DESC_FETCH]  = job_desc_fetch;
     events[C_WRITE]       = job_write_err;
     events[C_RECORD]      = evt_record_err;
+    events[C_CACHE_HIT]   = evt_cache_hit;
+    events[C_CACHE_MISS]  = evt_cache_miss;
+    events[C_CACHE_FILL]  = evt_cache_fill;
+    events[C_CACHE_EVICT] = evt_cache_evict;
+    events[C_CACHE_FLUSH] = evt_cache_flush;
+    events[C_TILE_STALL]  = evt_tile_stall;
+    events[C_SAMPLES]     = evt_sample;
   end
 
   // A clear drops the events of its own cycle.
@@ -432,6 +453,13 @@ module vd_regs #(
       `VD_REG_CNT_JOBS:        read_value = count_reg[C_JOBS];
       `VD_REG_CNT_ITEMS:       read_value = count_reg[C_ITEMS];
       `VD_REG_CNT_RHOLD:       read_value = count_reg[C_ROW_HOLD];
+      `VD_REG_CNT_CACHE_HIT:   read_value = count_reg[C_CACHE_HIT];
+      `VD_REG_CNT_CACHE_MISS:  read_value = count_reg[C_CACHE_MISS];
+      `VD_REG_CNT_CACHE_FILL:  read_value = count_reg[C_CACHE_FILL];
+      `VD_REG_CNT_CACHE_EVICT: read_value = count_reg[C_CACHE_EVICT];
+      `VD_REG_CNT_CACHE_FLUSH: read_value = count_reg[C_CACHE_FLUSH];
+      `VD_REG_CNT_TILE_STALL:  read_value = count_reg[C_TILE_STALL];
+      `VD_REG_CNT_SAMPLES:     read_value = count_reg[C_SAMPLES];
       `VD_REG_ERR_BAD_LEN:     read_value = count_reg[C_BAD_LEN];
       `VD_REG_ERR_BAD_OFFSETS: read_value = count_reg[C_BAD_OFFSETS];
       `VD_REG_ERR_BAD_TABLE:   read_value = count_reg[C_BAD_TABLE];

@@ -66,6 +66,13 @@ module tb_regs #(
   reg         evt_row_hold;
   reg         evt_merge;
   reg         evt_expire;
+  reg         evt_cache_hit;
+  reg         evt_cache_miss;
+  reg         evt_cache_fill;
+  reg         evt_cache_evict;
+  reg         evt_cache_flush;
+  reg         evt_tile_stall;
+  reg         evt_sample;
   wire        irq;
 
   vd_regs #(
@@ -119,6 +126,13 @@ module tb_regs #(
       .evt_row_hold   (evt_row_hold),
       .evt_merge      (evt_merge),
       .evt_expire     (evt_expire),
+      .evt_cache_hit  (evt_cache_hit),
+      .evt_cache_miss (evt_cache_miss),
+      .evt_cache_fill (evt_cache_fill),
+      .evt_cache_evict(evt_cache_evict),
+      .evt_cache_flush(evt_cache_flush),
+      .evt_tile_stall (evt_tile_stall),
+      .evt_sample     (evt_sample),
       .irq            (irq)
   );
 
@@ -173,7 +187,7 @@ module tb_regs #(
 
     static function bit is_counter(int word);
       int offset = word * 4;
-      return (offset >= 'h40 && offset <= 'h5C) || (offset >= 'h80 && offset <= 'hAC);
+      return (offset >= 'h40 && offset <= 'h78) || (offset >= 'h80 && offset <= 'hAC);
     endfunction
 
     static function bit [31:0] merge(bit [31:0] old_value, bit [31:0] data, bit [3:0] strb);
@@ -252,8 +266,8 @@ module tb_regs #(
     // one clock edge: the events of the cycle that ends
     function void step(longint cycle, bit window, bit busy, bit row_ar, bit row_beat,
                        bit merge_event, bit bag_valid, bit [31:0] bag_status, bit job_valid,
-                       bit [7:0] job_result, bit item, bit row_hold, bit abort_done,
-                       bit record_err);
+                       bit [7:0] job_result, bit item, bit row_hold, bit abort_done, bit record_err,
+                       bit [6:0] unit_events);
       bit [3:0] sets;
       bit job_done;
       int limit;
@@ -265,6 +279,10 @@ module tb_regs #(
       count('h54, job_valid, window);
       count('h58, item, window);
       count('h5C, row_hold, window);
+      // cache hit, miss, fill, evict, flush, tile stall and sample, one counter each from 0x60
+      for (int unit_event = 0; unit_event < 7; unit_event++) begin
+        count('h60 + 4 * unit_event, unit_events[unit_event], window);
+      end
       for (int cause = 0; cause < 7; cause++) begin
         count('h80 + 4 * cause, bag_valid && bag_status[cause], window);
       end
@@ -450,7 +468,15 @@ module tb_regs #(
 
       model.step(cycle, window_open, cmd_busy, evt_row_ar, evt_row_beat, evt_merge, evt_bag_valid,
                  evt_bag_status, evt_job_valid, evt_job_result, evt_item, evt_row_hold,
-                 evt_abort_done, evt_record_err);
+                 evt_abort_done, evt_record_err, {
+                 evt_sample,
+                 evt_tile_stall,
+                 evt_cache_flush,
+                 evt_cache_evict,
+                 evt_cache_fill,
+                 evt_cache_miss,
+                 evt_cache_hit
+                 });
       if (cmd_clr_enable) model.enable = 0;
 
       if (s_axil_bvalid && s_axil_bready) begin
@@ -559,19 +585,26 @@ module tb_regs #(
   int jobs_driven;
 
   task automatic clear_events();
-    evt_job_valid  = 0;
-    evt_job_result = 0;
-    evt_abort_done = 0;
-    evt_record_err = 0;
-    evt_bag_valid  = 0;
-    evt_bag_status = 0;
-    evt_item       = 0;
-    evt_row_ar     = 0;
-    evt_row_beat   = 0;
-    evt_row_hold   = 0;
-    evt_merge      = 0;
-    evt_expire     = 0;
-    cmd_clr_enable = 0;
+    evt_job_valid   = 0;
+    evt_job_result  = 0;
+    evt_abort_done  = 0;
+    evt_record_err  = 0;
+    evt_bag_valid   = 0;
+    evt_bag_status  = 0;
+    evt_item        = 0;
+    evt_row_ar      = 0;
+    evt_row_beat    = 0;
+    evt_row_hold    = 0;
+    evt_merge       = 0;
+    evt_expire      = 0;
+    evt_cache_hit   = 0;
+    evt_cache_miss  = 0;
+    evt_cache_fill  = 0;
+    evt_cache_evict = 0;
+    evt_cache_flush = 0;
+    evt_tile_stall  = 0;
+    evt_sample      = 0;
+    cmd_clr_enable  = 0;
   endtask
 
   function automatic bit chance(int percent);
@@ -581,21 +614,28 @@ module tb_regs #(
   always @(negedge clk) begin
     if (events_on) begin
       clear_events();
-      cmd_busy       = chance(50);
-      cmd_aborting   = chance(20);
-      cmd_sweep      = chance(20);
-      cmd_idle       = chance(50);
-      cmd_consumer   = $urandom;
-      evt_item       = chance(event_percent);
-      evt_row_ar     = chance(event_percent);
-      evt_row_beat   = chance(event_percent);
-      evt_row_hold   = chance(event_percent);
-      evt_merge      = chance(event_percent);
-      evt_expire     = chance(event_percent);
-      evt_bag_valid  = chance(event_percent);
-      evt_bag_status = {16'($urandom_range(512)), 9'd0, chance(30) ? 7'($urandom) : 7'd0};
-      evt_record_err = chance(event_percent / 4);
-      evt_abort_done = chance(event_percent / 4);
+      cmd_busy        = chance(50);
+      cmd_aborting    = chance(20);
+      cmd_sweep       = chance(20);
+      cmd_idle        = chance(50);
+      cmd_consumer    = $urandom;
+      evt_item        = chance(event_percent);
+      evt_row_ar      = chance(event_percent);
+      evt_row_beat    = chance(event_percent);
+      evt_row_hold    = chance(event_percent);
+      evt_merge       = chance(event_percent);
+      evt_expire      = chance(event_percent);
+      evt_cache_hit   = chance(event_percent);
+      evt_cache_miss  = chance(event_percent);
+      evt_cache_fill  = chance(event_percent);
+      evt_cache_evict = chance(event_percent);
+      evt_cache_flush = chance(event_percent / 4);
+      evt_tile_stall  = chance(event_percent);
+      evt_sample      = chance(event_percent);
+      evt_bag_valid   = chance(event_percent);
+      evt_bag_status  = {16'($urandom_range(512)), 9'd0, chance(30) ? 7'($urandom) : 7'd0};
+      evt_record_err  = chance(event_percent / 4);
+      evt_abort_done  = chance(event_percent / 4);
       if (job_events_on && !window_open && cycle > last_commit + 3) begin
         evt_job_valid  = chance(event_percent);
         evt_job_result = $urandom_range(6);
@@ -630,6 +670,13 @@ module tb_regs #(
       'h054,
       'h058,
       'h05C,
+      'h060,
+      'h064,
+      'h068,
+      'h06C,
+      'h070,
+      'h074,
+      'h078,
       'h080,
       'h084,
       'h088,
