@@ -56,6 +56,11 @@ module vd_cmd (
     output wire                 job_bank,
     output wire [`VD_JOB_W-1:0] job_data,
 
+    // table set complete, to the cache (push)
+    output wire cj_valid,
+    output wire cj_bank,
+    output wire cj_keep,
+
     // writer
     input  wire                     bag_done_valid,
     input  wire                     bag_done_bank,
@@ -183,8 +188,12 @@ module vd_cmd (
       .job_valid       (job_valid),
       .job_ready       (job_ready),
       .job_bank        (job_bank),
-      .job_data        (job_data)
+      .job_data        (job_data),
+      .cj_valid        (cj_valid),
+      .cj_keep         (cj_keep)
   );
+
+  assign cj_bank = load_bank;
 
   // WRITER EVENTS
   reg bag_valid_reg;

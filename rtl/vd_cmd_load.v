@@ -49,7 +49,11 @@ module vd_cmd_load (
     output wire                 job_valid,
     input  wire                 job_ready,
     output wire                 job_bank,
-    output wire [`VD_JOB_W-1:0] job_data
+    output wire [`VD_JOB_W-1:0] job_data,
+
+    // table set complete, to the cache
+    output wire cj_valid,
+    output wire cj_keep
 );
 
   localparam BEAT_BYTES = `VD_BUSDATA_W / 8;
@@ -161,6 +165,7 @@ module vd_cmd_load (
   reg [`VD_ADDR_W-1:0] status_addr_reg;
   reg [`VD_ADDR_W-1:0] record_addr_reg;
   reg [31:0] tag_reg;
+  reg keep_reg;
 
   // response side
   reg resp_valid_reg;
@@ -451,6 +456,9 @@ module vd_cmd_load (
 
   always @(posedge clk) begin
     if (desc_beat) begin
+      if (desc_index == CONTROL_BEAT) begin
+        keep_reg <= beat_control[`VD_JC_KEEP_CACHE];
+      end
       if (desc_index == SAMPLES_BEAT) begin
         samples_reg <= beat_samples[15:0];
       end
@@ -615,6 +623,11 @@ module vd_cmd_load (
       (table_err_reg || fmap_err || fmap_bad);
   assign load_fail_fetch = table_err_reg || fmap_err;
   assign job_taken = (state_reg == LD_OFFER) && job_ready;
+
+  // Sent as the offer is made, when every table write has left, so it precedes the job record.
+  assign cj_valid = (state_reg == LD_WAIT) && quiet && !stop &&
+      !(table_err_reg || fmap_err || fmap_bad);
+  assign cj_keep = keep_reg;
   assign load_bank = bank_reg;
   assign idle = (state_reg == LD_IDLE) && quiet;
 

@@ -22,6 +22,8 @@ module vd_cmd_sva (
     input wire                      job_ready,
     input wire                      job_bank,
     input wire [     `VD_JOB_W-1:0] job_data,
+    input wire                      cj_valid,
+    input wire                      cj_bank,
     input wire                      rec_valid,
     input wire                      rec_ready,
     input wire                      rec_bank,
@@ -123,6 +125,15 @@ module vd_cmd_sva (
   rec_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) rec_done_valid |=>
       seq_state_reg == SEQ_WAIT);
+
+  // TABLE SET TO THE CACHE
+  cj_before_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) cj_valid |=> job_valid && (job_bank == $past(
+      cj_bank
+  )));
+
+  cj_after_tables :
+  assert property (@(posedge clk) disable iff (!rst_n) cj_valid |-> !tbl_wr_valid && !job_valid);
 
   // CONSUMER AND ABORT
   consumer_steps :

@@ -98,6 +98,9 @@ module tb_cmd #(
   reg job_ready;
   wire job_bank;
   wire [`VD_JOB_W-1:0] job_data;
+  wire cj_valid;
+  wire cj_bank;
+  wire cj_keep;
   reg bag_done_valid;
   reg bag_done_bank;
   reg [31:0] bag_done_status;
@@ -161,6 +164,13 @@ module tb_cmd #(
       .evt_row_hold   (1'b0),
       .evt_merge      (1'b0),
       .evt_expire     (1'b0),
+      .evt_cache_hit  (1'b0),
+      .evt_cache_miss (1'b0),
+      .evt_cache_fill (1'b0),
+      .evt_cache_evict(1'b0),
+      .evt_cache_flush(1'b0),
+      .evt_tile_stall (1'b0),
+      .evt_sample     (1'b0),
       .irq            (irq)
   );
 
@@ -205,6 +215,9 @@ module tb_cmd #(
       .job_ready        (job_ready),
       .job_bank         (job_bank),
       .job_data         (job_data),
+      .cj_valid         (cj_valid),
+      .cj_bank          (cj_bank),
+      .cj_keep          (cj_keep),
       .bag_done_valid   (bag_done_valid),
       .bag_done_bank    (bag_done_bank),
       .bag_done_status  (bag_done_status),
@@ -257,6 +270,7 @@ module tb_cmd #(
     bit launched;
     bit aborted;
     bit job_seen;
+    bit cj_seen;
     bit rec_taken;
     bit rec_done;
     bit rec_err;
@@ -642,6 +656,7 @@ module tb_cmd #(
   int cover_split_bursts;
   int cover_no_record;
   int cover_record_race;
+  int cover_cj_keep[2];
 
   task automatic fail(string text);
     $error("%0d: %s", cycle, text);
@@ -817,6 +832,7 @@ module tb_cmd #(
     bit mode_known;
     if (tbl_wr_valid) begin
       checks++;
+      if (loading != null && loading.cj_seen) fail("table write after the table set was closed");
       if (loading == null || tbl_wr_bank !== loading.bank[0]) begin
         fail("table write to the wrong bank");
       end else if (tbl_wr_index >= loading.table_count()) begin
@@ -859,6 +875,28 @@ module tb_cmd #(
         if (loading.features_seen[fm_wr_index]) fail("feature written twice");
         loading.features_seen[fm_wr_index] = 1;
       end
+    end
+  endtask
+
+  // TABLE SET TO THE CACHE
+  task automatic monitor_cj();
+    if (cj_valid) begin
+      checks++;
+      if (loading == null || loading.outcome() != OUT_RUN || loading.cj_seen || loading.job_seen)
+      begin
+        fail("table set closed for a job that does not run, or twice");
+      end else begin
+        if (cj_bank !== loading.bank[0]) fail("table set closed on the wrong bank");
+        if (cj_keep !== loading.control() [3]) fail("keep flag differs from control bit 3");
+        for (int t = 0; t < loading.table_count(); t++) begin
+          if (!loading.tables_seen[t]) fail($sformatf("table set closed before table %0d", t));
+        end
+        loading.cj_seen = 1;
+        cover_cj_keep[loading.control() [3]]++;
+      end
+    end
+    if (job_valid && loading != null && loading.outcome() == OUT_RUN && !loading.cj_seen) begin
+      fail("job offered before its table set was closed");
     end
   endtask
 
@@ -1126,6 +1164,7 @@ module tb_cmd #(
     if (rst_n) begin
       monitor_reads();
       monitor_broadcasts();
+      monitor_cj();
       monitor_job();
       monitor_records();
       monitor_completions();
@@ -1482,10 +1521,11 @@ module tb_cmd #(
     $display("results: ok %0d, bags bad %0d, bad desc %0d, desc fetch %0d, write %0d, aborted %0d",
              tally_result[0], tally_result[1], tally_result[2], tally_result[3], tally_result[4],
              tally_result[5]);
+    $display("table sets closed: keep %0d, no keep %0d", cover_cj_keep[1], cover_cj_keep[0]);
     if (cover_two_in_flight == 0 || cover_split_bursts == 0 || cover_abort_idle == 0 ||
         cover_abort_running == 0 || cover_abort_reads == 0 || cover_no_record < 4 ||
         cover_abort_offer == 0 || cover_abort_record_offer == 0 || cover_abort_record_wait == 0 ||
-        cover_record_race == 0 ||
+        cover_record_race == 0 || cover_cj_keep[0] == 0 || cover_cj_keep[1] == 0 ||
         tally_result[RES_BAD_DESC] < NUM_RULES || tally_result[RES_ABORTED] == 0 ||
         tally_result[RES_WRITE_ERR] == 0 || tally_result[RES_BAGS_BAD] == 0) begin
       fail("a scenario was not reached");
