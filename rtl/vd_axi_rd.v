@@ -22,6 +22,8 @@ module vd_axi_rd #(
     output wire [`VD_ROWDATA_W-1:0] rb_data,
     output wire                     rb_err,
     output wire                     rb_last,
+    output wire                     rb_load,       // the beat register loads this cycle
+    output wire [  `VD_ENTRY_W-1:0] rb_load_entry,
 
     output wire row_hold,
     output wire evt_row_ar,
@@ -155,16 +157,18 @@ module vd_axi_rd #(
     end
   end
 
-  assign rb_valid     = beat_valid_reg;
-  assign rb_entry     = beat_entry_reg;
-  assign rb_beat      = beat_index_reg;
-  assign rb_data      = beat_data_reg;
-  assign rb_err       = beat_err_reg;
-  assign rb_last      = beat_last_reg;
+  assign rb_valid      = beat_valid_reg;
+  assign rb_entry      = beat_entry_reg;
+  assign rb_beat       = beat_index_reg;
+  assign rb_data       = beat_data_reg;
+  assign rb_err        = beat_err_reg;
+  assign rb_last       = beat_last_reg;
+  assign rb_load       = r_fire;
+  assign rb_load_entry = m_axi_row_rid;
 
   // EVENTS
-  assign row_hold     = m_axi_row_rvalid && !m_axi_row_rready;
-  assign evt_row_ar   = m_axi_row_arvalid && m_axi_row_arready;
-  assign evt_row_beat = r_fire;
+  assign row_hold      = m_axi_row_rvalid && !m_axi_row_rready;
+  assign evt_row_ar    = m_axi_row_arvalid && m_axi_row_arready;
+  assign evt_row_beat  = r_fire;
 
 endmodule

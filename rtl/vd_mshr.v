@@ -18,18 +18,21 @@ module vd_mshr #(
     input wire                  oldest_valid,
     input wire [`VD_SLOT_W-1:0] oldest_slot,
 
-    // Row requests
-    input  wire                   rq_valid,
-    output wire                   rq_ready,
-    input  wire [ `VD_SLOT_W-1:0] rq_slot,
-    input  wire [  `VD_GEN_W-1:0] rq_gen,
-    input  wire                   rq_bank,
-    input  wire [  `VD_TBL_W-1:0] rq_table,
-    input  wire [  `VD_ROW_W-1:0] rq_row,
-    input  wire [ `VD_ADDR_W-1:0] rq_addr,
-    input  wire [`VD_BEATS_W-1:0] rq_beats,
-    input  wire [  `VD_WGT_W-1:0] rq_weight,
-    input  wire [ `VD_MODE_W-1:0] rq_mode,
+    // Row requests after the cache
+    input  wire                   mq_valid,
+    output wire                   mq_ready,
+    input  wire [ `VD_SLOT_W-1:0] mq_slot,
+    input  wire [  `VD_GEN_W-1:0] mq_gen,
+    input  wire                   mq_bank,
+    input  wire [  `VD_TBL_W-1:0] mq_table,
+    input  wire [  `VD_ROW_W-1:0] mq_row,
+    input  wire [ `VD_ADDR_W-1:0] mq_addr,
+    input  wire [`VD_BEATS_W-1:0] mq_beats,
+    input  wire [  `VD_WGT_W-1:0] mq_weight,
+    input  wire [ `VD_MODE_W-1:0] mq_mode,
+    input  wire                   mq_fill,
+    input  wire [ `VD_FCTX_W-1:0] mq_fctx,
+    input  wire                   mq_epoch,
 
     // Row reads to the read master
     output wire                   ar_valid,
@@ -50,6 +53,11 @@ module vd_mshr #(
     input  wire                     rb_err,
     input  wire                     rb_last,
     input  wire                     row_hold,
+    input  wire                     rb_load,       // the read master's beat register loads
+    // Only the index bits of the loading beat's ID are used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [  `VD_ENTRY_W-1:0] rb_load_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Fan-out records to the pooling unit
     output wire                     pb_valid,
@@ -62,6 +70,17 @@ module vd_mshr #(
     output wire [   `VD_MODE_W-1:0] pb_mode,
     output wire [  `VD_CAUSE_W-1:0] pb_cause,
     output wire                     pb_last,
+
+    // Fill beats and expiries to the cache
+    output wire                     fb_valid,
+    output wire [  `VD_ENTRY_W-1:0] fb_entry,
+    output wire [   `VD_BEAT_W-1:0] fb_beat,
+    output wire [`VD_ROWDATA_W-1:0] fb_data,
+    output wire                     fb_err,
+    output wire                     fb_last,
+    output wire [   `VD_FCTX_W-1:0] fb_fctx,
+    output wire                     fx_valid,
+    output wire [  `VD_ENTRY_W-1:0] fx_entry,
 
     output wire evt_merge,
     output wire evt_expire
@@ -76,8 +95,10 @@ module vd_mshr #(
   localparam KEY_W = 1 + `VD_TBL_W + `VD_ROW_W;
   localparam TAG_W = 2;
   localparam FANOUT_W = 6;
+  localparam SEQ_W = 2;
+  localparam FILL_W = 1 + SEQ_W + `VD_FCTX_W;
   localparam REQ_W = `VD_SLOT_W + `VD_GEN_W + KEY_W + `VD_ADDR_W + `VD_BEATS_W + `VD_WGT_W +
-      `VD_MODE_W;
+      `VD_MODE_W + FILL_W;
   localparam ENTRY_DATA_W = `VD_ADDR_W + `VD_BEATS_W;
   localparam REQ_DEPTH = 2;
   localparam AR_QUEUE_DEPTH = 4;
@@ -109,6 +130,7 @@ module vd_mshr #(
   wire [       `VD_BEATS_W-1:0] req_beats;
   wire [         `VD_WGT_W-1:0] req_weight;
   wire [        `VD_MODE_W-1:0] req_mode;
+  wire [            FILL_W-1:0] req_fill;
 
   wire                          alloc;
   wire                          append;
@@ -121,6 +143,7 @@ module vd_mshr #(
   wire [       `VD_BEATS_W-1:0] s2_beats;
   wire [         `VD_WGT_W-1:0] s2_weight;
   wire [        `VD_MODE_W-1:0] s2_mode;
+  wire [            FILL_W-1:0] s2_fill;
   wire                          cam_busy;
 
   wire                          free_entry_valid;
@@ -164,15 +187,16 @@ module vd_mshr #(
   wire                          rb_fire = rb_valid && rb_ready;
 
   // ENTRY TABLE
-  reg  [           STATE_W-1:0] state_reg                                   [0:NUM_READS-1];
-  reg  [             KEY_W-1:0] key_reg                                     [0:NUM_READS-1];
-  reg  [             TAG_W-1:0] tag_reg                                     [0:NUM_READS-1];
-  reg  [            NODE_W-1:0] tail_reg                                    [0:NUM_READS-1];
-  reg  [          FANOUT_W-1:0] fanout_reg                                  [0:NUM_READS-1];
+  reg  [           STATE_W-1:0] state_reg                                        [0:NUM_READS-1];
+  reg  [             KEY_W-1:0] key_reg                                          [0:NUM_READS-1];
+  reg  [             TAG_W-1:0] tag_reg                                          [0:NUM_READS-1];
+  reg  [            NODE_W-1:0] tail_reg                                         [0:NUM_READS-1];
+  reg  [          FANOUT_W-1:0] fanout_reg                                       [0:NUM_READS-1];
   reg  [         NUM_READS-1:0] poison_reg;
   reg  [         NUM_READS-1:0] issued_reg;  // AR handed to the read master
   reg  [         NUM_READS-1:0] done_reg;  // last beat taken
   reg  [         NUM_READS-1:0] pending_reg;  // timeout walk owed
+  reg  [         NUM_READS-1:0] fill_reg;  // beats go to the cache
 
   wire [         NUM_READS-1:0] entry_open;
   wire [         NUM_READS-1:0] entry_live;
@@ -183,6 +207,31 @@ module vd_mshr #(
   wire [   NUM_READS*TAG_W-1:0] entry_tag;
   wire [  NUM_READS*NODE_W-1:0] entry_tail;
   wire [NUM_READS*FANOUT_W-1:0] entry_fanout;
+
+  // FILL EPOCH
+  // The cache's 1-bit epoch is counted here in two bits, so a request still queued behind two
+  // later epoch changes cannot alias the current epoch and start a fill of an old one.
+  wire                          mq_fire = mq_valid && mq_ready;
+  reg                           epoch_reg;
+  reg  [             SEQ_W-1:0] seq_reg;
+  wire                          epoch_clear = mq_fire && (mq_epoch != epoch_reg);
+  wire [             SEQ_W-1:0] mq_seq = epoch_clear ? seq_reg + 1'b1 : seq_reg;
+
+  wire                          s2_fill_flag;
+  wire [             SEQ_W-1:0] s2_fill_seq;
+  wire [        `VD_FCTX_W-1:0] s2_fctx;
+  assign {s2_fill_flag, s2_fill_seq, s2_fctx} = s2_fill;
+  wire alloc_fill = alloc && s2_fill_flag && (s2_fill_seq == seq_reg) && !epoch_clear;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_reg <= 1'b0;
+      seq_reg   <= {SEQ_W{1'b0}};
+    end else if (epoch_clear) begin
+      epoch_reg <= mq_epoch;
+      seq_reg   <= mq_seq;
+    end
+  end
 
   genvar entry;
   generate
@@ -243,6 +292,14 @@ module vd_mshr #(
       end
 
       always @(posedge clk) begin
+        if (!rst_n || epoch_clear) begin
+          fill_reg[entry] <= 1'b0;
+        end else if (alloc_here) begin
+          fill_reg[entry] <= alloc_fill;
+        end
+      end
+
+      always @(posedge clk) begin
         if (alloc_here) begin
           key_reg[entry]    <= s2_key;
           tail_reg[entry]   <= node;
@@ -266,7 +323,7 @@ module vd_mshr #(
   endgenerate
 
   // INPUT BUFFER
-  assign rq_ready = init_done_reg && req_in_ready;
+  assign mq_ready = init_done_reg && req_in_ready;
 
   vd_fifo #(
       .WIDTH(REQ_W),
@@ -275,16 +332,30 @@ module vd_mshr #(
       .clk(clk),
       .rst_n(rst_n),
       .clear(abort),
-      .in_valid(rq_valid && init_done_reg),
+      .in_valid(mq_valid && init_done_reg),
       .in_ready(req_in_ready),
-      .in_data({rq_slot, rq_gen, rq_bank, rq_table, rq_row, rq_addr, rq_beats, rq_weight, rq_mode}),
+      .in_data({
+        mq_slot,
+        mq_gen,
+        mq_bank,
+        mq_table,
+        mq_row,
+        mq_addr,
+        mq_beats,
+        mq_weight,
+        mq_mode,
+        mq_fill,
+        mq_seq,
+        mq_fctx
+      }),
       .out_valid(req_valid),
       .out_ready(req_pop),
       .out_data(req_data),
       .count(req_count)
   );
 
-  assign {req_slot, req_gen, req_key, req_addr, req_beats, req_weight, req_mode} = req_data;
+  assign {req_slot, req_gen, req_key, req_addr, req_beats, req_weight, req_mode, req_fill} =
+      req_data;
 
   // KEY MATCH
   vd_mshr_cam #(
@@ -294,7 +365,8 @@ module vd_mshr #(
       .ENTRY_COUNT_W(ENTRY_COUNT_W),
       .NODE_COUNT_W (NODE_COUNT_W),
       .KEY_W        (KEY_W),
-      .TAG_W        (TAG_W)
+      .TAG_W        (TAG_W),
+      .FILL_W       (FILL_W)
   ) u_cam (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -308,6 +380,7 @@ module vd_mshr #(
       .req_beats       (req_beats),
       .req_weight      (req_weight),
       .req_mode        (req_mode),
+      .req_fill        (req_fill),
       .entry_open      (entry_open),
       .entry_key       (entry_key),
       .entry_tag       (entry_tag),
@@ -333,6 +406,7 @@ module vd_mshr #(
       .s2_beats        (s2_beats),
       .s2_weight       (s2_weight),
       .s2_mode         (s2_mode),
+      .s2_fill         (s2_fill),
       .busy            (cam_busy)
   );
 
@@ -526,6 +600,42 @@ module vd_mshr #(
     end
   endgenerate
   assign {ar_addr, ar_beats} = entry_rd_data;
+
+  // FILL TAP
+  // The context RAM is read as the read master's beat register loads, so its word sits beside
+  // the beat the walker takes. A beat taken in the abort cycle is not sent, as its entry goes
+  // stale at that edge.
+  wire [`VD_FCTX_W-1:0] fill_rd_data;
+
+  vd_ram_1r1w #(
+      .WIDTH(`VD_FCTX_W),
+      .DEPTH(NUM_READS)
+  ) u_fill_ram (
+      .clk    (clk),
+      .wr_en  (rst_n && alloc_fill),
+      .wr_addr(target),
+      .wr_data(s2_fctx),
+      .rd_en  (rst_n && rb_load),
+      .rd_addr(rb_load_entry[INDEX_W-1:0]),
+      .rd_data(fill_rd_data)
+  );
+
+  assign fb_valid = rb_fire && !abort && entry_live[rb_index] && fill_reg[rb_index];
+  assign fb_entry = rb_entry;
+  assign fb_beat  = rb_beat;
+  assign fb_data  = rb_data;
+  assign fb_err   = rb_err;
+  assign fb_last  = rb_last;
+  assign fb_fctx  = fill_rd_data;
+  assign fx_valid = expire_valid && fill_reg[expire_entry];
+
+  generate
+    if (INDEX_W < `VD_ENTRY_W) begin : g_fx_pad
+      assign fx_entry = {{(`VD_ENTRY_W - INDEX_W) {1'b0}}, expire_entry};
+    end else begin : g_fx_full
+      assign fx_entry = expire_entry;
+    end
+  endgenerate
 
   // INIT AND IDLE
   assign init_done_next = init_done_reg || (free_entry_valid && free_node_valid);

@@ -8,7 +8,8 @@ module vd_mshr_cam #(
     parameter ENTRY_COUNT_W = $clog2(NUM_READS + 1),
     parameter NODE_COUNT_W  = $clog2(2 * NUM_READS + 1),
     parameter KEY_W         = 1 + `VD_TBL_W + `VD_ROW_W,
-    parameter TAG_W         = 2
+    parameter TAG_W         = 2,
+    parameter FILL_W        = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -24,6 +25,7 @@ module vd_mshr_cam #(
     input  wire [`VD_BEATS_W-1:0] req_beats,
     input  wire [  `VD_WGT_W-1:0] req_weight,
     input  wire [ `VD_MODE_W-1:0] req_mode,
+    input  wire [     FILL_W-1:0] req_fill,    // carried to the allocation, never compared
 
     // Entry table
     input wire [      NUM_READS-1:0] entry_open,
@@ -55,6 +57,7 @@ module vd_mshr_cam #(
     output wire [`VD_BEATS_W-1:0] s2_beats,
     output wire [  `VD_WGT_W-1:0] s2_weight,
     output wire [ `VD_MODE_W-1:0] s2_mode,
+    output wire [     FILL_W-1:0] s2_fill,
     output wire                   busy
 );
 
@@ -107,6 +110,7 @@ module vd_mshr_cam #(
   reg [`VD_BEATS_W-1:0] s2_beats_reg;
   reg [  `VD_WGT_W-1:0] s2_weight_reg;
   reg [ `VD_MODE_W-1:0] s2_mode_reg;
+  reg [     FILL_W-1:0] s2_fill_reg;
   reg [  NUM_READS-1:0] s2_match_reg;
   reg [    INDEX_W-1:0] s2_index_reg;
   reg [      TAG_W-1:0] s2_tag_reg;
@@ -160,6 +164,7 @@ module vd_mshr_cam #(
       s2_beats_reg  <= req_beats;
       s2_weight_reg <= req_weight;
       s2_mode_reg   <= req_mode;
+      s2_fill_reg   <= req_fill;
       if (bypass) begin
         s2_match_reg <= ONE_HOT_ZERO << free_entry;
         s2_index_reg <= free_entry;
@@ -182,6 +187,7 @@ module vd_mshr_cam #(
   assign s2_beats  = s2_beats_reg;
   assign s2_weight = s2_weight_reg;
   assign s2_mode   = s2_mode_reg;
+  assign s2_fill   = s2_fill_reg;
   assign busy      = s2_valid_reg;
 
 endmodule

@@ -12,7 +12,7 @@ module vd_mshr_sva #(
     input logic                 init_done,
     input logic                 oldest_valid,
     input logic [          5:0] oldest_slot,
-    input logic                 rq_ready,
+    input logic                 mq_ready,
     input logic                 ar_valid,
     input logic                 ar_ready,
     input logic [          7:0] ar_entry,
@@ -56,7 +56,18 @@ module vd_mshr_sva #(
     input logic [NUM_READS-1:0] entry_stale,
     input logic [NUM_READS-1:0] entry_outstanding,
     input logic [NUM_READS-1:0] issued_reg,
-    input logic [NUM_READS-1:0] pending_reg
+    input logic [NUM_READS-1:0] pending_reg,
+    input logic [NUM_READS-1:0] fill_reg,
+    input logic                 epoch_clear,
+    input logic                 alloc_fill,
+    input logic                 fb_valid,
+    input logic [          7:0] fb_entry,
+    input logic [          2:0] fb_beat,
+    input logic                 fb_err,
+    input logic                 fb_last,
+    input logic [         55:0] fb_fctx,
+    input logic                 fx_valid,
+    input logic [          7:0] fx_entry
 );
 
   localparam int NODE_COUNT = 2 * NUM_READS;
@@ -80,7 +91,7 @@ module vd_mshr_sva #(
   // HANDSHAKES DRIVEN
   a_no_x :
   assert property (disable iff (!rst_n) !$isunknown(
-      {rq_ready, ar_valid, rb_ready, pb_valid, idle, init_done}
+      {mq_ready, ar_valid, rb_ready, pb_valid, idle, init_done, fb_valid, fx_valid}
   ))
   else report("a_no_x");
 
@@ -115,7 +126,7 @@ module vd_mshr_sva #(
   else report("a_pb_known");
 
   a_no_ready_before_init :
-  assert property (disable iff (!rst_n) !init_done |-> !rq_ready && !rb_ready)
+  assert property (disable iff (!rst_n) !init_done |-> !mq_ready && !rb_ready)
   else report("a_no_ready_before_init");
 
   // RECORDS
@@ -208,6 +219,62 @@ module vd_mshr_sva #(
   a_node_reserve :
   assert property (disable iff (!rst_n) (alloc || append) && !s2_oldest |-> int'(free_node_count) > RESERVE)
   else report("a_node_reserve");
+
+  // FILL TAP
+  // Beats of one fill entry reach the cache in order from beat 0, and a new allocation starts
+  // the count again.
+  logic [2:0] fill_next_beat[NUM_READS];
+
+  always @(posedge clk) begin
+    for (int index = 0; index < NUM_READS; index++) begin
+      if (!rst_n || (alloc && int'(target) == index)) fill_next_beat[index] <= 3'd0;
+      else if (fb_valid && int'(fb_entry) == index) fill_next_beat[index] <= fb_beat + 3'd1;
+    end
+  end
+
+  a_fb_taken :
+  assert property (disable iff (!rst_n) fb_valid |-> rb_valid && rb_ready && !abort)
+  else report("a_fb_taken");
+
+  a_fb_live :
+  assert property (disable iff (!rst_n) fb_valid |-> entry_live[rb_index] && fill_reg[rb_index])
+  else report("a_fb_live");
+
+  a_fb_entry :
+  assert property (disable iff (!rst_n) fb_valid |-> int'(fb_entry) == int'(rb_index))
+  else report("a_fb_entry");
+
+  a_fb_order :
+  assert property (disable iff (!rst_n) fb_valid |-> fb_beat == fill_next_beat[rb_index])
+  else report("a_fb_order");
+
+  a_fb_known :
+  assert property (disable iff (!rst_n) fb_valid |-> !$isunknown(
+      {fb_entry, fb_beat, fb_err, fb_last, fb_fctx}
+  ))
+  else report("a_fb_known");
+
+  a_fx_expire :
+  assert property (disable iff (!rst_n) fx_valid |-> expire_valid && int'(fx_entry) == int'(expire_entry)
+                   && fill_reg[expire_entry])
+  else report("a_fx_expire");
+
+  a_fill_on_alloc :
+  assert property (disable iff (!rst_n) alloc_fill |-> alloc && !epoch_clear)
+  else report("a_fill_on_alloc");
+
+  a_epoch_clears :
+  assert property (disable iff (!rst_n) epoch_clear |=> fill_reg == '0)
+  else report("a_epoch_clears");
+
+  // Only an allocation with a fill sets a flag, one entry at a time.
+  a_fill_set_by_alloc :
+  assert property (disable iff (!rst_n) $countones(
+      fill_reg & ~$past(fill_reg)
+  ) <= ($past(
+      alloc_fill
+  ) ? 1 : 0))
+  else report("a_fill_set_by_alloc");
 
   // IDLE
   a_idle_empty :
@@ -388,7 +455,7 @@ bind vd_mshr vd_mshr_sva #(
     .init_done        (init_done),
     .oldest_valid     (oldest_valid),
     .oldest_slot      (oldest_slot),
-    .rq_ready         (rq_ready),
+    .mq_ready         (mq_ready),
     .ar_valid         (ar_valid),
     .ar_ready         (ar_ready),
     .ar_entry         (ar_entry),
@@ -432,7 +499,18 @@ bind vd_mshr vd_mshr_sva #(
     .entry_stale      (entry_stale),
     .entry_outstanding(entry_outstanding),
     .issued_reg       (issued_reg),
-    .pending_reg      (pending_reg)
+    .pending_reg      (pending_reg),
+    .fill_reg         (fill_reg),
+    .epoch_clear      (epoch_clear),
+    .alloc_fill       (alloc_fill),
+    .fb_valid         (fb_valid),
+    .fb_entry         (fb_entry),
+    .fb_beat          (fb_beat),
+    .fb_err           (fb_err),
+    .fb_last          (fb_last),
+    .fb_fctx          (fb_fctx),
+    .fx_valid         (fx_valid),
+    .fx_entry         (fx_entry)
 );
 
 bind vd_mshr_cam vd_mshr_cam_sva #(

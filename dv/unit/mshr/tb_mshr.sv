@@ -36,17 +36,20 @@ module tb_mshr #(
   reg  [ 31:0] cfg_wdog_cycles;
   reg          oldest_valid;
   reg  [  5:0] oldest_slot;
-  reg          rq_valid;
-  wire         rq_ready;
-  reg  [  5:0] rq_slot;
-  reg  [  2:0] rq_gen;
-  reg          rq_bank;
-  reg  [  5:0] rq_table;
-  reg  [ 31:0] rq_row;
-  reg  [ 63:0] rq_addr;
-  reg  [  3:0] rq_beats;
-  reg  [  7:0] rq_weight;
-  reg  [  1:0] rq_mode;
+  reg          mq_valid;
+  wire         mq_ready;
+  reg  [  5:0] mq_slot;
+  reg  [  2:0] mq_gen;
+  reg          mq_bank;
+  reg  [  5:0] mq_table;
+  reg  [ 31:0] mq_row;
+  reg  [ 63:0] mq_addr;
+  reg  [  3:0] mq_beats;
+  reg  [  7:0] mq_weight;
+  reg  [  1:0] mq_mode;
+  reg          mq_fill;
+  reg  [ 55:0] mq_fctx;
+  reg          mq_epoch;
   wire         ar_valid;
   wire         ar_ready;
   wire [  7:0] ar_entry;
@@ -60,6 +63,17 @@ module tb_mshr #(
   wire         rb_err;
   wire         rb_last;
   wire         row_hold;
+  wire         rb_load;
+  wire [  7:0] rb_load_entry;
+  wire         fb_valid;
+  wire [  7:0] fb_entry;
+  wire [  2:0] fb_beat;
+  wire [511:0] fb_data;
+  wire         fb_err;
+  wire         fb_last;
+  wire [ 55:0] fb_fctx;
+  wire         fx_valid;
+  wire [  7:0] fx_entry;
   wire         pb_valid;
   reg          pb_ready;
   wire [  5:0] pb_slot;
@@ -99,17 +113,20 @@ module tb_mshr #(
       .cfg_wdog_cycles(cfg_wdog_cycles),
       .oldest_valid   (oldest_valid),
       .oldest_slot    (oldest_slot),
-      .rq_valid       (rq_valid),
-      .rq_ready       (rq_ready),
-      .rq_slot        (rq_slot),
-      .rq_gen         (rq_gen),
-      .rq_bank        (rq_bank),
-      .rq_table       (rq_table),
-      .rq_row         (rq_row),
-      .rq_addr        (rq_addr),
-      .rq_beats       (rq_beats),
-      .rq_weight      (rq_weight),
-      .rq_mode        (rq_mode),
+      .mq_valid       (mq_valid),
+      .mq_ready       (mq_ready),
+      .mq_slot        (mq_slot),
+      .mq_gen         (mq_gen),
+      .mq_bank        (mq_bank),
+      .mq_table       (mq_table),
+      .mq_row         (mq_row),
+      .mq_addr        (mq_addr),
+      .mq_beats       (mq_beats),
+      .mq_weight      (mq_weight),
+      .mq_mode        (mq_mode),
+      .mq_fill        (mq_fill),
+      .mq_fctx        (mq_fctx),
+      .mq_epoch       (mq_epoch),
       .ar_valid       (ar_valid),
       .ar_ready       (ar_ready),
       .ar_entry       (ar_entry),
@@ -123,6 +140,8 @@ module tb_mshr #(
       .rb_err         (rb_err),
       .rb_last        (rb_last),
       .row_hold       (row_hold),
+      .rb_load        (rb_load),
+      .rb_load_entry  (rb_load_entry),
       .pb_valid       (pb_valid),
       .pb_ready       (pb_ready),
       .pb_slot        (pb_slot),
@@ -133,6 +152,15 @@ module tb_mshr #(
       .pb_mode        (pb_mode),
       .pb_cause       (pb_cause),
       .pb_last        (pb_last),
+      .fb_valid       (fb_valid),
+      .fb_entry       (fb_entry),
+      .fb_beat        (fb_beat),
+      .fb_data        (fb_data),
+      .fb_err         (fb_err),
+      .fb_last        (fb_last),
+      .fb_fctx        (fb_fctx),
+      .fx_valid       (fx_valid),
+      .fx_entry       (fx_entry),
       .evt_merge      (evt_merge),
       .evt_expire     (evt_expire)
   );
@@ -154,6 +182,8 @@ module tb_mshr #(
       .rb_data          (rb_data),
       .rb_err           (rb_err),
       .rb_last          (rb_last),
+      .rb_load          (rb_load),
+      .rb_load_entry    (rb_load_entry),
       .row_hold         (row_hold),
       .evt_row_ar       (evt_row_ar),
       .evt_row_beat     (evt_row_beat),
@@ -173,6 +203,8 @@ module tb_mshr #(
   );
 
   // MODEL OBJECTS
+  typedef class request_c;
+
   class row_c;
     int        index;
     bit        bank;
@@ -183,25 +215,26 @@ module tb_mshr #(
   endclass
 
   class read_c;
-    int           serial;
-    row_c         row;
-    int           id;
-    longint       ar_cycle;
-    longint       ar_counted;
-    longint       latency;
-    int           bus_beats;
-    int           rb_beats;
-    bit           err             [8];
-    bit     [1:0] resp            [8];
-    bit           bad;
-    int           first_err;
-    bit           bus_done;
-    longint       last_bus_cycle;
-    longint       first_rb_cycle;
-    longint       last_rb_cycle;
-    longint       last_rb_counted;
-    bit           rb_done;
-    int           served;
+    int             serial;
+    row_c           row;
+    int             id;
+    longint         ar_cycle;
+    longint         ar_counted;
+    longint         latency;
+    int             bus_beats;
+    int             rb_beats;
+    bit             err                                                [8];
+    bit       [1:0] resp                                               [8];
+    bit             bad;
+    int             first_err;
+    bit             bus_done;
+    longint         last_bus_cycle;
+    longint         first_rb_cycle;
+    longint         last_rb_cycle;
+    longint         last_rb_counted;
+    bit             rb_done;
+    int             served;
+    request_c       owner;  // request whose allocation issued the read
   endclass
 
   class burst_c;
@@ -221,18 +254,23 @@ module tb_mshr #(
   endclass
 
   class request_c;
-    int           id;
-    bag_c         bag;
-    bit     [5:0] slot;
-    bit     [2:0] gen;
-    row_c         row;
-    bit     [7:0] weight;
-    bit     [1:0] mode;
-    longint       accept_cycle;
-    int           state;
-    int           next_beat;
-    int           serial;
-    int           outcome;
+    int            id;
+    bag_c          bag;
+    bit     [ 5:0] slot;
+    bit     [ 2:0] gen;
+    row_c          row;
+    bit     [ 7:0] weight;
+    bit     [ 1:0] mode;
+    longint        accept_cycle;
+    int            state;
+    int            next_beat;
+    int            serial;
+    int            outcome;
+    bit            fill;
+    bit     [55:0] fctx;
+    bit            epoch;
+    int            epoch_count;  // epoch changes taken by the tracker up to this request
+    read_c         owned_read;
   endclass
 
   // MODEL STATE
@@ -260,6 +298,16 @@ module tb_mshr #(
   int             next_bag;
   bit       [2:0] gen;
 
+  // FILL MODEL
+  request_c       entry_owner           [NUM_READS];
+  bit             entry_fill            [NUM_READS];
+  bit             entry_expired         [NUM_READS];
+  bit             entry_cleared         [NUM_READS];
+  int             entry_fb_next         [NUM_READS];
+  bit             send_epoch;
+  bit             tracker_epoch;
+  int             epoch_count;
+
   // KNOBS
   int             ar_ready_pct;
   int             r_gap_pct;
@@ -271,7 +319,7 @@ module tb_mshr #(
   int             err_read_pct;
   bit             freeze;
   int             pb_ready_pct;
-  int             rq_pct;
+  int             mq_pct;
   int             hot_pct;
   int             split_pct;
   int             beats_max;
@@ -281,6 +329,8 @@ module tb_mshr #(
   bit             oldest_override;
   bit       [5:0] oldest_override_slot;
   bit             oldest_override_valid;
+  int             fill_pct;
+  int             epoch_pct;
 
   // COUNTERS
   int             merges;
@@ -299,6 +349,11 @@ module tb_mshr #(
   int             max_fanout_seen;
   int             bound_checks;
   longint         last_bus_beat_cycle;
+  int             fill_allocs;
+  int             fill_records;
+  int             fill_rows;
+  int             fill_expiries;
+  int             epoch_changes;
 
   // race coverage
   int             cov_first_beat_race;
@@ -311,11 +366,14 @@ module tb_mshr #(
   int             cov_split;
   int             cov_stale_drop;
   int             cov_abort_stalled;
+  int             cov_fill_cleared;
+  int             cov_merge_fill;
+  int             cov_fill_split;
 
   // memory driver state
   bit             r_presenting;
   int             r_id;
-  bit             rq_taken;
+  bit             mq_taken;
 
   // CLOCK AND WATCHDOG
   initial begin
@@ -420,6 +478,7 @@ module tb_mshr #(
     else bag.oldest_since = HOLD;
     mode            = 2'($urandom_range(3, 0));
     slot_busy[slot] = 1;
+    if ($urandom_range(99, 0) < epoch_pct) send_epoch = !send_epoch;
     bags.push_back(bag);
     foreach (item_rows[i]) begin
       request                                = new();
@@ -434,6 +493,9 @@ module tb_mshr #(
       request.serial                         = 0;
       request.next_beat                      = 0;
       request.outcome                        = 0;
+      request.fill                           = $urandom_range(99, 0) < fill_pct;
+      request.fctx                           = {32'(request.id), 24'($urandom)};
+      request.epoch                          = send_epoch;
       tokens[token_of(gen, 6'(slot), 8'(i))] = request;
       send_q.push_back(request);
     end
@@ -516,6 +578,13 @@ module tb_mshr #(
       else if ($urandom_range(99, 0) < late_pct)
         rd.latency = longint'($urandom_range(late_max, late_min));
       else rd.latency = longint'($urandom_range(lat_max, lat_min));
+      rd.owner = entry_owner[id];
+      if (rd.owner == null || rd.owner.row != row) begin
+        fail($sformatf("read %0d on entry %0d has no allocating request of its row", rd.serial, id
+             ));
+      end else begin
+        rd.owner.owned_read = rd;
+      end
       reads[rd.serial] = rd;
       reads_of_row[row.index].push_back(rd);
       rb_side[id].push_back(rd);
@@ -681,6 +750,13 @@ module tb_mshr #(
         fail($sformatf(
              "request %0d merged into read %0d after its first beat", request.id, rd.serial));
       if (request.serial == 0) begin
+        // the tracker's allocation seen by the fill model must agree with the outcomes
+        if (rd.owner == null || rd.owner.accept_cycle > request.accept_cycle)
+          fail($sformatf(
+               "request %0d served by read %0d before its allocating request", request.id, rd.serial
+               ));
+        if (request.owned_read != null && request.owned_read != rd)
+          fail($sformatf("allocating request %0d served by another read", request.id));
         request.serial = rd.serial;
         rd.served++;
         if (rd.served > max_fanout_seen) max_fanout_seen = rd.served;
@@ -744,6 +820,108 @@ module tb_mshr #(
     end
   endtask
 
+  // FILL TAP
+  // Expected record: a beat the walker takes for an entry whose allocating request asked for a
+  // fill in the current epoch, neither stale nor expired, outside the abort cycle.
+  task automatic check_fill();
+    int            id;
+    int            beat;
+    read_c         rd;
+    bit            expected;
+    bit    [511:0] data;
+    id = int'(rb_entry);
+    expected = 0;
+    if (rb_valid && rb_ready && id < NUM_READS && rb_side[id].size() != 0) begin
+      expected = entry_fill[id] && !entry_expired[id] && !abort;
+      if (entry_cleared[id]) cov_fill_cleared++;
+    end
+    checks++;
+    if (fb_valid !== expected) begin
+      fail($sformatf("fill record %b for entry %0d, expected %b", fb_valid, id, expected));
+      return;
+    end
+    if (!fb_valid) return;
+    rd   = rb_side[id][0];
+    beat = rd.rb_beats;
+    data = beat_data(rd.serial, beat, rd.row.addr);
+    if (rd.err[beat]) data = ~data;
+    fill_records++;
+    if (fb_entry != rb_entry || int'(fb_beat) != beat || fb_data != data ||
+        fb_err != rd.err[beat] || fb_last != (beat == rd.row.beats - 1))
+      fail($sformatf("fill record of read %0d beat %0d differs from the beat", rd.serial, beat));
+    if (entry_fb_next[id] != beat)
+      fail($sformatf("fill record of beat %0d, expected beat %0d", beat, entry_fb_next[id]));
+    if (fb_fctx != entry_owner[id].fctx)
+      fail($sformatf(
+           "fill record of entry %0d carries context %h, expected %h of request %0d",
+           id,
+           fb_fctx,
+           entry_owner[id].fctx,
+           entry_owner[id].id
+           ));
+    if (rd.owner != entry_owner[id]) fail("fill record for a read of another allocation");
+    entry_fb_next[id] = beat + 1;
+    if (fb_last) begin
+      fill_rows++;
+      if (rd.row.addr[11:0] + 64 * rd.row.beats > 4096) cov_fill_split++;
+    end
+  endtask
+
+  task automatic check_expiry();
+    int id;
+    if (fx_valid) begin
+      id = int'(fx_entry);
+      checks++;
+      if (!evt_expire) fail("fill expiry without an expiry");
+      if (id >= NUM_READS || !entry_fill[id] || entry_expired[id])
+        fail($sformatf("fill expiry for entry %0d that does not fill", id));
+      else entry_expired[id] = 1;
+      fill_expiries++;
+    end else if (evt_expire) begin
+      id = int'(u_mshr.expire_entry);
+      if (entry_fill[id] && !entry_expired[id])
+        fail($sformatf("entry %0d expired with its fill flag set and no fill expiry", id));
+    end
+  endtask
+
+  // Requests are taken before this runs, so an epoch change in this cycle is already counted.
+  task automatic observe_alloc();
+    int       id;
+    int       key;
+    request_c request;
+    if (!(u_mshr.alloc || u_mshr.append)) return;
+    key = token_of(u_mshr.s2_gen, u_mshr.s2_slot, u_mshr.s2_weight);
+    if (!tokens.exists(key)) begin
+      fail("tracker allocated or merged a request the model does not know");
+      return;
+    end
+    request = tokens[key];
+    if (u_mshr.append) begin
+      if (request.fill) cov_merge_fill++;
+      return;
+    end
+    id                = int'(u_mshr.target);
+    entry_owner[id]   = request;
+    entry_fill[id]    = request.fill && request.epoch_count == epoch_count;
+    entry_expired[id] = 0;
+    entry_cleared[id] = 0;
+    entry_fb_next[id] = 0;
+    if (entry_fill[id]) fill_allocs++;
+  endtask
+
+  function automatic void take_epoch(request_c request);
+    if (request.epoch != tracker_epoch) begin
+      tracker_epoch = request.epoch;
+      epoch_count++;
+      epoch_changes++;
+      for (int id = 0; id < NUM_READS; id++) begin
+        if (entry_fill[id]) entry_cleared[id] = 1;
+        entry_fill[id] = 0;
+      end
+    end
+    request.epoch_count = epoch_count;
+  endfunction
+
   // ABORT
   task automatic take_abort();
     foreach (tokens[key]) begin
@@ -755,6 +933,7 @@ module tb_mshr #(
     bags.delete();
     live_requests = 0;
     for (int slot = 0; slot < NUM_SLOTS; slot++) slot_busy[slot] = 0;
+    for (int id = 0; id < NUM_READS; id++) entry_fill[id] = 0;
     gen++;
     aborts++;
     leaks             = 0;
@@ -785,15 +964,19 @@ module tb_mshr #(
       if (pb_valid && pb_ready) take_pb();
       if (m_axi_row_arvalid && m_axi_row_arready) take_ar();
       if (m_axi_row_rvalid && m_axi_row_rready) take_r();
+      check_fill();
+      check_expiry();
       if (rb_valid && rb_ready) take_rb();
-      if (rq_valid && rq_ready) begin
+      if (mq_valid && mq_ready) begin
+        take_epoch(send_q[0]);
         send_q[0].state        = REQ_ACCEPTED;
         send_q[0].accept_cycle = cycle;
         void'(send_q.pop_front());
         accepted++;
         live_requests++;
-        rq_taken = 1;
+        mq_taken = 1;
       end
+      observe_alloc();
       if (evt_merge) merges++;
       if (evt_expire) expiries++;
       if (evt_row_ar !== (m_axi_row_arvalid && m_axi_row_arready)) fail("evt_row_ar wrong");
@@ -828,32 +1011,38 @@ module tb_mshr #(
     if (!rst_n) begin
       m_axi_row_arready = 0;
       m_axi_row_rvalid  = 0;
-      rq_valid          = 0;
+      mq_valid          = 0;
+      mq_fill           = 0;
+      mq_fctx           = 0;
+      mq_epoch          = 0;
       pb_ready          = 0;
       r_presenting      = 0;
-      rq_taken          = 0;
+      mq_taken          = 0;
     end else begin
       m_axi_row_arready = $urandom_range(99, 0) < ar_ready_pct;
       drive_r();
       pb_ready = $urandom_range(99, 0) < pb_ready_pct;
 
-      if (!rq_valid || rq_taken) begin
-        rq_valid = 0;
-        if (send_q.size() != 0 && $urandom_range(99, 0) < rq_pct) begin
-          rq_valid  = 1;
-          rq_slot   = send_q[0].slot;
-          rq_gen    = send_q[0].gen;
-          rq_bank   = send_q[0].row.bank;
-          rq_table  = send_q[0].row.table_id;
-          rq_row    = send_q[0].row.row;
-          rq_addr   = send_q[0].row.addr;
-          rq_beats  = 4'(send_q[0].row.beats);
-          rq_weight = send_q[0].weight;
-          rq_mode   = send_q[0].mode;
+      if (!mq_valid || mq_taken) begin
+        mq_valid = 0;
+        if (send_q.size() != 0 && $urandom_range(99, 0) < mq_pct) begin
+          mq_valid  = 1;
+          mq_slot   = send_q[0].slot;
+          mq_gen    = send_q[0].gen;
+          mq_bank   = send_q[0].row.bank;
+          mq_table  = send_q[0].row.table_id;
+          mq_row    = send_q[0].row.row;
+          mq_addr   = send_q[0].row.addr;
+          mq_beats  = 4'(send_q[0].row.beats);
+          mq_weight = send_q[0].weight;
+          mq_mode   = send_q[0].mode;
+          mq_fill   = send_q[0].fill;
+          mq_fctx   = send_q[0].fctx;
+          mq_epoch  = send_q[0].epoch;
         end
       end
-      if (send_q.size() == 0) rq_valid = 0;
-      rq_taken = 0;
+      if (send_q.size() == 0) mq_valid = 0;
+      mq_taken = 0;
 
       // bags retire in order once every item has its outcome
       while (bags.size() != 0 && bags[0].done == bags[0].size) begin
@@ -883,7 +1072,7 @@ module tb_mshr #(
     err_read_pct    = 0;
     freeze          = 0;
     pb_ready_pct    = 85;
-    rq_pct          = 80;
+    mq_pct          = 80;
     hot_pct         = 30;
     split_pct       = 20;
     beats_max       = 4;
@@ -891,6 +1080,8 @@ module tb_mshr #(
     bound_check     = 0;
     strict_abort    = 0;
     oldest_override = 0;
+    fill_pct        = 50;
+    epoch_pct       = 3;
   endtask
 
   // Sequences act between the monitor at the rising edge and the drivers at the falling edge.
@@ -1071,7 +1262,7 @@ module tb_mshr #(
     int    slot;
     set_defaults();
     pb_ready_pct = 100;
-    rq_pct       = 100;
+    mq_pct       = 100;
     r_gap_pct    = 0;
     ar_ready_pct = 100;
     for (int offset = -3; offset <= 5; offset++) begin
@@ -1117,7 +1308,7 @@ module tb_mshr #(
     int    target;
     set_defaults();
     pb_ready_pct    = 100;
-    rq_pct          = 100;
+    mq_pct          = 100;
     cfg_wdog_cycles = 64;
     for (int round = 0; round < 4; round++) begin
       row = new_row(1, 0);
@@ -1173,7 +1364,7 @@ module tb_mshr #(
     row_c  one [$];
     read_c rd;
     set_defaults();
-    rq_pct = 100;
+    mq_pct = 100;
     for (int offset = 0; offset < 5; offset++) begin
       row = new_row(2, 0);
       hold_rows[row.index] = 1;
@@ -1220,7 +1411,7 @@ module tb_mshr #(
     int   reads_start;
     set_defaults();
     ar_ready_pct = 100;
-    rq_pct       = 100;
+    mq_pct       = 100;
     reads_start  = row_reads;
     one.delete();
     one.push_back(new_row(1, 0));
@@ -1263,7 +1454,7 @@ module tb_mshr #(
     int limit;
     set_defaults();
     ar_ready_pct         = 100;
-    rq_pct               = 100;
+    mq_pct               = 100;
     row                  = new_row(1, 0);
     hold_rows[row.index] = 1;
     one.push_back(row);
@@ -1297,7 +1488,7 @@ module tb_mshr #(
     read_c rd;
     set_defaults();
     ar_ready_pct = 100;
-    rq_pct       = 100;
+    mq_pct       = 100;
     strict_abort = 1;
     for (int i = 0; i < NUM_READS; i++) begin
       rows_list.push_back(new_row($urandom_range(4, 1), i % 3 == 0));
@@ -1316,6 +1507,47 @@ module tb_mshr #(
     foreach (rows_list[i]) release_row(rows_list[i], cycle + 20 + 37 * i);
     settle_abort("abort full");
     strict_abort = 0;
+  endtask
+
+  // An epoch change while a fill read waits for its data, then one in the middle of a row.
+  task automatic directed_fill_epoch();
+    row_c held;
+    row_c other;
+    row_c one[$];
+    read_c rd;
+    set_defaults();
+    fill_pct              = 100;
+    epoch_pct             = 0;
+    pb_ready_pct          = 100;
+    held                  = new_row(4, 0);
+    hold_rows[held.index] = 1;
+    one.push_back(held);
+    void'(add_bag(free_slot(), one));
+    wait_read(held, 1, rd);
+    send_epoch = !send_epoch;
+    other      = new_row(2, 0);
+    one.delete();
+    one.push_back(other);
+    void'(add_bag(free_slot(), one));
+    wait_accepted(1000);
+    wait_cycles(20);
+    release_row(held, cycle + 5);
+    drain("fill epoch");
+
+    r_gap_pct             = 80;
+    held                  = new_row(8, 0);
+    hold_rows[held.index] = 1;
+    one.delete();
+    one.push_back(held);
+    void'(add_bag(free_slot(), one));
+    wait_read(held, 1, rd);
+    release_row(held, cycle + 2);
+    while (rd.rb_beats < 3) step();
+    send_epoch = !send_epoch;
+    one.delete();
+    one.push_back(new_row(1, 0));
+    void'(add_bag(free_slot(), one));
+    drain("fill epoch mid-row");
   endtask
 
   // RANDOM PHASES
@@ -1385,6 +1617,9 @@ module tb_mshr #(
     next_request    = 0;
     next_bag        = 0;
     gen             = 0;
+    send_epoch      = 0;
+    tracker_epoch   = 0;
+    epoch_count     = 0;
     abort_cycle     = -1;
     abort_request   = 0;
     cfg_wdog_cycles = 32'd100000;
@@ -1399,7 +1634,7 @@ module tb_mshr #(
     init_cycles = 0;
     while (!init_done) begin
       checks++;
-      if (rq_ready || rb_ready) fail("ready before the sweep ended");
+      if (mq_ready || rb_ready) fail("ready before the sweep ended");
       @(negedge clk);
       init_cycles++;
     end
@@ -1424,6 +1659,8 @@ module tb_mshr #(
       directed_abort_merge();
       $display("%0d: abort_stalled", cycle);
       directed_abort_stalled();
+      $display("%0d: fill_epoch", cycle);
+      directed_fill_epoch();
       $display("%0d: abort_full", cycle);
       directed_abort_full();
       // every node came back with the abort
@@ -1442,7 +1679,13 @@ module tb_mshr #(
              cov_first_beat_race, cov_expiry_merge, cov_abort_merge, cov_expiry_race);
     $display("coverage: cap %0d, entry reserve %0d, node reserve %0d, split %0d, stale drop %0d",
              cov_fanout_close, cov_entry_reserve, cov_node_reserve, cov_split, cov_stale_drop);
+    $display("fill: allocations %0d, records %0d, rows %0d, expiries %0d, epoch changes %0d",
+             fill_allocs, fill_records, fill_rows, fill_expiries, epoch_changes);
+    $display("coverage: fill beats after a clear %0d, merges of fill requests %0d, split fills %0d",
+             cov_fill_cleared, cov_merge_fill, cov_fill_split);
     if (merges == 0) fail("no merge seen");
+    if (fill_rows == 0 || cov_merge_fill == 0 || epoch_changes == 0 || cov_fill_cleared == 0)
+      fail("fill tap scenarios missing");
     if (test == "all" || test == "directed") begin
       if (cov_first_beat_race == 0) fail("no merge in the cycle of a first beat");
       if (cov_expiry_merge == 0) fail("no merge in the cycle of an expiry");
@@ -1452,6 +1695,7 @@ module tb_mshr #(
       if (cov_fanout_close == 0) fail("fan-out cap never reached");
       if (cov_entry_reserve == 0 || cov_node_reserve == 0) fail("credit reserve never used");
       if (outcomes[OUT_ERR] == 0 || outcomes[OUT_TIMEOUT] == 0) fail("flagged outcomes missing");
+      if (fill_expiries == 0) fail("no fill entry expired");
     end
     if (test == "all" || test == "random") begin
       if (bound_checks == 0) fail("oldest-bag bound never checked");
