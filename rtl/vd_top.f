@@ -20,6 +20,7 @@ rtl/vd_mshr_walk.v
 rtl/vd_mshr_expire.v
 rtl/vd_mshr.v
 rtl/vd_axi_rd.v
+rtl/vd_beat_arb.v
 rtl/vd_pool.v
 rtl/vd_requant.v
 rtl/vd_writer.v

@@ -186,6 +186,38 @@ module vd_top #(
   wire [       `VD_MODE_W-1:0] rq_mode;
   wire [        `VD_SET_W-1:0] rq_set;
 
+  // CACHE TO MISS TRACKER
+  wire                         mq_valid;
+  wire                         mq_ready;
+  wire [       `VD_SLOT_W-1:0] mq_slot;
+  wire [        `VD_GEN_W-1:0] mq_gen;
+  wire                         mq_bank;
+  wire [        `VD_TBL_W-1:0] mq_table;
+  wire [        `VD_ROW_W-1:0] mq_row;
+  wire [       `VD_ADDR_W-1:0] mq_addr;
+  wire [      `VD_BEATS_W-1:0] mq_beats;
+  wire [        `VD_WGT_W-1:0] mq_weight;
+  wire [       `VD_MODE_W-1:0] mq_mode;
+  wire                         mq_fill;
+  wire [       `VD_FCTX_W-1:0] mq_fctx;
+  wire                         mq_epoch;
+
+  // MISS TRACKER TO CACHE, FILL BEATS AND EXPIRIES
+  wire                         fb_valid;
+  wire [      `VD_ENTRY_W-1:0] fb_entry;
+  wire [       `VD_BEAT_W-1:0] fb_beat;
+  wire [    `VD_ROWDATA_W-1:0] fb_data;
+  wire                         fb_err;
+  wire                         fb_last;
+  wire [       `VD_FCTX_W-1:0] fb_fctx;
+  wire                         fx_valid;
+  wire [      `VD_ENTRY_W-1:0] fx_entry;
+
+  // TABLE SET TO THE CACHE
+  wire                         cj_valid;
+  wire                         cj_bank;
+  wire                         cj_keep;
+
   // HASH TO SEQUENCER, OUTCOMES WITHOUT A READ
   wire                         hc_valid;
   wire [       `VD_SLOT_W-1:0] hc_slot;
@@ -210,6 +242,32 @@ module vd_top #(
   wire [    `VD_ROWDATA_W-1:0] rb_data;
   wire                         rb_err;
   wire                         rb_last;
+  wire                         rb_load;
+  wire [      `VD_ENTRY_W-1:0] rb_load_entry;
+
+  // WALKER BEATS TO THE BEAT ARBITER
+  wire                         wb_valid;
+  wire                         wb_ready;
+  wire [       `VD_SLOT_W-1:0] wb_slot;
+  wire [        `VD_GEN_W-1:0] wb_gen;
+  wire [       `VD_BEAT_W-1:0] wb_beat;
+  wire [    `VD_ROWDATA_W-1:0] wb_data;
+  wire [        `VD_WGT_W-1:0] wb_weight;
+  wire [       `VD_MODE_W-1:0] wb_mode;
+  wire [      `VD_CAUSE_W-1:0] wb_cause;
+  wire                         wb_last;
+
+  // CACHE HIT BEATS TO THE BEAT ARBITER
+  wire                         hb_valid;
+  wire                         hb_ready;
+  wire [       `VD_SLOT_W-1:0] hb_slot;
+  wire [        `VD_GEN_W-1:0] hb_gen;
+  wire [       `VD_BEAT_W-1:0] hb_beat;
+  wire [    `VD_ROWDATA_W-1:0] hb_data;
+  wire [        `VD_WGT_W-1:0] hb_weight;
+  wire [       `VD_MODE_W-1:0] hb_mode;
+  wire [      `VD_CAUSE_W-1:0] hb_cause;
+  wire                         hb_last;
 
   // FAN-OUT BEATS TO POOLING
   wire                         pb_valid;
@@ -297,6 +355,11 @@ module vd_top #(
   wire                         evt_row_hold;
   wire                         evt_merge;
   wire                         evt_expire;
+  wire                         evt_cache_hit;
+  wire                         evt_cache_miss;
+  wire                         evt_cache_fill;
+  wire                         evt_cache_evict;
+  wire                         evt_cache_flush;
 
   // REGISTER FILE
   vd_regs #(
@@ -350,6 +413,13 @@ module vd_top #(
       .evt_row_hold   (evt_row_hold),
       .evt_merge      (evt_merge),
       .evt_expire     (evt_expire),
+      .evt_cache_hit  (evt_cache_hit),
+      .evt_cache_miss (evt_cache_miss),
+      .evt_cache_fill (evt_cache_fill),
+      .evt_cache_evict(evt_cache_evict),
+      .evt_cache_flush(evt_cache_flush),
+      .evt_tile_stall (1'b0),
+      .evt_sample     (1'b0),
       .irq            (irq)
   );
 
@@ -395,6 +465,9 @@ module vd_top #(
       .job_ready        (job_ready),
       .job_bank         (job_bank),
       .job_data         (job_data),
+      .cj_valid         (cj_valid),
+      .cj_bank          (cj_bank),
+      .cj_keep          (cj_keep),
       .bag_done_valid   (bag_done_valid),
       .bag_done_bank    (bag_done_bank),
       .bag_done_status  (bag_done_status),
@@ -553,6 +626,43 @@ module vd_top #(
       .hc_zero     (hc_zero)
   );
 
+  // HOT-ROW CACHE
+  // Without a cache every request goes to the miss tracker as a plain read.
+  assign mq_valid        = rq_valid;
+  assign rq_ready        = mq_ready;
+  assign mq_slot         = rq_slot;
+  assign mq_gen          = rq_gen;
+  assign mq_bank         = rq_bank;
+  assign mq_table        = rq_table;
+  assign mq_row          = rq_row;
+  assign mq_addr         = rq_addr;
+  assign mq_beats        = rq_beats;
+  assign mq_weight       = rq_weight;
+  assign mq_mode         = rq_mode;
+  assign mq_fill         = 1'b0;
+  assign mq_fctx         = {`VD_FCTX_W{1'b0}};
+  assign mq_epoch        = 1'b0;
+  assign hb_valid        = 1'b0;
+  assign hb_slot         = {`VD_SLOT_W{1'b0}};
+  assign hb_gen          = {`VD_GEN_W{1'b0}};
+  assign hb_beat         = {`VD_BEAT_W{1'b0}};
+  assign hb_data         = {`VD_ROWDATA_W{1'b0}};
+  assign hb_weight       = {`VD_WGT_W{1'b0}};
+  assign hb_mode         = {`VD_MODE_W{1'b0}};
+  assign hb_cause        = {`VD_CAUSE_W{1'b0}};
+  assign hb_last         = 1'b0;
+  assign evt_cache_hit   = 1'b0;
+  assign evt_cache_miss  = 1'b0;
+  assign evt_cache_fill  = 1'b0;
+  assign evt_cache_evict = 1'b0;
+  assign evt_cache_flush = 1'b0;
+
+  // The miss tracker's fill tap and the table-set signal have no consumer without a cache.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_cache = &{1'b0, fb_valid, fb_entry, fb_beat, fb_data, fb_err, fb_last, fb_fctx,
+                        fx_valid, fx_entry, cj_valid, cj_bank, cj_keep, hb_ready, rq_set};
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // MISS TRACKER
   vd_mshr #(
       .NUM_READS(NUM_READS)
@@ -565,17 +675,20 @@ module vd_top #(
       .cfg_wdog_cycles(cfg_wdog_cycles),
       .oldest_valid   (oldest_valid),
       .oldest_slot    (oldest_slot),
-      .rq_valid       (rq_valid),
-      .rq_ready       (rq_ready),
-      .rq_slot        (rq_slot),
-      .rq_gen         (rq_gen),
-      .rq_bank        (rq_bank),
-      .rq_table       (rq_table),
-      .rq_row         (rq_row),
-      .rq_addr        (rq_addr),
-      .rq_beats       (rq_beats),
-      .rq_weight      (rq_weight),
-      .rq_mode        (rq_mode),
+      .mq_valid       (mq_valid),
+      .mq_ready       (mq_ready),
+      .mq_slot        (mq_slot),
+      .mq_gen         (mq_gen),
+      .mq_bank        (mq_bank),
+      .mq_table       (mq_table),
+      .mq_row         (mq_row),
+      .mq_addr        (mq_addr),
+      .mq_beats       (mq_beats),
+      .mq_weight      (mq_weight),
+      .mq_mode        (mq_mode),
+      .mq_fill        (mq_fill),
+      .mq_fctx        (mq_fctx),
+      .mq_epoch       (mq_epoch),
       .ar_valid       (ar_valid),
       .ar_ready       (ar_ready),
       .ar_entry       (ar_entry),
@@ -589,18 +702,66 @@ module vd_top #(
       .rb_err         (rb_err),
       .rb_last        (rb_last),
       .row_hold       (evt_row_hold),
-      .pb_valid       (pb_valid),
-      .pb_ready       (pb_ready),
-      .pb_slot        (pb_slot),
-      .pb_gen         (pb_gen),
-      .pb_beat        (pb_beat),
-      .pb_data        (pb_data),
-      .pb_weight      (pb_weight),
-      .pb_mode        (pb_mode),
-      .pb_cause       (pb_cause),
-      .pb_last        (pb_last),
+      .rb_load        (rb_load),
+      .rb_load_entry  (rb_load_entry),
+      .pb_valid       (wb_valid),
+      .pb_ready       (wb_ready),
+      .pb_slot        (wb_slot),
+      .pb_gen         (wb_gen),
+      .pb_beat        (wb_beat),
+      .pb_data        (wb_data),
+      .pb_weight      (wb_weight),
+      .pb_mode        (wb_mode),
+      .pb_cause       (wb_cause),
+      .pb_last        (wb_last),
+      .fb_valid       (fb_valid),
+      .fb_entry       (fb_entry),
+      .fb_beat        (fb_beat),
+      .fb_data        (fb_data),
+      .fb_err         (fb_err),
+      .fb_last        (fb_last),
+      .fb_fctx        (fb_fctx),
+      .fx_valid       (fx_valid),
+      .fx_entry       (fx_entry),
       .evt_merge      (evt_merge),
       .evt_expire     (evt_expire)
+  );
+
+  // BEAT ARBITER
+  vd_beat_arb u_beat_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .abort    (abort),
+      .wb_valid (wb_valid),
+      .wb_ready (wb_ready),
+      .wb_slot  (wb_slot),
+      .wb_gen   (wb_gen),
+      .wb_beat  (wb_beat),
+      .wb_data  (wb_data),
+      .wb_weight(wb_weight),
+      .wb_mode  (wb_mode),
+      .wb_cause (wb_cause),
+      .wb_last  (wb_last),
+      .hb_valid (hb_valid),
+      .hb_ready (hb_ready),
+      .hb_slot  (hb_slot),
+      .hb_gen   (hb_gen),
+      .hb_beat  (hb_beat),
+      .hb_data  (hb_data),
+      .hb_weight(hb_weight),
+      .hb_mode  (hb_mode),
+      .hb_cause (hb_cause),
+      .hb_last  (hb_last),
+      .pb_valid (pb_valid),
+      .pb_ready (pb_ready),
+      .pb_slot  (pb_slot),
+      .pb_gen   (pb_gen),
+      .pb_beat  (pb_beat),
+      .pb_data  (pb_data),
+      .pb_weight(pb_weight),
+      .pb_mode  (pb_mode),
+      .pb_cause (pb_cause),
+      .pb_last  (pb_last)
   );
 
   // ROW READ MASTER
@@ -621,6 +782,8 @@ module vd_top #(
       .rb_data          (rb_data),
       .rb_err           (rb_err),
       .rb_last          (rb_last),
+      .rb_load          (rb_load),
+      .rb_load_entry    (rb_load_entry),
       .row_hold         (evt_row_hold),
       .evt_row_ar       (evt_row_ar),
       .evt_row_beat     (evt_row_beat),
