@@ -65,6 +65,9 @@ Units
        staleness.
    * - ``vd_axi_rd``
      - Row AR issue with 4 KB split, R routing by ID, per-entry beat count.
+   * - ``vd_beat_arb``
+     - Round robin between the walker's beats and the cache's hit beats into
+       the pool, one beat per cycle.
    * - ``vd_pool``
      - Return FIFO, weight multiply, RMW accumulation with forwarding,
        first-write bits, contribution reports, readout.
@@ -115,6 +118,28 @@ Row reads (``rq_*``)
   From the hash unit to the miss tracker: slot, generation, bank, table, row,
   byte address, row beats, weight, mode and the cache set.
 
+Requests after the cache (``mq_*``)
+  From the cache to the miss tracker: every ``rq_*`` field, plus
+  ``mq_fill`` (the entry this request allocates, if any, should fill a
+  line), the cache's opaque fill context ``mq_fctx`` and its epoch bit
+  ``mq_epoch``. The epoch toggles at every cache invalidation. With
+  ``CACHE_KB`` = 0 the hash unit's requests drive this port directly with
+  ``mq_fill`` and ``mq_epoch`` zero.
+
+Fill beats (``fb_*``, push) and fill expiries (``fx_*``, push)
+  From the miss tracker to the cache. ``fb_*`` carries every beat the walker
+  takes for a live entry (neither stale nor expired) whose fill flag is set,
+  in the cycle it is taken, with the entry, beat index, data, error flag,
+  the row's last beat and the entry's fill context. ``fx_*`` names an entry
+  with its fill flag set that expired under the watchdog. Its remaining
+  beats are drained and never sent.
+
+Table set closed (``cj_*``, push)
+  From the command processor to the cache, once per job that runs: the bank
+  and the keep-cache flag (descriptor control bit 3), one cycle before the
+  job record is offered and after the job's last table write. A table write
+  of index 0 starts a bank's new table set.
+
 Outcomes without a read (``hc_*``, push)
   From the hash unit to the sequencer: a zero row (``hc_zero``), an index out
   of range under the error policy (``hc_cause`` RANGE), or a flagged item
@@ -131,9 +156,11 @@ Row AR and R (``ar_*``, ``rb_*``)
   ``row_hold`` marks a cycle with RVALID high and RREADY low, which the
   watchdog prescaler does not count.
 
-Fan-out beats (``pb_*``)
+Fan-out beats (``wb_*``, ``hb_*``, ``pb_*``)
   One record per (beat, node): slot, generation, beat index, data, weight,
-  mode. ``pb_cause`` zero means data. A nonzero cause (ROW_ERR or
+  mode. The walker's records (``wb_*``) and the cache's hit beats
+  (``hb_*``, same fields) meet in ``vd_beat_arb``, which passes one of them
+  a cycle to the pool on ``pb_*``. A hit beat always has cause zero. ``pb_cause`` zero means data. A nonzero cause (ROW_ERR or
   ROW_TIMEOUT) is a flagged contribution without data, sent once per node with
   ``pb_last`` high. ``pb_last`` on a data record marks the row's last beat, so
   the contribution is complete when that record's write lands.
@@ -273,6 +300,25 @@ Miss tracker
   counted cycles and an expiry walk visits one entry per cycle. Beats and
   timeout walks take turns on the walker.
 
+  The allocating request's fill flag is kept in a flop per entry and its
+  fill context in a RAM. Merges leave both alone. The RAM is read when the
+  read master's beat register loads (``rb_load``), so the context sits next
+  to the beat the walker takes and ``fb_*`` needs no extra stage. A beat
+  taken in the cycle of an abort is not sent, because its entry goes stale
+  at that edge. The tracker counts epoch changes in two bits and stamps each
+  request with the count as it is taken. A request with a new epoch clears
+  every fill flag at its handshake, and an allocation sets the flag only if
+  its stamp still matches, so a request queued behind two epoch changes
+  cannot start a fill of an old epoch.
+
+Beat arbiter
+  A stalled offer keeps its source while that source still offers, so the
+  pool sees a stable beat. Otherwise the side that did not transfer last
+  goes first. An abort releases the hold, because both sources may drop
+  their offers then. Neither side waits behind more than one beat of the
+  other, so hit beats can double the walker's share of the oldest-bag
+  bound.
+
 Row read master
   One AR per row, two at a 4 KB crossing, ARREADY passed straight through
   so an entry's age starts at the bus handshake. A per-entry beat counter
@@ -303,6 +349,9 @@ RAMs
      - ``vd_ram_1r1w``
    * - Entry data (address, beats)
      - NUM_READS x 68 bits
+     - ``vd_ram_1r1w``
+   * - Fill contexts
+     - NUM_READS x 56 bits
      - ``vd_ram_1r1w``
    * - Free entry, free node and timeout queues
      - NUM_READS or 2 x NUM_READS indices

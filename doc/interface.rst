@@ -386,6 +386,43 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
      - RO
      - 0
      - cycles with row ``rvalid`` high and ``rready`` low
+   * - 0x060
+     - ``CNT_CACHE_HIT``
+     - RO
+     - 0
+     - cache lookups that hit
+   * - 0x064
+     - ``CNT_CACHE_MISS``
+     - RO
+     - 0
+     - cache lookups that missed (tables with a nonzero mask only)
+   * - 0x068
+     - ``CNT_CACHE_FILL``
+     - RO
+     - 0
+     - cache lines written, counted when the tag is committed after a clean
+       fill
+   * - 0x06C
+     - ``CNT_CACHE_EVICT``
+     - RO
+     - 0
+     - victims chosen that held a valid line
+   * - 0x070
+     - ``CNT_CACHE_FLUSH``
+     - RO
+     - 0
+     - invalidations of the whole cache (keep cache refused, abort)
+   * - 0x074
+     - ``CNT_TILE_STALL``
+     - RO
+     - 0
+     - cycles in which retirement is held because both feature banks of the
+       interaction tile are full
+   * - 0x078
+     - ``CNT_SAMPLES``
+     - RO
+     - 0
+     - interaction samples written
    * - 0x080
      - ``ERR_BAD_LEN``
      - RO
@@ -1042,6 +1079,9 @@ Bounds
   when the pool drains: the walker delivers the beat to at most
   ``MAX_FANOUT`` requests per beat, may first finish one pending timeout walk
   of ``MAX_FANOUT`` records, and the return FIFO and pipeline add the rest.
+  With ``CACHE_KB`` nonzero, hit beats take turns with the walker's records
+  at the pool's input, so the bound becomes ``2 * MAX_FANOUT * (R + 1) + 64``
+  cycles.
 - Abort: idle within 2,000 cycles of the last row response or watchdog
   expiry, with both masters' write and read channels ready.
 - Write port: a bag of R beats reads ``L*R`` row beats and writes ``2R``

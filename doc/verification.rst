@@ -381,7 +381,17 @@ model written from the specification and its own cycle watchdog. The miss
 tracker's bench pairs an AXI row memory that gives every read its own copy of
 the row with a scoreboard that traces each data record to the read that
 served it, and it fails if any of the named races (a merge in the cycle of a
-first beat, of an expiry, of an abort) is never hit. The sequencer's bench
+first beat, of an expiry, of an abort) is never hit. It also drives the
+cache's fill flag, fill context and epoch on every request and checks the
+fill tap beat by beat: a record exactly for each beat the walker takes for a
+live entry whose allocating request asked for a fill in the current epoch,
+in beat order with that request's context, none for merged requests'
+contexts, none after an epoch change, and a fill expiry for each such entry
+that expires. The allocation it follows is read from the tracker's stage 2
+and cross-checked against the reads that serve each request. The beat
+arbiter's bench offers numbered beats from both sides against a stalling
+pool, with aborts that withdraw offers, and checks that each side's beats
+arrive once, in order and unmixed. The sequencer's bench
 drives both contribution ports in random order, including one slot twice in
 a cycle, and aborts with old-generation contributions arriving afterwards.
 The other units (register file and command processor, fetcher and read
