@@ -1,4 +1,4 @@
-// Cross-unit invariants of the main path, bound to vd_top.
+// Cross-unit invariants of the main path and the cache, bound to vd_top.
 module vd_top_sva #(
     parameter int NUM_SLOTS = 64,
     parameter int RET_BOUND = 48
@@ -16,6 +16,21 @@ module vd_top_sva #(
     input logic        rq_ready,
     input logic [ 5:0] rq_slot,
     input logic [ 2:0] rq_gen,
+    input logic        mq_valid,
+    input logic        mq_ready,
+    input logic [ 5:0] mq_slot,
+    input logic [ 2:0] mq_gen,
+    input logic        wb_valid,
+    input logic        wb_ready,
+    input logic [ 5:0] wb_slot,
+    input logic [ 2:0] wb_gen,
+    input logic        wb_last,
+    input logic        hb_valid,
+    input logic        hb_ready,
+    input logic [ 5:0] hb_slot,
+    input logic [ 2:0] hb_gen,
+    input logic [ 7:0] hb_cause,
+    input logic        hb_last,
     input logic        hc_valid,
     input logic [ 5:0] hc_slot,
     input logic [ 2:0] hc_gen,
@@ -44,12 +59,19 @@ module vd_top_sva #(
   bag_t bags_q[$];
   int unsigned reads_issued[64];  // indexed by the 6-bit slot, whatever NUM_SLOTS is
   int unsigned reads_done[64];
+  int unsigned misses_out[64];  // requests the cache passed to the miss tracker
+  int unsigned hits_out[64];  // requests the cache answered, counted at their last hit beat
+  int unsigned walker_done[64];  // outcomes the walker sent for misses
   int unsigned direct_done[64];
   int unsigned cycle;
   int unsigned next_slot;  // slots are allocated in ring order from 0 after reset or abort
 
   wire hdr_fire = fq_valid && fq_ready && fq_hdr;
   wire rq_fire = rq_valid && rq_ready;
+  wire mq_fire = mq_valid && mq_ready && mq_gen == cur_gen;
+  wire hit_done = hb_valid && hb_ready && hb_last && hb_gen == cur_gen;
+  wire walk_done = wb_valid && wb_ready && wb_last && wb_gen == cur_gen;
+  wire rq_now = rq_fire && rq_gen == cur_gen;
   wire rt_fire = rt_valid && rt_ready;
 
   always_ff @(posedge clk) begin
@@ -59,6 +81,9 @@ module vd_top_sva #(
         reads_issued[i] <= 0;
         reads_done[i]   <= 0;
         direct_done[i]  <= 0;
+        misses_out[i]   <= 0;
+        hits_out[i]     <= 0;
+        walker_done[i]  <= 0;
       end
       cycle <= 0;
       next_slot <= 0;
@@ -71,6 +96,24 @@ module vd_top_sva #(
       end
       if (rq_fire && rq_gen == cur_gen) begin
         reads_issued[rq_slot] <= reads_issued[rq_slot] + 1;
+      end
+      // Every request that enters the cache leaves it once, as a miss or as a hit
+      if (mq_fire) begin
+        misses_out[mq_slot] <= misses_out[mq_slot] + 1;
+        assert (misses_out[mq_slot] + hits_out[mq_slot] < reads_issued[mq_slot] +
+                ((rq_now && rq_slot == mq_slot) ? 1 : 0))
+        else $error("vd_top_sva: slot %0d sent more misses than requests entered", mq_slot);
+      end
+      if (hit_done) begin
+        hits_out[hb_slot] <= hits_out[hb_slot] + 1;
+        assert (misses_out[hb_slot] + hits_out[hb_slot] + ((mq_fire && mq_slot == hb_slot) ? 1 : 0)
+                < reads_issued[hb_slot] + ((rq_now && rq_slot == hb_slot) ? 1 : 0))
+        else $error("vd_top_sva: slot %0d got more hits than requests entered", hb_slot);
+      end
+      if (walk_done) begin
+        walker_done[wb_slot] <= walker_done[wb_slot] + 1;
+        assert (walker_done[wb_slot] < misses_out[wb_slot] + ((mq_fire && mq_slot == wb_slot) ? 1 : 0))
+        else $error("vd_top_sva: slot %0d got a walker outcome without a miss", wb_slot);
       end
       if (hc_valid && hc_gen == cur_gen) begin
         direct_done[hc_slot] <= direct_done[hc_slot] + 1;
@@ -111,9 +154,26 @@ module vd_top_sva #(
           );
         assert (reads_done[rt_slot] + direct_done[rt_slot] == 32'(rt_count))
         else $error("vd_top_sva: slot %0d contributions do not add up to its count", rt_slot);
+        // Hit contributions are counted by the pool like the walker's
+        assert (misses_out[rt_slot] + hits_out[rt_slot] == reads_issued[rt_slot] &&
+                walker_done[rt_slot] == misses_out[rt_slot] &&
+                reads_done[rt_slot] == walker_done[rt_slot] + hits_out[rt_slot])
+        else
+          $error(
+              "vd_top_sva: slot %0d retired with %0d requests, %0d misses, %0d hits, %0d walker and %0d pool outcomes",
+              rt_slot,
+              reads_issued[rt_slot],
+              misses_out[rt_slot],
+              hits_out[rt_slot],
+              walker_done[rt_slot],
+              reads_done[rt_slot]
+          );
         reads_issued[rt_slot] <= 0;
         reads_done[rt_slot]   <= 0;
         direct_done[rt_slot]  <= 0;
+        misses_out[rt_slot]   <= 0;
+        hits_out[rt_slot]     <= 0;
+        walker_done[rt_slot]  <= 0;
       end
     end
   end
@@ -147,6 +207,10 @@ module vd_top_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) 32'(complete_age) <= RET_BOUND)
   else $error("vd_top_sva: oldest bag complete but not retired within %0d cycles", RET_BOUND);
 
+  a_hit_data :
+  assert property (@(posedge clk) disable iff (!rst_n) hb_valid |-> hb_cause == 8'd0)
+  else $error("vd_top_sva: hit beat with a cause");
+
   a_rt_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rt_valid));
 
@@ -175,6 +239,21 @@ bind vd_top vd_top_sva #(
     .rq_ready    (rq_ready),
     .rq_slot     (rq_slot),
     .rq_gen      (rq_gen),
+    .mq_valid    (mq_valid),
+    .mq_ready    (mq_ready),
+    .mq_slot     (mq_slot),
+    .mq_gen      (mq_gen),
+    .wb_valid    (wb_valid),
+    .wb_ready    (wb_ready),
+    .wb_slot     (wb_slot),
+    .wb_gen      (wb_gen),
+    .wb_last     (wb_last),
+    .hb_valid    (hb_valid),
+    .hb_ready    (hb_ready),
+    .hb_slot     (hb_slot),
+    .hb_gen      (hb_gen),
+    .hb_cause    (hb_cause),
+    .hb_last     (hb_last),
     .hc_valid    (hc_valid),
     .hc_slot     (hc_slot),
     .hc_gen      (hc_gen),
