@@ -87,6 +87,7 @@ class vd_env;
     knobs.empty_pct = arg("EMPTY", knobs.empty_pct);
     knobs.long_pct = arg("LONG", knobs.long_pct);
     knobs.hot_count = arg("HOT_COUNT", knobs.hot_count);
+    knobs.cache_mask_pct = arg("CACHE_MASK", knobs.cache_mask_pct);
     knobs.rows_mask = arg("ROWS_MASK", knobs.rows_mask);
     knobs.fixed_rows = arg("FIXED_ROWS", int'(knobs.fixed_rows));
     row.interleave_pct = arg("ROW_INTERLEAVE", row.interleave_pct);
@@ -349,6 +350,7 @@ class vd_env;
 
   task check_counters();
     bit [31:0] value;
+    bit [31:0] hits;
     expect_reg(REG_CNT_ROW_AR, row.ar_count, '1, "CNT_ROW_AR");
     expect_reg(REG_CNT_ROW_BEATS, row.beat_count, '1, "CNT_ROW_BEATS");
     expect_reg(REG_CNT_ROW_HOLD, row.hold_count, '1, "CNT_ROW_HOLD");
@@ -387,13 +389,18 @@ class vd_env;
                  sb.cause_count[6],
                  sb.sat_total
                  ));
+    // A cache hit answers one request without a read or a merge
+    read_reg(REG_CNT_CACHE_HIT, hits);
+    if (hits != 0) vd_log::info($sformatf("cache hits %0d", hits));
     if (check_merges && sb.counters_exact && sb.items_exact && row.err_ppm == 0) begin
       vd_log::check(
-          row.reads_count + value >= sb.requests_min && row.reads_count + value <= sb.requests_max,
+          row.reads_count + value + hits >= sb.requests_min &&
+          row.reads_count + value + hits <= sb.requests_max,
           $sformatf(
-          "row reads %0d plus CNT_MERGES %0d outside the %0d to %0d requests",
+          "row reads %0d plus CNT_MERGES %0d plus CNT_CACHE_HIT %0d outside the %0d to %0d requests",
           row.reads_count,
           value,
+          hits,
           sb.requests_min,
           sb.requests_max
           ));

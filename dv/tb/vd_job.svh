@@ -15,6 +15,7 @@ class vd_knobs;
   int bad_table_num_pct = 0;
   int size_mismatch_pct = 0;
   int hashed_pct = 50;
+  int cache_mask_pct = 0;  // tables with a nonzero cache way mask
   int policy_mask = 7;
   int modes_mask = 15;
   int beats_min = 1;
@@ -74,6 +75,7 @@ class vd_table;
   bit [7:0] reserved31;
   longint unsigned fixed_rows;
   int hashed_pct = 50;
+  int cache_mask_pct = 0;
   longint unsigned region;
 
   constraint c_beats {
@@ -115,6 +117,7 @@ class vd_table;
       if ($urandom_range(3) != 0) mult = mult / 64;
     end
     mask = 0;
+    if (cache_mask_pct != 0 && $urandom_range(99) < cache_mask_pct) mask = 4'($urandom_range(15, 1));
     reserved29 = 0;
     reserved30 = 0;
     reserved31 = 0;
@@ -265,6 +268,7 @@ class vd_job;
       table_desc.rows_mask = knobs.rows_mask;
       table_desc.fixed_rows = knobs.fixed_rows;
       table_desc.hashed_pct = knobs.hashed_pct;
+      table_desc.cache_mask_pct = knobs.cache_mask_pct;
       table_desc.region = alloc.table_region();
       if (!table_desc.randomize()) vd_log::error("table randomization failed");
       if ($urandom_range(99) < knobs.bad_table_pct) table_desc.break_rule($urandom);

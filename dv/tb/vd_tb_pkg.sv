@@ -60,6 +60,8 @@ package vd_tb_pkg;
   localparam bit [11:0] REG_CNT_JOBS = 12'h054;
   localparam bit [11:0] REG_CNT_ITEMS = 12'h058;
   localparam bit [11:0] REG_CNT_ROW_HOLD = 12'h05C;
+  localparam bit [11:0] REG_CNT_CACHE_HIT = 12'h060;
+  localparam bit [11:0] REG_UNMAPPED_GAP = 12'h07C;  // the one word between the counter groups
   localparam bit [11:0] REG_ERR_BASE = 12'h080;  // one counter a cause, in cause order
   localparam bit [11:0] REG_ERR_BAD_DESC = 12'h09C;
   localparam bit [11:0] REG_ERR_DESC_FETCH = 12'h0A0;

@@ -904,7 +904,7 @@ class vd_test_regs extends vd_test;
     env.expect_reg(REG_COAL_TIMER, 0, '1, "COAL_TIMER");
     env.expect_reg(REG_WDOG_CYCLES, 100_000, '1, "WDOG_CYCLES");
     for (bit [11:0] address = REG_CNT_BUSY; address <= REG_ERR_RECORD; address += 4) begin
-      if (address > REG_CNT_ROW_HOLD && address < REG_ERR_BASE) continue;
+      if (address == REG_UNMAPPED_GAP) continue;
       env.expect_reg(address, 0, '1, $sformatf("counter 0x%03h", address));
     end
 
@@ -943,7 +943,7 @@ class vd_test_regs extends vd_test;
     // unmapped addresses
     begin
       bit [11:0] unmapped[$];
-      unmapped = '{12'h060, 12'h07C, 12'h0B0, 12'h100, 12'h800, 12'hFFC};
+      unmapped = '{12'h07C, 12'h0B0, 12'h0B4, 12'h100, 12'h800, 12'hFFC};
       foreach (unmapped[i]) begin
         env.write_reg(unmapped[i], 32'hFFFF_FFFF);
         env.expect_reg(unmapped[i], 0, '1, "unmapped");
@@ -987,7 +987,7 @@ class vd_test_regs extends vd_test;
     env.write_reg(REG_CONTROL, (1 << CONTROL_ENABLE) | (1 << CONTROL_CLR_COUNTERS));
     env.expect_reg(REG_CONTROL, 1, 32'h7, "CONTROL after CLR_COUNTERS");
     for (bit [11:0] address = REG_CNT_BUSY; address <= REG_ERR_RECORD; address += 4) begin
-      if (address > REG_CNT_ROW_HOLD && address < REG_ERR_BASE) continue;
+      if (address == REG_UNMAPPED_GAP) continue;
       env.expect_reg(address, 0, '1, $sformatf("counter 0x%03h after CLR_COUNTERS", address));
     end
   endtask
