@@ -20,6 +20,10 @@ rtl/vd_mshr_walk.v
 rtl/vd_mshr_expire.v
 rtl/vd_mshr.v
 rtl/vd_axi_rd.v
+rtl/vd_cache_keep.v
+rtl/vd_cache_fill.v
+rtl/vd_cache_hitq.v
+rtl/vd_cache.v
 rtl/vd_pool.v
 rtl/vd_requant.v
 rtl/vd_writer.v

@@ -1,0 +1,479 @@
+// Checkers for the hot-row cache, its fill unit and its hit queue.
+module vd_cache_sva #(
+    parameter int HIT_DEPTH  = 8,
+    parameter int MISS_DEPTH = 4,
+    parameter int WORD_W     = 10,
+    parameter int MISS_W     = 194
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic abort,
+    input logic idle,
+
+    input logic              rq_valid,
+    input logic              rq_ready,
+    input logic              mq_valid,
+    input logic              mq_ready,
+    input logic [MISS_W-1:0] mq_payload,
+    input logic              hb_valid,
+    input logic              hb_ready,
+    input logic [     534:0] hb_payload,
+    input logic [       7:0] hb_cause,
+
+    input logic              s0_valid_reg,
+    input logic              s0_advance,
+    input logic              s1_valid_reg,
+    input logic              s2_valid_reg,
+    input logic              s2_hit,
+    input logic              s2_miss,
+    input logic              s2_lookup,
+    input logic              s2_race,
+    input logic [       3:0] s2_mask_reg,
+    input logic [       1:0] s2_way,
+    input logic [       3:0] hit_count,
+    input logic [       2:0] miss_count,
+    input logic              tag_read,
+    input logic              commit_pending,
+    input logic              keep_flush,
+    input logic              evict_valid,
+    input logic [WORD_W-1:0] evict_set,
+    input logic [       1:0] evict_way,
+    input logic [       3:0] pinned,
+    input logic [WORD_W-1:0] pin_set,
+    input logic              mq_fill,
+    input logic [       3:0] mq_mask,
+    input logic              evt_cache_hit,
+    input logic              evt_cache_miss,
+    input logic              evt_cache_fill,
+    input logic              evt_cache_evict,
+    input logic              evt_cache_flush
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  int failures = 0;
+
+  function automatic void report(string name);
+    failures++;
+    $error("%m: %s failed", name);
+  endfunction
+
+  // LOOKUP COUNT
+  // Every accepted request is in a stage or has left as exactly one hit or one miss.
+  int accepted;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      accepted <= 0;
+    end else begin
+      accepted <= accepted + int'(rq_valid && rq_ready) - int'(s2_valid_reg);
+    end
+  end
+
+  a_in_flight :
+  assert property (disable iff (!rst_n || abort) accepted == int'(s0_valid_reg) +
+                   int'(s1_valid_reg) + int'(s2_valid_reg))
+  else report("a_in_flight");
+
+  a_one_outcome :
+  assert property (disable iff (!rst_n) s2_valid_reg |-> (s2_hit ^ s2_miss))
+  else report("a_one_outcome");
+
+  a_bypass_misses :
+  assert property (disable iff (!rst_n) s2_valid_reg && !s2_lookup |-> s2_miss)
+  else report("a_bypass_misses");
+
+  a_hit_in_mask :
+  assert property (disable iff (!rst_n) s2_hit |-> s2_mask_reg[s2_way])
+  else report("a_hit_in_mask");
+
+  a_race_misses :
+  assert property (disable iff (!rst_n) s2_valid_reg && s2_race |-> !s2_hit)
+  else report("a_race_misses");
+
+  // ROOM AFTER THE TAG READ
+  a_hit_room :
+  assert property (disable iff (!rst_n) s2_hit |-> int'(hit_count) < HIT_DEPTH)
+  else report("a_hit_room");
+
+  a_miss_room :
+  assert property (disable iff (!rst_n) s2_miss |-> int'(miss_count) < MISS_DEPTH)
+  else report("a_miss_room");
+
+  a_fill_flag :
+  assert property (disable iff (!rst_n) mq_valid |-> !mq_fill || mq_mask != 4'd0)
+  else report("a_fill_flag");
+
+  // TAG PORT AND INVALIDATION
+  a_tag_port :
+  assert property (disable iff (!rst_n) commit_pending |-> !tag_read)
+  else report("a_tag_port");
+
+  a_flush_holds_input :
+  assert property (disable iff (!rst_n) keep_flush |-> !s0_advance)
+  else report("a_flush_holds_input");
+
+  // VICTIM
+  a_victim_unpinned :
+  assert property (disable iff (!rst_n) evict_valid |-> pin_set == evict_set && !pinned[evict_way])
+  else report("a_victim_unpinned");
+
+  // HANDSHAKES DRIVEN
+  a_no_x :
+  assert property (disable iff (!rst_n) !$isunknown(
+      {
+        rq_ready,
+        mq_valid,
+        hb_valid,
+        idle,
+        evt_cache_hit,
+        evt_cache_miss,
+        evt_cache_fill,
+        evt_cache_evict,
+        evt_cache_flush
+      }
+  ))
+  else report("a_no_x");
+
+  a_mq_known :
+  assert property (disable iff (!rst_n) mq_valid |-> !$isunknown(mq_payload))
+  else report("a_mq_known");
+
+  a_hb_known :
+  assert property (disable iff (!rst_n) hb_valid |-> !$isunknown(hb_payload))
+  else report("a_hb_known");
+
+  // An abort flushes both outputs, the one legal way for a record to disappear.
+  a_mq_held :
+  assert property (disable iff (!rst_n) mq_valid && !mq_ready && !abort |=> mq_valid)
+  else report("a_mq_held");
+
+  a_mq_stable :
+  assert property (disable iff (!rst_n) mq_valid && !mq_ready && !abort |=> $stable(mq_payload))
+  else report("a_mq_stable");
+
+  a_hb_held :
+  assert property (disable iff (!rst_n) hb_valid && !hb_ready && !abort |=> hb_valid)
+  else report("a_hb_held");
+
+  a_hb_stable :
+  assert property (disable iff (!rst_n) hb_valid && !hb_ready && !abort |=> $stable(hb_payload))
+  else report("a_hb_stable");
+
+  a_hb_cause :
+  assert property (disable iff (!rst_n) hb_valid |-> hb_cause == 8'd0)
+  else report("a_hb_cause");
+
+  // ABORT AND IDLE
+  a_abort_drops :
+  assert property (disable iff (!rst_n) abort |=> !s0_valid_reg && !s1_valid_reg &&
+                   !s2_valid_reg && !mq_valid && !hb_valid && hit_count == 0)
+  else report("a_abort_drops");
+
+  a_idle_quiet :
+  assert property (disable iff (!rst_n) idle |-> !mq_valid && !hb_valid && hit_count == 0)
+  else report("a_idle_quiet");
+
+  a_flush_event :
+  assert property (disable iff (!rst_n) keep_flush || abort |=> evt_cache_flush)
+  else report("a_flush_event");
+
+endmodule
+
+// The fill unit and the hit queue have their checkers beside the cache's.
+/* verilator lint_off DECLFILENAME */
+module vd_cache_fill_sva #(
+    parameter int WORD_W    = 10,
+    parameter int FIP_DEPTH = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic abort,
+    input logic flush,
+
+    input logic       fb_valid,
+    input logic [7:0] fb_entry,
+    input logic [2:0] fb_beat,
+    input logic       fb_err,
+    input logic       fb_last,
+    input logic       fx_valid,
+    input logic [7:0] fx_entry,
+
+    input logic                 s2_valid_reg,
+    input logic [          7:0] s2_entry_reg,
+    input logic [          2:0] s2_beat_reg,
+    input logic                 s2_err_reg,
+    input logic                 s2_last_reg,
+    input logic [          3:0] s2_mask_reg,
+    input logic                 s2_expire_reg,
+    input logic [          7:0] s2_expire_entry_reg,
+    input logic                 beat_live,
+    input logic                 allocate,
+    input logic                 continue_beat,
+    input logic [          1:0] choice,
+    input logic [          3:0] pinned,
+    input logic [          3:0] filling,
+    input logic                 free_found,
+    input logic [FIP_DEPTH-1:0] fip_busy_reg,
+    input logic [FIP_DEPTH-1:0] fip_commit_reg,
+    input logic                 commit_now,
+    input logic [          7:0] commit_entry,
+    input logic [          1:0] commit_way,
+    input logic [   WORD_W-1:0] commit_set,
+    input logic                 write_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  int failures = 0;
+
+  function automatic void report(string name);
+    failures++;
+    $error("%m: %s failed", name);
+  endfunction
+
+  // BEAT HISTORY PER ENTRY
+  // Shadow of what stage 2 saw for each miss entry since its first beat.
+  logic [255:0] started;
+  logic [255:0] clean;
+  logic [255:0] ended;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      started <= '0;
+      clean   <= '0;
+      ended   <= '0;
+    end else begin
+      if (beat_live && s2_beat_reg == 3'd0) begin
+        started[s2_entry_reg] <= 1'b1;
+        clean[s2_entry_reg]   <= !s2_err_reg;
+        ended[s2_entry_reg]   <= s2_last_reg;
+      end else if (beat_live) begin
+        if (s2_err_reg) clean[s2_entry_reg] <= 1'b0;
+        if (s2_last_reg) ended[s2_entry_reg] <= 1'b1;
+      end
+      if (s2_expire_reg) begin
+        clean[s2_expire_entry_reg] <= 1'b0;
+      end
+    end
+  end
+
+  // VICTIM
+  a_victim_allowed :
+  assert property (disable iff (!rst_n) allocate |-> s2_mask_reg[choice] && !pinned[choice] &&
+                   !filling[choice])
+  else report("a_victim_allowed");
+
+  a_fip_room :
+  assert property (disable iff (!rst_n) allocate |-> free_found)
+  else report("a_fip_room");
+
+  a_live_valid :
+  assert property (disable iff (!rst_n) beat_live |-> s2_valid_reg)
+  else report("a_live_valid");
+
+  a_first_beat_only :
+  assert property (disable iff (!rst_n) allocate |-> s2_beat_reg == 3'd0 && !s2_err_reg)
+  else report("a_first_beat_only");
+
+  // COMMIT
+  a_commit_clean :
+  assert property (disable iff (!rst_n) commit_now && !flush |-> started[commit_entry] &&
+                   clean[commit_entry] && ended[commit_entry])
+  else report("a_commit_clean");
+
+  a_commit_busy :
+  assert property (disable iff (!rst_n) (fip_commit_reg & ~fip_busy_reg) == '0)
+  else report("a_commit_busy");
+
+  a_write_live :
+  assert property (disable iff (!rst_n) write_valid |-> beat_live && (allocate || continue_beat))
+  else report("a_write_live");
+
+  // INPUTS
+  a_fb_known :
+  assert property (disable iff (!rst_n) !$isunknown(
+      {fb_valid, fx_valid}
+  ) && (fb_valid -> !$isunknown(
+      {fb_entry, fb_beat, fb_err, fb_last}
+  )) && (fx_valid -> !$isunknown(
+      fx_entry
+  )))
+  else report("a_fb_known");
+
+  a_commit_known :
+  assert property (disable iff (!rst_n) commit_now |-> !$isunknown({commit_way, commit_set}))
+  else report("a_commit_known");
+
+endmodule
+
+module vd_cache_hitq_sva #(
+    parameter int DEPTH   = 8,
+    parameter int COUNT_W = 4
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               push_valid,
+    input logic [  DEPTH-1:0] hit_valid_reg,
+    input logic [COUNT_W-1:0] count_reg,
+    input logic               read_issue,
+    input logic               pop,
+    input logic [        3:0] buf_full,
+    input logic [        3:0] buf_write,
+    input logic [        3:0] way_read,
+    input logic               fill_valid,
+    input logic [        1:0] fill_way,
+    input logic [        1:0] out_count,
+    input logic               rd_valid_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  int failures = 0;
+
+  function automatic void report(string name);
+    failures++;
+    $error("%m: %s failed", name);
+  endfunction
+
+  // PINS
+  a_pins_balance :
+  assert property (disable iff (!rst_n) int'(count_reg) == $countones(hit_valid_reg))
+  else report("a_pins_balance");
+
+  a_no_overflow :
+  assert property (disable iff (!rst_n) push_valid |-> int'(count_reg) < DEPTH || pop)
+  else report("a_no_overflow");
+
+  a_pop_after_read :
+  assert property (disable iff (!rst_n) pop |-> read_issue)
+  else report("a_pop_after_read");
+
+  // DATA PORTS
+  a_port_single :
+  assert property (disable iff (!rst_n) (buf_write & way_read) == 4'd0)
+  else report("a_port_single");
+
+  a_buffer_room :
+  assert property (disable iff (!rst_n) fill_valid && buf_full[fill_way] |-> buf_write[fill_way])
+  else report("a_buffer_room");
+
+  a_full_writes :
+  assert property (disable iff (!rst_n) (buf_full & ~buf_write) == 4'd0)
+  else report("a_full_writes");
+
+  a_out_room :
+  assert property (disable iff (!rst_n) rd_valid_reg |-> int'(out_count) < 3)
+  else report("a_out_room");
+
+endmodule
+
+bind vd_cache vd_cache_sva #(
+    .HIT_DEPTH (HIT_DEPTH),
+    .MISS_DEPTH(MISS_DEPTH),
+    .WORD_W    (WORD_W),
+    .MISS_W    (MISS_W)
+) u_cache_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .abort          (abort),
+    .idle           (idle),
+    .rq_valid       (rq_valid),
+    .rq_ready       (rq_ready),
+    .mq_valid       (mq_valid),
+    .mq_ready       (mq_ready),
+    .mq_payload     (miss_out),
+    .hb_valid       (hb_valid),
+    .hb_ready       (hb_ready),
+    .hb_payload     ({hb_slot, hb_gen, hb_beat, hb_weight, hb_mode, hb_last, hb_data}),
+    .hb_cause       (hb_cause),
+    .s0_valid_reg   (s0_valid_reg),
+    .s0_advance     (s0_advance),
+    .s1_valid_reg   (s1_valid_reg),
+    .s2_valid_reg   (s2_valid_reg),
+    .s2_hit         (s2_hit),
+    .s2_miss        (s2_miss),
+    .s2_lookup      (s2_lookup),
+    .s2_race        (s2_race),
+    .s2_mask_reg    (s2_mask_reg),
+    .s2_way         (s2_way),
+    .hit_count      (hit_count),
+    .miss_count     (miss_count),
+    .tag_read       (tag_read),
+    .commit_pending (commit_pending),
+    .keep_flush     (keep_flush),
+    .evict_valid    (evict_valid),
+    .evict_set      (evict_set),
+    .evict_way      (evict_way),
+    .pinned         (pinned),
+    .pin_set        (pin_set),
+    .mq_fill        (mq_fill),
+    .mq_mask        (mq_fctx[51:48]),
+    .evt_cache_hit  (evt_cache_hit),
+    .evt_cache_miss (evt_cache_miss),
+    .evt_cache_fill (evt_cache_fill),
+    .evt_cache_evict(evt_cache_evict),
+    .evt_cache_flush(evt_cache_flush)
+);
+
+bind vd_cache_fill vd_cache_fill_sva #(
+    .WORD_W   (WORD_W),
+    .FIP_DEPTH(FIP_DEPTH)
+) u_fill_sva (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .abort              (abort),
+    .flush              (flush),
+    .fb_valid           (fb_valid),
+    .fb_entry           (fb_entry),
+    .fb_beat            (fb_beat),
+    .fb_err             (fb_err),
+    .fb_last            (fb_last),
+    .fx_valid           (fx_valid),
+    .fx_entry           (fx_entry),
+    .s2_valid_reg       (s2_valid_reg),
+    .s2_entry_reg       (s2_entry_reg),
+    .s2_beat_reg        (s2_beat_reg),
+    .s2_err_reg         (s2_err_reg),
+    .s2_last_reg        (s2_last_reg),
+    .s2_mask_reg        (s2_mask_reg),
+    .s2_expire_reg      (s2_expire_reg),
+    .s2_expire_entry_reg(s2_expire_entry_reg),
+    .beat_live          (beat_live),
+    .allocate           (allocate),
+    .continue_beat      (continue_beat),
+    .choice             (choice),
+    .pinned             (pinned),
+    .filling            (filling),
+    .free_found         (free_found),
+    .fip_busy_reg       (fip_busy_reg),
+    .fip_commit_reg     (fip_commit_reg),
+    .commit_now         (commit_now),
+    .commit_entry       (fip_entry_reg[commit_index]),
+    .commit_way         (commit_way),
+    .commit_set         (commit_set),
+    .write_valid        (write_valid)
+);
+
+bind vd_cache_hitq vd_cache_hitq_sva #(
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W)
+) u_hitq_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .push_valid   (push_valid),
+    .hit_valid_reg(hit_valid_reg),
+    .count_reg    (count_reg),
+    .read_issue   (read_issue),
+    .pop          (pop),
+    .buf_full     (buf_full),
+    .buf_write    (buf_write),
+    .way_read     (way_read),
+    .fill_valid   (fill_valid),
+    .fill_way     (fill_way),
+    .out_count    (out_count),
+    .rd_valid_reg (rd_valid_reg)
+);

@@ -1,0 +1,347 @@
+// Fill of cache lines from returned row beats, with victim choice and tag commit.
+`include "vd_defines.vh"
+
+module vd_cache_fill #(
+    parameter WORD_W = 10,
+    parameter FIP_DEPTH = 8
+) (
+    input wire clk,
+    input wire rst_n,
+    /* verilator lint_off SYMRSVDWORD */
+    // port name shared by every unit of the top level
+    input wire abort,
+    /* verilator lint_on SYMRSVDWORD */
+    output wire idle,
+    input wire flush,
+    input wire epoch,
+    input wire [`VD_BEATS_W-1:0] line_beats,
+
+    // fill beats and expiries from the miss tracker
+    input wire                     fb_valid,
+    input wire [  `VD_ENTRY_W-1:0] fb_entry,
+    input wire [   `VD_BEAT_W-1:0] fb_beat,
+    input wire [`VD_ROWDATA_W-1:0] fb_data,
+    input wire                     fb_err,
+    input wire                     fb_last,
+    input wire [   `VD_FCTX_W-1:0] fb_fctx,
+    input wire                     fx_valid,
+    input wire [  `VD_ENTRY_W-1:0] fx_entry,
+
+    // valid bits of the beat's set, read in stage 1
+    output wire [  WORD_W-1:0] probe_set,
+    input  wire [`VD_WAYS-1:0] probe_valid,
+
+    // pins of the set in stage 2
+    output wire [  WORD_W-1:0] victim_set,
+    input  wire [`VD_WAYS-1:0] pinned,
+
+    // a first beat in stage 2, seen by the lookup compare
+    output wire              first_valid,
+    output wire [WORD_W-1:0] first_set,
+
+    // victim chosen, its valid bit clears
+    output reg               evict_valid,
+    output reg  [WORD_W-1:0] evict_set,
+    output reg  [       1:0] evict_way,
+    output wire              evict_held,   // the victim held a valid line
+
+    // tag commit
+    output wire                  commit_pending,
+    output wire [    WORD_W-1:0] commit_set,
+    output wire [           1:0] commit_way,
+    output wire [`VD_CTAG_W-1:0] commit_tag,
+
+    // data bank writes
+    output wire                     write_valid,
+    output wire [              1:0] write_way,
+    output wire [       WORD_W-1:0] write_word,
+    output wire [`VD_ROWDATA_W-1:0] write_data
+);
+
+  // SIZES
+  localparam WAYS = `VD_WAYS;
+  localparam FIP_W = $clog2(FIP_DEPTH);
+
+  // FILL CONTEXT FIELDS
+  localparam CTX_SET_LSB = 0;
+  localparam CTX_TAG_LSB = `VD_SET_W;
+  localparam CTX_MASK_LSB = CTX_TAG_LSB + `VD_CTAG_W;
+  localparam CTX_EPOCH = CTX_MASK_LSB + WAYS;
+
+  integer                     k;
+
+  // STAGE 1
+  reg                         s1_valid_reg;
+  reg     [  `VD_ENTRY_W-1:0] s1_entry_reg;
+  reg     [   `VD_BEAT_W-1:0] s1_beat_reg;
+  reg     [`VD_ROWDATA_W-1:0] s1_data_reg;
+  reg                         s1_err_reg;
+  reg                         s1_last_reg;
+  reg     [   `VD_FCTX_W-1:0] s1_fctx_reg;
+  reg                         s1_expire_reg;
+  reg     [  `VD_ENTRY_W-1:0] s1_expire_entry_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      s1_valid_reg  <= 1'b0;
+      s1_expire_reg <= 1'b0;
+    end else begin
+      s1_valid_reg  <= fb_valid;
+      s1_expire_reg <= fx_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fb_valid) begin
+      s1_entry_reg <= fb_entry;
+      s1_beat_reg  <= fb_beat;
+      s1_data_reg  <= fb_data;
+      s1_err_reg   <= fb_err;
+      s1_last_reg  <= fb_last;
+      s1_fctx_reg  <= fb_fctx;
+    end
+    if (fx_valid) begin
+      s1_expire_entry_reg <= fx_entry;
+    end
+  end
+
+  wire [WORD_W-1:0] s1_set = s1_fctx_reg[CTX_SET_LSB+:WORD_W];
+
+  assign probe_set = s1_set;
+
+  // STAGE 2
+  reg                     s2_valid_reg;
+  reg [  `VD_ENTRY_W-1:0] s2_entry_reg;
+  reg [   `VD_BEAT_W-1:0] s2_beat_reg;
+  reg [`VD_ROWDATA_W-1:0] s2_data_reg;
+  reg                     s2_err_reg;
+  reg                     s2_last_reg;
+  reg [       WORD_W-1:0] s2_set_reg;
+  reg [   `VD_CTAG_W-1:0] s2_tag_reg;
+  reg [         WAYS-1:0] s2_mask_reg;
+  reg                     s2_epoch_reg;
+  reg [       WORD_W-1:0] s2_base_reg;
+  reg [         WAYS-1:0] s2_held_reg;
+  reg                     s2_expire_reg;
+  reg [  `VD_ENTRY_W-1:0] s2_expire_entry_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      s2_valid_reg  <= 1'b0;
+      s2_expire_reg <= 1'b0;
+    end else begin
+      s2_valid_reg  <= s1_valid_reg;
+      s2_expire_reg <= s1_expire_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_valid_reg) begin
+      s2_entry_reg <= s1_entry_reg;
+      s2_beat_reg  <= s1_beat_reg;
+      s2_data_reg  <= s1_data_reg;
+      s2_err_reg   <= s1_err_reg;
+      s2_last_reg  <= s1_last_reg;
+      s2_set_reg   <= s1_set;
+      s2_tag_reg   <= s1_fctx_reg[CTX_TAG_LSB+:`VD_CTAG_W];
+      s2_mask_reg  <= s1_fctx_reg[CTX_MASK_LSB+:WAYS];
+      s2_epoch_reg <= s1_fctx_reg[CTX_EPOCH];
+      s2_base_reg  <= s1_set * line_beats;
+      s2_held_reg  <= probe_valid;
+    end
+    if (s1_expire_reg) begin
+      s2_expire_entry_reg <= s1_expire_entry_reg;
+    end
+  end
+
+  // FILL-IN-PROGRESS TABLE
+  reg [  FIP_DEPTH-1:0] fip_busy_reg;
+  reg [  FIP_DEPTH-1:0] fip_commit_reg;  // clean last beat seen, tag write due
+  reg [  FIP_DEPTH-1:0] fip_poison_reg;
+  reg [`VD_ENTRY_W-1:0] fip_entry_reg                                          [0:FIP_DEPTH-1];
+  reg [     WORD_W-1:0] fip_set_reg                                            [0:FIP_DEPTH-1];
+  reg [            1:0] fip_way_reg                                            [0:FIP_DEPTH-1];
+  reg [ `VD_CTAG_W-1:0] fip_tag_reg                                            [0:FIP_DEPTH-1];
+
+  // BEAT MATCH
+  reg [      FIP_W-1:0] match_index;
+  reg                   match_found;
+  reg [      FIP_W-1:0] expire_index;
+  reg                   expire_found;
+  reg [      FIP_W-1:0] free_index;
+  reg                   free_found;
+  reg [      FIP_W-1:0] commit_index;
+  reg [       WAYS-1:0] filling;
+  reg [       WAYS-1:0] last_commit_ways;
+
+  always @(*) begin
+    match_index = {FIP_W{1'b0}};
+    match_found = 1'b0;
+    expire_index = {FIP_W{1'b0}};
+    expire_found = 1'b0;
+    free_index = {FIP_W{1'b0}};
+    free_found = 1'b0;
+    commit_index = {FIP_W{1'b0}};
+    filling = {WAYS{1'b0}};
+    for (k = FIP_DEPTH - 1; k >= 0; k = k - 1) begin
+      if (fip_busy_reg[k] && !fip_commit_reg[k] && (fip_entry_reg[k] == s2_entry_reg)) begin
+        match_index = k[FIP_W-1:0];
+        match_found = 1'b1;
+      end
+      if (fip_busy_reg[k] && !fip_commit_reg[k] && (fip_entry_reg[k] == s2_expire_entry_reg)) begin
+        expire_index = k[FIP_W-1:0];
+        expire_found = 1'b1;
+      end
+      if (!fip_busy_reg[k]) begin
+        free_index = k[FIP_W-1:0];
+        free_found = 1'b1;
+      end
+      if (fip_commit_reg[k]) begin
+        commit_index = k[FIP_W-1:0];
+      end
+      if (fip_busy_reg[k] && (fip_set_reg[k] == s2_set_reg)) begin
+        filling[fip_way_reg[k]] = 1'b1;
+      end
+    end
+  end
+
+  // VICTIM CHOICE
+  // The valid bits were read a cycle ago, so a tag committed in that cycle is added back.
+  reg               commit_seen_reg;
+  reg  [WORD_W-1:0] commit_seen_set_reg;
+  reg  [       1:0] commit_seen_way_reg;
+  reg  [       1:0] rotate_reg;
+
+  wire              beat_live = s2_valid_reg && (s2_epoch_reg == epoch) && !flush;
+  wire              first_beat = beat_live && (s2_beat_reg == {`VD_BEAT_W{1'b0}});
+  wire [  WAYS-1:0] held;
+  wire [  WAYS-1:0] candidates = s2_mask_reg & ~pinned & ~filling;
+  wire [  WAYS-1:0] free_ways = candidates & ~held;
+  reg  [       1:0] choice;
+  reg               choice_found;
+
+  always @(*) begin
+    last_commit_ways = {WAYS{1'b0}};
+    if (commit_seen_reg && (commit_seen_set_reg == s2_set_reg)) begin
+      last_commit_ways[commit_seen_way_reg] = 1'b1;
+    end
+  end
+
+  assign held = s2_held_reg | last_commit_ways;
+
+  // An invalid way first, otherwise the first candidate at or after the rotating pointer.
+  always @(*) begin
+    choice = 2'd0;
+    choice_found = 1'b0;
+    for (k = WAYS - 1; k >= 0; k = k - 1) begin
+      if (free_ways[k]) begin
+        choice = k[1:0];
+        choice_found = 1'b1;
+      end
+    end
+    if (!choice_found) begin
+      for (k = 2 * WAYS - 1; k >= 0; k = k - 1) begin
+        if ((k >= {30'd0, rotate_reg}) && (k < {30'd0, rotate_reg} + WAYS) && candidates[k[1:0]]) begin
+          choice = k[1:0];
+          choice_found = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A first beat with an error allocates nothing, so the old line stays.
+  wire allocate = first_beat && !s2_err_reg && free_found && choice_found;
+  wire allocate_commit = allocate && s2_last_reg;
+  wire continue_beat = beat_live && (s2_beat_reg != {`VD_BEAT_W{1'b0}}) && match_found;
+  wire continue_poison = fip_poison_reg[match_index] || s2_err_reg;
+  wire expire_hit = s2_expire_reg && expire_found && !flush;
+  wire commit_now = |fip_commit_reg;
+
+  always @(*) begin
+    evict_valid = allocate;
+    evict_set   = s2_set_reg;
+    evict_way   = choice;
+  end
+
+  assign evict_held = held[choice];
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      rotate_reg <= 2'd0;
+    end else if (allocate && held[choice]) begin
+      rotate_reg <= choice + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      commit_seen_reg <= 1'b0;
+    end else begin
+      commit_seen_reg <= commit_now && !flush;
+    end
+  end
+
+  always @(posedge clk) begin
+    commit_seen_set_reg <= fip_set_reg[commit_index];
+    commit_seen_way_reg <= fip_way_reg[commit_index];
+  end
+
+  // TABLE UPDATE
+  always @(posedge clk) begin
+    if (!rst_n || abort || flush) begin
+      fip_busy_reg   <= {FIP_DEPTH{1'b0}};
+      fip_commit_reg <= {FIP_DEPTH{1'b0}};
+    end else begin
+      if (commit_now) begin
+        fip_busy_reg[commit_index]   <= 1'b0;
+        fip_commit_reg[commit_index] <= 1'b0;
+      end
+      if (continue_beat && s2_last_reg) begin
+        if (continue_poison) begin
+          fip_busy_reg[match_index] <= 1'b0;
+        end else begin
+          fip_commit_reg[match_index] <= 1'b1;
+        end
+      end
+      if (expire_hit) begin
+        fip_busy_reg[expire_index] <= 1'b0;
+      end
+      if (allocate) begin
+        fip_busy_reg[free_index]   <= 1'b1;
+        fip_commit_reg[free_index] <= allocate_commit;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (allocate) begin
+      fip_entry_reg[free_index] <= s2_entry_reg;
+      fip_set_reg[free_index] <= s2_set_reg;
+      fip_way_reg[free_index] <= choice;
+      fip_tag_reg[free_index] <= s2_tag_reg;
+      fip_poison_reg[free_index] <= 1'b0;
+    end
+    if (continue_beat) begin
+      fip_poison_reg[match_index] <= continue_poison;
+    end
+  end
+
+  // OUTPUTS
+  assign commit_pending = commit_now;
+  assign commit_set = fip_set_reg[commit_index];
+  assign commit_way = fip_way_reg[commit_index];
+  assign commit_tag = fip_tag_reg[commit_index];
+
+  assign write_valid = allocate || continue_beat;
+  assign write_way = allocate ? choice : fip_way_reg[match_index];
+  assign write_word = s2_base_reg + {{(WORD_W - `VD_BEAT_W) {1'b0}}, s2_beat_reg};
+  assign write_data = s2_data_reg;
+
+  assign first_valid = s2_valid_reg && (s2_beat_reg == {`VD_BEAT_W{1'b0}});
+  assign first_set = s2_set_reg;
+  assign victim_set = s2_set_reg;
+
+  assign idle = !s1_valid_reg && !s2_valid_reg && !s1_expire_reg && !s2_expire_reg &&
+      (fip_busy_reg == {FIP_DEPTH{1'b0}});
+
+endmodule
