@@ -73,15 +73,16 @@ module vd_hash #(
   localparam SET_PART_W = 16 + `VD_SETS_W;
 
   // sets per way for each line length, from W = CACHE_KB * 1024 / (4 * 64) beats per way
-  localparam WAY_BEATS = CACHE_KB * 4;
-  localparam [`VD_SETS_W-1:0] SETS_L1 = WAY_BEATS / 1;
-  localparam [`VD_SETS_W-1:0] SETS_L2 = WAY_BEATS / 2;
-  localparam [`VD_SETS_W-1:0] SETS_L3 = WAY_BEATS / 3;
-  localparam [`VD_SETS_W-1:0] SETS_L4 = WAY_BEATS / 4;
-  localparam [`VD_SETS_W-1:0] SETS_L5 = WAY_BEATS / 5;
-  localparam [`VD_SETS_W-1:0] SETS_L6 = WAY_BEATS / 6;
-  localparam [`VD_SETS_W-1:0] SETS_L7 = WAY_BEATS / 7;
-  localparam [`VD_SETS_W-1:0] SETS_L8 = WAY_BEATS / 8;
+  localparam integer WAY_BEATS_ALL = CACHE_KB * 4;
+  localparam [`VD_SETS_W-1:0] WAY_BEATS = WAY_BEATS_ALL[`VD_SETS_W-1:0];
+  localparam [`VD_SETS_W-1:0] SETS_L1 = WAY_BEATS / 11'd1;
+  localparam [`VD_SETS_W-1:0] SETS_L2 = WAY_BEATS / 11'd2;
+  localparam [`VD_SETS_W-1:0] SETS_L3 = WAY_BEATS / 11'd3;
+  localparam [`VD_SETS_W-1:0] SETS_L4 = WAY_BEATS / 11'd4;
+  localparam [`VD_SETS_W-1:0] SETS_L5 = WAY_BEATS / 11'd5;
+  localparam [`VD_SETS_W-1:0] SETS_L6 = WAY_BEATS / 11'd6;
+  localparam [`VD_SETS_W-1:0] SETS_L7 = WAY_BEATS / 11'd7;
+  localparam [`VD_SETS_W-1:0] SETS_L8 = WAY_BEATS / 11'd8;
 
   // pipeline stages, counted in cycles after the item is accepted
   localparam MUL_LATENCY = 4;
