@@ -1,10 +1,10 @@
-// Valdivia-EMB top level, with the cache and the tile not yet instantiated.
+// Valdivia-EMB top level, with the tile not yet instantiated.
 `include "vd_defines.vh"
 
 module vd_top #(
     parameter NUM_SLOTS = 64,   // bags in flight, 16 to 64
     parameter NUM_READS = 256,  // row reads in flight, 32 to 256
-    parameter CACHE_KB  = 256,  // 0, 64 or 256 (cache not instantiated yet)
+    parameter CACHE_KB  = 256,  // 0 (no cache), 64 or 256
     parameter TILE_DIM  = 16    // 8 or 16 (tile not instantiated yet)
 ) (
     input wire clk,
@@ -94,10 +94,11 @@ module vd_top #(
   wire                 requant_idle;
   wire                 writer_idle;
   wire                 mux_idle;
+  wire                 cache_idle;
   wire                 units_idle;
 
-  assign units_idle = fetch_idle && seq_idle && hash_idle && mshr_idle && pool_idle &&
-                      requant_idle && writer_idle && mux_idle;
+  assign units_idle = fetch_idle && seq_idle && hash_idle && cache_idle && mshr_idle &&
+                      pool_idle && requant_idle && writer_idle && mux_idle;
 
   // REGISTER FILE TO COMMAND PROCESSOR
   wire                         cfg_enable;
@@ -627,41 +628,118 @@ module vd_top #(
   );
 
   // HOT-ROW CACHE
-  // Without a cache every request goes to the miss tracker as a plain read.
-  assign mq_valid        = rq_valid;
-  assign rq_ready        = mq_ready;
-  assign mq_slot         = rq_slot;
-  assign mq_gen          = rq_gen;
-  assign mq_bank         = rq_bank;
-  assign mq_table        = rq_table;
-  assign mq_row          = rq_row;
-  assign mq_addr         = rq_addr;
-  assign mq_beats        = rq_beats;
-  assign mq_weight       = rq_weight;
-  assign mq_mode         = rq_mode;
-  assign mq_fill         = 1'b0;
-  assign mq_fctx         = {`VD_FCTX_W{1'b0}};
-  assign mq_epoch        = 1'b0;
-  assign hb_valid        = 1'b0;
-  assign hb_slot         = {`VD_SLOT_W{1'b0}};
-  assign hb_gen          = {`VD_GEN_W{1'b0}};
-  assign hb_beat         = {`VD_BEAT_W{1'b0}};
-  assign hb_data         = {`VD_ROWDATA_W{1'b0}};
-  assign hb_weight       = {`VD_WGT_W{1'b0}};
-  assign hb_mode         = {`VD_MODE_W{1'b0}};
-  assign hb_cause        = {`VD_CAUSE_W{1'b0}};
-  assign hb_last         = 1'b0;
-  assign evt_cache_hit   = 1'b0;
-  assign evt_cache_miss  = 1'b0;
-  assign evt_cache_fill  = 1'b0;
-  assign evt_cache_evict = 1'b0;
-  assign evt_cache_flush = 1'b0;
+  generate
+    if (CACHE_KB != 0) begin : g_cache
+      // The miss tracker keys its entries by table and row, so it has no use for the set.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`VD_SET_W-1:0] mq_set;
+      /* verilator lint_on UNUSEDSIGNAL */
 
-  // The miss tracker's fill tap and the table-set signal have no consumer without a cache.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_cache = &{1'b0, fb_valid, fb_entry, fb_beat, fb_data, fb_err, fb_last, fb_fctx,
-                        fx_valid, fx_entry, cj_valid, cj_bank, cj_keep, hb_ready, rq_set};
-  /* verilator lint_on UNUSEDSIGNAL */
+      vd_cache #(
+          .CACHE_KB(CACHE_KB)
+      ) u_cache (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .abort          (abort),
+          .idle           (cache_idle),
+          .tbl_wr_valid   (tbl_wr_valid),
+          .tbl_wr_bank    (tbl_wr_bank),
+          .tbl_wr_index   (tbl_wr_index),
+          .tbl_wr_data    (tbl_wr_data),
+          .cj_valid       (cj_valid),
+          .cj_bank        (cj_bank),
+          .cj_keep        (cj_keep),
+          .rq_valid       (rq_valid),
+          .rq_ready       (rq_ready),
+          .rq_slot        (rq_slot),
+          .rq_gen         (rq_gen),
+          .rq_bank        (rq_bank),
+          .rq_table       (rq_table),
+          .rq_row         (rq_row),
+          .rq_addr        (rq_addr),
+          .rq_beats       (rq_beats),
+          .rq_weight      (rq_weight),
+          .rq_mode        (rq_mode),
+          .rq_set         (rq_set),
+          .mq_valid       (mq_valid),
+          .mq_ready       (mq_ready),
+          .mq_slot        (mq_slot),
+          .mq_gen         (mq_gen),
+          .mq_bank        (mq_bank),
+          .mq_table       (mq_table),
+          .mq_row         (mq_row),
+          .mq_addr        (mq_addr),
+          .mq_beats       (mq_beats),
+          .mq_weight      (mq_weight),
+          .mq_mode        (mq_mode),
+          .mq_set         (mq_set),
+          .mq_fill        (mq_fill),
+          .mq_fctx        (mq_fctx),
+          .mq_epoch       (mq_epoch),
+          .fb_valid       (fb_valid),
+          .fb_entry       (fb_entry),
+          .fb_beat        (fb_beat),
+          .fb_data        (fb_data),
+          .fb_err         (fb_err),
+          .fb_last        (fb_last),
+          .fb_fctx        (fb_fctx),
+          .fx_valid       (fx_valid),
+          .fx_entry       (fx_entry),
+          .hb_valid       (hb_valid),
+          .hb_ready       (hb_ready),
+          .hb_slot        (hb_slot),
+          .hb_gen         (hb_gen),
+          .hb_beat        (hb_beat),
+          .hb_data        (hb_data),
+          .hb_weight      (hb_weight),
+          .hb_mode        (hb_mode),
+          .hb_cause       (hb_cause),
+          .hb_last        (hb_last),
+          .evt_cache_hit  (evt_cache_hit),
+          .evt_cache_miss (evt_cache_miss),
+          .evt_cache_fill (evt_cache_fill),
+          .evt_cache_evict(evt_cache_evict),
+          .evt_cache_flush(evt_cache_flush)
+      );
+    end else begin : g_no_cache
+      // Every request goes to the miss tracker as a plain read.
+      assign cache_idle      = 1'b1;
+      assign mq_valid        = rq_valid;
+      assign rq_ready        = mq_ready;
+      assign mq_slot         = rq_slot;
+      assign mq_gen          = rq_gen;
+      assign mq_bank         = rq_bank;
+      assign mq_table        = rq_table;
+      assign mq_row          = rq_row;
+      assign mq_addr         = rq_addr;
+      assign mq_beats        = rq_beats;
+      assign mq_weight       = rq_weight;
+      assign mq_mode         = rq_mode;
+      assign mq_fill         = 1'b0;
+      assign mq_fctx         = {`VD_FCTX_W{1'b0}};
+      assign mq_epoch        = 1'b0;
+      assign hb_valid        = 1'b0;
+      assign hb_slot         = {`VD_SLOT_W{1'b0}};
+      assign hb_gen          = {`VD_GEN_W{1'b0}};
+      assign hb_beat         = {`VD_BEAT_W{1'b0}};
+      assign hb_data         = {`VD_ROWDATA_W{1'b0}};
+      assign hb_weight       = {`VD_WGT_W{1'b0}};
+      assign hb_mode         = {`VD_MODE_W{1'b0}};
+      assign hb_cause        = {`VD_CAUSE_W{1'b0}};
+      assign hb_last         = 1'b0;
+      assign evt_cache_hit   = 1'b0;
+      assign evt_cache_miss  = 1'b0;
+      assign evt_cache_fill  = 1'b0;
+      assign evt_cache_evict = 1'b0;
+      assign evt_cache_flush = 1'b0;
+
+      // The fill tap, the table-set signal and the set index have no consumer here.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_cache = &{1'b0, fb_valid, fb_entry, fb_beat, fb_data, fb_err, fb_last, fb_fctx,
+                            fx_valid, fx_entry, cj_valid, cj_bank, cj_keep, hb_ready, rq_set};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
   // MISS TRACKER
   vd_mshr #(
