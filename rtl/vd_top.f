@@ -26,6 +26,8 @@ rtl/vd_cache_fill.v
 rtl/vd_cache_hitq.v
 rtl/vd_cache.v
 rtl/vd_pool.v
+rtl/vd_srdhm.v
+rtl/vd_requant_lane.v
 rtl/vd_requant.v
 rtl/vd_writer.v
 rtl/vd_axi_mux.v
