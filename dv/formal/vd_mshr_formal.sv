@@ -1,25 +1,27 @@
 `include "vd_defines.vh"
 
 module vd_mshr_formal #(
-    parameter NUM_READS = 4,
+    parameter NUM_READS  = 4,
     parameter REQUESTERS = 4,
-    parameter ROW_BEATS = 2
+    parameter ROW_BEATS  = 2
 ) (
     input wire clk,
     input wire rst_n,
     input wire abort,
 
-    input wire                      rq_valid,
-    input wire [    `VD_SLOT_W-1:0] rq_slot,
-    input wire                      rq_row_pick,
-    input wire                      ar_ready,
-    input wire                      rb_valid,
-    input wire [   `VD_ENTRY_W-1:0] rb_entry,
-    input wire                      rb_err,
-    input wire                      pb_ready,
-    input wire                      oldest_valid,
-    input wire [    `VD_SLOT_W-1:0] oldest_slot,
-    input wire [               2:0] wdog_pick
+    input wire                   rq_valid,
+    input wire [ `VD_SLOT_W-1:0] rq_slot,
+    input wire                   rq_row_pick,
+    input wire                   rq_fill,
+    input wire                   rq_epoch,
+    input wire                   ar_ready,
+    input wire                   rb_valid,
+    input wire [`VD_ENTRY_W-1:0] rb_entry,
+    input wire                   rb_err,
+    input wire                   pb_ready,
+    input wire                   oldest_valid,
+    input wire [ `VD_SLOT_W-1:0] oldest_slot,
+    input wire [            2:0] wdog_pick
 );
 
   localparam [`VD_BEATS_W-1:0] BEATS = ROW_BEATS;
@@ -28,37 +30,37 @@ module vd_mshr_formal #(
 
   // REQUEST FIELDS
   // Two rows of one table, so merges, closes and reuse of entries all meet.
-  wire [  `VD_ROW_W-1:0] rq_row = {{(`VD_ROW_W - 1) {1'b0}}, rq_row_pick};
-  wire [ `VD_ADDR_W-1:0] rq_addr = ROW_BYTES * rq_row;
-  reg  [ `VD_GEN_W-1:0] rq_gen;
-  wire [ `VD_WGT_W-1:0] rq_weight = {2'b00, rq_slot};
-  wire [`VD_MODE_W-1:0] rq_mode = `VD_MODE_SUM;
-  wire [31:0] cfg_wdog_cycles = {29'd0, wdog_pick};
+  wire [    `VD_ROW_W-1:0] rq_row = {{(`VD_ROW_W - 1) {1'b0}}, rq_row_pick};
+  wire [   `VD_ADDR_W-1:0] rq_addr = ROW_BYTES * rq_row;
+  reg  [    `VD_GEN_W-1:0] rq_gen;
+  wire [    `VD_WGT_W-1:0] rq_weight = {2'b00, rq_slot};
+  wire [   `VD_MODE_W-1:0] rq_mode = `VD_MODE_SUM;
+  wire [             31:0] cfg_wdog_cycles = {29'd0, wdog_pick};
 
   // DESIGN
-  wire                      idle;
-  wire                      init_done;
-  wire                      rq_ready;
-  wire                      ar_valid;
-  wire [   `VD_ENTRY_W-1:0] ar_entry;
-  wire [    `VD_ADDR_W-1:0] ar_addr;
-  wire [   `VD_BEATS_W-1:0] ar_beats;
-  wire                      rb_ready;
-  wire [    `VD_BEAT_W-1:0] rb_beat;
-  wire [ `VD_ROWDATA_W-1:0] rb_data;
-  wire                      rb_last;
-  wire                      row_hold;
-  wire                      pb_valid;
-  wire [    `VD_SLOT_W-1:0] pb_slot;
-  wire [     `VD_GEN_W-1:0] pb_gen;
-  wire [    `VD_BEAT_W-1:0] pb_beat;
-  wire [ `VD_ROWDATA_W-1:0] pb_data;
-  wire [     `VD_WGT_W-1:0] pb_weight;
-  wire [    `VD_MODE_W-1:0] pb_mode;
-  wire [   `VD_CAUSE_W-1:0] pb_cause;
-  wire                      pb_last;
-  wire                      evt_merge;
-  wire                      evt_expire;
+  wire                     idle;
+  wire                     init_done;
+  wire                     rq_ready;
+  wire                     ar_valid;
+  wire [  `VD_ENTRY_W-1:0] ar_entry;
+  wire [   `VD_ADDR_W-1:0] ar_addr;
+  wire [  `VD_BEATS_W-1:0] ar_beats;
+  wire                     rb_ready;
+  wire [   `VD_BEAT_W-1:0] rb_beat;
+  wire [`VD_ROWDATA_W-1:0] rb_data;
+  wire                     rb_last;
+  wire                     row_hold;
+  wire                     pb_valid;
+  wire [   `VD_SLOT_W-1:0] pb_slot;
+  wire [    `VD_GEN_W-1:0] pb_gen;
+  wire [   `VD_BEAT_W-1:0] pb_beat;
+  wire [`VD_ROWDATA_W-1:0] pb_data;
+  wire [    `VD_WGT_W-1:0] pb_weight;
+  wire [   `VD_MODE_W-1:0] pb_mode;
+  wire [  `VD_CAUSE_W-1:0] pb_cause;
+  wire                     pb_last;
+  wire                     evt_merge;
+  wire                     evt_expire;
 
   vd_mshr #(
       .NUM_READS(NUM_READS)
@@ -71,17 +73,20 @@ module vd_mshr_formal #(
       .cfg_wdog_cycles(cfg_wdog_cycles),
       .oldest_valid   (oldest_valid),
       .oldest_slot    (oldest_slot),
-      .rq_valid       (rq_valid),
-      .rq_ready       (rq_ready),
-      .rq_slot        (rq_slot),
-      .rq_gen         (rq_gen),
-      .rq_bank        (1'b0),
-      .rq_table       ({`VD_TBL_W{1'b0}}),
-      .rq_row         (rq_row),
-      .rq_addr        (rq_addr),
-      .rq_beats       (BEATS),
-      .rq_weight      (rq_weight),
-      .rq_mode        (rq_mode),
+      .mq_valid       (rq_valid),
+      .mq_ready       (rq_ready),
+      .mq_slot        (rq_slot),
+      .mq_gen         (rq_gen),
+      .mq_bank        (1'b0),
+      .mq_table       ({`VD_TBL_W{1'b0}}),
+      .mq_row         (rq_row),
+      .mq_addr        (rq_addr),
+      .mq_beats       (BEATS),
+      .mq_weight      (rq_weight),
+      .mq_mode        (rq_mode),
+      .mq_fill        (rq_fill),
+      .mq_fctx        ({`VD_FCTX_W{1'b0}}),
+      .mq_epoch       (rq_epoch),
       .ar_valid       (ar_valid),
       .ar_ready       (ar_ready),
       .ar_entry       (ar_entry),
@@ -95,6 +100,8 @@ module vd_mshr_formal #(
       .rb_err         (rb_err),
       .rb_last        (rb_last),
       .row_hold       (row_hold),
+      .rb_load        (1'b0),
+      .rb_load_entry  ({`VD_ENTRY_W{1'b0}}),
       .pb_valid       (pb_valid),
       .pb_ready       (pb_ready),
       .pb_slot        (pb_slot),
@@ -105,6 +112,15 @@ module vd_mshr_formal #(
       .pb_mode        (pb_mode),
       .pb_cause       (pb_cause),
       .pb_last        (pb_last),
+      .fb_valid       (),
+      .fb_entry       (),
+      .fb_beat        (),
+      .fb_data        (),
+      .fb_err         (),
+      .fb_last        (),
+      .fb_fctx        (),
+      .fx_valid       (),
+      .fx_entry       (),
       .evt_merge      (evt_merge),
       .evt_expire     (evt_expire)
   );
@@ -142,9 +158,9 @@ module vd_mshr_formal #(
   wire rb_entry_ok = rb_entry < entry_limit;
   wire [$clog2(NUM_READS)-1:0] rb_index = rb_entry[$clog2(NUM_READS)-1:0];
 
-  assign rb_beat = read_next[rb_index];
-  assign rb_last = (read_next[rb_index] == LAST_BEAT);
-  assign rb_data = {{(`VD_ROWDATA_W - 1 - `VD_BEAT_W) {1'b0}}, read_row[rb_index], rb_beat};
+  assign rb_beat  = read_next[rb_index];
+  assign rb_last  = (read_next[rb_index] == LAST_BEAT);
+  assign rb_data  = {{(`VD_ROWDATA_W - 1 - `VD_BEAT_W) {1'b0}}, read_row[rb_index], rb_beat};
   assign row_hold = rb_valid && !rb_ready;
 
   wire ar_taken = ar_valid && ar_ready;
