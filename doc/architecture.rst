@@ -7,10 +7,12 @@ clock crossings. This note describes the units, the channels between them, the
 pipelines, RAMs and flow control. What is visible at the ports is specified in
 the Valdivia-EMB interface specification, which wins wherever the two differ.
 
-The hot-row cache and the interaction tile are planned and specified but not
-yet instantiated. Their parameters (``CACHE_KB``, ``TILE_DIM``) are accepted and
-reported in ``CONFIG1``, and a job that asks for interaction or projection ends
-with a bad-descriptor status.
+The hot-row cache (``vd_cache``) sits between the hash unit and the miss
+tracker when ``CACHE_KB`` is 64 or 256. At ``CACHE_KB`` = 0 it is left out by a
+generate branch and the hash unit's requests go straight to the miss tracker.
+The interaction tile is planned and specified but not yet instantiated. Its
+parameter ``TILE_DIM`` is accepted and reported in ``CONFIG1``, and a job that
+asks for interaction or projection ends with a bad-descriptor status.
 
 Block
 -----
@@ -24,8 +26,15 @@ Block
                                 |                              ^  ^  |      |
       m_axi AR/R <-- vd_axi_mux-+ (4 read streams)   outcomes  |  |  |      | reads
                                                   without read-+  |  |      v
+                                                                  |  |   vd_cache --> hit beats to vd_beat_arb
+                                                                  |  |      |    ^
+                                                                  |  |      |    | fill beats
+                                                                  |  |      v    |
                                                                   |  |   vd_mshr <--> vd_axi_rd <--> m_axi_row
-                                                      counted     |  |      | fan-out beats
+                                                                  |  |      | fan-out beats
+                                                      counted     |  |      v
+                                                                  |  |   vd_beat_arb (walker and hit beats)
+                                                                  |  |      |
                                                                   |  |      v
                                                                   +--+-- vd_pool (1R1W accumulator)
                                                            retire    |      | readout

@@ -39,7 +39,7 @@ so the interconnect or memory on those ports must be reset with the block.
    * - ``CACHE_KB``
      - 256
      - 0, 64, 256
-     - hot-row cache size (cache not yet built, value only reported)
+     - hot-row cache size; 0 builds no cache
    * - ``TILE_DIM``
      - 16
      - 8, 16

@@ -291,6 +291,13 @@ Several cases also run at ``NUM_SLOTS`` 16 and ``NUM_READS`` 32, one runs
 ``modes`` with other row data (``+ROW_SALT``), and ``top_xstart_smoke`` starts
 the design from unknown values instead of a random two-state value.
 
+The ``top_cache_*`` lines run cases with ``+CACHE_MASK``, which gives that
+share of tables a random nonzero way mask, at ``CACHE_KB`` 256 and 64, and at
+``CACHE_KB`` 0, where the masks must have no effect. Every output stays
+bit-exact with hits, and the row read check counts ``CNT_CACHE_HIT`` with the
+reads and merges. Each table set is new in every job, so these cases always
+invalidate at a job's first lookup and never keep the cache.
+
 Performance targets
 ~~~~~~~~~~~~~~~~~~~
 
@@ -407,6 +414,10 @@ after reset), its FIFOs and its invariants. ``vd_top_sva`` checks across
 units that bags retire in header order with exactly their length of
 contributions, that every row request gets exactly one outcome, and that the
 oldest bag is offered for retirement within 48 cycles of its last outcome.
+It also follows each request through the cache: a request leaves the cache
+once, as a miss to the miss tracker or as a hit finished on its last beat,
+the walker answers every miss once, and the pool counts hit contributions
+like the walker's.
 The miss tracker's checker bounds the walker term of the specification's
 oldest-bag bound. The checkers run in every unit and top-level test.
 
