@@ -63,6 +63,10 @@ module vd_cmd (
     output wire [`VD_IJ_W-1:0] ij_data,
     input  wire                pe_valid,  // a projection weight read of the job failed
     input  wire                pe_bank,
+    // table set complete, to the cache (push)
+    output wire cj_valid,
+    output wire cj_bank,
+    output wire cj_keep,
 
     // writer
     input  wire                     bag_done_valid,
@@ -196,8 +200,12 @@ module vd_cmd (
       .ij_valid        (ij_valid),
       .ij_ready        (ij_ready),
       .ij_bank         (ij_bank),
-      .ij_data         (ij_data)
+      .ij_data         (ij_data),
+      .cj_valid        (cj_valid),
+      .cj_keep         (cj_keep)
   );
+
+  assign cj_bank = load_bank;
 
   // WRITER EVENTS
   reg bag_valid_reg;
