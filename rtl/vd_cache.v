@@ -121,9 +121,9 @@ module vd_cache #(
   reg                     s0_valid_reg;
   reg  [       REQ_W-1:0] s0_req_reg;
   wire                    s0_bank = s0_req_reg[REQ_BANK];
-  wire [   `VD_TBL_W-1:0] s0_table = s0_req_reg[REQ_TABLE_LSB+:`VD_TBL_W];
   wire [      WORD_W-1:0] s0_set = s0_req_reg[WORD_W-1:0];
-  wire [        WAYS-1:0] s0_mask;
+  wire [        WAYS-1:0] rq_mask;
+  reg  [        WAYS-1:0] s0_mask;
   wire                    s0_pending;
   wire                    s0_lookup = (s0_mask != {WAYS{1'b0}});
   wire                    s0_advance;
@@ -148,6 +148,7 @@ module vd_cache #(
       s0_req_reg <= {
         rq_slot, rq_gen, rq_bank, rq_table, rq_row, rq_addr, rq_beats, rq_weight, rq_mode, rq_set
       };
+      s0_mask <= rq_mask;
     end
   end
 
@@ -159,8 +160,9 @@ module vd_cache #(
       {{MISS_COUNT_W{1'b0}}, s2_valid_reg};
   wire room = (hit_used < HIT_DEPTH) && (miss_used < MISS_DEPTH);
 
+  // An abort clears every stage, so it need not hold the input.
   assign s0_advance = s0_valid_reg && !(s0_lookup && s0_pending) && room && !commit_pending &&
-      !keep_flush && !abort;
+      !keep_flush;
 
   // TABLE COPIES AND KEEP DECISION
   vd_cache_keep u_keep (
@@ -174,9 +176,10 @@ module vd_cache #(
       .cj_valid    (cj_valid),
       .cj_bank     (cj_bank),
       .cj_keep     (cj_keep),
+      .mask_bank   (rq_bank),
+      .mask_table  (rq_table),
+      .mask        (rq_mask),
       .look_bank   (s0_bank),
-      .look_table  (s0_table),
-      .look_mask   (s0_mask),
       .look_pending(s0_pending),
       .decide_req  (s0_valid_reg && s0_lookup && s0_pending),
       .flush       (keep_flush),
@@ -218,14 +221,45 @@ module vd_cache #(
   wire commit_fire = commit_pending && !keep_flush;
   reg [WAY_WORDS-1:0] line_valid_reg[0:WAYS-1];
 
+  // VICTIM HISTORY
+  // A victim's valid bit clears in the cycle after its choice, which keeps the 4,096-bit clear
+  // decode off the victim choice path. A lookup therefore misses on a victim chosen up to two
+  // cycles before its compare, and on a first fill beat of its set in the compare cycle.
+  reg prev_evict_reg;
+  reg [WORD_W-1:0] prev_evict_set_reg;
+  reg [1:0] prev_evict_way_reg;
+  reg prev2_evict_reg;
+  reg [WORD_W-1:0] prev2_evict_set_reg;
+  reg [1:0] prev2_evict_way_reg;
+  wire fill_first_valid;
+  wire [WORD_W-1:0] fill_first_set;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      prev_evict_reg  <= 1'b0;
+      prev2_evict_reg <= 1'b0;
+    end else begin
+      prev_evict_reg  <= evict_valid;
+      prev2_evict_reg <= prev_evict_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    prev_evict_set_reg  <= evict_set;
+    prev_evict_way_reg  <= evict_way;
+    prev2_evict_set_reg <= prev_evict_set_reg;
+    prev2_evict_way_reg <= prev_evict_way_reg;
+  end
+
+
   always @(posedge clk) begin
     if (!rst_n || abort || keep_flush) begin
       for (k = 0; k < WAYS; k = k + 1) begin
         line_valid_reg[k] <= {WAY_WORDS{1'b0}};
       end
     end else begin
-      if (evict_valid) begin
-        line_valid_reg[evict_way][evict_set] <= 1'b0;
+      if (prev_evict_reg) begin
+        line_valid_reg[prev_evict_way_reg][prev_evict_set_reg] <= 1'b0;
       end
       if (commit_fire) begin
         line_valid_reg[commit_way][commit_set] <= 1'b1;
@@ -301,28 +335,6 @@ module vd_cache #(
   assign {s2_slot, s2_gen, s2_bank, s2_table, s2_row, s2_addr, s2_beats, s2_weight, s2_mode,
           s2_set} = s2_req_reg;
 
-  // A way chosen as a victim after the valid bits were read must not hit. The previous cycle's
-  // victim is kept for that, and a first fill beat of the same set in this cycle makes the
-  // lookup miss whatever way it takes.
-  reg prev_evict_reg;
-  reg [WORD_W-1:0] prev_evict_set_reg;
-  reg [1:0] prev_evict_way_reg;
-  wire fill_first_valid;
-  wire [WORD_W-1:0] fill_first_set;
-
-  always @(posedge clk) begin
-    if (!rst_n || abort) begin
-      prev_evict_reg <= 1'b0;
-    end else begin
-      prev_evict_reg <= evict_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    prev_evict_set_reg <= evict_set;
-    prev_evict_way_reg <= evict_way;
-  end
-
   wire s2_lookup = (s2_mask_reg != {WAYS{1'b0}});
   wire [`VD_CTAG_W-1:0] s2_key = {s2_table, s2_row};
   wire s2_race = (s2_epoch_reg != epoch_reg) ||
@@ -335,7 +347,9 @@ module vd_cache #(
     for (k = 0; k < WAYS; k = k + 1) begin
       s2_match[k] = s2_mask_reg[k] && s2_held_reg[k] && (s2_tag_reg[k] == s2_key) &&
           !(prev_evict_reg && (prev_evict_set_reg == s2_set[WORD_W-1:0]) &&
-            (prev_evict_way_reg == k[1:0]));
+            (prev_evict_way_reg == k[1:0])) &&
+          !(prev2_evict_reg && (prev2_evict_set_reg == s2_set[WORD_W-1:0]) &&
+            (prev2_evict_way_reg == k[1:0]));
     end
     for (k = WAYS - 1; k >= 0; k = k - 1) begin
       if (s2_match[k]) begin
@@ -349,7 +363,7 @@ module vd_cache #(
 
   // HIT QUEUE AND DATA BANKS
   wire hitq_idle;
-  wire [WORD_W-1:0] pin_set;
+  wire [WORD_W-1:0] probe_set;
   wire [WAYS-1:0] pinned;
   wire write_valid;
   wire [1:0] write_way;
@@ -378,7 +392,7 @@ module vd_cache #(
       .push_base  (s2_base_reg),
       .push_epoch (s2_epoch_reg),
       .count      (hit_count),
-      .pin_set    (pin_set),
+      .pin_set    (probe_set),
       .pin_ways   (pinned),
       .fill_valid (write_valid),
       .fill_way   (write_way),
@@ -398,7 +412,6 @@ module vd_cache #(
 
   // FILL
   wire fill_idle;
-  wire [WORD_W-1:0] probe_set;
   reg [WAYS-1:0] probe_valid;
 
   always @(*) begin
@@ -429,8 +442,10 @@ module vd_cache #(
       .fx_entry      (fx_entry),
       .probe_set     (probe_set),
       .probe_valid   (probe_valid),
-      .victim_set    (pin_set),
       .pinned        (pinned),
+      .hit_push_valid(s2_hit),
+      .hit_push_set  (s2_set[WORD_W-1:0]),
+      .hit_push_way  (s2_way),
       .first_valid   (fill_first_valid),
       .first_set     (fill_first_set),
       .evict_valid   (evict_valid),

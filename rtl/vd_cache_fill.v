@@ -32,8 +32,12 @@ module vd_cache_fill #(
     input  wire [`VD_WAYS-1:0] probe_valid,
 
     // pins of the set in stage 2
-    output wire [  WORD_W-1:0] victim_set,
-    input  wire [`VD_WAYS-1:0] pinned,
+    input wire [`VD_WAYS-1:0] pinned,  // pins of the stage 1 set
+
+    // hit pushed by the lookup, a pin the stage 1 read did not see
+    input wire              hit_push_valid,
+    input wire [WORD_W-1:0] hit_push_set,
+    input wire [       1:0] hit_push_way,
 
     // a first beat in stage 2, seen by the lookup compare
     output wire              first_valid,
@@ -164,6 +168,8 @@ module vd_cache_fill #(
   reg [ `VD_CTAG_W-1:0] fip_tag_reg                                            [0:FIP_DEPTH-1];
 
   // BEAT MATCH
+  // The entry and set compares run in stage 1 against the table as it stands, and stage 2 adds
+  // what the table took in the cycle between.
   reg [      FIP_W-1:0] match_index;
   reg                   match_found;
   reg [      FIP_W-1:0] expire_index;
@@ -184,7 +190,7 @@ module vd_cache_fill #(
     commit_index = {FIP_W{1'b0}};
     filling = {WAYS{1'b0}};
     for (k = FIP_DEPTH - 1; k >= 0; k = k - 1) begin
-      if (fip_busy_reg[k] && !fip_commit_reg[k] && (fip_entry_reg[k] == s2_entry_reg)) begin
+      if (fip_busy_reg[k] && !fip_commit_reg[k] && (fip_entry_reg[k] == s1_entry_reg)) begin
         match_index = k[FIP_W-1:0];
         match_found = 1'b1;
       end
@@ -199,7 +205,7 @@ module vd_cache_fill #(
       if (fip_commit_reg[k]) begin
         commit_index = k[FIP_W-1:0];
       end
-      if (fip_busy_reg[k] && (fip_set_reg[k] == s2_set_reg)) begin
+      if (fip_busy_reg[k] && (fip_set_reg[k] == s1_set)) begin
         filling[fip_way_reg[k]] = 1'b1;
       end
     end
@@ -215,10 +221,34 @@ module vd_cache_fill #(
   wire              beat_live = s2_valid_reg && (s2_epoch_reg == epoch) && !flush;
   wire              first_beat = beat_live && (s2_beat_reg == {`VD_BEAT_W{1'b0}});
   wire [  WAYS-1:0] held;
-  wire [  WAYS-1:0] candidates = s2_mask_reg & ~pinned & ~filling;
-  wire [  WAYS-1:0] free_ways = candidates & ~held;
-  reg  [       1:0] choice;
-  reg               choice_found;
+  reg               s2_match_found_reg;
+  reg  [ FIP_W-1:0] s2_match_index_reg;
+  reg  [  WAYS-1:0] s2_filling_reg;
+  reg  [  WAYS-1:0] s2_pinned_reg;
+  reg               last_alloc_reg;
+  reg  [WORD_W-1:0] last_alloc_set_reg;
+  reg  [       1:0] last_alloc_way_reg;
+  reg               last_push_reg;
+  reg  [WORD_W-1:0] last_push_set_reg;
+  reg  [       1:0] last_push_way_reg;
+  reg  [  WAYS-1:0] filling_now;
+  reg  [  WAYS-1:0] pinned_now;
+
+  always @(*) begin
+    filling_now = s2_filling_reg;
+    pinned_now  = s2_pinned_reg;
+    if (last_alloc_reg && (last_alloc_set_reg == s2_set_reg)) begin
+      filling_now[last_alloc_way_reg] = 1'b1;
+    end
+    if (last_push_reg && (last_push_set_reg == s2_set_reg)) begin
+      pinned_now[last_push_way_reg] = 1'b1;
+    end
+  end
+
+  wire [WAYS-1:0] candidates = s2_mask_reg & ~pinned_now & ~filling_now;
+  wire [WAYS-1:0] free_ways = candidates & ~held;
+  reg  [     1:0] choice;
+  reg             choice_found;
 
   always @(*) begin
     last_commit_ways = {WAYS{1'b0}};
@@ -252,8 +282,35 @@ module vd_cache_fill #(
   // A first beat with an error allocates nothing, so the old line stays.
   wire allocate = first_beat && !s2_err_reg && free_found && choice_found;
   wire allocate_commit = allocate && s2_last_reg;
-  wire continue_beat = beat_live && (s2_beat_reg != {`VD_BEAT_W{1'b0}}) && match_found;
-  wire continue_poison = fip_poison_reg[match_index] || s2_err_reg;
+  wire continue_beat = beat_live && (s2_beat_reg != {`VD_BEAT_W{1'b0}}) && s2_match_found_reg;
+  wire continue_poison = fip_poison_reg[s2_match_index_reg] || s2_err_reg;
+  wire alloc_same_entry = allocate && (s2_entry_reg == s1_entry_reg);
+
+  always @(posedge clk) begin
+    if (s1_valid_reg) begin
+      s2_match_found_reg <= match_found || alloc_same_entry;
+      s2_match_index_reg <= alloc_same_entry ? free_index : match_index;
+      s2_filling_reg <= filling;
+      s2_pinned_reg <= pinned;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      last_alloc_reg <= 1'b0;
+      last_push_reg  <= 1'b0;
+    end else begin
+      last_alloc_reg <= allocate;
+      last_push_reg  <= hit_push_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    last_alloc_set_reg <= s2_set_reg;
+    last_alloc_way_reg <= choice;
+    last_push_set_reg  <= hit_push_set;
+    last_push_way_reg  <= hit_push_way;
+  end
   wire expire_hit = s2_expire_reg && expire_found && !flush;
   wire commit_now = |fip_commit_reg;
 
@@ -298,9 +355,9 @@ module vd_cache_fill #(
       end
       if (continue_beat && s2_last_reg) begin
         if (continue_poison) begin
-          fip_busy_reg[match_index] <= 1'b0;
+          fip_busy_reg[s2_match_index_reg] <= 1'b0;
         end else begin
-          fip_commit_reg[match_index] <= 1'b1;
+          fip_commit_reg[s2_match_index_reg] <= 1'b1;
         end
       end
       if (expire_hit) begin
@@ -322,7 +379,7 @@ module vd_cache_fill #(
       fip_poison_reg[free_index] <= 1'b0;
     end
     if (continue_beat) begin
-      fip_poison_reg[match_index] <= continue_poison;
+      fip_poison_reg[s2_match_index_reg] <= continue_poison;
     end
   end
 
@@ -333,13 +390,12 @@ module vd_cache_fill #(
   assign commit_tag = fip_tag_reg[commit_index];
 
   assign write_valid = allocate || continue_beat;
-  assign write_way = allocate ? choice : fip_way_reg[match_index];
+  assign write_way = allocate ? choice : fip_way_reg[s2_match_index_reg];
   assign write_word = s2_base_reg + {{(WORD_W - `VD_BEAT_W) {1'b0}}, s2_beat_reg};
   assign write_data = s2_data_reg;
 
   assign first_valid = s2_valid_reg && (s2_beat_reg == {`VD_BEAT_W{1'b0}});
   assign first_set = s2_set_reg;
-  assign victim_set = s2_set_reg;
 
   assign idle = !s1_valid_reg && !s2_valid_reg && !s1_expire_reg && !s2_expire_reg &&
       (fip_busy_reg == {FIP_DEPTH{1'b0}});

@@ -80,12 +80,39 @@ module vd_cache_hitq #(
   reg [`VD_BEAT_W-1:0] beat_reg;
 
   wire head_valid = hit_valid_reg[head_reg];
-  wire [1:0] head_way = hit_way_reg[head_reg];
-  wire [`VD_BEAT_W-1:0] head_last_beat = hit_beats_reg[head_reg][`VD_BEAT_W-1:0] - 1'b1;
-  wire [WORD_W-1:0] head_word = hit_base_reg[head_reg] + {{(WORD_W - `VD_BEAT_W) {1'b0}}, beat_reg};
-  wire head_last = (beat_reg == head_last_beat);
   wire read_issue;
-  wire pop = read_issue && head_last;
+  wire pop;
+
+  // HEAD WORD
+  // The head's way, word and remaining beats are kept in registers, so the data bank address
+  // starts from flops rather than from the queue's read mux and an adder.
+  reg [WORD_W-1:0] head_word_reg;
+  reg [1:0] head_way_reg;
+  reg [`VD_BEAT_W-1:0] head_left_reg;  // beats after the current one
+  wire [PTR_W-1:0] next_head = head_reg + 1'b1;
+  wire push_at_next = push_valid && (tail_reg == next_head);
+  wire push_at_head = push_valid && (tail_reg == head_reg);
+  wire [WORD_W-1:0] head_word = head_word_reg;
+  wire [1:0] head_way = head_way_reg;
+  wire head_last = (head_left_reg == {`VD_BEAT_W{1'b0}});
+
+  assign pop = read_issue && head_last;
+
+  always @(posedge clk) begin
+    if (pop) begin
+      head_word_reg <= push_at_next ? push_base : hit_base_reg[next_head];
+      head_way_reg <= push_at_next ? push_way : hit_way_reg[next_head];
+      head_left_reg <= push_at_next ? push_beats[`VD_BEAT_W-1:0] - 1'b1 :
+          hit_beats_reg[next_head][`VD_BEAT_W-1:0] - 1'b1;
+    end else if (read_issue) begin
+      head_word_reg <= head_word_reg + 1'b1;
+      head_left_reg <= head_left_reg - 1'b1;
+    end else if (!head_valid && push_at_head) begin
+      head_word_reg <= push_base;
+      head_way_reg  <= push_way;
+      head_left_reg <= push_beats[`VD_BEAT_W-1:0] - 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin

@@ -24,9 +24,10 @@ module vd_cache_keep (
     input wire cj_keep,
 
     // lookup side
+    input  wire                   mask_bank,
+    input  wire [  `VD_TBL_W-1:0] mask_table,
+    output wire [   `VD_WAYS-1:0] mask,
     input  wire                   look_bank,
-    input  wire [  `VD_TBL_W-1:0] look_table,
-    output wire [   `VD_WAYS-1:0] look_mask,
     output wire                   look_pending,  // bank still waits for its decision
     input  wire                   decide_req,
     output wire                   flush,         // invalidate everything this cycle
@@ -153,7 +154,7 @@ module vd_cache_keep (
     end
   end
 
-  assign look_mask = mask_reg[{look_bank, look_table}];
+  assign mask = mask_reg[{mask_bank, mask_table}];
 
   // JOB START FLAGS
   reg [1:0] pending_reg;

@@ -20,33 +20,36 @@ module vd_cache_sva #(
     input logic [     534:0] hb_payload,
     input logic [       7:0] hb_cause,
 
-    input logic              s0_valid_reg,
-    input logic              s0_advance,
-    input logic              s1_valid_reg,
-    input logic              s2_valid_reg,
-    input logic              s2_hit,
-    input logic              s2_miss,
-    input logic              s2_lookup,
-    input logic              s2_race,
-    input logic [       3:0] s2_mask_reg,
-    input logic [       1:0] s2_way,
-    input logic [       3:0] hit_count,
-    input logic [       2:0] miss_count,
-    input logic              tag_read,
-    input logic              commit_pending,
-    input logic              keep_flush,
-    input logic              evict_valid,
-    input logic [WORD_W-1:0] evict_set,
-    input logic [       1:0] evict_way,
-    input logic [       3:0] pinned,
-    input logic [WORD_W-1:0] pin_set,
-    input logic              mq_fill,
-    input logic [       3:0] mq_mask,
-    input logic              evt_cache_hit,
-    input logic              evt_cache_miss,
-    input logic              evt_cache_fill,
-    input logic              evt_cache_evict,
-    input logic              evt_cache_flush
+    input logic                 s0_valid_reg,
+    input logic                 s0_advance,
+    input logic                 s1_valid_reg,
+    input logic                 s2_valid_reg,
+    input logic                 s2_hit,
+    input logic                 s2_miss,
+    input logic                 s2_lookup,
+    input logic                 s2_race,
+    input logic [          3:0] s2_mask_reg,
+    input logic [          1:0] s2_way,
+    input logic [          3:0] hit_count,
+    input logic [          2:0] miss_count,
+    input logic                 tag_read,
+    input logic                 commit_pending,
+    input logic                 keep_flush,
+    input logic                 evict_valid,
+    input logic [   WORD_W-1:0] evict_set,
+    input logic [          1:0] evict_way,
+    input logic                 epoch,
+    input logic [HIT_DEPTH-1:0] hit_valid,
+    input logic [HIT_DEPTH-1:0] hit_epoch,
+    input logic [   WORD_W-1:0] hit_set        [HIT_DEPTH],
+    input logic [          1:0] hit_way        [HIT_DEPTH],
+    input logic                 mq_fill,
+    input logic [          3:0] mq_mask,
+    input logic                 evt_cache_hit,
+    input logic                 evt_cache_miss,
+    input logic                 evt_cache_fill,
+    input logic                 evt_cache_evict,
+    input logic                 evt_cache_flush
 );
 
   default clocking cb @(posedge clk);
@@ -115,8 +118,19 @@ module vd_cache_sva #(
   else report("a_flush_holds_input");
 
   // VICTIM
+  // A waiting hit pins its set and way, or its whole way when it is of an older epoch.
+  logic victim_pinned;
+
+  always_comb begin
+    victim_pinned = 1'b0;
+    for (int i = 0; i < HIT_DEPTH; i++) begin
+      if (hit_valid[i] && hit_way[i] == evict_way && (hit_set[i] == evict_set || hit_epoch[i] != epoch))
+        victim_pinned = 1'b1;
+    end
+  end
+
   a_victim_unpinned :
-  assert property (disable iff (!rst_n) evict_valid |-> pin_set == evict_set && !pinned[evict_way])
+  assert property (disable iff (!rst_n) evict_valid |-> !victim_pinned)
   else report("a_victim_unpinned");
 
   // HANDSHAKES DRIVEN
@@ -217,6 +231,8 @@ module vd_cache_fill_sva #(
     input logic                 free_found,
     input logic [FIP_DEPTH-1:0] fip_busy_reg,
     input logic [FIP_DEPTH-1:0] fip_commit_reg,
+    input logic [   WORD_W-1:0] fip_set            [FIP_DEPTH],
+    input logic [          1:0] fip_way            [FIP_DEPTH],
     input logic                 commit_now,
     input logic [          7:0] commit_entry,
     input logic [          1:0] commit_way,
@@ -265,6 +281,24 @@ module vd_cache_fill_sva #(
   assert property (disable iff (!rst_n) allocate |-> s2_mask_reg[choice] && !pinned[choice] &&
                    !filling[choice])
   else report("a_victim_allowed");
+
+  // Two fills never write one line.
+  logic fip_clash;
+
+  always_comb begin
+    fip_clash = 1'b0;
+    for (int i = 0; i < FIP_DEPTH; i++) begin
+      for (int j = i + 1; j < FIP_DEPTH; j++) begin
+        if (fip_busy_reg[i] && fip_busy_reg[j] && fip_set[i] == fip_set[j] &&
+            fip_way[i] == fip_way[j])
+          fip_clash = 1'b1;
+      end
+    end
+  end
+
+  a_fip_distinct :
+  assert property (disable iff (!rst_n) !fip_clash)
+  else report("a_fip_distinct");
 
   a_fip_room :
   assert property (disable iff (!rst_n) allocate |-> free_found)
@@ -408,8 +442,11 @@ bind vd_cache vd_cache_sva #(
     .evict_valid    (evict_valid),
     .evict_set      (evict_set),
     .evict_way      (evict_way),
-    .pinned         (pinned),
-    .pin_set        (pin_set),
+    .epoch          (epoch_reg),
+    .hit_valid      (u_hitq.hit_valid_reg),
+    .hit_epoch      (u_hitq.hit_epoch_reg),
+    .hit_set        (u_hitq.hit_set_reg),
+    .hit_way        (u_hitq.hit_way_reg),
     .mq_fill        (mq_fill),
     .mq_mask        (mq_fctx[51:48]),
     .evt_cache_hit  (evt_cache_hit),
@@ -446,11 +483,13 @@ bind vd_cache_fill vd_cache_fill_sva #(
     .allocate           (allocate),
     .continue_beat      (continue_beat),
     .choice             (choice),
-    .pinned             (pinned),
-    .filling            (filling),
+    .pinned             (pinned_now),
+    .filling            (filling_now),
     .free_found         (free_found),
     .fip_busy_reg       (fip_busy_reg),
     .fip_commit_reg     (fip_commit_reg),
+    .fip_set            (fip_set_reg),
+    .fip_way            (fip_way_reg),
     .commit_now         (commit_now),
     .commit_entry       (fip_entry_reg[commit_index]),
     .commit_way         (commit_way),

@@ -226,6 +226,7 @@ module tb_cache #(
     int              expire_at;  // beats sent before an expiry, -1 for none
     int              error_at;  // beat with an error response, -1 for none
     bit              held;  // waits for a directed release
+    longint          first_cycle;
   endclass
 
   // MODEL STATE
@@ -292,7 +293,7 @@ module tb_cache #(
   int expected_misses;
   int dropped_sent;
   int flushes_uncertain;
-  bit verbose;  // taken by the cache, then dropped by an abort or reset
+  bit verbose;
 
   // CLOCK AND WATCHDOG
   initial begin
@@ -751,6 +752,7 @@ module tb_cache #(
         entry.req.version, entry.req.table_id, entry.req.row, entry.next_beat
     );
     fb_beats++;
+    if (entry.next_beat == 0) entry.first_cycle = cycle;
     if (err) begin
       entry.poison = 1;
       error_beats++;

@@ -138,7 +138,7 @@
     line = line_of(job);
     hit_offsets  = 0;
     miss_offsets = 0;
-    for (int d = -2; d < 12; d++) begin
+    for (int d = -5; d < 8; d++) begin
       rows_in_set(0, line, 20 + d, 2, rows);
       single = rows[0:0];
       send_rows(job, 0, single, 0, 0);
@@ -159,10 +159,15 @@
       fb_pct  = 100;
       gap_pct = 0;
       hb_hold = 1;
+      // the lookup is taken about two cycles after it is queued
+      if (d < 0 && entry != null) begin
+        entry.held = 0;
+        entry.due  = cycle;
+        wait_cycles(-d);
+      end
       send(job, 0, rows[0], 0, 0);
       lookup = last_request();
-      @(posedge clk);
-      if (entry != null) begin
+      if (d >= 0 && entry != null) begin
         entry.held = 0;
         entry.due  = cycle + d;
       end
@@ -172,9 +177,58 @@
       set_defaults();
       if (lookup.state == REQ_HIT) hit_offsets++;
       else miss_offsets++;
+      if (verbose)
+        $display("victim timing %0d: lookup taken %0d, first beat sent %0d, %s", d,
+                 lookup.accept_cycle, entry.first_cycle, (lookup.state == REQ_HIT) ? "hit" : "miss");
     end
     $display("victim timing: lookup hit at %0d offsets, missed at %0d", hit_offsets, miss_offsets);
     if (hit_offsets == 0 || miss_offsets == 0) fail("victim timing did not cover both outcomes");
+  endtask
+
+  // FIRST BEATS BACK TO BACK
+  // Two rows of one empty set get their first beats in consecutive cycles, so the second victim
+  // choice must see the way the first one took a cycle earlier.
+  task automatic directed_back_to_back();
+    job_c      job;
+    bit [31:0] rows[$];
+    request_c  first;
+    request_c  second;
+    entry_c    entry_first;
+    entry_c    entry_second;
+    $display("%0d: first beats back to back", cycle);
+    job = new_job(1);
+    job.tables[0] = new_table(2, 4'hF);
+    load_job(job, 0);
+    for (int round = 0; round < 8; round++) begin
+      rows_in_set(0, line_of(job), 40 + round, 2, rows);
+      hold_new_entries = 1;
+      send(job, 0, rows[0], 0, 1);
+      first = last_request();
+      send(job, 0, rows[1], 0, 1);
+      second = last_request();
+      expected_misses += 2;
+      wait_state(second, REQ_MISS);
+      wait_state(first, REQ_MISS);
+      hold_new_entries = 0;
+      entry_first  = null;
+      entry_second = null;
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (entries[i] != null && entries[i].req == first) entry_first = entries[i];
+        if (entries[i] != null && entries[i].req == second) entry_second = entries[i];
+      end
+      if (entry_first == null || entry_second == null) fail("back to back: entries missing");
+      fb_pct  = 100;
+      gap_pct = 100;
+      if (entry_first != null && entry_second != null) begin
+        entry_first.held  = 0;
+        entry_first.due   = cycle;
+        entry_second.held = 0;
+        entry_second.due  = cycle + 1;
+      end
+      wait_quiet();
+      set_defaults();
+      send_rows(job, 0, rows, 1, 0);
+    end
   endtask
 
   // FILLS CUT OFF
@@ -335,6 +389,7 @@
     directed_masks();
     directed_pinned();
     directed_victim_timing();
+    directed_back_to_back();
     $display("%0d: fill cut by an error beat", cycle);
     directed_cut(0);
     $display("%0d: fill cut by an expiry", cycle);
