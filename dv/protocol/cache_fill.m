@@ -1,9 +1,12 @@
 -- LEFT OUT
 -- The model holds one set. It leaves out the allocation masks (every way is
 -- allowed), the replacement policy (any candidate way may be chosen), keep
--- cache and the invalidation sweep. The miss tracker is abstract. A miss may
--- start a read, and one that starts none is taken as merged. The tracker
--- sends at most one event a cycle: a beat of a read, an expiry or an abort.
+-- cache and the invalidation of the whole cache. The miss tracker is abstract.
+-- A miss may start a read, and one that starts none is taken as merged. The
+-- tracker sends at most one event a cycle: a beat of a read, an expiry or an
+-- abort. The design compares two cycles after the tag read and keeps the
+-- victims of those cycles; here the compare follows the tag read by one cycle
+-- and the FIP check stands for that history.
 
 const
   NUM_WAYS: 2;
@@ -15,12 +18,12 @@ const
 
   -- Pipeline rules, each can be switched off to show what it guards
   FIP_MISSES: true;                     -- a lookup matching a FIP way misses
-  VICTIM_BYPASS: true;                  -- and one chosen in its compare cycle
+  VICTIM_BYPASS: true;                  -- and one whose set takes a first beat
   VICTIM_SKIPS_PINNED: true;
   COMMIT_ONLY_CLEAN: true;
-  ABANDON_INVALIDATES: true;
+  ABANDON_INVALIDATES: true;            -- the victim is invalid from its choice
   RELEASE_WITH_TAG_WRITE: true;
-  TAG_WRITE_BLOCKS_READ: true;
+  TAG_WRITE_BLOCKS_READ: true;          -- structural, a tag bank has one port
 
 type
   WayId: 0..NUM_WAYS-1;
@@ -116,12 +119,21 @@ begin
   end;
 end;
 
--- a first beat that finds a candidate chooses its victim in this cycle
+-- A clean first beat that finds a candidate chooses its victim in this cycle. A first beat
+-- with an error allocates nothing, so the old line stays.
 function victim_due(event: Event; target: ReadId): boolean;
+begin
+  return event = EVENT_BEAT_OKAY
+         & !reads[target].expired & !reads[target].stale
+         & reads[target].beats = 0 & any_candidate();
+end;
+
+-- any first beat of a live read, chosen victim or not
+function first_beat(event: Event; target: ReadId): boolean;
 begin
   return (event = EVENT_BEAT_OKAY | event = EVENT_BEAT_ERROR)
          & !reads[target].expired & !reads[target].stale
-         & reads[target].beats = 0 & any_candidate();
+         & reads[target].beats = 0;
 end;
 
 function count_hits(w: WayId): HitCount;
@@ -177,14 +189,17 @@ begin
   hit_count := hit_count - 1;
 end;
 
--- The fill's tag write follows in the next cycle.
+-- A commit writes its tag in the next cycle. An abandoned fill whose victim was invalidated
+-- at its choice has nothing to write and leaves the table at once.
 procedure end_fill(r: ReadId; commit: boolean);
 var f: FipIndex;
 begin
   f := reads[r].fip;
   assert fips[f].state = FILL_WRITING & fips[f].read = r "fill ended twice";
   fips[f].state := (commit ? FILL_COMMIT : FILL_ABANDON);
-  if !RELEASE_WITH_TAG_WRITE then
+  if !commit & ABANDON_INVALIDATES then
+    clear_fip(fips[f]);
+  elsif !RELEASE_WITH_TAG_WRITE then
     late_writes[f] := fips[f];
     clear_fip(fips[f]);
   end;
@@ -197,9 +212,6 @@ begin
   if entry.state = FILL_COMMIT then
     tags[entry.way].valid := true;
     tags[entry.way].row := entry.row;
-  elsif ABANDON_INVALIDATES then
-    tags[entry.way].valid := false;
-    undefine tags[entry.way].row;
   end;
 end;
 
@@ -257,6 +269,7 @@ var tag_write: boolean;
     writes_now: array [FipIndex] of boolean;
     late_now: array [FipIndex] of boolean;
     victim_chosen: boolean;
+    first_now: boolean;
     compare_hit: boolean;
     hit_way: WayId;
     lookup_row: Row;
@@ -279,6 +292,7 @@ begin
 
   -- VICTIM CHOICE
   victim_chosen := victim_due(event, target);
+  first_now := first_beat(event, target);
 
   -- COMPARE
   compare_hit := false;
@@ -288,7 +302,7 @@ begin
       if !compare_hit & lookup.tags[w].valid then
         if lookup.tags[w].row = lookup.row
            & (!in_fip(w) | !FIP_MISSES)
-           & !(victim_chosen & victim = w & VICTIM_BYPASS) then
+           & !(first_now & VICTIM_BYPASS) then
           compare_hit := true;
           hit_way := w;
         end;
@@ -339,6 +353,10 @@ begin
           fips[new_fip].way := victim;
           fips[new_fip].read := target;
           fips[new_fip].row := read.row;
+          if ABANDON_INVALIDATES then
+            tags[victim].valid := false;
+            undefine tags[victim].row;
+          end;
           read.filling := true;
           read.fip := new_fip;
         end;
@@ -486,10 +504,11 @@ begin
             & (event != EVENT_NONE | grant | lookup.valid | tag_write_due()));
 end;
 
-function beat_allowed(target: ReadId; victim: WayId): boolean;
+function beat_allowed(target: ReadId; beat_error: boolean; victim: WayId): boolean;
 begin
   return reads[target].busy
-         & (victim_due(EVENT_BEAT_OKAY, target) ? is_candidate(victim) : victim = 0);
+         & (victim_due((beat_error ? EVENT_BEAT_ERROR : EVENT_BEAT_OKAY), target)
+            ? is_candidate(victim) : victim = 0);
 end;
 
 function expiry_allowed(target: ReadId): boolean;
@@ -539,7 +558,7 @@ ruleset grant: boolean; start_read: boolean do
 
     ruleset beat_error: boolean; victim: WayId do
       rule "cycle with beat"
-        beat_allowed(target, victim)
+        beat_allowed(target, beat_error, victim)
         & (hit_count > 0 | !grant) & start_allowed(EVENT_BEAT_OKAY, start_read)
         & drain_allowed(false, EVENT_BEAT_OKAY, grant)
       ==>
@@ -550,7 +569,7 @@ ruleset grant: boolean; start_read: boolean do
 
       ruleset row: Row do
         rule "cycle with lookup and beat"
-          beat_allowed(target, victim)
+          beat_allowed(target, beat_error, victim)
           & (hit_count > 0 | !grant) & start_allowed(EVENT_BEAT_OKAY, start_read)
           & drain_allowed(true, EVENT_BEAT_OKAY, grant)
         ==>
@@ -643,11 +662,15 @@ cover "no way free for a first beat"
   end
   & !any_candidate();
 
-cover "fill abandoned"
-  exists f: FipIndex do fips[f].state = FILL_ABANDON end;
+cover "abandoned fill left an invalid victim"
+  exists w: WayId do !tags[w].valid & !in_fip(w) & pins[w] = 0 end
+  & exists r: ReadId do reads[r].busy & reads[r].expired end;
 
-cover "poisoned read still filling"
-  exists r: ReadId do reads[r].busy & reads[r].filling & reads[r].poison end;
+cover "read left without a line after an error first beat"
+  exists r: ReadId do
+    reads[r].busy & reads[r].beats > 0 & !reads[r].filling & !reads[r].expired
+    & !reads[r].stale
+  end;
 
 cover "expired read drains after its first beat"
   exists r: ReadId do reads[r].busy & reads[r].expired & reads[r].beats > 0 end;
