@@ -92,7 +92,8 @@ module vd_cache #(
   localparam HIT_COUNT_W = 4;
   localparam MISS_DEPTH = 4;
   localparam MISS_COUNT_W = 3;
-  localparam FIP_DEPTH = 16;
+  localparam FIP_DEPTH = 32;
+  localparam FIP_W = $clog2(FIP_DEPTH);
   localparam REQ_W = `VD_SLOT_W + `VD_GEN_W + 1 + `VD_TBL_W + `VD_ROW_W + `VD_ADDR_W +
       `VD_BEATS_W + `VD_WGT_W + `VD_MODE_W + `VD_SET_W;
   localparam REQ_TABLE_LSB = `VD_SET_W + `VD_MODE_W + `VD_WGT_W + `VD_BEATS_W + `VD_ADDR_W +
@@ -189,6 +190,10 @@ module vd_cache #(
 
   // TAG BANKS
   wire [WORD_W-1:0] commit_set;
+  wire commit_fire;
+  wire [FIP_W-1:0] commit_line;
+  wire commit_held;
+  wire [FIP_W-1:0] write_line;
   wire [1:0] commit_way;
   wire [`VD_CTAG_W-1:0] commit_tag;
   wire [`VD_CTAG_W-1:0] tag_rdata[0:WAYS-1];
@@ -197,7 +202,7 @@ module vd_cache #(
   genvar way;
   generate
     for (way = 0; way < WAYS; way = way + 1) begin : g_tag
-      wire tag_write = commit_pending && (commit_way == way);
+      wire tag_write = commit_fire && (commit_way == way);
 
       vd_ram_sp #(
           .WIDTH(`VD_CTAG_W),
@@ -218,7 +223,6 @@ module vd_cache #(
   wire [WORD_W-1:0] evict_set;
   wire [1:0] evict_way;
   wire evict_held;
-  wire commit_fire = commit_pending && !keep_flush;
   reg [WAY_WORDS-1:0] line_valid_reg[0:WAYS-1];
 
   // VICTIM HISTORY
@@ -374,7 +378,8 @@ module vd_cache #(
       .WAY_WORDS(WAY_WORDS),
       .WORD_W   (WORD_W),
       .DEPTH    (HIT_DEPTH),
-      .COUNT_W  (HIT_COUNT_W)
+      .COUNT_W  (HIT_COUNT_W),
+      .LINE_W   (FIP_W)
   ) u_hitq (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -397,6 +402,11 @@ module vd_cache #(
       .fill_valid (write_valid),
       .fill_way   (write_way),
       .fill_word  (write_word),
+      .fill_line  (write_line),
+      .commit_wait(commit_pending),
+      .commit_way (commit_way),
+      .commit_line(commit_line),
+      .commit_held(commit_held),
       .fill_data  (write_data),
       .hb_valid   (hb_valid),
       .hb_ready   (hb_ready),
@@ -422,7 +432,8 @@ module vd_cache #(
 
   vd_cache_fill #(
       .WORD_W   (WORD_W),
-      .FIP_DEPTH(FIP_DEPTH)
+      .FIP_DEPTH(FIP_DEPTH),
+      .FIP_W_OUT(FIP_W)
   ) u_fill (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -453,13 +464,17 @@ module vd_cache #(
       .evict_way     (evict_way),
       .evict_held    (evict_held),
       .commit_pending(commit_pending),
+      .commit_fire   (commit_fire),
+      .commit_line   (commit_line),
+      .commit_held   (commit_held),
       .commit_set    (commit_set),
       .commit_way    (commit_way),
       .commit_tag    (commit_tag),
       .write_valid   (write_valid),
       .write_way     (write_way),
       .write_word    (write_word),
-      .write_data    (write_data)
+      .write_data    (write_data),
+      .write_line    (write_line)
   );
 
   // MISS OUTPUT

@@ -3,7 +3,8 @@
 
 module vd_cache_fill #(
     parameter WORD_W = 10,
-    parameter FIP_DEPTH = 8
+    parameter FIP_DEPTH = 8,
+    parameter FIP_W_OUT = 3
 ) (
     input wire clk,
     input wire rst_n,
@@ -49,17 +50,21 @@ module vd_cache_fill #(
     output reg  [       1:0] evict_way,
     output wire              evict_held,   // the victim held a valid line
 
-    // tag commit
+    // tag commit, held until the line's beats have left the write buffer
     output wire                  commit_pending,
+    output wire                  commit_fire,
     output wire [    WORD_W-1:0] commit_set,
     output wire [           1:0] commit_way,
     output wire [`VD_CTAG_W-1:0] commit_tag,
+    output wire [ FIP_W_OUT-1:0] commit_line,
+    input  wire                  commit_held,
 
     // data bank writes
     output wire                     write_valid,
     output wire [              1:0] write_way,
     output wire [       WORD_W-1:0] write_word,
-    output wire [`VD_ROWDATA_W-1:0] write_data
+    output wire [`VD_ROWDATA_W-1:0] write_data,
+    output wire [    FIP_W_OUT-1:0] write_line
 );
 
   // SIZES
@@ -176,7 +181,6 @@ module vd_cache_fill #(
   reg                   expire_found;
   reg [      FIP_W-1:0] free_index;
   reg                   free_found;
-  reg [      FIP_W-1:0] commit_index;
   reg [       WAYS-1:0] filling;
   reg [       WAYS-1:0] last_commit_ways;
 
@@ -187,7 +191,6 @@ module vd_cache_fill #(
     expire_found = 1'b0;
     free_index = {FIP_W{1'b0}};
     free_found = 1'b0;
-    commit_index = {FIP_W{1'b0}};
     filling = {WAYS{1'b0}};
     for (k = FIP_DEPTH - 1; k >= 0; k = k - 1) begin
       if (fip_busy_reg[k] && !fip_commit_reg[k] && (fip_entry_reg[k] == s1_entry_reg)) begin
@@ -201,9 +204,6 @@ module vd_cache_fill #(
       if (!fip_busy_reg[k]) begin
         free_index = k[FIP_W-1:0];
         free_found = 1'b1;
-      end
-      if (fip_commit_reg[k]) begin
-        commit_index = k[FIP_W-1:0];
       end
       if (fip_busy_reg[k] && (fip_set_reg[k] == s1_set)) begin
         filling[fip_way_reg[k]] = 1'b1;
@@ -312,7 +312,44 @@ module vd_cache_fill #(
     last_push_way_reg  <= hit_push_way;
   end
   wire expire_hit = s2_expire_reg && expire_found && !flush;
-  wire commit_now = |fip_commit_reg;
+  // COMMIT CANDIDATE
+  // One entry due for its tag write is moved into registers, so the tag bank sees flops, and it
+  // fires once none of its beats wait in the write buffer.
+  reg cand_valid_reg;
+  reg [FIP_W-1:0] cand_index_reg;
+  reg [WORD_W-1:0] cand_set_reg;
+  reg [1:0] cand_way_reg;
+  reg [`VD_CTAG_W-1:0] cand_tag_reg;
+  wire commit_now = cand_valid_reg && !commit_held && !flush;
+  wire [FIP_DEPTH-1:0] due = fip_commit_reg & ~(commit_now ? (1 << cand_index_reg) : 0) &
+      ~(cand_valid_reg ? (1 << cand_index_reg) : 0);
+  reg [FIP_W-1:0] due_index;
+
+  always @(*) begin
+    due_index = {FIP_W{1'b0}};
+    for (k = FIP_DEPTH - 1; k >= 0; k = k - 1) begin
+      if (due[k]) begin
+        due_index = k[FIP_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || abort || flush) begin
+      cand_valid_reg <= 1'b0;
+    end else if (!cand_valid_reg || commit_now) begin
+      cand_valid_reg <= (due != {FIP_DEPTH{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!cand_valid_reg || commit_now) begin
+      cand_index_reg <= due_index;
+      cand_set_reg   <= fip_set_reg[due_index];
+      cand_way_reg   <= fip_way_reg[due_index];
+      cand_tag_reg   <= fip_tag_reg[due_index];
+    end
+  end
 
   always @(*) begin
     evict_valid = allocate;
@@ -339,8 +376,8 @@ module vd_cache_fill #(
   end
 
   always @(posedge clk) begin
-    commit_seen_set_reg <= fip_set_reg[commit_index];
-    commit_seen_way_reg <= fip_way_reg[commit_index];
+    commit_seen_set_reg <= cand_set_reg;
+    commit_seen_way_reg <= cand_way_reg;
   end
 
   // TABLE UPDATE
@@ -350,8 +387,8 @@ module vd_cache_fill #(
       fip_commit_reg <= {FIP_DEPTH{1'b0}};
     end else begin
       if (commit_now) begin
-        fip_busy_reg[commit_index]   <= 1'b0;
-        fip_commit_reg[commit_index] <= 1'b0;
+        fip_busy_reg[cand_index_reg]   <= 1'b0;
+        fip_commit_reg[cand_index_reg] <= 1'b0;
       end
       if (continue_beat && s2_last_reg) begin
         if (continue_poison) begin
@@ -384,10 +421,13 @@ module vd_cache_fill #(
   end
 
   // OUTPUTS
-  assign commit_pending = commit_now;
-  assign commit_set = fip_set_reg[commit_index];
-  assign commit_way = fip_way_reg[commit_index];
-  assign commit_tag = fip_tag_reg[commit_index];
+  assign commit_pending = cand_valid_reg;
+  assign commit_fire = commit_now;
+  assign commit_set = cand_set_reg;
+  assign commit_way = cand_way_reg;
+  assign commit_tag = cand_tag_reg;
+  assign commit_line = cand_index_reg;
+  assign write_line = allocate ? free_index : s2_match_index_reg;
 
   assign write_valid = allocate || continue_beat;
   assign write_way = allocate ? choice : fip_way_reg[s2_match_index_reg];

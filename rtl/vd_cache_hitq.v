@@ -5,7 +5,8 @@ module vd_cache_hitq #(
     parameter WAY_WORDS = 1024,
     parameter WORD_W = 10,
     parameter DEPTH = 8,
-    parameter COUNT_W = 4
+    parameter COUNT_W = 4,
+    parameter LINE_W = 5
 ) (
     input  wire clk,
     input  wire rst_n,
@@ -37,7 +38,14 @@ module vd_cache_hitq #(
     input wire                     fill_valid,
     input wire [              1:0] fill_way,
     input wire [       WORD_W-1:0] fill_word,
+    input wire [       LINE_W-1:0] fill_line,   // fill-in-progress entry of the beat
     input wire [`VD_ROWDATA_W-1:0] fill_data,
+
+    // a tag commit waits until no beat of its line is buffered
+    input  wire              commit_wait,
+    input  wire [       1:0] commit_way,
+    input  wire [LINE_W-1:0] commit_line,
+    output reg               commit_held,
 
     // hit beats
     output wire                     hb_valid,
@@ -56,8 +64,8 @@ module vd_cache_hitq #(
   localparam WAYS = `VD_WAYS;
   localparam PTR_W = $clog2(DEPTH);
   localparam BUF_DEPTH = 2;
-  localparam OUT_DEPTH = 3;
-  localparam OUT_COUNT_W = 2;
+  localparam OUT_DEPTH = 4;  // a power of two keeps the output select short
+  localparam OUT_COUNT_W = 3;
   localparam OUT_W = `VD_SLOT_W + `VD_GEN_W + `VD_BEAT_W + `VD_WGT_W + `VD_MODE_W + 1 +
       `VD_ROWDATA_W;
 
@@ -167,11 +175,12 @@ module vd_cache_hitq #(
 
   // WRITE BUFFERS
   // Hits take the data port first. A buffer writes when its way is not read, when it is full,
-  // or when it holds the word the head hit wants next.
+  // or when a tag commit waits for it. A line is committed only once its beats are in the
+  // bank, so a hit never reads a word that is still buffered.
   reg [    BUF_DEPTH-1:0] buf_valid_reg[0:WAYS-1];
   reg [       WORD_W-1:0] buf_word_reg [0:WAYS-1] [0:BUF_DEPTH-1];
+  reg [       LINE_W-1:0] buf_line_reg [0:WAYS-1] [0:BUF_DEPTH-1];
   reg [`VD_ROWDATA_W-1:0] buf_data_reg [0:WAYS-1] [0:BUF_DEPTH-1];
-  reg [         WAYS-1:0] buf_conflict;
   reg [         WAYS-1:0] buf_full;
   reg [         WAYS-1:0] buf_write;
   reg [         WAYS-1:0] way_read;
@@ -179,18 +188,18 @@ module vd_cache_hitq #(
 
   always @(*) begin
     for (k = 0; k < WAYS; k = k + 1) begin
-      buf_full[k] = &buf_valid_reg[k];
+      buf_full[k]  = &buf_valid_reg[k];
       buf_empty[k] = ~|buf_valid_reg[k];
-      buf_conflict[k] = (buf_valid_reg[k][0] && (buf_word_reg[k][0] == head_word)) ||
-          (buf_valid_reg[k][1] && (buf_word_reg[k][1] == head_word));
     end
+    commit_held = (buf_valid_reg[commit_way][0] && (buf_line_reg[commit_way][0] == commit_line)) ||
+        (buf_valid_reg[commit_way][1] && (buf_line_reg[commit_way][1] == commit_line));
   end
 
   // HIT READS
-  reg  [OUT_COUNT_W-1:0] out_count;
-  reg                    rd_valid_reg;
-  wire                   out_room = ({1'b0, out_count} + {2'b00, rd_valid_reg}) < OUT_DEPTH;
-  wire                   head_blocked = buf_full[head_way] || buf_conflict[head_way];
+  reg [OUT_COUNT_W-1:0] out_count;
+  reg rd_valid_reg;
+  wire out_room = ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, rd_valid_reg}) < OUT_DEPTH;
+  wire head_blocked = buf_full[head_way] || (commit_wait && (commit_way == head_way));
 
   assign read_issue = head_valid && out_room && !head_blocked;
 
@@ -225,13 +234,16 @@ module vd_cache_hitq #(
     for (k = 0; k < WAYS; k = k + 1) begin
       if (buf_write[k]) begin
         buf_word_reg[k][0] <= buf_word_reg[k][1];
+        buf_line_reg[k][0] <= buf_line_reg[k][1];
         buf_data_reg[k][0] <= buf_data_reg[k][1];
         if (fill_valid && (fill_way == k[1:0])) begin
           buf_word_reg[k][buf_valid_reg[k][1]] <= fill_word;
+          buf_line_reg[k][buf_valid_reg[k][1]] <= fill_line;
           buf_data_reg[k][buf_valid_reg[k][1]] <= fill_data;
         end
       end else if (fill_valid && (fill_way == k[1:0])) begin
         buf_word_reg[k][buf_valid_reg[k][0]] <= fill_word;
+        buf_line_reg[k][buf_valid_reg[k][0]] <= fill_line;
         buf_data_reg[k][buf_valid_reg[k][0]] <= fill_data;
       end
     end
@@ -258,15 +270,15 @@ module vd_cache_hitq #(
   endgenerate
 
   // OUTPUT
-  reg  [         `VD_SLOT_W-1:0] rd_slot_reg;
-  reg  [          `VD_GEN_W-1:0] rd_gen_reg;
-  reg  [         `VD_BEAT_W-1:0] rd_beat_reg;
-  reg  [          `VD_WGT_W-1:0] rd_weight_reg;
-  reg  [         `VD_MODE_W-1:0] rd_mode_reg;
-  reg                            rd_last_reg;
-  reg  [                    1:0] rd_way_reg;
-  wire [              OUT_W-1:0] out_data;
-  wire [$clog2(OUT_DEPTH+1)-1:0] out_fifo_count;
+  reg  [ `VD_SLOT_W-1:0] rd_slot_reg;
+  reg  [  `VD_GEN_W-1:0] rd_gen_reg;
+  reg  [ `VD_BEAT_W-1:0] rd_beat_reg;
+  reg  [  `VD_WGT_W-1:0] rd_weight_reg;
+  reg  [ `VD_MODE_W-1:0] rd_mode_reg;
+  reg                    rd_last_reg;
+  reg  [            1:0] rd_way_reg;
+  wire [      OUT_W-1:0] out_data;
+  wire [OUT_COUNT_W-1:0] out_fifo_count;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -289,7 +301,7 @@ module vd_cache_hitq #(
   end
 
   always @(*) begin
-    out_count = out_fifo_count[OUT_COUNT_W-1:0];
+    out_count = out_fifo_count;
   end
 
   /* verilator lint_off PINCONNECTEMPTY */

@@ -345,7 +345,8 @@ endmodule
 
 module vd_cache_hitq_sva #(
     parameter int DEPTH   = 8,
-    parameter int COUNT_W = 4
+    parameter int COUNT_W = 4,
+    parameter int WORD_W  = 10
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -359,8 +360,12 @@ module vd_cache_hitq_sva #(
     input logic [        3:0] way_read,
     input logic               fill_valid,
     input logic [        1:0] fill_way,
-    input logic [        1:0] out_count,
-    input logic               rd_valid_reg
+    input logic [        2:0] out_count,
+    input logic               rd_valid_reg,
+    input logic [        1:0] head_way,
+    input logic [ WORD_W-1:0] head_word,
+    input logic [        1:0] buf_valid    [4],
+    input logic [ WORD_W-1:0] buf_word     [4][2]
 );
 
   default clocking cb @(posedge clk);
@@ -399,8 +404,16 @@ module vd_cache_hitq_sva #(
   assert property (disable iff (!rst_n) (buf_full & ~buf_write) == 4'd0)
   else report("a_full_writes");
 
+  // A line is committed only after its beats left the buffer, so a hit never reads a word
+  // that is still waiting there.
+  a_read_not_buffered :
+  assert property (disable iff (!rst_n) read_issue |-> !(buf_valid[head_way][0] &&
+                   buf_word[head_way][0] == head_word) && !(buf_valid[head_way][1] &&
+                   buf_word[head_way][1] == head_word))
+  else report("a_read_not_buffered");
+
   a_out_room :
-  assert property (disable iff (!rst_n) rd_valid_reg |-> int'(out_count) < 3)
+  assert property (disable iff (!rst_n) rd_valid_reg |-> int'(out_count) < 4)
   else report("a_out_room");
 
 endmodule
@@ -491,7 +504,7 @@ bind vd_cache_fill vd_cache_fill_sva #(
     .fip_set            (fip_set_reg),
     .fip_way            (fip_way_reg),
     .commit_now         (commit_now),
-    .commit_entry       (fip_entry_reg[commit_index]),
+    .commit_entry       (fip_entry_reg[cand_index_reg]),
     .commit_way         (commit_way),
     .commit_set         (commit_set),
     .write_valid        (write_valid)
@@ -499,7 +512,8 @@ bind vd_cache_fill vd_cache_fill_sva #(
 
 bind vd_cache_hitq vd_cache_hitq_sva #(
     .DEPTH  (DEPTH),
-    .COUNT_W(COUNT_W)
+    .COUNT_W(COUNT_W),
+    .WORD_W (WORD_W)
 ) u_hitq_sva (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -514,5 +528,9 @@ bind vd_cache_hitq vd_cache_hitq_sva #(
     .fill_valid   (fill_valid),
     .fill_way     (fill_way),
     .out_count    (out_count),
-    .rd_valid_reg (rd_valid_reg)
+    .rd_valid_reg (rd_valid_reg),
+    .head_way     (head_way),
+    .head_word    (head_word),
+    .buf_valid    (buf_valid_reg),
+    .buf_word     (buf_word_reg)
 );

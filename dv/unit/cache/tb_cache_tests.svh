@@ -72,7 +72,8 @@
     int        line;
     $display("%0d: pinned", cycle);
     job = new_job(1);
-    job.tables[0] = new_table(4, 4'hF);
+    // eight beats outlast the hit output buffer, so a held hit keeps its pin
+    job.tables[0] = new_table(8, 4'hF);
     load_job(job, 0);
     line = line_of(job);
 
@@ -229,6 +230,51 @@
       set_defaults();
       send_rows(job, 0, rows, 1, 0);
     end
+  endtask
+
+  // COMMIT AGAINST A BUSY WAY
+  // Hits keep reading the only way while a new row fills it, so the row's last beats wait in
+  // the write buffer. Lookups of the new row follow right behind its fill.
+  task automatic directed_busy_way();
+    job_c      job;
+    bit [31:0] hot[$];
+    bit [31:0] fresh[$];
+    request_c  request;
+    int        fresh_hits;
+    $display("%0d: commit against a busy way", cycle);
+    job = new_job(1);
+    job.tables[0] = new_table(8, 4'h1);
+    load_job(job, 0);
+    rows_apart(0, line_of(job), 12, hot);
+    fresh = hot[4:11];
+    hot = hot[0:3];
+    send_rows(job, 0, hot, 0, 1);
+    fresh_hits = 0;
+    foreach (fresh[f]) begin
+      int hits_before = hits;
+      rq_pct       = 100;
+      hb_ready_pct = 100;
+      fb_pct       = 100;
+      lat_min      = 2;
+      lat_max      = 4;
+      gap_pct      = 0;
+      burst_pct    = 100;
+      for (int i = 0; i < 6; i++) send(job, 0, hot[i%4]);
+      send(job, 0, fresh[f]);
+      request = last_request();
+      for (int i = 0; i < 40; i++) begin
+        send(job, 0, hot[i%4]);
+        if (i % 4 == 3) send(job, 0, fresh[f]);
+        while (send_q.size() > 2) @(posedge clk);
+      end
+      wait_quiet();
+      set_defaults();
+      if (verbose) $display("busy way row %0d: %0d hits", fresh[f], hits - hits_before);
+    end
+    foreach (fresh[f]) begin
+      if (filled.exists(fill_key(job.era, 0, fresh[f]))) fresh_hits++;
+    end
+    $display("busy way: %0d of %0d fresh rows filled", fresh_hits, fresh.size());
   endtask
 
   // FILLS CUT OFF
@@ -390,6 +436,7 @@
     directed_pinned();
     directed_victim_timing();
     directed_back_to_back();
+    directed_busy_way();
     $display("%0d: fill cut by an error beat", cycle);
     directed_cut(0);
     $display("%0d: fill cut by an expiry", cycle);
@@ -422,7 +469,8 @@
       lat_min  = 2;
       lat_max  = 8;
       gap_pct  = 0;
-      burst_pct = 100;
+      // beats of one read back to back unless +burst= says otherwise
+      if (!$value$plusargs("burst=%d", burst_pct)) burst_pct = 100;
       // every miss gets a read of its own, so every row is filled
       for (int i = 0; i < 2 * capacity; i++) begin
         send(job, i % 2, 32'(i * 7 + 1));
