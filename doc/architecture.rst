@@ -7,10 +7,10 @@ clock crossings. This note describes the units, the channels between them, the
 pipelines, RAMs and flow control. What is visible at the ports is specified in
 the Valdivia-EMB interface specification, which wins wherever the two differ.
 
-The hot-row cache and the interaction tile are planned and specified but not
-yet instantiated. Their parameters (``CACHE_KB``, ``TILE_DIM``) are accepted and
-reported in ``CONFIG1``, and a job that asks for interaction or projection ends
-with a bad-descriptor status.
+The interaction tile is planned and specified but not yet instantiated. Its
+parameter ``TILE_DIM`` is accepted and reported in ``CONFIG1``, and a job that
+asks for interaction or projection ends with a bad-descriptor status. The
+hot-row cache is described in its own section below.
 
 Block
 -----
@@ -286,6 +286,215 @@ Writer
   precede their AW. A bag is reported done when its status line's AW is
   committed.
 
+Hot-row cache
+-------------
+
+``vd_cache`` sits between the hash unit and the miss tracker. It takes every
+row request, looks up the rows of tables with a nonzero mask, sends hits to
+the pool as hit beats and everything else to the miss tracker with a fill
+flag and a fill context. Lines are filled from the beats the miss tracker's
+walker takes. We split it into four files.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Job
+   * - ``vd_cache``
+     - Input stage, lookup pipeline, valid bits, tag banks, miss FIFO, events.
+   * - ``vd_cache_keep``
+     - Table copies, lookup masks, keep-cache decision.
+   * - ``vd_cache_fill``
+     - Fill pipeline, fill-in-progress table, victim choice, tag commit.
+   * - ``vd_cache_hitq``
+     - Hit queue, data banks, write buffers, hit beat output.
+
+Lookup
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Work
+   * - Input
+     - The request is registered and its table's mask is read as it is taken.
+       It waits here for its job's keep decision and for a pending tag commit.
+       It leaves only when the hit queue (8) and the miss FIFO (4) have room for
+       it and for every lookup ahead of it, and then reads all four tag banks.
+   * - 1
+     - Tag data registered, the set's valid bits selected from the 4 x W
+       flops, ``set * L`` registered.
+   * - 2
+     - Compare. A hit enters the hit queue and pins its set and way. A miss,
+       or a request of a table with mask 0, enters the miss FIFO.
+
+The hit queue reads one beat per cycle from the head hit's way. The head's
+way, word and remaining beats sit in registers, so the data bank address
+starts from flops. A hit is unpinned when its last beat is read, and a
+four-beat output buffer holds the beats for the beat arbiter.
+
+Fill
+~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Work
+   * - 1
+     - ``fb_*`` and ``fx_*`` registered. The set's valid bits, the
+       fill-in-progress matches by miss entry and by set, and the set's pins
+       are read. ``set * L`` is registered.
+   * - 2
+     - A clean first beat chooses a victim among its mask's ways that are
+       neither pinned nor being filled, an invalid way first and otherwise by
+       a rotating pointer. Every beat of an allocated fill goes to its way's
+       write buffer. A clean last beat marks the entry for commit. A fill
+       that saw an error beat, an expiry or an abort leaves the table at once
+       and its victim stays invalid. A first beat with an error allocates
+       nothing.
+   * - Commit
+     - One entry due for commit is moved into registers. It writes its tag
+       and sets its valid bit once none of its beats wait in the write
+       buffer, and the lookup input waits while it is there.
+
+The fill-in-progress table has 32 entries. With none free, or no way
+allowed, the row is not cached.
+
+Hazards
+~~~~~~~
+
+- A victim's valid bit clears in the cycle after its choice, which keeps the
+  4,096-bit clear decode off the victim path. A lookup compares two cycles
+  after its tag read, so it misses when a victim of its set and way was
+  chosen in either of the two cycles before its compare, and when a first
+  fill beat of its set is in fill stage 2 during its compare. The last rule
+  ignores the way the beat takes, because checking the chosen way would put
+  the victim choice in front of the compare.
+- The first fill stage compares against the table and the hit queue as they
+  stand, so stage 2 adds the allocation and the hit of the cycle between.
+- Each way's data bank has one port. Hits read first. A two-entry write
+  buffer per way writes when its way is not read, when it is full, or when a
+  commit waits for it. Fill beats arrive at most one per cycle, so the
+  buffer never overflows and hits are never starved.
+- The epoch toggles at every invalidation. A lookup of the old epoch still
+  in stage 1 or 2 misses, a fill beat whose context carries the old epoch is
+  ignored, and a hit of the old epoch pins its whole way, because its set
+  index was taken with the old L.
+
+.. list-table:: Fill context (``mq_fctx``, ``fb_fctx``)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 9:0
+     - set
+   * - 47:10
+     - tag (table in 47:42, row in 41:10)
+   * - 51:48
+     - allocation mask
+   * - 52
+     - epoch
+   * - 55:53
+     - zero
+
+Keep decision
+~~~~~~~~~~~~~
+
+Three table copies in 1R1W RAMs (64 x 170 bits each) hold the two banks and
+the resident set. A bank that starts a new table set (index 0) takes the copy
+that neither the other bank nor the resident set uses, so an invalidation
+only moves the resident pointer. At a job's first lookup we refuse at once
+when keep is off, the resident set is empty or L differs, which costs 2
+cycles. Otherwise we compare the job's copy with the resident copy, one table
+a cycle over all 64 entries, and the lookup waits about 70 cycles. A lookup
+without a resident set is decided even when no ``cj_*`` record announced its
+job.
+
+An abort drops every stage, queue, buffer and fill, clears the valid bits and
+the resident set, and ``idle`` rises in the next cycle. The events are
+registered one-cycle pulses.
+
+Measured
+~~~~~~~~
+
+Synthesis of ``vd_cache`` alone at 256 KB, RAMs as black boxes
+(``make synth TOP=vd_cache``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Value
+   * - Cells
+     - about 70,700 (16,700 registers)
+   * - Standard-cell area
+     - about 10,250 um2, RAMs not counted
+   * - Worst setup slack, layout estimate
+     - +2.7 ps (``idle`` output against the port budget)
+   * - Worst setup slack, netlist before buffering
+     - +19.9 ps (``abort`` input to the fill table)
+
+Lines valid after twice as many distinct rows as lines were filled, with
+each read's beats returned back to back (``cache_lines256``, ``make test``).
+Every line length fills every line of the array.
+
+.. list-table::
+   :header-rows: 1
+
+   * - L
+     - Sets
+     - Words used of 1,024
+     - Lines valid
+   * - 1
+     - 1,024
+     - 1,024
+     - 4,096 of 4,096
+   * - 2
+     - 512
+     - 1,024
+     - 2,048 of 2,048
+   * - 3
+     - 341
+     - 1,023
+     - 1,364 of 1,364
+   * - 4
+     - 256
+     - 1,024
+     - 1,024 of 1,024
+   * - 5
+     - 204
+     - 1,020
+     - 816 of 816
+   * - 6
+     - 170
+     - 1,020
+     - 680 of 680
+   * - 7
+     - 146
+     - 1,022
+     - 584 of 584
+   * - 8
+     - 128
+     - 1,024
+     - 512 of 512
+
+Limits
+~~~~~~
+
+- A job's first lookup waits about 70 cycles when keep is asked for and a
+  resident set exists.
+- A row can sit in two ways when a second read of it starts after the first
+  read's first beat. Both lines hold the same bytes.
+- Hits of an older epoch block their whole way for victims until they drain.
+- Fills beyond 32 rows with beats outstanding at once are not cached.
+- The ``idle`` output, the ``abort`` input and ``rq_ready`` have little slack
+  against the port budgets of a standalone synthesis.
+
 RAMs
 ----
 
@@ -315,6 +524,15 @@ RAMs
      - ``vd_ram_1r1w``
    * - Table copies (hash unit, requantizer)
      - 2 banks x 64 records
+     - ``vd_ram_1r1w``
+   * - Cache tags
+     - 4 ways x W x 38 bits (W = 1,024 at 256 KB, 256 at 64 KB)
+     - ``vd_ram_sp``
+   * - Cache data
+     - 4 ways x W x 512 bits
+     - ``vd_ram_sp``
+   * - Cache table copies
+     - 3 copies x 64 x 170 bits
      - ``vd_ram_1r1w``
 
 RAM wrappers have a registered read. A read of the address written in the same
@@ -363,11 +581,15 @@ RTL follows every rule.
 - An abort flushes both CAM stages and cancels the walker's current walk
   and any owed timeout walks.
 
-The cache pipeline model (1 set, 2 ways, 2-beat lines) fixed these rules for
-the cache, which is not built yet: a lookup matching a way in the
-fill-in-progress table is a miss; a victim chosen in the cycle of a
-compare is seen by that compare; pinned ways are never victims; a tag is
-committed only after a clean fill and invalidated on an abandoned one; the
-fill-in-progress entry is released in the cycle of its tag write; and a tag
-write takes the tag RAM port, so the lookup waits that cycle. A lookup enters
-only with hit-queue room, so nothing stalls after the tag read.
+The cache pipeline model (1 set, 2 ways, 2-beat lines) fixed the rules
+below, and the cache follows them.
+
+- A lookup that matches a way being filled is a miss, and so is one whose set
+  takes a first fill beat in its compare cycle.
+- A pinned way is never a victim.
+- A victim is invalid from its choice, so an abandoned fill needs no tag
+  write.
+- A tag is committed only after a clean fill, and the fill-in-progress entry
+  is released in the cycle of its tag write.
+- A tag write takes the tag bank's only port, so the lookup input waits that
+  cycle.

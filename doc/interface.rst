@@ -885,16 +885,17 @@ The row address is ``base + row * 64 * R``.
 Cache set hash
 ~~~~~~~~~~~~~~
 
-Computed for every read (the cache that uses it is not yet built). With
-``t`` the table number and ``L`` the job's line length in beats (the largest
-R of its cache-enabled tables) and ``W`` = ``CACHE_KB * 1024 / (4 * 64)``
-beats per way:
+Computed for every read. With ``t`` the table number, ``L`` the job's line
+length in beats (the largest R of its valid tables with a nonzero mask) and
+``W`` = ``CACHE_KB * 1024 / (4 * 64)`` beats per way:
 
 .. code-block:: text
 
    sets = floor(W / L)
    h    = ((t << 32) | row) * 0x9E3779B97F4A7C15  mod 2^64
    set  = ((h >> 32) * sets) >> 32
+
+Beat b of the row's line is word ``set * L + b`` of its way.
 
 Pooling
 ~~~~~~~
@@ -1054,27 +1055,62 @@ Bounds
   D cycles plus about 100 cycles of fill and drain per sample; a projection of
   P columns adds ``ceil((F+1)/TILE_DIM) * ceil(P/TILE_DIM)`` passes of D cycles.
 
-Hot-row cache (not yet built)
------------------------------
+Hot-row cache
+-------------
 
-The rules below bind the cache when it is built. Until then ``keep cache`` is
-ignored and every row request reads memory.
+With ``CACHE_KB`` of 64 or 256 the engine keeps recently read rows in a 4-way
+set-associative cache of ``W = CACHE_KB * 1024 / (4 * 64)`` beats per way.
+Every row read of a table with a nonzero mask is looked up first. A hit
+returns the row from the cache, and a miss reads memory as without the cache.
+With ``CACHE_KB`` = 0 there is no cache.
 
 - Lines are one row long. The job's line length L is the largest R among its
-  tables with a nonzero mask, and a lookup happens only for such tables.
+  valid tables with a nonzero mask. A way then holds ``floor(W / L)`` sets,
+  and the set of a row is given by the section Cache set hash.
+- A table's rows are looked up and allocated only in the ways its mask names.
+  A mask of 0 means no lookup and no allocation.
 - A hit returns exactly the row's bytes, so outputs are the same with the
   cache on or off, for any mask.
-- Keep cache is honoured only when every cache-relevant field (base, rows, R,
-  hashed, seed, mask) of every cache-enabled table and L equal those of the
-  previous job, and never for the first job after reset. Otherwise the job's
-  first lookup waits for the previous job's last fill and an invalidation
-  sweep.
-- After any abort, and after any job that ended before its required
-  invalidation sweep had finished, the next lookup waits for a full sweep
-  whatever its keep-cache flag says, because the cache may hold rows of a
-  table set that no later descriptor describes.
-- A line with a hit waiting for its data is never evicted. A fill that ends
-  with an error beat, an expiry or an abort leaves its victim invalid.
+- A row that missed is allocated when the first beat of its read returns OKAY,
+  in a way of its mask that holds no line with a hit waiting for its data and
+  is not being filled. An invalid way is taken first. When no way qualifies
+  the row is simply not cached. The line becomes valid only when every beat
+  of the read has returned OKAY. A read that ends with an error beat, a
+  watchdog expiry or an abort leaves the chosen way invalid.
+
+Keep cache
+~~~~~~~~~~
+
+The cache holds rows of one table set, the resident set: the valid tables
+with a nonzero mask of the job at whose first lookup the cache was last
+invalidated. At a job's first lookup the cache is kept when all of these
+hold:
+
+- The job's ``control`` bit 3 (keep cache) is set.
+- Every table of the job with a nonzero mask has the same ``base``, ``rows``,
+  R, ``hashed``, ``seed`` and ``mask`` as the table of the same number in the
+  resident set, and that table is in the resident set.
+- The job's L equals that of the resident set.
+
+Otherwise the whole cache is invalidated at that lookup and the job becomes
+the resident set. After reset and after an abort the resident set is empty,
+so the next job with a lookup always starts from an empty cache. A job
+without lookups leaves the cache and the resident set unchanged. An
+invalidation takes effect at once. It does not wait for fills of the older
+contents, which are abandoned.
+
+The host must not change the rows of a table in the resident set while a
+later job asks to keep the cache, because the engine cannot see such a write.
+
+Counters
+~~~~~~~~
+
+``CNT_CACHE_HIT`` and ``CNT_CACHE_MISS`` count lookups when their tags are
+compared, so without an abort their sum is the number of row reads of tables
+with a nonzero mask. A lookup dropped by an abort may already be counted.
+``CNT_CACHE_FILL`` counts lines made valid, ``CNT_CACHE_EVICT`` victims that
+held a valid line, and ``CNT_CACHE_FLUSH`` every invalidation at a first
+lookup (the first job after reset included) and every abort.
 
 Interaction and projection (not yet built)
 ------------------------------------------
