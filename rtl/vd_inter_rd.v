@@ -89,7 +89,7 @@ module vd_inter_rd (
   reg [SAMPLE_BEATS_W-1:0] dn_len_reg;
   reg dn_req_valid_reg;
   reg [CREDIT_W-1:0] credit_reg;
-  wire dn_req_take = dn_req_valid_reg && rd_req_ready[0];
+  wire dn_req_take = rd_req_valid[0] && rd_req_ready[0];
   wire dn_start = (dn_state_reg == DN_WAIT) && (credit_reg != {CREDIT_W{1'b0}});
 
   wire [7:0] dn_page_room = PAGE_BEATS[7:0] - {1'b0, dn_addr_reg[11:BEAT_SHIFT]};
@@ -198,7 +198,7 @@ module vd_inter_rd (
   reg [5:0] wt_len_reg;
   reg wt_req_valid_reg;
   reg wt_bank_reg;
-  wire wt_req_take = wt_req_valid_reg && rd_req_ready[1];
+  wire wt_req_take = rd_req_valid[1] && rd_req_ready[1];
 
   wire [7:0] wt_page_room = PAGE_BEATS[7:0] - {1'b0, wt_addr_reg[11:BEAT_SHIFT]};
   wire [         7:0] wt_remain_cap = (wt_remain_reg > MAX_BURST[WBEATS_W-1:0]) ?
@@ -279,7 +279,9 @@ module vd_inter_rd (
     endcase
   end
 
-  assign rd_req_valid = {wt_req_valid_reg, dn_req_valid_reg};
+  // A request still waiting when an abort starts is withdrawn at once, so no read of this
+  // path enters the arbiter after the abort.
+  assign rd_req_valid = {wt_req_valid_reg && !abort, dn_req_valid_reg && !abort};
   assign rd_req_addr  = {wt_addr_reg, dn_addr_reg};
   assign rd_req_len   = {2'd0, wt_len_reg - 1'b1, 3'd0, dn_len_reg - 1'b1};
 

@@ -32,15 +32,18 @@ module vd_inter_rd_sva (
   // REQUESTS
   a_req_held :
   assert property (disable iff (!rst_n)
-      rd_req_valid[0] && !rd_req_ready[0] && !abort |=> rd_req_valid[0] && $stable(
+      rd_req_valid[0] && !rd_req_ready[0] |=> abort || (rd_req_valid[0] && $stable(
       {rd_req_addr[63:0], rd_req_len[7:0]}
-  ));
+  )));
 
   a_req_held_weights :
   assert property (disable iff (!rst_n)
-      rd_req_valid[1] && !rd_req_ready[1] && !abort |=> rd_req_valid[1] && $stable(
+      rd_req_valid[1] && !rd_req_ready[1] |=> abort || (rd_req_valid[1] && $stable(
       {rd_req_addr[127:64], rd_req_len[15:8]}
-  ));
+  )));
+
+  a_no_read_in_abort :
+  assert property (disable iff (!rst_n) abort |-> rd_req_valid == 2'b00);
 
   // a burst stays inside its 4 KB page and within 32 beats
   a_req_page :
