@@ -251,7 +251,7 @@ Pipelines and budgets
        per cycle, and an 8-beat output FIFO guarded by credits.
    * - Interaction output
      - Result accepted, ``VD_RQL_LAT`` lane stages beside a side pipeline of
-       the raw values, then packing, burst framing and a 16-beat output FIFO
+       the raw values, then packing, burst framing and an 8-beat output FIFO
        whose room is reserved when a result is accepted. A sample's first
        result waits until the previous sample has left the pipeline and the
        next sample's addresses are ready, about ``VD_RQL_LAT`` + 5 cycles a

@@ -45,8 +45,8 @@ module vd_inter_out (
   localparam LANES = 8;
   localparam LAT = `VD_RQL_LAT;
   localparam DATA_W = `VD_BUSDATA_W;
-  localparam OUT_DEPTH = 16;
-  localparam OUT_CNT_W = 5;
+  localparam OUT_DEPTH = 8;
+  localparam OUT_CNT_W = 4;
   localparam OWED_W = 5;
   localparam META_W = `VD_ADDR_W + 4;
   localparam META_STATUS = 0;
@@ -79,7 +79,7 @@ module vd_inter_out (
   // ACCEPT
   // A sample's first result enters only after the previous sample has left the pipeline
   // and its successor's addresses are computed, so the last stage never has to wait.
-  wire [5:0] used = {1'b0, out_count} + {1'b0, owed_reg} + {5'd0, status_hold_reg};
+  wire [5:0] used = {2'b0, out_count} + {1'b0, owed_reg} + {5'd0, status_hold_reg};
   wire room = (used + 6'd2 <= OUT_DEPTH[5:0]);
   wire start_ok = (lasts_reg == 4'd0) && !status_hold_reg && (ad_state_reg == AD_READY);
 

@@ -14,7 +14,7 @@ module vd_inter_out_sva (
     input logic       meta_in_ready,
     input logic [1:0] ad_state_reg,
     input logic [4:0] owed_reg,
-    input logic [4:0] out_count,
+    input logic [3:0] out_count,
     input logic       job_valid,
     input logic       job_done,
     input logic       tr_valid,
@@ -34,7 +34,7 @@ module vd_inter_out_sva (
   assert property (disable iff (!rst_n) !(emit_data && status_hold_reg));
 
   a_reservations :
-  assert property (disable iff (!rst_n) 6'(owed_reg) + 6'(out_count) + 6'(status_hold_reg) <= 6'd16);
+  assert property (disable iff (!rst_n) 6'(owed_reg) + 6'(out_count) + 6'(status_hold_reg) <= 6'd8);
 
   // SAMPLES
   // Data beats only go out while the sample's addresses are ready, and the status word
