@@ -59,17 +59,20 @@ module vd_inter_out (
   localparam BURST_MAX = 16;
 
   // ADDRESS STATES
-  localparam [1:0] AD_LOAD = 2'd0;
-  localparam [1:0] AD_LOW = 2'd1;
-  localparam [1:0] AD_HIGH = 2'd2;
-  localparam [1:0] AD_READY = 2'd3;
+  localparam [2:0] AD_LOAD = 3'd0;
+  localparam [2:0] AD_LOW = 3'd1;
+  localparam [2:0] AD_HIGH = 3'd2;
+  localparam [2:0] AD_WAIT = 3'd3;
+  localparam [2:0] AD_STEP = 3'd4;
+  localparam [2:0] AD_READY = 3'd5;
+  localparam PAGE_LOW_W = PAGE_W / 2;
 
   // Only FETCH and PROJ_ERR of the tile's word are kept.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_status = &{1'b0, tr_status};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [1:0] ad_state_reg;
+  reg [2:0] ad_state_reg;
   reg status_hold_reg;
   reg [OWED_W-1:0] owed_reg;  // output beats reserved by results in the pipeline
   reg [3:0] lasts_reg;  // sample ends in the pipeline
@@ -173,6 +176,7 @@ module vd_inter_out (
   reg     [           6:0] offset_reg;  // beat in the 4 KB page of the next data beat
   reg     [    PAGE_W-1:0] page_reg;
   reg     [    PAGE_W-1:0] page_next_reg;
+  reg     [  PAGE_LOW_W:0] page_low_inc_reg;  // low half of the page plus one, with its carry
   reg     [`VD_ADDR_W-1:0] base_reg;  // status word of the current sample
   reg     [          31:0] next_low_reg;
   reg                      next_carry_reg;
@@ -263,8 +267,10 @@ module vd_inter_out (
   end
 
   // SAMPLE ADDRESSES
-  // The next sample's base is added in two halves while the current sample runs, and the
-  // page increment is kept ready so a data beat only steps a 7-bit offset.
+  // The next sample's base is added in two halves while the current sample runs. The page
+  // increment is also built in two halves and is ready two cycles after the page changes,
+  // so a data beat only steps a 7-bit offset. A page ends at most every 128 beats, and a
+  // sample starts from its status beat with one step, after the increment has settled.
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       ad_state_reg <= AD_LOAD;
@@ -276,7 +282,9 @@ module vd_inter_out (
           end
         end
         AD_LOW:  ad_state_reg <= AD_HIGH;
-        AD_HIGH: ad_state_reg <= AD_READY;
+        AD_HIGH: ad_state_reg <= AD_WAIT;
+        AD_WAIT: ad_state_reg <= AD_STEP;
+        AD_STEP: ad_state_reg <= AD_READY;
         AD_READY: begin
           if (status_hold_reg) begin
             ad_state_reg <= status_job_last_reg ? AD_LOAD : AD_LOW;
@@ -287,16 +295,29 @@ module vd_inter_out (
     end
   end
 
+  wire page_step = (ad_state_reg == AD_STEP) || ((ad_state_reg == AD_READY) && emit_data);
+
   always @(posedge clk) begin
-    page_next_reg <= page_reg + 1'b1;
+    page_low_inc_reg <= {1'b0, page_reg[PAGE_LOW_W-1:0]} + 1'b1;
+    page_next_reg <= {
+      page_reg[PAGE_W-1:PAGE_LOW_W] + {{(PAGE_W - PAGE_LOW_W - 1) {1'b0}},
+                                                       page_low_inc_reg[PAGE_LOW_W]},
+      page_low_inc_reg[PAGE_LOW_W-1:0]
+    };
+    if (page_step) begin
+      offset_reg <= offset_reg + 1'b1;
+      if (offset_reg == 7'h7f) begin
+        page_reg <= page_next_reg;
+      end
+    end
     case (ad_state_reg)
       AD_LOAD: begin
         base_reg <= job_addr;
       end
       AD_LOW: begin
         {next_carry_reg, next_low_reg} <= {1'b0, base_reg[31:0]} + {17'd0, job_stride};
-        offset_reg <= base_reg[11:5] + 1'b1;
-        page_reg <= base_reg[`VD_ADDR_W-1:12] + {{(PAGE_W - 1) {1'b0}}, (base_reg[11:5] == 7'h7f)};
+        offset_reg <= base_reg[11:5];
+        page_reg <= base_reg[`VD_ADDR_W-1:12];
       end
       AD_HIGH: begin
         next_high_reg <= base_reg[63:32] + {31'd0, next_carry_reg};
@@ -304,12 +325,6 @@ module vd_inter_out (
       AD_READY: begin
         if (status_hold_reg) begin
           base_reg <= {next_high_reg, next_low_reg};
-        end
-        if (emit_data) begin
-          offset_reg <= offset_reg + 1'b1;
-          if (offset_reg == 7'h7f) begin
-            page_reg <= page_next_reg;
-          end
         end
       end
       default: begin

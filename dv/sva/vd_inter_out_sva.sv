@@ -12,7 +12,7 @@ module vd_inter_out_sva (
     input logic       out_push,
     input logic       data_in_ready,
     input logic       meta_in_ready,
-    input logic [1:0] ad_state_reg,
+    input logic [2:0] ad_state_reg,
     input logic [4:0] owed_reg,
     input logic [3:0] out_count,
     input logic       job_valid,
@@ -21,7 +21,7 @@ module vd_inter_out_sva (
     input logic       tr_ready
 );
 
-  localparam [1:0] AD_READY = 2'd3;
+  localparam [2:0] AD_READY = 3'd5;
 
   default clocking cb @(posedge clk);
   endclocking
