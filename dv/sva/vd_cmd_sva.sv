@@ -19,6 +19,8 @@ module vd_cmd_sva (
     input wire                      fm_wr_valid,
     input wire                      fm_wr_bank,
     input wire                      job_valid,
+    input wire                      ij_valid,
+    input wire                      ij_bank,
     input wire                      job_ready,
     input wire                      job_bank,
     input wire [     `VD_JOB_W-1:0] job_data,
@@ -128,9 +130,8 @@ module vd_cmd_sva (
 
   // TABLE SET TO THE CACHE
   cj_before_offer :
-  assert property (@(posedge clk) disable iff (!rst_n) cj_valid |=> job_valid && (job_bank == $past(
-      cj_bank
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n) cj_valid |=>
+      (job_valid && (job_bank == $past(cj_bank))) || (ij_valid && (ij_bank == $past(cj_bank))));
 
   cj_after_tables :
   assert property (@(posedge clk) disable iff (!rst_n) cj_valid |-> !tbl_wr_valid && !job_valid);
