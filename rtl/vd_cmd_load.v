@@ -57,8 +57,8 @@ module vd_cmd_load (
     output wire                ij_bank,
     output wire [`VD_IJ_W-1:0] ij_data,
     // table set complete, to the cache
-    output wire cj_valid,
-    output wire cj_keep
+    output wire                cj_valid,
+    output wire                cj_keep
 );
 
   localparam BEAT_BYTES = `VD_BUSDATA_W / 8;

@@ -131,7 +131,11 @@ module vd_cmd_sva (
   // TABLE SET TO THE CACHE
   cj_before_offer :
   assert property (@(posedge clk) disable iff (!rst_n) cj_valid |=>
-      (job_valid && (job_bank == $past(cj_bank))) || (ij_valid && (ij_bank == $past(cj_bank))));
+      (job_valid && (job_bank == $past(
+      cj_bank
+  ))) || (ij_valid && (ij_bank == $past(
+      cj_bank
+  ))));
 
   cj_after_tables :
   assert property (@(posedge clk) disable iff (!rst_n) cj_valid |-> !tbl_wr_valid && !job_valid);
