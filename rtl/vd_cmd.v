@@ -64,9 +64,9 @@ module vd_cmd (
     input  wire                pe_valid,  // a projection weight read of the job failed
     input  wire                pe_bank,
     // table set complete, to the cache (push)
-    output wire cj_valid,
-    output wire cj_bank,
-    output wire cj_keep,
+    output wire                cj_valid,
+    output wire                cj_bank,
+    output wire                cj_keep,
 
     // writer
     input  wire                     bag_done_valid,
