@@ -60,6 +60,7 @@ lint-header:
 
 lint-generated:
 	$(PYTHON) scripts/gen_recip_rom.py --check
+	$(PYTHON) dv/onnx/gen_inter_vectors.py --check
 
 lint-rtl: $(TOP_F) $(SVA_F)
 	@for point in default min; do \

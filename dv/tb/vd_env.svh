@@ -277,6 +277,8 @@ class vd_env;
       for (int i = 0; i < 8; i++) mem.host_write_byte(job.ids_addr + 8 * n + i, job.ids[n][8*i+:8]);
     end
     foreach (job.weights[n]) mem.host_write_byte(job.weights_addr + n, job.weights[n]);
+    if (job.dense.size() != 0) mem.host_write(job.dense_addr, job.dense);
+    if (job.proj_weights.size() != 0) mem.host_write(job.proj_addr, job.proj_weights);
   endfunction
 
   // Place a job in the ring once it has room; the doorbell is separate

@@ -212,6 +212,8 @@ class vd_job;
   bit [31:0] offsets[$];
   longint unsigned ids[$];
   byte weights[$];
+  byte dense[];  // B dense vectors of 64*R0 bytes
+  byte proj_weights[];  // W, D x P, row-major
 
   // run state, filled by the scoreboard
   bit fetched;
@@ -245,6 +247,26 @@ class vd_job;
 
   function int bags();
     return samples * features;
+  endfunction
+
+  // Largest output row size of the job's features
+  function int r0();
+    int largest = 0;
+    foreach (fmap_beats[f]) if (fmap_beats[f] > largest) largest = fmap_beats[f];
+    return largest;
+  endfunction
+
+  function vd_inter_shape inter_shape();
+    vd_inter_shape shape = new();
+    shape.features = features;
+    shape.r0 = r0();
+    shape.diag = control[JC_DIAG];
+    shape.int32 = control[JC_INT32];
+    shape.project = control[JC_PROJECT];
+    shape.cols = proj_cols;
+    shape.mult = inter_mult;
+    shape.shift = inter_shift;
+    return shape;
   endfunction
 
   function void post_randomize();
@@ -401,7 +423,7 @@ class vd_job;
   endfunction
 
   function bit desc_bad();
-    if (control[31:5] != 0 || control[1:0] != 0) return 1;
+    if (control[31:5] != 0) return 1;
     if (samples < 1 || samples > 65535) return 1;
     if (features < 1 || features > 64 || tables < 1 || tables > 64) return 1;
     if (stride == 0 || stride[5:0] != 0) return 1;
@@ -409,6 +431,19 @@ class vd_job;
     if (ids_addr[2:0] != 0 || emb_addr[5:0] != 0 || status_addr[4:0] != 0) return 1;
     if (record_addr[4:0] != 0) return 1;
     for (int f = 0; f < features; f++) if (feature_bad(f)) return 1;
+    return inter_bad();
+  endfunction
+
+  function bit inter_bad();
+    if (control[JC_PROJECT] && !control[JC_INTERACT]) return 1;
+    if (control[JC_INTERACT]) begin
+      if (features + 1 > MAX_INTER_ROWS || inter_shift > 31) return 1;
+      if (dense_addr[5:0] != 0 || inter_addr[4:0] != 0) return 1;
+    end
+    if (control[JC_PROJECT]) begin
+      if (proj_cols < 1 || proj_cols > MAX_PROJ_COLS || proj_addr[5:0] != 0) return 1;
+      if (64 * r0() * proj_cols > MAX_WEIGHT_BYTES) return 1;
+    end
     return 0;
   endfunction
 
@@ -420,8 +455,9 @@ class vd_job;
         return "control reserved bit";
       end
       1: begin
-        control[$urandom_range(1)] = 1;
-        return "interaction or projection without the tile";
+        control[JC_PROJECT] = 1;
+        control[JC_INTERACT] = 0;
+        return "projection without interaction";
       end
       2: begin
         samples = 0;

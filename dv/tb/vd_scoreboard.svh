@@ -11,6 +11,7 @@ endclass
 class vd_scoreboard;
   vd_row_mem row;
   vd_axi_mem mem;
+  vd_inter_check inter;
   vd_job jobs[$];  // jobs of the current reset epoch, in ring order
   vd_job all_jobs[$];
   int next_fetch;
@@ -41,6 +42,7 @@ class vd_scoreboard;
   function new(vd_row_mem row, vd_axi_mem mem);
     this.row = row;
     this.mem = mem;
+    inter = new(this);
     clear_totals();
   endfunction
 
@@ -60,6 +62,7 @@ class vd_scoreboard;
     items_exact = 1;
     any_error_job = 0;
     any_record = 0;
+    if (inter != null) inter.clear_totals();
   endfunction
 
   // A reset drops every job in flight
@@ -151,6 +154,8 @@ class vd_scoreboard;
         end
         STREAM_OFFSETS: if (overlaps(lo, hi, job.offsets_addr, 4 * (job.bags() + 1))) return j;
         STREAM_IDS: if (overlaps(lo, hi, job.ids_addr, 8 * job.num_ids)) return j;
+        STREAM_DENSE: if (overlaps(lo, hi, job.dense_addr, inter.dense_size(job))) return j;
+        STREAM_PROJ: if (overlaps(lo, hi, job.proj_addr, inter.weight_size(job))) return j;
         default: if (overlaps(lo, hi, job.weights_addr, job.num_ids)) return j;
       endcase
     end
@@ -261,6 +266,7 @@ class vd_scoreboard;
       case (id)
         WRITE_EMBEDDING: if (overlaps(lo, hi, job.emb_addr, emb_size(job))) return job;
         WRITE_STATUS: if (overlaps(lo, hi, job.status_addr, 4 * job.bags())) return job;
+        WRITE_INTER: if (overlaps(lo, hi, job.inter_addr, inter.output_size(job))) return job;
         default: if (overlaps(lo, hi, job.record_addr & ~64'h1F, 32)) return job;
       endcase
     end
@@ -296,6 +302,7 @@ class vd_scoreboard;
       job.record_aw_cycle = cycle;
       job.record_offer_cycle = offer_cycle;
     end else begin
+      if (id == WRITE_INTER) inter.on_write(lo, beats, cycle);
       vd_log::check(job.record_aw_cycle < 0, $sformatf(
                     "job %0d: output write at 0x%0h after its record", job.index, address));
       job.writes_open++;
@@ -570,7 +577,8 @@ class vd_scoreboard;
       vd_log::check_eq({name, " record tag"}, record[0], job.tag);
       vd_log::check_eq({name, " record ring_index"}, record[6], {16'd0, 16'(job.index)});
       vd_log::check_eq({name, " record reserved"}, record[7], 0);
-      vd_log::check_eq({name, " record result bits 31:8"}, record[1][31:8], 0);
+      vd_log::check_eq({name, " record result bits 31:9"}, record[1][31:9], 0);
+      inter.check_record_flag(job, record[1]);
       check_cycles(job, record[5]);
     end
 
@@ -595,6 +603,7 @@ class vd_scoreboard;
                       "%s: aborted record counts %0d bags", name, record[2]));
         bags_written += record[2];
       end
+      inter.samples_exact = 0;
       counters_exact = 0;
       items_exact = 0;
       any_error_job = 1;
@@ -625,6 +634,7 @@ class vd_scoreboard;
     // bags
     bags_written += job.bags();
     if (job.write_err) begin
+      inter.samples_exact = 0;
       write_err_jobs++;
       any_error_job  = 1;
       counters_exact = 0;
@@ -648,6 +658,7 @@ class vd_scoreboard;
     end
     job.evaluated = 1;
     sat_total += saturated;
+    if (full) inter.check_job(job);
     if (!record_ok) return;
     expected_result = bad_bags != 0 ? RESULT_BAGS_BAD : RESULT_OK;
     vd_log::check_eq({name, " record result"}, result, expected_result);
@@ -819,6 +830,7 @@ class vd_scoreboard;
         allow(allowed, job.emb_addr + longint'(s) * job.stride + job.fmap_offset[f],
               64 * job.fmap_beats[f]);
       end
+      allow(allowed, job.inter_addr, inter.output_size(job));
     end
     reported = 0;
     foreach (mem.dut_mask[block]) begin

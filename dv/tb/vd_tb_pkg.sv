@@ -176,15 +176,19 @@ package vd_tb_pkg;
   } lite_rsp_t;
 
   typedef class vd_env;
+  typedef class vd_inter_check;
 
   `include "vd_log.svh"
   `include "vd_ref.svh"
+  `include "vd_inter_ref.svh"
   `include "vd_job.svh"
   `include "vd_row_mem.svh"
   `include "vd_axi_mem.svh"
   `include "vd_lite.svh"
   `include "vd_scoreboard.svh"
+  `include "vd_inter_check.svh"
   `include "vd_env.svh"
   `include "vd_tests.svh"
+  `include "vd_tests_inter.svh"
 
 endpackage

@@ -1,0 +1,204 @@
+// INTERACTION SCOREBOARD
+class vd_inter_check;
+  vd_scoreboard sb;
+
+  // totals since the counters were last cleared
+  longint samples_written;
+  bit samples_exact = 1;
+  longint dense_errors;
+  longint weight_error_jobs;
+  longint saturated;
+  longint samples_checked;
+  longint first_write_cycle;
+  longint block_write_cycle[longint unsigned];  // latest AW that covered each output block
+
+  function new(vd_scoreboard sb);
+    this.sb = sb;
+    clear_totals();
+  endfunction
+
+  function void clear_totals();
+    samples_written = 0;
+    samples_exact = 1;
+    dense_errors = 0;
+    weight_error_jobs = 0;
+    saturated = 0;
+    samples_checked = 0;
+    first_write_cycle = -1;
+    block_write_cycle.delete();
+  endfunction
+
+  function void on_write(longint unsigned address, int beats, longint cycle);
+    if (first_write_cycle < 0) first_write_cycle = cycle;
+    for (int b = 0; b < beats; b++) block_write_cycle[(address>>5)+b] = cycle;
+  endfunction
+
+  // Mean spacing of the sample completions after the first, as seen on AW
+  function real cycles_per_sample(vd_job job);
+    longint done[$];
+    int size;
+    size = job.inter_shape().sample_bytes();
+    for (int s = 0; s < job.samples; s++) begin
+      longint unsigned block;
+      block = (job.inter_addr + longint'(s + 1) * size - 1) >> 5;
+      if (!block_write_cycle.exists(block)) return 0.0;
+      done.push_back(block_write_cycle[block]);
+    end
+    if (done.size() < 2) return 0.0;
+    return real'(done[done.size()-1] - done[0]) / real'(done.size() - 1);
+  endfunction
+
+  // AREAS
+  static function bit active(vd_job job);
+    return job.control[JC_INTERACT] && job.features >= 1 && job.features < MAX_INTER_ROWS &&
+        job.r0() >= 1 && job.r0() <= 8 && !job.inter_bad();
+  endfunction
+
+  static function longint unsigned output_size(vd_job job);
+    if (!active(job)) return 0;
+    return longint'(job.samples) * job.inter_shape().sample_bytes();
+  endfunction
+
+  static function longint unsigned dense_size(vd_job job);
+    if (!active(job)) return 0;
+    return longint'(job.samples) * 64 * job.r0();
+  endfunction
+
+  static function longint unsigned weight_size(vd_job job);
+    if (!active(job) || !job.control[JC_PROJECT]) return 0;
+    return job.inter_shape().weight_bytes();
+  endfunction
+
+  // Outcome of a byte range of reads: 0 some block never read, 1 every block OKAY,
+  // 2 some block answered with an error only, 3 some block answered both ways
+  function byte range_state(longint unsigned address, longint unsigned size);
+    bit unread = 0;
+    bit failed = 0;
+    bit mixed = 0;
+    for (longint unsigned block = address >> 5; block < (address + size + 31) >> 5; block++) begin
+      byte state;
+      state = sb.mem.read_seen.exists(block) ? sb.mem.read_seen[block] : 8'd0;
+      if (state == 0) unread = 1;
+      if (state == 2) failed = 1;
+      if (state == 3) mixed = 1;
+    end
+    if (failed) return 2;
+    if (mixed) return 3;
+    if (unread) return 0;
+    return 1;
+  endfunction
+
+  // A weight error may be flagged only when a weight beat of the job got an error response
+  function void check_record_flag(vd_job job, bit [31:0] result_word);
+    bit possible;
+    possible = active(job) && job.control[JC_PROJECT] &&
+        range_state(job.proj_addr, weight_size(job)) >= 2;
+    if (!possible) begin
+      vd_log::check_eq($sformatf("job %0d record result bit 8 (no weight error)", job.index),
+                       result_word[RESULT_PROJ_ERR_BIT], 0);
+    end
+  endfunction
+
+  // Embedding of bag k as the model produced it, zero for a bad bag
+  function void bag_embedding(vd_job job, int k, output byte embedding[]);
+    vd_bag_result expected;
+    bit [31:0] word;
+    expected = sb.evaluate_bag(job, k, 1);
+    embedding = expected.embedding;
+    word = job.status_words.size() > k ? job.status_words[k] : 32'd0;
+    if (word[NUM_CAUSES-1:0] != 0 || !expected.good_possible) begin
+      foreach (embedding[i]) embedding[i] = 0;
+    end
+  endfunction
+
+  // CHECK ONE FINISHED JOB
+  function void check_job(vd_job job);
+    vd_inter_shape shape;
+    byte weight_state;
+    bit weight_err;
+    bit [31:0] result_word;
+    string name;
+    if (!job.control[JC_INTERACT]) return;
+    name  = $sformatf("job %0d", job.index);
+    shape = job.inter_shape();
+
+    // projection weights
+    weight_err = 0;
+    if (shape.project) begin
+      weight_state = range_state(job.proj_addr, shape.weight_bytes());
+      vd_log::check(weight_state != 0, $sformatf("%s: projection weights not fully read", name));
+      weight_err = weight_state == 2;
+      if (weight_state == 3) begin
+        // read more than once with both answers: take the record's word for it
+        weight_err = sb.mem.read32((job.record_addr & ~64'h1F) + 4) >> RESULT_PROJ_ERR_BIT;
+      end
+      if (!job.record_err) begin
+        result_word = sb.mem.read32((job.record_addr & ~64'h1F) + 4);
+        vd_log::check_eq({name, " record result bit 8 (weight error)"},
+                         result_word[RESULT_PROJ_ERR_BIT], weight_err);
+      end
+      weight_error_jobs += weight_err;
+    end
+
+    for (int s = 0; s < job.samples; s++) check_sample(job, shape, s, weight_err);
+  endfunction
+
+  function void check_sample(vd_job job, vd_inter_shape shape, int s, bit weight_err);
+    byte x[];
+    byte row[];
+    byte image[];
+    byte dense_state;
+    bit dense_err;
+    int sample_saturated;
+    longint unsigned address;
+    string name;
+    name = $sformatf("job %0d sample %0d (%s)", job.index, s, shape.describe());
+    address = job.inter_addr + longint'(s) * shape.sample_bytes();
+
+    // X: the dense vector, then every feature's embedding
+    vd_inter_ref::clear_x(shape, x);
+    row = new[shape.depth()];
+    foreach (row[k]) row[k] = job.dense[s*shape.depth()+k];
+    vd_inter_ref::put_row(shape, x, 0, row);
+    for (int f = 0; f < job.features; f++) begin
+      bag_embedding(job, s * job.features + f, row);
+      vd_inter_ref::put_row(shape, x, f + 1, row);
+    end
+
+    // dense vector outcome
+    dense_state = range_state(job.dense_addr + longint'(s) * shape.depth(), shape.depth());
+    vd_log::check(dense_state != 0, $sformatf("%s: dense vector not fully read", name));
+    dense_err = dense_state == 2;
+    if (dense_state == 3) dense_err = sb.mem.read_byte(address) >> IS_FETCH;
+    dense_errors += dense_err;
+
+    // every byte of the sample's output
+    vd_inter_ref::sample_image(shape, x, job.proj_weights, dense_err, weight_err, image,
+                               sample_saturated);
+    saturated += sample_saturated;
+    samples_written++;
+    samples_checked++;
+    vd_log::checks++;
+    foreach (image[i]) begin
+      byte got;
+      got = sb.mem.read_byte(address + i);
+      if (!sb.mem.written(address + i) || got != image[i]) begin
+        vd_log::error($sformatf(
+                      "%s: byte %0d at 0x%0h (%s) is 0x%02h%s, expected 0x%02h",
+                      name,
+                      i,
+                      address + i,
+                      shape.locate(
+                          i
+                      ),
+                      got,
+                      sb.mem.written(
+                          address + i
+                      ) ? "" : " (not written)",
+                      image[i]
+                      ));
+        break;
+      end
+    end
+  endfunction
+endclass
