@@ -69,6 +69,23 @@ class vd_inter_check;
     return job.inter_shape().weight_bytes();
   endfunction
 
+  static function bit in_area(longint unsigned lo, longint unsigned hi,
+                             longint unsigned address, longint unsigned size);
+    return size != 0 && lo < address + size && hi > address;
+  endfunction
+
+  static function bit in_dense(vd_job job, longint unsigned lo, longint unsigned hi);
+    return in_area(lo, hi, job.dense_addr, dense_size(job));
+  endfunction
+
+  static function bit in_weights(vd_job job, longint unsigned lo, longint unsigned hi);
+    return in_area(lo, hi, job.proj_addr, weight_size(job));
+  endfunction
+
+  static function bit in_output(vd_job job, longint unsigned lo, longint unsigned hi);
+    return in_area(lo, hi, job.inter_addr, output_size(job));
+  endfunction
+
   // Outcome of a byte range of reads: 0 some block never read, 1 every block OKAY,
   // 2 some block answered with an error only, 3 some block answered both ways
   function byte range_state(longint unsigned address, longint unsigned size);

@@ -154,8 +154,8 @@ class vd_scoreboard;
         end
         STREAM_OFFSETS: if (overlaps(lo, hi, job.offsets_addr, 4 * (job.bags() + 1))) return j;
         STREAM_IDS: if (overlaps(lo, hi, job.ids_addr, 8 * job.num_ids)) return j;
-        STREAM_DENSE: if (overlaps(lo, hi, job.dense_addr, inter.dense_size(job))) return j;
-        STREAM_PROJ: if (overlaps(lo, hi, job.proj_addr, inter.weight_size(job))) return j;
+        STREAM_DENSE: if (inter.in_dense(job, lo, hi)) return j;
+        STREAM_PROJ: if (inter.in_weights(job, lo, hi)) return j;
         default: if (overlaps(lo, hi, job.weights_addr, job.num_ids)) return j;
       endcase
     end
@@ -266,7 +266,7 @@ class vd_scoreboard;
       case (id)
         WRITE_EMBEDDING: if (overlaps(lo, hi, job.emb_addr, emb_size(job))) return job;
         WRITE_STATUS: if (overlaps(lo, hi, job.status_addr, 4 * job.bags())) return job;
-        WRITE_INTER: if (overlaps(lo, hi, job.inter_addr, inter.output_size(job))) return job;
+        WRITE_INTER: if (inter.in_output(job, lo, hi)) return job;
         default: if (overlaps(lo, hi, job.record_addr & ~64'h1F, 32)) return job;
       endcase
     end
