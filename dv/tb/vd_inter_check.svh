@@ -105,11 +105,13 @@ class vd_inter_check;
     return 1;
   endfunction
 
-  // A weight error may be flagged only when a weight beat of the job got an error response
+  // A weight error may be flagged only when a weight beat of the job got an error response,
+  // and never in a record of a job that ended without its bags
   function void check_record_flag(vd_job job, bit [31:0] result_word);
     bit possible;
     possible = active(job) && job.control[JC_PROJECT] &&
-        range_state(job.proj_addr, weight_size(job)) >= 2;
+        range_state(job.proj_addr, weight_size(job)) >= 2 &&
+        !(result_word[7:0] inside {RESULT_BAD_DESC, RESULT_DESC_FETCH, RESULT_ABORTED});
     if (!possible) begin
       vd_log::check_eq($sformatf("job %0d record result bit 8 (no weight error)", job.index),
                        result_word[RESULT_PROJ_ERR_BIT], 0);

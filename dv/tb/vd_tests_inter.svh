@@ -21,9 +21,9 @@ class vd_inter_gen;
     if (64 * r0 * cols > MAX_WEIGHT_BYTES) cols = MAX_WEIGHT_BYTES / (64 * r0);
     job.proj_cols = job.control[JC_PROJECT] ? 16'(cols) : 16'($urandom);
 
-    // Scale Gram values of about D * 2^13 into INT8, so some saturate
+    // Gram values of about 2^12 * sqrt(D) land around INT8, so some saturate
     job.inter_mult = $urandom_range(32'h7FFF_FFFF, 32'h1000_0000);
-    job.inter_shift = 8'($clog2(64 * r0) + $urandom_range(12, 6));
+    job.inter_shift = 8'($clog2(64 * r0) / 2 + $urandom_range(8, 2));
     if ($urandom_range(99) < wide_scale_pct) begin
       job.inter_mult  = $urandom;
       job.inter_shift = 8'($urandom_range(31, 0));
@@ -158,6 +158,7 @@ class vd_test_inter extends vd_test;
         gen.cols_max = 64;
         env.row.err_ppm = 2000;
         env.mem.r_err_ppm = 2000;
+        env.mem.r_err_id_mask |= 1 << STREAM_DENSE | 1 << STREAM_PROJ;
       end
       default: ;
     endcase
