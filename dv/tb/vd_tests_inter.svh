@@ -164,26 +164,33 @@ class vd_test_inter extends vd_test;
     endcase
   endfunction
 
-  function vd_job make_job(int project = -1);
+  // A job number of 0 to 3 picks the diagonal and output width, so the first four jobs
+  // cover every combination
+  function vd_job make_job(int project = -1, int number = -1);
     vd_job job;
-    int saved;
-    saved = gen.project_pct;
-    if (project >= 0) gen.project_pct = project ? 100 : 0;
+    vd_inter_gen pinned;
+    pinned = new gen;
+    if (project >= 0) pinned.project_pct = project ? 100 : 0;
+    if (number >= 0 && number < 4) begin
+      if (gen.diag < 0) pinned.diag = number % 2;
+      if (gen.int32 < 0) pinned.int32 = number / 2;
+    end
     job = env.make_job();
-    gen.apply(job, env.alloc);
-    gen.project_pct = saved;
+    pinned.apply(job, env.alloc);
     return job;
-  endfunction
-
-  // Every combination of the diagonal and output width appears among the first four jobs
-  function void pin_format(vd_job job, int number);
-    if (gen.diag < 0) job.control[JC_DIAG] = number[0];
-    if (gen.int32 < 0) job.control[JC_INT32] = number[1];
   endfunction
 
   task submit(vd_job job);
     env.submit(job);
-    vd_log::info($sformatf("%s: %s", job.describe(), job.inter_shape().describe()));
+    vd_log::info($sformatf(
+                 "%s: %s, emb 0x%0h dense 0x%0h inter 0x%0h proj 0x%0h",
+                 job.describe(),
+                 job.inter_shape().describe(),
+                 job.emb_addr,
+                 job.dense_addr,
+                 job.inter_addr,
+                 job.proj_addr
+                 ));
   endtask
 
   task check_all();
@@ -221,8 +228,7 @@ class vd_test_inter extends vd_test;
     env.setup_ring(3);
     for (int j = 0; j < count; j++) begin
       vd_job job;
-      job = make_job();
-      pin_format(job, j);
+      job = make_job(-1, j);
       submit(job);
       env.doorbell();
     end
