@@ -48,44 +48,6 @@ class vd_inter_check;
     return real'(done[done.size()-1] - done[0]) / real'(done.size() - 1);
   endfunction
 
-  // AREAS
-  static function bit active(vd_job job);
-    return job.control[JC_INTERACT] && job.features >= 1 && job.features < MAX_INTER_ROWS &&
-        job.r0() >= 1 && job.r0() <= 8 && !job.inter_bad();
-  endfunction
-
-  static function longint unsigned output_size(vd_job job);
-    if (!active(job)) return 0;
-    return longint'(job.samples) * job.inter_shape().sample_bytes();
-  endfunction
-
-  static function longint unsigned dense_size(vd_job job);
-    if (!active(job)) return 0;
-    return longint'(job.samples) * 64 * job.r0();
-  endfunction
-
-  static function longint unsigned weight_size(vd_job job);
-    if (!active(job) || !job.control[JC_PROJECT]) return 0;
-    return job.inter_shape().weight_bytes();
-  endfunction
-
-  static function bit in_area(longint unsigned lo, longint unsigned hi,
-                             longint unsigned address, longint unsigned size);
-    return size != 0 && lo < address + size && hi > address;
-  endfunction
-
-  static function bit in_dense(vd_job job, longint unsigned lo, longint unsigned hi);
-    return in_area(lo, hi, job.dense_addr, dense_size(job));
-  endfunction
-
-  static function bit in_weights(vd_job job, longint unsigned lo, longint unsigned hi);
-    return in_area(lo, hi, job.proj_addr, weight_size(job));
-  endfunction
-
-  static function bit in_output(vd_job job, longint unsigned lo, longint unsigned hi);
-    return in_area(lo, hi, job.inter_addr, output_size(job));
-  endfunction
-
   // Outcome of a byte range of reads: 0 some block never read, 1 every block OKAY,
   // 2 some block answered with an error only, 3 some block answered both ways
   function byte range_state(longint unsigned address, longint unsigned size);
@@ -109,8 +71,8 @@ class vd_inter_check;
   // and never in a record of a job that ended without its bags
   function void check_record_flag(vd_job job, bit [31:0] result_word);
     bit possible;
-    possible = active(job) && job.control[JC_PROJECT] &&
-        range_state(job.proj_addr, weight_size(job)) >= 2 &&
+    possible = vd_inter_area::active(job) && job.control[JC_PROJECT] &&
+        range_state(job.proj_addr, vd_inter_area::weight_size(job)) >= 2 &&
         !(result_word[7:0] inside {RESULT_BAD_DESC, RESULT_DESC_FETCH, RESULT_ABORTED});
     if (!possible) begin
       vd_log::check_eq($sformatf("job %0d record result bit 8 (no weight error)", job.index),

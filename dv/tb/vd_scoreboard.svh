@@ -154,8 +154,8 @@ class vd_scoreboard;
         end
         STREAM_OFFSETS: if (overlaps(lo, hi, job.offsets_addr, 4 * (job.bags() + 1))) return j;
         STREAM_IDS: if (overlaps(lo, hi, job.ids_addr, 8 * job.num_ids)) return j;
-        STREAM_DENSE: if (inter.in_dense(job, lo, hi)) return j;
-        STREAM_PROJ: if (inter.in_weights(job, lo, hi)) return j;
+        STREAM_DENSE: if (vd_inter_area::in_dense(job, lo, hi)) return j;
+        STREAM_PROJ: if (vd_inter_area::in_weights(job, lo, hi)) return j;
         default: if (overlaps(lo, hi, job.weights_addr, job.num_ids)) return j;
       endcase
     end
@@ -266,7 +266,7 @@ class vd_scoreboard;
       case (id)
         WRITE_EMBEDDING: if (overlaps(lo, hi, job.emb_addr, emb_size(job))) return job;
         WRITE_STATUS: if (overlaps(lo, hi, job.status_addr, 4 * job.bags())) return job;
-        WRITE_INTER: if (inter.in_output(job, lo, hi)) return job;
+        WRITE_INTER: if (vd_inter_area::in_output(job, lo, hi)) return job;
         default: if (overlaps(lo, hi, job.record_addr & ~64'h1F, 32)) return job;
       endcase
     end
@@ -830,7 +830,7 @@ class vd_scoreboard;
         allow(allowed, job.emb_addr + longint'(s) * job.stride + job.fmap_offset[f],
               64 * job.fmap_beats[f]);
       end
-      allow(allowed, job.inter_addr, inter.output_size(job));
+      allow(allowed, job.inter_addr, vd_inter_area::output_size(job));
     end
     reported = 0;
     foreach (mem.dut_mask[block]) begin

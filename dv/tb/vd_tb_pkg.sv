@@ -182,6 +182,7 @@ package vd_tb_pkg;
   `include "vd_ref.svh"
   `include "vd_inter_ref.svh"
   `include "vd_job.svh"
+  `include "vd_inter_area.svh"
   `include "vd_row_mem.svh"
   `include "vd_axi_mem.svh"
   `include "vd_lite.svh"
