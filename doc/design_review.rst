@@ -79,7 +79,7 @@ First review
      - major
      - Dense vectors land in their own two-entry buffer, reserved before
        the read.
-     - tile not built yet
+     - ``top_inter_dense_race``
    * - R8
      - An abort during a write burst drops W beats and idle never comes; a
        reset with reads outstanding lets a late beat land in a reused entry.
@@ -120,7 +120,8 @@ First review
      - The specification states the tile's cycles per sample; the target is
        measured on the 16x16 tile with the Gram matrix alone and with
        P = 16.
-     - tile not built yet
+     - ``top_inter_budget_p16``, ``top_inter_budget_td8``,
+       ``top_inter_stall_p20`` to ``top_inter_stall_p32_proj``
 
 Second review
 -------------
@@ -141,7 +142,7 @@ Second review
      - critical
      - The next job's weights load only after the current job's last
        projection, and its first projection waits for the load.
-     - tile not built yet; case in the test plan
+     - ``top_inter_two_proj``, ``top_inter_two_proj_td8``
    * - S2
      - An abort before a required invalidation sweep, then a job with keep
        cache whose tables match the aborted job's, hits rows of an older
@@ -164,4 +165,4 @@ Second review
      - A per-sample interaction status word; dense errors zero the sample's
        results, projection weight errors zero the job's projections and
        flag the record.
-     - tile not built yet; case in the test plan
+     - ``top_inter_dense_err``, ``top_inter_weight_err``

@@ -49,7 +49,8 @@ the edge. The tests run as class tasks on top of it.
    * - reference model
      - Hash, direct indexing, policies, pooling, srdhm, the rounding shift,
        the reciprocal table, saturation, status words, records, counters
-       and interrupts.
+       and interrupts. For interaction jobs also X, the Gram triangle, its
+       INT8 requantization, the projection and the per-sample output.
    * - scoreboard
      - Checks every output byte, status word, record, counter, register and
        the ``irq`` pin, and watches the bus rules as they happen.
@@ -83,12 +84,41 @@ into a set of allowed outcomes for each bag.
 With poisoned rows, address error ranges and rows slower than the watchdog,
 the sets have one member, so most tests check exact outcomes.
 
+Interaction jobs
+~~~~~~~~~~~~~~~~
+
+For an interaction job the model builds X per sample from the dense vector
+and the embeddings it expects for the sample's bags. A bag whose status word
+shows a cause enters as zeros, and a feature with Rf below R0 is zero padded.
+The model then forms the packed triangle (with or without the diagonal), the
+INT8 values through the same requantization function as the bags, and the
+projection X*W, and lays them out with the status word at ``inter_addr +
+s*Si``. Every byte of that area must be written and equal the model's.
+
+Dense and weight read errors are judged from the 256-bit memory's log, as
+for the streams. A sample whose dense vector saw an error response must show
+FETCH and a zeroed triangle and projection. A job whose weights saw one must
+show PROJ_ERR in every sample, zeroed projections and result bit 8 in its
+record, and bit 8 is never allowed without such an error. A dense vector or
+weight block that was never read fails the job.
+
 The arithmetic is checked against an independent NumPy implementation.
 ``dv/numpy/gen_vectors.py`` writes srdhm, rounding-shift, reciprocal, hash and
 pooling vectors with their expected accumulators, outputs and saturation
 counts into ``dv/tests/cases/numpy_vectors.txt`` (generated with a fixed
 seed and committed). The ``model_vectors`` test runs the testbench's own
 functions on them.
+
+The interaction model is checked against onnxruntime.
+``dv/onnx/gen_inter_vectors.py`` builds a graph of two ``MatMulInteger``
+nodes (X as INT8 against X^T and against W), runs it on 60 cases and writes
+the full output image of each sample, with the INT8 triangle requantized by
+the NumPy functions above, into ``dv/tests/cases/onnx_inter_vectors.txt``.
+The cases cover F + 1 of 2 and 32, every R0, mixed row sizes, P of 1, 3, 16,
+17, 100 and 256, both output widths, the diagonal, the rails of INT8 and
+dense and weight errors. ``inter_vectors`` runs the testbench's model on them,
+and ``make lint`` regenerates the file with ``--check`` and fails if it
+differs.
 
 Checks
 ------
@@ -107,9 +137,13 @@ Checks
    * - status records
      - tag, result, bags, bad bags, saturation, ring index, reserved word,
        and ``cycles`` between the descriptor fetch and the record write
+   * - interaction output
+     - every byte of every sample at ``inter_addr + s*Si``: status word,
+       triangle, projection and padding
    * - untouched memory
-     - every byte the engine wrote lies in an embedding, status word or
-       record of a job, and bad-descriptor jobs write their record alone
+     - every byte the engine wrote lies in an embedding, status word,
+       interaction output or record of a job, and bad-descriptor jobs write
+       their record alone
    * - registers
      - ``CONSUMER``, ``STATUS``, ``INT_STATUS`` and every counter after the
        run, with the bus counters against the models' own counts
@@ -286,6 +320,64 @@ line adjust latency, backpressure and the job mix.
    * - ``w1c_race``
      - W1C writes of ``JOB_DONE`` landing within a few cycles of completions
      -
+   * - ``inter_vectors``
+     - interaction model against onnxruntime
+     -
+   * - ``inter_gram``
+     - Gram matrix alone, the first four jobs covering the diagonal on and
+       off with INT8 and INT32 output
+     -
+   * - ``inter_proj16``
+     - projection with P = 16
+     -
+   * - ``inter_proj_odd``
+     - projection with P from 1 to 256, mostly not a multiple of the tile
+     -
+   * - ``inter_rows2``, ``inter_rows32``
+     - F + 1 = 2 and F + 1 = 32
+     -
+   * - ``inter_mixed_rows``
+     - features of 1 to 8 beats, the dense vector at R0
+     -
+   * - ``inter_bad_bags``
+     - malformed bags, bad tables and out-of-range IDs inside interaction
+       samples
+     -
+   * - ``inter_two_proj``
+     - three projection jobs back to back with their own weights, the
+       second fetched before the first record
+     - S1
+   * - ``inter_dense_err``
+     - error responses on single dense beats and on a whole dense vector
+     - S4
+   * - ``inter_weight_err``
+     - an error response on one weight beat of two of four jobs
+     - S4
+   * - ``inter_dense_race``
+     - short bags and many samples with dense reads of 6 to 400 cycles,
+       read gaps, interleaving and write backpressure
+     - R7
+   * - ``inter_budget``
+     - a tile-bound job (F + 1 = 32, R0 = 8, one row a bag), its cycles per
+       sample against the budget of the specification
+     - R12
+   * - ``inter_stall``
+     - the stall target's Zipf workload
+     - R12
+   * - ``inter_abort``
+     - abort after the first interaction write, then a clean job
+     -
+   * - ``inter_reset``
+     - reset after the first interaction write, a read and a write in the
+       first cycle after it, then new jobs
+     -
+   * - ``inter_bad_desc``
+     - every interaction descriptor rule broken once, good interaction jobs
+       in between
+     -
+   * - ``inter_random``
+     - interaction and projection jobs with row and stream errors at a rate
+     -
 
 Several cases also run at ``NUM_SLOTS`` 16 and ``NUM_READS`` 32, one runs
 ``modes`` with other row data (``+ROW_SALT``), and ``top_xstart_smoke`` starts
@@ -303,6 +395,20 @@ hold for the default parameters. With 32 row reads in flight the row port
 cannot reach them at these latencies, so the small configuration only reports
 its figure. The abort tests print ``MEASURE abort_to_idle`` and fail above
 2,000 cycles.
+
+The ``inter_stall`` case runs five interaction jobs of 8 samples on 26
+tables of 1M rows of 128 bytes, with Zipf (alpha 1.05) rows drawn by
+rejection, pooling 20 or 32, every table's cache mask at 0xF and latency 192
++/- 64. It runs the Gram matrix alone (INT8, no diagonal) and with a
+projection of 16 columns. The stall share is ``CNT_TILE_STALL`` over
+``CNT_BUSY`` for the whole run, printed as ``MEASURE
+tile_stall_pP_poolN_tdT``, and the test fails at 0.02 or above on the 16 x 16
+tile. The 8 x 8 tile only reports its figure. The row port's busy share over
+jobs 2 to 5 is printed beside it.
+
+The ``inter_budget`` case measures the mean spacing of sample completions
+(the AW of each sample's last block) after the first sample, and fails above
+1.1 times the specification's block passes of D cycles plus 100.
 
 Cover points
 ------------
@@ -372,6 +478,10 @@ expect.
   FETCH or both.
 - A bad bag may skip the rest of its row reads, so merges are checked as a
   range.
+- Dense and weight read errors leave the job's result code to the bags.
+  Interaction saturation counts only in the interaction status words, not in
+  ``ERR_SAT`` or the record's ``sat``.
+- ``CNT_SAMPLES`` is checked only in runs without aborts and write errors.
 
 Unit testbenches
 ----------------
@@ -480,14 +590,9 @@ follows.
 Not built yet
 -------------
 
-The hot-row cache and the interaction tile are not built, so their tests do
-not exist yet. They are:
+The hot-row cache is not built, so its tests do not exist yet. They are:
 
 - cache: a fill cut off by an error, an expiry or an abort, victim choice
   against an in-flight lookup (R3), keep cache with a changed table or line
   length (R5), every line length from 1 to 8 (R6), keep cache after an abort
   (S2)
-- tile: a dense vector returning into a freed bank (R7), the stall target
-  with the Gram matrix alone and with a projection of 16 columns (R12), two
-  projection jobs in flight (S1), dense and projection weight read errors
-  (S4)
