@@ -408,7 +408,11 @@ jobs 2 to 5 is printed beside it.
 
 The ``inter_budget`` case measures the mean spacing of sample completions
 (the AW of each sample's last block) after the first sample, and fails above
-1.1 times the specification's block passes of D cycles plus 100.
+1.1 times the specification's block passes of D cycles plus 100. Its job is
+tile-bound, since retirement brings a sample in far less than the tile's
+passes, so it also fails if ``CNT_TILE_STALL`` stays below a quarter of the
+passes' cycles for every sample after the two feature banks. That keeps the
+stall target from passing on a counter that never counts.
 
 Cover points
 ------------
@@ -444,7 +448,7 @@ Running
      - the top-level long seeds and extreme knobs of
        ``dv/tests/top_long.list``
    * - ``make test-verilator``
-     - eight cases of the same testbench built and run under Verilator,
+     - twelve cases of the same testbench built and run under Verilator,
        which will measure coverage
    * - ``make mutants``
      - the deliberate test bugs of ``dv/mutants/table.tsv``, each against
@@ -481,7 +485,9 @@ expect.
 - Dense and weight read errors leave the job's result code to the bags.
   Interaction saturation counts only in the interaction status words, not in
   ``ERR_SAT`` or the record's ``sat``.
-- ``CNT_SAMPLES`` is checked only in runs without aborts and write errors.
+- ``CNT_SAMPLES`` is checked by ``inter_gram``, ``inter_random``,
+  ``inter_reset`` and ``inter_stall``, in runs without aborts and write
+  errors. The other interaction cases print it.
 
 Unit testbenches
 ----------------

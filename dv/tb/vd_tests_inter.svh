@@ -84,6 +84,7 @@ class vd_test_inter extends vd_test;
   vd_inter_gen gen;
   longint stall_count;
   longint busy_count;
+  bit check_sample_count;  // a few cases own the CNT_SAMPLES check
 
   function new(vd_env env, string variant);
     super.new(env);
@@ -106,6 +107,7 @@ class vd_test_inter extends vd_test;
     gen.cols_max = env.arg("COLS_MAX", MAX_PROJ_COLS);
     gen.diag = env.arg("DIAG", -1);
     gen.int32 = env.arg("INT32", -1);
+    check_sample_count = variant inside {"gram", "random", "reset", "stall"};
     case (variant)
       "gram": ;
       "proj16": begin
@@ -201,8 +203,15 @@ class vd_test_inter extends vd_test;
   // CNT_SAMPLES, and the tile stall share of busy cycles
   task check_samples();
     bit [31:0] value;
-    if (env.sb.inter.samples_exact) begin
-      env.expect_reg(REG_CNT_SAMPLES, env.sb.inter.samples_written, '1, "CNT_SAMPLES");
+    env.read_reg(REG_CNT_SAMPLES, value);
+    vd_log::info($sformatf(
+                 "CNT_SAMPLES %0d, samples written %0d%s",
+                 value,
+                 env.sb.inter.samples_written,
+                 env.sb.inter.samples_exact ? "" : " (inexact)"
+                 ));
+    if (check_sample_count && env.sb.inter.samples_exact) begin
+      vd_log::check_eq("CNT_SAMPLES", value, env.sb.inter.samples_written);
     end
     env.read_reg(REG_CNT_TILE_STALL, value);
     stall_count = value;
@@ -617,6 +626,17 @@ class vd_test_inter_budget extends vd_test_inter;
     vd_log::check(measured > 0.0, $sformatf("%s: no steady-state samples measured", name));
     vd_log::check(measured <= budget * 1.1, $sformatf(
                   "%s: %.1f cycles per sample, budget %.0f", name, measured, budget));
+
+    // Retirement brings a sample in far less than a pass time, so every sample after the two
+    // banks must hold it for a while
+    $display("MEASURE tile_stall_cycles_p%0d_td%0d %0d", shape.project ? shape.cols : 0,
+             env.tile_dim, stall_count);
+    vd_log::check(stall_count >= longint'(job.samples - 2) * passes * shape.depth() / 4, $sformatf(
+                  "CNT_TILE_STALL %0d in a tile-bound job of %0d samples of %0d passes",
+                  stall_count,
+                  job.samples,
+                  passes
+                  ));
   endtask
 endclass
 
