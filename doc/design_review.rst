@@ -142,7 +142,7 @@ Second review
      - critical
      - The next job's weights load only after the current job's last
        projection, and its first projection waits for the load.
-     - ``top_inter_two_proj``, ``top_inter_two_proj_td8``
+     - ``top_inter_two_proj``, ``top_long_inter_two_proj_td8``
    * - S2
      - An abort before a required invalidation sweep, then a job with keep
        cache whose tables match the aborted job's, hits rows of an older
