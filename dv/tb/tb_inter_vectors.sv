@@ -63,8 +63,13 @@ module tb_inter_vectors;
     vd_log::checks++;
     if (image.size() != expected.size()) begin
       mismatches++;
-      vd_log::error($sformatf("case %0d (%s): %0d bytes, onnxruntime %0d", cases, shape.describe(
-                    ), image.size(), expected.size()));
+      vd_log::error($sformatf(
+                    "case %0d (%s): %0d bytes, onnxruntime %0d",
+                    cases,
+                    shape.describe(),
+                    image.size(),
+                    expected.size()
+                    ));
       return;
     end
     foreach (image[i]) begin

@@ -20,8 +20,8 @@ class vd_inter_area;
     return job.inter_shape().weight_bytes();
   endfunction
 
-  static function bit in_area(longint unsigned lo, longint unsigned hi,
-                             longint unsigned address, longint unsigned size);
+  static function bit in_area(longint unsigned lo, longint unsigned hi, longint unsigned address,
+                              longint unsigned size);
     return size != 0 && lo < address + size && hi > address;
   endfunction
 

@@ -100,7 +100,7 @@ class vd_inter_check;
     bit [31:0] result_word;
     string name;
     if (!job.control[JC_INTERACT]) return;
-    name  = $sformatf("job %0d", job.index);
+    name = $sformatf("job %0d", job.index);
     shape = job.inter_shape();
 
     // projection weights

@@ -79,7 +79,9 @@ class vd_inter_shape;
     offset -= tri_bytes();
     value = offset / 4;
     if (value >= proj_count()) return $sformatf("projection padding byte %0d", offset);
-    return $sformatf("projection value %0d (row %0d column %0d)", value, value / cols, value % cols);
+    return $sformatf(
+        "projection value %0d (row %0d column %0d)", value, value / cols, value % cols
+    );
   endfunction
 
   function string describe();
@@ -145,8 +147,8 @@ class vd_inter_ref;
 
   // One sample's output bytes at inter_addr + s * Si
   static function void sample_image(input vd_inter_shape shape, input byte x[], input byte w[],
-                                    input bit dense_err, input bit weight_err,
-                                    output byte image[], output int saturated);
+                                    input bit dense_err, input bit weight_err, output byte image[],
+                                    output int saturated);
     int triangle[];
     int projection[];
     bit [31:0] status;
@@ -160,7 +162,7 @@ class vd_inter_ref;
       foreach (triangle[n]) begin
         if (shape.int32) put32(image, 32 + 4 * n, triangle[n]);
         else begin
-          bit lane_saturated;
+          bit  lane_saturated;
           byte out;
           vd_ref::requant_lane(triangle[n], shape.mult, shape.shift, out, lane_saturated);
           image[32+n] = out;

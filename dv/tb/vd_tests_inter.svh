@@ -19,10 +19,10 @@ class vd_inter_gen;
     r0 = job.r0();
     cols = $urandom_range(cols_max, cols_min);
     if (64 * r0 * cols > MAX_WEIGHT_BYTES) cols = MAX_WEIGHT_BYTES / (64 * r0);
-    job.proj_cols = job.control[JC_PROJECT] ? 16'(cols) : 16'($urandom);
+    job.proj_cols   = job.control[JC_PROJECT] ? 16'(cols) : 16'($urandom);
 
     // Gram values of about 2^12 * sqrt(D) land around INT8, so some saturate
-    job.inter_mult = $urandom_range(32'h7FFF_FFFF, 32'h1000_0000);
+    job.inter_mult  = $urandom_range(32'h7FFF_FFFF, 32'h1000_0000);
     job.inter_shift = 8'($clog2(64 * r0) / 2 + $urandom_range(8, 2));
     if ($urandom_range(99) < wide_scale_pct) begin
       job.inter_mult  = $urandom;
@@ -109,7 +109,7 @@ class vd_test_inter extends vd_test;
     gen.int32 = env.arg("INT32", -1);
     check_sample_count = variant inside {"gram", "random", "reset", "stall"};
     case (variant)
-      "gram": ;
+      "gram":  ;
       "proj16": begin
         gen.project_pct = 100;
         gen.cols_min = 16;
@@ -305,7 +305,7 @@ class vd_test_inter_errors extends vd_test_inter;
     for (int j = 0; j < 4; j++) begin
       vd_job job;
       vd_inter_shape shape;
-      job = make_job(j != 2);
+      job   = make_job(j != 2);
       shape = job.inter_shape();
       jobs.push_back(job);
       submit(job);
@@ -429,11 +429,9 @@ class vd_test_inter_reset extends vd_test_inter;
     env.cycle_counter_clear = env.cycle;
     while (!read_txn.done || !write_txn.done) @(posedge env.vif.clk);
     vd_log::check_eq("CNT_SAMPLES read in the first cycle after reset", read_txn.rdata, 0);
-    vd_log::check(read_txn.accept_cycle <= env.release_cycle + 2, $sformatf(
-                  "read accepted at %0d, reset released at %0d",
-                  read_txn.accept_cycle,
-                  env.release_cycle
-                  ));
+    vd_log::check(
+        read_txn.accept_cycle <= env.release_cycle + 2, $sformatf(
+        "read accepted at %0d, reset released at %0d", read_txn.accept_cycle, env.release_cycle));
     env.expect_reg(REG_COAL_TIMER, 32'h0BAD_F00D, '1, "COAL_TIMER written in the first cycle");
     env.expect_reg(REG_CNT_TILE_STALL, 0, '1, "CNT_TILE_STALL after reset");
 
@@ -463,7 +461,7 @@ class vd_test_inter_bad_desc extends vd_test_inter;
   function string break_rule(vd_job job, int rule);
     case (rule)
       0: begin
-        job.control[JC_PROJECT] = 1;
+        job.control[JC_PROJECT]  = 1;
         job.control[JC_INTERACT] = 0;
         return "projection without interaction";
       end
@@ -615,7 +613,7 @@ class vd_test_inter_budget extends vd_test_inter;
     check_all();
 
     // steady state: from the first sample's last write to the last sample's
-    shape = job.inter_shape();
+    shape  = job.inter_shape();
     blocks = (shape.rows() + env.tile_dim - 1) / env.tile_dim;
     passes = blocks * (blocks + 1) / 2;
     if (shape.project) passes += blocks * ((shape.cols + env.tile_dim - 1) / env.tile_dim);
@@ -717,8 +715,8 @@ class vd_test_inter_stall extends vd_test_inter;
     check_all();
 
     stall = real'(stall_count) / real'(busy_count);
-    busy = real'(env.row.window_beats) / real'(env.row.window_last - env.row.window_start + 1);
-    name = $sformatf("tile_stall_p%0d_pool%0d_td%0d", cols, env.knobs.len_min, env.tile_dim);
+    busy  = real'(env.row.window_beats) / real'(env.row.window_last - env.row.window_start + 1);
+    name  = $sformatf("tile_stall_p%0d_pool%0d_td%0d", cols, env.knobs.len_min, env.tile_dim);
     $display("MEASURE %s %.4f", name, stall);
     $display("MEASURE row_busy_zipf_p%0d_pool%0d_td%0d %.4f", cols, env.knobs.len_min,
              env.tile_dim, busy);
