@@ -455,7 +455,7 @@ class vd_job;
         return "control reserved bit";
       end
       1: begin
-        control[JC_PROJECT] = 1;
+        control[JC_PROJECT]  = 1;
         control[JC_INTERACT] = 0;
         return "projection without interaction";
       end
