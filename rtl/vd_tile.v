@@ -1,6 +1,7 @@
 // Interaction tile computing the Gram matrix and projection of each sample.
 module vd_tile #(
-    parameter TILE_DIM = 16  // array side, 8 or 16
+    parameter TILE_DIM      = 16,  // array side, 8 or 16
+    parameter FEATURE_BANKS = 4    // at least 2
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -50,32 +51,35 @@ module vd_tile #(
   localparam ROW_W = $clog2(TILE_DIM);
   localparam LIMIT_W = $clog2(TILE_DIM + 1);
   localparam IDX_W = 20;
+  localparam BANK_W = $clog2(FEATURE_BANKS);
 
   // FEATURE BANKS
-  wire         fbuf_idle;
-  wire         job_announce;
-  wire         sample_ready;
-  wire [  4:0] sample_features;
-  wire [  3:0] sample_r0;
-  wire         sample_diag;
-  wire         sample_project;
-  wire [  8:0] sample_cols;
-  wire         sample_job_last;
-  wire         sample_fetch_err;
-  wire         sample_release;
-  wire         rd_valid;
-  wire [  4:0] rd_row;
-  wire [  3:0] rd_beat;
-  wire [255:0] rd_data;
+  wire                     fbuf_idle;
+  wire                     job_announce;
+  wire                     sample_ready;
+  wire [              4:0] sample_features;
+  wire [              3:0] sample_r0;
+  wire                     sample_diag;
+  wire                     sample_project;
+  wire [              8:0] sample_cols;
+  wire                     sample_job_last;
+  wire                     sample_fetch_err;
+  wire                     sample_release;
+  wire                     rd_valid;
+  wire [              4:0] rd_row;
+  wire [              3:0] rd_beat;
+  wire [            255:0] rd_data;
   // Ownership flags, watched by the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [  1:0] bank_full;
-  wire         bank_write_sel;
-  wire         bank_read_sel;
-  wire [  1:0] dense_full;
+  wire [FEATURE_BANKS-1:0] bank_full;
+  wire [       BANK_W-1:0] bank_write_sel;
+  wire [       BANK_W-1:0] bank_read_sel;
+  wire [              1:0] dense_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  vd_tile_fbuf u_fbuf (
+  vd_tile_fbuf #(
+      .FEATURE_BANKS(FEATURE_BANKS)
+  ) u_fbuf (
       .clk             (clk),
       .rst_n           (rst_n),
       .abort           (abort),

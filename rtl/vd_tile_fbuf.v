@@ -1,61 +1,67 @@
 // Feature banks and dense buffer of the interaction tile.
-module vd_tile_fbuf (
-    input  wire         clk,
-    input  wire         rst_n,
+module vd_tile_fbuf #(
+    parameter FEATURE_BANKS = 4,  // samples held ahead of the scheduler, at least 2
+    parameter BANK_W = $clog2(FEATURE_BANKS)
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
     /* verilator lint_off SYMRSVDWORD */
     // port name shared by every unit of the top level
-    input  wire         abort,
+    input  wire                     abort,
     /* verilator lint_on SYMRSVDWORD */
-    output wire         idle,
+    output wire                     idle,
     // job configuration
-    input  wire         tj_valid,
-    output wire         tj_ready,
-    input  wire [  5:0] tj_features,
-    input  wire [  3:0] tj_r0,
-    input  wire         tj_diag,
-    input  wire         tj_project,
-    input  wire [  8:0] tj_cols,
-    input  wire [ 15:0] tj_samples,
-    output wire         job_announce,      // a projecting job was taken
+    input  wire                     tj_valid,
+    output wire                     tj_ready,
+    input  wire [              5:0] tj_features,
+    input  wire [              3:0] tj_r0,
+    input  wire                     tj_diag,
+    input  wire                     tj_project,
+    input  wire [              8:0] tj_cols,
+    input  wire [             15:0] tj_samples,
+    output wire                     job_announce,      // a projecting job was taken
     // feature beats
-    input  wire         fe_valid,
-    output wire         fe_ready,
-    input  wire [255:0] fe_data,
-    input  wire [  3:0] fe_beats,
-    input  wire         fe_first,
-    input  wire         fe_last,
-    output wire         evt_tile_stall,
+    input  wire                     fe_valid,
+    output wire                     fe_ready,
+    input  wire [            255:0] fe_data,
+    input  wire [              3:0] fe_beats,
+    input  wire                     fe_first,
+    input  wire                     fe_last,
+    output wire                     evt_tile_stall,
     // dense beats
-    input  wire         dn_valid,
-    input  wire [255:0] dn_data,
-    input  wire         dn_err,
-    input  wire         dn_last,
-    output wire         dn_release,
+    input  wire                     dn_valid,
+    input  wire [            255:0] dn_data,
+    input  wire                     dn_err,
+    input  wire                     dn_last,
+    output wire                     dn_release,
     // sample handed to the scheduler
-    output wire         sample_ready,
-    output wire [  4:0] sample_features,
-    output wire [  3:0] sample_r0,
-    output wire         sample_diag,
-    output wire         sample_project,
-    output wire [  8:0] sample_cols,
-    output wire         sample_job_last,
-    output wire         sample_fetch_err,
-    input  wire         sample_release,
+    output wire                     sample_ready,
+    output wire [              4:0] sample_features,
+    output wire [              3:0] sample_r0,
+    output wire                     sample_diag,
+    output wire                     sample_project,
+    output wire [              8:0] sample_cols,
+    output wire                     sample_job_last,
+    output wire                     sample_fetch_err,
+    input  wire                     sample_release,
     // operand reads, data one cycle later
-    input  wire         rd_valid,
-    input  wire [  4:0] rd_row,
-    input  wire [  3:0] rd_beat,
-    output wire [255:0] rd_data,
+    input  wire                     rd_valid,
+    input  wire [              4:0] rd_row,
+    input  wire [              3:0] rd_beat,
+    output wire [            255:0] rd_data,
     // ownership, for the checker
-    output wire [  1:0] bank_full,
-    output wire         bank_write_sel,
-    output wire         bank_read_sel,
-    output wire [  1:0] dense_full
+    output wire [FEATURE_BANKS-1:0] bank_full,
+    output wire [       BANK_W-1:0] bank_write_sel,
+    output wire [       BANK_W-1:0] bank_read_sel,
+    output wire [              1:0] dense_full
 );
 
   localparam BANK_DEPTH = 512;  // 32 rows of 16 beats
   localparam DENSE_DEPTH = 32;  // two entries of 16 beats
   localparam META_W = 5 + 4 + 1 + 1 + 9 + 1;
+  localparam LAST_INDEX = FEATURE_BANKS - 1;
+  localparam [BANK_W-1:0] LAST_BANK = LAST_INDEX[BANK_W-1:0];
+  localparam [FEATURE_BANKS-1:0] NO_BANKS = {FEATURE_BANKS{1'b0}};
 
   // WRITE JOB
   reg         job_active_reg;
@@ -71,12 +77,12 @@ module vd_tile_fbuf (
   assign job_announce = tj_fire && tj_project;
 
   // FEATURE WRITES
-  reg        write_bank_reg;
-  reg        read_bank_reg;
-  reg [ 1:0] bank_full_reg;
-  reg [ 4:0] write_feature_reg;
-  reg [ 3:0] write_beat_reg;
-  reg [15:0] write_sample_reg;
+  reg [       BANK_W-1:0] write_bank_reg;
+  reg [       BANK_W-1:0] read_bank_reg;
+  reg [FEATURE_BANKS-1:0] bank_full_reg;
+  reg [              4:0] write_feature_reg;
+  reg [              3:0] write_beat_reg;
+  reg [             15:0] write_sample_reg;
 
   assign fe_ready       = job_active_reg && !bank_full_reg[write_bank_reg] && !abort;
   assign evt_tile_stall = fe_valid && job_active_reg && bank_full_reg[write_bank_reg] && !abort;
@@ -87,15 +93,25 @@ module vd_tile_fbuf (
   wire last_sample = (write_sample_reg == job_samples_reg - 16'd1);
   wire sample_done = fe_fire && fe_last && last_feature;
 
-  reg [3:0] row_beats_reg[0:1][0:31];  // Rf of each row, later beats read as zero
-  reg [META_W-1:0] meta_reg[0:1];
+  reg [3:0] row_beats_reg[0:FEATURE_BANKS-1][0:31];  // Rf of each row, later beats read as zero
+  reg [META_W-1:0] meta_reg[0:FEATURE_BANKS-1];
+
+  // ring pointers
+  wire [BANK_W-1:0] write_bank_next = (write_bank_reg == LAST_BANK) ? {BANK_W{1'b0}} :
+      write_bank_reg + 1'b1;
+  wire [BANK_W-1:0] read_bank_next = (read_bank_reg == LAST_BANK) ? {BANK_W{1'b0}} :
+      read_bank_reg + 1'b1;
+  wire [FEATURE_BANKS-1:0] bank_filled = {{(FEATURE_BANKS - 1) {1'b0}}, sample_done} <<
+      write_bank_reg;
+  wire [FEATURE_BANKS-1:0] bank_emptied = {{(FEATURE_BANKS - 1) {1'b0}}, sample_release} <<
+      read_bank_reg;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       job_active_reg    <= 1'b0;
-      write_bank_reg    <= 1'b0;
-      read_bank_reg     <= 1'b0;
-      bank_full_reg     <= 2'b00;
+      write_bank_reg    <= {BANK_W{1'b0}};
+      read_bank_reg     <= {BANK_W{1'b0}};
+      bank_full_reg     <= NO_BANKS;
       write_feature_reg <= 5'd0;
       write_beat_reg    <= 4'd0;
       write_sample_reg  <= 16'd0;
@@ -111,17 +127,16 @@ module vd_tile_fbuf (
         end
       end
       if (sample_done) begin
-        write_bank_reg   <= !write_bank_reg;
+        write_bank_reg   <= write_bank_next;
         write_sample_reg <= write_sample_reg + 16'd1;
         if (last_sample) begin
           job_active_reg <= 1'b0;
         end
       end
       if (sample_release) begin
-        read_bank_reg <= !read_bank_reg;
+        read_bank_reg <= read_bank_next;
       end
-      bank_full_reg <= (bank_full_reg | ({1'b0, sample_done} << write_bank_reg)) &
-          ~({1'b0, sample_release} << read_bank_reg);
+      bank_full_reg <= (bank_full_reg | bank_filled) & ~bank_emptied;
     end
   end
 
@@ -199,7 +214,7 @@ module vd_tile_fbuf (
       ({1'b0, rd_beat[3:1]} < row_beats_reg[read_bank_reg][rd_feature]);
   reg rd_dense_reg;
   reg rd_bank_reg;
-  reg rd_bank_sel_reg;
+  reg [BANK_W-1:0] rd_bank_sel_reg;
 
   always @(posedge clk) begin
     rd_dense_reg    <= rd_dense;
@@ -208,14 +223,15 @@ module vd_tile_fbuf (
   end
 
   // RAMS
-  wire [255:0] bank_rdata  [0:1];
+  wire [255:0] bank_rdata  [0:FEATURE_BANKS-1];
   wire [255:0] dense_rdata;
 
   genvar bank;
   generate
-    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      wire write_here = fe_fire && (write_bank_reg == bank);
-      wire read_here = rd_bank && (read_bank_reg == bank);
+    for (bank = 0; bank < FEATURE_BANKS; bank = bank + 1) begin : g_bank
+      localparam [BANK_W-1:0] INDEX = bank;
+      wire write_here = fe_fire && (write_bank_reg == INDEX);
+      wire read_here = rd_bank && (read_bank_reg == INDEX);
 
       vd_ram_sp #(
           .WIDTH(256),
@@ -246,7 +262,7 @@ module vd_tile_fbuf (
 
   assign rd_data = rd_dense_reg ? dense_rdata : (rd_bank_reg ? bank_rdata[rd_bank_sel_reg] : 256'd0);
 
-  assign idle = !job_active_reg && (bank_full_reg == 2'b00) && (dense_full_reg == 2'b00) &&
+  assign idle = !job_active_reg && (bank_full_reg == NO_BANKS) && (dense_full_reg == 2'b00) &&
       (dense_beat_reg == 4'd0) && !release_reg;
 
   // F is at most 31

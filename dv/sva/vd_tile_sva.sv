@@ -1,7 +1,9 @@
 // Checker for the interaction tile's buffers, handshakes and result order.
 module vd_tile_sva #(
-    parameter int TILE_DIM = 16,
-    parameter int RING_W   = $clog2(64 * TILE_DIM)
+    parameter int TILE_DIM      = 16,
+    parameter int FEATURE_BANKS = 4,
+    parameter int RING_W        = $clog2(64 * TILE_DIM),
+    parameter int BANK_W        = $clog2(FEATURE_BANKS)
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -32,9 +34,10 @@ module vd_tile_sva #(
     input logic                        tr_sample_last,
     input logic [                31:0] tr_status,
     input logic                        evt_tile_stall,
-    input logic [                 1:0] bank_full,
-    input logic                        bank_write_sel,
-    input logic                        bank_read_sel,
+    input logic [   FEATURE_BANKS-1:0] bank_full,
+    input logic [          BANK_W-1:0] bank_write_sel,
+    input logic [          BANK_W-1:0] bank_read_sel,
+    input logic                        sample_release,
     input logic [                 1:0] dense_full,
     input logic                        bank_read,
     input logic                        weights_reading,
@@ -61,6 +64,33 @@ module vd_tile_sva #(
   default disable iff (!rst_n);
 
   // FEATURE BANK OWNERSHIP
+  initial begin
+    if (FEATURE_BANKS < 2) $error("FEATURE_BANKS is %0d, at least 2 are needed", FEATURE_BANKS);
+  end
+
+  // Full banks, expected from the two ring pointers: the run from the read pointer up to the
+  // write pointer, or every bank when the pointers meet on a full bank.
+  function automatic logic [FEATURE_BANKS-1:0] ring_span(int write_sel, int read_sel,
+                                                         logic all_full);
+    logic [FEATURE_BANKS-1:0] span;
+    int count;
+    span  = '0;
+    count = (write_sel - read_sel + FEATURE_BANKS) % FEATURE_BANKS;
+    if (all_full) count = FEATURE_BANKS;
+    for (int n = 0; n < count; n++) span[(read_sel+n)%FEATURE_BANKS] = 1'b1;
+    return span;
+  endfunction
+
+  a_pointers_in_range :
+  assert property (int'(bank_write_sel) < FEATURE_BANKS && int'(bank_read_sel) < FEATURE_BANKS);
+
+  a_ring_order :
+  assert property (bank_full == ring_span(
+      int'(bank_write_sel),
+      int'(bank_read_sel),
+      bank_full[bank_read_sel] && bank_write_sel == bank_read_sel
+  ));
+
   a_write_owns_bank :
   assert property (fe_valid && fe_ready |-> !bank_full[bank_write_sel]);
 
@@ -70,8 +100,17 @@ module vd_tile_sva #(
   a_banks_apart :
   assert property (fe_valid && fe_ready && bank_read |-> bank_write_sel != bank_read_sel);
 
+  // A bank leaves the scheduler only by its release, so retirement never writes a bank in use.
+  a_read_bank_kept :
+  assert property (bank_full[bank_read_sel] && !sample_release && !abort |=> $stable(
+      bank_read_sel
+  ) && bank_full[bank_read_sel]);
+
+  a_release_of_full_bank :
+  assert property (sample_release && !abort |-> bank_full[bank_read_sel]);
+
   a_ready_unless_full :
-  assert property (fe_valid && !fe_ready && !abort && tj_ready == 1'b0 |-> bank_full == 2'b11);
+  assert property (fe_valid && !fe_ready && !abort && tj_ready == 1'b0 |-> &bank_full);
 
   a_stall_event :
   assert property (evt_tile_stall |-> fe_valid && !fe_ready && bank_full[bank_write_sel]);
@@ -205,8 +244,8 @@ module vd_tile_sva #(
   assert property (wt_done |-> !wt_valid);
 
   // COVER
-  c_both_banks_full :
-  cover property (fe_valid && bank_full == 2'b11);
+  c_all_banks_full :
+  cover property (fe_valid && &bank_full);
 
   c_dense_both_full :
   cover property (dense_full == 2'b11);
@@ -227,19 +266,19 @@ module vd_tile_sva #(
   int ring_full_hits;
   int projection_wait_hits;
   int back_to_back_hits;
-  int both_full_hits;
+  int all_full_hits;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ring_full_hits       <= 0;
       projection_wait_hits <= 0;
       back_to_back_hits    <= 0;
-      both_full_hits       <= 0;
+      all_full_hits        <= 0;
     end else begin
       if (ring_full) ring_full_hits <= ring_full_hits + 1;
       if (projection_waits) projection_wait_hits <= projection_wait_hits + 1;
       if (cap_valid && !$past(flush)) back_to_back_hits <= back_to_back_hits + 1;
-      if (fe_valid && bank_full == 2'b11) both_full_hits <= both_full_hits + 1;
+      if (fe_valid && &bank_full) all_full_hits <= all_full_hits + 1;
     end
   end
 
@@ -253,7 +292,8 @@ module vd_tile_sva #(
 endmodule
 
 bind vd_tile vd_tile_sva #(
-    .TILE_DIM(TILE_DIM)
+    .TILE_DIM(TILE_DIM),
+    .FEATURE_BANKS(FEATURE_BANKS)
 ) u_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -287,6 +327,7 @@ bind vd_tile vd_tile_sva #(
     .bank_full(bank_full),
     .bank_write_sel(bank_write_sel),
     .bank_read_sel(bank_read_sel),
+    .sample_release(sample_release),
     .dense_full(dense_full),
     .bank_read(u_fbuf.rd_bank),
     .weights_reading(weights_reading),
