@@ -1,7 +1,8 @@
 `include "vd_defines.vh"
 
 module tb_tile #(
-    parameter int TILE_DIM = 16
+    parameter int TILE_DIM      = 16,
+    parameter int FEATURE_BANKS = 4
 );
 
   localparam int WATCHDOG_CYCLES = 3000000;
@@ -26,6 +27,7 @@ module tb_tile #(
   logic [  3:0] fe_beats;
   logic         fe_first;
   logic         fe_last;
+  logic         fe_sample_end;  // testbench only, marks a sample's last beat
   logic         dn_valid;
   logic [255:0] dn_data;
   logic         dn_err;
@@ -49,7 +51,8 @@ module tb_tile #(
   wire          evt_tile_stall;
 
   vd_tile #(
-      .TILE_DIM(TILE_DIM)
+      .TILE_DIM     (TILE_DIM),
+      .FEATURE_BANKS(FEATURE_BANKS)
   ) dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -260,6 +263,34 @@ module tb_tile #(
     if (evt_tile_stall) stall_cycles <= stall_cycles + 1;
   end
 
+  // FEATURE BUFFER OCCUPANCY
+  // The tile holds up to FEATURE_BANKS retired samples that it has not released. A sample is
+  // counted in when its last feature beat is taken and out with its dense release, which
+  // follows the bank release by one cycle, so that release is counted one cycle early here.
+  int held;
+  int most_held;
+  int occupancy_errors;
+
+  always @(posedge clk) begin
+    int now_held;
+    if (!rst_n || abort) begin
+      held <= 0;
+    end else begin
+      now_held = held + ((fe_valid && fe_ready && fe_sample_end) ? 1 : 0) - (dn_release ? 1 : 0);
+      held <= now_held;
+      if (now_held > most_held) most_held <= now_held;
+      if (now_held > FEATURE_BANKS || now_held < 0) begin
+        $error("%0d samples held in %0d feature banks", now_held, FEATURE_BANKS);
+        occupancy_errors++;
+      end
+      if (fe_valid && !tj_ready && fe_ready != (held - (dn_release ? 1 : 0) < FEATURE_BANKS)) begin
+        $error("fe_ready %b with %0d of %0d feature banks held", fe_ready,
+               held - (dn_release ? 1 : 0), FEATURE_BANKS);
+        occupancy_errors++;
+      end
+    end
+  end
+
   // Drivers act one time unit after a rising edge and learn of handshakes from these flags,
   // registered at the edge, so that they never race the design's own updates.
   logic tj_fired;
@@ -305,7 +336,8 @@ module tb_tile #(
           for (int e = 0; e < 32; e++) fe_data[8*e+:8] = job.emb[s][f][32*b+e];
           fe_beats = job.rf[f][3:0];
           fe_first = (b == 0);
-          fe_last  = (b == 2 * job.rf[f] - 1);
+          fe_last = (b == 2 * job.rf[f] - 1);
+          fe_sample_end = fe_last && (f == job.features - 1);
           do begin
             tick();
             if (epoch != my_epoch) begin
@@ -475,6 +507,7 @@ module tb_tile #(
     fe_beats = '0;
     fe_first = 1'b0;
     fe_last = 1'b0;
+    fe_sample_end = 1'b0;
     dn_valid = 1'b0;
     dn_data = '0;
     dn_err = 1'b0;
@@ -749,6 +782,25 @@ module tb_tile #(
     measure("small", job_of(7, 1, 0, 0, 1, 12, 0));
   endtask
 
+  task automatic case_stall();
+    // The feature source outruns the tile, so every bank fills and retirement waits.
+    tr_percent = 100;
+    fe_percent = 100;
+    dn_percent = 100;
+    add_job(job_of(26, 2, 0, 0, 1, 3 * FEATURE_BANKS, 0));
+    add_job(job_of(26, 2, 0, 1, 16, 2 * FEATURE_BANKS, 0));
+    add_job(job_of(5, 1, 1, 0, 1, FEATURE_BANKS + 1));
+    run_all();
+    if (stall_cycles == 0) begin
+      $error("the feature source was never stalled");
+      errors++;
+    end
+    if (most_held != FEATURE_BANKS) begin
+      $error("at most %0d samples held, %0d banks expected full", most_held, FEATURE_BANKS);
+      errors++;
+    end
+  endtask
+
   function automatic void require_hits(string what, int hits);
     if (hits == 0) begin
       $error("the case never reached: %s", what);
@@ -766,6 +818,8 @@ module tb_tile #(
     epoch = 0;
     cycle = 0;
     stall_cycles = 0;
+    most_held = 0;
+    occupancy_errors = 0;
     max_abort_idle = 0;
     tr_percent = 80;
     fe_percent = 90;
@@ -788,6 +842,7 @@ module tb_tile #(
       "abort": case_interrupt(1'b0);
       "reset": case_interrupt(1'b1);
       "perf": case_perf();
+      "stall": case_stall();
       default: $fatal(1, "unknown case %s", name);
     endcase
 
@@ -797,15 +852,18 @@ module tb_tile #(
       require_hits("projection waiting for weights", dut.u_sva.projection_wait_hits);
     if (name == "full") begin
       require_hits("back-to-back capture", dut.u_sva.back_to_back_hits);
-      require_hits("both feature banks full", dut.u_sva.both_full_hits);
+      require_hits("all feature banks full", dut.u_sva.all_full_hits);
     end
+    if (name == "stall") require_hits("all feature banks full", dut.u_sva.all_full_hits);
+    errors += occupancy_errors;
 
     if (samples_checked == 0) begin
       $error("no sample was checked");
       errors++;
     end
-    $display("case %s TILE_DIM=%0d: %0d samples, %0d beats checked, %0d stall cycles, %0d errors",
-             name, TILE_DIM, samples_checked, beats_checked, stall_cycles, errors);
+    $display("case %s TILE_DIM=%0d FEATURE_BANKS=%0d: %0d samples, %0d beats checked", name,
+             TILE_DIM, FEATURE_BANKS, samples_checked, beats_checked);
+    $display("%0d stall cycles, %0d errors", stall_cycles, errors);
     if (name == "abort" || name == "reset") begin
       $display("idle at most %0d cycles after each %s", max_abort_idle, name);
     end
