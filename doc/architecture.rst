@@ -217,7 +217,7 @@ Feature tap (``fe_*``)
   The requantizer's ``wq_*`` beats of an interaction job go to the writer and
   to the tile in the same cycle. ``wq_ready`` is the writer's ready and, for
   an interaction job's beat, the tile's ``fe_ready``, which is low only while
-  both feature banks are full. This is the only way the tile can hold the
+  all feature banks are full. This is the only way the tile can hold the
   embedding path.
 
 Tile channels
@@ -431,7 +431,7 @@ INT8 multiply and one INT32 accumulate per cell per cycle.
    * - Module
      - Role
    * - ``vd_tile_fbuf``
-     - job intake, two feature banks, the dense buffer, operand reads
+     - job intake, the ring of feature banks, the dense buffer, operand reads
    * - ``vd_tile_wbuf``
      - weight load handshake, scratchpad, window reads
    * - ``vd_tile_ctrl``
@@ -522,12 +522,79 @@ Result ring
   until then.
 
 Buffer ownership
-  Retirement writes sample s+1 into one feature bank while the scheduler
-  reads sample s from the other. A bank is released, with its dense entry
+  The feature banks form a ring of ``FEATURE_BANKS`` banks (a parameter of
+  ``vd_tile``, 4 by default and at least 2) with a write pointer, a read
+  pointer and a full bit per bank. Retirement writes the next sample into the
+  bank at the write pointer while the scheduler reads the oldest full bank at
+  the read pointer. A bank is released, with its dense entry
   (``dn_release``), at the last step of the sample's last pass. ``fe_ready``
-  falls only while both banks are full, and ``evt_tile_stall`` marks those
+  falls only while every bank is full, and ``evt_tile_stall`` marks those
   cycles with a beat offered. A new job's configuration (``tj_*``) is taken
   once the previous job's last feature beat has been written.
+
+  The dense buffer keeps two entries, since ``fe_ready`` does not depend on
+  it. The dense read of sample s+2 is issued when sample s is released, which
+  leaves the passes of sample s+1 (at least 392 cycles at F+1 = 27 and
+  D = 128) to cover the read latency.
+
+Why four feature banks
+  The tile's average rate is ample. At F+1 = 27 and D = 128 it needs 392
+  cycles per sample for the Gram matrix and 648 with P = 16, against about
+  1,090 cycles per sample of the embedding path on the Zipf workload of the
+  specification's performance targets. The stalls come from bursts. Bags
+  retire in slot order, so when the oldest bag's slow read returns, up to
+  ``NUM_SLOTS`` = 64 finished bags (about 2.5 samples of 26 bags) retire back
+  to back within a few hundred cycles. Two banks cannot absorb that, and the
+  burst then waits on the tile. We measured the stall share
+  (``CNT_TILE_STALL`` over ``CNT_BUSY``) with the top-level cases
+  ``top_inter_stall_*`` of ``make test``, changing the default of
+  ``FEATURE_BANKS`` for each column.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Case
+       - 2 banks
+       - 3 banks
+       - 4 banks
+       - 6 banks
+     * - ``top_inter_stall_p20`` (Gram, pooling 20)
+       - 4.76%
+       - 0.47%
+       - 0.00%
+       - 0.00%
+     * - ``top_inter_stall_p20_proj`` (P = 16, pooling 20)
+       - 12.14%
+       - 2.50%
+       - 0.00%
+       - 0.00%
+     * - ``top_inter_stall_p32`` (Gram, pooling 32)
+       - 0.37%
+       - 0.00%
+       - 0.00%
+       - 0.00%
+     * - ``top_inter_stall_p32_proj`` (P = 16, pooling 32)
+       - 1.87%
+       - 0.00%
+       - 0.00%
+       - 0.00%
+     * - ``top_inter_stall_td8_p20`` (``TILE_DIM`` = 8)
+       - 76.13%
+       - 64.39%
+       - 52.50%
+       - 24.28%
+     * - ``top_inter_stall_td8_p20_proj`` (``TILE_DIM`` = 8, P = 16)
+       - 85.71%
+       - 83.08%
+       - 78.23%
+       - 69.10%
+
+  Three banks leave the projection case at pooling 20 above the 2% target,
+  and four bring every ``TILE_DIM`` = 16 case to zero stalls. Each bank is
+  another 16 KB RAM, so we stop at four. The 8 x 8 tile needs more cycles per
+  sample than the embedding path supplies (10 Gram passes of 128 cycles at
+  F+1 = 27), so extra banks only delay its stalls, and its figures are only
+  reported.
 
 Abort
   An abort clears every valid bit, counter, bank flag, credit and queue in
@@ -782,7 +849,7 @@ RAMs
      - 2 banks x 64 records
      - ``vd_ram_1r1w``
    * - Tile feature banks
-     - 2 x 512 x 256 bits
+     - ``FEATURE_BANKS`` (4) x 512 x 256 bits
      - ``vd_ram_sp``
    * - Tile dense buffer
      - 32 x 256 bits
@@ -827,7 +894,7 @@ Flow control
 - Dense reads go only into a dense entry of the tile that is free, and weight
   reads only after the tile asks for the next job's weights, so the tile
   takes their data as it arrives.
-- Retirement waits for the tile only while both feature banks are full. The
+- Retirement waits for the tile only while all feature banks are full. The
   tile's results wait for room in the interaction output FIFO, which drains
   into the writer.
 

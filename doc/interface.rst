@@ -417,7 +417,7 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
      - ``CNT_TILE_STALL``
      - RO
      - 0
-     - cycles in which retirement is held because both feature banks of the
+     - cycles in which retirement is held because all feature banks of the
        interaction tile are full
    * - 0x078
      - ``CNT_SAMPLES``
@@ -1098,7 +1098,7 @@ Bounds
   D = 64*R0 elements takes ``N * (N+1) / 2`` block passes of D cycles plus
   about 100 cycles of fill and drain, and a projection of P columns adds
   ``N * ceil(P/TILE_DIM)`` passes of D cycles. Retirement is held only while
-  both feature banks of the tile are full.
+  all feature banks of the tile are full.
 
 Hot-row cache
 -------------
