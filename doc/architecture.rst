@@ -530,7 +530,10 @@ Buffer ownership
   (``dn_release``), at the last step of the sample's last pass. ``fe_ready``
   falls only while every bank is full, and ``evt_tile_stall`` marks those
   cycles with a beat offered. A new job's configuration (``tj_*``) is taken
-  once the previous job's last feature beat has been written.
+  once the previous job's last feature beat has been written. That the full
+  bits follow the two pointers, that retirement writes only an empty bank
+  and that ``fe_ready`` falls only with every bank full is proved at 2, 3, 4
+  and 6 banks (``make formal``, job ``vd_tile_fbuf``).
 
   The dense buffer keeps two entries, since ``fe_ready`` does not depend on
   it. The dense read of sample s+2 is issued when sample s is released, which
