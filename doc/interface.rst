@@ -11,8 +11,8 @@ one status word per bag plus a status record per job. Every bad index, bad
 descriptor and memory error is contained to the bag or job that caused it.
 
 This specification states everything visible at the ports and registers. The
-hot-row cache is specified here where it affects the host's view, and marked
-as not yet built.
+hot-row cache is specified where it affects the host's view (counters, keep
+cache, and outputs that never depend on it).
 
 Clock, reset and parameters
 ---------------------------

@@ -585,9 +585,24 @@ count of current-generation contributions, that the retired header fields,
 causes and zero flag are those given, and that a complete oldest bag is
 offered within 3 cycles. The same properties run as concurrent SVA in the
 sequencer's bound checker. k-induction did not converge, so the proof is
-bounded, and depth 11 completes only bags of a few items. The miss merge is
-not yet proved formally; its rules are covered by the Murphi model and the
-miss tracker's directed races.
+bounded, and depth 11 completes only bags of a few items.
+
+A second job proves the miss tracker's merge and fan-out at four entries,
+two rows of two beats and four requesters, bounded from reset at depth 16.
+The environment returns each issued read's beats in order under its own ID,
+interleaved freely, with error responses, RREADY holds, a watchdog of one to
+seven cycles and up to three aborts. It proves that every current-generation
+record goes to a requester that is waiting, that a data record carries the
+requested row's beat in order (each beat once, the last flagged exactly on
+the row's last beat), that a flagged record is the request's last, that the
+tracker is never idle while a request waits, and that a read is issued only
+for a free ID. Removing the first-beat close or the open re-check of the CAM's
+second stage breaks the proof within the bound. The allocation-tag check is
+redundant in this pipeline, because a request in stage 2 blocks every later
+allocation, so removing it does not break the proof. The properties are
+immediate assertions in the harness; the miss tracker's bound checker holds
+the same rules as concurrent SVA, and the top-level scoreboard checks them
+end to end.
 
 Protocol models
 ---------------
