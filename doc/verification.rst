@@ -600,9 +600,12 @@ for a free ID. Removing the first-beat close or the open re-check of the CAM's
 second stage breaks the proof within the bound. The allocation-tag check is
 redundant in this pipeline, because a request in stage 2 blocks every later
 allocation, so removing it does not break the proof. The properties are
-immediate assertions in the harness; the miss tracker's bound checker holds
-the same rules as concurrent SVA, and the top-level scoreboard checks them
-end to end.
+immediate assertions over the harness's requester book. In simulation the
+miss tracker's bound checker holds the local parts as concurrent SVA (an
+append only to an open entry, a flagged record is the last, beats only for
+issued entries) and the top-level scoreboard checks the end-to-end rule on
+every bag; the requester-book properties themselves are not written as
+concurrent SVA.
 
 Protocol models
 ---------------
