@@ -264,9 +264,9 @@ module tb_tile #(
   end
 
   // FEATURE BUFFER OCCUPANCY
-  // The tile holds up to FEATURE_BANKS retired samples that it has not released. A sample is
-  // counted in when its last feature beat is taken and out with its dense release, which
-  // follows the bank release by one cycle, so that release is counted one cycle early here.
+  // A sample is counted in when its last feature beat is taken and out with its dense release.
+  // That release comes a cycle after the bank is freed, so the ready check subtracts a release
+  // seen in the same cycle.
   int held;
   int most_held;
   int occupancy_errors;
