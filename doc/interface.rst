@@ -1097,8 +1097,9 @@ Bounds
 - Tile: with ``N = ceil((F+1)/TILE_DIM)``, the Gram matrix of a sample at
   D = 64*R0 elements takes ``N * (N+1) / 2`` block passes of D cycles plus
   about 100 cycles of fill and drain, and a projection of P columns adds
-  ``N * ceil(P/TILE_DIM)`` passes of D cycles. Retirement is held only while
-  all feature banks of the tile are full.
+  ``N * ceil(P/TILE_DIM)`` passes of D cycles. The tile holds the
+  embeddings of four samples (four feature banks): the sample it computes and
+  three more. Retirement is held only while all four banks are full.
 
 Hot-row cache
 -------------
