@@ -88,6 +88,8 @@ class vd_env;
     knobs.long_pct = arg("LONG", knobs.long_pct);
     knobs.hot_count = arg("HOT_COUNT", knobs.hot_count);
     knobs.cache_mask_pct = arg("CACHE_MASK", knobs.cache_mask_pct);
+    knobs.reuse_tables_pct = arg("REUSE_TABLES", knobs.reuse_tables_pct);
+    knobs.reuse_move_pct = arg("REUSE_MOVE", knobs.reuse_move_pct);
     knobs.rows_mask = arg("ROWS_MASK", knobs.rows_mask);
     knobs.fixed_rows = arg("FIXED_ROWS", int'(knobs.fixed_rows));
     row.interleave_pct = arg("ROW_INTERLEAVE", row.interleave_pct);
@@ -391,7 +393,13 @@ class vd_env;
                  ));
     // A cache hit answers one request without a read or a merge
     read_reg(REG_CNT_CACHE_HIT, hits);
-    if (hits != 0) vd_log::info($sformatf("cache hits %0d", hits));
+    if (hits != 0) begin
+      bit [31:0] cache_counts[4];
+      for (int c = 0; c < 4; c++) read_reg(REG_CNT_CACHE_HIT + 4 * (c + 1), cache_counts[c]);
+      vd_log::info($sformatf("cache hits %0d, misses %0d, fills %0d, evictions %0d, flushes %0d",
+                             hits, cache_counts[0], cache_counts[1], cache_counts[2],
+                             cache_counts[3]));
+    end
     if (check_merges && sb.counters_exact && sb.items_exact && row.err_ppm == 0) begin
       vd_log::check(
           row.reads_count + value + hits >= sb.requests_min &&

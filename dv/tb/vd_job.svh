@@ -29,12 +29,19 @@ class vd_knobs;
   bit one_table_per_feature = 0;
   bit weights_unaligned = 1;
   int start_offset_max = 6;
+  int reuse_tables_pct = 0;  // jobs that take the previous job's table set and hot IDs
+  int reuse_move_pct = 0;  // of those, jobs that move one table's base
+  int reuse_keep_pct = 90;  // of those, jobs that ask to keep the cache
 endclass
+
+typedef class vd_table;
 
 // HOST ADDRESS ALLOCATOR
 class vd_alloc;
   longint unsigned next_address = 64'h0000_0010_0000_0000;
   int table_uid = 0;
+  vd_table last_tables[$];
+  longint unsigned last_hot_ids[$];
 
   function longint unsigned take(longint unsigned size, int align, int gap_max = 256);
     longint unsigned address;
@@ -234,6 +241,8 @@ class vd_job;
   bit checked;
   bit [31:0] status_words[$];
   bit evaluated;  // every bag checked against the model
+  bit reused;  // table set and hot IDs taken from the previous job
+  bit moved;  // and one table's base moved
   bit desc_err;  // the descriptor itself was answered with an error
   bit table_err;  // table descriptors or feature map answered with an error
 
@@ -258,8 +267,23 @@ class vd_job;
     int total;
 
     // tables
+    // Reused tables are copies, because the previous job's model still reads its own.
     tbl.delete();
-    for (int t = 0; t < tables; t++) begin
+    reused = knobs.reuse_tables_pct != 0 && alloc.last_tables.size() != 0 &&
+        $urandom_range(99) < knobs.reuse_tables_pct;
+    if (reused) begin
+      tables = 8'(alloc.last_tables.size());
+      foreach (alloc.last_tables[t]) begin
+        vd_table copy = new alloc.last_tables[t];
+        tbl.push_back(copy);
+      end
+      moved = $urandom_range(99) < knobs.reuse_move_pct;
+      if (moved) begin
+        int t = $urandom_range(tables - 1);
+        tbl[t].base = tbl[t].region + 64 * longint'($urandom_range(32'h00FF_FFFF, 0));
+      end
+    end
+    for (int t = 0; t < tables && !reused; t++) begin
       vd_table table_desc = new();
       table_desc.beats_min = knobs.beats_min;
       table_desc.beats_max = knobs.beats_max;
@@ -336,7 +360,10 @@ class vd_job;
     end
 
     // IDs and weights
-    for (int i = 0; i < knobs.hot_count; i++) hot_ids.push_back({$urandom, $urandom});
+    if (reused) hot_ids = alloc.last_hot_ids;
+    for (int i = hot_ids.size(); i < knobs.hot_count; i++) hot_ids.push_back({$urandom, $urandom});
+    alloc.last_tables = tbl;
+    alloc.last_hot_ids = hot_ids;
     ids.delete();
     weights.delete();
     for (int i = 0; i < num_ids; i++) begin
@@ -360,6 +387,7 @@ class vd_job;
     // placement of the streams and outputs
     control = 0;
     if ($urandom_range(3) == 0) control = 32'($urandom_range(7, 1)) << 2;
+    if (reused) control[3] = $urandom_range(99) < knobs.reuse_keep_pct;
     proj_cols = 16'($urandom);
     tag = $urandom;
     table_addr = alloc.take(32 * tables, 32);
