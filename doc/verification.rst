@@ -295,8 +295,12 @@ The ``top_cache_*`` lines run cases with ``+CACHE_MASK``, which gives that
 share of tables a random nonzero way mask, at ``CACHE_KB`` 256 and 64, and at
 ``CACHE_KB`` 0, where the masks must have no effect. Every output stays
 bit-exact with hits, and the row read check counts ``CNT_CACHE_HIT`` with the
-reads and merges. Each table set is new in every job, so these cases always
-invalidate at a job's first lookup and never keep the cache.
+reads and merges. ``+REUSE_TABLES`` gives a share of jobs copies of the
+previous job's tables and hot IDs, most of them with keep cache set, and
+``+REUSE_MOVE`` moves one table's base in some of them, which the cache must
+answer with an invalidation. A line kept wrongly would return another
+address's row and fail the embedding check. The runs log the cache counters,
+but no test predicts the number of invalidations yet.
 
 Performance targets
 ~~~~~~~~~~~~~~~~~~~
