@@ -10,9 +10,7 @@ the Valdivia-EMB interface specification, which wins wherever the two differ.
 The hot-row cache (``vd_cache``) sits between the hash unit and the miss
 tracker when ``CACHE_KB`` is 64 or 256. At ``CACHE_KB`` = 0 it is left out by a
 generate branch and the hash unit's requests go straight to the miss tracker.
-The interaction tile is planned and specified but not yet instantiated. Its
-parameter ``TILE_DIM`` is accepted and reported in ``CONFIG1``, and a job that
-asks for interaction or projection ends with a bad-descriptor status.
+The hot-row cache is described in its own section below.
 
 Block
 -----
@@ -24,7 +22,7 @@ Block
                    irq          v                               v             v
                              vd_fetch --bag headers, items--> vd_seq --> vd_hash
                                 |                              ^  ^  |      |
-      m_axi AR/R <-- vd_axi_mux-+ (4 read streams)   outcomes  |  |  |      | reads
+      m_axi AR/R <-- vd_axi_mux-+ (6 read streams)   outcomes  |  |  |      | reads
                                                   without read-+  |  |      v
                                                                   |  |   vd_cache --> hit beats to vd_beat_arb
                                                                   |  |      |    ^
@@ -40,7 +38,9 @@ Block
                                                            retire    |      | readout
                                                                      +----> v
                                                                         vd_requant
-                                                                            |
+                                                 dense, weights             | beats
+                                     vd_axi_mux <-------------------- vd_inter <--> vd_tile
+                                                                            | beats, interaction output
       m_axi AW/W/B <---------------------------------------------------- vd_writer --> vd_cmd (records)
 
 Units
@@ -83,8 +83,16 @@ Units
    * - ``vd_requant``
      - Per-bag effective multiplier, 32 lanes per cycle, saturation counts,
        status word.
+   * - ``vd_inter``, ``vd_inter_rd``, ``vd_inter_out``
+     - Interaction job queue, feature tap from the requantizer to the tile,
+       dense vector and projection weight reads, tile job configs, INT8
+       requantization of Gram values, interaction output bursts.
+   * - ``vd_tile``
+     - Gram triangle and projection per sample on a ``TILE_DIM`` x
+       ``TILE_DIM`` array, feature and dense buffers, weight scratchpad.
    * - ``vd_writer``
-     - Embedding bursts, packed status words, status records, B accounting.
+     - Embedding bursts, packed status words, interaction output bursts,
+       status records, B accounting.
    * - ``vd_axi_mux``
      - Read arbitration of the 256-bit port with one fixed ID per stream and
        R routing by ID.
@@ -192,9 +200,39 @@ Retirement (``rt_*``) and readout (``ro_*``)
 
 Writer to command processor
   ``bag_done_*`` reports each bag's status word once its writes are issued.
-  ``job_drained_*`` reports that every write of a job (embeddings and status
-  words) has its B response, with the OR of their errors. ``rec_*`` asks the
-  writer to write a status record, and ``rec_done_*`` reports its B response.
+  ``job_drained_*`` reports that every write of a job (embeddings, status
+  words and interaction output) has its B response, with the OR of their
+  errors. ``rec_*`` asks the writer to write a status record, and
+  ``rec_done_*`` reports its B response.
+
+Interaction jobs (``ij_*``) and projection errors (``pe_*``, push)
+  One ``ij_*`` transfer per interaction job, after the job's broadcasts and
+  before its ``job_*`` record, with the bank and the flags, B, F, R0, P, the
+  dense, interaction and weight addresses, the multiplier and the shift. The
+  same handshake tells the writer that the bank's job has interaction
+  output. ``pe_*`` names the bank of a job whose weight load had an error
+  beat, which sets PROJ_ERR in its record.
+
+Feature tap (``fe_*``)
+  The requantizer's ``wq_*`` beats of an interaction job go to the writer and
+  to the tile in the same cycle. ``wq_ready`` is the writer's ready and, for
+  an interaction job's beat, the tile's ``fe_ready``, which is low only while
+  both feature banks are full. This is the only way the tile can hold the
+  embedding path.
+
+Tile channels
+  ``tj_*`` carries one job config per interaction job in job order. ``dn_*``
+  pushes dense beats in sample order, and the tile returns a dense entry with
+  a ``dn_release`` pulse. After a ``wl_*`` handshake ``wt_*`` pushes the
+  job's weight beats with their scratchpad index and then one ``wt_done``.
+  ``tr_*`` returns eight INT32 values a beat, the triangle first and then the
+  projection, with the sample's FETCH and PROJ_ERR bits.
+
+Interaction output (``iw_*``)
+  32-byte beats from the interaction path to the writer, grouped in bursts of
+  up to 16 beats inside a 4 KB page. Every beat carries its burst's start
+  address and bank; ``iw_last`` ends a burst and ``iw_job_last`` marks the
+  job's last burst.
 
 Abort
   ``abort`` is a one-cycle pulse from the command processor. The sequencer
@@ -247,6 +285,13 @@ Pipelines and budgets
        ahead, so the lane multiplies start from flops. Then five lane stages
        (partial products, sums, rounding, shift, saturation) at 32 lanes
        per cycle, and an 8-beat output FIFO guarded by credits.
+   * - Interaction output
+     - Result accepted, ``VD_RQL_LAT`` lane stages beside a side pipeline of
+       the raw values, then packing, burst framing and an 8-beat output FIFO
+       whose room is reserved when a result is accepted. A sample's first
+       result waits until the previous sample has left the pipeline and the
+       next sample's addresses are ready, about ``VD_RQL_LAT`` + 5 cycles a
+       sample.
    * - ``vd_mul64``
      - Operand copies, one per partial product; 16-bit partial products; a
        carry-save tree with 16-bit section sums for both carry-ins; a carry
@@ -291,7 +336,7 @@ Fetcher
   and ID reads start while the current job's last items are emitted.
 
 Read arbiter
-  Round robin over the four read streams into a two-deep AR queue, so no
+  Round robin over the six read streams into a two-deep AR queue, so no
   path runs from ARREADY to a stream. R is registered and routed by RID.
 
 Sequencer
@@ -339,7 +384,369 @@ Writer
   status line of eight words filled by address and flushed on a line
   change or at a job's last bag, and per-bank B accounting. W beats may
   precede their AW. A bag is reported done when its status line's AW is
-  committed.
+  committed. Interaction beats wait in a FIFO of 16 beats of their own, and
+  a burst is queued for its AW once its last beat is in, so a full FIFO
+  always holds a whole burst. Interaction and embedding or status commits
+  take turns. An abort drops the interaction beats of bursts not yet
+  committed after the committed ones have gone out. A job's drain report
+  also waits for the commit of its last interaction burst.
+
+Interaction path
+  ``vd_inter`` keeps up to two interaction jobs in order. Their sizes (T, the
+  triangle's result beats, Si and the weight beats) are worked out in three
+  short stages as a job arrives, and the tile config, dense reads, weight
+  loads and output each walk the queue with a pointer of their own. The
+  output side frees an entry after the job's last status word, and it is
+  always the last to finish a job.
+
+  ``vd_inter_rd`` reads each sample's dense vector (2*R0 beats, split at a
+  4 KB page) as soon as a dense entry is free, with two credits that the
+  tile returns by ``dn_release``. Weights are read in bursts of up to 32
+  beats only after the tile's load request, so the scratchpad is the space
+  reserved for them. Beats of reads issued before an abort are counted and
+  dropped.
+
+  ``vd_inter_out`` takes results at one beat a cycle. INT32 values go out
+  as they come; for INT8 output eight ``vd_requant_lane`` instances turn
+  each beat into eight bytes and four beats fill one output beat. Each
+  sample's data beats are written from ``base + 32`` in bursts that end at
+  16 beats, at a 4 KB page and at the sample's end; the status word follows
+  as a burst of its own, once the saturation count is complete. The next
+  sample's base is added in two 32-bit halves while the current sample
+  runs.
+
+Interaction tile
+----------------
+
+``vd_tile`` computes, per sample, the packed lower triangle of the Gram
+matrix G = X X^T and the optional projection X W, where X holds the sample's
+dense vector in row 0 and its F feature embeddings in rows 1 to F, each
+D = 64 * R0 bytes long. It is built around a ``TILE_DIM`` x ``TILE_DIM``
+output-stationary systolic array (16 by default, 8 also supported) with one
+INT8 multiply and one INT32 accumulate per cell per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Role
+   * - ``vd_tile_fbuf``
+     - job intake, two feature banks, the dense buffer, operand reads
+   * - ``vd_tile_wbuf``
+     - weight load handshake, scratchpad, window reads
+   * - ``vd_tile_ctrl``
+     - sample and pass sequencing, operand slots, capture tokens, result
+       placement
+   * - ``vd_tile_feed``
+     - operand shift registers, row delay, weight skew
+   * - ``vd_tile_array``, ``vd_tile_pe``
+     - the cells
+   * - ``vd_tile_out``
+     - drain of captured sums into the result ring, reader, ``tr_*`` beats
+
+Passes
+  A sample's work is a sequence of block passes of D cycles each. The Gram
+  passes cover blocks (I, J) with J <= I, row by row, and the projection
+  passes cover (I, Jp) for every block of ``TILE_DIM`` weight columns, again
+  row by row. Passes follow each other without a gap while they can be
+  issued, so a sample costs ``ceil((F+1)/TILE_DIM) * (ceil((F+1)/TILE_DIM)+1) / 2``
+  Gram passes plus ``ceil((F+1)/TILE_DIM) * ceil(P/TILE_DIM)`` projection
+  passes, plus a few cycles of set-up between samples.
+
+Operand feed
+  Each feature bank holds 32 rows of 16 beats of 32 bytes (512 x 256 bits,
+  one port). Within every 32-cycle beat period the scheduler reads one beat
+  per cycle: rows of block I in slots 0 to ``TILE_DIM``-1, rows of block J in
+  the next ``TILE_DIM`` slots (Gram passes only). Each beat is loaded into a
+  32-byte shift register that feeds one array row or column a byte per
+  cycle. We stagger the loads so that they produce the systolic skew by
+  themselves, which saves a skew line on every operand.
+  Row operands wait ``TILE_DIM`` more cycles to meet the column operands,
+  which are loaded later in the period. At ``TILE_DIM`` = 16 the bank port is
+  busy in every cycle of a pass.
+
+  Row 0 comes from the dense buffer (two entries of 16 beats, 1R1W) and rows
+  past F read as zeros. A feature with Rf < R0 reads zeros from beat 2 Rf on,
+  using the Rf recorded with its first beat, so short rows are never padded
+  in the RAM.
+
+Weights
+  The scratchpad is two one-port banks of 1,024 x 256 bits, even and odd
+  32-byte words of the row-major W, so a load takes one beat per cycle in any
+  order. For element k of column block Jp the window starts at byte
+  k * P + Jp * ``TILE_DIM``, kept as a running sum. One read of each bank and
+  a byte rotate give the ``TILE_DIM`` columns, and columns at or past P are
+  forced to zero. Reads are delayed by ``TILE_DIM`` cycles to meet the row
+  operands, and a triangle of registers skews the columns.
+
+  ``wl_valid`` is raised for the next projecting job once no projection read
+  is in flight and the previous job's weights are released, which happens
+  with its last projection step. A projection pass is issued only while the
+  loaded weights are ready, so a job never runs on another job's weights.
+
+Cells and capture
+  A cell registers its operands (passed on to its neighbours), multiplies in
+  the next stage and accumulates in the one after. Two control bits travel
+  with the row operands: start replaces the sum with the first product of a
+  pass, and capture copies the finished sum to the cell's shadow register in
+  the same cycle. A pass that follows another without a gap captures its
+  predecessor with its own start. Otherwise a lone start and capture token
+  (flush) is sent when the array would idle. Captures are therefore at least
+  64 cycles apart.
+
+Result ring
+  ``3 * TILE_DIM + 4`` cycles after a capture is launched every shadow
+  register holds its sum, and the drain reads them a row of 8 values at a
+  time (``TILE_DIM * TILE_DIM / 8`` cycles), long before the next capture
+  reaches the same row. Each group of 8 values goes to its packed position:
+  the triangle index i(i-1)/2 + j (i(i+1)/2 + j with the diagonal) or i P + p,
+  counted from the section's base in a ring of 512 x ``TILE_DIM`` INT32
+  values. That is twice the largest projection block row (``TILE_DIM`` x 256
+  values), so one block row is read out while the next one is computed. The
+  ring is 8 lanes of 32 bits (1R1W), so a group that starts at any position
+  is one rotate and one write per lane.
+
+  Each section (triangle or projection) starts on a fresh 8-value word. When
+  the last pass of a block row has drained, the frontier moves to the end of
+  that block row, and the reader may read every whole word below it. A pass
+  is issued only if the ring has room for the end of its block row beyond
+  the reader, so the drain never waits and never overwrites unread values,
+  and the reader never reads a word that is being written.
+
+  The reader follows a queue of sample descriptors (words and the count of
+  the last word of each section, FETCH and PROJ_ERR). Every beat holds 8
+  values except the last beat of each section. A sample's FETCH zeroes both
+  sections and PROJ_ERR zeroes the projection. The descriptor of a
+  projecting sample is queued at its first projection pass, when the load
+  result of the job's weights is known, so its triangle waits in the ring
+  until then.
+
+Buffer ownership
+  Retirement writes sample s+1 into one feature bank while the scheduler
+  reads sample s from the other. A bank is released, with its dense entry
+  (``dn_release``), at the last step of the sample's last pass. ``fe_ready``
+  falls only while both banks are full, and ``evt_tile_stall`` marks those
+  cycles with a beat offered. A new job's configuration (``tj_*``) is taken
+  once the previous job's last feature beat has been written.
+
+Abort
+  An abort clears every valid bit, counter, bank flag, credit and queue in
+  one cycle, so the tile is idle in the next cycle. Tokens still in the array
+  only start or capture sums inside the cells, and the drain starts only on a
+  new capture, so they need no clearing beyond reset.
+
+The unit testbench measures, at both array sizes, passes x D + 8 cycles per
+sample in steady state (``make test``, case ``perf`` of the tile's unit
+tests).
+
+Hot-row cache
+-------------
+
+``vd_cache`` sits between the hash unit and the miss tracker. It takes every
+row request, looks up the rows of tables with a nonzero mask, sends hits to
+the pool as hit beats and everything else to the miss tracker with a fill
+flag and a fill context. Lines are filled from the beats the miss tracker's
+walker takes. We split it into four files.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Job
+   * - ``vd_cache``
+     - Input stage, lookup pipeline, valid bits, tag banks, miss FIFO, events.
+   * - ``vd_cache_keep``
+     - Table copies, lookup masks, keep-cache decision.
+   * - ``vd_cache_fill``
+     - Fill pipeline, fill-in-progress table, victim choice, tag commit.
+   * - ``vd_cache_hitq``
+     - Hit queue, data banks, write buffers, hit beat output.
+
+Lookup
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Work
+   * - Input
+     - The request is registered and its table's mask is read as it is taken.
+       It waits here for its job's keep decision and for a pending tag commit.
+       It leaves only when the hit queue (8) and the miss FIFO (4) have room for
+       it and for every lookup ahead of it, and then reads all four tag banks.
+   * - 1
+     - Tag data registered, the set's valid bits selected from the 4 x W
+       flops, ``set * L`` registered.
+   * - 2
+     - Compare. A hit enters the hit queue and pins its set and way. A miss,
+       or a request of a table with mask 0, enters the miss FIFO.
+
+The hit queue reads one beat per cycle from the head hit's way. The head's
+way, word and remaining beats sit in registers, so the data bank address
+starts from flops. A hit is unpinned when its last beat is read, and a
+four-beat output buffer holds the beats for the beat arbiter.
+
+Fill
+~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Work
+   * - 1
+     - ``fb_*`` and ``fx_*`` registered. The set's valid bits, the
+       fill-in-progress matches by miss entry and by set, and the set's pins
+       are read. ``set * L`` is registered.
+   * - 2
+     - A clean first beat chooses a victim among its mask's ways that are
+       neither pinned nor being filled, an invalid way first and otherwise by
+       a rotating pointer. Every beat of an allocated fill goes to its way's
+       write buffer. A clean last beat marks the entry for commit. A fill
+       that saw an error beat, an expiry or an abort leaves the table at once
+       and its victim stays invalid. A first beat with an error allocates
+       nothing.
+   * - Commit
+     - One entry due for commit is moved into registers. It writes its tag
+       and sets its valid bit once none of its beats wait in the write
+       buffer, and the lookup input waits while it is there.
+
+The fill-in-progress table has 32 entries. With none free, or no way
+allowed, the row is not cached.
+
+Hazards
+~~~~~~~
+
+- A victim's valid bit clears in the cycle after its choice, which keeps the
+  4,096-bit clear decode off the victim path. A lookup compares two cycles
+  after its tag read, so it misses when a victim of its set and way was
+  chosen in either of the two cycles before its compare, and when a first
+  fill beat of its set is in fill stage 2 during its compare. The last rule
+  ignores the way the beat takes, because checking the chosen way would put
+  the victim choice in front of the compare.
+- The first fill stage compares against the table and the hit queue as they
+  stand, so stage 2 adds the allocation and the hit of the cycle between.
+- Each way's data bank has one port. Hits read first. A two-entry write
+  buffer per way writes when its way is not read, when it is full, or when a
+  commit waits for it. Fill beats arrive at most one per cycle, so the
+  buffer never overflows and hits are never starved.
+- The epoch toggles at every invalidation. A lookup of the old epoch still
+  in stage 1 or 2 misses, a fill beat whose context carries the old epoch is
+  ignored, and a hit of the old epoch pins its whole way, because its set
+  index was taken with the old L.
+
+.. list-table:: Fill context (``mq_fctx``, ``fb_fctx``)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 9:0
+     - set
+   * - 47:10
+     - tag (table in 47:42, row in 41:10)
+   * - 51:48
+     - allocation mask
+   * - 52
+     - epoch
+   * - 55:53
+     - zero
+
+Keep decision
+~~~~~~~~~~~~~
+
+Three table copies in 1R1W RAMs (64 x 170 bits each) hold the two banks and
+the resident set. A bank that starts a new table set (index 0) takes the copy
+that neither the other bank nor the resident set uses, so an invalidation
+only moves the resident pointer. At a job's first lookup we refuse at once
+when keep is off, the resident set is empty or L differs, which costs 2
+cycles. Otherwise we compare the job's copy with the resident copy, one table
+a cycle over all 64 entries, and the lookup waits about 70 cycles. A lookup
+without a resident set is decided even when no ``cj_*`` record announced its
+job.
+
+An abort drops every stage, queue, buffer and fill, clears the valid bits and
+the resident set, and ``idle`` rises in the next cycle. The events are
+registered one-cycle pulses.
+
+Measured
+~~~~~~~~
+
+Synthesis of ``vd_cache`` alone at 256 KB, RAMs as black boxes
+(``make synth TOP=vd_cache``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Value
+   * - Cells
+     - about 70,700 (16,700 registers)
+   * - Standard-cell area
+     - about 10,250 um2, RAMs not counted
+   * - Worst setup slack, layout estimate
+     - +2.7 ps (``idle`` output against the port budget)
+   * - Worst setup slack, netlist before buffering
+     - +19.9 ps (``abort`` input to the fill table)
+
+Lines valid after twice as many distinct rows as lines were filled, with
+each read's beats returned back to back (``cache_lines256``, ``make test``).
+Every line length fills every line of the array.
+
+.. list-table::
+   :header-rows: 1
+
+   * - L
+     - Sets
+     - Words used of 1,024
+     - Lines valid
+   * - 1
+     - 1,024
+     - 1,024
+     - 4,096 of 4,096
+   * - 2
+     - 512
+     - 1,024
+     - 2,048 of 2,048
+   * - 3
+     - 341
+     - 1,023
+     - 1,364 of 1,364
+   * - 4
+     - 256
+     - 1,024
+     - 1,024 of 1,024
+   * - 5
+     - 204
+     - 1,020
+     - 816 of 816
+   * - 6
+     - 170
+     - 1,020
+     - 680 of 680
+   * - 7
+     - 146
+     - 1,022
+     - 584 of 584
+   * - 8
+     - 128
+     - 1,024
+     - 512 of 512
+
+Limits
+~~~~~~
+
+- A job's first lookup waits about 70 cycles when keep is asked for and a
+  resident set exists.
+- A row can sit in two ways when a second read of it starts after the first
+  read's first beat. Both lines hold the same bytes.
+- Hits of an older epoch block their whole way for victims until they drain.
+- Fills beyond 32 rows with beats outstanding at once are not cached.
+- The ``idle`` output, the ``abort`` input and ``rq_ready`` have little slack
+  against the port budgets of a standalone synthesis.
 
 RAMs
 ----
@@ -374,6 +781,27 @@ RAMs
    * - Table copies (hash unit, requantizer)
      - 2 banks x 64 records
      - ``vd_ram_1r1w``
+   * - Tile feature banks
+     - 2 x 512 x 256 bits
+     - ``vd_ram_sp``
+   * - Tile dense buffer
+     - 32 x 256 bits
+     - ``vd_ram_1r1w``
+   * - Tile weight scratchpad (even and odd words)
+     - 2 x 1,024 x 256 bits
+     - ``vd_ram_sp``
+   * - Tile result ring
+     - 8 lanes x 64 x TILE_DIM x 32 bits
+     - ``vd_ram_1r1w``
+   * - Cache tags
+     - 4 ways x W x 38 bits (W = 1,024 at 256 KB, 256 at 64 KB)
+     - ``vd_ram_sp``
+   * - Cache data
+     - 4 ways x W x 512 bits
+     - ``vd_ram_sp``
+   * - Cache table copies
+     - 3 copies x 64 x 170 bits
+     - ``vd_ram_1r1w``
 
 RAM wrappers have a registered read. A read of the address written in the same
 cycle returns X in simulation, so every user forwards. Arrays over 4,096 bits
@@ -396,6 +824,12 @@ Flow control
   bags when entries or nodes run short, where it keeps room for the oldest
   bag's reads once they reach the head.
 - Bags retire strictly in slot order. The writer writes them in that order.
+- Dense reads go only into a dense entry of the tile that is free, and weight
+  reads only after the tile asks for the next job's weights, so the tile
+  takes their data as it arrives.
+- Retirement waits for the tile only while both feature banks are full. The
+  tile's results wait for room in the interaction output FIFO, which drains
+  into the writer.
 
 Protocol decisions
 ------------------
@@ -421,11 +855,15 @@ RTL follows every rule.
 - An abort flushes both CAM stages and cancels the walker's current walk
   and any owed timeout walks.
 
-The cache pipeline model (1 set, 2 ways, 2-beat lines) fixed these rules for
-the cache, which is not built yet: a lookup matching a way in the
-fill-in-progress table is a miss; a victim chosen in the cycle of a
-compare is seen by that compare; pinned ways are never victims; a tag is
-committed only after a clean fill and invalidated on an abandoned one; the
-fill-in-progress entry is released in the cycle of its tag write; and a tag
-write takes the tag RAM port, so the lookup waits that cycle. A lookup enters
-only with hit-queue room, so nothing stalls after the tag read.
+The cache pipeline model (1 set, 2 ways, 2-beat lines) fixed the rules
+below, and the cache follows them.
+
+- A lookup that matches a way being filled is a miss, and so is one whose set
+  takes a first fill beat in its compare cycle.
+- A pinned way is never a victim.
+- A victim is invalid from its choice, so an abandoned fill needs no tag
+  write.
+- A tag is committed only after a clean fill, and the fill-in-progress entry
+  is released in the cycle of its tag write.
+- A tag write takes the tag bank's only port, so the lookup input waits that
+  cycle.
