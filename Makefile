@@ -43,7 +43,7 @@ VERILATOR_COV_BUILD := verilator $(VERILATOR_TB_FLAGS) --coverage-line --coverag
 VERILATOR_COV_RUN := {builddir}/sim +verilator+seed+{seed} \
   +verilator+coverage+file+$(BUILD)/coverage/data/{name}.dat {plusargs}
 
-RUN_TESTS := $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --known-issues $(KNOWN_ISSUES)
+RUN_TESTS := $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --known-issues $(KNOWN_ISSUES) --build-timeout 2400
 
 .PHONY: all lint lint-rtl lint-header lint-generated test test-long test-verilator coverage elab model \
 	mutants formal format format-check check-tools clean synth
