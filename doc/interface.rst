@@ -11,8 +11,8 @@ one status word per bag plus a status record per job. Every bad index, bad
 descriptor and memory error is contained to the bag or job that caused it.
 
 This specification states everything visible at the ports and registers. The
-hot-row cache is specified here where it affects the host's view, and marked
-as not yet built.
+hot-row cache is specified where it affects the host's view (counters, keep
+cache, and outputs that never depend on it).
 
 Clock, reset and parameters
 ---------------------------
@@ -39,7 +39,7 @@ so the interconnect or memory on those ports must be reset with the block.
    * - ``CACHE_KB``
      - 256
      - 0, 64, 256
-     - hot-row cache size (cache not yet built, value only reported)
+     - hot-row cache size; 0 builds no cache
    * - ``TILE_DIM``
      - 16
      - 8, 16
@@ -387,6 +387,43 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
      - RO
      - 0
      - cycles with row ``rvalid`` high and ``rready`` low
+   * - 0x060
+     - ``CNT_CACHE_HIT``
+     - RO
+     - 0
+     - cache lookups that hit
+   * - 0x064
+     - ``CNT_CACHE_MISS``
+     - RO
+     - 0
+     - cache lookups that missed (tables with a nonzero mask only)
+   * - 0x068
+     - ``CNT_CACHE_FILL``
+     - RO
+     - 0
+     - cache lines written, counted when the tag is committed after a clean
+       fill
+   * - 0x06C
+     - ``CNT_CACHE_EVICT``
+     - RO
+     - 0
+     - victims chosen that held a valid line
+   * - 0x070
+     - ``CNT_CACHE_FLUSH``
+     - RO
+     - 0
+     - invalidations of the whole cache (keep cache refused, abort)
+   * - 0x074
+     - ``CNT_TILE_STALL``
+     - RO
+     - 0
+     - cycles in which retirement is held because both feature banks of the
+       interaction tile are full
+   * - 0x078
+     - ``CNT_SAMPLES``
+     - RO
+     - 0
+     - interaction samples written
    * - 0x080
      - ``ERR_BAD_LEN``
      - RO
@@ -889,16 +926,17 @@ The row address is ``base + row * 64 * R``.
 Cache set hash
 ~~~~~~~~~~~~~~
 
-Computed for every read (the cache that uses it is not yet built). With
-``t`` the table number and ``L`` the job's line length in beats (the largest
-R of its cache-enabled tables) and ``W`` = ``CACHE_KB * 1024 / (4 * 64)``
-beats per way:
+Computed for every read. With ``t`` the table number, ``L`` the job's line
+length in beats (the largest R of its valid tables with a nonzero mask) and
+``W`` = ``CACHE_KB * 1024 / (4 * 64)`` beats per way:
 
 .. code-block:: text
 
    sets = floor(W / L)
    h    = ((t << 32) | row) * 0x9E3779B97F4A7C15  mod 2^64
    set  = ((h >> 32) * sets) >> 32
+
+Beat b of the row's line is word ``set * L + b`` of its way.
 
 Pooling
 ~~~~~~~
@@ -1046,6 +1084,9 @@ Bounds
   when the pool drains: the walker delivers the beat to at most
   ``MAX_FANOUT`` requests per beat, may first finish one pending timeout walk
   of ``MAX_FANOUT`` records, and the return FIFO and pipeline add the rest.
+  With ``CACHE_KB`` nonzero, hit beats take turns with the walker's records
+  at the pool's input, so the bound becomes ``2 * MAX_FANOUT * (R + 1) + 64``
+  cycles.
 - Abort: idle within 2,000 cycles of the last row response or watchdog
   expiry, with both masters' write and read channels ready.
 - Write port: a bag of R beats reads ``L*R`` row beats and writes ``2R``
@@ -1059,27 +1100,62 @@ Bounds
   ``N * ceil(P/TILE_DIM)`` passes of D cycles. Retirement is held only while
   both feature banks of the tile are full.
 
-Hot-row cache (not yet built)
------------------------------
+Hot-row cache
+-------------
 
-The rules below bind the cache when it is built. Until then ``keep cache`` is
-ignored and every row request reads memory.
+With ``CACHE_KB`` of 64 or 256 the engine keeps recently read rows in a 4-way
+set-associative cache of ``W = CACHE_KB * 1024 / (4 * 64)`` beats per way.
+Every row read of a table with a nonzero mask is looked up first. A hit
+returns the row from the cache, and a miss reads memory as without the cache.
+With ``CACHE_KB`` = 0 there is no cache.
 
 - Lines are one row long. The job's line length L is the largest R among its
-  tables with a nonzero mask, and a lookup happens only for such tables.
+  valid tables with a nonzero mask. A way then holds ``floor(W / L)`` sets,
+  and the set of a row is given by the section Cache set hash.
+- A table's rows are looked up and allocated only in the ways its mask names.
+  A mask of 0 means no lookup and no allocation.
 - A hit returns exactly the row's bytes, so outputs are the same with the
   cache on or off, for any mask.
-- Keep cache is honoured only when every cache-relevant field (base, rows, R,
-  hashed, seed, mask) of every cache-enabled table and L equal those of the
-  previous job, and never for the first job after reset. Otherwise the job's
-  first lookup waits for the previous job's last fill and an invalidation
-  sweep.
-- After any abort, and after any job that ended before its required
-  invalidation sweep had finished, the next lookup waits for a full sweep
-  whatever its keep-cache flag says, because the cache may hold rows of a
-  table set that no later descriptor describes.
-- A line with a hit waiting for its data is never evicted. A fill that ends
-  with an error beat, an expiry or an abort leaves its victim invalid.
+- A row that missed is allocated when the first beat of its read returns OKAY,
+  in a way of its mask that holds no line with a hit waiting for its data and
+  is not being filled. An invalid way is taken first. When no way qualifies
+  the row is simply not cached. The line becomes valid only when every beat
+  of the read has returned OKAY. A read that ends with an error beat, a
+  watchdog expiry or an abort leaves the chosen way invalid.
+
+Keep cache
+~~~~~~~~~~
+
+The cache holds rows of one table set, the resident set: the valid tables
+with a nonzero mask of the job at whose first lookup the cache was last
+invalidated. At a job's first lookup the cache is kept when all of these
+hold:
+
+- The job's ``control`` bit 3 (keep cache) is set.
+- Every table of the job with a nonzero mask has the same ``base``, ``rows``,
+  R, ``hashed``, ``seed`` and ``mask`` as the table of the same number in the
+  resident set, and that table is in the resident set.
+- The job's L equals that of the resident set.
+
+Otherwise the whole cache is invalidated at that lookup and the job becomes
+the resident set. After reset and after an abort the resident set is empty,
+so the next job with a lookup always starts from an empty cache. A job
+without lookups leaves the cache and the resident set unchanged. An
+invalidation takes effect at once. It does not wait for fills of the older
+contents, which are abandoned.
+
+The host must not change the rows of a table in the resident set while a
+later job asks to keep the cache, because the engine cannot see such a write.
+
+Counters
+~~~~~~~~
+
+``CNT_CACHE_HIT`` and ``CNT_CACHE_MISS`` count lookups when their tags are
+compared, so without an abort their sum is the number of row reads of tables
+with a nonzero mask. A lookup dropped by an abort may already be counted.
+``CNT_CACHE_FILL`` counts lines made valid, ``CNT_CACHE_EVICT`` victims that
+held a valid line, and ``CNT_CACHE_FLUSH`` every invalidation at a first
+lookup (the first job after reset included) and every abort.
 
 Interaction and projection
 --------------------------

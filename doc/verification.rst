@@ -383,6 +383,13 @@ Several cases also run at ``NUM_SLOTS`` 16 and ``NUM_READS`` 32, one runs
 ``modes`` with other row data (``+ROW_SALT``), and ``top_xstart_smoke`` starts
 the design from unknown values instead of a random two-state value.
 
+The ``top_cache_*`` lines run cases with ``+CACHE_MASK``, which gives that
+share of tables a random nonzero way mask, at ``CACHE_KB`` 256 and 64, and at
+``CACHE_KB`` 0, where the masks must have no effect. Every output stays
+bit-exact with hits, and the row read check counts ``CNT_CACHE_HIT`` with the
+reads and merges. Each table set is new in every job, so these cases always
+invalidate at a job's first lookup and never keep the cache.
+
 Performance targets
 ~~~~~~~~~~~~~~~~~~~
 
@@ -497,7 +504,17 @@ model written from the specification and its own cycle watchdog. The miss
 tracker's bench pairs an AXI row memory that gives every read its own copy of
 the row with a scoreboard that traces each data record to the read that
 served it, and it fails if any of the named races (a merge in the cycle of a
-first beat, of an expiry, of an abort) is never hit. The sequencer's bench
+first beat, of an expiry, of an abort) is never hit. It also drives the
+cache's fill flag, fill context and epoch on every request and checks the
+fill tap beat by beat: a record exactly for each beat the walker takes for a
+live entry whose allocating request asked for a fill in the current epoch,
+in beat order with that request's context, none for merged requests'
+contexts, none after an epoch change, and a fill expiry for each such entry
+that expires. The allocation it follows is read from the tracker's stage 2
+and cross-checked against the reads that serve each request. The beat
+arbiter's bench offers numbered beats from both sides against a stalling
+pool, with aborts that withdraw offers, and checks that each side's beats
+arrive once, in order and unmixed. The sequencer's bench
 drives both contribution ports in random order, including one slot twice in
 a cycle, and aborts with old-generation contributions arriving afterwards.
 The other units (register file and command processor, fetcher and read
@@ -527,7 +544,11 @@ after reset), its FIFOs and its invariants. ``vd_top_sva`` checks across
 units that bags retire in header order with exactly their length of
 contributions, that every row request gets exactly one outcome, and that the
 oldest bag is offered for retirement within 48 cycles of its last outcome.
-It also checks that a job's record is asked for only after its last
+It also follows each request through the cache: a request leaves the cache
+once, as a miss to the miss tracker or as a hit finished on its last beat,
+the walker answers every miss once, and the pool counts hit contributions
+like the walker's.
+It checks that a job's record is asked for only after its last
 interaction burst has its B response, and that the tile never holds more
 than two dense vectors.
 The miss tracker's checker bounds the walker term of the specification's
@@ -564,9 +585,27 @@ count of current-generation contributions, that the retired header fields,
 causes and zero flag are those given, and that a complete oldest bag is
 offered within 3 cycles. The same properties run as concurrent SVA in the
 sequencer's bound checker. k-induction did not converge, so the proof is
-bounded, and depth 11 completes only bags of a few items. The miss merge is
-not yet proved formally; its rules are covered by the Murphi model and the
-miss tracker's directed races.
+bounded, and depth 11 completes only bags of a few items.
+
+A second job proves the miss tracker's merge and fan-out at four entries,
+two rows of two beats and four requesters, bounded from reset at depth 16.
+The environment returns each issued read's beats in order under its own ID,
+interleaved freely, with error responses, RREADY holds, a watchdog of one to
+seven cycles and up to three aborts. It proves that every current-generation
+record goes to a requester that is waiting, that a data record carries the
+requested row's beat in order (each beat once, the last flagged exactly on
+the row's last beat), that a flagged record is the request's last, that the
+tracker is never idle while a request waits, and that a read is issued only
+for a free ID. Removing the first-beat close or the open re-check of the CAM's
+second stage breaks the proof within the bound. The allocation-tag check is
+redundant in this pipeline, because a request in stage 2 blocks every later
+allocation, so removing it does not break the proof. The properties are
+immediate assertions over the harness's requester book. In simulation the
+miss tracker's bound checker holds the local parts as concurrent SVA (an
+append only to an open entry, a flagged record is the last, beats only for
+issued entries) and the top-level scoreboard checks the end-to-end rule on
+every bag; the requester-book properties themselves are not written as
+concurrent SVA.
 
 Protocol models
 ---------------
