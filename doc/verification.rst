@@ -413,6 +413,34 @@ tile_stall_pP_poolN_tdT``, and the test fails at 0.02 or above on the 16 x 16
 tile. The 8 x 8 tile only reports its figure. The row port's busy share over
 jobs 2 to 5 is printed beside it.
 
+Measured on the current design (share of busy cycles with retirement held,
+target under 2% on the 16 x 16 tile):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Workload
+     - 16 x 16 tile
+     - 8 x 8 tile
+   * - pooling 20, Gram alone
+     - 4.76% (``make test``)
+     - 76.1% (``make test``)
+   * - pooling 20, P = 16
+     - 12.1% (``make test``)
+     - 85.7% (``make test``)
+   * - pooling 32, Gram alone
+     - 0.37% (``make test``)
+     - 5.79% (``make test-long``)
+   * - pooling 32, P = 16
+     - 1.87% (``make test``)
+     - 82.5% (``make test-long``)
+
+The two pooling-20 cases on the 16 x 16 tile miss the target and are listed
+in ``dv/tests/known_issues.txt``. The tile-bound ``inter_budget`` jobs ran at
+1,516 cycles a sample for the Gram matrix alone (budget 1,636, ``make
+test-long``), 2,556 with P = 16 (budget 2,660, ``make test``) and 9,222 with
+P = 16 on the 8 x 8 tile (budget 9,316, ``make test``).
+
 The ``inter_budget`` case measures the mean spacing of sample completions
 (the AW of each sample's last block) after the first sample, and fails above
 1.1 times the specification's block passes of D cycles plus 100. Its job is
