@@ -127,7 +127,7 @@ class vd_inter_ref;
     end
   endfunction
 
-  // X*W, row-major over (i, p); W row k at byte k * P
+  // X*W row-major over (i, p), with W row k at byte k * P
   static function void project(vd_inter_shape shape, byte x[], byte w[], output int values[]);
     values = new[shape.proj_count()];
     for (int i = 0; i < shape.rows(); i++) begin

@@ -246,8 +246,8 @@ class vd_test_inter extends vd_test;
   endtask
 endclass
 
-// Two projection jobs back to back with different weights; the second is in flight while the
-// first still projects
+// Projection jobs back to back with their own weights, each fetched while the one before
+// still projects
 class vd_test_inter_two_proj extends vd_test_inter;
   function new(vd_env env);
     super.new(env, "two_proj");
