@@ -353,6 +353,10 @@ line adjust latency, backpressure and the job mix.
    * - ``inter_weight_err``
      - an error response on one weight beat of two of four jobs
      - S4
+   * - ``inter_write_err``
+     - an error response on one interaction output write, which must end the
+       job with WRITE_ERR while the jobs around it stay exact
+     -
    * - ``inter_dense_race``
      - short bags and many samples with dense reads of 6 to 400 cycles,
        read gaps, interleaving and write backpressure

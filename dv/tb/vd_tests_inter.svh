@@ -318,6 +318,13 @@ class vd_test_inter_errors extends vd_test_inter;
           env.mem.add_error_range(beat, beat + 32, 1, 0, n ? RESP_DECERR : RESP_SLVERR);
         end
         if (j == 1) env.mem.add_error_range(job.dense_addr, job.dense_addr + shape.depth(), 1, 0);
+      end else if (variant == "write_err") begin
+        // one interaction output beat of job 1 answered with an error
+        if (j == 1) begin
+          longint unsigned beat;
+          beat = job.inter_addr + 32 * $urandom_range(job.samples * shape.sample_bytes() / 32 - 1);
+          env.mem.add_error_range(beat, beat + 32, 0, 1);
+        end
       end else if (j == 1 || j == 3) begin
         // one weight beat of jobs 1 and 3; jobs 0 and 2 stay clean
         longint unsigned beat;
@@ -331,6 +338,11 @@ class vd_test_inter_errors extends vd_test_inter;
     if (variant == "dense_err") begin
       vd_log::check(env.sb.inter.dense_errors >= 2, $sformatf(
                     "only %0d samples saw a dense error", env.sb.inter.dense_errors));
+    end else if (variant == "write_err") begin
+      vd_log::check(jobs[1].write_err, "the interaction write error was never answered");
+      vd_log::check(
+          env.sb.inter.samples_checked == jobs[0].samples + jobs[2].samples + jobs[3].samples,
+          "clean jobs beside the write error not checked");
     end else begin
       vd_log::check(env.sb.inter.weight_error_jobs == 2, $sformatf(
                     "%0d jobs saw a weight error, expected 2", env.sb.inter.weight_error_jobs));
@@ -748,7 +760,7 @@ function vd_test make_inter_test(string name, vd_env env);
       two_proj = new(env);
       return two_proj;
     end
-    "inter_dense_err", "inter_weight_err": begin
+    "inter_dense_err", "inter_weight_err", "inter_write_err": begin
       errors = new(env, name.substr(6, name.len() - 1));
       return errors;
     end
