@@ -585,14 +585,16 @@ endclass
 
 // Tile cycles per sample against the budget of the specification's section Bounds
 class vd_test_inter_budget extends vd_test_inter;
+  localparam int FEATURE_BANKS = 4;
+
   function new(vd_env env);
     super.new(env, "budget");
   endfunction
 
   virtual function void configure();
     super.configure();
-    env.knobs.samples_min = env.arg("SAMPLES", 4);
-    env.knobs.samples_max = env.arg("SAMPLES", 4);
+    env.knobs.samples_min = env.arg("SAMPLES", 8);
+    env.knobs.samples_max = env.arg("SAMPLES", 8);
     env.knobs.features_min = 31;
     env.knobs.features_max = 31;
     env.knobs.tables_min = 4;
@@ -637,11 +639,12 @@ class vd_test_inter_budget extends vd_test_inter;
     vd_log::check(measured <= budget * 1.1, $sformatf(
                   "%s: %.1f cycles per sample, budget %.0f", name, measured, budget));
 
-    // Retirement brings a sample in far less than a pass time, so every sample after the two
-    // banks must hold it for a while
+    // Retirement brings a sample in far less than a pass time, so every sample after the four
+    // feature banks of the specification's section Bounds must hold it for a while
     $display("MEASURE tile_stall_cycles_p%0d_td%0d %0d", shape.project ? shape.cols : 0,
              env.tile_dim, stall_count);
-    vd_log::check(stall_count >= longint'(job.samples - 2) * passes * shape.depth() / 4, $sformatf(
+    vd_log::check(stall_count >= longint'(job.samples - FEATURE_BANKS) * passes * shape.depth() / 4,
+                  $sformatf(
                   "CNT_TILE_STALL %0d in a tile-bound job of %0d samples of %0d passes",
                   stall_count,
                   job.samples,
