@@ -278,6 +278,7 @@ module tb_cache #(
   int lookup_misses;
   int bypasses;
   int clean_fills;
+  int clean_first_beats;
   int flushes_expected;
   int evt_hits;
   int evt_misses;
@@ -609,6 +610,20 @@ module tb_cache #(
     repeat (3) @(negedge clk);
     rst_n = 1;
     @(posedge clk);
+    check_reset_quiet();
+  endtask
+
+  // Nothing happens without a cause, so the cache is idle and no event pulses after reset.
+  task automatic check_reset_quiet();
+    int events_before;
+    events_before = evt_hits + evt_misses + evt_fills + evt_evicts + evt_flushes;
+    repeat (8) begin
+      @(posedge clk);
+      checks++;
+      if (!idle) fail("not idle after reset");
+    end
+    if (evt_hits + evt_misses + evt_fills + evt_evicts + evt_flushes != events_before)
+      fail("an event pulsed after reset without a request");
   endtask
 
   // DRIVER AND MONITOR
@@ -753,6 +768,7 @@ module tb_cache #(
     );
     fb_beats++;
     if (entry.next_beat == 0) entry.first_cycle = cycle;
+    if (entry.next_beat == 0 && !err) clean_first_beats++;
     if (err) begin
       entry.poison = 1;
       error_beats++;
@@ -990,6 +1006,7 @@ module tb_cache #(
     repeat (4) @(negedge clk);
     rst_n = 1;
     @(posedge clk);
+    check_reset_quiet();
 
     if (test == "all" || test == "directed") run_directed();
     if (test == "all" || test == "lines") run_lines();
@@ -1014,6 +1031,11 @@ module tb_cache #(
            evt_flushes,
            flushes_expected,
            flushes_uncertain
+           ));
+    // every eviction needs a clean first beat
+    if (evt_evicts > clean_first_beats)
+      fail($sformatf(
+           "evict events %0d exceed the %0d clean first beats sent", evt_evicts, clean_first_beats
            ));
     if (evt_fills > clean_fills)
       fail($sformatf("fill events %0d exceed the %0d clean fills sent", evt_fills, clean_fills));
