@@ -1074,17 +1074,17 @@ With ``CACHE_KB`` = 0 there is no cache.
 - A row that missed is allocated when the first beat of its read returns OKAY,
   in a way of its mask that holds no line with a hit waiting for its data and
   is not being filled. An invalid way is taken first. When no way qualifies
-  the row is simply not cached. The line becomes valid only when every beat
+  the row is not cached. The line becomes valid only when every beat
   of the read has returned OKAY. A read that ends with an error beat, a
   watchdog expiry or an abort leaves the chosen way invalid.
 
 Keep cache
 ~~~~~~~~~~
 
-The cache holds rows of one table set, the resident set: the valid tables
-with a nonzero mask of the job at whose first lookup the cache was last
-invalidated. At a job's first lookup the cache is kept when all of these
-hold:
+The cache holds rows of one table set, the resident set. It is made of the
+valid tables with a nonzero mask of the job at whose first lookup the cache
+was last invalidated. At a job's first lookup the cache is kept when all of
+these hold:
 
 - The job's ``control`` bit 3 (keep cache) is set.
 - Every table of the job with a nonzero mask has the same ``base``, ``rows``,
