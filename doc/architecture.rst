@@ -408,12 +408,16 @@ Keep decision
 Three table copies in 1R1W RAMs (64 x 170 bits each) hold the two banks and
 the resident set. A bank that starts a new table set (index 0) takes the copy
 that neither the other bank nor the resident set uses, so an invalidation
-only moves the resident pointer. At a job's first lookup we refuse at once
-when keep is off, the resident set is empty or L differs, which costs 2
-cycles. Otherwise we compare the job's copy with the resident copy, one table
-a cycle over all 64 entries, and the lookup waits about 70 cycles. A lookup
-without a resident set is decided even when no ``cj_*`` record announced its
-job.
+only moves the resident pointer. The compare of a job's copy with the
+resident copy walks all 64 entries, one a cycle, in about 70 cycles. We start
+it as soon as ``cj_*`` announces a job that asks to keep the cache, so the
+job's first lookup usually finds the answer waiting and is decided in 2
+cycles. The early answer is dropped when the resident set or the bank's
+tables change first, and the walk gives way to a first lookup of the other
+bank, so that lookup is never held behind it. A first lookup that finds no
+answer waits for a walk of its own. Keep off, an empty resident set or a
+different L refuse at once. A lookup without a resident set is decided even
+when no ``cj_*`` record announced its job.
 
 An abort drops every stage, queue, buffer and fill, clears the valid bits and
 the resident set, and ``idle`` rises in the next cycle. The events are
@@ -431,13 +435,14 @@ Synthesis of ``vd_cache`` alone at 256 KB, RAMs as black boxes
    * - Measure
      - Value
    * - Cells
-     - about 70,700 (16,700 registers)
+     - about 71,700 (16,700 registers)
    * - Standard-cell area
-     - about 10,250 um2, RAMs not counted
+     - about 10,300 um2, RAMs not counted
    * - Worst setup slack, layout estimate
-     - +2.7 ps (``idle`` output against the port budget)
+     - +15.9 ps (commit candidate load in the fill unit)
    * - Worst setup slack, netlist before buffering
-     - +19.9 ps (``abort`` input to the fill table)
+     - -179 ps (``abort`` input through unbuffered fan-out to the fill
+       table, with the input arriving at 0.4 of the period)
 
 Lines valid after twice as many distinct rows as lines were filled, with
 each read's beats returned back to back (``cache_lines256``, ``make test``).
@@ -486,14 +491,18 @@ Every line length fills every line of the array.
 Limits
 ~~~~~~
 
-- A job's first lookup waits about 70 cycles when keep is asked for and a
-  resident set exists.
+- A job's first lookup waits up to about 70 cycles when keep is asked for
+  and its early compare has not finished or was dropped.
 - A row can sit in two ways when a second read of it starts after the first
   read's first beat. Both lines hold the same bytes.
 - Hits of an older epoch block their whole way for victims until they drain.
 - Fills beyond 32 rows with beats outstanding at once are not cached.
-- The ``idle`` output, the ``abort`` input and ``rq_ready`` have little slack
-  against the port budgets of a standalone synthesis.
+- The ``idle`` output and the ``abort`` input have little slack against the
+  port budgets of a standalone synthesis, and the netlist before buffering
+  misses on the ``abort`` fan-out.
+- The input's room count does not credit hits leaving the hit queue in the
+  same cycle, so a nearly full hit queue admits lookups a cycle later than
+  it could.
 
 RAMs
 ----

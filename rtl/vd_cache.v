@@ -155,14 +155,26 @@ module vd_cache #(
 
   // A lookup enters only when the hit queue and the miss FIFO have room for it and for every
   // lookup ahead of it, so nothing waits after the tag read. A tag write takes the tag port.
-  wire [HIT_COUNT_W:0] hit_used = {1'b0, hit_count} + {{HIT_COUNT_W{1'b0}}, s1_valid_reg} +
-      {{HIT_COUNT_W{1'b0}}, s2_valid_reg};
-  wire [MISS_COUNT_W:0] miss_used = {1'b0, miss_count} + {{MISS_COUNT_W{1'b0}}, s1_valid_reg} +
-      {{MISS_COUNT_W{1'b0}}, s2_valid_reg};
-  wire room = (hit_used < HIT_DEPTH) && (miss_used < MISS_DEPTH);
+  // Room is kept in a register, computed a cycle ahead from the counts, the stages and this
+  // cycle's advance. Hits leaving the queue are not credited, which only costs room when the
+  // hit queue is nearly full.
+  reg room_reg;
+  wire mq_pop = mq_valid && mq_ready;
+  wire [HIT_COUNT_W:0] hit_next = {1'b0, hit_count} + {{HIT_COUNT_W{1'b0}}, s1_valid_reg} +
+      {{HIT_COUNT_W{1'b0}}, s2_valid_reg} + {{HIT_COUNT_W{1'b0}}, s0_advance};
+  wire [MISS_COUNT_W:0] miss_next = {1'b0, miss_count} + {{MISS_COUNT_W{1'b0}}, s1_valid_reg} +
+      {{MISS_COUNT_W{1'b0}}, s2_valid_reg} + {{MISS_COUNT_W{1'b0}}, s0_advance} -
+      {{MISS_COUNT_W{1'b0}}, mq_pop};
 
-  // An abort clears every stage, so it need not hold the input.
-  assign s0_advance = s0_valid_reg && !(s0_lookup && s0_pending) && room && !commit_pending &&
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      room_reg <= 1'b1;
+    end else begin
+      room_reg <= (hit_next < HIT_DEPTH) && (miss_next < MISS_DEPTH);
+    end
+  end
+
+  assign s0_advance = s0_valid_reg && !(s0_lookup && s0_pending) && room_reg && !commit_pending &&
       !keep_flush;
 
   // TABLE COPIES AND KEEP DECISION

@@ -159,9 +159,16 @@ module vd_cache_keep (
   // JOB START FLAGS
   reg [1:0] pending_reg;
   reg [1:0] keep_reg;
+  reg [1:0] early_valid_reg;  // compare already done against the present resident set
+  reg [1:0] early_refuse_reg;
   reg [STATE_W-1:0] state_reg;
   reg decide_bank_reg;
   reg refuse_reg;
+  reg early_reg;  // the walk runs ahead of the job's first lookup
+  reg [1:0] drain_reg;
+  wire walk_done;
+  wire walk_cancel;
+  wire resident_change = (state_reg == ST_RESULT) && refuse_reg;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -174,6 +181,27 @@ module vd_cache_keep (
       if (cj_valid) begin
         pending_reg[cj_bank] <= 1'b1;
         keep_reg[cj_bank] <= cj_keep;
+      end
+    end
+  end
+
+  // EARLY COMPARE
+  // A job that asks to keep the cache is compared with the resident set as soon as it starts,
+  // so its first lookup usually finds the answer waiting. The answer is dropped when the
+  // resident set or the bank's tables change before that lookup.
+  always @(posedge clk) begin
+    if (!rst_n || abort || resident_change) begin
+      early_valid_reg <= 2'b00;
+    end else begin
+      if (walk_done && early_reg) begin
+        early_valid_reg[decide_bank_reg]  <= 1'b1;
+        early_refuse_reg[decide_bank_reg] <= refuse_reg;
+      end
+      if (tw_valid_reg && tw_first) begin
+        early_valid_reg[tw_bank_reg] <= 1'b0;
+      end
+      if (cj_valid) begin
+        early_valid_reg[cj_bank] <= 1'b0;
       end
     end
   end
@@ -211,8 +239,27 @@ module vd_cache_keep (
   wire quick_refuse = !keep_reg[look_bank] || !resident_valid_reg ||
       (slot_line_reg[bank_slot_reg[look_bank]] != slot_line_reg[resident_slot_reg]);
   wire walk_last = (walk_index_reg == TABLES[`VD_TBL_W-1:0] - 1'b1);
+  wire [1:0] early_want;
+  wire early_bank = !early_want[0];
+  wire early_line_ok = resident_valid_reg &&
+      (slot_line_reg[bank_slot_reg[early_bank]] == slot_line_reg[resident_slot_reg]);
 
-  reg [1:0] drain_reg;
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_early
+      assign early_want[bank] = pending_reg[bank] && keep_reg[bank] && !early_valid_reg[bank] &&
+          !(cj_valid && (cj_bank == bank)) && !(tw_valid_reg && tw_first && (tw_bank_reg == bank));
+    end
+  endgenerate
+
+  // An early walk gives way to a lookup of the other bank, and stops when its bank's tables or
+  // job start change under it.
+  assign walk_cancel = early_reg && ((state_reg == ST_WALK) || (state_reg == ST_DRAIN)) &&
+      ((decide_req && (look_bank != decide_bank_reg)) ||
+       (cj_valid && (cj_bank == decide_bank_reg)) ||
+       (tw_valid_reg && tw_first && (tw_bank_reg == decide_bank_reg)));
+  assign walk_done = (state_reg == ST_DRAIN) && (drain_reg == 2'd0) && !walk_cancel;
+
   reg cmp_valid_reg;
   reg [REC_W-1:0] cmp_job_reg;
   reg [REC_W-1:0] cmp_resident_reg;
@@ -233,9 +280,24 @@ module vd_cache_keep (
         ST_IDLE: begin
           if (decide_req) begin
             decide_bank_reg <= look_bank;
-            refuse_reg <= quick_refuse;
+            early_reg <= 1'b0;
             walk_index_reg <= {`VD_TBL_W{1'b0}};
-            state_reg <= quick_refuse ? ST_RESULT : ST_WALK;
+            if (quick_refuse) begin
+              refuse_reg <= 1'b1;
+              state_reg  <= ST_RESULT;
+            end else if (early_valid_reg[look_bank]) begin
+              refuse_reg <= early_refuse_reg[look_bank];
+              state_reg  <= ST_RESULT;
+            end else begin
+              refuse_reg <= 1'b0;
+              state_reg  <= ST_WALK;
+            end
+          end else if ((early_want != 2'b00) && early_line_ok) begin
+            decide_bank_reg <= early_bank;
+            early_reg <= 1'b1;
+            refuse_reg <= 1'b0;
+            walk_index_reg <= {`VD_TBL_W{1'b0}};
+            state_reg <= ST_WALK;
           end
         end
         ST_WALK: begin
@@ -248,13 +310,16 @@ module vd_cache_keep (
         ST_DRAIN: begin
           drain_reg <= drain_reg - 1'b1;
           if (drain_reg == 2'd0) begin
-            state_reg <= ST_RESULT;
+            state_reg <= early_reg ? ST_IDLE : ST_RESULT;
           end
         end
         default: begin
           state_reg <= ST_IDLE;
         end
       endcase
+      if (walk_cancel) begin
+        state_reg <= ST_IDLE;
+      end
       if (cmp_valid_reg && cmp_job_enabled_reg &&
           (!cmp_resident_enabled_reg || (cmp_job_reg != cmp_resident_reg))) begin
         refuse_reg <= 1'b1;
@@ -265,7 +330,7 @@ module vd_cache_keep (
   // Read data is registered once before the compare, which leaves the 170-bit equality alone
   // in its stage.
   always @(posedge clk) begin
-    if (!rst_n || abort) begin
+    if (!rst_n || abort || walk_cancel) begin
       read_valid_reg <= 1'b0;
       cmp_valid_reg  <= 1'b0;
     end else begin

@@ -295,6 +295,9 @@ module tb_cache #(
   int dropped_sent;
   int flushes_uncertain;
   bit verbose;
+  int cov_early_used;
+  int cov_early_cancelled;
+  int cov_late_decisions;
 
   // CLOCK AND WATCHDOG
   initial begin
@@ -646,6 +649,13 @@ module tb_cache #(
       mq_ready     <= 0;
       hb_ready     <= 0;
     end else begin
+      // KEEP DECISION COVERAGE
+      if (u_dut.u_keep.state_reg == 2'd0 && u_dut.u_keep.decide_req) begin
+        if (u_dut.u_keep.early_valid_reg[u_dut.u_keep.look_bank]) cov_early_used++;
+        else cov_late_decisions++;
+      end
+      if (u_dut.u_keep.walk_cancel) cov_early_cancelled++;
+
       // EVENTS
       evt_hits += evt_cache_hit;
       evt_misses += evt_cache_miss;
@@ -1046,6 +1056,9 @@ module tb_cache #(
     $display("fill beats %0d, error beats %0d, expiries %0d, aborts %0d, epoch clears %0d",
              fb_beats, error_beats, expiries, aborts, epoch_clears);
     $display("directed hits due %0d, misses due %0d", expected_hits, expected_misses);
+    $display(
+        "keep decisions: %0d from an early compare, %0d at the lookup, %0d early compares cancelled",
+        cov_early_used, cov_late_decisions, cov_early_cancelled);
     if (hits == 0 || evt_fills == 0) fail("no hit or no fill seen");
     assertion_failures = u_dut.u_cache_sva.failures + u_dut.u_fill.u_fill_sva.failures +
         u_dut.u_hitq.u_hitq_sva.failures;

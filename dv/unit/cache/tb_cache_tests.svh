@@ -350,6 +350,7 @@
   task automatic directed_keep();
     job_c      job;
     job_c      next;
+    job_c      other;
     job_c      empty;
     bit [31:0] rows[$];
     $display("%0d: keep", cycle);
@@ -366,6 +367,15 @@
     next = job_like(job);
     load_job(next, 1);
     fill_and_hit(next, rows, 4, 1);
+
+    // the next job's early compare gives way to this job's first lookup
+    next = job_like(job);
+    load_job(next, 1);
+    wait_cycles(100);
+    other = job_like(job);
+    load_job(other, 1);
+    fill_and_hit(next, rows, 4, 1);
+    fill_and_hit(other, rows, 4, 1);
 
     // a job without lookups between two kept jobs leaves the resident set alone
     empty = new_job(2);
