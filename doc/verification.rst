@@ -291,6 +291,13 @@ Several cases also run at ``NUM_SLOTS`` 16 and ``NUM_READS`` 32, one runs
 ``modes`` with other row data (``+ROW_SALT``), and ``top_xstart_smoke`` starts
 the design from unknown values instead of a random two-state value.
 
+The ``top_cache_*`` lines run cases with ``+CACHE_MASK``, which gives that
+share of tables a random nonzero way mask, at ``CACHE_KB`` 256 and 64, and at
+``CACHE_KB`` 0, where the masks must have no effect. Every output stays
+bit-exact with hits, and the row read check counts ``CNT_CACHE_HIT`` with the
+reads and merges. Each table set is new in every job, so these cases always
+invalidate at a job's first lookup and never keep the cache.
+
 Performance targets
 ~~~~~~~~~~~~~~~~~~~
 
@@ -381,12 +388,36 @@ model written from the specification and its own cycle watchdog. The miss
 tracker's bench pairs an AXI row memory that gives every read its own copy of
 the row with a scoreboard that traces each data record to the read that
 served it, and it fails if any of the named races (a merge in the cycle of a
-first beat, of an expiry, of an abort) is never hit. The sequencer's bench
+first beat, of an expiry, of an abort) is never hit. It also drives the
+cache's fill flag, fill context and epoch on every request and checks the
+fill tap beat by beat: a record exactly for each beat the walker takes for a
+live entry whose allocating request asked for a fill in the current epoch,
+in beat order with that request's context, none for merged requests'
+contexts, none after an epoch change, and a fill expiry for each such entry
+that expires. The allocation it follows is read from the tracker's stage 2
+and cross-checked against the reads that serve each request. The beat
+arbiter's bench offers numbered beats from both sides against a stalling
+pool, with aborts that withdraw offers, and checks that each side's beats
+arrive once, in order and unmixed. The sequencer's bench
 drives both contribution ports in random order, including one slot twice in
 a cycle, and aborts with old-generation contributions arriving afterwards.
 The other units (register file and command processor, fetcher and read
 arbiter, hash unit and multiplier, pool, requantizer, writer, FIFO, RAM
 wrappers and reciprocal ROM) have benches of the same kind.
+
+The interaction path's bench (``dv/unit/inter``) plays the command processor,
+the requantizer, a loop model of the tile, both read streams and the writer.
+Jobs of 2 to 32 rows, R0 up to 8, INT32 and INT8 output, with and without the
+diagonal and a projection, run back to back with random backpressure on every
+handshake, dense and weight error beats, read bursts at 4 KB pages and two
+aborts. Every byte of every sample's output is compared with an image built
+from the specification's layout and requantization rules. The bench also
+fails if a dense vector arrives without a free entry, if weight beats arrive
+out of order or for the wrong job, or if a dense read at a page end, a
+projection error or 40 samples are never reached. The command
+processor's bench checks the interaction record against the descriptor and
+breaks each interaction rule once, and the writer's bench mixes interaction
+bursts into its jobs and checks that no drain report comes before them.
 
 Bound checkers
 --------------
@@ -397,6 +428,13 @@ after reset), its FIFOs and its invariants. ``vd_top_sva`` checks across
 units that bags retire in header order with exactly their length of
 contributions, that every row request gets exactly one outcome, and that the
 oldest bag is offered for retirement within 48 cycles of its last outcome.
+It also follows each request through the cache: a request leaves the cache
+once, as a miss to the miss tracker or as a hit finished on its last beat,
+the walker answers every miss once, and the pool counts hit contributions
+like the walker's.
+It checks that a job's record is asked for only after its last
+interaction burst has its B response, and that the tile never holds more
+than two dense vectors.
 The miss tracker's checker bounds the walker term of the specification's
 oldest-bag bound. The checkers run in every unit and top-level test.
 

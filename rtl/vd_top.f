@@ -20,12 +20,26 @@ rtl/vd_mshr_walk.v
 rtl/vd_mshr_expire.v
 rtl/vd_mshr.v
 rtl/vd_axi_rd.v
+rtl/vd_beat_arb.v
 rtl/vd_cache_keep.v
 rtl/vd_cache_fill.v
 rtl/vd_cache_hitq.v
 rtl/vd_cache.v
 rtl/vd_pool.v
+rtl/vd_srdhm.v
+rtl/vd_requant_lane.v
 rtl/vd_requant.v
 rtl/vd_writer.v
 rtl/vd_axi_mux.v
+rtl/vd_inter_rd.v
+rtl/vd_inter_out.v
+rtl/vd_inter.v
+rtl/vd_tile_pe.v
+rtl/vd_tile_array.v
+rtl/vd_tile_fbuf.v
+rtl/vd_tile_wbuf.v
+rtl/vd_tile_feed.v
+rtl/vd_tile_ctrl.v
+rtl/vd_tile_out.v
+rtl/vd_tile.v
 rtl/vd_top.v

@@ -1,4 +1,6 @@
-// Cross-unit invariants of the main path, bound to vd_top.
+// Cross-unit invariants of the main path, the cache and the interaction path, bound to vd_top.
+`include "vd_defines.vh"
+
 module vd_top_sva #(
     parameter int NUM_SLOTS = 64,
     parameter int RET_BOUND = 48
@@ -16,6 +18,21 @@ module vd_top_sva #(
     input logic        rq_ready,
     input logic [ 5:0] rq_slot,
     input logic [ 2:0] rq_gen,
+    input logic        mq_valid,
+    input logic        mq_ready,
+    input logic [ 5:0] mq_slot,
+    input logic [ 2:0] mq_gen,
+    input logic        wb_valid,
+    input logic        wb_ready,
+    input logic [ 5:0] wb_slot,
+    input logic [ 2:0] wb_gen,
+    input logic        wb_last,
+    input logic        hb_valid,
+    input logic        hb_ready,
+    input logic [ 5:0] hb_slot,
+    input logic [ 2:0] hb_gen,
+    input logic [ 7:0] hb_cause,
+    input logic        hb_last,
     input logic        hc_valid,
     input logic [ 5:0] hc_slot,
     input logic [ 2:0] hc_gen,
@@ -30,7 +47,28 @@ module vd_top_sva #(
     input logic [ 5:0] rt_slot,
     input logic [10:0] rt_count,
     input logic [63:0] rt_emb_addr,
-    input logic [ 7:0] rt_cause
+    input logic [ 7:0] rt_cause,
+    input logic        aborting,
+    input logic        ij_valid,
+    input logic        ij_ready,
+    input logic        ij_bank,
+    input logic        iw_valid,
+    input logic        iw_ready,
+    input logic        iw_last,
+    input logic        iw_bank,
+    input logic        iw_job_last,
+    input logic [ 3:0] m_axi_awid,
+    input logic        m_axi_awvalid,
+    input logic        m_axi_awready,
+    input logic [ 3:0] m_axi_bid,
+    input logic        m_axi_bvalid,
+    input logic        m_axi_bready,
+    input logic        rec_valid,
+    input logic        rec_ready,
+    input logic        rec_bank,
+    input logic        dn_valid,
+    input logic        dn_last,
+    input logic        dn_release
 );
 
   // HEADER ORDER
@@ -44,12 +82,19 @@ module vd_top_sva #(
   bag_t bags_q[$];
   int unsigned reads_issued[64];  // indexed by the 6-bit slot, whatever NUM_SLOTS is
   int unsigned reads_done[64];
+  int unsigned misses_out[64];  // requests the cache passed to the miss tracker
+  int unsigned hits_out[64];  // requests the cache answered, counted at their last hit beat
+  int unsigned walker_done[64];  // outcomes the walker sent for misses
   int unsigned direct_done[64];
   int unsigned cycle;
   int unsigned next_slot;  // slots are allocated in ring order from 0 after reset or abort
 
   wire hdr_fire = fq_valid && fq_ready && fq_hdr;
   wire rq_fire = rq_valid && rq_ready;
+  wire mq_fire = mq_valid && mq_ready && mq_gen == cur_gen;
+  wire hit_done = hb_valid && hb_ready && hb_last && hb_gen == cur_gen;
+  wire walk_done = wb_valid && wb_ready && wb_last && wb_gen == cur_gen;
+  wire rq_now = rq_fire && rq_gen == cur_gen;
   wire rt_fire = rt_valid && rt_ready;
 
   always_ff @(posedge clk) begin
@@ -59,6 +104,9 @@ module vd_top_sva #(
         reads_issued[i] <= 0;
         reads_done[i]   <= 0;
         direct_done[i]  <= 0;
+        misses_out[i]   <= 0;
+        hits_out[i]     <= 0;
+        walker_done[i]  <= 0;
       end
       cycle <= 0;
       next_slot <= 0;
@@ -71,6 +119,24 @@ module vd_top_sva #(
       end
       if (rq_fire && rq_gen == cur_gen) begin
         reads_issued[rq_slot] <= reads_issued[rq_slot] + 1;
+      end
+      // Every request that enters the cache leaves it once, as a miss or as a hit
+      if (mq_fire) begin
+        misses_out[mq_slot] <= misses_out[mq_slot] + 1;
+        assert (misses_out[mq_slot] + hits_out[mq_slot] < reads_issued[mq_slot] +
+                ((rq_now && rq_slot == mq_slot) ? 1 : 0))
+        else $error("vd_top_sva: slot %0d sent more misses than requests entered", mq_slot);
+      end
+      if (hit_done) begin
+        hits_out[hb_slot] <= hits_out[hb_slot] + 1;
+        assert (misses_out[hb_slot] + hits_out[hb_slot] + ((mq_fire && mq_slot == hb_slot) ? 1 : 0)
+                < reads_issued[hb_slot] + ((rq_now && rq_slot == hb_slot) ? 1 : 0))
+        else $error("vd_top_sva: slot %0d got more hits than requests entered", hb_slot);
+      end
+      if (walk_done) begin
+        walker_done[wb_slot] <= walker_done[wb_slot] + 1;
+        assert (walker_done[wb_slot] < misses_out[wb_slot] + ((mq_fire && mq_slot == wb_slot) ? 1 : 0))
+        else $error("vd_top_sva: slot %0d got a walker outcome without a miss", wb_slot);
       end
       if (hc_valid && hc_gen == cur_gen) begin
         direct_done[hc_slot] <= direct_done[hc_slot] + 1;
@@ -111,9 +177,26 @@ module vd_top_sva #(
           );
         assert (reads_done[rt_slot] + direct_done[rt_slot] == 32'(rt_count))
         else $error("vd_top_sva: slot %0d contributions do not add up to its count", rt_slot);
+        // Hit contributions are counted by the pool like the walker's
+        assert (misses_out[rt_slot] + hits_out[rt_slot] == reads_issued[rt_slot] &&
+                walker_done[rt_slot] == misses_out[rt_slot] &&
+                reads_done[rt_slot] == walker_done[rt_slot] + hits_out[rt_slot])
+        else
+          $error(
+              "vd_top_sva: slot %0d retired with %0d requests, %0d misses, %0d hits, %0d walker and %0d pool outcomes",
+              rt_slot,
+              reads_issued[rt_slot],
+              misses_out[rt_slot],
+              hits_out[rt_slot],
+              walker_done[rt_slot],
+              reads_done[rt_slot]
+          );
         reads_issued[rt_slot] <= 0;
         reads_done[rt_slot]   <= 0;
         direct_done[rt_slot]  <= 0;
+        misses_out[rt_slot]   <= 0;
+        hits_out[rt_slot]     <= 0;
+        walker_done[rt_slot]  <= 0;
       end
     end
   end
@@ -147,6 +230,10 @@ module vd_top_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) 32'(complete_age) <= RET_BOUND)
   else $error("vd_top_sva: oldest bag complete but not retired within %0d cycles", RET_BOUND);
 
+  a_hit_data :
+  assert property (@(posedge clk) disable iff (!rst_n) hb_valid |-> hb_cause == 8'd0)
+  else $error("vd_top_sva: hit beat with a cause");
+
   a_rt_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rt_valid));
 
@@ -157,37 +244,135 @@ module vd_top_sva #(
       rt_slot
   )));
 
+  // INTERACTION OUTPUT BEFORE THE RECORD
+  // Interaction bursts reach the bus in the order they left the interaction path, and
+  // their responses come back in that order, so each burst's bank is known at its B.
+  // A job's record may only be asked for once its last interaction burst has its B.
+  // An abort ends jobs without their interaction output, so the books restart after it.
+  logic inter_open[2];
+  logic inter_last_seen[2];
+  int unsigned inter_pending[2];
+  logic aw_bank_q[$];
+  logic b_bank_q[$];
+  int unsigned dense_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || aborting) begin
+      for (int b = 0; b < 2; b++) begin
+        inter_open[b] <= 1'b0;
+        inter_last_seen[b] <= 1'b0;
+        inter_pending[b] <= 0;
+      end
+      aw_bank_q.delete();
+      b_bank_q.delete();
+      dense_held <= 0;
+    end else begin
+      if (ij_valid && ij_ready) begin
+        assert (!inter_open[ij_bank])
+        else $error("vd_top_sva: interaction job on bank %0d, which holds one", ij_bank);
+        inter_open[ij_bank] <= 1'b1;
+        inter_last_seen[ij_bank] <= 1'b0;
+      end
+      if (iw_valid && iw_ready && iw_last) begin
+        aw_bank_q.push_back(iw_bank);
+        if (iw_job_last) inter_last_seen[iw_bank] <= 1'b1;
+      end
+      if (m_axi_awvalid && m_axi_awready && m_axi_awid == `VD_WID_INTER) begin
+        assert (aw_bank_q.size() > 0)
+        else $error("vd_top_sva: interaction AW with no burst handed to the writer");
+        if (aw_bank_q.size() > 0) b_bank_q.push_back(aw_bank_q.pop_front());
+      end
+      for (int b = 0; b < 2; b++) begin
+        inter_pending[b] <= inter_pending[b] +
+            ((iw_valid && iw_ready && iw_last && iw_bank == b[0]) ? 1 : 0) -
+            ((m_axi_bvalid && m_axi_bready && m_axi_bid == `VD_WID_INTER && b_bank_q.size() > 0 &&
+              b_bank_q[0] == b[0]) ? 1 : 0);
+      end
+      if (m_axi_bvalid && m_axi_bready && m_axi_bid == `VD_WID_INTER) begin
+        assert (b_bank_q.size() > 0)
+        else $error("vd_top_sva: interaction B with no burst on the bus");
+        if (b_bank_q.size() > 0) void'(b_bank_q.pop_front());
+      end
+      if (rec_valid && rec_ready && inter_open[rec_bank]) begin
+        assert (inter_last_seen[rec_bank] && inter_pending[rec_bank] == 0)
+        else
+          $error("vd_top_sva: record of bank %0d before its interaction writes are done", rec_bank);
+        inter_open[rec_bank] <= 1'b0;
+      end
+      // the tile holds at most two dense vectors
+      dense_held <= dense_held + ((dn_valid && dn_last) ? 1 : 0) - (dn_release ? 1 : 0);
+      assert (dense_held <= 2)
+      else $error("vd_top_sva: %0d dense vectors held by the tile", dense_held);
+    end
+  end
+
 endmodule
 
 bind vd_top vd_top_sva #(
     .NUM_SLOTS(NUM_SLOTS)
 ) u_top_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .abort       (abort),
-    .fq_valid    (fq_valid),
-    .fq_ready    (fq_ready),
-    .fq_hdr      (fq_hdr),
-    .fq_count    (fq_count),
-    .fq_emb_addr (fq_emb_addr),
-    .fq_cause    (fq_cause),
-    .rq_valid    (rq_valid),
-    .rq_ready    (rq_ready),
-    .rq_slot     (rq_slot),
-    .rq_gen      (rq_gen),
-    .hc_valid    (hc_valid),
-    .hc_slot     (hc_slot),
-    .hc_gen      (hc_gen),
-    .pc_valid    (pc_valid),
-    .pc_slot     (pc_slot),
-    .pc_gen      (pc_gen),
-    .cur_gen     (cur_gen),
-    .oldest_valid(oldest_valid),
-    .oldest_slot (oldest_slot),
-    .rt_valid    (rt_valid),
-    .rt_ready    (rt_ready),
-    .rt_slot     (rt_slot),
-    .rt_count    (rt_count),
-    .rt_emb_addr (rt_emb_addr),
-    .rt_cause    (rt_cause)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .abort        (abort),
+    .fq_valid     (fq_valid),
+    .fq_ready     (fq_ready),
+    .fq_hdr       (fq_hdr),
+    .fq_count     (fq_count),
+    .fq_emb_addr  (fq_emb_addr),
+    .fq_cause     (fq_cause),
+    .rq_valid     (rq_valid),
+    .rq_ready     (rq_ready),
+    .rq_slot      (rq_slot),
+    .rq_gen       (rq_gen),
+    .mq_valid     (mq_valid),
+    .mq_ready     (mq_ready),
+    .mq_slot      (mq_slot),
+    .mq_gen       (mq_gen),
+    .wb_valid     (wb_valid),
+    .wb_ready     (wb_ready),
+    .wb_slot      (wb_slot),
+    .wb_gen       (wb_gen),
+    .wb_last      (wb_last),
+    .hb_valid     (hb_valid),
+    .hb_ready     (hb_ready),
+    .hb_slot      (hb_slot),
+    .hb_gen       (hb_gen),
+    .hb_cause     (hb_cause),
+    .hb_last      (hb_last),
+    .hc_valid     (hc_valid),
+    .hc_slot      (hc_slot),
+    .hc_gen       (hc_gen),
+    .pc_valid     (pc_valid),
+    .pc_slot      (pc_slot),
+    .pc_gen       (pc_gen),
+    .cur_gen      (cur_gen),
+    .oldest_valid (oldest_valid),
+    .oldest_slot  (oldest_slot),
+    .rt_valid     (rt_valid),
+    .rt_ready     (rt_ready),
+    .rt_slot      (rt_slot),
+    .rt_count     (rt_count),
+    .rt_emb_addr  (rt_emb_addr),
+    .rt_cause     (rt_cause),
+    .aborting     (cmd_aborting),
+    .ij_valid     (ij_valid),
+    .ij_ready     (ij_ready),
+    .ij_bank      (ij_bank),
+    .iw_valid     (iw_valid),
+    .iw_ready     (iw_ready),
+    .iw_last      (iw_last),
+    .iw_bank      (iw_bank),
+    .iw_job_last  (iw_job_last),
+    .m_axi_awid   (m_axi_awid),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_bid    (m_axi_bid),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_bready (m_axi_bready),
+    .rec_valid    (rec_valid),
+    .rec_ready    (rec_ready),
+    .rec_bank     (rec_bank),
+    .dn_valid     (dn_valid),
+    .dn_last      (dn_last),
+    .dn_release   (dn_release)
 );
