@@ -11,8 +11,7 @@ one status word per bag plus a status record per job. Every bad index, bad
 descriptor and memory error is contained to the bag or job that caused it.
 
 This specification states everything visible at the ports and registers. The
-hot-row cache is specified here where it affects the host's view, and marked
-as not yet built.
+hot-row cache is specified here where it affects the host's view.
 
 Clock, reset and parameters
 ---------------------------
