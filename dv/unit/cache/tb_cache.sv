@@ -278,6 +278,7 @@ module tb_cache #(
   int lookup_misses;
   int bypasses;
   int clean_fills;
+  int clean_first_beats;
   int flushes_expected;
   int evt_hits;
   int evt_misses;
@@ -294,6 +295,9 @@ module tb_cache #(
   int dropped_sent;
   int flushes_uncertain;
   bit verbose;
+  int cov_early_used;
+  int cov_early_cancelled;
+  int cov_late_decisions;
 
   // CLOCK AND WATCHDOG
   initial begin
@@ -609,6 +613,20 @@ module tb_cache #(
     repeat (3) @(negedge clk);
     rst_n = 1;
     @(posedge clk);
+    check_reset_quiet();
+  endtask
+
+  // Nothing happens without a cause, so the cache is idle and no event pulses after reset.
+  task automatic check_reset_quiet();
+    int events_before;
+    events_before = evt_hits + evt_misses + evt_fills + evt_evicts + evt_flushes;
+    repeat (8) begin
+      @(posedge clk);
+      checks++;
+      if (!idle) fail("not idle after reset");
+    end
+    if (evt_hits + evt_misses + evt_fills + evt_evicts + evt_flushes != events_before)
+      fail("an event pulsed after reset without a request");
   endtask
 
   // DRIVER AND MONITOR
@@ -631,6 +649,13 @@ module tb_cache #(
       mq_ready     <= 0;
       hb_ready     <= 0;
     end else begin
+      // KEEP DECISION COVERAGE
+      if (u_dut.u_keep.state_reg == 2'd0 && u_dut.u_keep.decide_req) begin
+        if (u_dut.u_keep.early_valid_reg[u_dut.u_keep.look_bank]) cov_early_used++;
+        else cov_late_decisions++;
+      end
+      if (u_dut.u_keep.walk_cancel) cov_early_cancelled++;
+
       // EVENTS
       evt_hits += evt_cache_hit;
       evt_misses += evt_cache_miss;
@@ -753,6 +778,7 @@ module tb_cache #(
     );
     fb_beats++;
     if (entry.next_beat == 0) entry.first_cycle = cycle;
+    if (entry.next_beat == 0 && !err) clean_first_beats++;
     if (err) begin
       entry.poison = 1;
       error_beats++;
@@ -990,6 +1016,7 @@ module tb_cache #(
     repeat (4) @(negedge clk);
     rst_n = 1;
     @(posedge clk);
+    check_reset_quiet();
 
     if (test == "all" || test == "directed") run_directed();
     if (test == "all" || test == "lines") run_lines();
@@ -1015,6 +1042,11 @@ module tb_cache #(
            flushes_expected,
            flushes_uncertain
            ));
+    // every eviction needs a clean first beat
+    if (evt_evicts > clean_first_beats)
+      fail($sformatf(
+           "evict events %0d exceed the %0d clean first beats sent", evt_evicts, clean_first_beats
+           ));
     if (evt_fills > clean_fills)
       fail($sformatf("fill events %0d exceed the %0d clean fills sent", evt_fills, clean_fills));
     $display("checks %0d, hits %0d, lookup misses %0d, bypasses %0d, clean fills %0d", checks,
@@ -1024,6 +1056,9 @@ module tb_cache #(
     $display("fill beats %0d, error beats %0d, expiries %0d, aborts %0d, epoch clears %0d",
              fb_beats, error_beats, expiries, aborts, epoch_clears);
     $display("directed hits due %0d, misses due %0d", expected_hits, expected_misses);
+    $display(
+        "keep decisions: %0d from an early compare, %0d at the lookup, %0d early compares cancelled",
+        cov_early_used, cov_late_decisions, cov_early_cancelled);
     if (hits == 0 || evt_fills == 0) fail("no hit or no fill seen");
     assertion_failures = u_dut.u_cache_sva.failures + u_dut.u_fill.u_fill_sva.failures +
         u_dut.u_hitq.u_hitq_sva.failures;
