@@ -422,7 +422,7 @@ tile. The 8 x 8 tile only reports its figure. The row port's busy share over
 jobs 2 to 5 is printed beside it.
 
 Measured on the current design (share of busy cycles with retirement held,
-target under 2% on the 16 x 16 tile):
+target under 2% on the 16 x 16 tile, four feature banks):
 
 .. list-table::
    :header-rows: 1
@@ -431,30 +431,36 @@ target under 2% on the 16 x 16 tile):
      - 16 x 16 tile
      - 8 x 8 tile
    * - pooling 20, Gram alone
-     - 4.76% (``make test``)
-     - 76.1% (``make test``)
+     - 0.00% (``make test``)
+     - 52.5% (``make test``)
    * - pooling 20, P = 16
-     - 12.1% (``make test``)
-     - 85.7% (``make test``)
+     - 0.00% (``make test``)
+     - 78.2% (``make test``)
    * - pooling 32, Gram alone
-     - 0.37% (``make test``)
-     - 5.79% (``make test-long``)
+     - 0.00% (``make test``)
+     - 0.00% (``make test-long``)
    * - pooling 32, P = 16
-     - 1.87% (``make test``)
-     - 82.5% (``make test-long``)
+     - 0.00% (``make test``)
+     - 66.7% (``make test-long``)
 
-The two pooling-20 cases on the 16 x 16 tile miss the target and are listed
-in ``dv/tests/known_issues.txt``. The tile-bound ``inter_budget`` jobs ran at
-1,516 cycles a sample for the Gram matrix alone (budget 1,636, ``make
-test-long``), 2,556 with P = 16 (budget 2,660, ``make test``) and 9,222 with
-P = 16 on the 8 x 8 tile (budget 9,316, ``make test``).
+With two feature banks the same cases gave 4.76%, 12.1%, 0.37% and 1.87% on
+the 16 x 16 tile, because in-order retirement releases up to 64 finished
+bags (about 2.5 samples) at once when the oldest bag's slow read returns.
+Four banks absorb such a burst. The 8 x 8 tile needs ten Gram passes of 128
+cycles per sample, more than the embedding path's roughly 1,090 cycles, so
+no bank count brings it under the target. The row port is busy 73% to 75% of
+cycles on these runs, as hits take no row reads. The tile-bound
+``inter_budget`` jobs ran at 1,533 cycles a sample for the Gram matrix alone
+(budget 1,636, ``make test-long``), 2,564 with P = 16 (budget 2,660, ``make
+test``) and 9,222 with P = 16 on the 8 x 8 tile (budget 9,316, ``make
+test``).
 
 The ``inter_budget`` case measures the mean spacing of sample completions
 (the AW of each sample's last block) after the first sample, and fails above
 1.1 times the specification's block passes of D cycles plus 100. Its job is
 tile-bound, since retirement brings a sample in far less than the tile's
 passes, so it also fails if ``CNT_TILE_STALL`` stays below a quarter of the
-passes' cycles for every sample after the two feature banks. That keeps the
+passes' cycles for every sample after the four feature banks. That keeps the
 stall target from passing on a counter that never counts.
 
 Cover points
