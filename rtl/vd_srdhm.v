@@ -9,9 +9,10 @@ module vd_srdhm (
 );
 
   localparam W = 32;
+  localparam DIGITS = W / 2;  // radix-4 Booth digits of b
   localparam ROW_W = 64;  // product bits 62:0, moved up one bit
-  localparam ROWS = W + 1;  // one row per bit of b and the constant row
-  localparam LEVELS = 8;  // 3:2 levels that take 33 rows to 2
+  localparam ROWS = DIGITS + 1;  // one row per digit and the constant row
+  localparam LEVELS = 6;  // 3:2 levels that take 17 rows to 2
   localparam SECTION_W = 8;
   localparam SECTIONS = ROW_W / SECTION_W;
   localparam LOW_SECTIONS = SECTIONS / 2;
@@ -19,9 +20,10 @@ module vd_srdhm (
   localparam [W-1:0] INT32_MIN = 32'h8000_0000;
   localparam [W-1:0] INT32_MAX = 32'h7fff_ffff;
 
-  // Baugh-Wooley correction 2^32 and the rounding nudge 2^30, both moved up one bit.
-  // The correction 2^63 falls outside the kept bits.
-  localparam [ROW_W-1:0] CONSTANTS = (64'd1 << 33) | (64'd1 << 31);
+  // Each row carries its sign inverted at bit 32, and the constant row takes
+  // back 2^32 for every digit (-0x5555_5555 * 2^32) modulo 2^64.
+  localparam [ROW_W-1:0] SIGN_CONSTANT = 64'haaaa_aaab_0000_0000;
+  localparam [ROW_W-1:0] NUDGE = 64'h0000_0000_4000_0000;
 
   function integer rows_after;
     input integer levels;
@@ -34,42 +36,68 @@ module vd_srdhm (
     end
   endfunction
 
-  integer         i;
-  integer         j;
-  integer         k;
-  integer         level;
+  integer              i;
+  integer              k;
+  integer              level;
 
-  // STAGE 1 OPERANDS
+  // STAGE 1 OPERANDS AND BOOTH DIGITS
+  reg     [       W:0] b_low;  // b with a zero below bit 0
+  reg     [DIGITS-1:0] digit_neg;
+  reg     [DIGITS-1:0] digit_one;
+  reg     [DIGITS-1:0] digit_two;
+
+  always @(*) begin
+    b_low = {b, 1'b0};
+    for (k = 0; k < DIGITS; k = k + 1) begin
+      digit_neg[k] = b_low[2*k+2];
+      digit_one[k] = b_low[2*k+1] ^ b_low[2*k];
+      digit_two[k] = (b_low[2*k+2] && !b_low[2*k+1] && !b_low[2*k]) ||
+          (!b_low[2*k+2] && b_low[2*k+1] && b_low[2*k]);
+    end
+  end
+
   // The block is marked keep so that synthesis does not join the operand
   // registers of lanes that share a multiplier, which would bring back the
   // fan-out that this stage removes.
-  reg     [W-1:0] a_reg;
-  reg     [W-1:0] b_reg;
-  reg             special_reg;  // both operands are INT32_MIN
+  reg [     W-1:0] a_reg;
+  reg [DIGITS-1:0] neg_reg;  // digit is negative
+  reg [DIGITS-1:0] one_reg;  // magnitude 1
+  reg [DIGITS-1:0] two_reg;  // magnitude 2
+  reg              special_reg;  // both operands are INT32_MIN
 
   (* keep *)
   always @(posedge clk) begin
     a_reg       <= a;
-    b_reg       <= b;
+    neg_reg     <= digit_neg;
+    one_reg     <= digit_one;
+    two_reg     <= digit_two;
     special_reg <= (a == INT32_MIN) && (b == INT32_MIN);
   end
 
   // STAGE 2 PARTIAL PRODUCTS
-  // Signed rows in the Baugh-Wooley form: a product of exactly one sign bit
-  // is inverted. Moving everything up one bit puts result bit 0 at bit 32,
-  // the start of a section.
-  reg [ROW_W-1:0] tree[0:ROWS-1];
+  // Digit k gives a 33-bit row at bit 2k, inverted for a negative digit. The
+  // +1 of that negation goes into the free low bits of row k+1, and the one
+  // of the last digit rides in the constant row beside the rounding nudge.
+  // Moving everything up one bit puts result bit 0 at bit 32, the start of a
+  // section.
+  reg [ROW_W-1:0] tree                                 [0:ROWS-1];
   reg [ROW_W-1:0] row_sum;
   reg [ROW_W-1:0] row_carry;
+  reg [      W:0] a_wide;  // a with a zero below bit 0
 
   always @(*) begin
-    for (j = 0; j < W; j = j + 1) begin
-      tree[j] = {ROW_W{1'b0}};
+    a_wide = {a_reg, 1'b0};
+    for (k = 0; k < DIGITS; k = k + 1) begin
+      tree[k] = {ROW_W{1'b0}};
       for (i = 0; i < W; i = i + 1) begin
-        tree[j][i+j+1] = (a_reg[i] & b_reg[j]) ^ ((i == W - 1) != (j == W - 1));
+        tree[k][2*k+i+1] = ((one_reg[k] && a_wide[i+1]) || (two_reg[k] && a_wide[i])) ^ neg_reg[k];
+      end
+      tree[k][2*k+W+1] = !(((one_reg[k] || two_reg[k]) && a_reg[W-1]) ^ neg_reg[k]);
+      if (k > 0) begin
+        tree[k][2*k-1] = neg_reg[k-1];
       end
     end
-    tree[W] = CONSTANTS;
+    tree[DIGITS] = (SIGN_CONSTANT | (neg_reg[DIGITS-1] ? NUDGE << 1 : NUDGE)) << 1;
 
     // carry-save tree
     for (level = 0; level < LEVELS; level = level + 1) begin
