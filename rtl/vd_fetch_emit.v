@@ -99,9 +99,12 @@ module vd_fetch_emit (
 
   // OUTPUT ADDRESSES
   // Each 64-bit sum adds the low words and picks the high word by the carry.
-  reg                   job_open_reg;
+  // The job's addresses are loaded into the running registers a cycle before
+  // its first header, so every adder starts from a flop.
+  reg                   job_open_reg;  // addresses of the next header loaded
   reg  [`VD_ADDR_W-1:0] sample_base_reg;
   reg  [`VD_ADDR_W-1:0] stat_addr_reg;
+  wire                  job_load;
   wire [`VD_ADDR_W-1:0] base;
   wire [`VD_ADDR_W-1:0] stat;
   wire [          31:0] stride;
@@ -112,8 +115,9 @@ module vd_fetch_emit (
   wire [`VD_ADDR_W-1:0] emb;
   wire [`VD_ADDR_W-1:0] sample_base_next;
 
-  assign base = job_open_reg ? sample_base_reg : ctx_emb[next_ctx_reg*`VD_ADDR_W+:`VD_ADDR_W];
-  assign stat = job_open_reg ? stat_addr_reg : ctx_status[next_ctx_reg*`VD_ADDR_W+:`VD_ADDR_W];
+  assign job_load = !job_open_reg && next_valid_reg && ctx_taken[next_ctx_reg];
+  assign base = sample_base_reg;
+  assign stat = stat_addr_reg;
   assign stride = ctx_stride[next_ctx_reg*32+:32];
   assign step = next_sample_end_reg ? stride : 32'd0;
   assign emb_low = {1'b0, base[31:0]} + {1'b0, next_offset_reg[25:0], 6'd0};
@@ -134,8 +138,7 @@ module vd_fetch_emit (
   wire [    OUT_W-1:0] header_word;
   wire [    OUT_W-1:0] item_word;
 
-  assign header_go = !items_reg && next_valid_reg && out_in_ready && !abort &&
-      (job_open_reg || ctx_taken[next_ctx_reg]);
+  assign header_go = !items_reg && next_valid_reg && out_in_ready && !abort && job_open_reg;
   assign item_go = items_reg && out_in_ready && !abort && id_valid && (!weighted_reg || wt_valid);
   assign item_last = (remaining_reg == {{(`VD_LEN_W - 1) {1'b0}}, 1'b1});
   assign id_ready = item_go;
@@ -147,6 +150,11 @@ module vd_fetch_emit (
       items_reg    <= 1'b0;
       job_open_reg <= 1'b0;
     end else begin
+      if (job_load) begin
+        job_open_reg    <= 1'b1;
+        sample_base_reg <= ctx_emb[next_ctx_reg*`VD_ADDR_W+:`VD_ADDR_W];
+        stat_addr_reg   <= ctx_status[next_ctx_reg*`VD_ADDR_W+:`VD_ADDR_W];
+      end
       if (header_go) begin
         job_open_reg    <= !next_job_last_reg;
         sample_base_reg <= sample_base_next;
