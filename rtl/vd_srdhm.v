@@ -119,50 +119,49 @@ module vd_srdhm (
   end
 
   // STAGE 2 SECTION SUMS
-  // Each section is added for both carry-ins. Below the result only the
-  // carries are kept.
-  reg [SECTIONS*(SECTION_W+1)-1:0] section_plain;
-  reg [SECTIONS*(SECTION_W+1)-1:0] section_inc;
+  // Each section keeps its sum without carry-in, its carry out and whether it
+  // passes a carry through (all bits of the two rows differ). Below the
+  // result only the carries are kept.
+  reg [SECTIONS*(SECTION_W+1)-1:0] section_sum;
+  reg [              SECTIONS-1:0] section_pass;
 
   always @(*) begin
     for (k = 0; k < SECTIONS; k = k + 1) begin
-      section_plain[(SECTION_W+1)*k+:SECTION_W+1] = {1'b0, tree[0][SECTION_W*k+:SECTION_W]} +
+      section_sum[(SECTION_W+1)*k+:SECTION_W+1] = {1'b0, tree[0][SECTION_W*k+:SECTION_W]} +
           {1'b0, tree[1][SECTION_W*k+:SECTION_W]};
-      section_inc[(SECTION_W+1)*k+:SECTION_W+1] = {1'b0, tree[0][SECTION_W*k+:SECTION_W]} +
-          {1'b0, tree[1][SECTION_W*k+:SECTION_W]} + {{SECTION_W{1'b0}}, 1'b1};
+      section_pass[k] = &(tree[0][SECTION_W*k+:SECTION_W] ^ tree[1][SECTION_W*k+:SECTION_W]);
     end
   end
 
-  reg [HIGH_SECTIONS*(SECTION_W+1)-1:0] high_plain_reg;
-  reg [HIGH_SECTIONS*(SECTION_W+1)-1:0] high_inc_reg;
-  reg [               LOW_SECTIONS-1:0] low_plain_reg;  // carry out
-  reg [               LOW_SECTIONS-1:0] low_inc_reg;  // carry out
-  reg                                   special2_reg;
+  reg [HIGH_SECTIONS*SECTION_W-1:0] high_sum_reg;
+  reg [               SECTIONS-1:0] carry_out_reg;
+  reg [               SECTIONS-1:0] pass_reg;
+  reg                               special2_reg;
 
   always @(posedge clk) begin
-    for (k = 0; k < LOW_SECTIONS; k = k + 1) begin
-      low_plain_reg[k] <= section_plain[(SECTION_W+1)*k+SECTION_W];
-      low_inc_reg[k]   <= section_inc[(SECTION_W+1)*k+SECTION_W];
+    for (k = 0; k < SECTIONS; k = k + 1) begin
+      carry_out_reg[k] <= section_sum[(SECTION_W+1)*k+SECTION_W];
+      if (k >= LOW_SECTIONS) begin
+        high_sum_reg[SECTION_W*(k-LOW_SECTIONS)+:SECTION_W] <=
+            section_sum[(SECTION_W+1)*k+:SECTION_W];
+      end
     end
-    high_plain_reg <= section_plain[SECTIONS*(SECTION_W+1)-1:LOW_SECTIONS*(SECTION_W+1)];
-    high_inc_reg   <= section_inc[SECTIONS*(SECTION_W+1)-1:LOW_SECTIONS*(SECTION_W+1)];
-    special2_reg   <= special_reg;
+    pass_reg     <= section_pass;
+    special2_reg <= special_reg;
   end
 
-  // CARRY SELECT
+  // CARRY INCREMENT
   reg [W-1:0] high_bits;
   reg         carry;
 
   always @(*) begin
-    carry = low_plain_reg[0];
-    for (k = 1; k < LOW_SECTIONS; k = k + 1) begin
-      carry = carry ? low_inc_reg[k] : low_plain_reg[k];
-    end
-    for (k = 0; k < HIGH_SECTIONS; k = k + 1) begin
-      high_bits[SECTION_W*k+:SECTION_W] = carry ?
-          high_inc_reg[(SECTION_W+1)*k+:SECTION_W] : high_plain_reg[(SECTION_W+1)*k+:SECTION_W];
-      carry = carry ? high_inc_reg[(SECTION_W+1)*k+SECTION_W] :
-          high_plain_reg[(SECTION_W+1)*k+SECTION_W];
+    carry = 1'b0;
+    for (k = 0; k < SECTIONS; k = k + 1) begin
+      if (k >= LOW_SECTIONS) begin
+        high_bits[SECTION_W*(k-LOW_SECTIONS)+:SECTION_W] =
+            high_sum_reg[SECTION_W*(k-LOW_SECTIONS)+:SECTION_W] + {{(SECTION_W - 1) {1'b0}}, carry};
+      end
+      carry = carry_out_reg[k] || (pass_reg[k] && carry);
     end
   end
 
