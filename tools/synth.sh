@@ -32,6 +32,15 @@ fi
     done | sort
 } >>"$summary"
 
+# UNITS
+units=$(python3 tools/synth_units.py "$out_dir/$top.v" "$out_dir/reports/cells.rpt")
+{
+  echo
+  echo "CELLS, REGISTERS AND AREA BY UNIT"
+  echo "Logic counts with the unit of the nearest register or RAM that it feeds."
+  echo "$units"
+} >>"$summary"
+
 # WARNINGS
 latch_warnings=$(grep -cE '\[SV-22[67]\]' "$log" || true)
 echo "Latch warnings of the reading: $latch_warnings" >>"$summary"
