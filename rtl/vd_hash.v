@@ -105,7 +105,9 @@ module vd_hash #(
   localparam ITEM_TABLE_LSB = `VD_BEATS_W + `VD_WGT_W + `VD_MODE_W;
   localparam ITEM_GEN_LSB = ITEM_TABLE_LSB + `VD_TBL_W + 1;
   localparam ITEM_SLOT_LSB = ITEM_GEN_LSB + `VD_GEN_W;
-  localparam BASE_PIPE_W = BASE_W + BASE_UPPER_W;
+  localparam ADDR_SECTION_W = 8;
+  localparam ADDR_SECTIONS = (SCALED_W + ADDR_SECTION_W) / ADDR_SECTION_W;  // with the carry out
+  localparam LOW_PAD_W = ADDR_SECTIONS * ADDR_SECTION_W;
   localparam DIRECT_W = 1 + `VD_ROW_W;
   localparam REQ_W = ITEM_W + `VD_ROW_W + `VD_SET_W;
 
@@ -252,21 +254,21 @@ module vd_hash #(
   end
 
   // STAGE 2 SEED FOLD AND RANGE
-  wire [           63:0] seeded = s1_key_reg ^ rec_seed;
+  wire [          63:0] seeded = s1_key_reg ^ rec_seed;
 
-  reg                    s2_valid_reg;
-  reg  [     ITEM_W-1:0] s2_item_reg;
-  reg  [           63:0] s2_fold_reg;
-  reg                    s2_in_range_reg;
-  reg  [  `VD_ROW_W-1:0] s2_key_row_reg;
-  reg  [  `VD_ROW_W-1:0] s2_last_row_reg;
-  reg  [ `VD_RCNT_W-1:0] s2_rows_reg;
-  reg                    s2_table_ok_reg;
-  reg                    s2_hashed_reg;
-  reg  [  `VD_POL_W-1:0] s2_policy_reg;
-  reg                    s2_flag_reg;
-  reg  [BASE_PIPE_W-1:0] s2_base_reg;
-  reg  [ `VD_SETS_W-1:0] s2_sets_reg;
+  reg                   s2_valid_reg;
+  reg  [    ITEM_W-1:0] s2_item_reg;
+  reg  [          63:0] s2_fold_reg;
+  reg                   s2_in_range_reg;
+  reg  [ `VD_ROW_W-1:0] s2_key_row_reg;
+  reg  [ `VD_ROW_W-1:0] s2_last_row_reg;
+  reg  [`VD_RCNT_W-1:0] s2_rows_reg;
+  reg                   s2_table_ok_reg;
+  reg                   s2_hashed_reg;
+  reg  [ `VD_POL_W-1:0] s2_policy_reg;
+  reg                   s2_flag_reg;
+  reg  [    BASE_W-1:0] s2_base_reg;
+  reg  [`VD_SETS_W-1:0] s2_sets_reg;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -291,7 +293,7 @@ module vd_hash #(
       s2_hashed_reg <= rec_hashed;
       s2_policy_reg <= rec_policy;
       s2_flag_reg <= s1_flag_reg;
-      s2_base_reg <= {rec_base[BASE_W-1:SCALED_W] + {{(BASE_UPPER_W - 1) {1'b0}}, 1'b1}, rec_base};
+      s2_base_reg <= rec_base;
       s2_sets_reg <= sets_for_line(line_beats_reg[s1_bank_reg]);
     end
   end
@@ -353,19 +355,19 @@ module vd_hash #(
   // MULTIPLIER RESULTS
   /* verilator lint_off UNUSEDSIGNAL */
   // each step keeps only its own slice of the 128-bit product
-  wire [          127:0] mix1_product;
-  wire [          127:0] mix2_product;
-  wire [          127:0] reduce_product;
-  wire [          127:0] set_product;
+  wire [         127:0] mix1_product;
+  wire [         127:0] mix2_product;
+  wire [         127:0] reduce_product;
+  wire [         127:0] set_product;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // SIDE PIPELINES
   // These shift every cycle, and the valid bits of the main path qualify them.
-  reg  [     ITEM_W-1:0] item_pipe      [  ST_FOLD+1:ST_SET_PART];
-  reg  [ `VD_RCNT_W-1:0] rows_pipe      [    ST_FOLD+1:ST_SHIFT2];
-  reg  [   DIRECT_W-1:0] direct_pipe    [ST_FOLD+1:ST_REDUCE_OUT];
-  reg  [BASE_PIPE_W-1:0] base_pipe      [     ST_FOLD+1:ST_SCALE];
-  reg  [ `VD_SETS_W-1:0] sets_pipe      [   ST_FOLD+1:ST_SET_OUT];
+  reg  [    ITEM_W-1:0] item_pipe      [  ST_FOLD+1:ST_SET_PART];
+  reg  [`VD_RCNT_W-1:0] rows_pipe      [    ST_FOLD+1:ST_SHIFT2];
+  reg  [  DIRECT_W-1:0] direct_pipe    [ST_FOLD+1:ST_REDUCE_OUT];
+  reg  [    BASE_W-1:0] base_pipe      [     ST_FOLD+1:ST_SCALE];
+  reg  [`VD_SETS_W-1:0] sets_pipe      [   ST_FOLD+1:ST_SET_OUT];
 
   always @(posedge clk) begin
     item_pipe[ST_FOLD+1]   <= s2_item_reg;
@@ -492,23 +494,75 @@ module vd_hash #(
   end
 
   // ROW ADDRESS
-  // The low part of base and the scaled row are added first, and the carry picks the upper
-  // part or its increment, which was formed at the fold stage.
+  // Stage 18 adds the low part of base and the row times its beats in carry-save form and
+  // sums 8-bit sections. Stage 19 passes the section carries along, and the carry out of the
+  // low part goes into the upper part of base.
   wire [`VD_BEATS_W-1:0] row_beats = item_pipe[ST_ROW][ITEM_BEATS_LSB+:`VD_BEATS_W];
   wire [`VD_TBL_W-1:0] row_table = item_pipe[ST_ROW][ITEM_TABLE_LSB+:`VD_TBL_W];
-  reg [SCALED_W-1:0] s18_scaled_reg;
+  reg [LOW_PAD_W-1:0] addr_term;
+  reg [LOW_PAD_W-1:0] addr_sum;
+  reg [LOW_PAD_W-1:0] addr_carry;
+  reg [LOW_PAD_W-1:0] addr_next_carry;
+
+  reg [LOW_PAD_W-1:0] s18_sum_reg;  // section sums without their carry-in
+  reg [ADDR_SECTIONS-1:0] s18_carry_reg;  // section carries out
+  reg [ADDR_SECTIONS-1:0] s18_pass_reg;  // section passes a carry through
   reg [BASE_W-1:0] addr_pipe[ST_ADDR:ST_SET_PART];
 
-  wire [BASE_PIPE_W-1:0] addr_base = base_pipe[ST_SCALE];
-  wire [SCALED_W-1:0] base_low = addr_base[SCALED_W-1:0];
-  wire [BASE_UPPER_W-1:0] base_upper = addr_base[BASE_W-1:SCALED_W];
-  wire [BASE_UPPER_W-1:0] base_upper_inc = addr_base[BASE_PIPE_W-1:BASE_W];
-  wire [SCALED_W:0] low_sum = {1'b0, base_low} + {1'b0, s18_scaled_reg};
+  always @(*) begin
+    addr_sum   = {{(LOW_PAD_W - SCALED_W) {1'b0}}, base_pipe[ST_ROW][SCALED_W-1:0]};
+    addr_carry = {LOW_PAD_W{1'b0}};
+    for (k = 0; k < `VD_BEATS_W; k = k + 1) begin
+      addr_term = row_beats[k] ? ({{(LOW_PAD_W - `VD_ROW_W) {1'b0}}, row_pipe[ST_ROW]} << k) :
+          {LOW_PAD_W{1'b0}};
+      addr_next_carry = ((addr_sum & addr_carry) | (addr_sum & addr_term) |
+                         (addr_carry & addr_term)) << 1;
+      addr_sum = addr_sum ^ addr_carry ^ addr_term;
+      addr_carry = addr_next_carry;
+    end
+  end
+
+  reg [ADDR_SECTIONS*(ADDR_SECTION_W+1)-1:0] addr_sections;
+
+  always @(*) begin
+    for (k = 0; k < ADDR_SECTIONS; k = k + 1) begin
+      addr_sections[(ADDR_SECTION_W+1)*k+:ADDR_SECTION_W+1] =
+          {1'b0, addr_sum[ADDR_SECTION_W*k+:ADDR_SECTION_W]} +
+          {1'b0, addr_carry[ADDR_SECTION_W*k+:ADDR_SECTION_W]};
+    end
+  end
 
   always @(posedge clk) begin
-    s18_scaled_reg <= {{(SCALED_W - `VD_ROW_W) {1'b0}}, row_pipe[ST_ROW]} *
-        {{(SCALED_W - `VD_BEATS_W) {1'b0}}, row_beats};
-    addr_pipe[ST_ADDR] <= {low_sum[SCALED_W] ? base_upper_inc : base_upper, low_sum[SCALED_W-1:0]};
+    for (k = 0; k < ADDR_SECTIONS; k = k + 1) begin
+      s18_sum_reg[ADDR_SECTION_W*k+:ADDR_SECTION_W] <=
+          addr_sections[(ADDR_SECTION_W+1)*k+:ADDR_SECTION_W];
+      s18_carry_reg[k] <= addr_sections[(ADDR_SECTION_W+1)*k+ADDR_SECTION_W];
+      s18_pass_reg[k] <= &(addr_sum[ADDR_SECTION_W*k+:ADDR_SECTION_W] ^
+                           addr_carry[ADDR_SECTION_W*k+:ADDR_SECTION_W]);
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the low part of base is already in the section sums
+  wire [BASE_W-1:0] addr_base = base_pipe[ST_SCALE];
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [LOW_PAD_W-1:0] addr_low;
+  reg addr_section_carry;
+
+  always @(*) begin
+    addr_section_carry = 1'b0;
+    for (k = 0; k < ADDR_SECTIONS; k = k + 1) begin
+      addr_low[ADDR_SECTION_W*k+:ADDR_SECTION_W] = s18_sum_reg[ADDR_SECTION_W*k+:ADDR_SECTION_W] +
+          {{(ADDR_SECTION_W - 1) {1'b0}}, addr_section_carry};
+      addr_section_carry = s18_carry_reg[k] || (s18_pass_reg[k] && addr_section_carry);
+    end
+  end
+
+  always @(posedge clk) begin
+    addr_pipe[ST_ADDR] <= {
+      addr_base[BASE_W-1:SCALED_W] + {{(BASE_UPPER_W - 1) {1'b0}}, addr_low[SCALED_W]},
+      addr_low[SCALED_W-1:0]
+    };
     for (k = ST_ADDR + 1; k <= ST_SET_PART; k = k + 1) begin
       addr_pipe[k] <= addr_pipe[k-1];
     end
