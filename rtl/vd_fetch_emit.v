@@ -114,6 +114,9 @@ module vd_fetch_emit (
   wire [          31:0] base_high_next;
   wire [`VD_ADDR_W-1:0] emb;
   wire [`VD_ADDR_W-1:0] sample_base_next;
+  wire [          32:0] stat_low;
+  wire [          31:0] stat_high_next;
+  wire [`VD_ADDR_W-1:0] stat_next;
 
   assign job_load = !job_open_reg && next_valid_reg && ctx_taken[next_ctx_reg];
   assign base = sample_base_reg;
@@ -125,6 +128,9 @@ module vd_fetch_emit (
   assign base_high_next = base[63:32] + 1'b1;
   assign emb = {emb_low[32] ? base_high_next : base[63:32], emb_low[31:0]};
   assign sample_base_next = {next_low[32] ? base_high_next : base[63:32], next_low[31:0]};
+  assign stat_low = {1'b0, stat[31:0]} + 33'd4;
+  assign stat_high_next = stat[63:32] + 1'b1;
+  assign stat_next = {stat_low[32] ? stat_high_next : stat[63:32], stat_low[31:0]};
 
   // HEADERS AND ITEMS
   reg                  items_reg;
@@ -158,7 +164,7 @@ module vd_fetch_emit (
       if (header_go) begin
         job_open_reg    <= !next_job_last_reg;
         sample_base_reg <= sample_base_next;
-        stat_addr_reg   <= stat + 64'd4;
+        stat_addr_reg   <= stat_next;
         items_reg       <= (next_count_reg != {`VD_LEN_W{1'b0}});
         remaining_reg   <= next_count_reg;
         weighted_reg    <= next_weighted_reg;
