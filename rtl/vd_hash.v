@@ -95,8 +95,9 @@ module vd_hash #(
   localparam ST_SET_OUT = ST_ROW + MUL_LATENCY;
   localparam ST_SET_PART = ST_SET_OUT + 1;
 
-  // Every item in flight may still need a FIFO entry, so the FIFO covers the whole pipeline.
-  localparam OUT_DEPTH = 32;
+  // Every item in flight may still need a FIFO entry, so the FIFO covers the whole pipeline
+  // (23 stages from acceptance to the FIFO) and one more entry for full rate.
+  localparam OUT_DEPTH = 24;
   localparam PEND_W = $clog2(OUT_DEPTH + 1);
 
   // item fields that travel to the FIFO
@@ -109,7 +110,7 @@ module vd_hash #(
   localparam ADDR_SECTIONS = (SCALED_W + ADDR_SECTION_W) / ADDR_SECTION_W;  // with the carry out
   localparam LOW_PAD_W = ADDR_SECTIONS * ADDR_SECTION_W;
   localparam DIRECT_W = 1 + `VD_ROW_W;
-  localparam REQ_W = ITEM_W + `VD_ROW_W + `VD_SET_W;
+  localparam REQ_W = ITEM_W + `VD_ROW_W + `VD_SET_W + BASE_W;
 
   // table record fields kept in the copy
   localparam TREC_W = 1 + BASE_W + `VD_RCNT_W + 64 + `VD_BEATS_W + 1 + `VD_POL_W;
@@ -617,25 +618,22 @@ module vd_hash #(
   wire [SET_PART_W-1:0] set_sum = s22_part_high_reg + {{(SET_PART_W - `VD_SETS_W) {1'b0}}, s22_part_low_reg};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // OUTPUT FIFOS
-  // The request moves through two FIFOs in step, so each stays under the 4,096-bit limit for
-  // flop arrays.
+  // OUTPUT FIFO
   wire req_in_ready;
   wire req_out_valid;
   wire [REQ_W-1:0] req_in_data;
   wire [REQ_W-1:0] req_out_data;
-  wire addr_in_ready;
-  wire addr_out_valid;
-  wire [BASE_W-1:0] addr_out_data;
-  wire [PEND_W-1:0] addr_count;
   wire fifo_pop;
 
   wire [ITEM_W-1:0] out_item;
+  wire [BASE_W-1:0] out_addr;
 
-  assign req_in_data = {item_pipe[ST_SET_PART], row_pipe[ST_SET_PART], set_sum[16+:`VD_SET_W]};
-  assign fifo_push   = s22_valid_reg;
-  assign fifo_take   = fifo_push && req_in_ready && addr_in_ready;
-  assign fifo_pop    = rq_valid && rq_ready;
+  assign req_in_data = {
+    item_pipe[ST_SET_PART], row_pipe[ST_SET_PART], set_sum[16+:`VD_SET_W], addr_pipe[ST_SET_PART]
+  };
+  assign fifo_push = s22_valid_reg;
+  assign fifo_take = fifo_push && req_in_ready;
+  assign fifo_pop = rq_valid && rq_ready;
 
   vd_fifo #(
       .WIDTH(REQ_W),
@@ -653,28 +651,11 @@ module vd_hash #(
       .count    (fifo_count)
   );
 
-  vd_fifo #(
-      .WIDTH(BASE_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_addr_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (abort),
-      .in_valid (fifo_push),
-      .in_ready (addr_in_ready),
-      .in_data  (addr_pipe[ST_SET_PART]),
-      .out_valid(addr_out_valid),
-      .out_ready(fifo_pop),
-      .out_data (addr_out_data),
-      .count    (addr_count)
-  );
-
-  assign {out_item, rq_row, rq_set} = req_out_data;
+  assign {out_item, rq_row, rq_set, out_addr} = req_out_data;
   assign {rq_slot, rq_gen, rq_bank, rq_table, rq_mode, rq_weight, rq_beats} = out_item;
-  assign rq_addr = {addr_out_data, {LINE_SHIFT{1'b0}}};
-  assign rq_valid = req_out_valid && addr_out_valid;
+  assign rq_addr = {out_addr, {LINE_SHIFT{1'b0}}};
+  assign rq_valid = req_out_valid;
 
-  assign idle = (inflight_reg == {PEND_W{1'b0}}) && (fifo_count == {PEND_W{1'b0}}) &&
-      (addr_count == {PEND_W{1'b0}}) && !hc_valid_reg;
+  assign idle = (inflight_reg == {PEND_W{1'b0}}) && (fifo_count == {PEND_W{1'b0}}) && !hc_valid_reg;
 
 endmodule

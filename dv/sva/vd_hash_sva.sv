@@ -37,11 +37,7 @@ module vd_hash_sva #(
 
     input wire              fifo_push,
     input wire              req_in_ready,
-    input wire              addr_in_ready,
-    input wire              req_out_valid,
-    input wire              addr_out_valid,
     input wire [PEND_W-1:0] fifo_count,
-    input wire [PEND_W-1:0] addr_count,
     input wire [PEND_W-1:0] inflight_reg
 );
 
@@ -84,11 +80,7 @@ module vd_hash_sva #(
 
   // OUTPUT FIFO AND CREDITS
   fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> req_in_ready && addr_in_ready);
-
-  fifos_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      req_out_valid == addr_out_valid && fifo_count == addr_count);
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> req_in_ready);
 
   fifo_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) rq_valid |-> fifo_count != '0);
