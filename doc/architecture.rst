@@ -68,9 +68,9 @@ Units
    * - ``vd_pool``
      - Return FIFO, weight multiply, RMW accumulation with forwarding,
        first-write bits, contribution reports, readout.
-   * - ``vd_requant``
+   * - ``vd_requant``, ``vd_requant_lane``, ``vd_srdhm``
      - Per-bag effective multiplier, 32 lanes per cycle, saturation counts,
-       status word.
+       status word. The lane is also used by the interaction path.
    * - ``vd_writer``
      - Embedding bursts, packed status words, status records, B accounting.
    * - ``vd_axi_mux``
@@ -178,12 +178,13 @@ Pipelines and budgets
      - Stages
    * - Hash
      - Table copy read (2), mix multiply 1 (4), xor-shift, mix multiply 2
-       (4), xor-shift, reduction multiply (4), range and address, then the
-       set hash (constant multiply, 4, and a 32 x 11 scaling, 1). 23 cycles
-       from acceptance to ``rq_valid``. Outcomes without a read leave at
-       stage 3. The pipeline never stalls: an output FIFO of 32 entries
-       (two FIFOs moving in step, each under the 4,096-bit flop limit) and a
-       credit count gate the input.
+       (4), xor-shift, reduction multiply (4), row select, then the row
+       address (carry-save terms and 8-bit section sums, then the section
+       carries and the upper part) beside the set hash (constant multiply,
+       4, and a 32 x 11 scaling, 1). 23 cycles from acceptance to
+       ``rq_valid``. Outcomes without a read leave at stage 3. The pipeline
+       never stalls: an output FIFO of 24 entries, the 23 stages and one
+       more for full rate, and a credit count gate the input.
    * - Miss CAM
      - Stage 1 compares the key with every open entry and registers a
        one-hot match. Stage 2 re-checks that the entry is open and its
@@ -206,23 +207,46 @@ Pipelines and budgets
        priority over RMW reads on the read port.
    * - Requantize
      - Per-bag multiplier lookup while the previous word drains (mean adds
-       the recip ROM and one srdhm, about 5 cycles). The word is split into
-       halves when it is accepted and the multiplier is chosen a cycle
-       ahead, so the lane multiplies start from flops. Then five lane stages
-       (partial products, sums, rounding, shift, saturation) at 32 lanes
-       per cycle, and an 8-beat output FIFO guarded by credits.
+       the recip ROM and one doubling multiply, about 4 cycles). The word
+       is split into halves when it is accepted. Each lane registers its
+       half of the word, the multiplier and the shift, so the half select
+       and the multiplier choice sit ahead of the lane. Then the lanes at
+       32 per cycle and an 8-beat output FIFO guarded by credits.
+   * - Requantizer lane
+     - ``VD_RQL_LAT`` = 3 cycles, no enable, the caller carries valid.
+       Stage 1 registers the value, the Booth digits of the multiplier and
+       the shift. Stage 2 forms 17 partial product rows, reduces them in
+       six carry-save levels and sums 8-bit sections. Stage 3 passes the
+       section carries, shifts, rounds and clamps, and registers ``q`` and
+       ``sat``.
+   * - ``vd_srdhm``
+     - The lane's first two stages. Radix-4 Booth rows of the multiplier
+       with the signs and the rounding nudge in one constant row, a
+       carry-save tree and 8-bit section sums with a carry-through flag.
+       Its result leaves from section increments behind the second
+       register, so the user registers it. The mean multiplier uses one.
    * - ``vd_mul64``
-     - Operand copies, one per partial product; 16-bit partial products; a
-       carry-save tree with 16-bit section sums for both carry-ins; a carry
-       select.
+     - Operand copies and radix-4 Booth digits, Booth rows reduced to two
+       128-bit rows by a carry-save tree, 16-bit section sums for both
+       carry-ins, a carry select. Four cycles. Constant or narrow
+       operands fold away whole rows.
 
-A 32-bit add takes about 1.1 ns and a 16x16 multiply about 1.5 ns at the slow
-corner, so no stage holds more than one of either. ``make synth`` synthesizes
-the whole design at the slow corner with the RAMs as black boxes. Its layout
-estimate meets 2.08 ns with 18.7 ps to spare, on the requantizer's lane
-multiplies. Timed before buffering, with ideal clocks, the netlist misses by
-up to 162 ps on the 16x16 multiplies (requantizer lanes, hash reduction) and
-the fetcher's sample address.
+A 32-bit ripple add takes about 1.1 ns and a 16x16 multiply about 1.5 ns at
+the slow corner, and synthesis trades all spare time for area, so a stage
+that holds either ends up at the clock. The multipliers therefore keep their
+partial products in carry-save form up to a register and add in 8- or 16-bit
+sections, with the section carries resolved in the next stage. Wide address
+sums add their low word and take the upper word or its increment by the
+carry, starting from registers.
+
+``make synth`` synthesizes the whole design at the slow corner with the RAMs
+as black boxes. Its layout estimate meets 2.08 ns with 28.9 ps to spare, on
+the offset stream's request address. Timed before buffering, with ideal
+clocks, the netlist misses by up to 146 ps on the request addresses of the
+fetcher's streams (a context select ahead of a 32-bit add) and by up to
+28 ps in the pool. The requantizer, the hash unit, the multipliers and the
+fetcher's output addresses meet it. An edit elsewhere in the design moves
+these figures by up to about 80 ps, because synthesis draws its cells anew.
 
 Row port budget
 ~~~~~~~~~~~~~~~
@@ -257,6 +281,18 @@ Fetcher
 Read arbiter
   Round robin over the four read streams into a two-deep AR queue, so no
   path runs from ARREADY to a stream. R is registered and routed by RID.
+
+Hash unit
+  The fields an item needs after its multiplies (item header, row count,
+  direct row, base address) travel beside them in shift registers, about
+  2,700 flops in all. We keep them there. A delay memory written at stage 3
+  would hold 154 bits for 16 stages. At 16 words it stays under 4,096 bits
+  and would be built of flops with a read multiplexer, which is larger than
+  the shift registers. At 32 words it takes four 32 x 46 register files
+  (about 410 um2), and since the fields leave at stages 12 to 18 through one
+  read port, about 800 flops would still follow it, so the saving is near
+  zero. The base address travels without a precomputed upper increment,
+  which the address stage forms itself.
 
 Sequencer
   Slots are allocated in ring order from slot 0 after reset or abort. Per
@@ -319,9 +355,120 @@ RAMs
 
 RAM wrappers have a registered read. A read of the address written in the same
 cycle returns X in simulation, so every user forwards. Arrays over 4,096 bits
-map to macros at synthesis, smaller ones to flops. The node and entry RAMs
-are deeper than the 1R1W macros of the ASAP7 kit (128 words), so the wrapper
-will combine several.
+map to macros, smaller ones to flops.
+
+Macro plan
+~~~~~~~~~~
+
+Synthesis keeps every wrapper as a black box. For layout we map each instance
+to the ASAP7 kit's fakeram macros as below, at default parameters. Every
+``vd_ram_1r1w`` reads and writes in the same cycle, so it takes the 1R1W
+register file macros (128 x 64, 64 x 64, 32 x 46). The one-port
+``vd_ram_sp`` of the cache and the tile take the single-port fakeram7
+macros. A RAM that is deeper or wider than its macro is built as a grid of
+macros: the upper address bits pick the row of the grid and drive the read
+select one cycle later, and the columns split the word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Words x bits
+     - Macro
+     - Grid
+     - Macros
+   * - ``u_pool.u_acc``
+     - 512 x 2,048
+     - fakeregfile_128x64
+     - 4 x 32
+     - 128
+   * - ``u_mshr.u_walk.u_node_ram``
+     - 512 x 28
+     - fakeregfile_128x64
+     - 4 x 1
+     - 4
+   * - ``u_mshr.u_entry_ram``
+     - 256 x 68
+     - fakeregfile_128x64
+     - 2 x 2
+     - 4
+   * - ``u_mshr.u_free_nodes.u_ram``
+     - 512 x 9
+     - fakeregfile_128x64
+     - 4 x 1
+     - 4
+   * - ``u_fetch.u_ids.u_buffer``
+     - 256 x 257
+     - fakeregfile_128x64
+     - 2 x 5
+     - 10
+   * - ``u_fetch.u_offsets.u_buffer``, ``u_fetch.u_weights.u_buffer``
+     - 32 x 257 each
+     - fakeregfile_32x46
+     - 1 x 6
+     - 12
+   * - ``u_fetch.u_check.u_features``
+     - 128 x 45
+     - fakeregfile_128x64
+     - 1 x 1
+     - 1
+   * - ``u_hash.u_table_ram``
+     - 128 x 163
+     - fakeregfile_128x64
+     - 1 x 3
+     - 3
+   * - ``u_requant.u_table``
+     - 128 x 37
+     - fakeregfile_128x64
+     - 1 x 1
+     - 1
+   * - ``u_seq.u_hdr_ram``
+     - 64 x 153
+     - fakeregfile_64x64
+     - 1 x 3
+     - 3
+   * - ``u_writer.u_emb``
+     - 32 x 256
+     - fakeregfile_32x46
+     - 1 x 6
+     - 6
+   * - Cache tags, one per way (planned)
+     - 1,024 x 38
+     - fakeram7_2048x39
+     - 1 x 1
+     - 4
+   * - Cache data, one per way (planned)
+     - 1,024 x 512
+     - fakeram7_256x256
+     - 4 x 2
+     - 32
+   * - Tile feature banks, two (planned)
+     - 512 x 256 each
+     - fakeram7_256x256
+     - 2 x 1
+     - 4
+   * - Tile weight scratchpad (planned)
+     - 2,048 x 256
+     - fakeram7_256x256
+     - 8 x 1
+     - 8
+
+Notes on the plan:
+
+- The accumulator has no macro of its shape. 128 register files of 128 x 64
+  take about 36,000 um2, less than the 16 single-port 256 x 256 macros it
+  would need (about 45,000 um2), which could not read and write in one cycle
+  anyway.
+- The node RAM (512 x 28), the entry RAM (256 x 68) and the free node queue
+  (512 x 9) are deeper than any 1R1W macro. They are stacked from 128-word
+  register files, and the entry RAM also takes two columns for its 68 bits.
+- A cache tag bank of 1,024 words fills half of a fakeram7_2048x39. At
+  ``CACHE_KB`` = 64 a tag bank is 256 x 38 (two fakeram7_256x32 side by
+  side) and a data bank is 256 x 512 (two fakeram7_256x256).
+- The free entry and timeout queues (256 x 8) and the feature map summary
+  (64 x 7) are under 4,096 bits and stay in flops.
+- The line valid bits of the cache (4 x 1,024) are flops beside the tag
+  banks, so an invalidation clears them in one cycle.
 
 Flow control
 ------------

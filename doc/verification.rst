@@ -384,9 +384,13 @@ served it, and it fails if any of the named races (a merge in the cycle of a
 first beat, of an expiry, of an abort) is never hit. The sequencer's bench
 drives both contribution ports in random order, including one slot twice in
 a cycle, and aborts with old-generation contributions arriving afterwards.
-The other units (register file and command processor, fetcher and read
-arbiter, hash unit and multiplier, pool, requantizer, writer, FIFO, RAM
-wrappers and reciprocal ROM) have benches of the same kind.
+The requantizer lane's bench drives one value a cycle (every pair of 18
+corner values at every shift, values at the rounding and clamping edges, and
+random operands) and compares ``q`` and ``sat`` exactly ``VD_RQL_LAT``
+cycles later with its own srdhm and rounding shift. The other units
+(register file and command processor, fetcher and read arbiter, hash unit
+and multiplier, pool, requantizer, writer, FIFO, RAM wrappers and reciprocal
+ROM) have benches of the same kind.
 
 Bound checkers
 --------------

@@ -83,7 +83,7 @@ make lint test test-verilator elab
 | `make test-long` | longer seeds of the top-level tests |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` against their catching tests |
 | `make model` | the Murphi protocol models (needs the `rumur` package; not in CI) |
-| `make synth` | synthesis of the whole design at the slow corner with a timing summary (not in CI) |
+| `make synth` | synthesis of the whole design at the slow corner with a timing summary and the cells, registers and area of each unit (not in CI) |
 | `make formal` | the bounded SymbiYosys proof of the sequencer (not in CI) |
 
 ## Measured results
@@ -109,10 +109,10 @@ black boxes (`make synth`, see `tools/README.rst`):
 
 | Measure | Value |
 | --- | --- |
-| Cells | about 397,000 (86,600 registers) |
-| Standard-cell area | about 58,200 um2, RAMs not counted |
-| Worst setup slack, layout estimate | +18.7 ps |
-| Worst setup slack, netlist before buffering | -162 ps |
+| Cells | about 400,000 (81,800 registers) |
+| Standard-cell area | about 57,500 um2, RAMs not counted |
+| Worst setup slack, layout estimate | +28.9 ps |
+| Worst setup slack, netlist before buffering | -146 ps |
 | Latches, combinational loops | none |
 
 Placement and routing have not been run.
@@ -127,14 +127,11 @@ The rest:
   and tile tests of the test plan do not exist yet.
 - The design has not been placed and routed, hold is not timed, and RAM
   pins are timed by an assumed budget. The synthesis estimate meets 480 MHz
-  by only 18.7 ps, and the netlist before buffering misses by up to 162 ps on
-  the 16x16 multiplies of the requantizer and the hash reduction and on the
-  fetcher's sample address; these need finer pipelining before layout.
-- The fan-out node RAM (512 x 28 bits) and the miss entry RAM (256 x 68
-  bits) are deeper than the kit's 1R1W macros, so the RAM wrapper must
-  combine several before synthesis maps them.
-- The hash unit holds about 10,000 flops, mostly side pipelines beside its
-  four multipliers.
+  by only 28.9 ps, and the netlist before buffering misses by up to 146 ps on
+  the request addresses of the fetcher's streams and by up to 28 ps in the
+  pool.
+- The RAM wrappers are not yet mapped to macros. The plan, with the RAMs
+  that take a grid of register files, is in the architecture note.
 - A mean bag of one or two output words waits 3 to 4 cycles for its
   multiplier, which costs write-port cycles on such bags.
 - With bags much shorter than 20 IDs and latency near 544 cycles, the
