@@ -26,4 +26,15 @@ rtl/vd_requant_lane.v
 rtl/vd_requant.v
 rtl/vd_writer.v
 rtl/vd_axi_mux.v
+rtl/vd_inter_rd.v
+rtl/vd_inter_out.v
+rtl/vd_inter.v
+rtl/vd_tile_pe.v
+rtl/vd_tile_array.v
+rtl/vd_tile_fbuf.v
+rtl/vd_tile_wbuf.v
+rtl/vd_tile_feed.v
+rtl/vd_tile_ctrl.v
+rtl/vd_tile_out.v
+rtl/vd_tile.v
 rtl/vd_top.v
