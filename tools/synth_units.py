@@ -6,7 +6,7 @@ import collections
 import re
 import sys
 
-OUTPUT_PINS = {"Y", "QN", "Q", "SN", "CON", "CO", "H", "L", "rd_data"}
+OUTPUT_PINS = {"Y", "QN", "Q", "SN", "CON", "CO", "H", "L", "rd_data", "rdata"}
 CLOCK_PINS = {"CLK", "clk"}
 INSTANCE = re.compile(r"^\s*(\S+)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
 PIN = re.compile(r"^\s*\.(\w+)\((.*?)\),?$")
