@@ -98,9 +98,27 @@ module vd_fetch_emit (
   end
 
   // OUTPUT ADDRESSES
-  // Each 64-bit sum adds the low words and picks the high word by the carry.
-  // The job's addresses are loaded into the running registers a cycle before
-  // its first header, so every adder starts from a flop.
+  // Each 64-bit sum adds two 16-bit sections of the low word for both
+  // carry-ins and picks the upper word or its increment by the carries, so no
+  // carry runs further than 16 bits. The job's addresses are loaded into the
+  // running registers a cycle before its first header, so every adder starts
+  // from a flop.
+  function [`VD_ADDR_W-1:0] add_low;
+    input [`VD_ADDR_W-1:0] a;
+    input [31:0] b;
+    reg [16:0] low;
+    reg [16:0] mid_plain;
+    reg [16:0] mid_inc;
+    reg [16:0] mid;
+    begin
+      low = {1'b0, a[15:0]} + {1'b0, b[15:0]};
+      mid_plain = {1'b0, a[31:16]} + {1'b0, b[31:16]};
+      mid_inc = {1'b0, a[31:16]} + {1'b0, b[31:16]} + 17'd1;
+      mid = low[16] ? mid_inc : mid_plain;
+      add_low = {mid[16] ? a[63:32] + 32'd1 : a[63:32], mid[15:0], low[15:0]};
+    end
+  endfunction
+
   reg                   job_open_reg;  // addresses of the next header loaded
   reg  [`VD_ADDR_W-1:0] sample_base_reg;
   reg  [`VD_ADDR_W-1:0] stat_addr_reg;
@@ -109,13 +127,8 @@ module vd_fetch_emit (
   wire [`VD_ADDR_W-1:0] stat;
   wire [          31:0] stride;
   wire [          31:0] step;
-  wire [          32:0] emb_low;
-  wire [          32:0] next_low;
-  wire [          31:0] base_high_next;
   wire [`VD_ADDR_W-1:0] emb;
   wire [`VD_ADDR_W-1:0] sample_base_next;
-  wire [          32:0] stat_low;
-  wire [          31:0] stat_high_next;
   wire [`VD_ADDR_W-1:0] stat_next;
 
   assign job_load = !job_open_reg && next_valid_reg && ctx_taken[next_ctx_reg];
@@ -123,14 +136,9 @@ module vd_fetch_emit (
   assign stat = stat_addr_reg;
   assign stride = ctx_stride[next_ctx_reg*32+:32];
   assign step = next_sample_end_reg ? stride : 32'd0;
-  assign emb_low = {1'b0, base[31:0]} + {1'b0, next_offset_reg[25:0], 6'd0};
-  assign next_low = {1'b0, base[31:0]} + {1'b0, step};
-  assign base_high_next = base[63:32] + 1'b1;
-  assign emb = {emb_low[32] ? base_high_next : base[63:32], emb_low[31:0]};
-  assign sample_base_next = {next_low[32] ? base_high_next : base[63:32], next_low[31:0]};
-  assign stat_low = {1'b0, stat[31:0]} + 33'd4;
-  assign stat_high_next = stat[63:32] + 1'b1;
-  assign stat_next = {stat_low[32] ? stat_high_next : stat[63:32], stat_low[31:0]};
+  assign emb = add_low(base, {next_offset_reg[25:0], 6'd0});
+  assign sample_base_next = add_low(base, step);
+  assign stat_next = add_low(stat, 32'd4);
 
   // HEADERS AND ITEMS
   reg                  items_reg;
