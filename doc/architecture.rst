@@ -285,13 +285,14 @@ sums add their low word and take the upper word or its increment by the
 carry, starting from registers.
 
 ``make synth`` synthesizes the whole design at the slow corner with the RAMs
-as black boxes. Its layout estimate meets 2.08 ns with 28.9 ps to spare, on
-the offset stream's request address. Timed before buffering, with ideal
-clocks, the netlist misses by up to 146 ps on the request addresses of the
-fetcher's streams (a context select ahead of a 32-bit add) and by up to
-28 ps in the pool. The requantizer, the hash unit, the multipliers and the
-fetcher's output addresses meet it. An edit elsewhere in the design moves
-these figures by up to about 80 ps, because synthesis draws its cells anew.
+as black boxes. Its layout estimate misses 2.08 ns by 132 ps on the
+multiply-accumulate of the tile's processing elements. Timed before
+buffering, with ideal clocks, the netlist misses by up to 614 ps there, by
+up to 152 ps on the request addresses of the fetcher's streams (a context
+select ahead of a 32-bit add) and by up to 148 ps on the pool's weight
+multiply. The requantizer, the hash unit, the multipliers and the fetcher's
+output addresses meet it. An edit elsewhere in the design moves these
+figures by up to about 80 ps, because synthesis draws its cells anew.
 
 Row port budget
 ~~~~~~~~~~~~~~~
@@ -574,8 +575,8 @@ Synthesis keeps every wrapper as a black box. For layout we map each instance
 to the ASAP7 kit's fakeram macros as below, at default parameters. Every
 ``vd_ram_1r1w`` reads and writes in the same cycle, so it takes the 1R1W
 register file macros (128 x 64, 64 x 64, 32 x 46). The one-port
-``vd_ram_sp`` of the cache and the tile take the single-port fakeram7
-macros. A RAM that is deeper or wider than its macro is built as a grid of
+``vd_ram_sp`` instances of the cache and the tile take the single-port
+fakeram7 macros. A RAM that is deeper or wider than its macro is built as a grid of
 macros: the upper address bits pick the row of the grid and drive the read
 select one cycle later, and the columns split the word.
 
@@ -652,16 +653,26 @@ select one cycle later, and the columns split the word.
      - fakeram7_256x256
      - 4 x 2
      - 32
-   * - Tile feature banks, two (planned)
+   * - ``u_tile.u_fbuf.g_bank[0..1].u_bank``
      - 512 x 256 each
      - fakeram7_256x256
      - 2 x 1
      - 4
-   * - Tile weight scratchpad (planned)
-     - 2,048 x 256
+   * - ``u_tile.u_wbuf.u_even``, ``u_tile.u_wbuf.u_odd``
+     - 1,024 x 256 each
      - fakeram7_256x256
-     - 8 x 1
+     - 4 x 1
      - 8
+   * - ``u_tile.u_fbuf.u_dense``
+     - 32 x 256
+     - fakeregfile_32x46
+     - 1 x 6
+     - 6
+   * - ``u_tile.u_out.g_lane[0..7].u_ring``
+     - 1,024 x 32 each
+     - fakeregfile_128x64
+     - 8 x 1
+     - 64
 
 Notes on the plan:
 
@@ -677,6 +688,9 @@ Notes on the plan:
   side) and a data bank is 256 x 512 (two fakeram7_256x256).
 - The free entry and timeout queues (256 x 8) and the feature map summary
   (64 x 7) are under 4,096 bits and stay in flops.
+- Each of the tile's eight result rings writes at its own address, so the
+  rings cannot share the 64-bit words of a register file, and half of each
+  word stays unused. The 64 macros are the largest count in the plan.
 - The line valid bits of the cache (4 x 1,024) are flops beside the tag
   banks, so an invalidation clears them in one cycle.
 

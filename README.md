@@ -114,10 +114,10 @@ black boxes (`make synth`, see `tools/README.rst`):
 
 | Measure | Value |
 | --- | --- |
-| Cells | about 400,000 (81,800 registers) |
-| Standard-cell area | about 57,500 um2, RAMs not counted |
-| Worst setup slack, layout estimate | +28.9 ps |
-| Worst setup slack, netlist before buffering | -146 ps |
+| Cells | about 610,000 (135,000 registers) |
+| Standard-cell area | about 90,300 um2, RAMs not counted |
+| Worst setup slack, layout estimate | -132 ps |
+| Worst setup slack, netlist before buffering | -614 ps |
 | Latches, combinational loops | none |
 
 Placement and routing have not been run.
@@ -131,10 +131,11 @@ The rest:
   exist yet. The interaction stall target (under 2% of cycles) is not yet
   measured at the top level.
 - The design has not been placed and routed, hold is not timed, and RAM
-  pins are timed by an assumed budget. The synthesis estimate meets 480 MHz
-  by only 28.9 ps, and the netlist before buffering misses by up to 146 ps on
-  the request addresses of the fetcher's streams and by up to 28 ps in the
-  pool.
+  pins are timed by an assumed budget. The synthesis estimate misses 480 MHz
+  by 132 ps on the multiply-accumulate of the tile's processing elements, so
+  `make synth` fails. Before buffering the netlist also misses by up to
+  152 ps on the request addresses of the fetcher's streams and by up to
+  148 ps on the pool's weight multiply.
 - The RAM wrappers are not yet mapped to macros. The plan, with the RAMs
   that take a grid of register files, is in the architecture note.
 - A mean bag of one or two output words waits 3 to 4 cycles for its
