@@ -559,9 +559,13 @@ pool, with aborts that withdraw offers, and checks that each side's beats
 arrive once, in order and unmixed. The sequencer's bench
 drives both contribution ports in random order, including one slot twice in
 a cycle, and aborts with old-generation contributions arriving afterwards.
-The other units (register file and command processor, fetcher and read
-arbiter, hash unit and multiplier, pool, requantizer, writer, FIFO, RAM
-wrappers and reciprocal ROM) have benches of the same kind.
+The requantizer lane's bench drives one value a cycle (every pair of 18
+corner values at every shift, values at the rounding and clamping edges, and
+random operands) and compares ``q`` and ``sat`` exactly ``VD_RQL_LAT``
+cycles later with its own srdhm and rounding shift. The other units
+(register file and command processor, fetcher and read arbiter, hash unit
+and multiplier, pool, requantizer, writer, FIFO, RAM wrappers and reciprocal
+ROM) have benches of the same kind.
 
 The interaction path's bench (``dv/unit/inter``) plays the command processor,
 the requantizer, a loop model of the tile, both read streams and the writer.

@@ -98,29 +98,47 @@ module vd_fetch_emit (
   end
 
   // OUTPUT ADDRESSES
-  // Each 64-bit sum adds the low words and picks the high word by the carry.
-  reg                   job_open_reg;
+  // Each 64-bit sum adds two 16-bit sections of the low word for both
+  // carry-ins and picks the upper word or its increment by the carries, so no
+  // carry runs further than 16 bits. The job's addresses are loaded into the
+  // running registers a cycle before its first header, so every adder starts
+  // from a flop.
+  function [`VD_ADDR_W-1:0] add_low;
+    input [`VD_ADDR_W-1:0] a;
+    input [31:0] b;
+    reg [16:0] low;
+    reg [16:0] mid_plain;
+    reg [16:0] mid_inc;
+    reg [16:0] mid;
+    begin
+      low = {1'b0, a[15:0]} + {1'b0, b[15:0]};
+      mid_plain = {1'b0, a[31:16]} + {1'b0, b[31:16]};
+      mid_inc = {1'b0, a[31:16]} + {1'b0, b[31:16]} + 17'd1;
+      mid = low[16] ? mid_inc : mid_plain;
+      add_low = {mid[16] ? a[63:32] + 32'd1 : a[63:32], mid[15:0], low[15:0]};
+    end
+  endfunction
+
+  reg                   job_open_reg;  // addresses of the next header loaded
   reg  [`VD_ADDR_W-1:0] sample_base_reg;
   reg  [`VD_ADDR_W-1:0] stat_addr_reg;
+  wire                  job_load;
   wire [`VD_ADDR_W-1:0] base;
   wire [`VD_ADDR_W-1:0] stat;
   wire [          31:0] stride;
   wire [          31:0] step;
-  wire [          32:0] emb_low;
-  wire [          32:0] next_low;
-  wire [          31:0] base_high_next;
   wire [`VD_ADDR_W-1:0] emb;
   wire [`VD_ADDR_W-1:0] sample_base_next;
+  wire [`VD_ADDR_W-1:0] stat_next;
 
-  assign base = job_open_reg ? sample_base_reg : ctx_emb[next_ctx_reg*`VD_ADDR_W+:`VD_ADDR_W];
-  assign stat = job_open_reg ? stat_addr_reg : ctx_status[next_ctx_reg*`VD_ADDR_W+:`VD_ADDR_W];
+  assign job_load = !job_open_reg && next_valid_reg && ctx_taken[next_ctx_reg];
+  assign base = sample_base_reg;
+  assign stat = stat_addr_reg;
   assign stride = ctx_stride[next_ctx_reg*32+:32];
   assign step = next_sample_end_reg ? stride : 32'd0;
-  assign emb_low = {1'b0, base[31:0]} + {1'b0, next_offset_reg[25:0], 6'd0};
-  assign next_low = {1'b0, base[31:0]} + {1'b0, step};
-  assign base_high_next = base[63:32] + 1'b1;
-  assign emb = {emb_low[32] ? base_high_next : base[63:32], emb_low[31:0]};
-  assign sample_base_next = {next_low[32] ? base_high_next : base[63:32], next_low[31:0]};
+  assign emb = add_low(base, {next_offset_reg[25:0], 6'd0});
+  assign sample_base_next = add_low(base, step);
+  assign stat_next = add_low(stat, 32'd4);
 
   // HEADERS AND ITEMS
   reg                  items_reg;
@@ -134,8 +152,7 @@ module vd_fetch_emit (
   wire [    OUT_W-1:0] header_word;
   wire [    OUT_W-1:0] item_word;
 
-  assign header_go = !items_reg && next_valid_reg && out_in_ready && !abort &&
-      (job_open_reg || ctx_taken[next_ctx_reg]);
+  assign header_go = !items_reg && next_valid_reg && out_in_ready && !abort && job_open_reg;
   assign item_go = items_reg && out_in_ready && !abort && id_valid && (!weighted_reg || wt_valid);
   assign item_last = (remaining_reg == {{(`VD_LEN_W - 1) {1'b0}}, 1'b1});
   assign id_ready = item_go;
@@ -147,10 +164,15 @@ module vd_fetch_emit (
       items_reg    <= 1'b0;
       job_open_reg <= 1'b0;
     end else begin
+      if (job_load) begin
+        job_open_reg    <= 1'b1;
+        sample_base_reg <= ctx_emb[next_ctx_reg*`VD_ADDR_W+:`VD_ADDR_W];
+        stat_addr_reg   <= ctx_status[next_ctx_reg*`VD_ADDR_W+:`VD_ADDR_W];
+      end
       if (header_go) begin
         job_open_reg    <= !next_job_last_reg;
         sample_base_reg <= sample_base_next;
-        stat_addr_reg   <= stat + 64'd4;
+        stat_addr_reg   <= stat_next;
         items_reg       <= (next_count_reg != {`VD_LEN_W{1'b0}});
         remaining_reg   <= next_count_reg;
         weighted_reg    <= next_weighted_reg;
