@@ -61,15 +61,27 @@ module vd_tile_pe #(
   end
 
   // ACCUMULATE
-  reg  [ACC_W-1:0] acc_reg;
-  reg  [ACC_W-1:0] shadow_reg;
-  wire [ACC_W-1:0] product_ext = {{(ACC_W - 16) {product_reg[15]}}, product_reg};
+  // The sum is kept as a 16-bit low half and a high half that takes the low half's carry and
+  // the product's sign one cycle later, so no stage holds more than a 16-bit add behind the
+  // start select. The shadow folds the pending carry and sign in when it captures.
+  localparam HIGH_W = ACC_W - 16;
 
-  // The finished sum moves to the shadow in the cycle the next pass's first product arrives.
+  reg  [      15:0] low_reg;
+  reg  [HIGH_W-1:0] high_reg;
+  reg               carry_reg;
+  reg               sign_reg;
+  reg  [ ACC_W-1:0] shadow_reg;
+  wire [      15:0] low_base = start_mul_reg ? 16'd0 : low_reg;
+  wire [      16:0] low_sum = {1'b0, low_base} + {1'b0, product_reg};
+  wire [HIGH_W-1:0] high_sum = high_reg + {HIGH_W{sign_reg}} + {{(HIGH_W - 1) {1'b0}}, carry_reg};
+
   always @(posedge clk) begin
-    acc_reg <= start_mul_reg ? product_ext : acc_reg + product_ext;
+    low_reg   <= low_sum[15:0];
+    carry_reg <= low_sum[16];
+    sign_reg  <= product_reg[15];
+    high_reg  <= start_mul_reg ? {HIGH_W{1'b0}} : high_sum;
     if (capture_mul_reg) begin
-      shadow_reg <= acc_reg;
+      shadow_reg <= {high_sum, low_reg};
     end
   end
 
