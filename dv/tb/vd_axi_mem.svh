@@ -53,6 +53,7 @@ class vd_axi_mem;
   bit [255:0] data[longint unsigned];
   bit [31:0] dut_mask[longint unsigned];
   byte read_seen[longint unsigned];  // block to 1 answered OKAY, 2 answered with an error
+  int read_count[longint unsigned];  // beats delivered, keyed by block * 16 + stream ID
 
   // channels
   axi_burst_t reads[16][$];
@@ -286,6 +287,7 @@ class vd_axi_mem;
     block = ((reads[id][0].address & ~64'h1F) >> 5) + reads[id][0].sent;
     if (!read_seen.exists(block)) read_seen[block] = 0;
     read_seen[block] |= (out.rresp == RESP_OKAY) ? 8'd1 : 8'd2;
+    read_count[block*16+id]++;
     if (sb != null) sb.on_stream_beat(id, block, out.rresp, cycle);
     reads[id][0].sent++;
     if (reads[id][0].sent == reads[id][0].beats) begin

@@ -10,6 +10,12 @@ localparam byte OUTCOME_GOOD = 1;
 localparam byte OUTCOME_ERR = 2;
 localparam byte OUTCOME_TIMEOUT = 4;
 
+// Observer of row reads for tests that follow read IDs
+virtual class vd_row_watch;
+  pure virtual function void on_read(int id, longint unsigned address, longint cycle);
+  pure virtual function void on_done(int id, longint unsigned address, longint cycle);
+endclass
+
 class vd_row_mem;
   // knobs
   int lat_min = 20;
@@ -23,6 +29,7 @@ class vd_row_mem;
   bit [1:0] poison[longint unsigned];  // beat address to response
   int slow[longint unsigned];  // row address to latency
   int row_expect[longint unsigned];  // row address to beats, from the scoreboard
+  vd_row_watch watch;
 
   // outstanding reads, one a row port ID
   row_burst_t bursts[256][$];
@@ -198,8 +205,10 @@ class vd_row_mem;
     if (bursts[id][0].sent == bursts[id][0].beats) begin
       void'(bursts[id].pop_front());
       current = -1;
-      if (bursts[id].size() == 0 && !second_pending[id]) finish_read(id);
-      else make_eligible(id, cycle);
+      if (bursts[id].size() == 0 && !second_pending[id]) begin
+        finish_read(id);
+        if (watch != null) watch.on_done(id, read_row[id], cycle);
+      end else make_eligible(id, cycle);
     end
   endfunction
 
@@ -279,6 +288,7 @@ class vd_row_mem;
       if (outstanding > max_outstanding) max_outstanding = outstanding;
       vd_log::check(outstanding <= num_reads, "row port: more reads outstanding than NUM_READS");
       read_row[id] = address;
+      if (watch != null) watch.on_read(id, address, cycle);
       read_ar_counted[id] = counted;
       read_first_offer[id] = -1;
       read_err[id] = 0;

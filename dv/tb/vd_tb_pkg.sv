@@ -186,5 +186,6 @@ package vd_tb_pkg;
   `include "vd_scoreboard.svh"
   `include "vd_env.svh"
   `include "vd_tests.svh"
+  `include "vd_tests_gaps.svh"
 
 endpackage

@@ -1465,6 +1465,6 @@ function vd_test make_test(string name, vd_env env);
       w1c_race = new(env);
       return w1c_race;
     end
-    default: return null;
+    default: return make_gaps_test(name, env);
   endcase
 endfunction

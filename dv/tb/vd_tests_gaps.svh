@@ -1,0 +1,822 @@
+// PER-JOB TOTALS
+class vd_job_totals;
+  longint bags;
+  longint items;
+  longint requests;
+  longint sat;
+  longint causes[NUM_CAUSES];
+
+  // Bags, items, row requests and causes of a job the scoreboard has evaluated
+  static function vd_job_totals from_job(vd_job job);
+    vd_job_totals totals = new();
+    if (!job.evaluated) return totals;
+    totals.bags = job.bags();
+    for (int k = 0; k < job.bags(); k++) begin
+      vd_table table_desc;
+      int table_number;
+      table_number = job.fmap_table[k%job.features];
+      for (int c = 0; c < NUM_CAUSES; c++) totals.causes[c] += job.status_words[k][c];
+      totals.sat += job.status_words[k][31:16];
+      if (!vd_job_totals::validated(job, k)) continue;
+      table_desc = job.tbl[table_number];
+      totals.items += job.offsets[k+1] - job.offsets[k];
+      for (int i = job.offsets[k]; i < job.offsets[k+1]; i++) begin
+        longint unsigned address;
+        if (vd_scoreboard::resolve_row(table_desc, job.ids[i], address)) totals.requests++;
+      end
+    end
+    return totals;
+  endfunction
+
+  // A bag that passed offset and table validation, so its IDs are read
+  static function bit validated(vd_job job, int k);
+    int table_number;
+    table_number = job.fmap_table[k%job.features];
+    if (table_number >= job.tables) return 0;
+    if (job.tbl[table_number].bad() || job.tbl[table_number].beats != job.fmap_beats[k%job.features])
+      return 0;
+    if (job.offsets[k+1] < job.offsets[k] || job.offsets[k+1] > job.num_ids) return 0;
+    return job.offsets[k+1] - job.offsets[k] <= MAX_BAG;
+  endfunction
+endclass
+
+// Register value within a range, for counters whose clearing edge the host cannot see exactly
+task automatic expect_range(vd_env env, bit [11:0] address, longint low, longint high, string name);
+  bit [31:0] value;
+  env.read_reg(address, value);
+  vd_log::check(longint'(value) >= low && longint'(value) <= high, $sformatf(
+                "%s: %0d outside %0d to %0d", name, value, low, high));
+endtask
+
+// Random and directed mixes with cache masks, for the parameter sweep
+class vd_test_sweep extends vd_test_jobs;
+  int mask_pct;
+
+  function new(vd_env env, string mix);
+    super.new(env, mix);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    mask_pct = env.arg("MASK_PCT", 0);
+  endfunction
+
+  virtual task body();
+    bit [31:0] merges;
+    bit [31:0] hits;
+    bit masked;
+    if (env.mem.r_err_ppm != 0) env.sb.items_exact = 0;
+    env.setup_ring(env.arg("RING_LOG2", 3));
+    for (int j = 0; j < env.arg("JOBS", 4); j++) begin
+      vd_job job;
+      job = env.make_job();
+      foreach (job.tbl[t]) begin
+        if ($urandom_range(99) < mask_pct) begin
+          job.tbl[t].mask = 4'($urandom_range(15, 1));
+          masked = 1;
+        end
+      end
+      env.submit(job);
+      env.doorbell();
+    end
+    env.wait_done();
+
+    // Hits serve requests without a read, so they join the merge check
+    if (masked) begin
+      env.check_merges = 0;
+      env.final_checks();
+      if (env.sb.counters_exact && env.sb.items_exact && env.row.err_ppm == 0) begin
+        env.read_reg(REG_CNT_MERGES, merges);
+        env.read_reg(12'h060, hits);
+        vd_log::check(
+            env.row.reads_count + merges + hits >= env.sb.requests_min &&
+                env.row.reads_count + merges + hits <= env.sb.requests_max,
+            $sformatf(
+            "row reads %0d, merges %0d and hits %0d outside the %0d to %0d requests",
+            env.row.reads_count,
+            merges,
+            hits,
+            env.sb.requests_min,
+            env.sb.requests_max
+            ));
+      end
+    end else env.final_checks();
+  endtask
+endclass
+
+// Row port bandwidth at one parameter corner, checked where the read IDs can carry the target
+class vd_test_bandwidth_corner extends vd_test_bandwidth;
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    vd_job jobs[$];
+    real busy;
+    real target;
+    real bound;
+    int latency;
+    int beats;
+    string name;
+    latency = env.arg("LAT", 192);
+    beats   = env.knobs.beats_min;
+    env.setup_ring(3);
+    for (int j = 0; j < 5; j++) begin
+      jobs.push_back(env.make_job());
+      env.submit(jobs[j]);
+    end
+    env.row.measure_lo = jobs[1].tbl[0].region;
+    env.row.measure_hi = jobs[4].tbl[25].region + (64'd1 << 42);
+    env.doorbell();
+    env.wait_done();
+    busy = real'(env.row.window_beats) / real'(env.row.window_last - env.row.window_start + 1);
+    target = (latency >= 400) ? 0.80 : 0.88;
+
+    // Little's law: each read holds its ID for at least the latency and its beats
+    bound = real'(env.num_reads) * beats / real'(latency + beats);
+    name = $sformatf("row_busy_s%0d_r%0d_p%0d_l%0d", env.num_slots, env.num_reads,
+                     env.knobs.len_min, latency);
+    $display("MEASURE %s %.4f", name, busy);
+    $display("MEASURE %s_bound %.4f", name, bound > 1.0 ? 1.0 : bound);
+    vd_log::check(busy <= bound + 0.01, $sformatf(
+                  "%s %.4f above the bound %.4f of %0d reads", name, busy, bound, env.num_reads));
+    if (bound >= target)
+      vd_log::check(busy >= target, $sformatf("%s %.4f below the target %.2f", name, busy, target));
+    else
+      vd_log::info($sformatf(
+                   "%s: %0d reads carry at most %.2f of the port at this latency, below the target",
+                   name,
+                   env.num_reads,
+                   bound
+                   ));
+    env.final_checks();
+  endtask
+endclass
+
+// Ring indices through 2^16: a bulk of descriptors answered with errors, then real jobs across it
+class vd_test_ring_wrap extends vd_test;
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.knobs.samples_max = 2;
+    env.knobs.features_max = 3;
+    env.knobs.len_max = 6;
+    env.max_cycles = 8_000_000;
+  endfunction
+
+  task wait_consumer(bit [15:0] target, longint limit);
+    bit [31:0] value;
+    bit [15:0] previous;
+    longint start;
+    start = env.cycle;
+    env.read_reg(REG_CONSUMER, value);
+    previous = value[15:0];
+    while (value[15:0] != target && env.cycle - start < limit) begin
+      env.wait_cycles(512);
+      env.read_reg(REG_CONSUMER, value);
+      vd_log::check(
+          16'(value[15:0] - previous) <= 16'(target - previous), $sformatf(
+          "CONSUMER went from %0d to %0d, past the doorbell %0d", previous, value[15:0], target));
+      previous = value[15:0];
+    end
+    vd_log::check_eq("CONSUMER after the bulk", value[15:0], target);
+  endtask
+
+  virtual task body();
+    int bulk;
+    int consumed;
+    longint unsigned ring_lo;
+    bit [31:0] value;
+    bulk = 65536 - env.arg("BEFORE_WRAP", 2);
+
+    // BULK OF FAILED DESCRIPTORS
+    // Each one is consumed with no record and no other transfer, so the engine runs through
+    // the index space at a few cycles a job
+    env.mem.r_lat_min = 1;
+    env.mem.r_lat_max = 3;
+    env.sb.stream_reads_checked = 0;
+    env.setup_ring(15);
+    ring_lo = env.ring_base;
+    env.mem.add_error_range(ring_lo, ring_lo + (128 << 15), 1, 0);
+    consumed = 0;
+    while (consumed < bulk) begin
+      int step;
+      step = bulk - consumed > 32767 ? 32767 : bulk - consumed;
+      env.producer += 16'(step);
+      env.write_reg(REG_DOORBELL, env.producer);
+      env.expect_reg(REG_DOORBELL, env.producer, 32'hFFFF, "DOORBELL");
+      wait_consumer(env.producer, 64 * step + 10_000);
+      consumed += step;
+    end
+    env.wait_idle();
+    vd_log::info($sformatf("%0d failed descriptors consumed by cycle %0d", bulk, env.cycle));
+    env.expect_reg(REG_CNT_JOBS, bulk, '1, "CNT_JOBS after the bulk");
+    env.expect_reg(REG_ERR_DESC_FETCH, bulk, '1, "ERR_DESC_FETCH after the bulk");
+    env.expect_reg(REG_INT_STATUS, 1 << INT_JOB_ERROR, 1 << INT_JOB_ERROR, "INT_STATUS.JOB_ERROR");
+    env.read_reg(REG_CNT_BUSY, value);
+    vd_log::info($sformatf("CNT_BUSY %0d after the bulk", value));
+    env.sb.jobs_recorded += bulk;
+    env.sb.desc_fetch_jobs += bulk;
+    env.sb.any_error_job = 1;
+    env.mem.err_ranges.delete();
+    env.mem.r_lat_min = 6;
+    env.mem.r_lat_max = 30;
+    env.sb.stream_reads_checked = 1;
+
+    // ACROSS THE WRAP
+    // The same ring of 2^15 entries, so slot 32767 is followed by slot 0
+    for (int j = 0; j < 2; j++) env.submit(env.make_job());
+    env.doorbell();
+    env.wait_done();
+    vd_log::check_eq("producer index after the wrap", env.producer, 0);
+    env.expect_reg(REG_CONSUMER, 0, 32'hFFFF, "CONSUMER after the job at 65535");
+
+    // a doorbell that wraps while jobs are in flight, then a ring of eight
+    env.submit(env.make_job());
+    env.doorbell();
+    for (int j = 0; j < 6; j++) env.submit(env.make_job());
+    env.doorbell();
+    env.wait_done();
+    env.setup_ring(3, 0);
+    for (int j = 0; j < 3; j++) env.submit(env.make_job());
+    env.doorbell();
+    env.wait_done();
+    env.final_checks();
+    vd_log::check(env.sb.jobs_recorded > 65536, $sformatf(
+                  "CNT_JOBS checked at %0d, not above 2^16", env.sb.jobs_recorded));
+  endtask
+endclass
+
+// CONTROL.CLR_COUNTERS while jobs run
+class vd_test_clear_live extends vd_test;
+  longint ar_at[longint];
+  longint beats_at[longint];
+  longint hold_at[longint];
+
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.knobs.samples_min = 6;
+    env.knobs.samples_max = 8;
+    env.knobs.features_min = 3;
+    env.knobs.features_max = 4;
+    env.knobs.len_min = 6;
+    env.knobs.len_max = 20;
+    env.knobs.malformed_pm = 80;
+    env.knobs.oor_pct = 20;
+    env.knobs.policy_mask = 1 << POLICY_ERROR | 1 << POLICY_ZERO;
+    env.row.lat_min = 100;
+    env.row.lat_max = 220;
+    env.row.r_stall_pct = 20;
+  endfunction
+
+  // Model counts sampled at every cycle around the clear
+  task sample_counts(int cycles);
+    repeat (cycles) begin
+      @(posedge env.vif.clk);
+      ar_at[env.cycle] = env.row.ar_count;
+      beats_at[env.cycle] = env.row.beat_count;
+      hold_at[env.cycle] = env.row.hold_count;
+    end
+  endtask
+
+  function longint at(ref longint counts[longint], input longint cycle);
+    if (counts.exists(cycle)) return counts[cycle];
+    vd_log::error($sformatf("no model count sampled at cycle %0d", cycle));
+    return 0;
+  endfunction
+
+  virtual task body();
+    vd_job first;
+    vd_job later[$];
+    vd_lite_txn txn;
+    longint clear_cycle;
+    longint early;
+    longint late;
+    vd_job_totals most;
+    vd_job_totals least;
+    bit [31:0] value;
+    int margin;
+    margin = 4;
+
+    // COUNTERS HOLD A FINISHED JOB
+    env.setup_ring(3);
+    first = env.make_job();
+    env.submit(first);
+    env.doorbell();
+    env.wait_done();
+    env.check_jobs();
+    env.check_counters();
+
+    // CLEAR WHILE FOUR JOBS RUN
+    for (int j = 0; j < 4; j++) begin
+      later.push_back(env.make_job());
+      env.submit(later[j]);
+    end
+    env.doorbell();
+    wait_outstanding(24, 20_000);
+    vd_log::check(env.row.outstanding > 0, "no row read outstanding at the clear");
+    sample_counts(margin + 1);
+    txn =
+        env.lite.post(1, REG_CONTROL, (1 << CONTROL_ENABLE) | (1 << CONTROL_CLR_COUNTERS), 4'hF, 1);
+    while (txn.accept_cycle < 0) sample_counts(1);
+    clear_cycle = txn.accept_cycle;
+    sample_counts(2 * margin);
+    early = clear_cycle - margin;
+    late  = clear_cycle + margin;
+    vd_log::info($sformatf(
+                 "CLR_COUNTERS accepted at cycle %0d, %0d row reads outstanding",
+                 clear_cycle,
+                 env.row.outstanding
+                 ));
+    env.wait_done();
+    env.check_jobs();
+
+    // BUS COUNTERS WITHIN THE CLEARING EDGE
+    expect_range(env, REG_CNT_ROW_AR, env.row.ar_count - at(ar_at, late), env.row.ar_count - at(
+                 ar_at, early), "CNT_ROW_AR after a live clear");
+    expect_range(env, REG_CNT_ROW_BEATS, env.row.beat_count - at(beats_at, late),
+                 env.row.beat_count - at(beats_at, early), "CNT_ROW_BEATS after a live clear");
+    expect_range(env, REG_CNT_ROW_HOLD, env.row.hold_count - at(hold_at, late),
+                 env.row.hold_count - at(hold_at, early), "CNT_ROW_HOLD after a live clear");
+
+    // JOB AND BAG COUNTERS WITHIN BOUNDS
+    // The lower bound holds the jobs fetched after the clear, the upper one every job recorded after it
+    most  = new();
+    least = new();
+    foreach (later[j]) begin
+      vd_job_totals totals;
+      vd_log::check(
+          later[j].record_aw_cycle > late, $sformatf(
+          "job %0d recorded before the clear; the test expected it in flight", later[j].index));
+      totals = vd_job_totals::from_job(later[j]);
+      most.bags += totals.bags;
+      most.items += totals.items;
+      most.requests += totals.requests;
+      most.sat += totals.sat;
+      for (int c = 0; c < NUM_CAUSES; c++) most.causes[c] += totals.causes[c];
+      if (later[j].desc_ar_cycle > late) begin
+        least.bags += totals.bags;
+        least.items += totals.items;
+        least.sat += totals.sat;
+        for (int c = 0; c < NUM_CAUSES; c++) least.causes[c] += totals.causes[c];
+      end
+    end
+    vd_log::check(least.bags != 0, "every job was fetched before the clear");
+    env.expect_reg(REG_CNT_JOBS, later.size(), '1, "CNT_JOBS after a live clear");
+    expect_range(env, REG_CNT_BAGS, least.bags, most.bags, "CNT_BAGS after a live clear");
+    expect_range(env, REG_CNT_ITEMS, least.items, most.items, "CNT_ITEMS after a live clear");
+    expect_range(env, REG_CNT_MERGES, 0, most.requests, "CNT_MERGES after a live clear");
+    expect_range(env, REG_ERR_SAT, least.sat, most.sat, "ERR_SAT after a live clear");
+    for (int c = 0; c < NUM_CAUSES; c++) begin
+      expect_range(env, REG_ERR_BASE + 4 * c, least.causes[c], most.causes[c], $sformatf(
+                   "cause %0d counter after a live clear", c));
+    end
+    for (bit [11:0] address = REG_ERR_BAD_DESC; address <= REG_ERR_RECORD; address += 4) begin
+      if (address != REG_ERR_SAT)
+        env.expect_reg(address, 0, '1, $sformatf("counter 0x%03h after a live clear", address));
+    end
+
+    // A job is in flight from the clear to the last record
+    env.read_reg(REG_CNT_BUSY, value);
+    vd_log::check(
+        longint'(value) >= later[later.size()-1].record_aw_cycle - late &&
+            longint'(value) <= env.cycle - early,
+        $sformatf(
+        "CNT_BUSY %0d, expected %0d to %0d",
+        value,
+        later[later.size()-1].record_aw_cycle - late,
+        env.cycle - early
+        ));
+    env.sb.check_areas();
+    env.check_status_and_irq();
+  endtask
+endclass
+
+// CONTROL.ENABLE cleared while jobs run, then set again
+class vd_test_disable_live extends vd_test;
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.knobs.samples_min = 6;
+    env.knobs.samples_max = 8;
+    env.knobs.features_min = 3;
+    env.knobs.features_max = 4;
+    env.knobs.len_min = 6;
+    env.knobs.len_max = 20;
+    env.row.lat_min = 300;
+    env.row.lat_max = 500;
+  endfunction
+
+  virtual task body();
+    vd_lite_txn txn;
+    longint clear_cycle;
+    bit [31:0] status;
+    bit [31:0] consumer;
+    int fetched;
+    int finished;
+    longint start;
+
+    // CLEAR ENABLE UNDER TRAFFIC
+    env.setup_ring(3);
+    for (int j = 0; j < 6; j++) env.submit(env.make_job());
+    env.doorbell();
+    wait_outstanding(16, 20_000);
+    txn = env.lite.post(1, REG_CONTROL, 0, 4'hF, 1);
+    while (txn.accept_cycle < 0) @(posedge env.vif.clk);
+    clear_cycle = txn.accept_cycle;
+    env.enable_expected = 0;
+    while (!txn.done) @(posedge env.vif.clk);
+    fetched = 0;
+    foreach (env.sb.jobs[j]) if (env.sb.jobs[j].fetched) fetched++;
+    vd_log::info($sformatf("ENABLE cleared at cycle %0d with %0d jobs fetched", clear_cycle, fetched
+                 ));
+
+    // the fetched jobs finish, and no other is fetched
+    start = env.cycle;
+    do begin
+      env.wait_cycles(64);
+      env.read_reg(REG_STATUS, status);
+    end while (status[STATUS_BUSY] && env.cycle - start < 200_000);
+    env.wait_cycles(2000);
+    env.read_reg(REG_STATUS, status);
+    vd_log::check_eq("STATUS.BUSY with ENABLE clear", status[STATUS_BUSY], 0);
+    vd_log::check_eq("STATUS.ENABLED with ENABLE clear", status[STATUS_ENABLED], 0);
+    vd_log::check_eq("STATUS.IDLE with ENABLE clear", status[STATUS_IDLE], 1);
+    finished = env.sb.finished_count();
+    foreach (env.sb.jobs[j]) begin
+      vd_job job = env.sb.jobs[j];
+      if (job.fetched) begin
+        vd_log::check(job.desc_ar_cycle <= clear_cycle + 1, $sformatf(
+                      "job %0d fetched at cycle %0d, after ENABLE was cleared at %0d",
+                      job.index,
+                      job.desc_ar_cycle,
+                      clear_cycle
+                      ));
+        vd_log::check(job.record_seen, $sformatf(
+                      "job %0d was in flight when ENABLE was cleared and never finished", job.index
+                      ));
+      end
+    end
+    env.read_reg(REG_CONSUMER, consumer);
+    vd_log::check_eq("CONSUMER with ENABLE clear", consumer[15:0], finished);
+    vd_log::check(finished < env.sb.jobs.size(), "every job finished before ENABLE was cleared");
+
+    // ENABLE SET AGAIN
+    enable();
+    env.wait_done();
+
+    // clear and set again in quick succession under traffic
+    for (int j = 0; j < 3; j++) env.submit(env.make_job());
+    env.doorbell();
+    wait_outstanding(8, 20_000);
+    env.write_reg(REG_CONTROL, 0, 4'hF, 1);
+    env.write_reg(REG_CONTROL, 1 << CONTROL_ENABLE, 4'hF, 1);
+    env.enable_expected = 1;
+    env.wait_done();
+    env.final_checks();
+  endtask
+endclass
+
+// One job of the largest sample count, one feature and bags of zero to two IDs
+class vd_test_big_job extends vd_test;
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.knobs.samples_min = 65535;
+    env.knobs.samples_max = 65535;
+    env.knobs.features_min = 1;
+    env.knobs.features_max = 1;
+    env.knobs.tables_min = 1;
+    env.knobs.tables_max = 1;
+    env.knobs.len_min = 0;
+    env.knobs.len_max = 2;
+    env.knobs.empty_pct = 50;
+    env.knobs.beats_min = 1;
+    env.knobs.beats_max = 1;
+    env.knobs.oor_pct = 5;
+    env.row.lat_min = 20;
+    env.row.lat_max = 60;
+    env.max_cycles = 4_000_000;
+  endfunction
+
+  // CNT_BUSY read while the job runs grows by exactly the cycles between the reads
+  task watch_busy(vd_job job);
+    vd_lite_txn txn;
+    longint previous_cycle;
+    longint previous_value;
+    int pairs;
+    int carries;
+    previous_cycle = -1;
+    pairs = 0;
+    carries = 0;
+    while (!(job.desc_r_cycle >= 0 && env.cycle > job.desc_r_cycle + 200)) env.wait_cycles(16);
+    while (job.record_aw_cycle < 0) begin
+      txn = env.lite.post(0, REG_CNT_BUSY, 0, 0, 1);
+      while (!txn.done) @(posedge env.vif.clk);
+      if (job.record_aw_cycle >= 0) break;
+      if (previous_cycle >= 0) begin
+        vd_log::check_eq($sformatf(
+                         "CNT_BUSY growth from cycle %0d to %0d", previous_cycle, txn.accept_cycle),
+                         longint'(txn.rdata) - previous_value, txn.accept_cycle - previous_cycle);
+        pairs++;
+        if ((longint'(txn.rdata) >> 16) != (previous_value >> 16)) carries++;
+      end
+      previous_cycle = txn.accept_cycle;
+      previous_value = txn.rdata;
+      env.wait_cycles(2000 + $urandom_range(500));
+    end
+    vd_log::info(
+        $sformatf(
+        "CNT_BUSY read %0d times in pairs during the job, %0d across a 2^16 step", pairs, carries));
+    vd_log::check(pairs > 0, "CNT_BUSY never read twice while the job ran");
+  endtask
+
+  virtual task body();
+    vd_job job;
+    env.knobs.samples_min = env.arg("SAMPLES", 65535);
+    env.knobs.samples_max = env.knobs.samples_min;
+    env.setup_ring(2);
+    job = env.make_job();
+    env.submit(job);
+    env.doorbell();
+    watch_busy(job);
+    env.wait_done();
+    vd_log::info($sformatf(
+                 "one job of %0d bags took %0d cycles",
+                 env.sb.jobs[0].bags(),
+                 env.sb.jobs[0].record_b_cycle - env.sb.jobs[0].desc_ar_cycle
+                 ));
+    env.final_checks();
+  endtask
+endclass
+
+// Each offset, ID and weight block read once per job, and no block of bags that read nothing
+class vd_test_read_once extends vd_test;
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.knobs.samples_min = 8;
+    env.knobs.samples_max = 16;
+    env.knobs.features_min = 3;
+    env.knobs.features_max = 6;
+    env.knobs.len_min = 0;
+    env.knobs.len_max = 40;
+    env.knobs.malformed_pm = 30;
+    env.knobs.bad_table_pct = 10;
+    env.knobs.size_mismatch_pct = 5;
+    env.knobs.repeat_pct = 20;
+    env.knobs.hot_pct = 10;
+    env.mem.r_interleave_pct = 30;
+    env.mem.ar_stall_pct = 20;
+  endfunction
+
+  function int reads(longint unsigned block, int stream);
+    longint unsigned key;
+    key = block * 16 + stream;
+    return env.mem.read_count.exists(key) ? env.mem.read_count[key] : 0;
+  endfunction
+
+  // Blocks of one array against the bags that need them
+  function void check_array(vd_job job, int stream, string name, int users[longint unsigned],
+                            longint unsigned lo, longint unsigned hi, ref int once, ref int shared);
+    for (longint unsigned block = lo >> 5; block <= (hi - 1) >> 5; block++) begin
+      int count;
+      int need;
+      count = reads(block, stream);
+      need  = users.exists(block) ? users[block] : 0;
+      if (need == 1) once++;
+      if (need > 1) shared++;
+      vd_log::check(count <= need && (need != 1 || count == 1), $sformatf(
+                    "job %0d: %s block at 0x%0h read %0d times, needed by %0d bags",
+                    job.index,
+                    name,
+                    block << 5,
+                    count,
+                    need
+                    ));
+    end
+  endfunction
+
+  function void check_job(vd_job job);
+    int id_users[longint unsigned];
+    int weight_users[longint unsigned];
+    int once;
+    int shared;
+    longint unsigned last_block;
+    if (job.desc_bad() || !job.evaluated) return;
+
+    // offsets: every block exactly once
+    for (
+        longint unsigned block = job.offsets_addr >> 5;
+        block <= (job.offsets_addr + 4 * job.bags() + 3) >> 5;
+        block++
+    ) begin
+      vd_log::check(reads(block, STREAM_OFFSETS) == 1, $sformatf(
+                    "job %0d: offset block at 0x%0h read %0d times",
+                    job.index,
+                    block << 5,
+                    reads(
+                        block, STREAM_OFFSETS
+                    )
+                    ));
+    end
+
+    // IDs and weights: by the bags that read them
+    for (int k = 0; k < job.bags(); k++) begin
+      longint unsigned previous;
+      bit weighted;
+      if (!vd_job_totals::validated(job, k) || job.offsets[k+1] == job.offsets[k]) continue;
+      weighted = job.tbl[job.fmap_table[k%job.features]].mode == MODE_WEIGHTED;
+      previous = '1;
+      for (int i = job.offsets[k]; i < job.offsets[k+1]; i++) begin
+        longint unsigned block;
+        block = (job.ids_addr + 8 * i) >> 5;
+        if (block != previous) id_users[block] = id_users.exists(block) ? id_users[block] + 1 : 1;
+        previous = block;
+      end
+      if (!weighted) continue;
+      previous = '1;
+      for (int i = job.offsets[k]; i < job.offsets[k+1]; i++) begin
+        longint unsigned block;
+        block = (job.weights_addr + i) >> 5;
+        if (block != previous)
+          weight_users[block] = weight_users.exists(block) ? weight_users[block] + 1 : 1;
+        previous = block;
+      end
+    end
+    once   = 0;
+    shared = 0;
+    if (job.num_ids != 0) begin
+      check_array(job, STREAM_IDS, "ID", id_users, job.ids_addr, job.ids_addr + 8 * job.num_ids,
+                  once, shared);
+      check_array(job, STREAM_WEIGHTS, "weight", weight_users, job.weights_addr,
+                  job.weights_addr + job.num_ids, once, shared);
+    end
+    vd_log::info($sformatf(
+                 "job %0d: %0d ID and weight blocks of one bag, %0d shared", job.index, once, shared
+                 ));
+  endfunction
+
+  virtual task body();
+    env.setup_ring(3);
+    env.run_jobs(env.arg("JOBS", 4));
+    env.wait_done();
+    env.final_checks();
+    foreach (env.sb.jobs[j]) check_job(env.sb.jobs[j]);
+  endtask
+endclass
+
+// Read IDs reissued to another row just as the old row is asked for again
+class vd_realloc_watch extends vd_row_watch;
+  int window = 8;
+  bit done_valid[256];
+  longint done_cycle[256];
+  longint unsigned done_row[256];
+  longint reissue_cycle[256];
+  longint row_done_cycle[longint unsigned];
+  int row_done_id[longint unsigned];
+  longint row_again_cycle[longint unsigned];
+  int reissues;
+  int races;
+  longint min_gap = -1;
+
+  // A race is a row's read ending, its ID going to another row and the row read again, all close
+  virtual function void on_read(int id, longint unsigned address, longint cycle);
+    if (done_valid[id] && done_row[id] != address && (min_gap < 0 || cycle - done_cycle[id] < min_gap))
+      min_gap = cycle - done_cycle[id];
+    if (done_valid[id] && done_row[id] != address && reissue_cycle[id] < 0 &&
+        cycle - done_cycle[id] <= window) begin
+      reissues++;
+      reissue_cycle[id] = cycle;
+      if (row_done_id[done_row[id]] == id && row_again_cycle[done_row[id]] >= 0) races++;
+    end
+    if (row_done_cycle.exists(
+            address
+        ) && row_again_cycle[address] < 0 && cycle - row_done_cycle[address] <= window) begin
+      row_again_cycle[address] = cycle;
+      if (row_done_id[address] != id && reissue_cycle[row_done_id[address]] >= 0) races++;
+    end
+  endfunction
+
+  virtual function void on_done(int id, longint unsigned address, longint cycle);
+    done_valid[id] = 1;
+    done_cycle[id] = cycle;
+    done_row[id] = address;
+    reissue_cycle[id] = -1;
+    row_done_cycle[address] = cycle;
+    row_done_id[address] = id;
+    row_again_cycle[address] = -1;
+  endfunction
+endclass
+
+class vd_test_merge_realloc extends vd_test;
+  vd_realloc_watch watch;
+
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    int latency;
+    latency = env.arg("LAT", 32);
+    env.knobs.samples_min = 48;
+    env.knobs.samples_max = 48;
+    env.knobs.features_min = 2;
+    env.knobs.features_max = 2;
+    env.knobs.tables_min = 1;
+    env.knobs.tables_max = 1;
+    env.knobs.len_min = 8;
+    env.knobs.len_max = 16;
+    env.knobs.empty_pct = 0;
+    env.knobs.hot_pct = env.arg("HOT", 35);
+    env.knobs.hot_count = 3;
+    // Bags of 1,024 IDs take the oldest bag's reserve, so every read ID is in use and a freed
+    // one goes straight to the next row
+    env.knobs.long_pct = 10;
+    env.knobs.oor_pct = 0;
+    env.knobs.hashed_pct = 0;
+    env.knobs.rows_mask = 1 << 4;
+    env.knobs.beats_max = 1;
+    env.row.lat_min = latency;
+    env.row.lat_max = latency;
+    env.row.interleave_pct = 0;
+  endfunction
+
+  virtual task body();
+    watch = new();
+    watch.window = env.arg("WINDOW", 8);
+    env.row.watch = watch;
+    env.setup_ring(3);
+    for (int j = 0; j < env.arg("JOBS", 3); j++) env.submit(env.make_job());
+    env.doorbell();
+    env.wait_done();
+    env.final_checks();
+    vd_log::info($sformatf(
+                 "read IDs reissued to another row within %0d cycles: %0d, with the old row read again meanwhile: %0d, shortest reissue %0d cycles",
+                 watch.window,
+                 watch.reissues,
+                 watch.races,
+                 watch.min_gap
+                 ));
+    vd_log::check(watch.races > 0, "no request for a row met the reissue of its read ID");
+  endtask
+endclass
+
+function vd_test make_gaps_test(string name, vd_env env);
+  vd_test_sweep sweep;
+  vd_test_bandwidth_corner bandwidth_corner;
+  vd_test_ring_wrap ring_wrap;
+  vd_test_clear_live clear_live;
+  vd_test_disable_live disable_live;
+  vd_test_big_job big_job;
+  vd_test_read_once read_once;
+  vd_test_merge_realloc merge_realloc;
+  string mix;
+  case (name)
+    "sweep": begin
+      if (!$value$plusargs("MIX=%s", mix)) mix = "random";
+      sweep = new(env, mix);
+      return sweep;
+    end
+    "bandwidth_corner": begin
+      bandwidth_corner = new(env);
+      return bandwidth_corner;
+    end
+    "ring_wrap": begin
+      ring_wrap = new(env);
+      return ring_wrap;
+    end
+    "clear_live": begin
+      clear_live = new(env);
+      return clear_live;
+    end
+    "disable_live": begin
+      disable_live = new(env);
+      return disable_live;
+    end
+    "big_job": begin
+      big_job = new(env);
+      return big_job;
+    end
+    "read_once": begin
+      read_once = new(env);
+      return read_once;
+    end
+    "merge_realloc": begin
+      merge_realloc = new(env);
+      return merge_realloc;
+    end
+    default: return null;
+  endcase
+endfunction
