@@ -10,7 +10,7 @@ PYTHON ?= python3
 TOP ?= vd_top
 TOP_F ?= rtl/vd_top.f
 SVA_F ?= dv/sva/sva.f
-SWEEP_MIN := -GNUM_SLOTS=16 -GNUM_READS=32
+SWEEP_MIN := -GNUM_SLOTS=16 -GNUM_READS=32 -GCACHE_KB=0 -GTILE_DIM=8
 
 TEST_LIST ?= dv/tests/tests.list $(wildcard dv/unit/*/tests.list) $(wildcard dv/tests/top.list)
 TEST_LONG_LIST ?= dv/tests/top_long.list
