@@ -286,10 +286,87 @@ line adjust latency, backpressure and the job mix.
    * - ``w1c_race``
      - W1C writes of ``JOB_DONE`` landing within a few cycles of completions
      -
+   * - ``sweep``
+     - the ``random``, ``modes`` or ``repeat_ids`` mix (``+MIX``) with a share
+       of tables given nonzero cache masks (``+MASK_PCT``), at the parameter
+       corners below
+     -
+   * - ``bandwidth_corner``
+     - the performance workload at one parameter corner
+     -
+   * - ``ring_wrap``
+     - 65,534 descriptors answered with errors, then jobs across index 65535
+       in rings of 2^15 and 8 entries, with a doorbell that wraps while jobs
+       run, and ``CNT_JOBS`` checked above 2^16
+     -
+   * - ``clear_live``
+     - ``CLR_COUNTERS`` with row reads outstanding, then every counter
+       against the events after the clear
+     -
+   * - ``disable_live``
+     - ``ENABLE`` cleared with row reads outstanding and set again later,
+       then cleared and set in consecutive writes under traffic
+     -
+   * - ``big_job``
+     - one job of 65,535 samples of one feature with bags of 0 to 2 IDs,
+       and ``CNT_BUSY`` read every 2,000 cycles while it runs
+     -
+   * - ``read_once``
+     - stream reads counted per 32-byte block against the bags that need
+       the block, with malformed bags and bad tables mixed in
+     -
+   * - ``merge_realloc``
+     - three hot rows across bags at a fixed latency with 32 read IDs, and
+       1,024-ID bags so that every ID is in use and a freed one is reissued
+       within a few cycles
+     - R1
 
-Several cases also run at ``NUM_SLOTS`` 16 and ``NUM_READS`` 32, one runs
-``modes`` with other row data (``+ROW_SALT``), and ``top_xstart_smoke`` starts
-the design from unknown values instead of a random two-state value.
+One case runs ``modes`` with other row data (``+ROW_SALT``), and
+``top_xstart_smoke`` starts the design from unknown values instead of a
+random two-state value.
+
+Parameter sweep
+~~~~~~~~~~~~~~~
+
+Every legal value of each parameter runs in ``make test`` at least once. The
+smallest corner (16, 32, 0, 8) is also the one that ``make lint`` and
+``make elab`` check besides the default. Until the cache and the tile are
+built, ``CACHE_KB`` and ``TILE_DIM`` only change ``CONFIG1``, which ``regs``
+checks at two corners, and the cache masks set by ``sweep`` have no effect.
+Once the cache is built, the ``sweep`` runs with masks add ``CNT_CACHE_HIT``
+to the row reads and merges in the request check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - ``NUM_SLOTS``, ``NUM_READS``, ``CACHE_KB``, ``TILE_DIM``
+     - Cases in ``make test``
+   * - 16, 32, 0, 8
+     - ``regs``, ``sweep`` (random and modes), ``abort``, ``clear_live``,
+       ``disable_live``, ``big_job``, ``read_once``
+   * - 16, 32, 256, 16
+     - ``smoke``, ``modes``, ``abort``, ``abort_write``, ``random``,
+       ``reg_edges``, ``w1c_race``, ``merge_realloc``
+   * - 32, 64, 64, 8
+     - ``regs``, ``sweep`` (random, masks), ``abort``
+   * - 32, 128, 0, 16
+     - ``sweep`` (random)
+   * - 32, 128, 256, 16
+     - ``abort`` with every channel stalled
+   * - 32, 256, 256, 16
+     - ``random`` with every channel stalled
+   * - 64, 32, 256, 8
+     - ``sweep`` (random, masks)
+   * - 64, 128, 256, 8
+     - ``sweep`` (modes and random, masks)
+   * - 16, 256, 64, 16
+     - ``sweep`` (modes, masks), ``abort`` with bags of 24 to 32 IDs
+   * - 64, 256, 256, 16
+     - every other case
+
+The ``abort`` case waits for ``NUM_READS`` - 16 reads outstanding. With 16
+slots and 256 reads the bags must hold 24 IDs or more to get there.
 
 Performance targets
 ~~~~~~~~~~~~~~~~~~~
@@ -299,10 +376,17 @@ The ``bandwidth`` case runs five jobs of 8 samples on 26 tables of 1M rows of
 with RVALID and RREADY high on the row port from the first row AR of the
 second job to the last row beat. The test prints ``MEASURE row_busy_pP_lL
 value`` and fails below 0.88 at 192 cycles or 0.80 at 480 cycles. The targets
-hold for the default parameters. With 32 row reads in flight the row port
-cannot reach them at these latencies, so the small configuration only reports
-its figure. The abort tests print ``MEASURE abort_to_idle`` and fail above
-2,000 cycles.
+hold for the default parameters. The abort tests print ``MEASURE
+abort_to_idle`` and fail above 2,000 cycles.
+
+The ``bandwidth_corner`` case runs the same workload at other corners
+(``make test-long``). A read holds its ID for at least its latency and its
+beats, so by Little's law ``NUM_READS`` IDs carry at most ``NUM_READS * R /
+(L + R)`` beats a cycle, with R = 2 and L the mean latency. This bound is
+0.33 at 192 cycles and 0.13 at 480 for 32 reads, 0.66 and 0.27 for 64, and
+1 and 0.53 for 128, so only 128 reads or more can reach 88% at 192 cycles
+and only 256 can reach 80% at 480. The case fails a share above the bound,
+and below the target wherever the bound reaches the target.
 
 Cover points
 ------------
@@ -322,6 +406,16 @@ split reads, the outstanding reads at an abort and the measured figures.
   a reset with reads outstanding
 - register accesses and a doorbell in the first cycle after reset
 - WRITE_ERR, RECORD_ERR, DESC_FETCH, BAD_DESC and ABORTED results
+- the ring index, ``DOORBELL`` and ``CONSUMER`` through 65535 to 0,
+  ``CNT_JOBS`` above 2^16 and ``CNT_BUSY`` read across a 2^16 step
+- ``CLR_COUNTERS`` and a cleared ``ENABLE`` with row reads outstanding
+- a job of 65,535 samples
+- a read ID reissued to another row within 8 cycles of its last beat while
+  the old row is asked for again
+
+A counter passing 2^32 is not reached in simulation, so the wrap of a 32-bit
+counter is not tested. The host can observe a counter only by reading it,
+and the tests check exact values above 2^16 instead.
 
 Running
 -------
@@ -338,13 +432,210 @@ Running
      - the top-level long seeds and extreme knobs of
        ``dv/tests/top_long.list``
    * - ``make test-verilator``
-     - eight cases of the same testbench built and run under Verilator,
+     - twelve cases of the same testbench built and run under Verilator,
        which will measure coverage
    * - ``make mutants``
      - the deliberate test bugs of ``dv/mutants/table.tsv``, each against
        its catching unit test
    * - ``make model``
      - the two Murphi protocol models (outside CI)
+
+Each case runs from the lists below, with one line per seed and parameter
+point. ``make test`` took 340 s of wall time with two runs at a time while
+the machine was shared with other jobs, and its longest run took 30 s. CI
+stays well within ten minutes, so every case keeps at least one line in
+``top.list``, and ``top_long.list`` holds longer seeds, extreme knobs and the
+bandwidth at other corners. A case whose run passes about a minute moves to
+``top_long.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 22 32
+
+   * - Case
+     - ``top.list`` runs
+     - ``top_long.list`` runs
+     - Longest run in ``make test``
+   * - ``model_vectors``
+     - 1
+     - 0
+     - 0 s
+   * - ``regs``
+     - 3
+     - 0
+     - 6 s
+   * - ``smoke``
+     - 3
+     - 0
+     - 5 s
+   * - ``doorbell_first``
+     - 1
+     - 0
+     - 5 s
+   * - ``reset_traffic``
+     - 1
+     - 0
+     - 9 s
+   * - ``coalesce``
+     - 1
+     - 0
+     - 9 s
+   * - ``bad_desc``
+     - 1
+     - 0
+     - 10 s
+   * - ``modes``
+     - 4
+     - 1
+     - 7 s
+   * - ``policies``
+     - 1
+     - 0
+     - 7 s
+   * - ``hash``
+     - 1
+     - 0
+     - 5 s
+   * - ``cross4k``
+     - 1
+     - 0
+     - 6 s
+   * - ``mixed_rows``
+     - 1
+     - 0
+     - 6 s
+   * - ``two_jobs``
+     - 1
+     - 0
+     - 9 s
+   * - ``repeat_ids``
+     - 1
+     - 0
+     - 11 s
+   * - ``bag_extremes``
+     - 1
+     - 1
+     - 9 s
+   * - ``bad_tables``
+     - 1
+     - 0
+     - 7 s
+   * - ``malformed``
+     - 1
+     - 0
+     - 5 s
+   * - ``poison``
+     - 1
+     - 0
+     - 7 s
+   * - ``fetch_err_long``
+     - 1
+     - 0
+     - 13 s
+   * - ``write_err``
+     - 1
+     - 0
+     - 5 s
+   * - ``stream_err``
+     - 1
+     - 0
+     - 6 s
+   * - ``wdog_race``
+     - 1
+     - 1
+     - 8 s
+   * - ``long_bag_wdog``
+     - 1
+     - 0
+     - 14 s
+   * - ``error_workload``
+     - 2
+     - 1
+     - 10 s
+   * - ``merge_first_beat``
+     - 5
+     - 4
+     - 8 s
+   * - ``merge_expiry``
+     - 1
+     - 1
+     - 6 s
+   * - ``merge_abort``
+     - 2
+     - 1
+     - 5 s
+   * - ``abort``
+     - 6
+     - 1
+     - 14 s
+   * - ``abort_write``
+     - 2
+     - 1
+     - 4 s
+   * - ``backpressure``
+     - 1
+     - 2
+     - 5 s
+   * - ``random``
+     - 4
+     - 5
+     - 6 s
+   * - ``bandwidth``
+     - 4
+     - 3
+     - 13 s
+   * - ``reg_edges``
+     - 2
+     - 0
+     - 8 s
+   * - ``ring_edges``
+     - 1
+     - 0
+     - 8 s
+   * - ``wide_job``
+     - 1
+     - 0
+     - 6 s
+   * - ``coal_edges``
+     - 1
+     - 0
+     - 4 s
+   * - ``w1c_race``
+     - 2
+     - 0
+     - 7 s
+   * - ``sweep``
+     - 10
+     - 0
+     - 14 s
+   * - ``ring_wrap``
+     - 1
+     - 0
+     - 18 s
+   * - ``clear_live``
+     - 2
+     - 0
+     - 7 s
+   * - ``disable_live``
+     - 2
+     - 0
+     - 10 s
+   * - ``big_job``
+     - 2
+     - 0
+     - 30 s
+   * - ``read_once``
+     - 2
+     - 0
+     - 13 s
+   * - ``merge_realloc``
+     - 2
+     - 0
+     - 8 s
+   * - ``bandwidth_corner``
+     - 0
+     - 20
+     -
 
 A failing test that stays failing is listed with its reason in
 ``dv/tests/known_issues.txt``. The runner then reports it as a known issue,
@@ -372,6 +663,20 @@ expect.
   FETCH or both.
 - A bad bag may skip the rest of its row reads, so merges are checked as a
   range.
+- Clearing ``ENABLE`` stops descriptor fetches, and jobs whose descriptors
+  were already read run on to their records. The specification says only
+  that ``ENABLE`` fetches and starts jobs.
+- The host cannot see the cycle in which ``CLR_COUNTERS`` acts, so the bus
+  counters after a clear under traffic are checked against the events from
+  4 cycles before to 4 cycles after the write's acceptance, and the bag
+  counters between the jobs fetched after the clear and every job recorded
+  after it.
+- Each offset, ID and weight is read once per job. We check that every
+  block of offsets is read exactly once, that an ID or weight block that one
+  bag needs is read exactly once and one that n bags need at most n times,
+  and that a block no validated bag needs (for weights, no validated bag of
+  a weighted-sum table) is never read. The case has no stream errors or
+  aborts.
 
 Unit testbenches
 ----------------
@@ -461,8 +766,10 @@ follows.
      - ``mshr_n32_directed``, ``mshr_n256_directed`` (merge in the cycle of
        a first beat), ``top_merge_lat4`` to ``top_merge_lat32``
    * - a follower takes an entry freed and reallocated to another row
-     - the random runs of the miss tracker at 32 entries, where entries are
-       reused constantly; no directed test forces the window
+     - the random runs of the miss tracker at 32 entries, and
+       ``top_merge_realloc_32`` and ``top_merge_realloc_64``, which reissue
+       a read ID to another row within 6 to 8 cycles of its last beat while
+       the old row is asked for again
    * - two back-to-back requests for one row open two entries
      - ``mshr_n32_directed`` (one row from 64 slots), ``top_repeat_ids``
    * - a late response for an expired entry; an entry freed before its

@@ -100,6 +100,27 @@ on the bus over jobs 2 to 5 of five back-to-back jobs of 208 bags (26 tables,
 | pooling 20, latency 480 +/- 64 | 80% | 95.2% |
 | pooling 32, latency 480 +/- 64 | 80% | 96.9% |
 
+The same workload at other parameter corners, by `make test-long`. A read
+holds its ID for at least its latency and its two beats, so by Little's law
+`NUM_READS` IDs carry at most `NUM_READS * 2 / (L + 2)` beats a cycle at mean
+latency L (the bound column). Configurations with 32 or 64 reads therefore
+cannot reach either target, and 128 reads cannot reach the one at 480
+cycles. `CACHE_KB` and `TILE_DIM` do not change these figures until the cache
+and the tile are built.
+
+| `NUM_SLOTS` | `NUM_READS` | Latency | Bound | Pooling 20 | Pooling 32 |
+| --- | --- | --- | --- | --- | --- |
+| 16 | 32 | 192 +/- 64 | 33% | 24.2% | 24.8% |
+| 16 | 32 | 480 +/- 64 | 13% | 9.9% | 11.6% |
+| 32 | 64 | 192 +/- 64 | 66% | 56.2% | 56.1% |
+| 32 | 64 | 480 +/- 64 | 27% | 23.0% | 23.0% |
+| 32 | 128 | 192 +/- 64 | 100% | 95.2% | 97.0% |
+| 32 | 128 | 480 +/- 64 | 53% | 49.3% | 49.3% |
+| 64 | 128 | 192 +/- 64 | 100% | 95.2% | 97.0% |
+| 64 | 128 | 480 +/- 64 | 53% | 49.3% | 49.3% |
+| 16 | 256 | 192 +/- 64 | 100% | 83.6% | 90.7% |
+| 16 | 256 | 480 +/- 64 | 100% | 72.4% | 96.9% |
+
 Abort to idle took 36 to 180 cycles in the abort tests (`make test`), against
 the 2,000-cycle bound. The interaction tile's stall target is not measured
 because the tile is not built.
@@ -119,8 +140,13 @@ Placement and routing have not been run.
 
 ## Known issues
 
-Failing tests are listed in `dv/tests/known_issues.txt` (none at present).
-The rest:
+Failing tests are listed in `dv/tests/known_issues.txt`. The rest:
+
+- At `NUM_SLOTS` 16 with pooling 20 the row port stays below both targets
+  (83.6% and 72.4%), although 256 reads could carry it. Pooling 32 meets
+  them at the same corner. The two runs are listed as known issues because
+  the specification does not say whether the targets bind below the default
+  parameters.
 
 - The hot-row cache and the interaction tile are not built. The interaction
   stall target (under 2% of cycles) is therefore not measured, and the cache
@@ -147,8 +173,7 @@ The rest:
 - The top-level scoreboard checks bags served by randomly failing reads
   against a set of allowed outcomes, which is looser than an exact check;
   poisoned addresses give exact checks.
-- Not exercised at the top level: ring index wrap at 2^16, counter wrap,
-  `CLR_COUNTERS` or clearing `ENABLE` while jobs run, B = 65,535, and the
-  read-once behaviour of the stream arrays.
+- A counter passing 2^32 is not reached in simulation, so counter wrap is
+  not tested. Counters are checked exactly above 2^16.
 - Mutant 27 (a reset value the hash unit never exposes) is waived, and
   mutant 16 was proved equivalent; see `dv/mutants/README.rst`.
