@@ -320,6 +320,12 @@ line adjust latency, backpressure and the job mix.
        1,024-ID bags so that every ID is in use and a freed one is reissued
        within a few cycles
      - R1
+   * - ``reset_units``
+     - reset with row reads outstanding for cache-enabled tables of jobs that
+       keep the cache, a register read and write in the first cycle after
+       it, then the same jobs again over changed row data, so that a line
+       kept across the reset gives a wrong embedding
+     -
 
 One case runs ``modes`` with other row data (``+ROW_SALT``), and
 ``top_xstart_smoke`` starts the design from unknown values instead of a
@@ -362,6 +368,8 @@ to the row reads and merges in the request check.
      - ``sweep`` (modes and random, masks)
    * - 16, 256, 64, 16
      - ``sweep`` (modes, masks), ``abort`` with bags of 24 to 32 IDs
+   * - 16, 32, 64, 8
+     - ``reset_units``
    * - 64, 256, 256, 16
      - every other case
 

@@ -773,6 +773,113 @@ class vd_test_merge_realloc extends vd_test;
   endtask
 endclass
 
+// Reset alone under traffic of every unit, then the same jobs again over changed row data
+class vd_test_reset_units extends vd_test;
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.knobs.samples_min = 16;
+    env.knobs.samples_max = 16;
+    env.knobs.features_min = 4;
+    env.knobs.features_max = 4;
+    env.knobs.len_min = 8;
+    env.knobs.len_max = 16;
+    env.knobs.hot_pct = 30;
+    env.knobs.hot_count = 2;
+    env.row.lat_min = 300;
+    env.row.lat_max = 600;
+  endfunction
+
+  // Copy of a job's inputs with none of its run state
+  function vd_job rerun(vd_job old);
+    vd_job job;
+    job = new old;
+    job.fetched = 0;
+    job.desc_ar_cycle = -1;
+    job.desc_r_cycle = -1;
+    job.record_aw_cycle = -1;
+    job.record_offer_cycle = -1;
+    job.last_b_cycle = -1;
+    job.record_w_cycle = -1;
+    job.record_b_cycle = -1;
+    job.writes_open = 0;
+    job.writes_total = 0;
+    job.write_err = 0;
+    job.record_err = 0;
+    job.record_seen = 0;
+    job.dropped = 0;
+    job.checked = 0;
+    job.status_words.delete();
+    job.evaluated = 0;
+    job.desc_err  = 0;
+    job.table_err = 0;
+    return job;
+  endfunction
+
+  virtual task body();
+    vd_job earlier[$];
+    vd_lite_txn read_txn;
+    vd_lite_txn write_txn;
+    int wait_reads;
+
+    // EVERY TABLE CACHED AND KEPT
+    env.setup_ring(3);
+    for (int j = 0; j < 3; j++) begin
+      vd_job job;
+      job = env.make_job();
+      foreach (job.tbl[t]) job.tbl[t].mask = 4'($urandom_range(15, 1));
+      job.control[3] = 1;
+      earlier.push_back(job);
+      env.submit(job);
+    end
+    env.doorbell();
+    wait_reads = env.arg("RESET_AT_READS", env.num_reads / 2);
+    wait_outstanding(wait_reads, 20_000);
+    vd_log::check(env.row.outstanding > 0, "no row reads outstanding at the reset");
+
+    // RESET WITH ACCESSES WAITING FOR ITS FIRST CYCLE
+    // Row data changes while the engine is in reset, so a line kept across the reset reads wrong
+    env.reset_left = 6;
+    @(posedge env.vif.clk);
+    read_txn = env.lite.post(0, REG_ID, 0, 0, 1);
+    write_txn = env.lite.post(1, REG_WDOG_CYCLES, 32'h0001_2345, 4'hF, 1);
+    vd_ref::row_salt = vd_ref::row_salt ^ 64'h0F1E_2D3C_4B5A_6978;
+    env.sb.new_epoch();
+    env.producer = 0;
+    env.enable_expected = 0;
+    env.int_enable = 0;
+    env.coal_timer = 0;
+    while (env.reset_left > 0) @(posedge env.vif.clk);
+    env.cycle_counter_clear = env.cycle;
+    while (!read_txn.done || !write_txn.done) @(posedge env.vif.clk);
+    vd_log::check_eq("ID read in the first cycle after reset", read_txn.rdata, ID_VALUE);
+    vd_log::check(
+        read_txn.accept_cycle - env.release_cycle <= 2 && write_txn.accept_cycle -
+                      env.release_cycle <= 2,
+        $sformatf(
+        "first-cycle accesses accepted at %0d and %0d, reset released at %0d",
+        read_txn.accept_cycle,
+        write_txn.accept_cycle,
+        env.release_cycle
+        ));
+    env.wdog_cycles = 32'h0001_2345;
+    env.wdog_target = env.wdog_cycles;
+    env.row.wdog = env.wdog_cycles;
+    env.expect_reg(REG_WDOG_CYCLES, env.wdog_cycles, '1, "WDOG_CYCLES written in the first cycle");
+
+    // THE SAME JOBS AGAIN, ASKING TO KEEP THE CACHE
+    env.row.lat_min = 20;
+    env.row.lat_max = 120;
+    env.setup_ring(3);
+    foreach (earlier[j]) env.submit(rerun(earlier[j]));
+    env.doorbell();
+    env.wait_done();
+    env.final_checks();
+  endtask
+endclass
+
 function vd_test make_gaps_test(string name, vd_env env);
   vd_test_sweep sweep;
   vd_test_bandwidth_corner bandwidth_corner;
@@ -782,6 +889,7 @@ function vd_test make_gaps_test(string name, vd_env env);
   vd_test_big_job big_job;
   vd_test_read_once read_once;
   vd_test_merge_realloc merge_realloc;
+  vd_test_reset_units reset_units;
   string mix;
   case (name)
     "sweep": begin
@@ -816,6 +924,10 @@ function vd_test make_gaps_test(string name, vd_env env);
     "merge_realloc": begin
       merge_realloc = new(env);
       return merge_realloc;
+    end
+    "reset_units": begin
+      reset_units = new(env);
+      return reset_units;
     end
     default: return null;
   endcase
