@@ -775,9 +775,11 @@ follows.
        a first beat), ``top_merge_lat4`` to ``top_merge_lat32``
    * - a follower takes an entry freed and reallocated to another row
      - the random runs of the miss tracker at 32 entries, and
-       ``top_merge_realloc_32`` and ``top_merge_realloc_64``, which reissue
-       a read ID to another row within 6 to 8 cycles of its last beat while
-       the old row is asked for again
+       ``top_merge_realloc_32`` and ``top_merge_realloc_64`` (with 40, 48
+       and 96 in ``make test-long``), which reissue a read ID to another row
+       within 6 to 8 cycles of its last beat while the old row is asked for
+       again. Below about 32 cycles of latency the 32 IDs are never all in
+       use, and an ID is not reissued within 8 cycles.
    * - two back-to-back requests for one row open two entries
      - ``mshr_n32_directed`` (one row from 64 slots), ``top_repeat_ids``
    * - a late response for an expired entry; an entry freed before its
