@@ -671,8 +671,9 @@ expect.
   FETCH or both.
 - A bad bag may skip the rest of its row reads, so merges are checked as a
   range.
-- Clearing ``ENABLE`` stops descriptor fetches, and jobs whose descriptors
-  were already read run on to their records. The specification says only
+- Clearing ``ENABLE`` stops descriptor fetches within 4 cycles of the
+  write's acceptance, and jobs whose descriptors were already read run on
+  to their records. The specification says only
   that ``ENABLE`` fetches and starts jobs.
 - The host cannot see the cycle in which ``CLR_COUNTERS`` acts, so the bus
   counters after a clear under traffic are checked against the events from

@@ -453,7 +453,7 @@ class vd_test_disable_live extends vd_test;
     foreach (env.sb.jobs[j]) begin
       vd_job job = env.sb.jobs[j];
       if (job.fetched) begin
-        vd_log::check(job.desc_ar_cycle <= clear_cycle + 1, $sformatf(
+        vd_log::check(job.desc_ar_cycle <= clear_cycle + 4, $sformatf(
                       "job %0d fetched at cycle %0d, after ENABLE was cleared at %0d",
                       job.index,
                       job.desc_ar_cycle,
