@@ -440,7 +440,7 @@ Running
      - the top-level long seeds and extreme knobs of
        ``dv/tests/top_long.list``
    * - ``make test-verilator``
-     - twelve cases of the same testbench built and run under Verilator,
+     - thirteen cases of the same testbench built and run under Verilator,
        which will measure coverage
    * - ``make mutants``
      - the deliberate test bugs of ``dv/mutants/table.tsv``, each against
