@@ -111,8 +111,8 @@ holds its ID for at least its latency and its two beats, so by Little's law
 `NUM_READS` IDs carry at most `NUM_READS * 2 / (L + 2)` beats a cycle at mean
 latency L (the bound column). Configurations with 32 or 64 reads therefore
 cannot reach either target, and 128 reads cannot reach the one at 480
-cycles. `CACHE_KB` and `TILE_DIM` do not change these figures until the cache
-and the tile are built.
+cycles. Every table has a zero cache mask and no job uses the tile, so
+`CACHE_KB` and `TILE_DIM` do not change these figures.
 
 | `NUM_SLOTS` | `NUM_READS` | Latency | Bound | Pooling 20 | Pooling 32 |
 | --- | --- | --- | --- | --- | --- |
@@ -152,7 +152,6 @@ Failing tests are listed in `dv/tests/known_issues.txt`. The rest:
   them at the same corner. The two runs are listed as known issues because
   the specification does not say whether the targets bind below the default
   parameters.
-
 - The hot-row cache is not built, and its tests of the test plan do not
   exist yet. The interaction stall target (under 2% of cycles) is not yet
   measured at the top level.
