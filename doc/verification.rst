@@ -336,11 +336,13 @@ Parameter sweep
 
 Every legal value of each parameter runs in ``make test`` at least once. The
 smallest corner (16, 32, 0, 8) is also the one that ``make lint`` and
-``make elab`` check besides the default. Until the cache and the tile are
-built, ``CACHE_KB`` and ``TILE_DIM`` only change ``CONFIG1``, which ``regs``
-checks at two corners, and the cache masks set by ``sweep`` have no effect.
-Once the cache is built, the ``sweep`` runs with masks add ``CNT_CACHE_HIT``
-to the row reads and merges in the request check.
+``make elab`` check besides the default. ``regs`` checks ``CONFIG1`` at two
+corners. The sweep runs embedding jobs only, so at ``TILE_DIM`` 8 the tile is
+built and idle, and interaction jobs at that size are left to the
+interaction cases. Until the cache is built, ``CACHE_KB`` only changes
+``CONFIG1`` and the cache masks set by ``sweep`` have no effect. Once it is,
+the ``sweep`` runs with masks add ``CNT_CACHE_HIT`` to the row reads and
+merges in the request check.
 
 .. list-table::
    :header-rows: 1
