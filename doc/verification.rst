@@ -378,6 +378,13 @@ merges in the request check.
 The ``abort`` case waits for ``NUM_READS`` - 16 reads outstanding. With 16
 slots and 256 reads the bags must hold 24 IDs or more to get there.
 
+The ``top_cache_*`` lines run cases with ``+CACHE_MASK``, which gives that
+share of tables a random nonzero way mask, at ``CACHE_KB`` 256 and 64, and at
+``CACHE_KB`` 0, where the masks must have no effect. Every output stays
+bit-exact with hits, and the row read check counts ``CNT_CACHE_HIT`` with the
+reads and merges. Each table set is new in every job, so these cases always
+invalidate at a job's first lookup and never keep the cache.
+
 Performance targets
 ~~~~~~~~~~~~~~~~~~~
 
@@ -697,7 +704,17 @@ model written from the specification and its own cycle watchdog. The miss
 tracker's bench pairs an AXI row memory that gives every read its own copy of
 the row with a scoreboard that traces each data record to the read that
 served it, and it fails if any of the named races (a merge in the cycle of a
-first beat, of an expiry, of an abort) is never hit. The sequencer's bench
+first beat, of an expiry, of an abort) is never hit. It also drives the
+cache's fill flag, fill context and epoch on every request and checks the
+fill tap beat by beat: a record exactly for each beat the walker takes for a
+live entry whose allocating request asked for a fill in the current epoch,
+in beat order with that request's context, none for merged requests'
+contexts, none after an epoch change, and a fill expiry for each such entry
+that expires. The allocation it follows is read from the tracker's stage 2
+and cross-checked against the reads that serve each request. The beat
+arbiter's bench offers numbered beats from both sides against a stalling
+pool, with aborts that withdraw offers, and checks that each side's beats
+arrive once, in order and unmixed. The sequencer's bench
 drives both contribution ports in random order, including one slot twice in
 a cycle, and aborts with old-generation contributions arriving afterwards.
 The other units (register file and command processor, fetcher and read
@@ -727,7 +744,11 @@ after reset), its FIFOs and its invariants. ``vd_top_sva`` checks across
 units that bags retire in header order with exactly their length of
 contributions, that every row request gets exactly one outcome, and that the
 oldest bag is offered for retirement within 48 cycles of its last outcome.
-It also checks that a job's record is asked for only after its last
+It also follows each request through the cache: a request leaves the cache
+once, as a miss to the miss tracker or as a hit finished on its last beat,
+the walker answers every miss once, and the pool counts hit contributions
+like the walker's.
+It checks that a job's record is asked for only after its last
 interaction burst has its B response, and that the tile never holds more
 than two dense vectors.
 The miss tracker's checker bounds the walker term of the specification's

@@ -55,7 +55,10 @@ module vd_cmd_load (
     output wire                ij_valid,
     input  wire                ij_ready,
     output wire                ij_bank,
-    output wire [`VD_IJ_W-1:0] ij_data
+    output wire [`VD_IJ_W-1:0] ij_data,
+    // table set complete, to the cache
+    output wire cj_valid,
+    output wire cj_keep
 );
 
   localparam BEAT_BYTES = `VD_BUSDATA_W / 8;
@@ -196,6 +199,7 @@ module vd_cmd_load (
   reg proj_over_reg;
   reg ij_valid_reg;
   wire [`VD_BEATS_W-1:0] max_beats;
+  reg keep_reg;
 
   // response side
   reg resp_valid_reg;
@@ -525,6 +529,9 @@ module vd_cmd_load (
 
   always @(posedge clk) begin
     if (desc_beat) begin
+      if (desc_index == CONTROL_BEAT) begin
+        keep_reg <= beat_control[`VD_JC_KEEP_CACHE];
+      end
       if (desc_index == SAMPLES_BEAT) begin
         samples_reg <= beat_samples[15:0];
       end
@@ -744,6 +751,11 @@ module vd_cmd_load (
       (table_err_reg || fmap_err || fmap_bad || proj_over_reg);
   assign load_fail_fetch = table_err_reg || fmap_err;
   assign job_taken = (state_reg == LD_OFFER) && job_ready;
+
+  // Sent as the offer is made, when every table write has left, so it precedes the job record.
+  assign cj_valid = (state_reg == LD_WAIT) && quiet && !stop &&
+      !(table_err_reg || fmap_err || fmap_bad || proj_over_reg);
+  assign cj_keep = keep_reg;
   assign load_bank = bank_reg;
   assign idle = (state_reg == LD_IDLE) && quiet;
 

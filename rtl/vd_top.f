@@ -20,6 +20,11 @@ rtl/vd_mshr_walk.v
 rtl/vd_mshr_expire.v
 rtl/vd_mshr.v
 rtl/vd_axi_rd.v
+rtl/vd_beat_arb.v
+rtl/vd_cache_keep.v
+rtl/vd_cache_fill.v
+rtl/vd_cache_hitq.v
+rtl/vd_cache.v
 rtl/vd_pool.v
 rtl/vd_srdhm.v
 rtl/vd_requant_lane.v
