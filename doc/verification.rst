@@ -288,7 +288,7 @@ line adjust latency, backpressure and the job mix.
      -
    * - ``sweep``
      - the ``random``, ``modes`` or ``repeat_ids`` mix (``+MIX``) with a share
-       of tables given nonzero cache masks (``+MASK_PCT``), at the parameter
+       of tables given nonzero cache masks (``+CACHE_MASK``), at the parameter
        corners below
      -
    * - ``bandwidth_corner``
@@ -339,10 +339,8 @@ smallest corner (16, 32, 0, 8) is also the one that ``make lint`` and
 ``make elab`` check besides the default. ``regs`` checks ``CONFIG1`` at two
 corners. The sweep runs embedding jobs only, so at ``TILE_DIM`` 8 the tile is
 built and idle, and interaction jobs at that size are left to the
-interaction cases. Until the cache is built, ``CACHE_KB`` only changes
-``CONFIG1`` and the cache masks set by ``sweep`` have no effect. Once it is,
-the ``sweep`` runs with masks add ``CNT_CACHE_HIT`` to the row reads and
-merges in the request check.
+interaction cases. The ``sweep`` runs with masks put the cache in the path
+at 64 and 256 KB.
 
 .. list-table::
    :header-rows: 1

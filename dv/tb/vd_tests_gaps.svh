@@ -48,62 +48,6 @@ task automatic expect_range(vd_env env, bit [11:0] address, longint low, longint
                 "%s: %0d outside %0d to %0d", name, value, low, high));
 endtask
 
-// Random and directed mixes with cache masks, for the parameter sweep
-class vd_test_sweep extends vd_test_jobs;
-  int mask_pct;
-
-  function new(vd_env env, string mix);
-    super.new(env, mix);
-  endfunction
-
-  virtual function void configure();
-    super.configure();
-    mask_pct = env.arg("MASK_PCT", 0);
-  endfunction
-
-  virtual task body();
-    bit [31:0] merges;
-    bit [31:0] hits;
-    bit masked;
-    if (env.mem.r_err_ppm != 0) env.sb.items_exact = 0;
-    env.setup_ring(env.arg("RING_LOG2", 3));
-    for (int j = 0; j < env.arg("JOBS", 4); j++) begin
-      vd_job job;
-      job = env.make_job();
-      foreach (job.tbl[t]) begin
-        if ($urandom_range(99) < mask_pct) begin
-          job.tbl[t].mask = 4'($urandom_range(15, 1));
-          masked = 1;
-        end
-      end
-      env.submit(job);
-      env.doorbell();
-    end
-    env.wait_done();
-
-    // Hits serve requests without a read, so they join the merge check
-    if (masked) begin
-      env.check_merges = 0;
-      env.final_checks();
-      if (env.sb.counters_exact && env.sb.items_exact && env.row.err_ppm == 0) begin
-        env.read_reg(REG_CNT_MERGES, merges);
-        env.read_reg(12'h060, hits);
-        vd_log::check(
-            env.row.reads_count + merges + hits >= env.sb.requests_min &&
-                env.row.reads_count + merges + hits <= env.sb.requests_max,
-            $sformatf(
-            "row reads %0d, merges %0d and hits %0d outside the %0d to %0d requests",
-            env.row.reads_count,
-            merges,
-            hits,
-            env.sb.requests_min,
-            env.sb.requests_max
-            ));
-      end
-    end else env.final_checks();
-  endtask
-endclass
-
 // Row port bandwidth at one parameter corner, checked where the read IDs can carry the target
 class vd_test_bandwidth_corner extends vd_test_bandwidth;
   function new(vd_env env);
@@ -881,7 +825,7 @@ class vd_test_reset_units extends vd_test;
 endclass
 
 function vd_test make_gaps_test(string name, vd_env env);
-  vd_test_sweep sweep;
+  vd_test_jobs sweep;
   vd_test_bandwidth_corner bandwidth_corner;
   vd_test_ring_wrap ring_wrap;
   vd_test_clear_live clear_live;
