@@ -322,9 +322,10 @@ line adjust latency, backpressure and the job mix.
      - R1
    * - ``reset_units``
      - reset with row reads outstanding for cache-enabled tables of jobs that
-       keep the cache, a register read and write in the first cycle after
-       it, then the same jobs again over changed row data, so that a line
-       kept across the reset gives a wrong embedding
+       keep the cache, a register read and write (or the doorbell, with
+       ``+FIRST_DOORBELL``) in the first cycle after it, then the same jobs
+       again over changed row data, so that a line kept across the reset
+       gives a wrong embedding
      -
 
 One case runs ``modes`` with other row data (``+ROW_SALT``), and

@@ -767,6 +767,8 @@ class vd_test_reset_units extends vd_test;
     vd_lite_txn read_txn;
     vd_lite_txn write_txn;
     int wait_reads;
+    bit first_doorbell;
+    first_doorbell = env.arg("FIRST_DOORBELL", 0);
 
     // EVERY TABLE CACHED AND KEPT
     env.setup_ring(3);
@@ -788,37 +790,61 @@ class vd_test_reset_units extends vd_test;
     env.reset_left = 6;
     @(posedge env.vif.clk);
     read_txn = env.lite.post(0, REG_ID, 0, 0, 1);
-    write_txn = env.lite.post(1, REG_WDOG_CYCLES, 32'h0001_2345, 4'hF, 1);
+    if (first_doorbell) write_txn = env.lite.post(1, REG_DOORBELL, earlier.size(), 4'hF, 1);
+    else write_txn = env.lite.post(1, REG_WDOG_CYCLES, 32'h0001_2345, 4'hF, 1);
     vd_ref::row_salt = vd_ref::row_salt ^ 64'h0F1E_2D3C_4B5A_6978;
     env.sb.new_epoch();
     env.producer = 0;
     env.enable_expected = 0;
     env.int_enable = 0;
     env.coal_timer = 0;
+    env.wdog_cycles = 100_000;
+    env.row.wdog = 100_000;
+    env.row.lat_min = 20;
+    env.row.lat_max = 120;
+
+    // the ring and ENABLE follow the doorbell while the sweep runs
+    if (first_doorbell) begin
+      longint unsigned base;
+      base = env.alloc.take(128 << 3, 128, 4096);
+      env.ring_base = base;
+      env.ring_log2 = 3;
+      env.sb.ring_base = base;
+      env.sb.ring_log2 = 3;
+      void'(env.lite.post(1, REG_RING_BASE_LO, base[31:0], 4'hF, 0));
+      void'(env.lite.post(1, REG_RING_BASE_HI, base[63:32], 4'hF, 0));
+      void'(env.lite.post(1, REG_RING_LOG2, 3, 4'hF, 0));
+      void'(env.lite.post(1, REG_CONTROL, 1 << CONTROL_ENABLE, 4'hF, 0));
+      foreach (earlier[j]) env.submit(rerun(earlier[j]));
+      env.sb.visible = earlier.size();
+    end
     while (env.reset_left > 0) @(posedge env.vif.clk);
     env.cycle_counter_clear = env.cycle;
     while (!read_txn.done || !write_txn.done) @(posedge env.vif.clk);
     vd_log::check_eq("ID read in the first cycle after reset", read_txn.rdata, ID_VALUE);
     vd_log::check(
-        read_txn.accept_cycle - env.release_cycle <= 2 && write_txn.accept_cycle -
-                      env.release_cycle <= 2,
+        read_txn.accept_cycle - env.release_cycle <= 2 &&
+            write_txn.accept_cycle - env.release_cycle <= 2,
         $sformatf(
         "first-cycle accesses accepted at %0d and %0d, reset released at %0d",
         read_txn.accept_cycle,
         write_txn.accept_cycle,
         env.release_cycle
         ));
-    env.wdog_cycles = 32'h0001_2345;
-    env.wdog_target = env.wdog_cycles;
-    env.row.wdog = env.wdog_cycles;
-    env.expect_reg(REG_WDOG_CYCLES, env.wdog_cycles, '1, "WDOG_CYCLES written in the first cycle");
 
     // THE SAME JOBS AGAIN, ASKING TO KEEP THE CACHE
-    env.row.lat_min = 20;
-    env.row.lat_max = 120;
-    env.setup_ring(3);
-    foreach (earlier[j]) env.submit(rerun(earlier[j]));
-    env.doorbell();
+    if (first_doorbell) begin
+      env.enable_expected = 1;
+    end else begin
+      env.wdog_cycles = 32'h0001_2345;
+      env.wdog_target = env.wdog_cycles;
+      env.row.wdog = env.wdog_cycles;
+      env.expect_reg(REG_WDOG_CYCLES, env.wdog_cycles, '1,
+                     "WDOG_CYCLES written in the first cycle");
+      env.setup_ring(3);
+      foreach (earlier[j]) env.submit(rerun(earlier[j]));
+      env.doorbell();
+    end
     env.wait_done();
     env.final_checks();
   endtask
