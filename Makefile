@@ -20,7 +20,7 @@ KNOWN_ISSUES := dv/tests/known_issues.txt
 RTL_SOURCES := $(wildcard rtl/*.v)
 DV_SOURCES := $(shell find dv -name '*.sv' 2>/dev/null)
 
-OPEN_TOOLS := verilator slang verible-verilog-format $(PYTHON) gcc shuf
+OPEN_TOOLS := verilator slang verible-verilog-format $(PYTHON) gcc shuf sby yosys yices-smt2
 
 # LINT
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) lint/verilator.vlt
@@ -68,6 +68,7 @@ lint-header:
 
 lint-generated:
 	$(PYTHON) scripts/gen_recip_rom.py --check
+	$(PYTHON) dv/onnx/gen_inter_vectors.py --check
 
 lint-rtl: $(TOP_F) $(SVA_F)
 	@for point in default min; do \
