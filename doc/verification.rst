@@ -419,6 +419,12 @@ line adjust latency, backpressure and the job mix.
        again over changed row data, so that a line kept across the reset
        gives a wrong embedding
      -
+   * - ``reset_tile_weights``, ``reset_tile_dense``, ``reset_tile_pass``
+     - reset at the first projection weight beat, at the first dense beat, or
+       100 to 400 cycles after it while the tile runs its passes, with every
+       table cached, then a register read and the doorbell of new interaction
+       jobs in the first cycle after it
+     -
 
 One case runs ``modes`` with other row data (``+ROW_SALT``), and
 ``top_xstart_smoke`` starts the design from unknown values instead of a
@@ -463,6 +469,10 @@ at 64 and 256 KB.
      - ``sweep`` (modes, masks), ``abort`` with bags of 24 to 32 IDs
    * - 16, 32, 64, 8
      - ``reset_units``
+   * - 64, 256, 64, 8
+     - ``reset_tile_pass``
+   * - 64, 256, 256, 8
+     - ``reset_tile_dense``
    * - 64, 256, 256, 16
      - every other case
 

@@ -850,6 +850,111 @@ class vd_test_reset_units extends vd_test;
   endtask
 endclass
 
+// Reset alone while dense vectors or projection weights are read or the tile runs its passes,
+// then interaction jobs rung in the first cycle after it
+class vd_test_reset_tile extends vd_test_inter;
+  string point;
+
+  function new(vd_env env, string point);
+    super.new(env, "gram");
+    this.point = point;
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    env.knobs.samples_min = 8;
+    env.knobs.samples_max = 12;
+    env.knobs.features_min = 4;
+    env.knobs.features_max = 12;
+    env.knobs.beats_min = 2;
+    env.knobs.beats_max = 6;
+    env.knobs.cache_mask_pct = 100;
+    env.row.lat_min = 100;
+    env.row.lat_max = 300;
+    gen.project_pct = 100;
+    gen.cols_min = 16;
+    gen.cols_max = 48;
+  endfunction
+
+  // Beats delivered so far on one stream of the 256-bit port
+  function longint stream_beats(int stream);
+    longint total;
+    total = 0;
+    foreach (env.mem.read_count[key]) if (key % 16 == stream) total += env.mem.read_count[key];
+    return total;
+  endfunction
+
+  virtual task body();
+    vd_lite_txn bell;
+    vd_lite_txn read_txn;
+    longint unsigned base;
+    longint start;
+    int stream;
+
+    // INTERACTION TRAFFIC UP TO THE RESET POINT
+    env.setup_ring(3);
+    for (int j = 0; j < 3; j++) submit(make_job(1, j));
+    env.doorbell();
+    stream = point == "weights" ? STREAM_PROJ : STREAM_DENSE;
+    start  = env.cycle;
+    while (stream_beats(stream) == 0 && env.cycle - start < 200_000) @(posedge env.vif.clk);
+    vd_log::check(stream_beats(stream) != 0, $sformatf("no %s beat before the reset", point));
+    if (point == "pass") env.wait_cycles($urandom_range(400, 100));
+    vd_log::check(env.sb.finished_count() == 0, "a job finished before the reset");
+    vd_log::info($sformatf(
+                 "reset at cycle %0d after %0d dense and %0d weight beats",
+                 env.cycle,
+                 stream_beats(
+                     STREAM_DENSE
+                 ),
+                 stream_beats(
+                     STREAM_PROJ
+                 )
+                 ));
+
+    // RESET, THEN A DOORBELL IN ITS FIRST CYCLE
+    env.reset_left = 6;
+    @(posedge env.vif.clk);
+    read_txn = env.lite.post(0, REG_CNT_SAMPLES, 0, 0, 1);
+    bell = env.lite.post(1, REG_DOORBELL, 2, 4'hF, 1);
+    env.sb.new_epoch();
+    env.producer = 0;
+    env.enable_expected = 0;
+    env.int_enable = 0;
+    env.coal_timer = 0;
+    env.wdog_cycles = 100_000;
+    env.row.wdog = 100_000;
+    env.row.lat_min = 20;
+    env.row.lat_max = 120;
+    base = env.alloc.take(128 << 2, 128, 4096);
+    env.ring_base = base;
+    env.ring_log2 = 2;
+    env.sb.ring_base = base;
+    env.sb.ring_log2 = 2;
+    void'(env.lite.post(1, REG_RING_BASE_LO, base[31:0], 4'hF, 0));
+    void'(env.lite.post(1, REG_RING_BASE_HI, base[63:32], 4'hF, 0));
+    void'(env.lite.post(1, REG_RING_LOG2, 2, 4'hF, 0));
+    void'(env.lite.post(1, REG_CONTROL, 1 << CONTROL_ENABLE, 4'hF, 0));
+    for (int j = 0; j < 2; j++) submit(make_job(j, j + 1));
+    env.sb.visible = 2;
+    while (env.reset_left > 0) @(posedge env.vif.clk);
+    env.cycle_counter_clear = env.cycle;
+    env.enable_expected = 1;
+    while (!bell.done || !read_txn.done) @(posedge env.vif.clk);
+    vd_log::check_eq("CNT_SAMPLES read in the first cycle after reset", read_txn.rdata, 0);
+    vd_log::check(
+        bell.accept_cycle - env.release_cycle <= 2 && read_txn.accept_cycle - env.release_cycle <= 2,
+        $sformatf(
+        "doorbell and read accepted at %0d and %0d, reset released at %0d",
+        bell.accept_cycle,
+        read_txn.accept_cycle,
+        env.release_cycle
+        ));
+    env.wait_done(300_000);
+    check_all();
+  endtask
+endclass
+
 function vd_test make_gaps_test(string name, vd_env env);
   vd_test_jobs sweep;
   vd_test_bandwidth_corner bandwidth_corner;
@@ -860,6 +965,7 @@ function vd_test make_gaps_test(string name, vd_env env);
   vd_test_read_once read_once;
   vd_test_merge_realloc merge_realloc;
   vd_test_reset_units reset_units;
+  vd_test_reset_tile reset_tile;
   string mix;
   case (name)
     "sweep": begin
@@ -894,6 +1000,10 @@ function vd_test make_gaps_test(string name, vd_env env);
     "merge_realloc": begin
       merge_realloc = new(env);
       return merge_realloc;
+    end
+    "reset_tile_weights", "reset_tile_dense", "reset_tile_pass": begin
+      reset_tile = new(env, name.substr(11, name.len() - 1));
+      return reset_tile;
     end
     "reset_units": begin
       reset_units = new(env);
