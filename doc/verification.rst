@@ -466,7 +466,7 @@ at 64 and 256 KB.
    * - 64, 128, 256, 8
      - ``sweep`` (modes and random, masks)
    * - 16, 256, 64, 16
-     - ``sweep`` (modes, masks), ``abort`` with bags of 24 to 32 IDs
+     - ``sweep`` (modes, masks), ``abort`` with bags of 32 to 48 IDs
    * - 16, 32, 64, 8
      - ``reset_units``
    * - 64, 256, 64, 8
@@ -477,7 +477,8 @@ at 64 and 256 KB.
      - every other case
 
 The ``abort`` case waits for ``NUM_READS`` - 16 reads outstanding. With 16
-slots and 256 reads the bags must hold 24 IDs or more to get there.
+slots and 256 reads the bags must hold 32 IDs or more, on tables too large
+for many merges, to get there.
 
 The ``top_cache_*`` lines run cases with ``+CACHE_MASK``, which gives that
 share of tables a random nonzero way mask, at ``CACHE_KB`` 256 and 64, and at
