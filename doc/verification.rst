@@ -449,7 +449,7 @@ at 64 and 256 KB.
      - Cases in ``make test``
    * - 16, 32, 0, 8
      - ``regs``, ``sweep`` (random and modes), ``abort``, ``clear_live``,
-       ``disable_live``, ``big_job``, ``read_once``
+       ``disable_live``, ``read_once``, and ``big_job`` in ``make test-long``
    * - 16, 32, 256, 16
      - ``smoke``, ``modes``, ``abort``, ``abort_write``, ``random``,
        ``reg_edges``, ``w1c_race``, ``merge_realloc``
@@ -578,12 +578,11 @@ Running
      - the two Murphi protocol models (outside CI)
 
 Each case runs from the lists below, with one line per seed and parameter
-point. ``make test`` took 340 s of wall time with two runs at a time while
-the machine was shared with other jobs, and its longest run took 30 s. CI
-stays well within ten minutes, so every case keeps at least one line in
-``top.list``, and ``top_long.list`` holds longer seeds, extreme knobs and the
-bandwidth at other corners. A case whose run passes about a minute moves to
-``top_long.list``.
+point. ``make test`` took 907 s of wall time with three runs at a time on a
+machine shared with other jobs. Its runs add up to 2,700 s, and the longest
+took 49 s. ``top_long.list`` holds longer seeds, extreme knobs, the bandwidth
+at other corners and ``big_job`` at the smallest corner. A case whose run
+passes about a minute moves there.
 
 .. list-table::
    :header-rows: 1
@@ -597,178 +596,266 @@ bandwidth at other corners. A case whose run passes about a minute moves to
      - 1
      - 0
      - 0 s
+   * - ``inter_vectors``
+     - 1
+     - 0
+     - 1 s
    * - ``regs``
      - 3
      - 0
-     - 6 s
+     - 30 s
    * - ``smoke``
-     - 3
+     - 5
      - 0
-     - 5 s
+     - 14 s
    * - ``doorbell_first``
      - 1
      - 0
-     - 5 s
+     - 17 s
    * - ``reset_traffic``
      - 1
      - 0
-     - 9 s
+     - 49 s
    * - ``coalesce``
      - 1
      - 0
-     - 9 s
+     - 39 s
    * - ``bad_desc``
      - 1
      - 0
-     - 10 s
+     - 41 s
    * - ``modes``
      - 4
      - 1
-     - 7 s
+     - 22 s
    * - ``policies``
      - 1
      - 0
-     - 7 s
+     - 16 s
    * - ``hash``
      - 1
      - 0
-     - 5 s
+     - 14 s
    * - ``cross4k``
      - 1
      - 0
-     - 6 s
+     - 17 s
    * - ``mixed_rows``
      - 1
      - 0
-     - 6 s
+     - 19 s
    * - ``two_jobs``
      - 1
      - 0
-     - 9 s
+     - 16 s
    * - ``repeat_ids``
-     - 1
+     - 4
      - 0
-     - 11 s
+     - 22 s
    * - ``bag_extremes``
      - 1
      - 1
-     - 9 s
+     - 12 s
    * - ``bad_tables``
      - 1
      - 0
-     - 7 s
+     - 13 s
    * - ``malformed``
      - 1
      - 0
-     - 5 s
+     - 15 s
    * - ``poison``
-     - 1
+     - 2
      - 0
-     - 7 s
+     - 21 s
    * - ``fetch_err_long``
      - 1
      - 0
-     - 13 s
+     - 23 s
    * - ``write_err``
      - 1
      - 0
-     - 5 s
+     - 9 s
    * - ``stream_err``
      - 1
      - 0
-     - 6 s
+     - 14 s
    * - ``wdog_race``
      - 1
      - 1
-     - 8 s
+     - 16 s
    * - ``long_bag_wdog``
      - 1
      - 0
-     - 14 s
+     - 34 s
    * - ``error_workload``
-     - 2
+     - 3
      - 1
-     - 10 s
+     - 25 s
    * - ``merge_first_beat``
      - 5
      - 4
-     - 8 s
+     - 22 s
    * - ``merge_expiry``
+     - 2
      - 1
-     - 1
-     - 6 s
+     - 13 s
    * - ``merge_abort``
      - 2
      - 1
-     - 5 s
+     - 13 s
    * - ``abort``
-     - 6
+     - 9
      - 1
-     - 14 s
+     - 44 s
    * - ``abort_write``
      - 2
      - 1
-     - 4 s
+     - 20 s
    * - ``backpressure``
      - 1
      - 2
-     - 5 s
+     - 19 s
    * - ``random``
-     - 4
+     - 8
      - 5
-     - 6 s
+     - 21 s
    * - ``bandwidth``
      - 4
      - 3
-     - 13 s
+     - 40 s
    * - ``reg_edges``
      - 2
      - 0
-     - 8 s
+     - 18 s
    * - ``ring_edges``
      - 1
      - 0
-     - 8 s
+     - 10 s
    * - ``wide_job``
      - 1
      - 0
-     - 6 s
+     - 17 s
    * - ``coal_edges``
      - 1
      - 0
-     - 4 s
+     - 22 s
    * - ``w1c_race``
      - 2
      - 0
-     - 7 s
+     - 15 s
    * - ``sweep``
      - 10
      - 0
-     - 14 s
+     - 15 s
    * - ``ring_wrap``
      - 1
      - 0
-     - 18 s
+     - 37 s
    * - ``clear_live``
      - 2
      - 0
-     - 7 s
+     - 19 s
    * - ``disable_live``
      - 2
      - 0
-     - 10 s
+     - 19 s
    * - ``big_job``
-     - 2
-     - 0
-     - 30 s
+     - 1
+     - 1
+     - 41 s
    * - ``read_once``
      - 2
      - 0
-     - 13 s
+     - 19 s
    * - ``merge_realloc``
      - 2
+     - 3
+     - 18 s
+   * - ``reset_units``
+     - 3
      - 0
+     - 16 s
+   * - ``reset_tile_weights``
+     - 1
+     - 0
+     - 17 s
+   * - ``reset_tile_dense``
+     - 1
+     - 0
+     - 16 s
+   * - ``reset_tile_pass``
+     - 2
+     - 0
+     - 22 s
+   * - ``inter_gram``
+     - 2
+     - 1
+     - 9 s
+   * - ``inter_proj16``
+     - 2
+     - 0
+     - 15 s
+   * - ``inter_proj_odd``
+     - 1
+     - 1
      - 8 s
+   * - ``inter_rows2``
+     - 1
+     - 0
+     - 19 s
+   * - ``inter_rows32``
+     - 1
+     - 1
+     - 18 s
+   * - ``inter_mixed_rows``
+     - 1
+     - 0
+     - 10 s
+   * - ``inter_bad_bags``
+     - 1
+     - 1
+     - 12 s
+   * - ``inter_two_proj``
+     - 1
+     - 1
+     - 30 s
+   * - ``inter_dense_err``
+     - 1
+     - 0
+     - 18 s
+   * - ``inter_weight_err``
+     - 1
+     - 0
+     - 16 s
+   * - ``inter_dense_race``
+     - 1
+     - 1
+     - 22 s
+   * - ``inter_abort``
+     - 1
+     - 1
+     - 23 s
+   * - ``inter_reset``
+     - 1
+     - 0
+     - 27 s
+   * - ``inter_bad_desc``
+     - 1
+     - 0
+     - 21 s
+   * - ``inter_random``
+     - 1
+     - 3
+     - 23 s
+   * - ``inter_budget``
+     - 2
+     - 1
+     - 18 s
+   * - ``inter_stall``
+     - 6
+     - 2
+     - 27 s
    * - ``bandwidth_corner``
      - 0
      - 20
