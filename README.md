@@ -116,16 +116,16 @@ cycles. Every table has a zero cache mask and no job uses the tile, so
 
 | `NUM_SLOTS` | `NUM_READS` | Latency | Bound | Pooling 20 | Pooling 32 |
 | --- | --- | --- | --- | --- | --- |
-| 16 | 32 | 192 +/- 64 | 33% | 24.2% | 24.8% |
+| 16 | 32 | 192 +/- 64 | 33% | 24.2% | 24.9% |
 | 16 | 32 | 480 +/- 64 | 13% | 9.9% | 11.6% |
-| 32 | 64 | 192 +/- 64 | 66% | 56.2% | 56.1% |
+| 32 | 64 | 192 +/- 64 | 66% | 56.2% | 56.2% |
 | 32 | 64 | 480 +/- 64 | 27% | 23.0% | 23.0% |
 | 32 | 128 | 192 +/- 64 | 100% | 95.2% | 97.0% |
-| 32 | 128 | 480 +/- 64 | 53% | 49.2% | 49.2% |
+| 32 | 128 | 480 +/- 64 | 53% | 49.3% | 49.2% |
 | 64 | 128 | 192 +/- 64 | 100% | 95.2% | 97.0% |
-| 64 | 128 | 480 +/- 64 | 53% | 49.2% | 49.3% |
-| 16 | 256 | 192 +/- 64 | 100% | 83.9% | 91.0% |
-| 16 | 256 | 480 +/- 64 | 100% | 72.6% | 96.9% |
+| 64 | 128 | 480 +/- 64 | 53% | 49.2% | 49.2% |
+| 16 | 256 | 192 +/- 64 | 100% | 83.3% | 90.3% |
+| 16 | 256 | 480 +/- 64 | 100% | 71.7% | 96.9% |
 
 Abort to idle took 36 to 180 cycles in the abort tests (`make test`), against
 the 2,000-cycle bound.
@@ -148,7 +148,7 @@ Placement and routing have not been run.
 Failing tests are listed in `dv/tests/known_issues.txt`. The rest:
 
 - At `NUM_SLOTS` 16 with pooling 20 the row port stays below both targets
-  (83.9% and 72.6%), although 256 reads could carry it. Pooling 32 meets
+  (83.3% and 71.7%), although 256 reads could carry it. Pooling 32 meets
   them at the same corner. The two runs are listed as known issues because
   the specification does not say whether the targets bind below the default
   parameters.
