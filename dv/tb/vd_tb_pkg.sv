@@ -193,5 +193,6 @@ package vd_tb_pkg;
   `include "vd_env.svh"
   `include "vd_tests.svh"
   `include "vd_tests_inter.svh"
+  `include "vd_tests_gaps.svh"
 
 endpackage
