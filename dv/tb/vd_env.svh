@@ -89,6 +89,13 @@ class vd_env;
     knobs.hot_count = arg("HOT_COUNT", knobs.hot_count);
     knobs.rows_mask = arg("ROWS_MASK", knobs.rows_mask);
     knobs.fixed_rows = arg("FIXED_ROWS", int'(knobs.fixed_rows));
+    knobs.mask_mode = arg("MASK_MODE", knobs.mask_mode);
+    if ($test$plusargs("MASK=")) begin
+      knobs.mask_mode  = MASKS_FIXED;
+      knobs.mask_value = 4'(arg("MASK", 15));
+    end
+    knobs.keep_pct = arg("KEEP_PCT", knobs.keep_pct);
+    knobs.zipf_milli = arg("ZIPF", knobs.zipf_milli);
     row.interleave_pct = arg("ROW_INTERLEAVE", row.interleave_pct);
     mem.r_interleave_pct = arg("R_INTERLEAVE", mem.r_interleave_pct);
     row.lat_min = arg("LAT_MIN", row.lat_min);
@@ -349,6 +356,7 @@ class vd_env;
 
   task check_counters();
     bit [31:0] value;
+    bit [31:0] hits;
     expect_reg(REG_CNT_ROW_AR, row.ar_count, '1, "CNT_ROW_AR");
     expect_reg(REG_CNT_ROW_BEATS, row.beat_count, '1, "CNT_ROW_BEATS");
     expect_reg(REG_CNT_ROW_HOLD, row.hold_count, '1, "CNT_ROW_HOLD");
@@ -366,6 +374,9 @@ class vd_env;
     end
     if (sb.items_exact && sb.counters_exact)
       expect_reg(REG_CNT_ITEMS, sb.items_expected, '1, "CNT_ITEMS");
+    // Hits are row requests that neither read nor merged
+    hits = 0;
+    if (cache_kb != 0) read_reg(REG_CNT_CACHE_HIT, hits);
     read_reg(REG_CNT_MERGES, value);
     vd_log::info($sformatf(
                  "row reads %0d (%0d split), merges %0d, most outstanding %0d, error beats %0d",
@@ -389,11 +400,13 @@ class vd_env;
                  ));
     if (check_merges && sb.counters_exact && sb.items_exact && row.err_ppm == 0) begin
       vd_log::check(
-          row.reads_count + value >= sb.requests_min && row.reads_count + value <= sb.requests_max,
+          row.reads_count + value + hits >= sb.requests_min &&
+              row.reads_count + value + hits <= sb.requests_max,
           $sformatf(
-          "row reads %0d plus CNT_MERGES %0d outside the %0d to %0d requests",
+          "row reads %0d plus CNT_MERGES %0d plus CNT_CACHE_HIT %0d outside the %0d to %0d requests",
           row.reads_count,
           value,
+          hits,
           sb.requests_min,
           sb.requests_max
           ));

@@ -1,3 +1,5 @@
+typedef class vd_table;
+
 // GENERATOR KNOBS
 class vd_knobs;
   int samples_min = 1;
@@ -28,6 +30,14 @@ class vd_knobs;
   bit one_table_per_feature = 0;
   bit weights_unaligned = 1;
   int start_offset_max = 6;
+
+  // cache
+  int mask_mode = MASKS_OFF;
+  bit [3:0] mask_value = 4'hF;
+  int keep_pct = -1;  // negative leaves the keep-cache bit to the control draw
+  int zipf_milli = 0;  // Zipf exponent times 1,000; 0 draws IDs uniformly
+  longint zipf_rows = 1 << 20;
+  vd_table shared_tables[$];  // tables a new job takes instead of drawing its own
 endclass
 
 // HOST ADDRESS ALLOCATOR
@@ -256,7 +266,9 @@ class vd_job;
 
     // tables
     tbl.delete();
-    for (int t = 0; t < tables; t++) begin
+    if (knobs.shared_tables.size() != 0) tables = knobs.shared_tables.size();
+    foreach (knobs.shared_tables[t]) tbl.push_back(knobs.shared_tables[t]);
+    for (int t = tbl.size(); t < tables; t++) begin
       vd_table table_desc = new();
       table_desc.beats_min = knobs.beats_min;
       table_desc.beats_max = knobs.beats_max;
@@ -270,6 +282,7 @@ class vd_job;
       if ($urandom_range(99) < knobs.bad_table_pct) table_desc.break_rule($urandom);
       tbl.push_back(table_desc);
     end
+    if (knobs.shared_tables.size() == 0) assign_masks();
 
     // feature map and output placement
     fmap_table.delete();
@@ -356,6 +369,7 @@ class vd_job;
     // placement of the streams and outputs
     control = 0;
     if ($urandom_range(3) == 0) control = 32'($urandom_range(7, 1)) << 2;
+    if (knobs.keep_pct >= 0) control[3] = $urandom_range(99) < knobs.keep_pct;
     proj_cols = 16'($urandom);
     tag = $urandom;
     table_addr = alloc.take(32 * tables, 32);
@@ -380,6 +394,7 @@ class vd_job;
       // A direct table keeps the hot ID in range, so every bag reads the same row
       return table_desc.hashed ? hot_id : hot_id % table_desc.rows;
     end
+    if (knobs.zipf_milli != 0) return zipf_id(table_desc);
     if (table_desc.hashed) return {$urandom, $urandom};
     id = {$urandom, $urandom} % table_desc.rows;
     if ($urandom_range(99) < knobs.oor_pct) begin
@@ -392,6 +407,36 @@ class vd_job;
       endcase
     end
     return id;
+  endfunction
+
+  // Rank r of a table's Zipf draw is spread over its rows by an odd multiplier and the seed
+  function longint unsigned zipf_id(vd_table table_desc);
+    longint unsigned span;
+    longint unsigned rank;
+    span = table_desc.rows < knobs.zipf_rows ? table_desc.rows : knobs.zipf_rows;
+    rank = vd_zipf::get(span, real'(knobs.zipf_milli) / 1000.0).sample() - 1;
+    if (table_desc.hashed) return vd_ref::mix64(rank ^ table_desc.seed);
+    return (rank * 64'hD6E8_FEB8_6659_FD93 + table_desc.seed) % span;
+  endfunction
+
+  // Way masks of the job's tables
+  function void assign_masks();
+    int owner[CACHE_WAYS];
+    if (knobs.mask_mode == MASKS_DISJOINT)
+      foreach (owner[way]) owner[way] = $urandom_range(tables - 1);
+    foreach (tbl[t]) begin
+      case (knobs.mask_mode)
+        MASKS_FULL: tbl[t].mask = 4'hF;
+        MASKS_RANDOM: tbl[t].mask = 4'($urandom_range(15));
+        MASKS_ONE_WAY: tbl[t].mask = 4'(1 << $urandom_range(CACHE_WAYS - 1));
+        MASKS_DISJOINT: begin
+          tbl[t].mask = 0;
+          foreach (owner[way]) if (owner[way] == t) tbl[t].mask[way] = 1;
+        end
+        MASKS_FIXED: tbl[t].mask = knobs.mask_value;
+        default: ;
+      endcase
+    end
   endfunction
 
   // DESCRIPTOR RULES

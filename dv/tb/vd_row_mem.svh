@@ -22,6 +22,7 @@ class vd_row_mem;
   longint unsigned wdog = 100000;
   bit [1:0] poison[longint unsigned];  // beat address to response
   int slow[longint unsigned];  // row address to latency
+  int beat_gap[longint unsigned];  // row address to cycles between its beats
   int row_expect[longint unsigned];  // row address to beats, from the scoreboard
 
   // outstanding reads, one a row port ID
@@ -148,7 +149,7 @@ class vd_row_mem;
 
   function int pick(longint cycle);
     if (current >= 0 && bursts[current].size() != 0 && bursts[current][0].sent != 0 &&
-        $urandom_range(
+        bursts[current][0].ready <= cycle && $urandom_range(
             99
         ) >= interleave_pct) begin
       return current;
@@ -195,6 +196,10 @@ class vd_row_mem;
       error_beats++;
     end
     bursts[id][0].sent++;
+    if (beat_gap.exists(read_row[id]) && bursts[id][0].sent < bursts[id][0].beats) begin
+      bursts[id][0].ready = cycle + beat_gap[read_row[id]];
+      wheel[bursts[id][0].ready].push_back(id);
+    end
     if (bursts[id][0].sent == bursts[id][0].beats) begin
       void'(bursts[id].pop_front());
       current = -1;

@@ -179,6 +179,7 @@ package vd_tb_pkg;
 
   `include "vd_log.svh"
   `include "vd_ref.svh"
+  `include "vd_cache_gen.svh"
   `include "vd_job.svh"
   `include "vd_row_mem.svh"
   `include "vd_axi_mem.svh"
@@ -186,5 +187,6 @@ package vd_tb_pkg;
   `include "vd_scoreboard.svh"
   `include "vd_env.svh"
   `include "vd_tests.svh"
+  `include "vd_tests_cache.svh"
 
 endpackage

@@ -1363,6 +1363,7 @@ function vd_test make_test(string name, vd_env env);
   vd_test_wide_job wide_job;
   vd_test_coal_edges coal_edges;
   vd_test_w1c_race w1c_race;
+  if (name.len() > 6 && name.substr(0, 5) == "cache_") return make_cache_test(name, env);
   case (name)
     "smoke": begin
       smoke = new(env);
