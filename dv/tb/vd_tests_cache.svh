@@ -1105,7 +1105,7 @@ class vd_test_cache_zipf extends vd_cache_test;
     string suffix;
     bit share;
     share = env.arg("SHARE", 1);
-    if (env.arg("CHECK_SAMPLER", 1)) check_sampler();
+    if (vd_env::arg("CHECK_SAMPLER", 1) != 0) check_sampler();
     env.setup_ring(3);
     for (int j = 0; j < 5; j++) begin
       if (share && j > 0) env.knobs.shared_tables = jobs[0].tbl;
