@@ -788,11 +788,24 @@ class vd_test_cache_lines extends vd_cache_test;
   virtual function void configure();
     env.row.lat_min = 20;
     env.row.lat_max = 80;
-    env.max_cycles  = 3_000_000;
+    env.max_cycles  = 4_000_000;
   endfunction
+
+  // Round r holds the r-th row of every set, so the sets fill evenly
+  static function void by_rounds(longint unsigned rows[$][$], int first_round, int last_round,
+                                 ref longint unsigned order[$]);
+    order.delete();
+    for (int round = first_round; round <= last_round; round++) begin
+      int shuffled[$];
+      foreach (rows[i]) shuffled.push_back(i);
+      shuffled.shuffle();
+      foreach (shuffled[i]) order.push_back(rows[shuffled[i]][round]);
+    end
+  endfunction
+
   virtual task body();
-    int per_set;
-    per_set = env.arg("PER_SET", 6);
+    int extra;
+    extra = env.arg("EXTRA_ROWS", 2);
     env.setup_ring(3);
     for (int line = 1; line <= 8; line++) begin
       vd_table tables[$];
@@ -802,8 +815,8 @@ class vd_test_cache_lines extends vd_cache_test;
       int chosen[$];
       int sets;
       int capacity;
-      vd_cache_counts earlier;
-      vd_cache_counts middle;
+      vd_cache_counts start;
+      vd_cache_counts filled;
       vd_cache_counts after;
       vd_cache_counts first;
       vd_cache_counts second;
@@ -811,24 +824,22 @@ class vd_test_cache_lines extends vd_cache_test;
       capacity = CACHE_WAYS * sets;
       tables.delete();
       tables.push_back(new_table(line, 4'hF));
-      rows_in_sets(line, 0, sets, per_set, chosen, rows);
+      rows_in_sets(line, 0, sets, CACHE_WAYS + extra, chosen, rows);
 
-      // Round r reads the r-th row of every set, so the sets fill evenly
-      for (int round = 0; round < per_set; round++) begin
-        int shuffled[$];
-        foreach (rows[i]) shuffled.push_back(i);
-        shuffled.shuffle();
-        foreach (shuffled[i]) order.push_back(rows[shuffled[i]][round]);
-      end
+      // Four rows in every set until all of them hit, then more rows that must evict
+      by_rounds(rows, 0, CACHE_WAYS - 1, order);
       ids.delete();
       ids.push_back(order);
-      read_counts(earlier);
-      run_job(directed_job(tables, ids, 16, 0));
-      read_counts(middle);
+      read_counts(start);
+      make_resident_rows(tables, ids, 16, $sformatf("line %0d, four rows a set", line));
+      read_counts(filled);
+      by_rounds(rows, CACHE_WAYS, CACHE_WAYS + extra - 1, order);
+      ids.delete();
+      ids.push_back(order);
       run_job(directed_job(tables, ids, 16, 1));
       read_counts(after);
-      first  = middle.minus(earlier);
-      second = after.minus(middle);
+      first  = filled.minus(start);
+      second = after.minus(filled);
       vd_log::info($sformatf(
                    "line %0d, %0d sets: %s, then %s", line, sets, first.text(), second.text()));
       if (!cache_on()) continue;
@@ -836,13 +847,11 @@ class vd_test_cache_lines extends vd_cache_test;
                capacity);
       vd_log::check_eq($sformatf("line %0d: valid lines (fills minus evictions)", line),
                        first.fill - first.evict, capacity);
-      vd_log::check_eq($sformatf("line %0d: flushes of the first job", line), first.flush, 1);
-      vd_log::check_eq($sformatf("line %0d: hits on distinct rows", line), first.hit, 0);
-      vd_log::check_eq($sformatf("line %0d: misses", line), first.miss, order.size());
+      vd_log::check_eq($sformatf("line %0d: flushes", line), first.flush, 1);
+      vd_log::check_eq($sformatf("line %0d: valid lines after more rows", line),
+                       first.fill - first.evict + second.fill - second.evict, capacity);
       vd_log::check_eq($sformatf("line %0d: flushes of the kept job", line), second.flush, 0);
-      vd_log::check(second.hit > 0 && second.hit <= capacity, $sformatf(
-                    "line %0d: %0d hits in the kept job, capacity %0d", line, second.hit, capacity
-                    ));
+      vd_log::check_eq($sformatf("line %0d: hits on new rows", line), second.hit, 0);
     end
     env.final_checks();
     check_cache_totals();
