@@ -47,8 +47,10 @@ First review
        ways, tag written only after an all-OKAY fill, abandoned fill
        invalidates its victim, a lookup matching a filling or fresh victim
        way is a miss.
-     - cache pipeline Murphi model (``make model``); cache tests not built
-       yet
+     - cache pipeline Murphi model (``make model``); ``top_cache_cut_error``,
+       ``top_cache_cut_expiry``, ``top_cache_cut_abort``,
+       ``top_cache_collide``, ``top_cache_cx_victim_bypass``,
+       ``top_cache_cx_victim_pinned``
    * - R4
      - A fetch error inside a 1,024-row bag that already holds its slot
        leaves its count short and retirement hangs.
@@ -64,15 +66,16 @@ First review
      - Post-reset sweeps run before the first job (the doorbell is accepted
        and waits); keep cache only when every cache-relevant field matches,
        never on the first job after reset.
-     - ``top_doorbell_first``, ``top_reg_edges`` (sweep flag); keep-cache tests
-       not built yet
+     - ``top_doorbell_first``, ``top_reg_edges`` (sweep flag);
+       ``top_cache_keep``, ``top_cache_keep_kb64``, ``top_cache_keep_reset``
    * - R6
      - A line of 3, 5, 6 or 7 beats with a bit-field set index wraps sets
        or wastes a quarter of the array.
      - major
      - ``set = (h[63:32] * sets) >> 32`` with ``sets = floor(W/L)``.
      - ``hash_cache256``, ``hash_cache64``, ``hash_cache0`` check the set
-       index for every line length; cache sweep over L not built yet
+       index for every line length; ``top_cache_lines`` and
+       ``top_cache_lines_kb64`` fill every set at L = 1 to 8
    * - R7
      - A dense vector returning while retirement writes the freed feature
        bank has nowhere to land without holding the R channel.
@@ -149,7 +152,7 @@ Second review
      - critical
      - A full sweep before the first lookup after any abort and after any
        job that ended before its sweep finished.
-     - cache not built yet; case in the test plan
+     - ``top_cache_keep_abort``
    * - S3
      - A feature on a bad table has no valid row size, so computed S and Pf
        move every later feature's output or overrun the buffer.

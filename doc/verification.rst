@@ -29,7 +29,9 @@ the edge. The tests run as class tasks on top of it.
        handshake to the first beat offered. Bursts of different IDs return
        out of order with interleaved beats. AR and R stalls, SLVERR and
        DECERR per beat at a rate, and poisoned beat addresses that always
-       fail. It counts AR and R handshakes, hold cycles and the busy window.
+       fail. Chosen rows can have their beats spaced by a fixed gap, which
+       stretches a fill across an expiry or an abort. It counts AR and R
+       handshakes, hold cycles and the busy window.
    * - 256-bit memory
      - AXI4 slave for reads and writes over a sparse byte memory. Unwritten
        memory reads as a canary pattern. Latency, AR, AW and W backpressure,
@@ -45,11 +47,14 @@ the edge. The tests run as class tasks on top of it.
    * - job generator
      - Constrained random tables, feature maps, offsets, IDs and weights.
        ``randomize()`` is called once a table and once a job, and the arrays
-       are sized and filled in ``post_randomize``.
+       are sized and filled in ``post_randomize``. Cache knobs: way masks
+       (none, all ways, random, one way, disjoint between tables, or a fixed
+       value), the share of jobs with keep cache, Zipf rows, and jobs that
+       take an earlier job's table set.
    * - reference model
      - Hash, direct indexing, policies, pooling, srdhm, the rounding shift,
        the reciprocal table, saturation, status words, records, counters
-       and interrupts.
+       and interrupts, the cache set hash and the keep rule.
    * - scoreboard
      - Checks every output byte, status word, record, counter, register and
        the ``irq`` pin, and watches the bus rules as they happen.
@@ -89,6 +94,30 @@ pooling vectors with their expected accumulators, outputs and saturation
 counts into ``dv/tests/cases/numpy_vectors.txt`` (generated with a fixed
 seed and committed). The ``model_vectors`` test runs the testbench's own
 functions on them.
+
+Hot-row cache
+-------------
+
+A hit returns the row's bytes, so the expected outputs do not depend on the
+cache and the model holds no cache data. Every cache test checks every output
+byte against the model at each cache size. The cache counters are checked
+where the specification fixes them.
+
+- Hits plus misses lie between the lookups of the bags that ended good and
+  those of every validated bag. Only tables with a nonzero mask and IDs that
+  read a row count.
+- Row reads plus ``CNT_MERGES`` plus hits lie between the requests of the
+  good bags and those of every validated bag.
+- Fills never exceed misses, and evictions never exceed fills.
+- Flushes follow the keep rule, which the model tracks with its own copy of
+  the resident set. A job without lookups changes nothing, and an abort or a
+  reset empties the resident set.
+- Without a cache every cache counter stays at zero.
+
+The directed tests pick rows by the specification's set hash, so they can fill
+chosen sets. Rows are drawn from a Zipf distribution by rejection-inversion,
+and the ``cache_zipf`` case checks the share of rank 1 against the exact
+harmonic sum before it runs.
 
 Checks
 ------
@@ -286,7 +315,55 @@ line adjust latency, backpressure and the job mix.
    * - ``w1c_race``
      - W1C writes of ``JOB_DONE`` landing within a few cycles of completions
      -
+   * - ``cache_mix``
+     - random jobs with row sizes 1 to 8, hot and repeated IDs, way masks
+       by mode, keep cache on 60% of jobs and half the jobs on the previous
+       job's table set. The same seed runs at 0, 64 and 256 KB, and others
+       with masks of 0, one way, disjoint and all ways. The log prints a
+       digest of every output byte, which is equal for every cache size
+     -
+   * - ``cache_keep``
+     - keep cache on an identical table set, then each of base, rows, R,
+       hashed, seed, mask, L and a newly enabled table changed in turn with
+       the same IDs (flush, no hit on distinct rows), and tables dropped
+       from the cache or uncached tables changed (kept)
+     - R5
+   * - ``cache_keep_reset``
+     - a reset after kept lines, a counter read and a register write in the
+       first cycle after it, then keep cache on the same and on moved
+       tables
+     - R5
+   * - ``cache_keep_abort``
+     - an abort of a job on a second table set (same table numbers and
+       rows, other addresses) before or at its first lookup, alone or
+       queued behind a slow job, then keep cache on either table set
+     - S2
+   * - ``cache_lines``
+     - for L = 1 to 8, four rows in every set until every lookup hits, then
+       two more rows a set with keep. Valid lines (fills minus evictions)
+       must equal four times the sets both times
+     - R6
+   * - ``cache_cut_error``, ``cache_cut_expiry``, ``cache_cut_abort``
+     - four resident rows in each of 24 sets, then a fifth row a set cut
+       off after its first beat by SLVERR on the second beat, by expiry
+       under a short watchdog, or by an abort. Each cut row evicts one line
+       and writes none, and the set then hits on its three other rows
+     - R3
+   * - ``cache_race``
+     - hot rows resident in a few sets and cold rows of the same sets
+       filling around them, with gaps between fill beats, poisoned last
+       beats, or write backpressure that holds hits
+     - R3
+   * - ``cache_zipf``
+     - the performance workload with Zipf rows, all ways and keep cache
+       on a shared table set; hit rate and busy
+     -
+   * - ``cache_reset_traffic``
+     - a reset with fills and hits in flight, a counter read and a
+       register write in the first cycle after it, then kept jobs
+     -
 
+The cache cases take the cache size from ``-GCACHE_KB`` on their list line.
 Several cases also run at ``NUM_SLOTS`` 16 and ``NUM_READS`` 32, one runs
 ``modes`` with other row data (``+ROW_SALT``), and ``top_xstart_smoke`` starts
 the design from unknown values instead of a random two-state value.
@@ -303,6 +380,14 @@ hold for the default parameters. With 32 row reads in flight the row port
 cannot reach them at these latencies, so the small configuration only reports
 its figure. The abort tests print ``MEASURE abort_to_idle`` and fail above
 2,000 cycles.
+
+The same workload runs with the cache on (``top_cache_bw_*``, all ways) and
+must meet the same targets. ``cache_zipf`` runs it with Zipf rows (exponent
+1.05 over 1M rows) on one table set with keep cache, and prints
+``MEASURE row_busy_zipf_pP_lL`` and ``MEASURE cache_hit_rate_zipf_pP_lL``.
+Its busy window opens at the first row AR after the second descriptor is read,
+since shared tables do not tell the jobs' rows apart. These figures are
+reported only.
 
 Cover points
 ------------
@@ -338,8 +423,8 @@ Running
      - the top-level long seeds and extreme knobs of
        ``dv/tests/top_long.list``
    * - ``make test-verilator``
-     - eight cases of the same testbench built and run under Verilator,
-       which will measure coverage
+     - the cases of ``dv/tests/tests_verilator.list`` built and run under
+       Verilator, which will measure coverage
    * - ``make mutants``
      - the deliberate test bugs of ``dv/mutants/table.tsv``, each against
        its catching unit test
@@ -372,6 +457,14 @@ expect.
   FETCH or both.
 - A bad bag may skip the rest of its row reads, so merges are checked as a
   range.
+- The cache's keep rule compares only the tables with a nonzero mask in the
+  new job, so a table that drops out of the cache, or a change to an uncached
+  table, does not refuse keep cache. A job without lookups leaves the
+  resident set as it is.
+- An abort counts one flush, and the next job's first lookup counts another,
+  because the resident set is empty. Reset clears the counters instead.
+- A victim is an invalid allowed way when there is one. The exact counts of
+  ``cache_lines`` and ``cache_cut_*`` rely on it.
 
 Unit testbenches
 ----------------
@@ -474,19 +567,32 @@ follows.
        ``top_merge_abort``
    * - a narrow generation wraps and a stale entry delivers to a live slot
      - ``seq_slots64`` (nine aborts), ``top_abort`` followed by new jobs
-   * - the seven cache pipeline counterexamples
-     - not built yet
+   * - a lookup that matches a way in the fill table hits and reads the new
+       row's first beats (``FIP_MISSES``)
+     - ``top_cache_cx_fip_misses``
+   * - a lookup compared in the cycle its way is chosen as a victim hits
+       (``VICTIM_BYPASS``)
+     - ``top_cache_cx_victim_bypass``
+   * - a fill takes a way with hits waiting on it (``VICTIM_SKIPS_PINNED``)
+     - ``top_cache_cx_victim_pinned``, ``top_cache_collide``
+   * - a fill with an error beat writes its tag (``COMMIT_ONLY_CLEAN``)
+     - ``top_cache_cx_commit_clean``, ``top_cache_cut_error``
+   * - an abandoned fill leaves the victim's old tag over new data
+       (``ABANDON_INVALIDATES``)
+     - ``top_cache_cx_abandon``, ``top_cache_cut_error``,
+       ``top_cache_cut_expiry``
+   * - the fill table releases a way before its tag is written
+       (``RELEASE_WITH_TAG_WRITE``)
+     - ``top_cache_cx_release_tag``
+   * - a lookup reads a tag bank in the cycle it is written
+       (``TAG_WRITE_BLOCKS_READ``)
+     - ``top_cache_cx_tag_write_read``
 
 Not built yet
 -------------
 
-The hot-row cache and the interaction tile are not built, so their tests do
-not exist yet. They are:
+The interaction tile is not built, so its tests do not exist yet. They are:
 
-- cache: a fill cut off by an error, an expiry or an abort, victim choice
-  against an in-flight lookup (R3), keep cache with a changed table or line
-  length (R5), every line length from 1 to 8 (R6), keep cache after an abort
-  (S2)
 - tile: a dense vector returning into a freed bank (R7), the stall target
   with the Gram matrix alone and with a projection of 16 columns (R12), two
   projection jobs in flight (S1), dense and projection weight read errors
