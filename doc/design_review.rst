@@ -67,7 +67,7 @@ First review
        and waits); keep cache only when every cache-relevant field matches,
        never on the first job after reset.
      - ``top_doorbell_first``, ``top_reg_edges`` (sweep flag);
-       ``top_cache_keep``, ``top_cache_keep_kb64``, ``top_cache_keep_reset``
+       ``top_cache_keep``, ``top_long_cache_keep_kb64``, ``top_cache_keep_reset``
    * - R6
      - A line of 3, 5, 6 or 7 beats with a bit-field set index wraps sets
        or wastes a quarter of the array.
@@ -75,7 +75,7 @@ First review
      - ``set = (h[63:32] * sets) >> 32`` with ``sets = floor(W/L)``.
      - ``hash_cache256``, ``hash_cache64``, ``hash_cache0`` check the set
        index for every line length; ``top_cache_lines`` and
-       ``top_cache_lines_kb64`` fill every set at L = 1 to 8
+       ``top_long_cache_lines_kb64`` fill every set at L = 1 to 8
    * - R7
      - A dense vector returning while retirement writes the freed feature
        bank has nowhere to land without holding the R channel.
