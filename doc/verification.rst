@@ -382,8 +382,8 @@ its figure. The abort tests print ``MEASURE abort_to_idle`` and fail above
 2,000 cycles.
 
 The same workload runs with the cache on and all ways allowed
-(``top_cache_bw_p20_l192`` and ``top_cache_bw_p32_l192`` in ``make test``, the
-480-cycle pair in ``make test-long``) and must meet the same targets. ``cache_zipf`` runs it with Zipf rows (exponent
+(``top_cache_bw_p20_l192`` in ``make test``, the other three in
+``make test-long``) and must meet the same targets. ``cache_zipf`` runs it with Zipf rows (exponent
 1.05 over 1M rows) on one table set with keep cache, and prints
 ``MEASURE row_busy_zipf_pP_lL`` and ``MEASURE cache_hit_rate_zipf_pP_lL``.
 Its busy window opens at the first row AR after the second descriptor is read,

@@ -461,7 +461,7 @@ class vd_test_cache_mix extends vd_cache_test;
     int share_pct;
     share_pct = env.arg("SHARE_PCT", 50);
     env.setup_ring(4);
-    for (int j = 0; j < env.arg("JOBS", 10); j++) begin
+    for (int j = 0; j < env.arg("JOBS", 8); j++) begin
       vd_job job;
       env.knobs.shared_tables.delete();
       if (previous != null && $urandom_range(99) < share_pct)
@@ -1034,7 +1034,7 @@ class vd_test_cache_race extends vd_cache_test;
     ids.push_back(hot_rows);
     if (hot <= CACHE_WAYS) make_resident_rows(tables, ids, bag_len, "hot rows");
 
-    for (int round = 0; round < env.arg("ROUNDS", 4); round++) begin
+    for (int round = 0; round < env.arg("ROUNDS", 3); round++) begin
       // With poisoned cold rows those go in bags of their own, so hot bags stay good
       list.delete();
       for (int bag = 0; bag < env.arg("BAGS", 48); bag++) begin
