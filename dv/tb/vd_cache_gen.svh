@@ -1,5 +1,4 @@
 // CACHE COUNTERS
-localparam bit [11:0] REG_CNT_CACHE_HIT = 12'h060;
 localparam bit [11:0] REG_CNT_CACHE_MISS = 12'h064;
 localparam bit [11:0] REG_CNT_CACHE_FILL = 12'h068;
 localparam bit [11:0] REG_CNT_CACHE_EVICT = 12'h06C;

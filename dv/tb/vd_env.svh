@@ -87,6 +87,7 @@ class vd_env;
     knobs.empty_pct = arg("EMPTY", knobs.empty_pct);
     knobs.long_pct = arg("LONG", knobs.long_pct);
     knobs.hot_count = arg("HOT_COUNT", knobs.hot_count);
+    knobs.cache_mask_pct = arg("CACHE_MASK", knobs.cache_mask_pct);
     knobs.rows_mask = arg("ROWS_MASK", knobs.rows_mask);
     knobs.fixed_rows = arg("FIXED_ROWS", int'(knobs.fixed_rows));
     knobs.mask_mode = arg("MASK_MODE", knobs.mask_mode);
@@ -374,9 +375,6 @@ class vd_env;
     end
     if (sb.items_exact && sb.counters_exact)
       expect_reg(REG_CNT_ITEMS, sb.items_expected, '1, "CNT_ITEMS");
-    // Hits are row requests that neither read nor merged
-    hits = 0;
-    if (cache_kb != 0) read_reg(REG_CNT_CACHE_HIT, hits);
     read_reg(REG_CNT_MERGES, value);
     vd_log::info($sformatf(
                  "row reads %0d (%0d split), merges %0d, most outstanding %0d, error beats %0d",
@@ -398,6 +396,9 @@ class vd_env;
                  sb.cause_count[6],
                  sb.sat_total
                  ));
+    // A cache hit answers one request without a read or a merge
+    read_reg(REG_CNT_CACHE_HIT, hits);
+    if (hits != 0) vd_log::info($sformatf("cache hits %0d", hits));
     if (check_merges && sb.counters_exact && sb.items_exact && row.err_ppm == 0) begin
       vd_log::check(
           row.reads_count + value + hits >= sb.requests_min &&
