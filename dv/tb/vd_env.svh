@@ -402,7 +402,7 @@ class vd_env;
     if (check_merges && sb.counters_exact && sb.items_exact && row.err_ppm == 0) begin
       vd_log::check(
           row.reads_count + value + hits >= sb.requests_min &&
-              row.reads_count + value + hits <= sb.requests_max,
+          row.reads_count + value + hits <= sb.requests_max,
           $sformatf(
           "row reads %0d plus CNT_MERGES %0d plus CNT_CACHE_HIT %0d outside the %0d to %0d requests",
           row.reads_count,
