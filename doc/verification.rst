@@ -390,12 +390,12 @@ its figure. The abort tests print ``MEASURE abort_to_idle`` and fail above
 
 The same workload runs with the cache on and all ways allowed
 (``top_cache_bw_p20_l192`` in ``make test``, the other three in
-``make test-long``) and must meet the same targets. ``cache_zipf`` runs it with Zipf rows (exponent
-1.05 over 1M rows) on one table set with keep cache, and prints
-``MEASURE row_busy_zipf_pP_lL`` and ``MEASURE cache_hit_rate_zipf_pP_lL``.
-Its busy window opens at the first row AR after the second descriptor is read,
-since shared tables do not tell the jobs' rows apart. These figures are
-reported only.
+``make test-long``) and must meet the same targets. ``cache_zipf`` runs it
+with Zipf rows (exponent 1.05 over 1M rows) on one table set with keep cache,
+and prints ``MEASURE row_busy_zipf_pP_lL`` and
+``MEASURE cache_hit_rate_zipf_pP_lL``. Its busy window opens at the first row
+AR after the second descriptor is read, since shared tables do not tell the
+jobs' rows apart. These figures are reported only.
 
 Cover points
 ------------
@@ -465,14 +465,6 @@ expect.
   FETCH or both.
 - A bad bag may skip the rest of its row reads, so merges are checked as a
   range.
-- The cache's keep rule compares only the tables with a nonzero mask in the
-  new job, so a table that drops out of the cache, or a change to an uncached
-  table, does not refuse keep cache. A job without lookups leaves the
-  resident set as it is.
-- An abort counts one flush, and the next job's first lookup counts another,
-  because the resident set is empty. Reset clears the counters instead.
-- A victim is an invalid allowed way when there is one. The exact counts of
-  ``cache_lines`` and ``cache_cut_*`` rely on it.
 
 Unit testbenches
 ----------------
