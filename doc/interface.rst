@@ -11,8 +11,8 @@ one status word per bag plus a status record per job. Every bad index, bad
 descriptor and memory error is contained to the bag or job that caused it.
 
 This specification states everything visible at the ports and registers. The
-hot-row cache is specified here where it affects the host's view, and marked
-as not yet built.
+hot-row cache is specified where it affects the host's view (counters, keep
+cache, and outputs that never depend on it).
 
 Clock, reset and parameters
 ---------------------------
@@ -417,7 +417,7 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
      - ``CNT_TILE_STALL``
      - RO
      - 0
-     - cycles in which retirement is held because both feature banks of the
+     - cycles in which retirement is held because all feature banks of the
        interaction tile are full
    * - 0x078
      - ``CNT_SAMPLES``
@@ -1097,8 +1097,9 @@ Bounds
 - Tile: with ``N = ceil((F+1)/TILE_DIM)``, the Gram matrix of a sample at
   D = 64*R0 elements takes ``N * (N+1) / 2`` block passes of D cycles plus
   about 100 cycles of fill and drain, and a projection of P columns adds
-  ``N * ceil(P/TILE_DIM)`` passes of D cycles. Retirement is held only while
-  both feature banks of the tile are full.
+  ``N * ceil(P/TILE_DIM)`` passes of D cycles. The tile holds the
+  embeddings of four samples (four feature banks): the sample it computes and
+  three more. Retirement is held only while all four banks are full.
 
 Hot-row cache
 -------------

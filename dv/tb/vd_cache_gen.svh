@@ -37,13 +37,13 @@ endclass
 
 // Zipf ranks 1 to n by rejection-inversion (Hörmann and Derflinger), O(1) per draw.
 // Draws come from $urandom, so a seed gives the same ranks in every simulator.
-class vd_zipf;
+class vd_zipf_ranks;
   longint n;
   real exponent;
   real integral_x1;
   real integral_n;
   real squeeze;
-  static vd_zipf cache[string];
+  static vd_zipf_ranks cache[string];
 
   function new(longint n, real exponent);
     this.n = n;
@@ -53,7 +53,7 @@ class vd_zipf;
     squeeze = 2.0 - h_integral_inverse(h_integral(2.5) - h(2.0));
   endfunction
 
-  static function vd_zipf get(longint n, real exponent);
+  static function vd_zipf_ranks get(longint n, real exponent);
     string key;
     key = $sformatf("%0d/%0f", n, exponent);
     if (!cache.exists(key)) cache[key] = new(n, exponent);

@@ -1096,7 +1096,7 @@ class vd_test_cache_zipf extends vd_cache_test;
 
   // Share of rank 1 in draws against 1/H(n, s) summed directly
   task check_sampler();
-    vd_zipf zipf;
+    vd_zipf_ranks zipf;
     real harmonic;
     real expected;
     int ones;
@@ -1105,7 +1105,7 @@ class vd_test_cache_zipf extends vd_cache_test;
     harmonic = 0.0;
     for (int k = 1; k <= env.knobs.zipf_rows; k++) harmonic += 1.0 / (real'(k) ** 1.05);
     expected = 1.0 / harmonic;
-    zipf = vd_zipf::get(env.knobs.zipf_rows, 1.05);
+    zipf = vd_zipf_ranks::get(env.knobs.zipf_rows, 1.05);
     ones = 0;
     for (int i = 0; i < draws; i++) if (zipf.sample() == 1) ones++;
     vd_log::info($sformatf(
