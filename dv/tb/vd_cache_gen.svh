@@ -35,7 +35,7 @@ class vd_cache_ref;
   endfunction
 endclass
 
-// Zipf ranks 1 to n by rejection-inversion (Hörmann and Derflinger), O(1) per draw.
+// Zipf ranks 1 to n by rejection-inversion (Hoermann and Derflinger), O(1) per draw.
 // Draws come from $urandom, so a seed gives the same ranks in every simulator.
 class vd_zipf_ranks;
   longint n;

@@ -23,7 +23,7 @@ class vd_cache_counts;
 endclass
 
 virtual class vd_cache_test extends vd_test;
-  // resident set of the specification's keep rule, by table number
+  // resident set of the keep rule, by table number
   bit resident_valid;
   vd_table resident[int];
   int resident_line;
@@ -343,11 +343,6 @@ virtual class vd_cache_test extends vd_test;
     if (flushes_known) vd_log::check_eq({"flushes ", when}, since.flush, flushes_expected);
   endtask
 
-  // Delta check of one counter
-  static function void expect_count(string what, longint got, longint expected);
-    vd_log::check_eq(what, got, expected);
-  endfunction
-
   // A hash of every byte the engine wrote for checked jobs, equal for every cache size
   function bit [63:0] output_digest();
     bit [63:0] digest = 0;
@@ -666,7 +661,7 @@ class vd_test_cache_keep_reset extends vd_cache_test;
   endtask
 endclass
 
-// Keep cache after an abort: never on lines from earlier the abort
+// Keep cache after an abort: never on lines from before the abort
 class vd_test_cache_keep_abort extends vd_cache_test;
   function new(vd_env env);
     super.new(env);
@@ -724,7 +719,7 @@ class vd_test_cache_keep_abort extends vd_cache_test;
       delay  = 10 * round + $urandom_range(9);
       read_counts(earlier);
       if (queued) begin
-        // The second job waits behind a slow one and is aborted earlier its first lookup
+        // The second job waits behind a slow one and is aborted before its first lookup
         // More misses than slots and entries, so the slow job holds the lookups for a while
         vd_job slow;
         longint unsigned slow_ids[$][$];
