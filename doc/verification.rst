@@ -381,8 +381,9 @@ line adjust latency, backpressure and the job mix.
    * - ``cache_cut_error``, ``cache_cut_expiry``, ``cache_cut_abort``
      - four resident rows in each of 24 sets, then a fifth row a set cut
        off after its first beat by SLVERR on the second beat, by expiry
-       under a short watchdog, or by an abort. Each cut row evicts one line
-       and writes none, and the set then hits on its three other rows
+       under a short watchdog, or by an abort. A cut row evicts at most one
+       line (none when the fill table is full) and writes none, and every
+       row it did not evict then hits
      - R3
    * - ``cache_race``
      - hot rows resident in a few sets and cold rows of the same sets
