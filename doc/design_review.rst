@@ -67,7 +67,8 @@ First review
        and waits); keep cache only when every cache-relevant field matches,
        never on the first job after reset.
      - ``top_doorbell_first``, ``top_reg_edges`` (sweep flag);
-       ``top_cache_keep``, ``top_long_cache_keep_kb64``, ``top_cache_keep_reset``
+       ``top_cache_keep_fields``, ``top_long_cache_fields_kb64``,
+       ``top_cache_keep_reset``
    * - R6
      - A line of 3, 5, 6 or 7 beats with a bit-field set index wraps sets
        or wastes a quarter of the array.
