@@ -29,7 +29,9 @@ the edge. The tests run as class tasks on top of it.
        handshake to the first beat offered. Bursts of different IDs return
        out of order with interleaved beats. AR and R stalls, SLVERR and
        DECERR per beat at a rate, and poisoned beat addresses that always
-       fail. It counts AR and R handshakes, hold cycles and the busy window.
+       fail. Chosen rows can have their beats spaced by a fixed gap, which
+       stretches a fill across an expiry or an abort. It counts AR and R
+       handshakes, hold cycles and the busy window.
    * - 256-bit memory
      - AXI4 slave for reads and writes over a sparse byte memory. Unwritten
        memory reads as a canary pattern. Latency, AR, AW and W backpressure,
@@ -45,12 +47,16 @@ the edge. The tests run as class tasks on top of it.
    * - job generator
      - Constrained random tables, feature maps, offsets, IDs and weights.
        ``randomize()`` is called once a table and once a job, and the arrays
-       are sized and filled in ``post_randomize``.
+       are sized and filled in ``post_randomize``. Cache knobs: way masks
+       (none, all ways, random, one way, disjoint between tables, or a fixed
+       value), the share of jobs with keep cache, Zipf rows, and jobs that
+       take an earlier job's table set.
    * - reference model
      - Hash, direct indexing, policies, pooling, srdhm, the rounding shift,
        the reciprocal table, saturation, status words, records, counters
-       and interrupts. For interaction jobs also X, the Gram triangle, its
-       INT8 requantization, the projection and the per-sample output.
+       and interrupts, the cache set hash and the keep rule. For interaction
+       jobs also X, the Gram triangle, its INT8 requantization, the projection
+       and the per-sample output.
    * - scoreboard
      - Checks every output byte, status word, record, counter, register and
        the ``irq`` pin, and watches the bus rules as they happen.
@@ -119,6 +125,30 @@ The cases cover F + 1 of 2 and 32, every R0, mixed row sizes, P of 1, 3, 16,
 dense and weight errors. ``inter_vectors`` runs the testbench's model on them,
 and ``make lint`` regenerates the file with ``--check`` and fails if it
 differs.
+
+Hot-row cache
+-------------
+
+A hit returns the row's bytes, so the expected outputs do not depend on the
+cache and the model holds no cache data. Every cache test checks every output
+byte against the model at each cache size. The cache counters are checked
+where the specification fixes them.
+
+- Hits plus misses lie between the lookups of the bags that ended good and
+  those of every validated bag. Only tables with a nonzero mask and IDs that
+  read a row count.
+- Row reads plus ``CNT_MERGES`` plus hits lie between the requests of the
+  good bags and those of every validated bag.
+- Fills never exceed misses, and evictions never exceed fills.
+- Flushes follow the keep rule, which the model tracks with its own copy of
+  the resident set. A job without lookups changes nothing, and an abort or a
+  reset empties the resident set.
+- Without a cache every cache counter stays at zero.
+
+The directed tests pick rows by the specification's set hash, so they can fill
+chosen sets. Rows are drawn from a Zipf distribution by rejection-inversion,
+and the ``cache_zipf`` case checks the share of rank 1 against the exact
+harmonic sum before it runs.
 
 Checks
 ------
@@ -320,6 +350,54 @@ line adjust latency, backpressure and the job mix.
    * - ``w1c_race``
      - W1C writes of ``JOB_DONE`` landing within a few cycles of completions
      -
+   * - ``cache_mix``
+     - random jobs with row sizes 1 to 8, hot and repeated IDs, way masks
+       by mode, keep cache on 60% of jobs and half the jobs on the previous
+       job's table set. The same seed runs at 0, 64 and 256 KB, and others
+       with masks of 0, one way, disjoint and all ways. The log prints a
+       digest of every output byte, which is equal for every cache size
+     -
+   * - ``cache_keep``
+     - keep cache on an identical table set, then each of base, rows, R,
+       hashed, seed, mask, L and a newly enabled table changed in turn with
+       the same IDs (flush, no hit on distinct rows), and tables dropped
+       from the cache or uncached tables changed (kept)
+     - R5
+   * - ``cache_keep_reset``
+     - a reset after kept lines, a counter read and a register write in the
+       first cycle after it, then keep cache on the same and on moved
+       tables
+     - R5
+   * - ``cache_keep_abort``
+     - an abort of a job on a second table set (same table numbers and
+       rows, other addresses) before or at its first lookup, alone or
+       queued behind a slow job, then keep cache on either table set
+     - S2
+   * - ``cache_lines``
+     - for L = 1 to 8, four rows in every set until every lookup hits, then
+       two more rows a set with keep. Valid lines (fills minus evictions)
+       must equal four times the sets both times
+     - R6
+   * - ``cache_cut_error``, ``cache_cut_expiry``, ``cache_cut_abort``
+     - four resident rows in each of 24 sets, then a fifth row a set cut
+       off after its first beat by SLVERR on the second beat, by expiry
+       under a short watchdog, or by an abort. A cut row evicts at most one
+       line (none when the fill table is full) and writes none, and every
+       row it did not evict then hits
+     - R3
+   * - ``cache_race``
+     - hot rows resident in a few sets and cold rows of the same sets
+       filling around them, with gaps between fill beats, poisoned last
+       beats, or write backpressure that holds hits
+     - R3
+   * - ``cache_zipf``
+     - the performance workload with Zipf rows, all ways and keep cache
+       on a shared table set; hit rate and busy
+     -
+   * - ``cache_reset_traffic``
+     - a reset with fills and hits in flight, a counter read and a
+       register write in the first cycle after it, then kept jobs
+     -
    * - ``inter_vectors``
      - interaction model against onnxruntime
      -
@@ -430,6 +508,7 @@ line adjust latency, backpressure and the job mix.
        jobs in the first cycle after it
      -
 
+The cache cases take the cache size from ``-GCACHE_KB`` on their list line.
 One case runs ``modes`` with other row data (``+ROW_SALT``), and
 ``top_xstart_smoke`` starts the design from unknown values instead of a
 random two-state value.
@@ -514,6 +593,15 @@ beats, so by Little's law ``NUM_READS`` IDs carry at most ``NUM_READS * R /
 1 and 0.53 for 128, so only 128 reads or more can reach 88% at 192 cycles
 and only 256 can reach 80% at 480. The case fails a share above the bound,
 and below the target wherever the bound reaches the target.
+
+The same workload runs with the cache on and all ways allowed
+(``top_cache_bw_p20_l192`` in ``make test``, the other three in
+``make test-long``) and must meet the same targets. ``cache_zipf`` runs it
+with Zipf rows (exponent 1.05 over 1M rows) on one table set with keep cache,
+and prints ``MEASURE row_busy_zipf_pP_lL`` and
+``MEASURE cache_hit_rate_zipf_pP_lL``. Its busy window opens at the first row
+AR after the second descriptor is read, since shared tables do not tell the
+jobs' rows apart. These figures are reported only.
 
 The ``inter_stall`` case runs five interaction jobs of 8 samples on 26
 tables of 1M rows of 128 bytes, with Zipf (alpha 1.05) rows drawn by
@@ -611,8 +699,8 @@ Running
      - the top-level long seeds and extreme knobs of
        ``dv/tests/top_long.list``
    * - ``make test-verilator``
-     - seventeen cases of the same testbench built and run under Verilator,
-       which will measure coverage
+     - the cases of ``dv/tests/tests_verilator.list`` built and run under
+       Verilator
    * - ``make mutants``
      - the deliberate test bugs of ``dv/mutants/table.tsv``, each against
        its catching unit test
@@ -1109,15 +1197,23 @@ follows.
        ``top_merge_abort``
    * - a narrow generation wraps and a stale entry delivers to a live slot
      - ``seq_slots64`` (nine aborts), ``top_abort`` followed by new jobs
-   * - the seven cache pipeline counterexamples
-     - not built yet
-
-Not built yet
--------------
-
-The hot-row cache is not built, so its tests do not exist yet. They are:
-
-- cache: a fill cut off by an error, an expiry or an abort, victim choice
-  against an in-flight lookup (R3), keep cache with a changed table or line
-  length (R5), every line length from 1 to 8 (R6), keep cache after an abort
-  (S2)
+   * - a lookup that matches a way in the fill table hits and reads the new
+       row's first beats (``FIP_MISSES``)
+     - ``top_cache_cx_fip_misses``
+   * - a lookup compared in the cycle its way is chosen as a victim hits
+       (``VICTIM_BYPASS``)
+     - ``top_cache_cx_victim_bypass``
+   * - a fill takes a way with hits waiting on it (``VICTIM_SKIPS_PINNED``)
+     - ``top_cache_cx_victim_pinned``, ``top_cache_collide``
+   * - a fill with an error beat writes its tag (``COMMIT_ONLY_CLEAN``)
+     - ``top_cache_cx_commit_clean``, ``top_cache_cut_error``
+   * - an abandoned fill leaves the victim's old tag over new data
+       (``ABANDON_INVALIDATES``)
+     - ``top_cache_cx_abandon``, ``top_cache_cut_error``,
+       ``top_cache_cut_expiry``
+   * - the fill table releases a way before its tag is written
+       (``RELEASE_WITH_TAG_WRITE``)
+     - ``top_cache_cx_release_tag``
+   * - a lookup reads a tag bank in the cycle it is written
+       (``TAG_WRITE_BLOCKS_READ``)
+     - ``top_cache_cx_tag_write_read``

@@ -92,6 +92,13 @@ class vd_env;
     knobs.reuse_move_pct = arg("REUSE_MOVE", knobs.reuse_move_pct);
     knobs.rows_mask = arg("ROWS_MASK", knobs.rows_mask);
     knobs.fixed_rows = arg("FIXED_ROWS", int'(knobs.fixed_rows));
+    knobs.mask_mode = arg("MASK_MODE", knobs.mask_mode);
+    if ($test$plusargs("MASK=")) begin
+      knobs.mask_mode  = MASKS_FIXED;
+      knobs.mask_value = 4'(arg("MASK", 15));
+    end
+    knobs.keep_pct = arg("KEEP_PCT", knobs.keep_pct);
+    knobs.zipf_milli = arg("ZIPF", knobs.zipf_milli);
     row.interleave_pct = arg("ROW_INTERLEAVE", row.interleave_pct);
     mem.r_interleave_pct = arg("R_INTERLEAVE", mem.r_interleave_pct);
     row.lat_min = arg("LAT_MIN", row.lat_min);

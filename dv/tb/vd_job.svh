@@ -1,3 +1,5 @@
+typedef class vd_table;
+
 // GENERATOR KNOBS
 class vd_knobs;
   int samples_min = 1;
@@ -32,9 +34,15 @@ class vd_knobs;
   int reuse_tables_pct = 0;  // jobs that take the previous job's table set and hot IDs
   int reuse_move_pct = 0;  // of those, jobs that move one table's base
   int reuse_keep_pct = 90;  // of those, jobs that ask to keep the cache
-endclass
 
-typedef class vd_table;
+  // cache
+  int mask_mode = MASKS_OFF;
+  bit [3:0] mask_value = 4'hF;
+  int keep_pct = -1;  // negative leaves the keep-cache bit to the control draw
+  int zipf_milli = 0;  // Zipf exponent times 1,000; 0 draws IDs uniformly
+  longint zipf_rows = 1 << 20;
+  vd_table shared_tables[$];  // tables a new job takes instead of drawing its own
+endclass
 
 // HOST ADDRESS ALLOCATOR
 class vd_alloc;
@@ -305,7 +313,11 @@ class vd_job;
         tbl[t].base = tbl[t].region + 64 * longint'($urandom_range(32'h00FF_FFFF, 0));
       end
     end
-    for (int t = 0; t < tables && !reused; t++) begin
+    if (!reused && knobs.shared_tables.size() != 0) begin
+      tables = knobs.shared_tables.size();
+      foreach (knobs.shared_tables[t]) tbl.push_back(knobs.shared_tables[t]);
+    end
+    for (int t = tbl.size(); t < tables && !reused; t++) begin
       vd_table table_desc = new();
       table_desc.beats_min = knobs.beats_min;
       table_desc.beats_max = knobs.beats_max;
@@ -320,6 +332,7 @@ class vd_job;
       if ($urandom_range(99) < knobs.bad_table_pct) table_desc.break_rule($urandom);
       tbl.push_back(table_desc);
     end
+    if (knobs.shared_tables.size() == 0 && !reused) assign_masks();
 
     // feature map and output placement
     fmap_table.delete();
@@ -410,6 +423,7 @@ class vd_job;
     control = 0;
     if ($urandom_range(3) == 0) control = 32'($urandom_range(7, 1)) << 2;
     if (reused) control[3] = $urandom_range(99) < knobs.reuse_keep_pct;
+    if (knobs.keep_pct >= 0) control[3] = $urandom_range(99) < knobs.keep_pct;
     proj_cols = 16'($urandom);
     tag = $urandom;
     table_addr = alloc.take(32 * tables, 32);
@@ -434,6 +448,7 @@ class vd_job;
       // A direct table keeps the hot ID in range, so every bag reads the same row
       return table_desc.hashed ? hot_id : hot_id % table_desc.rows;
     end
+    if (knobs.zipf_milli != 0) return zipf_id(table_desc);
     if (table_desc.hashed) return {$urandom, $urandom};
     id = {$urandom, $urandom} % table_desc.rows;
     if ($urandom_range(99) < knobs.oor_pct) begin
@@ -446,6 +461,36 @@ class vd_job;
       endcase
     end
     return id;
+  endfunction
+
+  // Rank r of a table's Zipf draw is spread over its rows by an odd multiplier and the seed
+  function longint unsigned zipf_id(vd_table table_desc);
+    longint unsigned span;
+    longint unsigned rank;
+    span = table_desc.rows < knobs.zipf_rows ? table_desc.rows : knobs.zipf_rows;
+    rank = vd_zipf_ranks::get(span, real'(knobs.zipf_milli) / 1000.0).sample() - 1;
+    if (table_desc.hashed) return vd_ref::mix64(rank ^ table_desc.seed);
+    return (rank * 64'hD6E8_FEB8_6659_FD93 + table_desc.seed) % span;
+  endfunction
+
+  // Way masks of the job's tables
+  function void assign_masks();
+    int owner[CACHE_WAYS];
+    if (knobs.mask_mode == MASKS_DISJOINT)
+      foreach (owner[way]) owner[way] = $urandom_range(tables - 1);
+    foreach (tbl[t]) begin
+      case (knobs.mask_mode)
+        MASKS_FULL: tbl[t].mask = 4'hF;
+        MASKS_RANDOM: tbl[t].mask = 4'($urandom_range(15));
+        MASKS_ONE_WAY: tbl[t].mask = 4'(1 << $urandom_range(CACHE_WAYS - 1));
+        MASKS_DISJOINT: begin
+          tbl[t].mask = 0;
+          foreach (owner[way]) if (owner[way] == t) tbl[t].mask[way] = 1;
+        end
+        MASKS_FIXED: tbl[t].mask = knobs.mask_value;
+        default: ;
+      endcase
+    end
   endfunction
 
   // DESCRIPTOR RULES

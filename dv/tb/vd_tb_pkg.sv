@@ -182,6 +182,7 @@ package vd_tb_pkg;
 
   `include "vd_log.svh"
   `include "vd_ref.svh"
+  `include "vd_cache_gen.svh"
   `include "vd_inter_ref.svh"
   `include "vd_job.svh"
   `include "vd_inter_area.svh"
@@ -192,6 +193,7 @@ package vd_tb_pkg;
   `include "vd_inter_check.svh"
   `include "vd_env.svh"
   `include "vd_tests.svh"
+  `include "vd_tests_cache.svh"
   `include "vd_tests_inter.svh"
   `include "vd_tests_gaps.svh"
 
