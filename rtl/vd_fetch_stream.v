@@ -207,7 +207,6 @@ module vd_fetch_stream #(
   reg               absorbed_last_reg;
   reg  [FREE_W-1:0] free_reg;
   reg               req1_valid_reg;
-  reg               req1_ctx_reg;
   reg  [ REL_W-1:0] req1_beat_reg;
   reg  [ LEN_W-1:0] req1_len_reg;
   wire [       6:0] run_boundary_beat;
@@ -278,15 +277,17 @@ module vd_fetch_stream #(
   end
 
   // REQUEST STAGES
-  // The second stage forms the byte address, with the upper half picked by the lower carry.
+  // The first stage takes the run's base with the burst, so the second stage only adds the beat
+  // offset, with the upper half picked by the lower carry.
   reg  [`VD_ADDR_W-1:0] req_addr_reg;
   reg  [           7:0] req_len_reg;
+  reg  [          58:0] req1_base_reg;
   wire [          58:0] req1_base;
   wire [          32:0] req1_low_sum;
   wire [          26:0] req1_high;
   wire                  req_load;
 
-  assign req1_base = ctx_addr[req1_ctx_reg*`VD_ADDR_W+5+:59];
+  assign req1_base = req1_base_reg;
   assign req1_low_sum = {1'b0, req1_base[31:0]} + {{(33 - REL_W) {1'b0}}, req1_beat_reg};
   assign req1_high = req1_low_sum[32] ? req1_base[58:32] + 1'b1 : req1_base[58:32];
   assign req_load = req1_valid_reg && !halt && (!req_valid_reg || rd_req_ready);
@@ -313,7 +314,7 @@ module vd_fetch_stream #(
 
   always @(posedge clk) begin
     if (issue) begin
-      req1_ctx_reg  <= run_ctx_reg;
+      req1_base_reg <= ctx_addr[run_ctx_reg*`VD_ADDR_W+5+:59];
       req1_beat_reg <= run_next_reg;
       req1_len_reg  <= issue_len;
     end
