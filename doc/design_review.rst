@@ -5,7 +5,7 @@ The plan was reviewed before any design work by reviewers who had no part in
 it and saw only the requirements and the plan. Each finding below is a case
 that fails on the plan as first written, with the fix we took and the test or
 run that covers it. A second review of the revised plan added the cases S1 to
-S4. Covering tests that do not exist yet are marked so.
+S4.
 
 First review
 ------------
@@ -30,10 +30,11 @@ First review
        stale marking. Stage 2 re-checks with a bypass of close and free
        events and recent allocations, and appends only under an unchanged
        allocation tag.
-     - miss-merge Murphi model (``make model``); the directed races of
+     - miss-merge Murphi model (``make model``); the bounded proof
+       ``vd_mshr`` (``make formal``); the directed races of
        ``mshr_n32_directed`` and ``mshr_n256_directed``; top-level
        ``top_merge_lat4`` to ``top_merge_lat32``, ``top_merge_expiry``,
-       ``top_merge_abort``
+       ``top_merge_abort``, ``top_merge_realloc_32`` and ``_64``
    * - R2
      - Mixed row sizes with outputs at ``emb + k*R*64`` overlap.
      - critical
@@ -170,3 +171,32 @@ Second review
        results, projection weight errors zero the job's projections and
        flag the record.
      - ``top_inter_dense_err``, ``top_inter_weight_err``
+
+Changes after the reviews
+-------------------------
+
+Three changes to the architecture were made while the cache and the tile
+were built. They have not had a review of their own.
+
+- The cache keeps its line valid bits in flops beside the tag RAMs and
+  clears them in one cycle, so no tag sweep runs after reset or between
+  jobs. Fills of the epoch before an invalidation are abandoned instead of
+  awaited, and the miss tracker clears every entry's fill flag when the
+  first request of a new epoch reaches it. A job that keeps the cache is
+  compared with the resident table set (the tables of the job at whose
+  first lookup the last invalidation happened), not only with the previous
+  job, so a job that ends with a bad descriptor in between cannot make a
+  stale line look current. Covered by ``top_cache_keep_fields``,
+  ``top_cache_keep_abort``, ``top_cache_keep_reset`` and the miss tracker's
+  fill-tap unit tests.
+- The tile has four feature banks instead of two. With two, in-order
+  retirement released up to 64 finished bags at once when the oldest bag's
+  read returned, and the tile stalled the embedding path in 4.8% of cycles
+  (12.1% with P = 16) at pooling 20, against the 2% target. Covered by
+  ``top_inter_stall_p20`` to ``top_inter_stall_p32_proj``, the tile unit
+  tests at 2, 3, 4 and 6 banks and the ``vd_tile_fbuf`` proof.
+- The tile's accumulators hold a 16-bit low half and a high half that takes
+  the carry a cycle later, and the fetcher's streams take the base address
+  with the burst, both for timing. Covered by the tile and fetcher unit
+  tests and every top-level case.
+

@@ -704,6 +704,11 @@ Running
    * - ``make mutants``
      - the deliberate test bugs of ``dv/mutants/table.tsv``, each against
        its catching unit test
+   * - ``make formal``
+     - the three SymbiYosys jobs of ``dv/formal`` (CI)
+   * - ``make coverage``
+     - the cases of ``dv/tests/coverage.list`` under Verilator with coverage
+       counting, and the coverage report (CI)
    * - ``make model``
      - the two Murphi protocol models (outside CI)
 
@@ -1104,8 +1109,8 @@ oldest-bag bound. The checkers run in every unit and top-level test.
 Formal proofs
 -------------
 
-``make formal`` (outside CI) runs every SymbiYosys job in ``dv/formal`` and
-fails on any result but a pass. The sequencer's wrapper drives the unit at
+``make formal`` runs every SymbiYosys job in ``dv/formal`` in CI and fails
+on any result but a pass. The sequencer's wrapper drives the unit at
 ``NUM_SLOTS`` = 4 from a legal fetcher and pool and keeps a shadow record of
 every slot: expected and received contributions, header fields and cause
 bits. Current-generation contributions come only for stamped items still
@@ -1123,7 +1128,17 @@ owed; older-generation ones may name any slot at any time.
      - ``NUM_SLOTS`` = 4
      - bmc (smtbmc, yices)
      - 11 cycles from reset
-     - 94 s
+     - 94 to 326 s
+   * - ``vd_mshr``
+     - ``NUM_READS`` = 4, two rows of two beats
+     - bmc (smtbmc, yices)
+     - 16 cycles from reset
+     - 34 to 115 s
+   * - ``vd_tile_fbuf``
+     - 2, 3, 4 and 6 feature banks
+     - prove (k-induction, smtbmc, yices)
+     - unbounded, induction depth 4
+     - under a minute
 
 Up to that depth the job proves that slots are allocated in ring order and
 never while held, that items carry their bag's slot and the current
@@ -1153,6 +1168,32 @@ append only to an open entry, a flagged record is the last, beats only for
 issued entries) and the top-level scoreboard checks the end-to-end rule on
 every bag; the requester-book properties themselves are not written as
 concurrent SVA.
+
+The third job proves the tile's feature-bank ring for every reachable state
+at 2, 3, 4 and 6 banks, with the RAMs replaced by data-free boxes: the full
+bits match the ring pointers, retirement writes only an empty bank, the tile
+reads only a full bank other than the one being written, ``fe_ready`` falls
+exactly when every bank is full, and the stall event is counted exactly then.
+The tile's bound checker holds the same rules as concurrent SVA.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench under Verilator with line,
+branch and user coverage, runs the cases of ``dv/tests/coverage.list``
+(the main-path, cache and interaction cases at the default parameters, one
+build for all), merges the results and reports every design file under
+``rtl/`` with ``scripts/coverage_report.py``. Verilator's line points are
+statement blocks, and its branch points are each arm of every ``if``,
+``case`` and conditional operator. A point counts as hit when any instance
+of it was hit in any run. The target is 90% of each, and the target fails
+CI unless ``dv/tests/known_issues.txt`` lists it. The only exclusion, in
+``dv/coverage/exclusions.txt``, is the reciprocal ROM's table, whose entries
+``make lint`` checks one by one against the generator. Before the cache
+and the tile were added, the main path reached 97.2% of lines and 98.4% of
+branches on 33 cases. The testbench defines no SystemVerilog cover
+properties or covergroups yet, so the user cover count is zero; the cover
+points below are directed cases.
 
 Protocol models
 ---------------
