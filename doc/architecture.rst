@@ -358,7 +358,9 @@ Fetcher
   8 KB, weights up to 128 bytes into 1 KB. ``vd_fetch_check`` validates
   bags from two offsets at a time, and ``vd_fetch_emit`` emits headers and
   items, building output addresses by running sums. The next job's offset
-  and ID reads start while the current job's last items are emitted.
+  and ID reads start while the current job's last items are emitted. A
+  stream takes its run's base address when it issues a burst, so the
+  request stage holds one add of the beat offset.
 
 Read arbiter
   Round robin over the six read streams into a two-deep AR queue, so no
@@ -529,7 +531,10 @@ Cells and capture
   the same cycle. A pass that follows another without a gap captures its
   predecessor with its own start. Otherwise a lone start and capture token
   (flush) is sent when the array would idle. Captures are therefore at least
-  64 cycles apart.
+  64 cycles apart. The sum is held as a 16-bit low half and a high half that
+  takes the low half's carry and the product's sign one cycle later, so the
+  start select sits in front of a 16-bit add only. The shadow folds the
+  pending carry and sign in as it captures.
 
 Result ring
   ``3 * TILE_DIM + 4`` cycles after a capture is launched every shadow
