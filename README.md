@@ -112,10 +112,10 @@ on the bus over jobs 2 to 5 of five back-to-back jobs of 208 bags (26 tables,
 
 | Workload | Target | Cache off | Cache on (256 KB, masks 0xF) |
 | --- | --- | --- | --- |
-| pooling 20, latency 192 +/- 64 | 88% | 95.2% | 95.0% |
-| pooling 32, latency 192 +/- 64 | 88% | 97.0% | 97.0% |
-| pooling 20, latency 480 +/- 64 | 80% | 95.2% | 95.2% |
-| pooling 32, latency 480 +/- 64 | 80% | 96.9% | 96.9% |
+| pooling 20, latency 192 +/- 64 | 88% | 95.2% | 95.2% |
+| pooling 32, latency 192 +/- 64 | 88% | 97.0% | 97.0% (`make test-long`) |
+| pooling 20, latency 480 +/- 64 | 80% | 95.2% | 95.2% (`make test-long`) |
+| pooling 32, latency 480 +/- 64 | 80% | 96.9% | 96.9% (`make test-long`) |
 
 The same workload at other parameter corners, by `make test-long`. A read
 holds its ID for at least its latency and its two beats, so by Little's law
@@ -142,8 +142,8 @@ Zipf workload (alpha 1.05 over 1M rows, 26 tables, 128-byte rows, cache
 
 | Measure | Pooling 20 | Pooling 32 | Target |
 | --- | --- | --- | --- |
-| cache hit rate | 21.9% | 20.4% | |
-| row port busy | 71.4% | 73.0% | |
+| cache hit rate | 22.2% | 20.0% | |
+| row port busy | 71.4% | 73.2% | |
 | tile stalls the embedding path, Gram alone, 16x16 | 0.00% | 0.00% | under 2% |
 | the same with a projection of P = 16 | 0.00% | 0.00% | under 2% |
 | 8x8 tile, Gram alone (reported) | 52.5% | 0.00% (`make test-long`) | |
@@ -155,7 +155,7 @@ P = 16 on the 8x8 tile (budget 9,316), by `make test` and `make test-long`.
 Every line length from 1 to 8 beats fills all 4 x floor(W / L) lines of the
 cache (`top_cache_lines`, `make test`).
 
-Abort to idle took 36 to 180 cycles in the abort tests (`make test`), against
+Abort to idle took 29 to 135 cycles in the abort tests (`make test`), against
 the 2,000-cycle bound.
 
 Synthesis of the whole design at the ASAP7 slow corner, 480 MHz, RAMs as
@@ -191,7 +191,7 @@ Failing tests are listed in `dv/tests/known_issues.txt`. The rest:
   timed, and RAM pins are timed by an assumed budget.
 - The RAM wrappers are not yet mapped to macros. The plan, with the RAMs
   that take a grid of register files, is in the architecture note.
-- The cache does not shorten Zipf jobs: with 21% hits the row port carries
+- The cache does not shorten Zipf jobs: with 22% hits the row port carries
   17% fewer beats, but jobs take as long as with the cache off, about 25%
   longer than uniform jobs of the same size. The limit has not been
   identified. A miss is not filled while 32 fills are in progress (about a
