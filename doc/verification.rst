@@ -1189,10 +1189,12 @@ statement blocks, and its branch points are each arm of every ``if``,
 of it was hit in any run. The target is 90% of each, and the target fails
 CI unless ``dv/tests/known_issues.txt`` lists it. The only exclusion, in
 ``dv/coverage/exclusions.txt``, is the reciprocal ROM's table, whose entries
-``make lint`` checks one by one against the generator. Before the cache
-and the tile were added, the main path reached 97.2% of lines and 98.4% of
-branches on 33 cases. The testbench defines no SystemVerilog cover
-properties or covergroups yet, so the user cover count is zero; the cover
+``make lint`` checks one by one against the generator. On the 60 cases of the
+list, ``make coverage`` measured 98.3% of lines (703 of 715) and 99.0% of
+branches (1,335 of 1,348). The only SystemVerilog cover properties are the
+six of the tile's checker; five are hit, and ``c_ring_full`` (the result
+ring full) is hit only by the tile's unit tests, which is listed in
+``dv/tests/known_issues.txt``. There are no covergroups, and the cover
 points below are directed cases.
 
 Protocol models

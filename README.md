@@ -155,6 +155,9 @@ P = 16 on the 8x8 tile (budget 9,316), by `make test` and `make test-long`.
 Every line length from 1 to 8 beats fills all 4 x floor(W / L) lines of the
 cache (`top_cache_lines`, `make test`).
 
+Coverage of the RTL under Verilator on 60 top-level cases (`make coverage`):
+98.3% of lines and 99.0% of branches, against 90%.
+
 Abort to idle took 29 to 135 cycles in the abort tests (`make test`), against
 the 2,000-cycle bound.
 
@@ -209,9 +212,14 @@ Failing tests are listed in `dv/tests/known_issues.txt`. The rest:
   only, not in `ERR_SAT`. `CNT_TILE_STALL` is checked against bounds, not
   exactly, and the rule that dense reads run at most two samples ahead is
   not checked directly.
-- Coverage runs at the default parameters only. The testbench has no
-  SystemVerilog cover properties or covergroups; the test plan's cover
-  points are directed cases, and the coverage report's cover count is zero.
+- Coverage runs at the default parameters only. The only cover properties
+  are the six of the tile's checker, and one of them (the result ring full)
+  is hit in the tile's unit tests but not at the top level, so the coverage
+  target is listed as a known issue. There are no covergroups; the test
+  plan's cover points are directed cases.
+- CI takes about 45 minutes on 8 cores against the half hour we aim at,
+  mostly in the two Verilator builds of the testbench (about 14 minutes
+  each).
 - The proofs of the sequencer and the miss tracker are bounded (depth 11 at
   four slots, depth 16 at four entries), and the miss tracker's
   requester-book properties are not also written as concurrent SVA. The
