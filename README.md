@@ -237,5 +237,8 @@ Failing tests are listed in `dv/tests/known_issues.txt`. The rest:
   cache's valid-bit flops and resident table set, the four feature banks,
   the split accumulators) have had no independent review; see the design
   review's last section.
-- Mutants 27 and 33 are waived with their reasons, and mutants 16 and 36
-  were proved equivalent; see `dv/mutants/README.rst`.
+- Mutants 27, 33 and 40 are waived with their reasons, one more than the
+  two we allow ourselves: mutant 40 (a reset value the fetcher never
+  exposes) has no equivalence proof yet. Mutants 16 and 36 were proved
+  equivalent. Five rows whose lines were rewritten for timing were retired
+  and replaced by new draws; see `dv/mutants/README.rst`.
