@@ -25,7 +25,10 @@ module vd_axi_rd #(
     output wire                     rb_load,       // the beat register loads this cycle
     output wire [  `VD_ENTRY_W-1:0] rb_load_entry,
 
-    output wire row_hold,
+    output wire                   ar_start,       // first burst accepted last cycle
+    output wire [`VD_ENTRY_W-1:0] ar_start_entry,
+
+    output wire row_hold,  // registered, one cycle behind the port
     output wire evt_row_ar,
     output wire evt_row_beat,
 
@@ -56,29 +59,32 @@ module vd_axi_rd #(
   localparam BEAT_SHIFT = 6;  // 64-byte beats
   localparam ROOM_W = PAGE_W - BEAT_SHIFT + 1;
   localparam [ROOM_W-1:0] PAGE_BEATS = 1 << (PAGE_W - BEAT_SHIFT);
+  localparam AR_W = 1 + `VD_ENTRY_W + `VD_ADDR_W + 8;
+  localparam R_W = `VD_ENTRY_W + `VD_ROWDATA_W + 2;
 
   // AR SPLIT
-  // The first burst goes out straight from the tracker's register to start the entry's age at
-  // its AR handshake. The second half of a split row follows from a local register.
+  // The second half of a split row follows from a local register. Both halves enter the port
+  // slice, whose registered ready is all the miss tracker sees of ARREADY.
   reg                    second_valid_reg;
   reg  [`VD_ENTRY_W-1:0] second_entry_reg;
   reg  [ `VD_ADDR_W-1:0] second_addr_reg;
   reg  [`VD_BEATS_W-1:0] second_beats_reg;
 
+  wire                   ar_slice_ready;
   wire [     ROOM_W-1:0] room = PAGE_BEATS - {1'b0, ar_addr[PAGE_W-1:BEAT_SHIFT]};
   wire                   split = {{(ROOM_W - `VD_BEATS_W) {1'b0}}, ar_beats} > room;
   wire [`VD_BEATS_W-1:0] first_beats = split ? room[`VD_BEATS_W-1:0] : ar_beats;
   wire [`VD_BEATS_W-1:0] burst_beats = second_valid_reg ? second_beats_reg : first_beats;
   wire                   ar_fire = ar_valid && ar_ready;
 
-  assign ar_ready = !second_valid_reg && m_axi_row_arready;
+  assign ar_ready = !second_valid_reg && ar_slice_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       second_valid_reg <= 1'b0;
     end else if (ar_fire && split) begin
       second_valid_reg <= 1'b1;
-    end else if (m_axi_row_arready) begin
+    end else if (ar_slice_ready) begin
       second_valid_reg <= 1'b0;
     end
   end
@@ -91,20 +97,78 @@ module vd_axi_rd #(
     end
   end
 
-  assign m_axi_row_arvalid = second_valid_reg || ar_valid;
-  assign m_axi_row_arid = second_valid_reg ? second_entry_reg : ar_entry;
-  assign m_axi_row_araddr = second_valid_reg ? second_addr_reg : ar_addr;
-  assign m_axi_row_arlen = {{(8 - `VD_BEATS_W) {1'b0}}, burst_beats - 1'b1};
-  assign m_axi_row_arsize = `VD_AXI_SIZE_64B;
+  // AR SLICE
+  // Each burst carries a flag marking the row's first burst, whose handshake starts the age.
+  wire                   burst_first = !second_valid_reg;
+  wire [`VD_ENTRY_W-1:0] burst_entry = second_valid_reg ? second_entry_reg : ar_entry;
+  wire [ `VD_ADDR_W-1:0] burst_addr = second_valid_reg ? second_addr_reg : ar_addr;
+  wire [            7:0] burst_len = {{(8 - `VD_BEATS_W) {1'b0}}, burst_beats - 1'b1};
+  wire                   port_first;
+  wire                   port_ar_fire = m_axi_row_arvalid && m_axi_row_arready;
+
+  vd_axi_slice #(
+      .WIDTH(AR_W)
+  ) u_ar_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (second_valid_reg || ar_valid),
+      .in_ready (ar_slice_ready),
+      .in_data  ({burst_first, burst_entry, burst_addr, burst_len}),
+      .out_valid(m_axi_row_arvalid),
+      .out_ready(m_axi_row_arready),
+      .out_data ({port_first, m_axi_row_arid, m_axi_row_araddr, m_axi_row_arlen})
+  );
+
+  assign m_axi_row_arsize  = `VD_AXI_SIZE_64B;
   assign m_axi_row_arburst = `VD_AXI_BURST_INCR;
+
+  // AGE START
+  reg                   start_reg;
+  reg [`VD_ENTRY_W-1:0] start_entry_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_reg <= 1'b0;
+    end else begin
+      start_reg <= port_ar_fire && port_first;
+    end
+  end
+
+  always @(posedge clk) begin
+    start_entry_reg <= m_axi_row_arid;
+  end
+
+  assign ar_start       = start_reg;
+  assign ar_start_entry = start_entry_reg;
+
+  // R SLICE
+  wire                     r_valid;
+  wire                     r_ready;
+  wire [  `VD_ENTRY_W-1:0] r_id;
+  wire [`VD_ROWDATA_W-1:0] r_data;
+  wire                     r_resp_err;
+  wire                     r_last;
+
+  vd_axi_slice #(
+      .WIDTH(R_W)
+  ) u_r_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (m_axi_row_rvalid),
+      .in_ready (m_axi_row_rready),
+      .in_data  ({m_axi_row_rid, m_axi_row_rdata, m_axi_row_rresp[1], m_axi_row_rlast}),
+      .out_valid(r_valid),
+      .out_ready(r_ready),
+      .out_data ({r_id, r_data, r_resp_err, r_last})
+  );
 
   // BEAT COUNTERS
   reg  [`VD_BEAT_W-1:0] next_beat_reg                                   [0:NUM_READS-1];
   reg  [`VD_BEAT_W-1:0] last_beat_reg                                   [0:NUM_READS-1];
 
-  wire [   INDEX_W-1:0] r_index = m_axi_row_rid[INDEX_W-1:0];
+  wire [   INDEX_W-1:0] r_index = r_id[INDEX_W-1:0];
   wire [`VD_BEAT_W-1:0] r_beat = next_beat_reg[r_index];
-  wire                  r_fire = m_axi_row_rvalid && m_axi_row_rready;
+  wire                  r_fire = r_valid && r_ready;
   // The entry's beat count marks the row's last beat, and a last beat without RLAST poisons it.
   wire                  r_row_last = (r_beat == last_beat_reg[r_index]);
 
@@ -123,7 +187,6 @@ module vd_axi_rd #(
   endgenerate
 
   // BEAT REGISTER
-  reg                     run_reg;
   reg                     beat_valid_reg;
   reg [  `VD_ENTRY_W-1:0] beat_entry_reg;
   reg [   `VD_BEAT_W-1:0] beat_index_reg;
@@ -131,28 +194,24 @@ module vd_axi_rd #(
   reg                     beat_err_reg;
   reg                     beat_last_reg;
 
-  assign m_axi_row_rready = run_reg && (!beat_valid_reg || rb_ready);
+  assign r_ready = !beat_valid_reg || rb_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      run_reg        <= 1'b0;
       beat_valid_reg <= 1'b0;
-    end else begin
-      run_reg <= 1'b1;
-      if (r_fire) begin
-        beat_valid_reg <= 1'b1;
-      end else if (rb_ready) begin
-        beat_valid_reg <= 1'b0;
-      end
+    end else if (r_fire) begin
+      beat_valid_reg <= 1'b1;
+    end else if (rb_ready) begin
+      beat_valid_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (r_fire) begin
-      beat_entry_reg <= m_axi_row_rid;
+      beat_entry_reg <= r_id;
       beat_index_reg <= r_beat;
-      beat_data_reg  <= m_axi_row_rdata;
-      beat_err_reg   <= m_axi_row_rresp[1] || (r_row_last && !m_axi_row_rlast);
+      beat_data_reg  <= r_data;
+      beat_err_reg   <= r_resp_err || (r_row_last && !r_last);
       beat_last_reg  <= r_row_last;
     end
   end
@@ -164,11 +223,29 @@ module vd_axi_rd #(
   assign rb_err        = beat_err_reg;
   assign rb_last       = beat_last_reg;
   assign rb_load       = r_fire;
-  assign rb_load_entry = m_axi_row_rid;
+  assign rb_load_entry = r_id;
 
   // EVENTS
-  assign row_hold      = m_axi_row_rvalid && !m_axi_row_rready;
-  assign evt_row_ar    = m_axi_row_arvalid && m_axi_row_arready;
-  assign evt_row_beat  = r_fire;
+  // Port events are registered, so the watchdog prescaler and the counters see them one cycle
+  // late. The prescaler's age start is delayed by the same cycle.
+  reg row_hold_reg;
+  reg row_ar_reg;
+  reg row_beat_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      row_hold_reg <= 1'b0;
+      row_ar_reg   <= 1'b0;
+      row_beat_reg <= 1'b0;
+    end else begin
+      row_hold_reg <= m_axi_row_rvalid && !m_axi_row_rready;
+      row_ar_reg   <= port_ar_fire;
+      row_beat_reg <= m_axi_row_rvalid && m_axi_row_rready;
+    end
+  end
+
+  assign row_hold     = row_hold_reg;
+  assign evt_row_ar   = row_ar_reg;
+  assign evt_row_beat = row_beat_reg;
 
 endmodule

@@ -40,6 +40,11 @@ module vd_mshr #(
     output wire [`VD_ENTRY_W-1:0] ar_entry,
     output wire [ `VD_ADDR_W-1:0] ar_addr,
     output wire [`VD_BEATS_W-1:0] ar_beats,
+    input  wire                   ar_start,       // a row's first burst left the port
+    // Only the index bits of the started ID are used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`VD_ENTRY_W-1:0] ar_start_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Row beats from the read master
     input  wire                     rb_valid,
@@ -178,7 +183,6 @@ module vd_mshr #(
   wire [                   2:0] ar_queue_count;
   wire                          ar_issue;
   wire                          ar_drop;
-  wire                          ar_fire;
   reg                           ar_valid_reg;
   reg  [           INDEX_W-1:0] ar_entry_reg;
   wire [      ENTRY_DATA_W-1:0] entry_rd_data;
@@ -193,7 +197,7 @@ module vd_mshr #(
   reg  [            NODE_W-1:0] tail_reg                                         [0:NUM_READS-1];
   reg  [          FANOUT_W-1:0] fanout_reg                                       [0:NUM_READS-1];
   reg  [         NUM_READS-1:0] poison_reg;
-  reg  [         NUM_READS-1:0] issued_reg;  // AR handed to the read master
+  reg  [         NUM_READS-1:0] issued_reg;  // first burst accepted at the port
   reg  [         NUM_READS-1:0] done_reg;  // last beat taken
   reg  [         NUM_READS-1:0] pending_reg;  // timeout walk owed
   reg  [         NUM_READS-1:0] fill_reg;  // beats go to the cache
@@ -240,7 +244,7 @@ module vd_mshr #(
       wire append_here = append && (target == entry);
       wire event_here = (event_entry == entry);
       wire free_here = (free_entry_push && (free_entry_index == entry));
-      wire issue_here = ar_fire && (ar_entry_reg == entry);
+      wire issue_here = ar_start && (ar_start_entry[INDEX_W-1:0] == entry);
       wire expire_here = expire_valid && (expire_entry == entry);
 
       // Later assignments win: closing, expiry, abort and finally freeing.
@@ -456,8 +460,8 @@ module vd_mshr #(
       .abort          (abort),
       .cfg_wdog_cycles(cfg_wdog_cycles),
       .row_hold       (row_hold),
-      .start_valid    (ar_fire),
-      .start_entry    (ar_entry_reg),
+      .start_valid    (ar_start),
+      .start_entry    (ar_start_entry[INDEX_W-1:0]),
       .outstanding    (entry_outstanding),
       .last_valid     (rb_fire && rb_last),
       .last_entry     (rb_index),
@@ -559,7 +563,6 @@ module vd_mshr #(
 
   assign ar_issue = ar_queue_valid && !ar_head_stale && !abort && (!ar_valid_reg || ar_ready);
   assign ar_drop  = ar_queue_valid && ar_head_stale && !event_free;
-  assign ar_fire  = ar_valid_reg && ar_ready;
 
   // RAM enables are held off in reset, when the flags they come from are not yet known.
   vd_ram_1r1w #(

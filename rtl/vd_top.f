@@ -19,6 +19,7 @@ rtl/vd_mshr_queue.v
 rtl/vd_mshr_walk.v
 rtl/vd_mshr_expire.v
 rtl/vd_mshr.v
+rtl/vd_axi_slice.v
 rtl/vd_axi_rd.v
 rtl/vd_beat_arb.v
 rtl/vd_cache_keep.v

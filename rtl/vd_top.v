@@ -239,6 +239,8 @@ module vd_top #(
   wire [      `VD_ENTRY_W-1:0] ar_entry;
   wire [       `VD_ADDR_W-1:0] ar_addr;
   wire [      `VD_BEATS_W-1:0] ar_beats;
+  wire                         ar_start;
+  wire [      `VD_ENTRY_W-1:0] ar_start_entry;
   wire                         rb_valid;
   wire                         rb_ready;
   wire [      `VD_ENTRY_W-1:0] rb_entry;
@@ -838,6 +840,8 @@ module vd_top #(
       .ar_entry       (ar_entry),
       .ar_addr        (ar_addr),
       .ar_beats       (ar_beats),
+      .ar_start       (ar_start),
+      .ar_start_entry (ar_start_entry),
       .rb_valid       (rb_valid),
       .rb_ready       (rb_ready),
       .rb_entry       (rb_entry),
@@ -928,6 +932,8 @@ module vd_top #(
       .rb_last          (rb_last),
       .rb_load          (rb_load),
       .rb_load_entry    (rb_load_entry),
+      .ar_start         (ar_start),
+      .ar_start_entry   (ar_start_entry),
       .row_hold         (evt_row_hold),
       .evt_row_ar       (evt_row_ar),
       .evt_row_beat     (evt_row_beat),

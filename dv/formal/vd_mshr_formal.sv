@@ -92,6 +92,8 @@ module vd_mshr_formal #(
       .ar_entry       (ar_entry),
       .ar_addr        (ar_addr),
       .ar_beats       (ar_beats),
+      .ar_start       (ar_valid && ar_ready),
+      .ar_start_entry (ar_entry),
       .rb_valid       (rb_valid),
       .rb_ready       (rb_ready),
       .rb_entry       (rb_entry),

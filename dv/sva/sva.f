@@ -1,5 +1,6 @@
 dv/sva/vd_axi_mux_sva.sv
 dv/sva/vd_axi_rd_sva.sv
+dv/sva/vd_axi_slice_sva.sv
 dv/sva/vd_beat_arb_sva.sv
 dv/sva/vd_cache_sva.sv
 dv/sva/vd_cmd_fmap_sva.sv

@@ -9,6 +9,9 @@ module vd_axi_rd_sva #(
     input logic [  7:0] ar_entry,
     input logic [  3:0] ar_beats,
     input logic         split,
+    input logic         port_first,
+    input logic         ar_start,
+    input logic [  7:0] ar_start_entry,
     input logic         rb_valid,
     input logic         rb_ready,
     input logic [  7:0] rb_entry,
@@ -47,7 +50,6 @@ module vd_axi_rd_sva #(
 
   // BEATS OUTSTANDING PER ID
   int outstanding[NUM_READS];
-  bit second_due;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -61,10 +63,32 @@ module vd_axi_rd_sva #(
     end
   end
 
+  // ROWS IN FLIGHT TO THE PORT
+  // Each row taken from the miss tracker leaves the port in order, as one burst or as a split
+  // pair with one ID.
+  logic [8:0] rows[$];
+  bit second_due;
+  logic [7:0] second_id;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) second_due <= 1'b0;
-    else if (ar_valid && ar_ready) second_due <= split;
-    else if (ar_fire) second_due <= 1'b0;
+    if (!rst_n) begin
+      rows.delete();
+      second_due <= 1'b0;
+    end else begin
+      if (ar_fire) begin
+        if (second_due) begin
+          if (port_first || m_axi_row_arid != second_id) $error("%m: a_split_follows failed");
+          second_due <= 1'b0;
+        end else if (rows.size() == 0 || !port_first || m_axi_row_arid != rows[0][7:0]) begin
+          $error("%m: a_row_order failed");
+        end else begin
+          second_due <= rows[0][8];
+          second_id  <= rows[0][7:0];
+          void'(rows.pop_front());
+        end
+      end
+      if (ar_valid && ar_ready) rows.push_back({split, ar_entry});
+    end
   end
 
   // AR CHANNEL
@@ -97,17 +121,18 @@ module vd_axi_rd_sva #(
                    {1'b0, m_axi_row_arlen[5:0], 6'd0} + 13'd64 <= 13'd4096)
   else report("a_ar_page");
 
-  // The second half of a split row follows at once with the same ID.
-  a_split_follows :
-  assert property (disable iff (!rst_n)
-                   ar_valid && ar_ready && split |=> m_axi_row_arvalid && m_axi_row_arid == $past(
-      ar_entry
-  ))
-  else report("a_split_follows");
+  // The age starts in the cycle after a row's first burst is accepted.
+  a_start :
+  assert property (disable iff (!rst_n) ar_start == $past(ar_fire && port_first && rst_n))
+  else report("a_start");
+
+  a_start_entry :
+  assert property (disable iff (!rst_n) ar_start |-> ar_start_entry == $past(m_axi_row_arid))
+  else report("a_start_entry");
 
   // An ID is reused only once every beat of its earlier bursts is in.
   a_id_free :
-  assert property (disable iff (!rst_n) ar_fire && !second_due |-> outstanding[ar_index] == 0)
+  assert property (disable iff (!rst_n) ar_fire && port_first |-> outstanding[ar_index] == 0)
   else report("a_id_free");
 
   a_beat_expected :
@@ -147,6 +172,9 @@ bind vd_axi_rd vd_axi_rd_sva #(
     .ar_entry         (ar_entry),
     .ar_beats         (ar_beats),
     .split            (split),
+    .port_first       (port_first),
+    .ar_start         (ar_start),
+    .ar_start_entry   (ar_start_entry),
     .rb_valid         (rb_valid),
     .rb_ready         (rb_ready),
     .rb_entry         (rb_entry),

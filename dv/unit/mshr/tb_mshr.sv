@@ -63,6 +63,8 @@ module tb_mshr #(
   wire         rb_err;
   wire         rb_last;
   wire         row_hold;
+  wire         ar_start;
+  wire [  7:0] ar_start_entry;
   wire         rb_load;
   wire [  7:0] rb_load_entry;
   wire         fb_valid;
@@ -132,6 +134,8 @@ module tb_mshr #(
       .ar_entry       (ar_entry),
       .ar_addr        (ar_addr),
       .ar_beats       (ar_beats),
+      .ar_start       (ar_start),
+      .ar_start_entry (ar_start_entry),
       .rb_valid       (rb_valid),
       .rb_ready       (rb_ready),
       .rb_entry       (rb_entry),
@@ -184,6 +188,8 @@ module tb_mshr #(
       .rb_last          (rb_last),
       .rb_load          (rb_load),
       .rb_load_entry    (rb_load_entry),
+      .ar_start         (ar_start),
+      .ar_start_entry   (ar_start_entry),
       .row_hold         (row_hold),
       .evt_row_ar       (evt_row_ar),
       .evt_row_beat     (evt_row_beat),
@@ -293,6 +299,9 @@ module tb_mshr #(
   int             checks;
   longint         cycle;
   longint         counted;
+  bit             port_hold_last = 0;
+  bit             port_ar_last = 0;
+  bit             port_beat_last = 0;
   int             next_serial;
   int             next_request;
   int             next_bag;
@@ -949,7 +958,7 @@ module tb_mshr #(
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
-      if (!row_hold) counted++;
+      if (!(m_axi_row_rvalid && !m_axi_row_rready)) counted++;
 
       // idle is registered, so it reflects the state left by the edge before the last one
       checks++;
@@ -958,7 +967,8 @@ module tb_mshr #(
       live_history[1]  = live_history[0];
       reads_history[1] = reads_history[0];
 
-      if (row_hold !== (m_axi_row_rvalid && !m_axi_row_rready)) fail("row_hold wrong");
+      // The read master registers its port events for one cycle.
+      if (row_hold !== port_hold_last) fail("row_hold wrong");
 
       // records first: one accepted in the abort cycle is a normal outcome
       if (pb_valid && pb_ready) take_pb();
@@ -979,8 +989,11 @@ module tb_mshr #(
       observe_alloc();
       if (evt_merge) merges++;
       if (evt_expire) expiries++;
-      if (evt_row_ar !== (m_axi_row_arvalid && m_axi_row_arready)) fail("evt_row_ar wrong");
-      if (evt_row_beat !== (m_axi_row_rvalid && m_axi_row_rready)) fail("evt_row_beat wrong");
+      if (evt_row_ar !== port_ar_last) fail("evt_row_ar wrong");
+      if (evt_row_beat !== port_beat_last) fail("evt_row_beat wrong");
+      port_hold_last = m_axi_row_rvalid && !m_axi_row_rready;
+      port_ar_last   = m_axi_row_arvalid && m_axi_row_arready;
+      port_beat_last = m_axi_row_rvalid && m_axi_row_rready;
       if (abort) take_abort();
 
       live_history[0]  = live_requests;
@@ -1003,6 +1016,10 @@ module tb_mshr #(
           u_mshr.free_node_count <= RESERVE && u_mshr.free_node_count != 0)
         cov_node_reserve++;
       if (u_mshr.ar_drop) cov_stale_drop++;
+    end else begin
+      port_hold_last = 0;
+      port_ar_last   = 0;
+      port_beat_last = 0;
     end
   end
 
@@ -1318,6 +1335,8 @@ module tb_mshr #(
       void'(add_bag(free_slot(), one));
       wait_read(row, 1, rd);
       hold_rows.delete(row.index);
+      // the age restarts in the cycle after the AR handshake
+      step();
       // once the entry is due, wait for the walk to come near it
       while (u_mshr.u_expire.age_reg[rd.id] != 9) step();
       target = (rd.id + NUM_READS - 4 + round) % NUM_READS;
@@ -1349,9 +1368,11 @@ module tb_mshr #(
       one.push_back(row);
       void'(add_bag(free_slot(), one));
       wait_read(row, 1, rd);
+      step();
       while (u_mshr.u_expire.age_reg[rd.id] != 9) step();
-      // the beat is taken on the bus one cycle after it is offered and reaches the walker next
-      lead = 3 - offset;
+      // the beat is taken on the bus one cycle after it is offered, passes the port slice and
+      // reaches the walker two cycles later
+      lead = 4 - offset;
       while (int'(u_mshr.u_expire.scan_reg) != (rd.id + NUM_READS - lead) % NUM_READS) step();
       release_read(rd, cycle);
       drain("expiry race");
