@@ -120,38 +120,40 @@ module vd_regs #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // WRITE CHANNEL
+  // Ready and valid outputs come straight from flops that reset low, so the slave first accepts
+  // in the second cycle after rst_n rises.
   reg aw_full_reg;
   reg [WORD_ADDR_W-1:0] aw_addr_reg;
   reg w_full_reg;
   reg [31:0] w_data_reg;
   reg [3:0] w_strb_reg;
   reg b_valid_reg;
+  reg aw_ready_reg;
+  reg w_ready_reg;
 
-  wire aw_take = s_axil_awvalid && s_axil_awready;
-  wire w_take = s_axil_wvalid && s_axil_wready;
+  wire aw_take = s_axil_awvalid && aw_ready_reg;
+  wire w_take = s_axil_wvalid && w_ready_reg;
   wire wr_fire = aw_full_reg && w_full_reg && !b_valid_reg;
+  wire aw_full_next = aw_take || (aw_full_reg && !wr_fire);
+  wire w_full_next = w_take || (w_full_reg && !wr_fire);
 
-  assign s_axil_awready = rst_n && !aw_full_reg;
-  assign s_axil_wready  = rst_n && !w_full_reg;
-  assign s_axil_bvalid  = rst_n && b_valid_reg;
+  assign s_axil_awready = aw_ready_reg;
+  assign s_axil_wready  = w_ready_reg;
+  assign s_axil_bvalid  = b_valid_reg;
   assign s_axil_bresp   = `VD_AXI_OKAY;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      aw_full_reg <= 1'b0;
-      w_full_reg  <= 1'b0;
-      b_valid_reg <= 1'b0;
+      aw_full_reg  <= 1'b0;
+      w_full_reg   <= 1'b0;
+      b_valid_reg  <= 1'b0;
+      aw_ready_reg <= 1'b0;
+      w_ready_reg  <= 1'b0;
     end else begin
-      if (aw_take) begin
-        aw_full_reg <= 1'b1;
-      end else if (wr_fire) begin
-        aw_full_reg <= 1'b0;
-      end
-      if (w_take) begin
-        w_full_reg <= 1'b1;
-      end else if (wr_fire) begin
-        w_full_reg <= 1'b0;
-      end
+      aw_full_reg  <= aw_full_next;
+      w_full_reg   <= w_full_next;
+      aw_ready_reg <= !aw_full_next;
+      w_ready_reg  <= !w_full_next;
       if (wr_fire) begin
         b_valid_reg <= 1'b1;
       end else if (s_axil_bready) begin
@@ -409,12 +411,14 @@ module vd_regs #(
 
   // READ CHANNEL
   reg         r_valid_reg;
+  reg         ar_ready_reg;
   reg  [31:0] r_data_reg;
   reg  [31:0] read_value;
-  wire        ar_take = s_axil_arvalid && s_axil_arready;
+  wire        ar_take = s_axil_arvalid && ar_ready_reg;
+  wire        r_valid_next = ar_take || (r_valid_reg && !s_axil_rready);
 
-  assign s_axil_arready = rst_n && !r_valid_reg;
-  assign s_axil_rvalid  = rst_n && r_valid_reg;
+  assign s_axil_arready = ar_ready_reg;
+  assign s_axil_rvalid  = r_valid_reg;
   assign s_axil_rdata   = r_data_reg;
   assign s_axil_rresp   = `VD_AXI_OKAY;
 
@@ -478,11 +482,11 @@ module vd_regs #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      r_valid_reg <= 1'b0;
-    end else if (ar_take) begin
-      r_valid_reg <= 1'b1;
-    end else if (s_axil_rready) begin
-      r_valid_reg <= 1'b0;
+      r_valid_reg  <= 1'b0;
+      ar_ready_reg <= 1'b0;
+    end else begin
+      r_valid_reg  <= r_valid_next;
+      ar_ready_reg <= !r_valid_next;
     end
   end
 

@@ -31,14 +31,23 @@ module vd_regs_sva (
 );
 
   // RESET
-  // Every ready and valid is low while reset is asserted.
+  // Every ready and valid is low from the first edge with reset asserted through the first
+  // cycle after it, and the slave is ready in the second cycle.
+  // The outputs come from flops, which hold their power-up values until the first edge.
+  logic clocked;
+  initial clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
   reset_quiet :
-  assert property (@(posedge clk) !rst_n |->
-      !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
+  assert property (@(posedge clk) clocked && $past(
+      !rst_n
+  ) |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
 
   reset_accepts :
-  assert property (@(posedge clk) $rose(
+  assert property (@(posedge clk) clocked && rst_n && $past(
       rst_n
+  ) && $past(
+      !rst_n, 2
   ) |-> s_axil_awready && s_axil_wready && s_axil_arready);
 
   handshakes_known :

@@ -364,15 +364,21 @@ module tb_regs #(
     errors++;
   endtask
 
+  // The outputs are registered, so they are low from the first edge that samples reset.
+  bit rst_sampled_low = 0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid) begin
+      if (rst_sampled_low && (s_axil_awready || s_axil_wready || s_axil_arready ||
+                              s_axil_bvalid || s_axil_rvalid)) begin
         fail("a ready or valid is high during reset");
       end
+      rst_sampled_low = 1;
       checks++;
     end else begin
       read_expect_t expect_read;
       bit quiet;
+      rst_sampled_low = 0;
 
       // configuration outputs and the interrupt line, checked away from writes
       quiet = !window_open && (cycle > last_commit + 2);
@@ -858,6 +864,7 @@ module tb_regs #(
   endtask
 
   // A reset in the middle of the run, with every channel offered in the first cycle after it.
+  // The readies stay low in that cycle and are high in the next, where all three are taken.
   task automatic mid_reset_phase();
     write_reg('h024, 32'h1234);
     write_reg('h03C, 32'h55);
@@ -869,10 +876,15 @@ module tb_regs #(
     s_axil_wvalid  = 1;
     s_axil_araddr  = 'h024;
     s_axil_arvalid = 1;
-    checks++;
+    checks += 2;
+    #1;
+    if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid) begin
+      fail("a ready or valid is high in the first cycle after reset");
+    end
+    @(negedge clk);
     #1;
     if (!(s_axil_awready && s_axil_wready && s_axil_arready)) begin
-      fail("slave not accepting in the first cycle after reset");
+      fail("slave not accepting in the second cycle after reset");
     end
     @(negedge clk);
     s_axil_awvalid = 0;
