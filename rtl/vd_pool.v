@@ -251,7 +251,6 @@ module vd_pool #(
   reg                      add_max_reg;
   reg  [CONTRIB_ALL_W-1:0] add_contrib_reg;
   reg  [    `VD_ACC_W-1:0] add_old_reg;
-  reg                      add_forward_reg;  // sum stage writes this word
   reg                      add_has_old_reg;
 
   reg                      sum_valid_reg;
@@ -275,8 +274,10 @@ module vd_pool #(
   reg  [    `VD_ACC_W-1:0] add_result;
 
   // FORWARDING MATCHES
-  // Each match is taken one stage ahead from the registered addresses of the
-  // stages behind, so the 2,048-bit selects start from flops.
+  // The sum and done matches are taken one stage ahead from the registered addresses of the
+  // stages behind, so their 2,048-bit selects start from flops. A word that the add stage is
+  // forming for the same address is taken from its result as the old value is registered,
+  // so the add stage starts from add_old_reg alone.
   assign acc_wr_en = rst_n && sum_valid_reg && !sum_flag_reg;
   assign mul_match_add = add_valid_reg && !add_flag_reg && (add_addr_reg == mul_addr_reg);
   assign mul_match_sum = sum_valid_reg && !sum_flag_reg && (sum_addr_reg == mul_addr_reg);
@@ -287,12 +288,10 @@ module vd_pool #(
     if (!rst_n || abort) begin
       old_match_sum_reg  <= 1'b0;
       old_match_done_reg <= 1'b0;
-      add_forward_reg    <= 1'b0;
       add_has_old_reg    <= 1'b0;
     end else begin
       old_match_sum_reg  <= mul_match_add;
       old_match_done_reg <= mul_match_sum;
-      add_forward_reg    <= old_match_add;
       add_has_old_reg    <= old_has_old;
     end
   end
@@ -302,11 +301,7 @@ module vd_pool #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : add_lanes
       reg signed [LANE_W-1:0] old_lane;
       reg signed [LANE_W-1:0] new_lane;
-      if (add_forward_reg) begin
-        old_lane = sum_data_reg[lane*LANE_W+:LANE_W];
-      end else begin
-        old_lane = add_old_reg[lane*LANE_W+:LANE_W];
-      end
+      old_lane = add_old_reg[lane*LANE_W+:LANE_W];
       new_lane = {
         {(LANE_W - CONTRIB_W) {add_contrib_reg[lane*CONTRIB_W+CONTRIB_W-1]}},
         add_contrib_reg[lane*CONTRIB_W+:CONTRIB_W]
@@ -356,7 +351,9 @@ module vd_pool #(
     add_addr_reg <= old_addr_reg;
     add_max_reg <= old_max_reg;
     add_contrib_reg <= old_contrib_reg;
-    if (old_match_sum_reg) begin
+    if (old_match_add) begin
+      add_old_reg <= add_result;
+    end else if (old_match_sum_reg) begin
       add_old_reg <= sum_data_reg;
     end else if (old_match_done_reg) begin
       add_old_reg <= done_data_reg;

@@ -1,4 +1,5 @@
 // Checker for the pooling unit's handshakes, return FIFO and accumulator hazards.
+`include "vd_defines.vh"
 module vd_pool_sva #(
     // kept for the bind, which passes every parameter of the pool
     /* verilator lint_off UNUSEDPARAM */
@@ -7,60 +8,61 @@ module vd_pool_sva #(
     parameter int SLOT_AW   = 6,
     parameter int ACC_AW    = 9
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              abort,
-    input logic              idle,
-    input logic [       2:0] cur_gen,
-    input logic              pb_valid,
-    input logic              pb_ready,
-    input logic [       5:0] pb_slot,
-    input logic [       2:0] pb_gen,
-    input logic [       2:0] pb_beat,
-    input logic [     511:0] pb_data,
-    input logic [       7:0] pb_weight,
-    input logic [       7:0] pb_cause,
-    input logic              pb_last,
-    input logic              pc_valid,
-    input logic [       2:0] pc_gen,
-    input logic              rt_valid,
-    input logic              rt_ready,
-    input logic [       5:0] rt_slot,
-    input logic [       3:0] rt_beats,
-    input logic              rt_free_valid,
-    input logic              ro_valid,
-    input logic              ro_ready,
-    input logic [    2047:0] ro_data,
-    input logic [       2:0] ro_beat,
-    input logic              ro_last,
-    input logic [       3:0] ro_beats,
-    input logic [       7:0] ro_cause,
-    input logic [      63:0] ro_emb_addr,
-    input logic [      63:0] ro_stat_addr,
-    input logic [       4:0] ret_count,
-    input logic              ret_pop,
-    input logic              ret_out_valid,
-    input logic              read_out,
-    input logic              read_active_reg,
-    input logic [       5:0] read_slot_reg,
-    input logic [ACC_AW-1:0] read_addr,
-    input logic              fetch_valid_reg,
-    input logic              out_valid_reg,
-    input logic              acc_wr_en,
-    input logic [ACC_AW-1:0] sum_addr_reg,
-    input logic              mul_valid_reg,
-    input logic              mul_flag_reg,
-    input logic [ACC_AW-1:0] mul_addr_reg,
-    input logic              old_valid_reg,
-    input logic              old_flag_reg,
-    input logic [ACC_AW-1:0] old_addr_reg,
-    input logic              add_valid_reg,
-    input logic              add_flag_reg,
-    input logic [ACC_AW-1:0] add_addr_reg,
-    input logic              sum_valid_reg,
-    input logic              sum_flag_reg,
-    input logic              old_match_sum_reg,
-    input logic              add_forward_reg
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 abort,
+    input logic                 idle,
+    input logic [          2:0] cur_gen,
+    input logic                 pb_valid,
+    input logic                 pb_ready,
+    input logic [          5:0] pb_slot,
+    input logic [          2:0] pb_gen,
+    input logic [          2:0] pb_beat,
+    input logic [        511:0] pb_data,
+    input logic [          7:0] pb_weight,
+    input logic [          7:0] pb_cause,
+    input logic                 pb_last,
+    input logic                 pc_valid,
+    input logic [          2:0] pc_gen,
+    input logic                 rt_valid,
+    input logic                 rt_ready,
+    input logic [          5:0] rt_slot,
+    input logic [          3:0] rt_beats,
+    input logic                 rt_free_valid,
+    input logic                 ro_valid,
+    input logic                 ro_ready,
+    input logic [       2047:0] ro_data,
+    input logic [          2:0] ro_beat,
+    input logic                 ro_last,
+    input logic [          3:0] ro_beats,
+    input logic [          7:0] ro_cause,
+    input logic [         63:0] ro_emb_addr,
+    input logic [         63:0] ro_stat_addr,
+    input logic [          4:0] ret_count,
+    input logic                 ret_pop,
+    input logic                 ret_out_valid,
+    input logic                 read_out,
+    input logic                 read_active_reg,
+    input logic [          5:0] read_slot_reg,
+    input logic [   ACC_AW-1:0] read_addr,
+    input logic                 fetch_valid_reg,
+    input logic                 out_valid_reg,
+    input logic                 acc_wr_en,
+    input logic [   ACC_AW-1:0] sum_addr_reg,
+    input logic                 mul_valid_reg,
+    input logic                 mul_flag_reg,
+    input logic [   ACC_AW-1:0] mul_addr_reg,
+    input logic                 old_valid_reg,
+    input logic                 old_flag_reg,
+    input logic [   ACC_AW-1:0] old_addr_reg,
+    input logic                 add_valid_reg,
+    input logic                 add_flag_reg,
+    input logic [   ACC_AW-1:0] add_addr_reg,
+    input logic                 sum_valid_reg,
+    input logic                 sum_flag_reg,
+    input logic                 old_match_sum_reg,
+    input logic [`VD_ACC_W-1:0] add_old_reg,
+    input logic [`VD_ACC_W-1:0] sum_data_reg
 );
 
   default clocking cb @(posedge clk);
@@ -150,9 +152,10 @@ module vd_pool_sva #(
   assert property (disable iff (!rst_n)
       old_valid_reg |-> old_match_sum_reg == (acc_wr_en && sum_addr_reg == old_addr_reg));
 
+  // the add stage's old value already holds the word the sum stage writes to its address
   a_add_forward_early :
   assert property (disable iff (!rst_n)
-      add_valid_reg |-> add_forward_reg == (acc_wr_en && sum_addr_reg == add_addr_reg));
+      add_valid_reg && acc_wr_en && sum_addr_reg == add_addr_reg |-> add_old_reg == sum_data_reg);
 
   a_readout_active :
   assert property (disable iff (!rst_n) read_out |-> read_active_reg);
