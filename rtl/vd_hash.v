@@ -70,7 +70,9 @@ module vd_hash #(
   localparam SCALED_W = `VD_ROW_W + 3;  // row times beats, beats up to 8
   localparam BASE_UPPER_W = BASE_W - SCALED_W;
   localparam HALF_W = 32;
-  localparam SET_PART_W = 16 + `VD_SETS_W;
+  localparam SETS_LOW_W = 6;  // set count split for the partial products
+  localparam SETS_HIGH_W = `VD_SETS_W - SETS_LOW_W;
+  localparam SET_TOTAL_W = HALF_W + `VD_SETS_W;
 
   // sets per way for each line length, from W = CACHE_KB * 1024 / (4 * 64) beats per way
   localparam integer WAY_BEATS_ALL = CACHE_KB * 4;
@@ -95,10 +97,11 @@ module vd_hash #(
   localparam ST_ADDR = ST_SCALE + 1;
   localparam ST_SET_OUT = ST_ROW + MUL_LATENCY;
   localparam ST_SET_PART = ST_SET_OUT + 1;
+  localparam ST_SET_SUM = ST_SET_PART + 1;
 
   // Every item in flight may still need a FIFO entry, so the FIFO covers the whole pipeline
-  // (23 stages from acceptance to the FIFO) and one more entry for full rate.
-  localparam OUT_DEPTH = 24;
+  // (24 stages from acceptance to the FIFO) and one more entry for full rate.
+  localparam OUT_DEPTH = 25;
   localparam PEND_W = $clog2(OUT_DEPTH + 1);
 
   // item fields that travel to the FIFO
@@ -365,7 +368,7 @@ module vd_hash #(
 
   // SIDE PIPELINES
   // These shift every cycle, and the valid bits of the main path qualify them.
-  reg  [    ITEM_W-1:0] item_pipe      [  ST_FOLD+1:ST_SET_PART];
+  reg  [    ITEM_W-1:0] item_pipe      [   ST_FOLD+1:ST_SET_SUM];
   reg  [`VD_RCNT_W-1:0] rows_pipe      [    ST_FOLD+1:ST_SHIFT2];
   reg  [  DIRECT_W-1:0] direct_pipe    [ST_FOLD+1:ST_REDUCE_OUT];
   reg  [    BASE_W-1:0] base_pipe      [     ST_FOLD+1:ST_SCALE];
@@ -377,7 +380,7 @@ module vd_hash #(
     direct_pipe[ST_FOLD+1] <= {s2_hashed_reg, s2_direct_row};
     base_pipe[ST_FOLD+1]   <= s2_base_reg;
     sets_pipe[ST_FOLD+1]   <= s2_sets_reg;
-    for (k = ST_FOLD + 2; k <= ST_SET_PART; k = k + 1) begin
+    for (k = ST_FOLD + 2; k <= ST_SET_SUM; k = k + 1) begin
       item_pipe[k] <= item_pipe[k-1];
     end
     for (k = ST_FOLD + 2; k <= ST_SHIFT2; k = k + 1) begin
@@ -478,7 +481,7 @@ module vd_hash #(
   wire                 direct_hashed = direct_pipe[ST_REDUCE_OUT][`VD_ROW_W];
   wire [`VD_ROW_W-1:0] direct_row = direct_pipe[ST_REDUCE_OUT][`VD_ROW_W-1:0];
   reg                  s17_valid_reg;
-  reg  [`VD_ROW_W-1:0] row_pipe                                               [ST_ROW:ST_SET_PART];
+  reg  [`VD_ROW_W-1:0] row_pipe                                               [ST_ROW:ST_SET_SUM];
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -490,7 +493,7 @@ module vd_hash #(
 
   always @(posedge clk) begin
     row_pipe[ST_ROW] <= direct_hashed ? reduce_product[64+:`VD_ROW_W] : direct_row;
-    for (k = ST_ROW + 1; k <= ST_SET_PART; k = k + 1) begin
+    for (k = ST_ROW + 1; k <= ST_SET_SUM; k = k + 1) begin
       row_pipe[k] <= row_pipe[k-1];
     end
   end
@@ -509,7 +512,7 @@ module vd_hash #(
   reg [LOW_PAD_W-1:0] s18_sum_reg;  // section sums without their carry-in
   reg [ADDR_SECTIONS-1:0] s18_carry_reg;  // section carries out
   reg [ADDR_SECTIONS-1:0] s18_pass_reg;  // section passes a carry through
-  reg [BASE_W-1:0] addr_pipe[ST_ADDR:ST_SET_PART];
+  reg [BASE_W-1:0] addr_pipe[ST_ADDR:ST_SET_SUM];
 
   always @(*) begin
     addr_sum   = {{(LOW_PAD_W - SCALED_W) {1'b0}}, base_pipe[ST_ROW][SCALED_W-1:0]};
@@ -565,7 +568,7 @@ module vd_hash #(
       addr_base[BASE_W-1:SCALED_W] + {{(BASE_UPPER_W - 1) {1'b0}}, addr_low[SCALED_W]},
       addr_low[SCALED_W-1:0]
     };
-    for (k = ST_ADDR + 1; k <= ST_SET_PART; k = k + 1) begin
+    for (k = ST_ADDR + 1; k <= ST_SET_SUM; k = k + 1) begin
       addr_pipe[k] <= addr_pipe[k-1];
     end
   end
@@ -584,13 +587,16 @@ module vd_hash #(
       .out_product(set_product)
   );
 
-  // STAGE 22 SET SCALING
-  // The 32 x 11 product is formed from two 16-bit halves here and summed on the FIFO write.
-  wire [    HALF_W-1:0] hash_high = set_product[HALF_W+:HALF_W];
-  wire [`VD_SETS_W-1:0] set_count = sets_pipe[ST_SET_OUT];
-  reg                   s22_valid_reg;
-  reg  [`VD_SETS_W-1:0] s22_part_low_reg;  // bits 26:16 of the low half product
-  reg  [SET_PART_W-1:0] s22_part_high_reg;
+  // STAGE 22 SET SCALING PRODUCTS
+  // The 32 x 11 scaling is split into four products of 16 bits by 6 or 5 bits here, and
+  // stage 23 adds them. One 16 x 11 product missed the clock before buffering.
+  wire [        HALF_W-1:0] hash_high = set_product[HALF_W+:HALF_W];
+  wire [    `VD_SETS_W-1:0] set_count = sets_pipe[ST_SET_OUT];
+  reg                       s22_valid_reg;
+  reg  [ 16+SETS_LOW_W-1:0] s22_low_low_reg;  // hash bits 15:0 by count bits 5:0
+  reg  [16+SETS_HIGH_W-1:0] s22_low_high_reg;  // hash bits 15:0 by count bits 10:6
+  reg  [ 16+SETS_LOW_W-1:0] s22_high_low_reg;  // hash bits 31:16 by count bits 5:0
+  reg  [16+SETS_HIGH_W-1:0] s22_high_high_reg;  // hash bits 31:16 by count bits 10:6
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -600,24 +606,44 @@ module vd_hash #(
     end
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // only the bits above the lower half's weight reach the set
-  wire [SET_PART_W-1:0] set_part_low = {{(SET_PART_W - 16) {1'b0}}, hash_high[15:0]} *
-      {{(SET_PART_W - `VD_SETS_W) {1'b0}}, set_count};
-  /* verilator lint_on UNUSEDSIGNAL */
-
   always @(posedge clk) begin
     if (set_valid) begin
-      s22_part_low_reg <= set_part_low[SET_PART_W-1:16];
-      s22_part_high_reg <= {{(SET_PART_W - 16) {1'b0}}, hash_high[31:16]} *
-          {{(SET_PART_W - `VD_SETS_W) {1'b0}}, set_count};
+      s22_low_low_reg <= {{SETS_LOW_W{1'b0}}, hash_high[15:0]} * {16'd0, set_count[SETS_LOW_W-1:0]};
+      s22_low_high_reg <= {{SETS_HIGH_W{1'b0}}, hash_high[15:0]} *
+          {16'd0, set_count[`VD_SETS_W-1:SETS_LOW_W]};
+      s22_high_low_reg <= {{SETS_LOW_W{1'b0}}, hash_high[31:16]} *
+          {16'd0, set_count[SETS_LOW_W-1:0]};
+      s22_high_high_reg <= {{SETS_HIGH_W{1'b0}}, hash_high[31:16]} *
+          {16'd0, set_count[`VD_SETS_W-1:SETS_LOW_W]};
     end
   end
 
+  // STAGE 23 SET SUM
+  // The set is the product's bits above the hash width, below the set count.
+  reg s23_valid_reg;
+  reg [`VD_SET_W-1:0] s23_set_reg;
+
   /* verilator lint_off UNUSEDSIGNAL */
-  // the set is below the set count, so only bits 25:16 of the sum are kept
-  wire [SET_PART_W-1:0] set_sum = s22_part_high_reg + {{(SET_PART_W - `VD_SETS_W) {1'b0}}, s22_part_low_reg};
+  wire [SET_TOTAL_W-1:0] set_total =
+      {{(SET_TOTAL_W - 16 - SETS_LOW_W) {1'b0}}, s22_low_low_reg} +
+      {{(SET_TOTAL_W - 16 - `VD_SETS_W) {1'b0}}, s22_low_high_reg, {SETS_LOW_W{1'b0}}} +
+      {{(SET_TOTAL_W - 32 - SETS_LOW_W) {1'b0}}, s22_high_low_reg, 16'd0} +
+      {s22_high_high_reg, {(16 + SETS_LOW_W) {1'b0}}};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      s23_valid_reg <= 1'b0;
+    end else begin
+      s23_valid_reg <= s22_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s22_valid_reg) begin
+      s23_set_reg <= set_total[HALF_W+:`VD_SET_W];
+    end
+  end
 
   // OUTPUT FIFO
   wire req_in_ready;
@@ -630,9 +656,9 @@ module vd_hash #(
   wire [BASE_W-1:0] out_addr;
 
   assign req_in_data = {
-    item_pipe[ST_SET_PART], row_pipe[ST_SET_PART], set_sum[16+:`VD_SET_W], addr_pipe[ST_SET_PART]
+    item_pipe[ST_SET_SUM], row_pipe[ST_SET_SUM], s23_set_reg, addr_pipe[ST_SET_SUM]
   };
-  assign fifo_push = s22_valid_reg;
+  assign fifo_push = s23_valid_reg;
   assign fifo_take = fifo_push && req_in_ready;
   assign fifo_pop = rq_valid && rq_ready;
 
