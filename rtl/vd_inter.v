@@ -85,7 +85,8 @@ module vd_inter (
     output wire                     iw_bank,
     output wire                     iw_job_last,
 
-    output wire evt_sample
+    output wire        evt_sample,
+    output wire [15:0] evt_sample_sat
 );
 
   localparam ENTRIES = 2;  // one job per bank
@@ -344,7 +345,8 @@ module vd_inter (
       .iw_last       (iw_last),
       .iw_bank       (iw_bank),
       .iw_job_last   (iw_job_last),
-      .evt_sample    (evt_sample)
+      .evt_sample    (evt_sample),
+      .evt_sample_sat(evt_sample_sat)
   );
 
   assign idle = rd_idle && out_idle && !intake_busy && (queued == {PTR_W{1'b0}}) &&

@@ -39,7 +39,8 @@ module vd_inter_out (
     output wire                     iw_last,
     output wire                     iw_bank,
     output wire                     iw_job_last,
-    output wire                     evt_sample
+    output wire                     evt_sample,
+    output wire [             15:0] evt_sample_sat  // sat field of the status word written
 );
 
   localparam LANES = 8;
@@ -402,6 +403,7 @@ module vd_inter_out (
   assign iw_last = head_meta[META_LAST];
   assign iw_job_last = head_meta[META_JOB_LAST];
   assign evt_sample = out_pop && head_meta[META_STATUS];
+  assign evt_sample_sat = iw_data[`VD_IS_SAT];
   assign job_done = job_end;
 
   assign idle = !a_valid_reg && (pipe_valid_reg == {LAT{1'b0}}) && !status_hold_reg && !out_valid;

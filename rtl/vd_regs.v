@@ -67,6 +67,7 @@ module vd_regs #(
     input wire                     evt_cache_flush,
     input wire                     evt_tile_stall,
     input wire                     evt_sample,
+    input wire [             15:0] evt_sample_sat,   // sat field of that status word
 
     output wire irq
 );
@@ -285,6 +286,7 @@ module vd_regs #(
   reg [NUM_EVENTS-1:0] events;
   reg [COUNT_W-1:0] count_reg[0:NUM_EVENTS-1];
   reg [COUNT_W-1:0] sat_reg;
+  reg [COUNT_W-1:0] inter_sat_reg;
   integer event_index;
 
   always @(*) begin
@@ -323,7 +325,8 @@ module vd_regs #(
       for (event_index = 0; event_index < NUM_EVENTS; event_index = event_index + 1) begin
         count_reg[event_index] <= {COUNT_W{1'b0}};
       end
-      sat_reg <= {COUNT_W{1'b0}};
+      sat_reg       <= {COUNT_W{1'b0}};
+      inter_sat_reg <= {COUNT_W{1'b0}};
     end else begin
       for (event_index = 0; event_index < NUM_EVENTS; event_index = event_index + 1) begin
         if (events[event_index]) begin
@@ -332,6 +335,9 @@ module vd_regs #(
       end
       if (evt_bag_valid) begin
         sat_reg <= sat_reg + {16'd0, evt_bag_status[`VD_SW_SAT]};
+      end
+      if (evt_sample) begin
+        inter_sat_reg <= inter_sat_reg + {16'd0, evt_sample_sat};
       end
     end
   end
@@ -476,6 +482,7 @@ module vd_regs #(
       `VD_REG_ERR_WRITE:       read_value = count_reg[C_WRITE];
       `VD_REG_ERR_SAT:         read_value = sat_reg;
       `VD_REG_ERR_RECORD:      read_value = count_reg[C_RECORD];
+      `VD_REG_ERR_INTER_SAT:   read_value = inter_sat_reg;
       default:                 read_value = 32'd0;
     endcase
   end

@@ -418,6 +418,7 @@ module vd_top #(
   wire                         evt_expire;
   wire                         evt_tile_stall;
   wire                         evt_sample;
+  wire [                 15:0] evt_sample_sat;
   wire                         evt_cache_hit;
   wire                         evt_cache_miss;
   wire                         evt_cache_fill;
@@ -483,6 +484,7 @@ module vd_top #(
       .evt_cache_flush(evt_cache_flush),
       .evt_tile_stall (evt_tile_stall),
       .evt_sample     (evt_sample),
+      .evt_sample_sat (evt_sample_sat),
       .irq            (irq)
   );
 
@@ -1172,7 +1174,8 @@ module vd_top #(
       .iw_last       (iw_last),
       .iw_bank       (iw_bank),
       .iw_job_last   (iw_job_last),
-      .evt_sample    (evt_sample)
+      .evt_sample    (evt_sample),
+      .evt_sample_sat(evt_sample_sat)
   );
 
   // INTERACTION TILE

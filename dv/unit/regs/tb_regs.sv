@@ -73,6 +73,7 @@ module tb_regs #(
   reg         evt_cache_flush;
   reg         evt_tile_stall;
   reg         evt_sample;
+  reg  [15:0] evt_sample_sat;
   wire        irq;
 
   vd_regs #(
@@ -133,6 +134,7 @@ module tb_regs #(
       .evt_cache_flush(evt_cache_flush),
       .evt_tile_stall (evt_tile_stall),
       .evt_sample     (evt_sample),
+      .evt_sample_sat (evt_sample_sat),
       .irq            (irq)
   );
 
@@ -187,7 +189,7 @@ module tb_regs #(
 
     static function bit is_counter(int word);
       int offset = word * 4;
-      return (offset >= 'h40 && offset <= 'h78) || (offset >= 'h80 && offset <= 'hAC);
+      return (offset >= 'h40 && offset <= 'h78) || (offset >= 'h80 && offset <= 'hB0);
     endfunction
 
     static function bit [31:0] merge(bit [31:0] old_value, bit [31:0] data, bit [3:0] strb);
@@ -267,7 +269,7 @@ module tb_regs #(
     function void step(longint cycle, bit window, bit busy, bit row_ar, bit row_beat,
                        bit merge_event, bit bag_valid, bit [31:0] bag_status, bit job_valid,
                        bit [7:0] job_result, bit item, bit row_hold, bit abort_done, bit record_err,
-                       bit [6:0] unit_events);
+                       bit [6:0] unit_events, bit [15:0] sample_sat);
       bit [3:0] sets;
       bit job_done;
       int limit;
@@ -291,6 +293,7 @@ module tb_regs #(
       count('hA4, job_valid && job_result == 4, window);
       count('hA8, bag_valid ? bag_status[31:16] : 0, window);
       count('hAC, record_err, window);
+      count('hB0, unit_events[6] ? sample_sat : 0, window);
 
       // coalescing
       limit = (coal_count == 0) ? 1 : coal_count;
@@ -482,7 +485,7 @@ module tb_regs #(
                  evt_cache_fill,
                  evt_cache_miss,
                  evt_cache_hit
-                 });
+                 }, evt_sample_sat);
       if (cmd_clr_enable) model.enable = 0;
 
       if (s_axil_bvalid && s_axil_bready) begin
@@ -610,6 +613,7 @@ module tb_regs #(
     evt_cache_flush = 0;
     evt_tile_stall  = 0;
     evt_sample      = 0;
+    evt_sample_sat  = 0;
     cmd_clr_enable  = 0;
   endtask
 
@@ -638,6 +642,8 @@ module tb_regs #(
       evt_cache_flush = chance(event_percent / 4);
       evt_tile_stall  = chance(event_percent);
       evt_sample      = chance(event_percent);
+      // a sample's sat field, also when no status word is written, which must add nothing
+      evt_sample_sat  = chance(50) ? 16'($urandom_range(200)) : 16'($urandom);
       evt_bag_valid   = chance(event_percent);
       evt_bag_status  = {16'($urandom_range(512)), 9'd0, chance(30) ? 7'($urandom) : 7'd0};
       evt_record_err  = chance(event_percent / 4);
@@ -694,7 +700,8 @@ module tb_regs #(
       'h0A0,
       'h0A4,
       'h0A8,
-      'h0AC
+      'h0AC,
+      'h0B0
   };
 
   function automatic bit [11:0] random_address();
