@@ -32,8 +32,6 @@ module vd_axi_mux #(
 
   localparam ID_W = `VD_BUS_ID_W;
   localparam AR_W = ID_W + `VD_ADDR_W + 8;
-  localparam AR_DEPTH = 2;
-  localparam AR_COUNT_W = $clog2(AR_DEPTH + 1);
   localparam OUTSTANDING_W = 10;  // bursts in flight, bounded by the requesters' buffers
 
   // ROUND-ROBIN GRANT
@@ -72,14 +70,11 @@ module vd_axi_mux #(
   end
 
   // AR QUEUE
+  // A two-word register slice, so the AR outputs come from flops and ARREADY meets only flops.
   wire                  ar_in_ready;
   wire                  ar_push;
   wire                  ar_out_valid;
   wire [      AR_W-1:0] ar_out_data;
-  // The queue's own flags are enough here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [AR_COUNT_W-1:0] ar_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg  [`VD_ADDR_W-1:0] grant_addr;
   reg  [           7:0] grant_len;
 
@@ -94,20 +89,17 @@ module vd_axi_mux #(
   assign ar_push      = (|rd_req_valid) && ar_in_ready;
   assign rd_req_ready = ar_in_ready ? grant : {NUM_PORTS{1'b0}};
 
-  vd_fifo #(
-      .WIDTH(AR_W),
-      .DEPTH(AR_DEPTH)
-  ) u_ar_fifo (
+  vd_axi_slice #(
+      .WIDTH(AR_W)
+  ) u_ar_slice (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clear    (1'b0),
       .in_valid (ar_push),
       .in_ready (ar_in_ready),
       .in_data  ({grant_port, grant_addr, grant_len}),
       .out_valid(ar_out_valid),
       .out_ready(m_axi_arready),
-      .out_data (ar_out_data),
-      .count    (ar_count)
+      .out_data (ar_out_data)
   );
 
   always @(posedge clk) begin
