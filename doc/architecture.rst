@@ -72,8 +72,9 @@ Units
      - Miss entries with the two-stage key CAM, merging into fan-out node
        lists, credit reserve, fan-out walker, watchdog expiry walk, abort
        staleness.
-   * - ``vd_axi_rd``
-     - Row AR issue with 4 KB split, R routing by ID, per-entry beat count.
+   * - ``vd_axi_rd``, ``vd_axi_slice``
+     - Row AR issue with 4 KB split, port register slices, R routing by ID,
+       per-entry beat count.
    * - ``vd_beat_arb``
      - Round robin between the walker's beats and the cache's hit beats into
        the pool, one beat per cycle.
@@ -169,9 +170,12 @@ Row AR and R (``ar_*``, ``rb_*``)
   ``ar_*`` asks the read master for one row read with ID = entry. ``rb_*``
   returns every accepted R beat with its entry, its beat index within the row,
   the error flag (SLVERR or DECERR) and ``rb_last`` on the row's last beat
-  (after both halves of a split). ``rb_ready`` low holds RREADY low, and
-  ``row_hold`` marks a cycle with RVALID high and RREADY low, which the
-  watchdog prescaler does not count.
+  (after both halves of a split). ``rb_ready`` low fills the port slice,
+  which then holds RREADY low. ``ar_start`` names the entry whose first
+  burst was accepted at the port in the cycle before, and ``row_hold``
+  marks, one cycle late, a cycle with RVALID high and RREADY low, which the
+  watchdog prescaler does not count. Both are delayed by the same cycle, so
+  the prescaler counts exactly the cycles that the specification counts.
 
 Fan-out beats (``wb_*``, ``hb_*``, ``pb_*``)
   One record per (beat, node): slot, generation, beat index, data, weight,
@@ -255,10 +259,11 @@ Pipelines and budgets
        (4), xor-shift, reduction multiply (4), row select, then the row
        address (carry-save terms and 8-bit section sums, then the section
        carries and the upper part) beside the set hash (constant multiply,
-       4, and a 32 x 11 scaling, 1). 23 cycles from acceptance to
-       ``rq_valid``. Outcomes without a read leave at stage 3. The pipeline
-       never stalls: an output FIFO of 24 entries, the 23 stages and one
-       more for full rate, and a credit count gate the input.
+       4, then the 32 x 11 scaling as four 16 x 6 and 16 x 5 products, 1,
+       and their sum, 1). 24 cycles from acceptance to ``rq_valid``.
+       Outcomes without a read leave at stage 3. The pipeline never stalls:
+       an output FIFO of 25 entries, the 24 stages and one more for full
+       rate, and a credit count gate the input.
    * - Miss CAM
      - Stage 1 compares the key with every open entry and registers a
        one-hot match. Stage 2 re-checks that the entry is open and its
@@ -272,9 +277,11 @@ Pipelines and budgets
    * - Accumulate
      - Return FIFO (16 beats), weight multiply, RAM read, registered read
        data with forwarding from every stage up to the write, add or max,
-       write. The forwarding matches are computed a stage early from the
-       registered addresses, so the add stage holds one select and the lane
-       add. ``pc_*`` is sent one cycle after the write, so a retirement
+       write. The sum and done matches are computed a stage early from the
+       registered addresses. A word that the add stage is forming for the
+       same address is registered as the next operation's old value, so the
+       add stage starts from one register and holds the lane add or max
+       alone, with the forward select behind it. ``pc_*`` is sent one cycle after the write, so a retirement
        never reads a word still being written.
    * - Readout
      - One accumulator word every two cycles, the requantizer's rate, with
@@ -363,8 +370,9 @@ Fetcher
   request stage holds one add of the beat offset.
 
 Read arbiter
-  Round robin over the six read streams into a two-deep AR queue, so no
-  path runs from ARREADY to a stream. R is registered and routed by RID.
+  Round robin over the six read streams into a two-word AR register slice,
+  so no path runs from ARREADY to a stream and the AR outputs come from
+  flops. R is registered and routed by RID.
 
 Hash unit
   The fields an item needs after its multiplies (item header, row count,
@@ -413,8 +421,15 @@ Beat arbiter
   bound.
 
 Row read master
-  One AR per row, two at a 4 KB crossing, ARREADY passed straight through
-  so an entry's age starts at the bus handshake. A per-entry beat counter
+  One AR per row, two at a 4 KB crossing. Both halves enter a register
+  slice (``vd_axi_slice``: output register, skid register and a registered
+  ready), so every AR output comes from a flop and the miss tracker sees
+  only the slice's ready. Each burst carries a flag for the row's first
+  burst, and the read master reports that burst's port handshake a cycle
+  later on ``ar_start``. The entry's age starts there and the entry counts
+  as outstanding from then on, so a read waiting in the slice cannot age.
+  R passes through a second slice before the beat register, so RREADY is a
+  flop and RVALID and RDATA meet only the slice. A per-entry beat counter
   gives the beat index and the row's last beat. A last beat without RLAST
   is treated as an error beat.
 

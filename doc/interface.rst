@@ -52,10 +52,13 @@ up to 64 tables and 64 features per job.
 Reset
 ~~~~~
 
-While ``rst_n`` is low every ready and valid output is low: no port accepts
-or starts a transfer. Registers take their reset values. In the first cycle
-after ``rst_n`` rises the register slave accepts reads and writes (AWREADY,
-WREADY and ARREADY may be high in that cycle). After reset the engine runs its
+Every ready and valid output comes from a flop with a synchronous reset, so
+it is low from the first rising edge of ``clk`` that samples ``rst_n`` low:
+no port accepts or starts a transfer. Registers take their reset values. The
+register slave's AWREADY, WREADY and ARREADY rise at the first edge that
+samples ``rst_n`` high, so they are low in the first cycle after ``rst_n``
+rises and high in the second. An access offered in the first cycle is
+accepted in the second. After reset the engine runs its
 initialization sweeps (miss entry free lists, ``NUM_READS`` + 8 cycles at
 most), during which ``STATUS.SWEEP`` is 1. A doorbell written during the sweep
 is accepted and recorded, and its job starts when the sweep ends and
@@ -240,6 +243,60 @@ Writes carry ID 0 for embeddings, 1 for status words, 2 for status records and
 An AW is issued only when all of its burst's data is buffered, W beats follow
 in AW order, and ``bready`` is always high after reset. The first W beat may
 precede its AW.
+
+Port timing
+~~~~~~~~~~~
+
+Every output is driven straight from a flop, with no logic between the flop
+and the port. The fixed fields (``arsize``, ``arburst``, ``awsize``,
+``awburst``, ``bresp`` and ``rresp`` of the register slave) are constants.
+The row port and the 256-bit port's read address channel leave through
+register slices with a skid register, so they keep one address and one beat
+per cycle while ARREADY and RVALID reach only flops.
+
+Inputs reach the logic below before their first flop. An input not listed
+goes straight to a flop, or to a flop through one enable or one 2:1 select.
+
+.. list-table:: Inputs with logic before their first flop
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Inputs
+     - Logic before the first flop
+   * - ``rst_n``
+     - the synchronous reset of every control flop and the RAM enables
+   * - ``s_axil_araddr``
+     - the register read select (address decode and a choice among 44
+       words) into the 32-bit read data register
+   * - ``s_axil_awvalid``, ``s_axil_wvalid``, ``s_axil_arvalid``,
+       ``s_axil_bready``, ``s_axil_rready``
+     - two gates into the slave's handshake flops, and the load enables of
+       the address, data and read data registers
+   * - ``m_axi_row_arready``, ``m_axi_arready``
+     - the slice's load enables of its output register (81 and 76 bits), its
+       ready flop and the registered port events; on the 256-bit port also
+       the 10-bit count of bursts in flight
+   * - ``m_axi_row_rvalid``
+     - the slice's load enables of its 522-bit output and skid registers,
+       its ready flop and the registered port events
+   * - ``m_axi_rvalid``, ``m_axi_rresp``, ``m_axi_rlast``
+     - the load enable of the 262-bit response register, a 2-bit compare of
+       the response, and the 10-bit count of bursts in flight
+   * - ``m_axi_awready``
+     - the writer's choice of the next burst to commit (status record,
+       embedding or status line, interaction burst), the pushes and pops of
+       its burst queues and the AW registers
+   * - ``m_axi_wready``
+     - the writer's next W beat: the pop of the W order queue and the select
+       of the 256 data bits, strobes and last flag into the W registers
+   * - ``m_axi_bvalid``, ``m_axi_bid``, ``m_axi_bresp``
+     - the writer's B accounting: the ID decode and the per-bank counts of
+       bursts in flight
+
+The deep input paths are ``s_axil_araddr`` and the write channel's
+``m_axi_awready``, ``m_axi_wready`` and ``m_axi_bvalid``. A read must sample
+every register in the cycle it is accepted, so the register read select
+stays in front of its flop.
 
 Registers
 ---------
@@ -484,6 +541,13 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
      - RO
      - 0
      - status record writes with an error response
+   * - 0x0B0
+     - ``ERR_INTER_SAT``
+     - RO
+     - 0
+     - INT8 interaction triangle values whose value before clamping lay
+       outside -128 to 127, summed over the interaction status words written
+       (the sum of their ``sat`` fields)
 
 A bag with several cause bits counts once in each matching counter. Every
 completion counts toward ``COAL_COUNT``, error results included. An event that
