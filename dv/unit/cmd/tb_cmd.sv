@@ -177,6 +177,7 @@ module tb_cmd #(
       .evt_cache_flush(1'b0),
       .evt_tile_stall (1'b0),
       .evt_sample     (1'b0),
+      .evt_sample_sat (16'd0),
       .irq            (irq)
   );
 
