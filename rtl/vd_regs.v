@@ -135,8 +135,6 @@ module vd_regs #(
   wire aw_take = s_axil_awvalid && aw_ready_reg;
   wire w_take = s_axil_wvalid && w_ready_reg;
   wire wr_fire = aw_full_reg && w_full_reg && !b_valid_reg;
-  wire aw_full_next = aw_take || (aw_full_reg && !wr_fire);
-  wire w_full_next = w_take || (w_full_reg && !wr_fire);
 
   assign s_axil_awready = aw_ready_reg;
   assign s_axil_wready  = w_ready_reg;
@@ -145,21 +143,36 @@ module vd_regs #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      aw_full_reg  <= 1'b0;
-      w_full_reg   <= 1'b0;
-      b_valid_reg  <= 1'b0;
-      aw_ready_reg <= 1'b0;
-      w_ready_reg  <= 1'b0;
+      aw_full_reg <= 1'b0;
+      w_full_reg  <= 1'b0;
+      b_valid_reg <= 1'b0;
     end else begin
-      aw_full_reg  <= aw_full_next;
-      w_full_reg   <= w_full_next;
-      aw_ready_reg <= !aw_full_next;
-      w_ready_reg  <= !w_full_next;
+      if (aw_take) begin
+        aw_full_reg <= 1'b1;
+      end else if (wr_fire) begin
+        aw_full_reg <= 1'b0;
+      end
+      if (w_take) begin
+        w_full_reg <= 1'b1;
+      end else if (wr_fire) begin
+        w_full_reg <= 1'b0;
+      end
       if (wr_fire) begin
         b_valid_reg <= 1'b1;
       end else if (s_axil_bready) begin
         b_valid_reg <= 1'b0;
       end
+    end
+  end
+
+  // Each ready is the complement of its full flag in the next cycle.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_ready_reg <= 1'b0;
+      w_ready_reg  <= 1'b0;
+    end else begin
+      aw_ready_reg <= !aw_take && (!aw_full_reg || wr_fire);
+      w_ready_reg  <= !w_take && (!w_full_reg || wr_fire);
     end
   end
 
