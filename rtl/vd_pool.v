@@ -60,6 +60,7 @@ module vd_pool #(
   // SIZES
   localparam LANES = `VD_LANES;
   localparam LANE_W = 32;
+  localparam HALF_W = LANE_W / 2;
   localparam ELEM_W = 8;
   localparam CONTRIB_W = 16;  // INT8 element times INT8 weight
   localparam CONTRIB_ALL_W = LANES * CONTRIB_W;
@@ -106,14 +107,37 @@ module vd_pool #(
       .count    (ret_count)
   );
 
-  wire    [   `VD_SLOT_W-1:0] head_slot = ret_out_data[RET_SLOT+:`VD_SLOT_W];
-  wire    [    `VD_GEN_W-1:0] head_gen = ret_out_data[RET_GEN+:`VD_GEN_W];
-  wire    [   `VD_BEAT_W-1:0] head_beat = ret_out_data[RET_BEAT+:`VD_BEAT_W];
-  wire    [    `VD_WGT_W-1:0] head_weight = ret_out_data[RET_WEIGHT+:`VD_WGT_W];
-  wire    [   `VD_MODE_W-1:0] head_mode = ret_out_data[RET_MODE+:`VD_MODE_W];
-  wire    [  `VD_CAUSE_W-1:0] head_cause = ret_out_data[RET_CAUSE+:`VD_CAUSE_W];
-  wire                        head_last = ret_out_data[RET_LAST];
-  wire    [`VD_ROWDATA_W-1:0] head_data = ret_out_data[RET_DATA+:`VD_ROWDATA_W];
+  // RETURN HEAD
+  // The FIFO's head is registered ahead of the weight multiply, so the FIFO's read select and
+  // the multiply sit in different cycles.
+  reg              head_valid_reg;
+  reg  [RET_W-1:0] head_reg;
+  wire             head_pop;
+
+  assign ret_pop = ret_out_valid && (!head_valid_reg || head_pop) && !abort;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      head_valid_reg <= 1'b0;
+    end else if (!head_valid_reg || head_pop) begin
+      head_valid_reg <= ret_out_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ret_pop) begin
+      head_reg <= ret_out_data;
+    end
+  end
+
+  wire    [   `VD_SLOT_W-1:0] head_slot = head_reg[RET_SLOT+:`VD_SLOT_W];
+  wire    [    `VD_GEN_W-1:0] head_gen = head_reg[RET_GEN+:`VD_GEN_W];
+  wire    [   `VD_BEAT_W-1:0] head_beat = head_reg[RET_BEAT+:`VD_BEAT_W];
+  wire    [    `VD_WGT_W-1:0] head_weight = head_reg[RET_WEIGHT+:`VD_WGT_W];
+  wire    [   `VD_MODE_W-1:0] head_mode = head_reg[RET_MODE+:`VD_MODE_W];
+  wire    [  `VD_CAUSE_W-1:0] head_cause = head_reg[RET_CAUSE+:`VD_CAUSE_W];
+  wire                        head_last = head_reg[RET_LAST];
+  wire    [`VD_ROWDATA_W-1:0] head_data = head_reg[RET_DATA+:`VD_ROWDATA_W];
   wire                        head_stale = (head_gen != cur_gen);
 
   // WEIGHT MULTIPLY
@@ -149,13 +173,13 @@ module vd_pool #(
 
   assign mul_go   = mul_valid_reg && (mul_flag_reg || !read_out);
   assign mul_free = !mul_valid_reg || mul_go;
-  assign ret_pop  = ret_out_valid && (head_stale || mul_free) && !abort;
+  assign head_pop = head_valid_reg && (head_stale || mul_free) && !abort;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       mul_valid_reg <= 1'b0;
     end else if (mul_free) begin
-      mul_valid_reg <= ret_pop && !head_stale;
+      mul_valid_reg <= head_pop && !head_stale;
     end
   end
 
@@ -204,7 +228,9 @@ module vd_pool #(
   wire [`VD_ACC_W-1:0] acc_rd_data;
   wire                 acc_wr_en;
   reg  [   ACC_AW-1:0] sum_addr_reg;
-  reg  [`VD_ACC_W-1:0] sum_data_reg;
+  reg  [`VD_ACC_W-1:0] sum_data_reg;  // lanes with their lower-half carries not yet added
+  reg  [    LANES-1:0] sum_carry_reg;
+  reg  [`VD_ACC_W-1:0] sum_word;  // the same lanes with the carries added
 
   assign read_addr   = {read_slot_reg[SLOT_AW-1:0], read_beat_reg};
   // Both enables are held low in reset so that the RAM sees no X access.
@@ -218,7 +244,7 @@ module vd_pool #(
       .clk    (clk),
       .wr_en  (acc_wr_en),
       .wr_addr(sum_addr_reg),
-      .wr_data(sum_data_reg),
+      .wr_data(sum_word),
       .rd_en  (acc_rd_en),
       .rd_addr(acc_rd_addr),
       .rd_data(acc_rd_data)
@@ -251,6 +277,7 @@ module vd_pool #(
   reg                      add_max_reg;
   reg  [CONTRIB_ALL_W-1:0] add_contrib_reg;
   reg  [    `VD_ACC_W-1:0] add_old_reg;
+  reg  [        LANES-1:0] add_old_carry_reg;
   reg                      add_has_old_reg;
 
   reg                      sum_valid_reg;
@@ -272,6 +299,7 @@ module vd_pool #(
   wire                     old_match_add;
   wire                     old_has_old;
   reg  [    `VD_ACC_W-1:0] add_result;
+  reg  [        LANES-1:0] add_carry;
 
   // FORWARDING MATCHES
   // The sum and done matches are taken one stage ahead from the registered addresses of the
@@ -297,22 +325,48 @@ module vd_pool #(
   end
 
   // ADD OR MAX
+  // A sum keeps each lane as two halves and the carry out of the lower half, which the next
+  // add or the sum stage adds into the upper half, so no carry chain in the add stage runs
+  // over more than 16 bits. The max compare is taken in halves for the same reason. Max
+  // results, first writes and words from the RAM or the done stage carry nothing.
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin : add_lanes
       reg signed [LANE_W-1:0] old_lane;
       reg signed [LANE_W-1:0] new_lane;
+      reg        [  HALF_W:0] low_sum;
+      reg        [HALF_W-1:0] high_sum;
+      reg                     new_greater;
       old_lane = add_old_reg[lane*LANE_W+:LANE_W];
       new_lane = {
         {(LANE_W - CONTRIB_W) {add_contrib_reg[lane*CONTRIB_W+CONTRIB_W-1]}},
         add_contrib_reg[lane*CONTRIB_W+:CONTRIB_W]
       };
+      low_sum = {1'b0, old_lane[HALF_W-1:0]} + {1'b0, new_lane[HALF_W-1:0]};
+      high_sum = old_lane[LANE_W-1:HALF_W] + new_lane[LANE_W-1:HALF_W] +
+          {{(HALF_W - 1) {1'b0}}, add_old_carry_reg[lane]};
+      new_greater = ($signed(new_lane[LANE_W-1:HALF_W]) > $signed(old_lane[LANE_W-1:HALF_W])) ||
+          ((new_lane[LANE_W-1:HALF_W] == old_lane[LANE_W-1:HALF_W]) &&
+           (new_lane[HALF_W-1:0] > old_lane[HALF_W-1:0]));
       if (!add_has_old_reg) begin
         add_result[lane*LANE_W+:LANE_W] = new_lane;
+        add_carry[lane] = 1'b0;
       end else if (add_max_reg) begin
-        add_result[lane*LANE_W+:LANE_W] = (new_lane > old_lane) ? new_lane : old_lane;
+        add_result[lane*LANE_W+:LANE_W] = new_greater ? new_lane : old_lane;
+        add_carry[lane] = 1'b0;
       end else begin
-        add_result[lane*LANE_W+:LANE_W] = old_lane + new_lane;
+        add_result[lane*LANE_W+:LANE_W] = {high_sum, low_sum[HALF_W-1:0]};
+        add_carry[lane] = low_sum[HALF_W];
       end
+    end
+  end
+
+  // SUM WORD
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      sum_word[lane*LANE_W+:LANE_W] = {
+        sum_data_reg[lane*LANE_W+HALF_W+:HALF_W] + {{(HALF_W - 1) {1'b0}}, sum_carry_reg[lane]},
+        sum_data_reg[lane*LANE_W+:HALF_W]
+      };
     end
   end
 
@@ -352,13 +406,17 @@ module vd_pool #(
     add_max_reg <= old_max_reg;
     add_contrib_reg <= old_contrib_reg;
     if (old_match_add) begin
-      add_old_reg <= add_result;
+      add_old_reg       <= add_result;
+      add_old_carry_reg <= add_carry;
     end else if (old_match_sum_reg) begin
-      add_old_reg <= sum_data_reg;
+      add_old_reg       <= sum_data_reg;
+      add_old_carry_reg <= sum_carry_reg;
     end else if (old_match_done_reg) begin
-      add_old_reg <= done_data_reg;
+      add_old_reg       <= done_data_reg;
+      add_old_carry_reg <= {LANES{1'b0}};
     end else begin
-      add_old_reg <= acc_rd_data;
+      add_old_reg       <= acc_rd_data;
+      add_old_carry_reg <= {LANES{1'b0}};
     end
 
     // add or max
@@ -369,13 +427,14 @@ module vd_pool #(
     sum_gen_reg <= add_gen_reg;
     sum_addr_reg <= add_addr_reg;
     sum_data_reg <= add_result;
+    sum_carry_reg <= add_carry;
 
     // write landed
     done_cause_reg <= sum_cause_reg;
     done_last_reg <= sum_last_reg;
     done_slot_reg <= sum_slot_reg;
     done_gen_reg <= sum_gen_reg;
-    done_data_reg <= sum_data_reg;
+    done_data_reg <= sum_word;
   end
 
   // CONTRIBUTIONS
@@ -525,7 +584,7 @@ module vd_pool #(
   assign ro_stat_addr = out_stat_addr_reg;
   assign ro_job_last = out_job_last_reg;
 
-  assign idle = !ret_out_valid && !mul_valid_reg && !old_valid_reg && !add_valid_reg &&
+  assign idle = !ret_out_valid && !head_valid_reg && !mul_valid_reg && !old_valid_reg && !add_valid_reg &&
                 !sum_valid_reg && !done_valid_reg && !read_active_reg && !fetch_valid_reg &&
                 !out_valid_reg && !free_valid_reg;
 

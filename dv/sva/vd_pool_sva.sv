@@ -62,7 +62,13 @@ module vd_pool_sva #(
     input logic                 sum_flag_reg,
     input logic                 old_match_sum_reg,
     input logic [`VD_ACC_W-1:0] add_old_reg,
-    input logic [`VD_ACC_W-1:0] sum_data_reg
+    input logic [`VD_LANES-1:0] add_old_carry_reg,
+    input logic                 add_max_reg,
+    input logic                 add_has_old_reg,
+    input logic [`VD_ACC_W-1:0] sum_data_reg,
+    input logic [`VD_LANES-1:0] sum_carry_reg,
+    input logic                 head_valid_reg,
+    input logic                 head_pop
 );
 
   default clocking cb @(posedge clk);
@@ -97,6 +103,13 @@ module vd_pool_sva #(
   // one beat per cycle whenever the readout leaves the read port alone
   a_full_rate :
   assert property (disable iff (!rst_n) ret_out_valid && !read_out && !abort |-> ret_pop);
+
+  // the registered head waits for the multiply stage and is never lost
+  a_head_held :
+  assert property (disable iff (!rst_n) head_valid_reg && !head_pop && !abort |=> head_valid_reg);
+
+  a_head_fills :
+  assert property (disable iff (!rst_n) ret_pop |=> head_valid_reg);
 
   a_ret_no_underflow :
   assert property (disable iff (!rst_n) ret_pop |-> ret_out_valid);
@@ -155,7 +168,13 @@ module vd_pool_sva #(
   // the add stage's old value already holds the word the sum stage writes to its address
   a_add_forward_early :
   assert property (disable iff (!rst_n)
-      add_valid_reg && acc_wr_en && sum_addr_reg == add_addr_reg |-> add_old_reg == sum_data_reg);
+      add_valid_reg && acc_wr_en && sum_addr_reg == add_addr_reg |->
+      add_old_reg == sum_data_reg && add_old_carry_reg == sum_carry_reg);
+
+  // a max compares whole lanes, so its old value never holds a pending carry
+  a_max_old_resolved :
+  assert property (disable iff (!rst_n)
+      add_valid_reg && !add_flag_reg && add_max_reg && add_has_old_reg |-> add_old_carry_reg == '0);
 
   a_readout_active :
   assert property (disable iff (!rst_n) read_out |-> read_active_reg);
