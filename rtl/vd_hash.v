@@ -70,9 +70,9 @@ module vd_hash #(
   localparam SCALED_W = `VD_ROW_W + 3;  // row times beats, beats up to 8
   localparam BASE_UPPER_W = BASE_W - SCALED_W;
   localparam HALF_W = 32;
-  localparam SETS_LOW_W = 6;  // set count split for the partial products
-  localparam SETS_HIGH_W = `VD_SETS_W - SETS_LOW_W;
   localparam SET_TOTAL_W = HALF_W + `VD_SETS_W;
+  localparam SECTION_W = 16;  // sections of the set sum
+  localparam SET_KEEP_W = HALF_W + `VD_SET_W;  // product bits up to the set's top bit
 
   // sets per way for each line length, from W = CACHE_KB * 1024 / (4 * 64) beats per way
   localparam integer WAY_BEATS_ALL = CACHE_KB * 4;
@@ -97,11 +97,12 @@ module vd_hash #(
   localparam ST_ADDR = ST_SCALE + 1;
   localparam ST_SET_OUT = ST_ROW + MUL_LATENCY;
   localparam ST_SET_PART = ST_SET_OUT + 1;
-  localparam ST_SET_SUM = ST_SET_PART + 1;
+  localparam ST_SET_SECT = ST_SET_PART + 1;
+  localparam ST_SET_SUM = ST_SET_SECT + 1;
 
   // Every item in flight may still need a FIFO entry, so the FIFO covers the whole pipeline
-  // (24 stages from acceptance to the FIFO) and one more entry for full rate.
-  localparam OUT_DEPTH = 25;
+  // (25 stages from acceptance to the FIFO) and one more entry for full rate.
+  localparam OUT_DEPTH = 26;
   localparam PEND_W = $clog2(OUT_DEPTH + 1);
 
   // item fields that travel to the FIFO
@@ -587,16 +588,73 @@ module vd_hash #(
       .out_product(set_product)
   );
 
-  // STAGE 22 SET SCALING PRODUCTS
-  // The 32 x 11 scaling is split into four products of 16 bits by 6 or 5 bits here, and
-  // stage 23 adds them. One 16 x 11 product missed the clock before buffering.
-  wire [        HALF_W-1:0] hash_high = set_product[HALF_W+:HALF_W];
-  wire [    `VD_SETS_W-1:0] set_count = sets_pipe[ST_SET_OUT];
-  reg                       s22_valid_reg;
-  reg  [ 16+SETS_LOW_W-1:0] s22_low_low_reg;  // hash bits 15:0 by count bits 5:0
-  reg  [16+SETS_HIGH_W-1:0] s22_low_high_reg;  // hash bits 15:0 by count bits 10:6
-  reg  [ 16+SETS_LOW_W-1:0] s22_high_low_reg;  // hash bits 31:16 by count bits 5:0
-  reg  [16+SETS_HIGH_W-1:0] s22_high_high_reg;  // hash bits 31:16 by count bits 10:6
+  // STAGE 22 SET SCALING ROWS
+  // The set is bits 41:32 of the 32 x 11 product of the hash and the set count. Stage 22
+  // reduces the eleven rows of the product to two in carry-save form, stage 23 adds them in
+  // 16-bit sections and stage 24 adds the carry into the set bits, so no stage holds a carry
+  // chain longer than 16 bits. The sum of all rows stays below 2^43, so the carries that the
+  // shifts drop never count.
+  function [SET_TOTAL_W-1:0] csa_sum;
+    input [SET_TOTAL_W-1:0] a;
+    input [SET_TOTAL_W-1:0] b;
+    input [SET_TOTAL_W-1:0] c;
+    begin
+      csa_sum = a ^ b ^ c;
+    end
+  endfunction
+
+  function [SET_TOTAL_W-1:0] csa_carry;
+    input [SET_TOTAL_W-1:0] a;
+    input [SET_TOTAL_W-1:0] b;
+    input [SET_TOTAL_W-1:0] c;
+    begin
+      csa_carry = ((a & b) | (a & c) | (b & c)) << 1;
+    end
+  endfunction
+
+  wire [     HALF_W-1:0] hash_high = set_product[HALF_W+:HALF_W];
+  wire [ `VD_SETS_W-1:0] set_count = sets_pipe[ST_SET_OUT];
+  reg  [SET_TOTAL_W-1:0] set_rows                                [0:`VD_SETS_W-1];
+  reg  [SET_TOTAL_W-1:0] level1                                  [           0:7];
+  reg  [SET_TOTAL_W-1:0] level2                                  [           0:5];
+  reg  [SET_TOTAL_W-1:0] level3                                  [           0:3];
+  reg  [SET_TOTAL_W-1:0] level4                                  [           0:2];
+
+  // eleven rows to eight, six, four, three and two
+  always @(*) begin
+    for (k = 0; k < `VD_SETS_W; k = k + 1) begin
+      set_rows[k] = set_count[k] ? ({{`VD_SETS_W{1'b0}}, hash_high} << k) : {SET_TOTAL_W{1'b0}};
+    end
+    for (k = 0; k < 3; k = k + 1) begin
+      level1[2*k]   = csa_sum(set_rows[3*k], set_rows[3*k+1], set_rows[3*k+2]);
+      level1[2*k+1] = csa_carry(set_rows[3*k], set_rows[3*k+1], set_rows[3*k+2]);
+    end
+    level1[6] = set_rows[9];
+    level1[7] = set_rows[10];
+    for (k = 0; k < 2; k = k + 1) begin
+      level2[2*k]   = csa_sum(level1[3*k], level1[3*k+1], level1[3*k+2]);
+      level2[2*k+1] = csa_carry(level1[3*k], level1[3*k+1], level1[3*k+2]);
+    end
+    level2[4] = level1[6];
+    level2[5] = level1[7];
+    for (k = 0; k < 2; k = k + 1) begin
+      level3[2*k]   = csa_sum(level2[3*k], level2[3*k+1], level2[3*k+2]);
+      level3[2*k+1] = csa_carry(level2[3*k], level2[3*k+1], level2[3*k+2]);
+    end
+    level4[0] = csa_sum(level3[0], level3[1], level3[2]);
+    level4[1] = csa_carry(level3[0], level3[1], level3[2]);
+    level4[2] = level3[3];
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // bit 42 is above the set
+  wire [SET_TOTAL_W-1:0] level5_sum = csa_sum(level4[0], level4[1], level4[2]);
+  wire [SET_TOTAL_W-1:0] level5_carry = csa_carry(level4[0], level4[1], level4[2]);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg                    s22_valid_reg;
+  reg  [ SET_KEEP_W-1:0] s22_sum_reg;
+  reg  [ SET_KEEP_W-1:0] s22_carry_reg;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -608,27 +666,22 @@ module vd_hash #(
 
   always @(posedge clk) begin
     if (set_valid) begin
-      s22_low_low_reg <= {{SETS_LOW_W{1'b0}}, hash_high[15:0]} * {16'd0, set_count[SETS_LOW_W-1:0]};
-      s22_low_high_reg <= {{SETS_HIGH_W{1'b0}}, hash_high[15:0]} *
-          {16'd0, set_count[`VD_SETS_W-1:SETS_LOW_W]};
-      s22_high_low_reg <= {{SETS_LOW_W{1'b0}}, hash_high[31:16]} *
-          {16'd0, set_count[SETS_LOW_W-1:0]};
-      s22_high_high_reg <= {{SETS_HIGH_W{1'b0}}, hash_high[31:16]} *
-          {16'd0, set_count[`VD_SETS_W-1:SETS_LOW_W]};
+      s22_sum_reg   <= level5_sum[SET_KEEP_W-1:0];
+      s22_carry_reg <= level5_carry[SET_KEEP_W-1:0];
     end
   end
 
-  // STAGE 23 SET SUM
-  // The set is the product's bits above the hash width, below the set count.
+  // STAGE 23 SET SECTIONS
+  // Bits 15:0 give only their carry, bits 31:16 their sum and carry, bits 41:32 the set
+  // before the carry from below.
   reg s23_valid_reg;
-  reg [`VD_SET_W-1:0] s23_set_reg;
+  reg s23_low_carry_reg;
+  reg [SECTION_W:0] s23_mid_reg;
+  reg [`VD_SET_W-1:0] s23_high_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [SET_TOTAL_W-1:0] set_total =
-      {{(SET_TOTAL_W - 16 - SETS_LOW_W) {1'b0}}, s22_low_low_reg} +
-      {{(SET_TOTAL_W - 16 - `VD_SETS_W) {1'b0}}, s22_low_high_reg, {SETS_LOW_W{1'b0}}} +
-      {{(SET_TOTAL_W - 32 - SETS_LOW_W) {1'b0}}, s22_high_low_reg, 16'd0} +
-      {s22_high_high_reg, {(16 + SETS_LOW_W) {1'b0}}};
+  wire [SECTION_W:0] low_sum = {1'b0, s22_sum_reg[SECTION_W-1:0]} +
+      {1'b0, s22_carry_reg[SECTION_W-1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -641,7 +694,29 @@ module vd_hash #(
 
   always @(posedge clk) begin
     if (s22_valid_reg) begin
-      s23_set_reg <= set_total[HALF_W+:`VD_SET_W];
+      s23_low_carry_reg <= low_sum[SECTION_W];
+      s23_mid_reg <= {1'b0, s22_sum_reg[SECTION_W+:SECTION_W]} +
+          {1'b0, s22_carry_reg[SECTION_W+:SECTION_W]};
+      s23_high_reg <= s22_sum_reg[HALF_W+:`VD_SET_W] + s22_carry_reg[HALF_W+:`VD_SET_W];
+    end
+  end
+
+  // STAGE 24 SET
+  reg s24_valid_reg;
+  reg [`VD_SET_W-1:0] s24_set_reg;
+  wire carry_32 = s23_mid_reg[SECTION_W] || (&s23_mid_reg[SECTION_W-1:0] && s23_low_carry_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      s24_valid_reg <= 1'b0;
+    end else begin
+      s24_valid_reg <= s23_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s23_valid_reg) begin
+      s24_set_reg <= s23_high_reg + {{(`VD_SET_W - 1) {1'b0}}, carry_32};
     end
   end
 
@@ -656,9 +731,9 @@ module vd_hash #(
   wire [BASE_W-1:0] out_addr;
 
   assign req_in_data = {
-    item_pipe[ST_SET_SUM], row_pipe[ST_SET_SUM], s23_set_reg, addr_pipe[ST_SET_SUM]
+    item_pipe[ST_SET_SUM], row_pipe[ST_SET_SUM], s24_set_reg, addr_pipe[ST_SET_SUM]
   };
-  assign fifo_push = s23_valid_reg;
+  assign fifo_push = s24_valid_reg;
   assign fifo_take = fifo_push && req_in_ready;
   assign fifo_pop = rq_valid && rq_ready;
 
