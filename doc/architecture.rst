@@ -259,11 +259,12 @@ Pipelines and budgets
        (4), xor-shift, reduction multiply (4), row select, then the row
        address (carry-save terms and 8-bit section sums, then the section
        carries and the upper part) beside the set hash (constant multiply,
-       4, then the 32 x 11 scaling as four 16 x 6 and 16 x 5 products, 1,
-       and their sum, 1). 24 cycles from acceptance to ``rq_valid``.
-       Outcomes without a read leave at stage 3. The pipeline never stalls:
-       an output FIFO of 25 entries, the 24 stages and one more for full
-       rate, and a credit count gate the input.
+       4, then the 32 x 11 scaling: its eleven rows reduced to two in
+       carry-save form, 16-bit section sums, and the carry into the set
+       bits, 3). 25 cycles from acceptance to ``rq_valid``. Outcomes without
+       a read leave at stage 3. The pipeline never stalls: an output FIFO of
+       26 entries, the 25 stages and one more for full rate, and a credit
+       count gate the input.
    * - Miss CAM
      - Stage 1 compares the key with every open entry and registers a
        one-hot match. Stage 2 re-checks that the entry is open and its
@@ -275,13 +276,17 @@ Pipelines and budgets
        append is one node write and an entry keeps only its newest node and
        a count.
    * - Accumulate
-     - Return FIFO (16 beats), weight multiply, RAM read, registered read
-       data with forwarding from every stage up to the write, add or max,
-       write. The sum and done matches are computed a stage early from the
-       registered addresses. A word that the add stage is forming for the
-       same address is registered as the next operation's old value, so the
-       add stage starts from one register and holds the lane add or max
-       alone, with the forward select behind it. ``pc_*`` is sent one cycle after the write, so a retirement
+     - Return FIFO (16 beats), head register, weight multiply, RAM read,
+       registered read data with forwarding from every stage up to the
+       write, add or max, write. The sum and done matches are computed a
+       stage early from the registered addresses. A word that the add stage
+       is forming for the same address is registered as the next
+       operation's old value, so the add stage starts from one register.
+       Sums keep each 32-bit lane as two halves and the carry out of the
+       lower half, which the next add or the write adds into the upper half,
+       and the max compare is taken in halves, so no carry chain of the add
+       stage is longer than 16 bits. Max results and words read from the RAM
+       carry nothing. ``pc_*`` is sent one cycle after the write, so a retirement
        never reads a word still being written.
    * - Readout
      - One accumulator word every two cycles, the requantizer's rate, with
