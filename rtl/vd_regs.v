@@ -299,7 +299,17 @@ module vd_regs #(
   reg [NUM_EVENTS-1:0] events;
   reg [COUNT_W-1:0] count_reg[0:NUM_EVENTS-1];
   reg [COUNT_W-1:0] sat_reg;
-  reg [COUNT_W-1:0] inter_sat_reg;
+  // ERR_INTER_SAT is kept as two halves and the carry out of the lower half, which the next
+  // cycle adds into the upper half, so the sat field from the interaction output FIFO meets
+  // a 16-bit add only. A read adds the pending carry.
+  reg [COUNT_W/2-1:0] inter_sat_low_reg;
+  reg [COUNT_W/2-1:0] inter_sat_high_reg;
+  reg inter_sat_carry_reg;
+  wire [COUNT_W/2:0] inter_sat_low_sum = {1'b0, inter_sat_low_reg} +
+      {1'b0, evt_sample ? evt_sample_sat : 16'd0};
+  wire [COUNT_W-1:0] inter_sat_value = {
+    inter_sat_high_reg + {{(COUNT_W / 2 - 1) {1'b0}}, inter_sat_carry_reg}, inter_sat_low_reg
+  };
   integer event_index;
 
   always @(*) begin
@@ -338,8 +348,10 @@ module vd_regs #(
       for (event_index = 0; event_index < NUM_EVENTS; event_index = event_index + 1) begin
         count_reg[event_index] <= {COUNT_W{1'b0}};
       end
-      sat_reg       <= {COUNT_W{1'b0}};
-      inter_sat_reg <= {COUNT_W{1'b0}};
+      sat_reg             <= {COUNT_W{1'b0}};
+      inter_sat_low_reg   <= {(COUNT_W / 2) {1'b0}};
+      inter_sat_high_reg  <= {(COUNT_W / 2) {1'b0}};
+      inter_sat_carry_reg <= 1'b0;
     end else begin
       for (event_index = 0; event_index < NUM_EVENTS; event_index = event_index + 1) begin
         if (events[event_index]) begin
@@ -349,9 +361,8 @@ module vd_regs #(
       if (evt_bag_valid) begin
         sat_reg <= sat_reg + {16'd0, evt_bag_status[`VD_SW_SAT]};
       end
-      if (evt_sample) begin
-        inter_sat_reg <= inter_sat_reg + {16'd0, evt_sample_sat};
-      end
+      {inter_sat_carry_reg, inter_sat_low_reg} <= inter_sat_low_sum;
+      inter_sat_high_reg <= inter_sat_high_reg + {{(COUNT_W / 2 - 1) {1'b0}}, inter_sat_carry_reg};
     end
   end
 
@@ -495,7 +506,7 @@ module vd_regs #(
       `VD_REG_ERR_WRITE:       read_value = count_reg[C_WRITE];
       `VD_REG_ERR_SAT:         read_value = sat_reg;
       `VD_REG_ERR_RECORD:      read_value = count_reg[C_RECORD];
-      `VD_REG_ERR_INTER_SAT:   read_value = inter_sat_reg;
+      `VD_REG_ERR_INTER_SAT:   read_value = inter_sat_value;
       default:                 read_value = 32'd0;
     endcase
   end
