@@ -333,14 +333,23 @@ sums add their low word and take the upper word or its increment by the
 carry, starting from registers.
 
 ``make synth`` synthesizes the whole design at the slow corner with the RAMs
-as black boxes. Its layout estimate misses 2.08 ns by 132 ps on the
-multiply-accumulate of the tile's processing elements. Timed before
-buffering, with ideal clocks, the netlist misses by up to 614 ps there, by
-up to 152 ps on the request addresses of the fetcher's streams (a context
-select ahead of a 32-bit add) and by up to 148 ps on the pool's weight
-multiply. The requantizer, the hash unit, the multipliers and the fetcher's
-output addresses meet it. An edit elsewhere in the design moves these
-figures by up to about 80 ps, because synthesis draws its cells anew.
+as black boxes. Its layout estimate meets 2.08 ns by 17 ps, on the request
+address of the fetcher's weight stream. Timed before buffering, with ideal
+clocks, the netlist misses by up to 125 ps on the request addresses of the
+fetcher's offset stream and by under a picosecond on the writer's AW queue
+from ``m_axi_awready``. The hash unit has 324 ps to spare there and the
+pool 287 ps, where the set scaling and the accumulate missed by 46 ps and
+8 ps before they were split into sections. The row port's and the register
+slave's outputs leave their flops with about 1 ns to spare against an
+output delay of 0.4 of the period. The ``ERR_INTER_SAT`` counter missed by
+34 ps in that run and was then split into halves, which was not
+synthesized again. An edit elsewhere in the design moves these figures by
+up to about 80 ps, because synthesis draws its cells anew.
+
+Synthesis trades all spare time for area, so splitting a
+path moves the worst slack to another path that ends near the clock rather
+than raising it. Margin in the layout estimate comes from the constraints
+(clock uncertainty or a late derate for synthesis), not from the RTL.
 
 Row port budget
 ~~~~~~~~~~~~~~~
