@@ -53,8 +53,8 @@ Reset
 ~~~~~
 
 Every ready and valid output comes from a flop with a synchronous reset, so
-it is low from the first rising edge of ``clk`` that samples ``rst_n`` low:
-no port accepts or starts a transfer. Registers take their reset values. The
+it is low from the first rising edge of ``clk`` that samples ``rst_n`` low,
+and no port accepts or starts a transfer. Registers take their reset values. The
 register slave's AWREADY, WREADY and ARREADY rise at the first edge that
 samples ``rst_n`` high, so they are low in the first cycle after ``rst_n``
 rises and high in the second. An access offered in the first cycle is
