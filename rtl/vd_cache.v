@@ -92,8 +92,6 @@ module vd_cache #(
   localparam HIT_COUNT_W = 4;
   localparam MISS_DEPTH = 4;
   localparam MISS_COUNT_W = 3;
-  localparam FIP_DEPTH = 32;
-  localparam FIP_W = $clog2(FIP_DEPTH);
   localparam REQ_W = `VD_SLOT_W + `VD_GEN_W + 1 + `VD_TBL_W + `VD_ROW_W + `VD_ADDR_W +
       `VD_BEATS_W + `VD_WGT_W + `VD_MODE_W + `VD_SET_W;
   localparam REQ_TABLE_LSB = `VD_SET_W + `VD_MODE_W + `VD_WGT_W + `VD_BEATS_W + `VD_ADDR_W +
@@ -131,6 +129,7 @@ module vd_cache #(
   wire [ HIT_COUNT_W-1:0] hit_count;
   wire [MISS_COUNT_W-1:0] miss_count;
   wire                    commit_pending;
+  wire                    tag_write;
   reg                     s1_valid_reg;
   reg                     s2_valid_reg;
 
@@ -154,7 +153,8 @@ module vd_cache #(
   end
 
   // A lookup enters only when the hit queue and the miss FIFO have room for it and for every
-  // lookup ahead of it, so nothing waits after the tag read. A tag write takes the tag port.
+  // lookup ahead of it, so nothing waits after the tag read. An allocation's tag write takes
+  // the tag port.
   // Room is kept in a register, computed a cycle ahead from the counts, the stages and this
   // cycle's advance. Hits leaving the queue are not credited, which only costs room when the
   // hit queue is nearly full.
@@ -174,7 +174,7 @@ module vd_cache #(
     end
   end
 
-  assign s0_advance = s0_valid_reg && !(s0_lookup && s0_pending) && room_reg && !commit_pending &&
+  assign s0_advance = s0_valid_reg && !(s0_lookup && s0_pending) && room_reg && !tag_write &&
       !keep_flush;
 
   // TABLE COPIES AND KEEP DECISION
@@ -201,30 +201,33 @@ module vd_cache #(
   );
 
   // TAG BANKS
+  // A line's tag is written when its victim is chosen and its valid bit set at its commit.
   wire [WORD_W-1:0] commit_set;
   wire commit_fire;
-  wire [FIP_W-1:0] commit_line;
+  wire [`VD_ENTRY_W-1:0] commit_line;
   wire commit_held;
-  wire [FIP_W-1:0] write_line;
+  wire [`VD_ENTRY_W-1:0] write_line;
   wire [1:0] commit_way;
-  wire [`VD_CTAG_W-1:0] commit_tag;
+  wire [WORD_W-1:0] tag_write_set;
+  wire [1:0] tag_write_way;
+  wire [`VD_CTAG_W-1:0] tag_write_tag;
   wire [`VD_CTAG_W-1:0] tag_rdata[0:WAYS-1];
   wire tag_read = s0_advance && s0_lookup;
 
   genvar way;
   generate
     for (way = 0; way < WAYS; way = way + 1) begin : g_tag
-      wire tag_write = commit_fire && (commit_way == way);
+      wire way_write = tag_write && (tag_write_way == way);
 
       vd_ram_sp #(
           .WIDTH(`VD_CTAG_W),
           .DEPTH(WAY_WORDS)
       ) u_tag (
           .clk  (clk),
-          .en   (tag_read || tag_write),
-          .we   (tag_write),
-          .addr (tag_write ? commit_set : s0_set),
-          .wdata(commit_tag),
+          .en   (tag_read || way_write),
+          .we   (way_write),
+          .addr (way_write ? tag_write_set : s0_set),
+          .wdata(tag_write_tag),
           .rdata(tag_rdata[way])
       );
     end
@@ -391,7 +394,7 @@ module vd_cache #(
       .WORD_W   (WORD_W),
       .DEPTH    (HIT_DEPTH),
       .COUNT_W  (HIT_COUNT_W),
-      .LINE_W   (FIP_W)
+      .LINE_W   (`VD_ENTRY_W)
   ) u_hitq (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -443,9 +446,7 @@ module vd_cache #(
   end
 
   vd_cache_fill #(
-      .WORD_W   (WORD_W),
-      .FIP_DEPTH(FIP_DEPTH),
-      .FIP_W_OUT(FIP_W)
+      .WORD_W(WORD_W)
   ) u_fill (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -475,13 +476,16 @@ module vd_cache #(
       .evict_set     (evict_set),
       .evict_way     (evict_way),
       .evict_held    (evict_held),
+      .tag_write     (tag_write),
+      .tag_write_set (tag_write_set),
+      .tag_write_way (tag_write_way),
+      .tag_write_tag (tag_write_tag),
       .commit_pending(commit_pending),
       .commit_fire   (commit_fire),
       .commit_line   (commit_line),
       .commit_held   (commit_held),
       .commit_set    (commit_set),
       .commit_way    (commit_way),
-      .commit_tag    (commit_tag),
       .write_valid   (write_valid),
       .write_way     (write_way),
       .write_word    (write_word),
@@ -523,6 +527,8 @@ module vd_cache #(
   reg evt_evict_reg;
   reg evt_flush_reg;
 
+  // Hits count as their last beat leaves and misses as the miss tracker takes them, so a
+  // lookup dropped by an abort is never counted.
   always @(posedge clk) begin
     if (!rst_n) begin
       evt_hit_reg   <= 1'b0;
@@ -531,8 +537,8 @@ module vd_cache #(
       evt_evict_reg <= 1'b0;
       evt_flush_reg <= 1'b0;
     end else begin
-      evt_hit_reg   <= s2_hit && !abort;
-      evt_miss_reg  <= s2_miss && s2_lookup && !abort;
+      evt_hit_reg   <= hb_valid && hb_ready && hb_last && !abort;
+      evt_miss_reg  <= mq_pop && mq_fill && !abort;
       evt_fill_reg  <= commit_fire && !abort;
       evt_evict_reg <= evict_valid && evict_held && !abort;
       evt_flush_reg <= keep_flush || abort;

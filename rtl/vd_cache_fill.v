@@ -1,10 +1,8 @@
-// Fill of cache lines from returned row beats, with victim choice and tag commit.
+// Fill of cache lines from returned row beats, with victim choice and line commit.
 `include "vd_defines.vh"
 
 module vd_cache_fill #(
-    parameter WORD_W = 10,
-    parameter FIP_DEPTH = 8,
-    parameter FIP_W_OUT = 3
+    parameter WORD_W = 10
 ) (
     input wire clk,
     input wire rst_n,
@@ -32,15 +30,15 @@ module vd_cache_fill #(
     output wire [  WORD_W-1:0] probe_set,
     input  wire [`VD_WAYS-1:0] probe_valid,
 
-    // pins of the set in stage 2
-    input wire [`VD_WAYS-1:0] pinned,  // pins of the stage 1 set
+    // pins of the stage 1 set
+    input wire [`VD_WAYS-1:0] pinned,
 
-    // hit pushed by the lookup, a pin the stage 1 read did not see
+    // hits pushed by the lookup, pins the stage 1 read did not see
     input wire              hit_push_valid,
     input wire [WORD_W-1:0] hit_push_set,
     input wire [       1:0] hit_push_way,
 
-    // a first beat in stage 2, seen by the lookup compare
+    // a first beat in stage 3, seen by the lookup compare
     output wire              first_valid,
     output wire [WORD_W-1:0] first_set,
 
@@ -50,26 +48,32 @@ module vd_cache_fill #(
     output reg  [       1:0] evict_way,
     output wire              evict_held,   // the victim held a valid line
 
-    // tag commit, held until the line's beats have left the write buffer
-    output wire                  commit_pending,
-    output wire                  commit_fire,
-    output wire [    WORD_W-1:0] commit_set,
-    output wire [           1:0] commit_way,
-    output wire [`VD_CTAG_W-1:0] commit_tag,
-    output wire [ FIP_W_OUT-1:0] commit_line,
-    input  wire                  commit_held,
+    // tag write of an allocated line, a cycle after its victim choice
+    output wire                  tag_write,
+    output wire [    WORD_W-1:0] tag_write_set,
+    output wire [           1:0] tag_write_way,
+    output wire [`VD_CTAG_W-1:0] tag_write_tag,
+
+    // line commit, held until the line's beats have left the write buffer
+    output wire                   commit_pending,
+    output wire                   commit_fire,
+    output wire [     WORD_W-1:0] commit_set,
+    output wire [            1:0] commit_way,
+    output wire [`VD_ENTRY_W-1:0] commit_line,
+    input  wire                   commit_held,
 
     // data bank writes
     output wire                     write_valid,
     output wire [              1:0] write_way,
     output wire [       WORD_W-1:0] write_word,
     output wire [`VD_ROWDATA_W-1:0] write_data,
-    output wire [    FIP_W_OUT-1:0] write_line
+    output wire [  `VD_ENTRY_W-1:0] write_line
 );
 
   // SIZES
   localparam WAYS = `VD_WAYS;
-  localparam FIP_W = $clog2(FIP_DEPTH);
+  localparam ENTRIES = 1 << `VD_ENTRY_W;  // one fill per miss entry
+  localparam SETS = 1 << WORD_W;
 
   // FILL CONTEXT FIELDS
   localparam CTX_SET_LSB = 0;
@@ -115,8 +119,56 @@ module vd_cache_fill #(
   end
 
   wire [WORD_W-1:0] s1_set = s1_fctx_reg[CTX_SET_LSB+:WORD_W];
+  wire              s1_first = s1_valid_reg && (s1_beat_reg == {`VD_BEAT_W{1'b0}});
 
   assign probe_set = s1_set;
+
+  // FILL TABLE
+  // One entry per miss entry of the miss tracker, so a fill never waits for room.
+  reg  [   ENTRIES-1:0] fill_busy_reg;
+  reg  [   ENTRIES-1:0] fill_commit_reg;  // clean last beat seen, line commit due
+  reg  [   ENTRIES-1:0] fill_poison_reg;
+  reg  [    WORD_W-1:0] fill_set_reg                                              [0:ENTRIES-1];
+  reg  [           1:0] fill_way_reg                                              [0:ENTRIES-1];
+
+  // FILL-SIDE TAGS
+  // A copy of the tags, written with the lookup's copy when a line is allocated, lets the
+  // victim choice see the keys of its set without taking the lookup's tag port.
+  wire                  alloc_write;
+  wire [    WORD_W-1:0] alloc_write_set;
+  wire [           1:0] alloc_write_way;
+  wire [`VD_CTAG_W-1:0] alloc_write_tag;
+  wire [`VD_CTAG_W-1:0] side_tag                                                  [   0:WAYS-1];
+
+  genvar way;
+  generate
+    for (way = 0; way < WAYS; way = way + 1) begin : g_side
+      vd_ram_1r1w #(
+          .WIDTH(`VD_CTAG_W),
+          .DEPTH(SETS)
+      ) u_side_tag (
+          .clk    (clk),
+          .wr_en  (alloc_write && (alloc_write_way == way)),
+          .wr_addr(alloc_write_set),
+          .wr_data(alloc_write_tag),
+          .rd_en  (s1_first),
+          .rd_addr(s1_set),
+          .rd_data(side_tag[way])
+      );
+    end
+  endgenerate
+
+  // WAYS BEING FILLED IN THE STAGE 1 SET
+  reg [WAYS-1:0] filling;
+
+  always @(*) begin
+    filling = {WAYS{1'b0}};
+    for (k = 0; k < ENTRIES; k = k + 1) begin
+      if (fill_busy_reg[k] && (fill_set_reg[k] == s1_set)) begin
+        filling[fill_way_reg[k]] = 1'b1;
+      end
+    end
+  end
 
   // STAGE 2
   reg                     s2_valid_reg;
@@ -131,6 +183,8 @@ module vd_cache_fill #(
   reg                     s2_epoch_reg;
   reg [       WORD_W-1:0] s2_base_reg;
   reg [         WAYS-1:0] s2_held_reg;
+  reg [         WAYS-1:0] s2_filling_reg;
+  reg [         WAYS-1:0] s2_pinned_reg;
   reg                     s2_expire_reg;
   reg [  `VD_ENTRY_W-1:0] s2_expire_entry_reg;
 
@@ -146,118 +200,148 @@ module vd_cache_fill #(
 
   always @(posedge clk) begin
     if (s1_valid_reg) begin
-      s2_entry_reg <= s1_entry_reg;
-      s2_beat_reg  <= s1_beat_reg;
-      s2_data_reg  <= s1_data_reg;
-      s2_err_reg   <= s1_err_reg;
-      s2_last_reg  <= s1_last_reg;
-      s2_set_reg   <= s1_set;
-      s2_tag_reg   <= s1_fctx_reg[CTX_TAG_LSB+:`VD_CTAG_W];
-      s2_mask_reg  <= s1_fctx_reg[CTX_MASK_LSB+:WAYS];
-      s2_epoch_reg <= s1_fctx_reg[CTX_EPOCH];
-      s2_base_reg  <= s1_set * line_beats;
-      s2_held_reg  <= probe_valid;
+      s2_entry_reg   <= s1_entry_reg;
+      s2_beat_reg    <= s1_beat_reg;
+      s2_data_reg    <= s1_data_reg;
+      s2_err_reg     <= s1_err_reg;
+      s2_last_reg    <= s1_last_reg;
+      s2_set_reg     <= s1_set;
+      s2_tag_reg     <= s1_fctx_reg[CTX_TAG_LSB+:`VD_CTAG_W];
+      s2_mask_reg    <= s1_fctx_reg[CTX_MASK_LSB+:WAYS];
+      s2_epoch_reg   <= s1_fctx_reg[CTX_EPOCH];
+      s2_base_reg    <= s1_set * line_beats;
+      s2_held_reg    <= probe_valid;
+      s2_filling_reg <= filling;
+      s2_pinned_reg  <= pinned;
     end
     if (s1_expire_reg) begin
       s2_expire_entry_reg <= s1_expire_entry_reg;
     end
   end
 
-  // FILL-IN-PROGRESS TABLE
-  reg [  FIP_DEPTH-1:0] fip_busy_reg;
-  reg [  FIP_DEPTH-1:0] fip_commit_reg;  // clean last beat seen, tag write due
-  reg [  FIP_DEPTH-1:0] fip_poison_reg;
-  reg [`VD_ENTRY_W-1:0] fip_entry_reg                                          [0:FIP_DEPTH-1];
-  reg [     WORD_W-1:0] fip_set_reg                                            [0:FIP_DEPTH-1];
-  reg [            1:0] fip_way_reg                                            [0:FIP_DEPTH-1];
-  reg [ `VD_CTAG_W-1:0] fip_tag_reg                                            [0:FIP_DEPTH-1];
-
-  // BEAT MATCH
-  // The entry and set compares run in stage 1 against the table as it stands, and stage 2 adds
-  // what the table took in the cycle between.
-  reg [      FIP_W-1:0] match_index;
-  reg                   match_found;
-  reg [      FIP_W-1:0] expire_index;
-  reg                   expire_found;
-  reg [      FIP_W-1:0] free_index;
-  reg                   free_found;
-  reg [       WAYS-1:0] filling;
-  reg [       WAYS-1:0] last_commit_ways;
+  // KEY COMPARE
+  reg [WAYS-1:0] side_match;
 
   always @(*) begin
-    match_index = {FIP_W{1'b0}};
-    match_found = 1'b0;
-    expire_index = {FIP_W{1'b0}};
-    expire_found = 1'b0;
-    free_index = {FIP_W{1'b0}};
-    free_found = 1'b0;
-    filling = {WAYS{1'b0}};
-    for (k = FIP_DEPTH - 1; k >= 0; k = k - 1) begin
-      if (fip_busy_reg[k] && !fip_commit_reg[k] && (fip_entry_reg[k] == s1_entry_reg)) begin
-        match_index = k[FIP_W-1:0];
-        match_found = 1'b1;
+    for (k = 0; k < WAYS; k = k + 1) begin
+      side_match[k] = (side_tag[k] == s2_tag_reg);
+    end
+  end
+
+  // STAGE 3
+  reg                     s3_valid_reg;
+  reg [  `VD_ENTRY_W-1:0] s3_entry_reg;
+  reg [   `VD_BEAT_W-1:0] s3_beat_reg;
+  reg [`VD_ROWDATA_W-1:0] s3_data_reg;
+  reg                     s3_err_reg;
+  reg                     s3_last_reg;
+  reg [       WORD_W-1:0] s3_set_reg;
+  reg [   `VD_CTAG_W-1:0] s3_tag_reg;
+  reg [         WAYS-1:0] s3_mask_reg;
+  reg                     s3_epoch_reg;
+  reg [       WORD_W-1:0] s3_base_reg;
+  reg [         WAYS-1:0] s3_held_reg;
+  reg [         WAYS-1:0] s3_filling_reg;
+  reg [         WAYS-1:0] s3_pinned_reg;
+  reg [         WAYS-1:0] s3_match_reg;
+  reg                     s3_expire_reg;
+  reg [  `VD_ENTRY_W-1:0] s3_expire_entry_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      s3_valid_reg  <= 1'b0;
+      s3_expire_reg <= 1'b0;
+    end else begin
+      s3_valid_reg  <= s2_valid_reg;
+      s3_expire_reg <= s2_expire_reg;
+    end
+  end
+
+  // Only first beats read the side tags, so the match of a later beat is never used.
+  always @(posedge clk) begin
+    if (s2_valid_reg) begin
+      s3_entry_reg   <= s2_entry_reg;
+      s3_beat_reg    <= s2_beat_reg;
+      s3_data_reg    <= s2_data_reg;
+      s3_err_reg     <= s2_err_reg;
+      s3_last_reg    <= s2_last_reg;
+      s3_set_reg     <= s2_set_reg;
+      s3_tag_reg     <= s2_tag_reg;
+      s3_mask_reg    <= s2_mask_reg;
+      s3_epoch_reg   <= s2_epoch_reg;
+      s3_base_reg    <= s2_base_reg;
+      s3_held_reg    <= s2_held_reg;
+      s3_filling_reg <= s2_filling_reg;
+      s3_pinned_reg  <= s2_pinned_reg;
+      s3_match_reg   <= (s2_beat_reg == {`VD_BEAT_W{1'b0}}) ? side_match : {WAYS{1'b0}};
+    end
+    if (s2_expire_reg) begin
+      s3_expire_entry_reg <= s2_expire_entry_reg;
+    end
+  end
+
+  // COMMIT CANDIDATE REGISTERS
+  reg                    cand_valid_reg;
+  reg  [`VD_ENTRY_W-1:0] cand_index_reg;
+  reg  [     WORD_W-1:0] cand_set_reg;
+  reg  [            1:0] cand_way_reg;
+  wire                   commit_now = cand_valid_reg && !commit_held && !flush;
+
+  // EVENT HISTORY
+  // Stage 1 read the table, valid bits and pins two cycles before the choice, and the side tags
+  // miss writes of the three cycles before it, so the choice adds the allocations, commits and
+  // hit pushes of those cycles. An allocation's side tag write follows its choice by a cycle.
+  reg  [            2:0] hist_alloc_reg;
+  reg  [     WORD_W-1:0] hist_set_reg                                                         [0:2];
+  reg  [            1:0] hist_way_reg                                                         [0:2];
+  reg  [ `VD_CTAG_W-1:0] hist_tag_reg                                                         [0:2];
+  reg  [            1:0] hist_commit_reg;
+  reg  [     WORD_W-1:0] hist_commit_set_reg                                                  [0:1];
+  reg  [            1:0] hist_commit_way_reg                                                  [0:1];
+  reg  [            1:0] hist_push_reg;
+  reg  [     WORD_W-1:0] hist_push_set_reg                                                    [0:1];
+  reg  [            1:0] hist_push_way_reg                                                    [0:1];
+
+  reg  [       WAYS-1:0] recent_way;  // allocated in the last three cycles
+  reg  [       WAYS-1:0] recent_key;  // allocated to this beat's key in the last three cycles
+  reg  [       WAYS-1:0] held_now;
+  reg  [       WAYS-1:0] pinned_now;
+
+  always @(*) begin
+    recent_way = {WAYS{1'b0}};
+    recent_key = {WAYS{1'b0}};
+    held_now   = s3_held_reg;
+    pinned_now = s3_pinned_reg;
+    for (k = 0; k < 3; k = k + 1) begin
+      if (hist_alloc_reg[k] && (hist_set_reg[k] == s3_set_reg)) begin
+        recent_way[hist_way_reg[k]] = 1'b1;
+        if (hist_tag_reg[k] == s3_tag_reg) begin
+          recent_key[hist_way_reg[k]] = 1'b1;
+        end
       end
-      if (fip_busy_reg[k] && !fip_commit_reg[k] && (fip_entry_reg[k] == s2_expire_entry_reg)) begin
-        expire_index = k[FIP_W-1:0];
-        expire_found = 1'b1;
+    end
+    for (k = 0; k < 2; k = k + 1) begin
+      if (hist_commit_reg[k] && (hist_commit_set_reg[k] == s3_set_reg)) begin
+        held_now[hist_commit_way_reg[k]] = 1'b1;
       end
-      if (!fip_busy_reg[k]) begin
-        free_index = k[FIP_W-1:0];
-        free_found = 1'b1;
-      end
-      if (fip_busy_reg[k] && (fip_set_reg[k] == s1_set)) begin
-        filling[fip_way_reg[k]] = 1'b1;
+      if (hist_push_reg[k] && (hist_push_set_reg[k] == s3_set_reg)) begin
+        pinned_now[hist_push_way_reg[k]] = 1'b1;
       end
     end
   end
 
   // VICTIM CHOICE
-  // The valid bits were read a cycle ago, so a tag committed in that cycle is added back.
-  reg               commit_seen_reg;
-  reg  [WORD_W-1:0] commit_seen_set_reg;
-  reg  [       1:0] commit_seen_way_reg;
-  reg  [       1:0] rotate_reg;
-
-  wire              beat_live = s2_valid_reg && (s2_epoch_reg == epoch) && !flush;
-  wire              first_beat = beat_live && (s2_beat_reg == {`VD_BEAT_W{1'b0}});
-  wire [  WAYS-1:0] held;
-  reg               s2_match_found_reg;
-  reg  [ FIP_W-1:0] s2_match_index_reg;
-  reg  [  WAYS-1:0] s2_filling_reg;
-  reg  [  WAYS-1:0] s2_pinned_reg;
-  reg               last_alloc_reg;
-  reg  [WORD_W-1:0] last_alloc_set_reg;
-  reg  [       1:0] last_alloc_way_reg;
-  reg               last_push_reg;
-  reg  [WORD_W-1:0] last_push_set_reg;
-  reg  [       1:0] last_push_way_reg;
-  reg  [  WAYS-1:0] filling_now;
-  reg  [  WAYS-1:0] pinned_now;
-
-  always @(*) begin
-    filling_now = s2_filling_reg;
-    pinned_now  = s2_pinned_reg;
-    if (last_alloc_reg && (last_alloc_set_reg == s2_set_reg)) begin
-      filling_now[last_alloc_way_reg] = 1'b1;
-    end
-    if (last_push_reg && (last_push_set_reg == s2_set_reg)) begin
-      pinned_now[last_push_way_reg] = 1'b1;
-    end
-  end
-
-  wire [WAYS-1:0] candidates = s2_mask_reg & ~pinned_now & ~filling_now;
-  wire [WAYS-1:0] free_ways = candidates & ~held;
-  reg  [     1:0] choice;
-  reg             choice_found;
-
-  always @(*) begin
-    last_commit_ways = {WAYS{1'b0}};
-    if (commit_seen_reg && (commit_seen_set_reg == s2_set_reg)) begin
-      last_commit_ways[commit_seen_way_reg] = 1'b1;
-    end
-  end
-
-  assign held = s2_held_reg | last_commit_ways;
+  // A row already valid or being filled in its set is not allocated again. A way allocated in
+  // the last three cycles is judged by its new key, every other way by its side tag.
+  wire [WAYS-1:0] filling_now = s3_filling_reg | recent_way;
+  wire [WAYS-1:0] resident = (recent_way & recent_key) |
+      (~recent_way & (held_now | s3_filling_reg) & s3_match_reg);
+  wire key_resident = (resident != {WAYS{1'b0}});
+  wire [WAYS-1:0] candidates = s3_mask_reg & ~pinned_now & ~filling_now;
+  wire [WAYS-1:0] free_ways = candidates & ~held_now;
+  reg [1:0] choice;
+  reg choice_found;
+  reg [1:0] rotate_reg;
 
   // An invalid way first, otherwise the first candidate at or after the rotating pointer.
   always @(*) begin
@@ -279,57 +363,67 @@ module vd_cache_fill #(
     end
   end
 
-  // A first beat with an error allocates nothing, so the old line stays.
-  wire allocate = first_beat && !s2_err_reg && free_found && choice_found;
-  wire allocate_commit = allocate && s2_last_reg;
-  wire continue_beat = beat_live && (s2_beat_reg != {`VD_BEAT_W{1'b0}}) && s2_match_found_reg;
-  wire continue_poison = fip_poison_reg[s2_match_index_reg] || s2_err_reg;
-  wire alloc_same_entry = allocate && (s2_entry_reg == s1_entry_reg);
+  // BEAT OUTCOME
+  // A first beat with an error allocates nothing, so the old line stays. An entry whose last
+  // line still waits for its commit takes no new line.
+  wire beat_live = s3_valid_reg && (s3_epoch_reg == epoch) && !flush;
+  wire first_beat = beat_live && (s3_beat_reg == {`VD_BEAT_W{1'b0}});
+  wire entry_busy = fill_busy_reg[s3_entry_reg];
+  wire entry_due = fill_commit_reg[s3_entry_reg];
+  wire allocate = first_beat && !s3_err_reg && !entry_busy && !key_resident && choice_found;
+  wire allocate_commit = allocate && s3_last_reg;
+  wire continue_beat = beat_live && (s3_beat_reg != {`VD_BEAT_W{1'b0}}) && entry_busy && !entry_due;
+  wire continue_poison = fill_poison_reg[s3_entry_reg] || s3_err_reg;
+  wire expire_hit = s3_expire_reg && fill_busy_reg[s3_expire_entry_reg] &&
+      !fill_commit_reg[s3_expire_entry_reg] && !flush;
 
   always @(posedge clk) begin
-    if (s1_valid_reg) begin
-      s2_match_found_reg <= match_found || alloc_same_entry;
-      s2_match_index_reg <= alloc_same_entry ? free_index : match_index;
-      s2_filling_reg <= filling;
-      s2_pinned_reg <= pinned;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || abort) begin
-      last_alloc_reg <= 1'b0;
-      last_push_reg  <= 1'b0;
+    if (!rst_n || abort || flush) begin
+      hist_alloc_reg  <= 3'b000;
+      hist_commit_reg <= 2'b00;
+      hist_push_reg   <= 2'b00;
     end else begin
-      last_alloc_reg <= allocate;
-      last_push_reg  <= hit_push_valid;
+      hist_alloc_reg  <= {hist_alloc_reg[1:0], allocate};
+      hist_commit_reg <= {hist_commit_reg[0], commit_now};
+      hist_push_reg   <= {hist_push_reg[0], hit_push_valid};
     end
   end
 
   always @(posedge clk) begin
-    last_alloc_set_reg <= s2_set_reg;
-    last_alloc_way_reg <= choice;
-    last_push_set_reg  <= hit_push_set;
-    last_push_way_reg  <= hit_push_way;
+    hist_set_reg[0] <= s3_set_reg;
+    hist_way_reg[0] <= choice;
+    hist_tag_reg[0] <= s3_tag_reg;
+    for (k = 1; k < 3; k = k + 1) begin
+      hist_set_reg[k] <= hist_set_reg[k-1];
+      hist_way_reg[k] <= hist_way_reg[k-1];
+      hist_tag_reg[k] <= hist_tag_reg[k-1];
+    end
+    hist_commit_set_reg[0] <= cand_set_reg;
+    hist_commit_way_reg[0] <= cand_way_reg;
+    hist_commit_set_reg[1] <= hist_commit_set_reg[0];
+    hist_commit_way_reg[1] <= hist_commit_way_reg[0];
+    hist_push_set_reg[0]   <= hit_push_set;
+    hist_push_way_reg[0]   <= hit_push_way;
+    hist_push_set_reg[1]   <= hist_push_set_reg[0];
+    hist_push_way_reg[1]   <= hist_push_way_reg[0];
   end
-  wire expire_hit = s2_expire_reg && expire_found && !flush;
+
+  assign alloc_write = hist_alloc_reg[0];
+  assign alloc_write_set = hist_set_reg[0];
+  assign alloc_write_way = hist_way_reg[0];
+  assign alloc_write_tag = hist_tag_reg[0];
+
   // COMMIT CANDIDATE
-  // One entry due for its tag write is moved into registers, so the tag bank sees flops, and it
-  // fires once none of its beats wait in the write buffer.
-  reg cand_valid_reg;
-  reg [FIP_W-1:0] cand_index_reg;
-  reg [WORD_W-1:0] cand_set_reg;
-  reg [1:0] cand_way_reg;
-  reg [`VD_CTAG_W-1:0] cand_tag_reg;
-  wire commit_now = cand_valid_reg && !commit_held && !flush;
-  wire [FIP_DEPTH-1:0] due = fip_commit_reg & ~(commit_now ? (1 << cand_index_reg) : 0) &
-      ~(cand_valid_reg ? (1 << cand_index_reg) : 0);
-  reg [FIP_W-1:0] due_index;
+  // One entry due for its commit is moved into registers, and it fires once none of its beats
+  // wait in the write buffer.
+  wire [ENTRIES-1:0] due = fill_commit_reg & ~(cand_valid_reg ? (1 << cand_index_reg) : 0);
+  reg [`VD_ENTRY_W-1:0] due_index;
 
   always @(*) begin
-    due_index = {FIP_W{1'b0}};
-    for (k = FIP_DEPTH - 1; k >= 0; k = k - 1) begin
+    due_index = {`VD_ENTRY_W{1'b0}};
+    for (k = ENTRIES - 1; k >= 0; k = k - 1) begin
       if (due[k]) begin
-        due_index = k[FIP_W-1:0];
+        due_index = k[`VD_ENTRY_W-1:0];
       end
     end
   end
@@ -338,106 +432,94 @@ module vd_cache_fill #(
     if (!rst_n || abort || flush) begin
       cand_valid_reg <= 1'b0;
     end else if (!cand_valid_reg || commit_now) begin
-      cand_valid_reg <= (due != {FIP_DEPTH{1'b0}});
+      cand_valid_reg <= (due != {ENTRIES{1'b0}});
     end
   end
 
   always @(posedge clk) begin
     if (!cand_valid_reg || commit_now) begin
       cand_index_reg <= due_index;
-      cand_set_reg   <= fip_set_reg[due_index];
-      cand_way_reg   <= fip_way_reg[due_index];
-      cand_tag_reg   <= fip_tag_reg[due_index];
+      cand_set_reg   <= fill_set_reg[due_index];
+      cand_way_reg   <= fill_way_reg[due_index];
     end
   end
 
   always @(*) begin
     evict_valid = allocate;
-    evict_set   = s2_set_reg;
+    evict_set   = s3_set_reg;
     evict_way   = choice;
   end
 
-  assign evict_held = held[choice];
+  assign evict_held = held_now[choice];
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       rotate_reg <= 2'd0;
-    end else if (allocate && held[choice]) begin
+    end else if (allocate && held_now[choice]) begin
       rotate_reg <= choice + 1'b1;
     end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || abort) begin
-      commit_seen_reg <= 1'b0;
-    end else begin
-      commit_seen_reg <= commit_now && !flush;
-    end
-  end
-
-  always @(posedge clk) begin
-    commit_seen_set_reg <= cand_set_reg;
-    commit_seen_way_reg <= cand_way_reg;
   end
 
   // TABLE UPDATE
   always @(posedge clk) begin
     if (!rst_n || abort || flush) begin
-      fip_busy_reg   <= {FIP_DEPTH{1'b0}};
-      fip_commit_reg <= {FIP_DEPTH{1'b0}};
+      fill_busy_reg   <= {ENTRIES{1'b0}};
+      fill_commit_reg <= {ENTRIES{1'b0}};
     end else begin
       if (commit_now) begin
-        fip_busy_reg[cand_index_reg]   <= 1'b0;
-        fip_commit_reg[cand_index_reg] <= 1'b0;
+        fill_busy_reg[cand_index_reg]   <= 1'b0;
+        fill_commit_reg[cand_index_reg] <= 1'b0;
       end
-      if (continue_beat && s2_last_reg) begin
+      if (continue_beat && s3_last_reg) begin
         if (continue_poison) begin
-          fip_busy_reg[s2_match_index_reg] <= 1'b0;
+          fill_busy_reg[s3_entry_reg] <= 1'b0;
         end else begin
-          fip_commit_reg[s2_match_index_reg] <= 1'b1;
+          fill_commit_reg[s3_entry_reg] <= 1'b1;
         end
       end
       if (expire_hit) begin
-        fip_busy_reg[expire_index] <= 1'b0;
+        fill_busy_reg[s3_expire_entry_reg] <= 1'b0;
       end
       if (allocate) begin
-        fip_busy_reg[free_index]   <= 1'b1;
-        fip_commit_reg[free_index] <= allocate_commit;
+        fill_busy_reg[s3_entry_reg]   <= 1'b1;
+        fill_commit_reg[s3_entry_reg] <= allocate_commit;
       end
     end
   end
 
   always @(posedge clk) begin
     if (allocate) begin
-      fip_entry_reg[free_index] <= s2_entry_reg;
-      fip_set_reg[free_index] <= s2_set_reg;
-      fip_way_reg[free_index] <= choice;
-      fip_tag_reg[free_index] <= s2_tag_reg;
-      fip_poison_reg[free_index] <= 1'b0;
+      fill_set_reg[s3_entry_reg] <= s3_set_reg;
+      fill_way_reg[s3_entry_reg] <= choice;
+      fill_poison_reg[s3_entry_reg] <= 1'b0;
     end
     if (continue_beat) begin
-      fip_poison_reg[s2_match_index_reg] <= continue_poison;
+      fill_poison_reg[s3_entry_reg] <= continue_poison;
     end
   end
 
   // OUTPUTS
+  assign tag_write = alloc_write;
+  assign tag_write_set = alloc_write_set;
+  assign tag_write_way = alloc_write_way;
+  assign tag_write_tag = alloc_write_tag;
+
   assign commit_pending = cand_valid_reg;
   assign commit_fire = commit_now;
   assign commit_set = cand_set_reg;
   assign commit_way = cand_way_reg;
-  assign commit_tag = cand_tag_reg;
   assign commit_line = cand_index_reg;
-  assign write_line = allocate ? free_index : s2_match_index_reg;
+  assign write_line = s3_entry_reg;
 
   assign write_valid = allocate || continue_beat;
-  assign write_way = allocate ? choice : fip_way_reg[s2_match_index_reg];
-  assign write_word = s2_base_reg + {{(WORD_W - `VD_BEAT_W) {1'b0}}, s2_beat_reg};
-  assign write_data = s2_data_reg;
+  assign write_way = allocate ? choice : fill_way_reg[s3_entry_reg];
+  assign write_word = s3_base_reg + {{(WORD_W - `VD_BEAT_W) {1'b0}}, s3_beat_reg};
+  assign write_data = s3_data_reg;
 
-  assign first_valid = s2_valid_reg && (s2_beat_reg == {`VD_BEAT_W{1'b0}});
-  assign first_set = s2_set_reg;
+  assign first_valid = s3_valid_reg && (s3_beat_reg == {`VD_BEAT_W{1'b0}});
+  assign first_set = s3_set_reg;
 
-  assign idle = !s1_valid_reg && !s2_valid_reg && !s1_expire_reg && !s2_expire_reg &&
-      (fip_busy_reg == {FIP_DEPTH{1'b0}});
+  assign idle = !s1_valid_reg && !s2_valid_reg && !s3_valid_reg && !s1_expire_reg &&
+      !s2_expire_reg && !s3_expire_reg && !alloc_write && (fill_busy_reg == {ENTRIES{1'b0}});
 
 endmodule

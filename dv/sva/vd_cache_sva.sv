@@ -3,7 +3,8 @@ module vd_cache_sva #(
     parameter int HIT_DEPTH  = 8,
     parameter int MISS_DEPTH = 4,
     parameter int WORD_W     = 10,
-    parameter int MISS_W     = 194
+    parameter int MISS_W     = 194,
+    parameter int WAY_WORDS  = 1024
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,11 +34,19 @@ module vd_cache_sva #(
     input logic [          3:0] hit_count,
     input logic [          2:0] miss_count,
     input logic                 tag_read,
-    input logic                 commit_pending,
+    input logic                 tag_write,
     input logic                 keep_flush,
     input logic                 evict_valid,
     input logic [   WORD_W-1:0] evict_set,
     input logic [          1:0] evict_way,
+    input logic [         37:0] evict_key,
+    input logic                 commit_fire,
+    input logic [   WORD_W-1:0] commit_set,
+    input logic [          1:0] commit_way,
+    input logic [WAY_WORDS-1:0] line_valid     [        4],
+    input logic [        255:0] fill_busy,
+    input logic [   WORD_W-1:0] fill_set       [      256],
+    input logic [          1:0] fill_way       [      256],
     input logic                 epoch,
     input logic [HIT_DEPTH-1:0] hit_valid,
     input logic [HIT_DEPTH-1:0] hit_epoch,
@@ -110,7 +119,7 @@ module vd_cache_sva #(
 
   // TAG PORT AND INVALIDATION
   a_tag_port :
-  assert property (disable iff (!rst_n) commit_pending |-> !tag_read)
+  assert property (disable iff (!rst_n) tag_write |-> !tag_read)
   else report("a_tag_port");
 
   a_flush_holds_input :
@@ -132,6 +141,49 @@ module vd_cache_sva #(
   a_victim_unpinned :
   assert property (disable iff (!rst_n) evict_valid |-> !victim_pinned)
   else report("a_victim_unpinned");
+
+  // ONE ROW, ONE WAY
+  // The key of every line as its victim choice gave it. A line holds its key while it is valid
+  // or being filled, so no victim may be chosen for a key that some way of the set holds, and
+  // a commit never makes a second valid line of one key.
+  logic [37:0] line_key    [4][WAY_WORDS];
+  logic [ 3:0] set_filling;
+  logic        key_held;
+  logic        key_twice;
+
+  always @(posedge clk) begin
+    if (evict_valid) line_key[evict_way][evict_set] <= evict_key;
+  end
+
+  always_comb begin
+    set_filling = 4'd0;
+    key_held = 1'b0;
+    key_twice = 1'b0;
+    if (evict_valid) begin
+      for (int e = 0; e < 256; e++) begin
+        if (fill_busy[e] && fill_set[e] == evict_set) set_filling[fill_way[e]] = 1'b1;
+      end
+      for (int w = 0; w < 4; w++) begin
+        if ((line_valid[w][evict_set] || set_filling[w]) && line_key[w][evict_set] == evict_key)
+          key_held = 1'b1;
+      end
+    end
+    if (commit_fire) begin
+      for (int w = 0; w < 4; w++) begin
+        if (w != int'(commit_way) && line_valid[w][commit_set] &&
+            line_key[w][commit_set] == line_key[commit_way][commit_set])
+          key_twice = 1'b1;
+      end
+    end
+  end
+
+  a_one_way_victim :
+  assert property (disable iff (!rst_n || abort) evict_valid |-> !key_held)
+  else report("a_one_way_victim");
+
+  a_one_way_valid :
+  assert property (disable iff (!rst_n || abort) commit_fire && !keep_flush |-> !key_twice)
+  else report("a_one_way_valid");
 
   // HANDSHAKES DRIVEN
   a_no_x :
@@ -198,8 +250,7 @@ endmodule
 // The fill unit and the hit queue have their checkers beside the cache's.
 /* verilator lint_off DECLFILENAME */
 module vd_cache_fill_sva #(
-    parameter int WORD_W    = 10,
-    parameter int FIP_DEPTH = 8
+    parameter int WORD_W = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -214,30 +265,32 @@ module vd_cache_fill_sva #(
     input logic       fx_valid,
     input logic [7:0] fx_entry,
 
-    input logic                 s2_valid_reg,
-    input logic [          7:0] s2_entry_reg,
-    input logic [          2:0] s2_beat_reg,
-    input logic                 s2_err_reg,
-    input logic                 s2_last_reg,
-    input logic [          3:0] s2_mask_reg,
-    input logic                 s2_expire_reg,
-    input logic [          7:0] s2_expire_entry_reg,
-    input logic                 beat_live,
-    input logic                 allocate,
-    input logic                 continue_beat,
-    input logic [          1:0] choice,
-    input logic [          3:0] pinned,
-    input logic [          3:0] filling,
-    input logic                 free_found,
-    input logic [FIP_DEPTH-1:0] fip_busy_reg,
-    input logic [FIP_DEPTH-1:0] fip_commit_reg,
-    input logic [   WORD_W-1:0] fip_set            [FIP_DEPTH],
-    input logic [          1:0] fip_way            [FIP_DEPTH],
-    input logic                 commit_now,
-    input logic [          7:0] commit_entry,
-    input logic [          1:0] commit_way,
-    input logic [   WORD_W-1:0] commit_set,
-    input logic                 write_valid
+    input logic              s3_valid_reg,
+    input logic [       7:0] s3_entry_reg,
+    input logic [       2:0] s3_beat_reg,
+    input logic              s3_err_reg,
+    input logic              s3_last_reg,
+    input logic [       3:0] s3_mask_reg,
+    input logic              s3_expire_reg,
+    input logic [       7:0] s3_expire_entry_reg,
+    input logic              beat_live,
+    input logic              allocate,
+    input logic              continue_beat,
+    input logic [       1:0] choice,
+    input logic [       3:0] pinned,
+    input logic [       3:0] filling,
+    input logic              entry_busy,
+    input logic              key_resident,
+    input logic [WORD_W-1:0] s3_set,
+    input logic [     255:0] fill_busy_reg,
+    input logic [     255:0] fill_commit_reg,
+    input logic [WORD_W-1:0] fill_set           [256],
+    input logic [       1:0] fill_way           [256],
+    input logic              commit_now,
+    input logic [       7:0] commit_entry,
+    input logic [       1:0] commit_way,
+    input logic [WORD_W-1:0] commit_set,
+    input logic              write_valid
 );
 
   default clocking cb @(posedge clk);
@@ -262,54 +315,52 @@ module vd_cache_fill_sva #(
       clean   <= '0;
       ended   <= '0;
     end else begin
-      if (beat_live && s2_beat_reg == 3'd0) begin
-        started[s2_entry_reg] <= 1'b1;
-        clean[s2_entry_reg]   <= !s2_err_reg;
-        ended[s2_entry_reg]   <= s2_last_reg;
+      if (beat_live && s3_beat_reg == 3'd0) begin
+        started[s3_entry_reg] <= 1'b1;
+        clean[s3_entry_reg]   <= !s3_err_reg;
+        ended[s3_entry_reg]   <= s3_last_reg;
       end else if (beat_live) begin
-        if (s2_err_reg) clean[s2_entry_reg] <= 1'b0;
-        if (s2_last_reg) ended[s2_entry_reg] <= 1'b1;
+        if (s3_err_reg) clean[s3_entry_reg] <= 1'b0;
+        if (s3_last_reg) ended[s3_entry_reg] <= 1'b1;
       end
-      if (s2_expire_reg) begin
-        clean[s2_expire_entry_reg] <= 1'b0;
+      if (s3_expire_reg) begin
+        clean[s3_expire_entry_reg] <= 1'b0;
       end
     end
   end
 
   // VICTIM
   a_victim_allowed :
-  assert property (disable iff (!rst_n) allocate |-> s2_mask_reg[choice] && !pinned[choice] &&
+  assert property (disable iff (!rst_n) allocate |-> s3_mask_reg[choice] && !pinned[choice] &&
                    !filling[choice])
   else report("a_victim_allowed");
 
   // Two fills never write one line.
-  logic fip_clash;
+  logic fill_clash;
 
   always_comb begin
-    fip_clash = 1'b0;
-    for (int i = 0; i < FIP_DEPTH; i++) begin
-      for (int j = i + 1; j < FIP_DEPTH; j++) begin
-        if (fip_busy_reg[i] && fip_busy_reg[j] && fip_set[i] == fip_set[j] &&
-            fip_way[i] == fip_way[j])
-          fip_clash = 1'b1;
+    fill_clash = 1'b0;
+    if (allocate) begin
+      for (int e = 0; e < 256; e++) begin
+        if (fill_busy_reg[e] && fill_set[e] == s3_set && fill_way[e] == choice) fill_clash = 1'b1;
       end
     end
   end
 
-  a_fip_distinct :
-  assert property (disable iff (!rst_n) !fip_clash)
-  else report("a_fip_distinct");
+  a_fill_distinct :
+  assert property (disable iff (!rst_n) allocate |-> !fill_clash)
+  else report("a_fill_distinct");
 
-  a_fip_room :
-  assert property (disable iff (!rst_n) allocate |-> free_found)
-  else report("a_fip_room");
+  a_entry_free :
+  assert property (disable iff (!rst_n) allocate |-> !entry_busy && !key_resident)
+  else report("a_entry_free");
 
   a_live_valid :
-  assert property (disable iff (!rst_n) beat_live |-> s2_valid_reg)
+  assert property (disable iff (!rst_n) beat_live |-> s3_valid_reg)
   else report("a_live_valid");
 
   a_first_beat_only :
-  assert property (disable iff (!rst_n) allocate |-> s2_beat_reg == 3'd0 && !s2_err_reg)
+  assert property (disable iff (!rst_n) allocate |-> s3_beat_reg == 3'd0 && !s3_err_reg)
   else report("a_first_beat_only");
 
   // COMMIT
@@ -319,7 +370,7 @@ module vd_cache_fill_sva #(
   else report("a_commit_clean");
 
   a_commit_busy :
-  assert property (disable iff (!rst_n) (fip_commit_reg & ~fip_busy_reg) == '0)
+  assert property (disable iff (!rst_n) (fill_commit_reg & ~fill_busy_reg) == '0)
   else report("a_commit_busy");
 
   a_write_live :
@@ -340,6 +391,48 @@ module vd_cache_fill_sva #(
   a_commit_known :
   assert property (disable iff (!rst_n) commit_now |-> !$isunknown({commit_way, commit_set}))
   else report("a_commit_known");
+
+  // FILL MONITOR
+  // A clean first beat of the current epoch with a nonzero mask is eligible for a line. Those
+  // left without one are counted by reason and reported at the end of the run.
+  longint eligible;
+  longint unallocated;
+  longint no_entry;
+  longint resident;
+  longint no_way;
+  logic   eligible_beat;
+
+  // The counts run across resets, so they start from zero once
+  initial begin
+    eligible = 0;
+    unallocated = 0;
+    no_entry = 0;
+    resident = 0;
+    no_way = 0;
+  end
+
+  assign eligible_beat = beat_live && s3_beat_reg == 3'd0 && !s3_err_reg && s3_mask_reg != 4'd0;
+
+  always @(posedge clk) begin
+    if (rst_n && !abort && eligible_beat) begin
+      eligible <= eligible + 1;
+      if (!allocate) begin
+        unallocated <= unallocated + 1;
+        if (entry_busy) no_entry <= no_entry + 1;
+        else if (key_resident) resident <= resident + 1;
+        else no_way <= no_way + 1;
+      end
+    end
+  end
+
+  final begin
+    if (eligible != 0) begin
+      $display("MEASURE cache_fill_eligible %0d", eligible);
+      $display("MEASURE cache_fill_unallocated %0d (entry busy %0d, row resident %0d, no way %0d)",
+               unallocated, no_entry, resident, no_way);
+      $display("MEASURE cache_fill_unallocated_share %.4f", real'(unallocated) / real'(eligible));
+    end
+  end
 
 endmodule
 
@@ -422,7 +515,8 @@ bind vd_cache vd_cache_sva #(
     .HIT_DEPTH (HIT_DEPTH),
     .MISS_DEPTH(MISS_DEPTH),
     .WORD_W    (WORD_W),
-    .MISS_W    (MISS_W)
+    .MISS_W    (MISS_W),
+    .WAY_WORDS (WAY_WORDS)
 ) u_cache_sva (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -450,11 +544,19 @@ bind vd_cache vd_cache_sva #(
     .hit_count      (hit_count),
     .miss_count     (miss_count),
     .tag_read       (tag_read),
-    .commit_pending (commit_pending),
+    .tag_write      (tag_write),
     .keep_flush     (keep_flush),
     .evict_valid    (evict_valid),
     .evict_set      (evict_set),
     .evict_way      (evict_way),
+    .evict_key      (u_fill.s3_tag_reg),
+    .commit_fire    (commit_fire),
+    .commit_set     (commit_set),
+    .commit_way     (commit_way),
+    .line_valid     (line_valid_reg),
+    .fill_busy      (u_fill.fill_busy_reg),
+    .fill_set       (u_fill.fill_set_reg),
+    .fill_way       (u_fill.fill_way_reg),
     .epoch          (epoch_reg),
     .hit_valid      (u_hitq.hit_valid_reg),
     .hit_epoch      (u_hitq.hit_epoch_reg),
@@ -470,8 +572,7 @@ bind vd_cache vd_cache_sva #(
 );
 
 bind vd_cache_fill vd_cache_fill_sva #(
-    .WORD_W   (WORD_W),
-    .FIP_DEPTH(FIP_DEPTH)
+    .WORD_W(WORD_W)
 ) u_fill_sva (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -484,27 +585,29 @@ bind vd_cache_fill vd_cache_fill_sva #(
     .fb_last            (fb_last),
     .fx_valid           (fx_valid),
     .fx_entry           (fx_entry),
-    .s2_valid_reg       (s2_valid_reg),
-    .s2_entry_reg       (s2_entry_reg),
-    .s2_beat_reg        (s2_beat_reg),
-    .s2_err_reg         (s2_err_reg),
-    .s2_last_reg        (s2_last_reg),
-    .s2_mask_reg        (s2_mask_reg),
-    .s2_expire_reg      (s2_expire_reg),
-    .s2_expire_entry_reg(s2_expire_entry_reg),
+    .s3_valid_reg       (s3_valid_reg),
+    .s3_entry_reg       (s3_entry_reg),
+    .s3_beat_reg        (s3_beat_reg),
+    .s3_err_reg         (s3_err_reg),
+    .s3_last_reg        (s3_last_reg),
+    .s3_mask_reg        (s3_mask_reg),
+    .s3_expire_reg      (s3_expire_reg),
+    .s3_expire_entry_reg(s3_expire_entry_reg),
     .beat_live          (beat_live),
     .allocate           (allocate),
     .continue_beat      (continue_beat),
     .choice             (choice),
     .pinned             (pinned_now),
     .filling            (filling_now),
-    .free_found         (free_found),
-    .fip_busy_reg       (fip_busy_reg),
-    .fip_commit_reg     (fip_commit_reg),
-    .fip_set            (fip_set_reg),
-    .fip_way            (fip_way_reg),
+    .entry_busy         (entry_busy),
+    .key_resident       (key_resident),
+    .s3_set             (s3_set_reg),
+    .fill_busy_reg      (fill_busy_reg),
+    .fill_commit_reg    (fill_commit_reg),
+    .fill_set           (fill_set_reg),
+    .fill_way           (fill_way_reg),
     .commit_now         (commit_now),
-    .commit_entry       (fip_entry_reg[cand_index_reg]),
+    .commit_entry       (cand_index_reg),
     .commit_way         (commit_way),
     .commit_set         (commit_set),
     .write_valid        (write_valid)
