@@ -226,6 +226,7 @@ module tb_cache #(
     int              expire_at;  // beats sent before an expiry, -1 for none
     int              error_at;  // beat with an error response, -1 for none
     bit              held;  // waits for a directed release
+    int              hold_at;  // beat the entry stops before, -1 for none
     longint          first_cycle;
   endclass
 
@@ -275,6 +276,7 @@ module tb_cache #(
 
   // COUNTS
   int hits;
+  int hits_done;  // hits whose last beat was handed on
   int lookup_misses;
   int bypasses;
   int clean_fills;
@@ -292,7 +294,6 @@ module tb_cache #(
   int epoch_clears;
   int expected_hits;
   int expected_misses;
-  int dropped_sent;
   int flushes_uncertain;
   bit verbose;
   int cov_early_used;
@@ -584,7 +585,6 @@ module tb_cache #(
       end
     end
     foreach (requests[id]) begin
-      if (requests[id].state == REQ_SENT) dropped_sent++;
       if (requests[id].state != REQ_MISS &&
           !(requests[id].state == REQ_HIT && requests[id].next_beat == requests[id].beats))
         requests[id].state = REQ_DROPPED;
@@ -632,12 +632,25 @@ module tb_cache #(
   // DRIVER AND MONITOR
   // One process samples every handshake at the edge and drives the next cycle's inputs.
   entry_c fb_pick;
+  bit was_running = 0;  // out of reset in the cycle before
 
   always @(posedge clk) begin
     request_c request;
     entry_c   entry;
     int       candidates[$];
     cycle++;
+
+    // EVENTS
+    // An event of the cycle before a reset is still counted, as the handshake behind it was.
+    if (rst_n || was_running) begin
+      evt_hits += evt_cache_hit;
+      evt_misses += evt_cache_miss;
+      evt_fills += evt_cache_fill;
+      evt_evicts += evt_cache_evict;
+      evt_flushes += evt_cache_flush;
+      if (verbose && evt_cache_flush) $display("%0d: flush event %0d", cycle, evt_flushes);
+    end
+    was_running = rst_n;
 
     if (!rst_n) begin
       rq_valid     <= 0;
@@ -655,14 +668,6 @@ module tb_cache #(
         else cov_late_decisions++;
       end
       if (u_dut.u_keep.walk_cancel) cov_early_cancelled++;
-
-      // EVENTS
-      evt_hits += evt_cache_hit;
-      evt_misses += evt_cache_miss;
-      evt_fills += evt_cache_fill;
-      evt_evicts += evt_cache_evict;
-      evt_flushes += evt_cache_flush;
-      if (verbose && evt_cache_flush) $display("%0d: flush event %0d", cycle, evt_flushes);
 
       // REQUESTS TAKEN
       if (rq_valid && rq_ready && !abort) begin
@@ -739,13 +744,14 @@ module tb_cache #(
       candidates.delete();
       for (int i = 0; i < ENTRIES; i++) begin
         entry = entries[i];
-        if (entry != null && entry.fill && !entry.held && entry.due <= cycle)
+        if (entry != null && entry.fill && !entry.held && entry.due <= cycle &&
+            entry.next_beat != entry.hold_at)
           candidates.push_back(i);
       end
       if (candidates.size() > 0 && $urandom_range(99, 0) < fb_pct && !abort_request) begin
         entry = entries[candidates[$urandom_range(candidates.size()-1, 0)]];
         if (fb_pick != null && entries[fb_pick.index] == fb_pick && fb_pick.fill && !fb_pick.held &&
-            fb_pick.due <= cycle && $urandom_range(
+            fb_pick.due <= cycle && fb_pick.next_beat != fb_pick.hold_at && $urandom_range(
                 99, 0
             ) < burst_pct)
           entry = fb_pick;
@@ -856,6 +862,7 @@ module tb_cache #(
     entry.next_beat = 0;
     entry.poison = 0;
     entry.held = hold_new_entries;
+    entry.hold_at = -1;
     entry.due = cycle + $urandom_range(lat_max, lat_min);
     entry.expire_at = ($urandom_range(999, 0) < expire_pct) ? $urandom_range(request.beats - 1, 0) :
         -1;
@@ -903,6 +910,7 @@ module tb_cache #(
     end
     if (hb_beat != 3'(request.next_beat))
       fail($sformatf("request %0d: beat %0d, expected %0d", id, hb_beat, request.next_beat));
+    if (hb_last) hits_done++;
     if (hb_last != (request.next_beat == request.beats - 1))
       fail($sformatf(
            "request %0d: last flag %0d on beat %0d of %0d", id, hb_last, hb_beat, request.beats));
@@ -1025,16 +1033,11 @@ module tb_cache #(
     // END OF TEST
     wait_quiet();
     checks++;
-    // a lookup counts when it is compared, so one dropped later by an abort may have counted
-    if (evt_hits < hits || evt_hits > hits + dropped_sent)
-      fail($sformatf("hit events %0d, hits seen %0d, dropped %0d", evt_hits, hits, dropped_sent));
-    if (evt_misses < lookup_misses || evt_misses + evt_hits > lookup_misses + hits + dropped_sent)
-      fail($sformatf(
-           "miss events %0d, lookup misses seen %0d, dropped %0d",
-           evt_misses,
-           lookup_misses,
-           dropped_sent
-           ));
+    // a hit counts when its last beat is handed on and a miss when the miss tracker takes it
+    if (evt_hits != hits_done)
+      fail($sformatf("hit events %0d, hits handed on %0d", evt_hits, hits_done));
+    if (evt_misses != lookup_misses)
+      fail($sformatf("miss events %0d, lookup misses handed on %0d", evt_misses, lookup_misses));
     if (evt_flushes > flushes_expected || evt_flushes < flushes_expected - flushes_uncertain)
       fail($sformatf(
            "flush events %0d, expected %0d (%0d uncertain)",

@@ -393,6 +393,24 @@
     load_job(next, 1);
     fill_and_hit(next, rows, 4, 1);
 
+    // an invalid table with a mask and an R that would change L takes no part
+    next = job_like(job);
+    next.tables[3].valid = 0;
+    next.tables[3].mask  = 4'h8;
+    next.tables[3].beats = 8;
+    load_job(next, 1);
+    if (!keep_allowed(next)) fail("the model refuses keep over an invalid table");
+    fill_and_hit(next, rows, 4, 1);
+
+    // made valid it is not in the resident set, so keep is refused
+    next = job_like(next);
+    next.tables[3].valid = 1;
+    next.tables[3].beats = 2;
+    load_job(next, 1);
+    if (keep_allowed(next)) fail("the model keeps the cache for a table that was invalid");
+    fill_and_hit(next, rows, 4, 0);
+    fill_and_hit(next, rows, 4, 1);
+
     // keep flag clear
     next = job_like(job);
     load_job(next, 0);
@@ -441,12 +459,119 @@
     fill_and_hit(next, rows, 4, 1);
   endtask
 
+  // ONE ROW, ONE WAY
+  // Row A misses twice with reads of their own, as when its first read is closed for merging.
+  // The second read's first beat comes while the first fill is in flight (case 0), after it
+  // committed (case 1), or d cycles after the first fill's first beat (case 2). A must end up
+  // in exactly one line of its otherwise empty set.
+  function automatic entry_c entry_of(request_c request);
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (entries[i] != null && entries[i].req == request) return entries[i];
+    end
+    return null;
+  endfunction
+
+  function automatic int set_lines(int set);
+    int total = 0;
+    for (int way = 0; way < 4; way++) total += u_dut.line_valid_reg[way][set];
+    return total;
+  endfunction
+
+  task automatic release_entry(entry_c entry, int delay);
+    entry.held = 0;
+    entry.due  = cycle + delay;
+  endtask
+
+  task automatic directed_one_way();
+    job_c      job;
+    bit [31:0] rows[$];
+    bit [31:0] single[$];
+    request_c  first;
+    request_c  second;
+    entry_c    entry_first;
+    entry_c    entry_second;
+    int        set;
+    int        line;
+    int        round;
+    $display("%0d: one row, one way", cycle);
+    job = new_job(1);
+    job.tables[0] = new_table(4, 4'hF);
+    load_job(job, 0);
+    line  = line_of(job);
+    round = 0;
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int d = 0; d < ((kind == 2) ? 7 : 2); d++) begin
+        set = (3 + 5 * round) % (WAY_BEATS / line);
+        round++;
+        rows_in_set(0, line, set, 1, rows);
+        merge_pct        = 0;
+        hold_new_entries = 1;
+        send(job, 0, rows[0], 0, 1);
+        first = last_request();
+        expected_misses++;
+        wait_state(first, REQ_MISS);
+        entry_first = entry_of(first);
+        if (entry_first == null) begin
+          fail("one way: no read for the first miss");
+          continue;
+        end
+        fb_pct  = 100;
+        gap_pct = 0;
+        if (kind == 0) begin
+          // the first fill stops after its first beat, so its entry is closed
+          entry_first.hold_at = 1;
+          release_entry(entry_first, 0);
+          while (entry_first.next_beat == 0) @(posedge clk);
+          wait_cycles(6);
+        end
+        send(job, 0, rows[0], 0, 1);
+        second = last_request();
+        expected_misses++;
+        wait_state(second, REQ_MISS);
+        entry_second = entry_of(second);
+        if (entry_second == null) begin
+          fail("one way: no read for the second miss");
+          continue;
+        end
+        hold_new_entries = 0;
+        case (kind)
+          0: begin
+            release_entry(entry_second, 0);
+            while (entry_second.next_beat == 0) @(posedge clk);
+            wait_cycles(6);
+            entry_first.hold_at = -1;
+            entry_first.due = cycle + d;
+          end
+          1: begin
+            release_entry(entry_first, 0);
+            while (entries[entry_first.index] == entry_first) @(posedge clk);
+            wait_cycles(12 + d);
+            release_entry(entry_second, 0);
+          end
+          default: begin
+            release_entry(entry_first, 0);
+            release_entry(entry_second, d);
+          end
+        endcase
+        wait_quiet();
+        set_defaults();
+        checks++;
+        if (set_lines(set) != 1)
+          fail($sformatf("one way, case %0d, offset %0d: %0d lines valid in set %0d", kind, d,
+                         set_lines(set), set));
+        single = rows[0:0];
+        send_rows(job, 0, single, 1, 0);
+      end
+    end
+  endtask
+
   task automatic run_directed();
     directed_masks();
     directed_pinned();
     directed_victim_timing();
     directed_back_to_back();
     directed_busy_way();
+    directed_one_way();
     $display("%0d: fill cut by an error beat", cycle);
     directed_cut(0);
     $display("%0d: fill cut by an expiry", cycle);
