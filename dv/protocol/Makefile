@@ -15,7 +15,7 @@ miss_merge_RULES := RECHECK_OPEN CHECK_TAG BYPASS_ALLOCATE CLOSE_ON_FIRST_BEAT \
 # TAG_WRITE_BLOCKS_READ stays in the cache model but has no counterexample: only a commit
 # writes a tag, and a lookup that reads the old tag in that cycle finds it invalid.
 cache_fill_RULES := FIP_MISSES VICTIM_BYPASS VICTIM_SKIPS_PINNED COMMIT_ONLY_CLEAN \
-  ABANDON_INVALIDATES RELEASE_WITH_TAG_WRITE
+  ABANDON_INVALIDATES RELEASE_WITH_TAG_WRITE ONE_WAY_PER_ROW
 
 VARIANTS := $(foreach model,$(MODELS),$(foreach rule,$($(model)_RULES),$(model)-no-$(rule)))
 

@@ -2,18 +2,22 @@
 -- The model holds one set. It leaves out the allocation masks (every way is
 -- allowed), the replacement policy (any candidate way may be chosen), keep
 -- cache and the invalidation of the whole cache. The miss tracker is abstract.
--- A miss may start a read, and one that starts none is taken as merged. The
--- tracker sends at most one event a cycle: a beat of a read, an expiry or an
--- abort. The design compares two cycles after the tag read and keeps the
--- victims of those cycles; here the compare follows the tag read by one cycle
--- and the FIP check stands for that history.
+-- A miss may start a read, and one that starts none is taken as merged, so two
+-- reads of one row can be in flight. The tracker sends at most one event a
+-- cycle: a beat of a read, an expiry or an abort. The FIP table has one entry
+-- per read, as in the design. The design compares two cycles after the tag
+-- read and keeps the victims of those cycles; here the compare follows the tag
+-- read by one cycle and the FIP check stands for that history. The design
+-- writes a line's tag at its victim choice and sets its valid bit at the
+-- commit, and its victim choice reads a copy of the tags. Here tag and valid
+-- bit land together at the commit, and the victim choice reads the tags and
+-- the FIP table directly, which gives the same lookups and choices.
 
 const
   NUM_WAYS: 2;
   NUM_ROWS: 3;
   LINE_BEATS: 2;
   HIT_DEPTH: 2;
-  FIP_DEPTH: 2;
   NUM_READS: 2;
 
   -- Pipeline rules, each can be switched off to show what it guards
@@ -23,6 +27,7 @@ const
   COMMIT_ONLY_CLEAN: true;
   ABANDON_INVALIDATES: true;            -- the victim is invalid from its choice
   RELEASE_WITH_TAG_WRITE: true;
+  ONE_WAY_PER_ROW: true;                -- no victim for a row valid or filling
   TAG_WRITE_BLOCKS_READ: true;          -- structural, a tag bank has one port
 
 type
@@ -33,7 +38,7 @@ type
   BeatCount: 0..LINE_BEATS;
   HitIndex: 0..HIT_DEPTH-1;
   HitCount: 0..HIT_DEPTH;
-  FipIndex: 0..FIP_DEPTH-1;
+  FipIndex: ReadId;                     -- one entry per read
   PinCount: 0..HIT_DEPTH;
 
   FillState: enum { FILL_IDLE, FILL_WRITING, FILL_COMMIT, FILL_ABANDON };
@@ -96,19 +101,30 @@ begin
   return exists f: FipIndex do fips[f].state != FILL_IDLE & fips[f].way = w end;
 end;
 
-function fip_full(): boolean;
-begin
-  return forall f: FipIndex do fips[f].state != FILL_IDLE end;
-end;
-
 function is_candidate(w: WayId): boolean;
 begin
-  return !in_fip(w) & (pins[w] = 0 | !VICTIM_SKIPS_PINNED) & !fip_full();
+  return !in_fip(w) & (pins[w] = 0 | !VICTIM_SKIPS_PINNED);
 end;
 
 function any_candidate(): boolean;
 begin
   return exists w: WayId do is_candidate(w) end;
+end;
+
+-- Row a way holds: its fill's row while it is in the FIP table, else its tag's
+function holds(w: WayId; row: Row): boolean;
+begin
+  return (exists f: FipIndex do
+            (fips[f].state != FILL_IDLE & fips[f].way = w & fips[f].row = row)
+            | (late_writes[f].state = FILL_COMMIT & late_writes[f].way = w
+               & late_writes[f].row = row)
+          end)
+         | (!in_fip(w) & tags[w].valid & tags[w].row = row);
+end;
+
+function row_resident(row: Row): boolean;
+begin
+  return exists w: WayId do holds(w, row) end;
 end;
 
 function tag_write_due(): boolean;
@@ -125,7 +141,9 @@ function victim_due(event: Event; target: ReadId): boolean;
 begin
   return event = EVENT_BEAT_OKAY
          & !reads[target].expired & !reads[target].stale
-         & reads[target].beats = 0 & any_candidate();
+         & reads[target].beats = 0 & any_candidate()
+         & fips[target].state = FILL_IDLE & late_writes[target].state = FILL_IDLE
+         & !(ONE_WAY_PER_ROW & row_resident(reads[target].row));
 end;
 
 -- any first beat of a live read, chosen victim or not
@@ -342,13 +360,10 @@ begin
         end;
         if victim_chosen then
           assert is_candidate(victim) "victim is no candidate";
-          found := false;
-          for f: FipIndex do
-            if !found & fips[f].state = FILL_IDLE then
-              found := true;
-              new_fip := f;
-            end;
+          if row_resident(read.row) then
+            error "victim chosen for a row that a way holds";
           end;
+          new_fip := target;
           fips[new_fip].state := FILL_WRITING;
           fips[new_fip].way := victim;
           fips[new_fip].read := target;
@@ -613,6 +628,13 @@ invariant "pins count the hits of their way"
 invariant "pinned way is not in the FIP table"
   forall w: WayId do pins[w] > 0 -> !in_fip(w) end;
 
+invariant "a row is held by one way at most"
+  forall v: WayId do
+    forall w: WayId do
+      v != w -> !(exists r: Row do holds(v, r) & holds(w, r) end)
+    end
+  end;
+
 invariant "FIP entries hold distinct ways"
   forall f: FipIndex do
     forall g: FipIndex do
@@ -654,6 +676,14 @@ cover "two fills in flight"
 cover "lookup holds the old tag of a way being filled"
   lookup.valid & exists w: WayId do
     lookup.tags[w].valid & lookup.tags[w].row = lookup.row & in_fip(w)
+  end;
+
+cover "second read of a row while its first fills"
+  exists r: ReadId do
+    exists q: ReadId do
+      r != q & reads[r].busy & reads[q].busy & reads[r].row = reads[q].row
+      & reads[r].filling
+    end
   end;
 
 cover "no way free for a first beat"
