@@ -51,6 +51,7 @@ class vd_env;
     mem = new();
     lite = new();
     sb = new(row, mem);
+    sb.cache.cache_kb = cache_kb;
     mem.sb = sb;
     alloc = new();
     knobs = new();
@@ -402,12 +403,19 @@ class vd_env;
                  ));
     // A cache hit answers one request without a read or a merge
     read_reg(REG_CNT_CACHE_HIT, hits);
-    if (hits != 0) begin
+    begin
       bit [31:0] cache_counts[4];
       for (int c = 0; c < 4; c++) read_reg(REG_CNT_CACHE_HIT + 4 * (c + 1), cache_counts[c]);
-      vd_log::info($sformatf("cache hits %0d, misses %0d, fills %0d, evictions %0d, flushes %0d",
-                             hits, cache_counts[0], cache_counts[1], cache_counts[2],
-                             cache_counts[3]));
+      if (hits != 0)
+        vd_log::info($sformatf(
+                     "cache hits %0d, misses %0d, fills %0d, evictions %0d, flushes %0d",
+                     hits,
+                     cache_counts[0],
+                     cache_counts[1],
+                     cache_counts[2],
+                     cache_counts[3]
+                     ));
+      sb.cache.check(hits, cache_counts[0], cache_counts[1], cache_counts[2], cache_counts[3]);
     end
     if (check_merges && sb.counters_exact && sb.items_exact && row.err_ppm == 0) begin
       vd_log::check(

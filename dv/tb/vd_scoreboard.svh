@@ -1,3 +1,257 @@
+// CACHE COUNTER MODEL
+// Expected cache counters from the checked jobs in ring order. Hits plus misses are every row
+// read of a table with a nonzero mask that was handed on, and flushes follow the keep rule and
+// the aborts. Which lookups hit, and so fills and evictions, depend on timing. Fills are
+// exact only while one resident set lasts the whole run, every cached table has mask 0xF, no
+// set is asked for more than four rows and every such row read returns OKAY: then every row
+// fills once and nothing is evicted. Otherwise fills and evictions are checked by bounds.
+typedef class vd_scoreboard;
+
+class vd_cache_expect;
+  int cache_kb;
+  longint lookups_min;
+  longint lookups_max;
+  longint flushes_min;
+  longint flushes_max;
+  longint fills;
+  bit fills_exact;
+  longint lines_max;  // lines that can be valid at once, summed over the resident sets
+  bit resident_known;
+  bit resident_valid;
+  vd_table resident[int];
+  int resident_line;
+  bit rows_seen[string];
+  int rows_in_set[int];
+  int jobs_seen;
+  int abort_marks[$];  // jobs submitted before each abort
+
+  function void clear();
+    lookups_min = 0;
+    lookups_max = 0;
+    flushes_min = 0;
+    flushes_max = 0;
+    fills = 0;
+    fills_exact = 1;
+    lines_max = 0;
+    resident_known = 1;
+    resident_valid = 0;
+    resident.delete();
+    resident_line = 0;
+    rows_seen.delete();
+    rows_in_set.delete();
+    jobs_seen = 0;
+    abort_marks.delete();
+  endfunction
+
+  function new();
+    clear();
+  endfunction
+
+  static function int line_beats(vd_job job);
+    int line = 0;
+    foreach (job.tbl[t]) begin
+      if (!job.tbl[t].bad() && job.tbl[t].mask != 0 && job.tbl[t].beats > line)
+        line = job.tbl[t].beats;
+    end
+    return line;
+  endfunction
+
+  // An invalid table never takes part, even with a nonzero mask
+  function bit keep_honoured(vd_job job);
+    if (!job.control[3] || !resident_valid || line_beats(job) != resident_line) return 0;
+    foreach (job.tbl[t]) begin
+      if (job.tbl[t].bad() || job.tbl[t].mask == 0) continue;
+      if (!resident.exists(t)) return 0;
+      if (job.tbl[t].base != resident[t].base || job.tbl[t].rows != resident[t].rows ||
+          job.tbl[t].beats != resident[t].beats || job.tbl[t].hashed != resident[t].hashed ||
+          job.tbl[t].seed != resident[t].seed || job.tbl[t].mask != resident[t].mask)
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  function void make_resident(vd_job job);
+    resident.delete();
+    foreach (job.tbl[t]) begin
+      if (!job.tbl[t].bad() && job.tbl[t].mask != 0) resident[t] = job.tbl[t];
+    end
+    resident_line  = line_beats(job);
+    resident_valid = 1;
+    resident_known = 1;
+    lines_max += CACHE_WAYS * vd_cache_ref::sets(cache_kb, resident_line);
+    if (flushes_max > 1) fills_exact = 0;
+    rows_seen.delete();
+    rows_in_set.delete();
+  endfunction
+
+  // An abort takes effect between the jobs submitted before it and those after
+  function void mark_abort(int submitted);
+    abort_marks.push_back(submitted);
+  endfunction
+
+  function void aborts_before(int index);
+    while (abort_marks.size() > 0 && abort_marks[0] <= index) begin
+      void'(abort_marks.pop_front());
+      note_abort();
+    end
+  endfunction
+
+  // An abort invalidates the cache and abandons its fills
+  function void note_abort();
+    if (cache_kb == 0) return;
+    flushes_min++;
+    flushes_max++;
+    fills_exact = 0;
+    resident_known = 1;
+    resident_valid = 0;
+    resident.delete();
+  endfunction
+
+  // Lookups of one ID: 1 when it reads a row, 0 when it reads none, 2 when either can be
+  function int id_lookups(vd_scoreboard sb, vd_job job, vd_table table_desc, int i,
+                          output longint unsigned address);
+    byte id_state;
+    byte weight_state;
+    id_state = sb.block_state(job.ids_addr + 8 * i);
+    weight_state = (table_desc.mode == MODE_WEIGHTED) ? sb.block_state(job.weights_addr + i) : 8'd1;
+    if (id_state == 2 || weight_state == 2) return 0;
+    if (!vd_scoreboard::resolve_row(table_desc, job.ids[i], address)) return 0;
+    if (id_state != 1 || weight_state != 1) return 2;
+    return 1;
+  endfunction
+
+  function void add_job(vd_scoreboard sb, vd_job job);
+    longint low;
+    longint high;
+    bit fills_fit;
+    string keys[$];
+    aborts_before(jobs_seen);
+    jobs_seen++;
+    if (cache_kb == 0) return;
+    if (job.dropped || job.desc_err || job.desc_bad() || job.table_err) return;
+    low = 0;
+    high = 0;
+    fills_fit = 1;
+    for (int k = 0; k < job.bags(); k++) begin
+      int table_number;
+      vd_table table_desc;
+      byte offset_state;
+      table_number = job.fmap_table[k%job.features];
+      if (table_number >= job.tables) continue;
+      table_desc = job.tbl[table_number];
+      if (table_desc.bad() || table_desc.beats != job.fmap_beats[k%job.features] ||
+          table_desc.mask == 0)
+        continue;
+      if (job.offsets[k+1] < job.offsets[k] || job.offsets[k+1] > job.num_ids) continue;
+      if (job.offsets[k+1] - job.offsets[k] > MAX_BAG) continue;
+      offset_state = vd_scoreboard::combine_bounds(sb.block_state(job.offsets_addr + 4 * k),
+                                                   sb.block_state(job.offsets_addr + 4 * k + 4));
+      if (offset_state == 2) continue;
+      for (int i = job.offsets[k]; i < job.offsets[k+1]; i++) begin
+        longint unsigned address;
+        int count;
+        count = id_lookups(sb, job, table_desc, i, address);
+        if (offset_state != 1 && count == 1) count = 2;
+        if (!job.evaluated && count == 1) count = 2;
+        if (count == 0) continue;
+        high++;
+        if (count == 1) low++;
+        if (table_desc.mask != 4'hF || count != 1 || !sb.row.outcome.exists(
+                address
+            ) || sb.row.outcome[address] != OUTCOME_GOOD)
+          fills_fit = 0;
+        keys.push_back($sformatf("%0d/%0h", table_number, address));
+      end
+    end
+    lookups_min += low;
+    lookups_max += high;
+    if (high == 0) return;
+
+    // The first lookup decides keep or invalidate
+    if (low == 0) begin
+      flushes_max++;
+      fills_exact = 0;
+      if (!job.control[3]) make_resident(job);
+      else resident_known = 0;
+      return;
+    end
+    if (!resident_known) begin
+      flushes_max++;
+      fills_exact = 0;
+      if (!job.control[3]) begin
+        flushes_min++;
+        make_resident(job);
+      end
+      return;
+    end
+    if (!keep_honoured(job)) begin
+      flushes_min++;
+      flushes_max++;
+      make_resident(job);
+    end
+    if (!fills_fit) fills_exact = 0;
+    if (!fills_exact) return;
+    foreach (keys[n]) begin
+      int table_number;
+      longint unsigned address;
+      int set;
+      if (rows_seen.exists(keys[n])) continue;
+      rows_seen[keys[n]] = 1;
+      void'($sscanf(keys[n], "%d/%h", table_number, address));
+      set = vd_cache_ref::set_of(
+          cache_kb,
+          resident_line,
+          table_number,
+          (address - job.tbl[table_number].base) / (64 * job.tbl[table_number].beats)
+      );
+      rows_in_set[set] = rows_in_set.exists(set) ? rows_in_set[set] + 1 : 1;
+      if (rows_in_set[set] > CACHE_WAYS) fills_exact = 0;
+      fills++;
+    end
+  endfunction
+
+  // Counters read at the end against the expectation
+  function void check(longint hit, longint miss, longint fill, longint evict, longint flush);
+    aborts_before(32'h7FFF_FFFF);
+    if (cache_kb == 0) begin
+      vd_log::check(
+          hit == 0 && miss == 0 && fill == 0 && evict == 0 && flush == 0, $sformatf(
+          "cache counters move without a cache: %0d %0d %0d %0d %0d", hit, miss, fill, evict, flush
+          ));
+      return;
+    end
+    if (lookups_min == lookups_max) begin
+      vd_log::check_eq("CNT_CACHE_HIT plus CNT_CACHE_MISS", hit + miss, lookups_min);
+    end else begin
+      vd_log::check(hit + miss >= lookups_min && hit + miss <= lookups_max, $sformatf(
+                    "cache hits %0d plus misses %0d outside the %0d to %0d lookups",
+                    hit,
+                    miss,
+                    lookups_min,
+                    lookups_max
+                    ));
+    end
+    if (flushes_min == flushes_max) begin
+      vd_log::check_eq("CNT_CACHE_FLUSH", flush, flushes_min);
+    end else begin
+      vd_log::check(flush >= flushes_min && flush <= flushes_max, $sformatf(
+                    "CNT_CACHE_FLUSH %0d outside %0d to %0d", flush, flushes_min, flushes_max));
+    end
+    vd_log::check(fill <= miss, $sformatf("CNT_CACHE_FILL %0d above %0d misses", fill, miss));
+    vd_log::check(evict <= fill, $sformatf("CNT_CACHE_EVICT %0d above %0d fills", evict, fill));
+    vd_log::check(fill - evict <= lines_max, $sformatf(
+                  "fills %0d less evictions %0d leave more lines than the %0d of the resident sets",
+                  fill,
+                  evict,
+                  lines_max
+                  ));
+    if (fills_exact && lookups_min == lookups_max) begin
+      vd_log::check_eq("CNT_CACHE_FILL of rows that all fit", fill, fills);
+      vd_log::check_eq("CNT_CACHE_EVICT of rows that all fit", evict, 0);
+    end
+  endfunction
+endclass
+
 // SCOREBOARD AND TRANSACTION-LEVEL REFERENCE MODEL
 class vd_bag_result;
   bit [NUM_CAUSES-1:0] must;
@@ -38,6 +292,7 @@ class vd_scoreboard;
   bit items_exact = 1;
   bit any_error_job;
   bit any_record;
+  vd_cache_expect cache = new();
 
   function new(vd_row_mem row, vd_axi_mem mem);
     this.row = row;
@@ -62,6 +317,7 @@ class vd_scoreboard;
     items_exact = 1;
     any_error_job = 0;
     any_record = 0;
+    if (cache != null) cache.clear();
     if (inter != null) inter.clear_totals();
   endfunction
 
@@ -778,8 +1034,13 @@ class vd_scoreboard;
   endfunction
 
   // Expected row requests and items of a finished good job, for the counters
+  function void note_abort();
+    cache.mark_abort(jobs.size());
+  endfunction
+
   function void count_requests(vd_job job);
     int requests;
+    cache.add_job(this, job);
     if (!job.evaluated) begin
       // write errors and aborts leave the items of a job unknown
       if (job.fetched && !job.dropped && !job.desc_err && !job.desc_bad() && !job.table_err) begin

@@ -1235,6 +1235,132 @@ class vd_test_cache_reset_traffic extends vd_cache_test;
   endtask
 endclass
 
+// Keep cache with an invalid table that has a nonzero mask: such a table never takes part in
+// the keep rule, neither in the job nor in the resident set
+class vd_test_cache_keep_invalid extends vd_test_cache_keep;
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    vd_table tables[$];
+    vd_table changed[$];
+    longint unsigned ids[$][$];
+    env.setup_ring(3);
+
+    // t0 R=2 all ways, t1 R=2 hashed ways 0-1, t2 R=8 ways 2-3 and invalid
+    tables.push_back(new_table(2, 4'hF));
+    tables.push_back(new_table(2, 4'h3, 1));
+    tables.push_back(new_table(8, 4'hC));
+    tables[2].reserved29 = 1;
+    ids.delete();
+    foreach (tables[t]) begin
+      longint unsigned list[$];
+      fresh_ids(tables[t], 32, list);
+      ids.push_back(list);
+    end
+    baseline = new();
+    run_job(directed_job(tables, ids, 4, 0));
+    check_cache_totals("after the first job");
+    vd_log::check_eq("resident line length without the invalid table", resident_line, 2);
+
+    // The invalid table's R of 8 would change L, and its fields change freely
+    step("invalid table with a mask", tables, ids, 1);
+    clone_set(tables, changed);
+    changed[2].base += 64 * 4096;
+    changed[2].seed ^= 64'h5;
+    changed[2].mask = 4'hF;
+    step("invalid table moved", changed, ids, 1);
+
+    // Made valid with L unchanged, it is not in the resident set, so keep is refused
+    clone_set(tables, changed);
+    changed[2].reserved29 = 0;
+    changed[2].beats = 2;
+    step("invalid table made valid", changed, ids, 0);
+    step("again after the table was made valid", changed, ids, 1);
+
+    // Invalid again while it is in the resident set
+    clone_set(changed, tables);
+    tables[2].reserved29 = 1;
+    step("resident table made invalid", tables, ids, 1);
+    env.final_checks();
+    check_cache_totals();
+  endtask
+endclass
+
+// One row, one way: a row misses again while its first fill is in flight, after its first
+// read closed for merging at its first beat or at MAX_FANOUT requests
+class vd_test_cache_one_way extends vd_cache_test;
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+  virtual function void configure();
+    env.row.lat_min = env.arg("LAT_MIN", 150);
+    env.row.lat_max = env.arg("LAT_MAX", 200);
+    env.row.interleave_pct = 0;
+    env.max_cycles = 2_000_000;
+  endfunction
+
+  virtual task body();
+    vd_table tables[$];
+    longint unsigned rows[$][$];
+    longint unsigned ids[$][$];
+    longint unsigned list[$];
+    vd_cache_counts earlier;
+    vd_cache_counts after;
+    vd_cache_counts since;
+    int chosen[$];
+    int sets;
+    int bags;
+    int gap;
+    longint unsigned hot;
+    sets = env.arg("SETS", 8);
+    bags = env.arg("BAGS", 64);
+    gap = env.arg("GAP", 400);
+    env.setup_ring(3);
+    tables.push_back(new_table(2, 4'hF));
+    rows_in_sets(2, 0, sets, 1, chosen, rows);
+
+    // The hot row's second beat comes long after its first, so its fill stays in flight
+    hot = rows[0][0];
+    env.row.beat_gap[tables[0].row_address(hot)] = gap;
+
+    // Every bag asks for the hot row once and for three of the others
+    list.delete();
+    for (int b = 0; b < bags; b++) begin
+      list.push_back(hot);
+      for (int i = 0; i < 3; i++) list.push_back(rows[1+(b*3+i)%(sets-1)][0]);
+    end
+    ids.delete();
+    ids.push_back(list);
+    read_counts(earlier);
+    run_job(directed_job(tables, ids, 4, 0));
+    read_counts(after);
+    since = after.minus(earlier);
+    vd_log::info($sformatf("hot row in %0d bags, %0d rows: %s", bags, sets, since.text()));
+    if (cache_on()) begin
+      vd_log::check(since.miss > sets, $sformatf(
+                    "only %0d misses, so the hot row never missed twice", since.miss));
+      vd_log::check_eq("lines filled, one for each row", since.fill, sets);
+      vd_log::check_eq("evictions", since.evict, 0);
+    end
+
+    // Every row is resident once, so the same job with keep hits throughout
+    env.row.beat_gap.delete(tables[0].row_address(hot));
+    read_counts(earlier);
+    run_job(directed_job(tables, ids, 4, 1));
+    read_counts(after);
+    since = after.minus(earlier);
+    vd_log::info($sformatf("again with keep: %s", since.text()));
+    if (cache_on()) begin
+      vd_log::check_eq("misses with every row resident", since.miss, 0);
+      vd_log::check_eq("fills with every row resident", since.fill, 0);
+    end
+    env.final_checks();
+    check_cache_totals();
+  endtask
+endclass
+
 function vd_test make_cache_test(string name, vd_env env);
   vd_test_cache_mix mix;
   vd_test_cache_keep keep;
@@ -1245,6 +1371,8 @@ function vd_test make_cache_test(string name, vd_env env);
   vd_test_cache_race race;
   vd_test_cache_zipf zipf;
   vd_test_cache_reset_traffic reset_traffic;
+  vd_test_cache_keep_invalid keep_invalid;
+  vd_test_cache_one_way one_way;
   case (name)
     "cache_mix": begin
       mix = new(env);
@@ -1281,6 +1409,14 @@ function vd_test make_cache_test(string name, vd_env env);
     "cache_reset_traffic": begin
       reset_traffic = new(env);
       return reset_traffic;
+    end
+    "cache_keep_invalid": begin
+      keep_invalid = new(env);
+      return keep_invalid;
+    end
+    "cache_one_way": begin
+      one_way = new(env);
+      return one_way;
     end
     default: return null;
   endcase
