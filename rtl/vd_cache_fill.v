@@ -369,13 +369,15 @@ module vd_cache_fill #(
   wire beat_live = s3_valid_reg && (s3_epoch_reg == epoch) && !flush;
   wire first_beat = beat_live && (s3_beat_reg == {`VD_BEAT_W{1'b0}});
   wire entry_busy = fill_busy_reg[s3_entry_reg];
-  wire entry_due = fill_commit_reg[s3_entry_reg];
+  wire entry_due = fill_commit_reg[s3_entry_reg] ||
+      (cand_valid_reg && (cand_index_reg == s3_entry_reg));
   wire allocate = first_beat && !s3_err_reg && !entry_busy && !key_resident && choice_found;
   wire allocate_commit = allocate && s3_last_reg;
   wire continue_beat = beat_live && (s3_beat_reg != {`VD_BEAT_W{1'b0}}) && entry_busy && !entry_due;
   wire continue_poison = fill_poison_reg[s3_entry_reg] || s3_err_reg;
   wire expire_hit = s3_expire_reg && fill_busy_reg[s3_expire_entry_reg] &&
-      !fill_commit_reg[s3_expire_entry_reg] && !flush;
+      !fill_commit_reg[s3_expire_entry_reg] &&
+      !(cand_valid_reg && (cand_index_reg == s3_expire_entry_reg)) && !flush;
 
   always @(posedge clk) begin
     if (!rst_n || abort || flush) begin
@@ -415,29 +417,51 @@ module vd_cache_fill #(
 
   // COMMIT CANDIDATE
   // One entry due for its commit is moved into registers, and it fires once none of its beats
-  // wait in the write buffer.
-  wire [ENTRIES-1:0] due = fill_commit_reg & ~(cand_valid_reg ? (1 << cand_index_reg) : 0);
-  reg [`VD_ENTRY_W-1:0] due_index;
+  // wait in the write buffer. The move clears the entry's due bit, which keeps the candidate's
+  // index off the path that picks the next one.
+  wire [ENTRIES-1:0] due = fill_commit_reg;
+  wire load_cand = !cand_valid_reg || commit_now;
+  wire pick = load_cand && (due != {ENTRIES{1'b0}});
+  wire [`VD_ENTRY_W-1:0] due_index;
+
+  // The lowest due entry is found in two levels of 16, so the search stays short.
+  localparam GROUPS = ENTRIES / 16;
+  localparam GROUP_W = `VD_ENTRY_W - 4;
+  reg [GROUPS-1:0] group_due;
+  reg [3:0] group_first[0:GROUPS-1];
+  reg [GROUP_W-1:0] first_group;
+  integer g;
 
   always @(*) begin
-    due_index = {`VD_ENTRY_W{1'b0}};
-    for (k = ENTRIES - 1; k >= 0; k = k - 1) begin
-      if (due[k]) begin
-        due_index = k[`VD_ENTRY_W-1:0];
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      group_due[g]   = (due[g*16+:16] != 16'd0);
+      group_first[g] = 4'd0;
+      for (k = 15; k >= 0; k = k - 1) begin
+        if (due[g*16+k]) begin
+          group_first[g] = k[3:0];
+        end
+      end
+    end
+    first_group = {GROUP_W{1'b0}};
+    for (g = GROUPS - 1; g >= 0; g = g - 1) begin
+      if (group_due[g]) begin
+        first_group = g[GROUP_W-1:0];
       end
     end
   end
 
+  assign due_index = {first_group, group_first[first_group]};
+
   always @(posedge clk) begin
     if (!rst_n || abort || flush) begin
       cand_valid_reg <= 1'b0;
-    end else if (!cand_valid_reg || commit_now) begin
-      cand_valid_reg <= (due != {ENTRIES{1'b0}});
+    end else if (load_cand) begin
+      cand_valid_reg <= pick;
     end
   end
 
   always @(posedge clk) begin
-    if (!cand_valid_reg || commit_now) begin
+    if (load_cand) begin
       cand_index_reg <= due_index;
       cand_set_reg   <= fill_set_reg[due_index];
       cand_way_reg   <= fill_way_reg[due_index];
@@ -467,8 +491,10 @@ module vd_cache_fill #(
       fill_commit_reg <= {ENTRIES{1'b0}};
     end else begin
       if (commit_now) begin
-        fill_busy_reg[cand_index_reg]   <= 1'b0;
-        fill_commit_reg[cand_index_reg] <= 1'b0;
+        fill_busy_reg[cand_index_reg] <= 1'b0;
+      end
+      if (pick) begin
+        fill_commit_reg[due_index] <= 1'b0;
       end
       if (continue_beat && s3_last_reg) begin
         if (continue_poison) begin
