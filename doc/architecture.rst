@@ -671,7 +671,8 @@ walker takes. We split it into four files.
    * - ``vd_cache_keep``
      - Table copies, lookup masks, keep-cache decision.
    * - ``vd_cache_fill``
-     - Fill pipeline, fill-in-progress table, victim choice, tag commit.
+     - Fill pipeline, fill-in-progress table, fill-side tags, victim choice,
+       line commit.
    * - ``vd_cache_hitq``
      - Hit queue, data banks, write buffers, hit beat output.
 
@@ -686,7 +687,8 @@ Lookup
      - Work
    * - Input
      - The request is registered and its table's mask is read as it is taken.
-       It waits here for its job's keep decision and for a pending tag commit.
+       It waits here for its job's keep decision and while an allocation
+       writes its tag.
        It leaves only when the hit queue (8) and the miss FIFO (4) have room for
        it and for every lookup ahead of it, and then reads all four tag banks.
    * - 1
@@ -711,24 +713,43 @@ Fill
    * - Stage
      - Work
    * - 1
-     - ``fb_*`` and ``fx_*`` registered. The set's valid bits, the
-       fill-in-progress matches by miss entry and by set, and the set's pins
-       are read. ``set * L`` is registered.
+     - ``fb_*`` and ``fx_*`` registered. A first beat reads the fill-side
+       tags of its set. The set's valid bits, the ways being filled in the
+       set and the set's pins are read.
    * - 2
-     - A clean first beat chooses a victim among its mask's ways that are
-       neither pinned nor being filled, an invalid way first and otherwise by
-       a rotating pointer. Every beat of an allocated fill goes to its way's
-       write buffer. A clean last beat marks the entry for commit. A fill
-       that saw an error beat, an expiry or an abort leaves the table at once
-       and its victim stays invalid. A first beat with an error allocates
-       nothing.
+     - The fill-side tags are compared with the beat's key. ``set * L`` is
+       registered.
+   * - 3
+     - A clean first beat whose row is neither valid nor being filled in its
+       set chooses a victim among its mask's ways that are neither pinned nor
+       being filled, an invalid way first and otherwise by a rotating pointer.
+       Every beat of an allocated fill goes to its way's write buffer. A clean
+       last beat marks the entry for commit. A fill that saw an error beat, an
+       expiry or an abort leaves the table at once and its victim stays
+       invalid. A first beat with an error allocates nothing.
+   * - Tag write
+     - In the cycle after the choice the line's tag is written into both tag
+       copies, and the lookup input waits for that cycle.
    * - Commit
-     - One entry due for commit is moved into registers. It writes its tag
-       and sets its valid bit once none of its beats wait in the write
-       buffer, and the lookup input waits while it is there.
+     - One entry due for commit is moved into registers. It sets the line's
+       valid bit once none of its beats wait in the write buffer.
 
-The fill-in-progress table has 32 entries. With none free, or no way
-allowed, the row is not cached.
+The fill-in-progress table has one entry per miss entry (256), indexed by
+``fb_entry`` and ``fx_entry``, so a fill never waits for room and no search
+finds its entry. An entry holds busy, commit-due and poison bits, the way and
+the set. The ways being filled in a set are found by comparing the set with
+all 256 entries in stage 1. An entry whose last line still waits for its
+commit when its next read's first beat arrives takes no new line. We have
+not seen this happen.
+
+The victim choice reads a second copy of the tags (four 1R1W RAMs of W x 38
+bits), written with the lookup's copy at every allocation, so it can check
+the row's key without taking the lookup's tag port. A way holds the row when
+its key matches and it is valid or being filled. Stage 1 read the table, the
+valid bits and the pins two cycles before the choice, and the side tags miss
+the writes of the three cycles before it. Stage 3 therefore adds the
+allocations of the last three cycles (set, way and key), and the commits and
+hit pushes of the last two.
 
 Hazards
 ~~~~~~~
@@ -737,11 +758,18 @@ Hazards
   4,096-bit clear decode off the victim path. A lookup compares two cycles
   after its tag read, so it misses when a victim of its set and way was
   chosen in either of the two cycles before its compare, and when a first
-  fill beat of its set is in fill stage 2 during its compare. The last rule
+  fill beat of its set is in fill stage 3 during its compare. The last rule
   ignores the way the beat takes, because checking the chosen way would put
   the victim choice in front of the compare.
-- The first fill stage compares against the table and the hit queue as they
-  stand, so stage 2 adds the allocation and the hit of the cycle between.
+- A line's tag changes at its allocation, a cycle after the victim's valid
+  bit starts to clear, so a lookup that reads the new tag reads a cleared
+  valid bit and misses until the commit. A commit only sets a valid bit, so
+  lookups no longer wait for commits.
+- A row that misses again while its first fill is in flight gets a read of
+  its own once the first read stopped taking requests (at its first beat, at
+  ``MAX_FANOUT`` requests or at expiry). Its first beat finds the row's key
+  in the side tags and allocates nothing, so a row is held by one way at
+  most.
 - Each way's data bank has one port. Hits read first. A two-entry write
   buffer per way writes when its way is not read, when it is full, or when a
   commit waits for it. Fill beats arrive at most one per cycle, so the
@@ -767,6 +795,9 @@ Hazards
    * - 55:53
      - zero
 
+The miss tracker is unchanged by the fill table. It already sends each beat's
+fill context and its miss entry.
+
 Keep decision
 ~~~~~~~~~~~~~
 
@@ -788,11 +819,28 @@ An abort drops every stage, queue, buffer and fill, clears the valid bits and
 the resident set, and ``idle`` rises in the next cycle. The events are
 registered one-cycle pulses.
 
+Limits
+~~~~~~
+
+- Every fill-eligible miss now gets a line, but that does not raise the hit
+  rate on the Zipf workload (see below). The cache has no admission rule, so
+  a row asked for once evicts a line as readily as a hot row does.
+- The one-way check is made at the first beat. A lookup that misses on a
+  valid line because a fill of its set is in the compare window still reads
+  memory, and its fill then allocates nothing.
+- The side tags are four more 1R1W RAMs of W x 38 bits (19 KB at 256 KB),
+  which the RAM macro plan does not list yet.
+- The commit candidate is found by a two-level search of the 256 due bits
+  and a 256-way read of the entry's set and way, and the stage 1 compare of
+  the set against all 256 entries feeds the victim choice. These are the
+  deepest logic of the fill unit. Placement and routing have not been run.
+
 Measured
 ~~~~~~~~
 
 Synthesis of ``vd_cache`` alone at 256 KB, RAMs as black boxes
-(``make synth TOP=vd_cache``):
+(``make synth TOP=vd_cache``), with the fill table of one entry per miss
+entry and the side tags:
 
 .. list-table::
    :header-rows: 1
@@ -800,14 +848,48 @@ Synthesis of ``vd_cache`` alone at 256 KB, RAMs as black boxes
    * - Measure
      - Value
    * - Cells
-     - about 71,700 (16,700 registers)
+     - about 86,500 (19,300 registers)
    * - Standard-cell area
-     - about 10,300 um2, RAMs not counted
+     - about 12,350 um2, RAMs not counted
    * - Worst setup slack, layout estimate
-     - +15.9 ps (commit candidate load in the fill unit)
+     - +12.8 ps (keep decision state to ``rq_ready``)
    * - Worst setup slack, netlist before buffering
-     - -179 ps (``abort`` input through unbuffered fan-out to the fill
-       table, with the input arriving at 0.4 of the period)
+     - +4.8 ps (``abort`` input through unbuffered fan-out to the valid
+       bits, with the input arriving at 0.4 of the period)
+
+The fill unit has about 30,800 cells and 5,900 registers of these. The
+commit candidate is searched in two levels of 16 entries, which keeps it off
+the latest paths.
+
+Fill allocation on the Zipf workload (26 tables, alpha 1.05 over 1M rows,
+128-byte rows, 256 KB, latency 192 +/- 64), counted by the fill checker's
+monitor (``top_cache_zipf_p20_l192`` and ``top_cache_zipf_p32_l192``,
+``make test``). A clean first beat of the current epoch with a nonzero mask
+is eligible. The 32-entry table that this one replaced is given for
+comparison.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Pooling 20
+     - Pooling 32
+   * - eligible first beats left without a line, 32-entry table
+     - 19.7% (3,088 of 15,640, table full)
+     - 27.2% (6,835 of 25,151, table full)
+   * - the same, one entry per miss entry
+     - 0.25% (39 of 15,665, row already held)
+     - 0.11% (28 of 25,122, row already held)
+   * - hit rate, 32-entry table
+     - 22.2%
+     - 20.0%
+   * - hit rate, one entry per miss entry
+     - 21.7%
+     - 20.0%
+
+Filling almost every miss does not raise the hit rate. Each of the 26 tables
+draws from 1M rows, far more than the 2,048 lines of the cache at L = 2, and
+a fill evicts a line that is about as likely to be asked for again.
 
 Lines valid after twice as many distinct rows as lines were filled, with
 each read's beats returned back to back (``cache_lines256``, ``make test``).

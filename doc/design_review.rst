@@ -45,13 +45,15 @@ First review
        victim is chosen under an in-flight lookup.
      - critical
      - Fill-in-progress table, victim choice excludes pinned and filling
-       ways, tag written only after an all-OKAY fill, abandoned fill
-       invalidates its victim, a lookup matching a filling or fresh victim
-       way is a miss.
+       ways, tag written at the victim choice but the line made valid only
+       after an all-OKAY fill, abandoned fill invalidates its victim, a
+       lookup matching a filling or fresh victim way is a miss, no victim for
+       a row already valid or being filled in its set.
      - cache pipeline Murphi model (``make model``); ``top_cache_cut_error``,
        ``top_cache_cut_expiry``, ``top_cache_cut_abort``,
        ``top_cache_collide``, ``top_cache_cx_victim_bypass``,
-       ``top_cache_cx_victim_pinned``
+       ``top_cache_cx_victim_pinned``, ``top_cache_one_way``,
+       ``cache_directed``
    * - R4
      - A fetch error inside a 1,024-row bag that already holds its slot
        leaves its count short and retirement hangs.
@@ -175,7 +177,7 @@ Second review
 Changes after the reviews
 -------------------------
 
-Three changes to the architecture were made while the cache and the tile
+Four changes to the architecture were made while the cache and the tile
 were built. They have not had a review of their own.
 
 - The cache keeps its line valid bits in flops beside the tag RAMs and
@@ -199,4 +201,10 @@ were built. They have not had a review of their own.
   the carry a cycle later, and the fetcher's streams take the base address
   with the burst, both for timing. Covered by the tile and fetcher unit
   tests and every top-level case.
-
+- The cache's fill-in-progress table has one entry per miss entry instead of
+  32, a line's tag is written at its victim choice and its valid bit set at
+  its commit, and a second copy of the tags (four 1R1W RAMs) lets the victim
+  choice refuse a row that is already valid or being filled in its set.
+  Covered by ``cache_directed``, ``top_cache_one_way``,
+  ``top_cache_one_way_64k``, the cache checker's one-way assertions and the
+  cache pipeline Murphi model.

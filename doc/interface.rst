@@ -401,8 +401,8 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
      - ``CNT_CACHE_FILL``
      - RO
      - 0
-     - cache lines written, counted when the tag is committed after a clean
-       fill
+     - cache lines written, counted when the line becomes valid after a
+       clean fill
    * - 0x06C
      - ``CNT_CACHE_EVICT``
      - RO
@@ -1123,6 +1123,9 @@ With ``CACHE_KB`` = 0 there is no cache.
   the row is not cached. The line becomes valid only when every beat
   of the read has returned OKAY. A read that ends with an error beat, a
   watchdog expiry or an abort leaves the chosen way invalid.
+- A row is held by one way at most. A read of a row that is valid or being
+  filled in its set when the read's first beat returns allocates nothing, as
+  when the row missed again after its first read stopped taking requests.
 
 Keep cache
 ~~~~~~~~~~
@@ -1133,10 +1136,16 @@ was last invalidated. At a job's first lookup the cache is kept when all of
 these hold:
 
 - The job's ``control`` bit 3 (keep cache) is set.
-- Every table of the job with a nonzero mask has the same ``base``, ``rows``,
-  R, ``hashed``, ``seed`` and ``mask`` as the table of the same number in the
-  resident set, and that table is in the resident set.
+- Every valid table of the job with a nonzero mask has the same ``base``,
+  ``rows``, R, ``hashed``, ``seed`` and ``mask`` as the table of the same
+  number in the resident set, and that table is in the resident set.
 - The job's L equals that of the resident set.
+
+An invalid table takes no part in the comparison, whatever its mask. Its bags
+are BAD_TABLE and never looked up, it does not count towards L, and it never
+enters the resident set. A job that asks to keep the cache and differs from
+the resident set only in an invalid table keeps it, and a later job in which
+that table is valid with a nonzero mask is refused.
 
 Otherwise the whole cache is invalidated at that lookup and the job becomes
 the resident set. After reset and after an abort the resident set is empty,
@@ -1151,9 +1160,10 @@ later job asks to keep the cache, because the engine cannot see such a write.
 Counters
 ~~~~~~~~
 
-``CNT_CACHE_HIT`` and ``CNT_CACHE_MISS`` count lookups when their tags are
-compared, so without an abort their sum is the number of row reads of tables
-with a nonzero mask. A lookup dropped by an abort may already be counted.
+``CNT_CACHE_HIT`` counts a hit when its last beat is handed to the pool, and
+``CNT_CACHE_MISS`` a miss when the miss tracker takes it. A lookup dropped by
+an abort is not counted, so their sum is the number of lookups delivered, and
+without an abort the number of row reads of tables with a nonzero mask.
 ``CNT_CACHE_FILL`` counts lines made valid, ``CNT_CACHE_EVICT`` victims that
 held a valid line, and ``CNT_CACHE_FLUSH`` every invalidation at a first
 lookup (the first job after reset included) and every abort.

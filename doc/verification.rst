@@ -134,12 +134,20 @@ cache and the model holds no cache data. Every cache test checks every output
 byte against the model at each cache size. The cache counters are checked
 where the specification fixes them.
 
-- Hits plus misses lie between the lookups of the bags that ended good and
-  those of every validated bag. Only tables with a nonzero mask and IDs that
-  read a row count.
+- Hits plus misses equal the lookups of every validated bag in every test
+  without an abort. Only tables with a nonzero mask and IDs that read a row
+  count, and an ID whose beat got an error reads none. The scoreboard checks
+  this at the end of every top-level case, and a range where an abort or an
+  ID beat answered both ways leaves the number open.
 - Row reads plus ``CNT_MERGES`` plus hits lie between the requests of the
   good bags and those of every validated bag.
-- Fills never exceed misses, and evictions never exceed fills.
+- Fills never exceed misses, evictions never exceed fills, and fills less
+  evictions never exceed the lines of the resident sets. While one resident
+  set lasts the whole case, every cached table has mask 0xF, no set is asked
+  for more than four rows and every row read returns OKAY, the fills equal
+  the distinct rows and there are no evictions. Otherwise which lookups hit,
+  and so fills and evictions, depend on timing that the model does not
+  follow.
 - Flushes follow the keep rule, which the model tracks with its own copy of
   the resident set. A job without lookups changes nothing, and an abort or a
   reset empties the resident set.
@@ -393,6 +401,16 @@ line adjust latency, backpressure and the job mix.
    * - ``cache_zipf``
      - the performance workload with Zipf rows, all ways and keep cache
        on a shared table set; hit rate and busy
+     -
+   * - ``cache_one_way``
+     - a hot row in every bag whose second beat comes 400 cycles after its
+       first, so it misses again after its first read closed at its first
+       beat or at ``MAX_FANOUT``; every row fills exactly once
+     - R3
+   * - ``cache_keep_invalid``
+     - keep cache with an invalid table that has a nonzero mask and an R that
+       would change L (kept), the table made valid (refused), and made
+       invalid again while resident (kept)
      -
    * - ``cache_reset_traffic``
      - a reset with fills and hits in flight, a counter read and a
