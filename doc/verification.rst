@@ -137,8 +137,8 @@ where the specification fixes them.
 - Hits plus misses equal the lookups of every validated bag in every test
   without an abort. Only tables with a nonzero mask and IDs that read a row
   count, and an ID whose beat got an error reads none. The scoreboard checks
-  this at the end of every top-level case, and a range where an abort or an
-  ID beat answered both ways leaves the number open.
+  this at the end of every top-level case. Where an abort or an ID beat
+  answered both ways leaves the number open, it checks a range.
 - Row reads plus ``CNT_MERGES`` plus hits lie between the requests of the
   good bags and those of every validated bag.
 - Fills never exceed misses, evictions never exceed fills, and fills less
@@ -148,9 +148,11 @@ where the specification fixes them.
   the distinct rows and there are no evictions. Otherwise which lookups hit,
   and so fills and evictions, depend on timing that the model does not
   follow.
-- Flushes follow the keep rule, which the model tracks with its own copy of
-  the resident set. A job without lookups changes nothing, and an abort or a
-  reset empties the resident set.
+- Flushes follow the keep rule and the aborts exactly, with the model's own
+  copy of the resident set. A job without lookups changes nothing, an abort
+  or a reset empties the resident set, and an invalid table never takes
+  part. A job cut by an abort may or may not have flushed, which leaves a
+  range.
 - Without a cache every cache counter stays at zero.
 
 The directed tests pick rows by the specification's set hash, so they can fill
