@@ -825,6 +825,10 @@ Limits
 - Every fill-eligible miss now gets a line, but that does not raise the hit
   rate on the Zipf workload (see below). The cache has no admission rule, so
   a row asked for once evicts a line as readily as a hot row does.
+- Every allocation takes the lookup's tag port for a cycle. As every miss
+  is now filled, there are more such cycles: on uniform rows at pooling 20
+  and latency 192 (``top_cache_bw_p20_l192``, ``make test``) the row port
+  is busy 94.9% of the window, against 95.2% with the 32-entry table.
 - The one-way check is made at the first beat. A lookup that misses on a
   valid line because a fill of its set is in the compare window still reads
   memory, and its fill then allocates nothing.
