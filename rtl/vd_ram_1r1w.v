@@ -10,27 +10,57 @@ module vd_ram_1r1w #(
     input  wire [ WIDTH-1:0] wr_data,
     input  wire              rd_en,
     input  wire [ADDR_W-1:0] rd_addr,
-    output reg  [ WIDTH-1:0] rd_data
+    output wire [ WIDTH-1:0] rd_data
 );
 
-  // STORAGE
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  // Arrays over 4,096 bits are built from macros in the layout build and stay in flops otherwise.
+`ifdef VD_RAM_MACROS
+  localparam MAX_FLOP_BITS = 4096;
+  localparam USE_MACROS = (WIDTH * DEPTH > MAX_FLOP_BITS);
+`else
+  localparam USE_MACROS = 0;
+`endif
 
-  always @(posedge clk) begin
-    if (wr_en) begin
-      mem[wr_addr] <= wr_data;
-    end
-  end
+  generate
+    if (USE_MACROS) begin : g_macros
+      vd_ram_grid_1r1w #(
+          .WIDTH (WIDTH),
+          .DEPTH (DEPTH),
+          .ADDR_W(ADDR_W)
+      ) u_grid (
+          .clk    (clk),
+          .wr_en  (wr_en),
+          .wr_addr(wr_addr),
+          .wr_data(wr_data),
+          .wr_bits({WIDTH{1'b1}}),
+          .rd_en  (rd_en),
+          .rd_addr(rd_addr),
+          .rd_data(rd_data)
+      );
+    end else begin : g_array
+      // STORAGE
+      reg [WIDTH-1:0] mem         [0:DEPTH-1];
+      reg [WIDTH-1:0] rd_data_reg;
 
-  // Reading the address being written gives X, so callers forward the new word themselves.
-  always @(posedge clk) begin
-    if (rd_en) begin
-      if (wr_en && (wr_addr == rd_addr)) begin
-        rd_data <= {WIDTH{1'bx}};
-      end else begin
-        rd_data <= mem[rd_addr];
+      always @(posedge clk) begin
+        if (wr_en) begin
+          mem[wr_addr] <= wr_data;
+        end
       end
+
+      // Reading the address being written gives X, so callers forward the new word themselves.
+      always @(posedge clk) begin
+        if (rd_en) begin
+          if (wr_en && (wr_addr == rd_addr)) begin
+            rd_data_reg <= {WIDTH{1'bx}};
+          end else begin
+            rd_data_reg <= mem[rd_addr];
+          end
+        end
+      end
+
+      assign rd_data = rd_data_reg;
     end
-  end
+  endgenerate
 
 endmodule
