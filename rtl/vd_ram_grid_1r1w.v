@@ -88,7 +88,6 @@ module vd_ram_grid_1r1w #(
   wire [WORD_W-1:0] rd_word;
   wire [ ROW_W-1:0] wr_row;
   wire [ ROW_W-1:0] rd_row;
-  reg  [ ROW_W-1:0] rd_row_reg;
 
   generate
     if (ROWS > 1) begin : g_rows
@@ -108,12 +107,6 @@ module vd_ram_grid_1r1w #(
       assign rd_row  = 1'b0;
     end
   endgenerate
-
-  always @(posedge clk) begin
-    if (rd_en) begin
-      rd_row_reg <= rd_row;
-    end
-  end
 
   // WORD PADDING
   // Bits past the word are tied to zero and masked off.
@@ -189,7 +182,23 @@ module vd_ram_grid_1r1w #(
   endgenerate
 
   // READ SELECT
-  wire [COLS*BITS-1:0] rd_data_pad = grid_data[rd_row_reg*COLS*BITS+:COLS*BITS];
+  wire [COLS*BITS-1:0] rd_data_pad;
+
+  generate
+    if (ROWS > 1) begin : g_select
+      reg [ROW_W-1:0] rd_row_reg;
+
+      always @(posedge clk) begin
+        if (rd_en) begin
+          rd_row_reg <= rd_row;
+        end
+      end
+
+      assign rd_data_pad = grid_data[rd_row_reg*COLS*BITS+:COLS*BITS];
+    end else begin : g_no_select
+      assign rd_data_pad = grid_data;
+    end
+  endgenerate
 
   assign rd_data = rd_data_pad[WIDTH-1:0];
 

@@ -109,7 +109,6 @@ module vd_ram_grid_sp #(
   // select, so that a write shows the written macro's undefined read data as the wrapper does.
   wire [WORD_W-1:0] word;
   wire [ ROW_W-1:0] row_index;
-  reg  [ ROW_W-1:0] rd_row_reg;
 
   generate
     if (ROWS > 1) begin : g_rows
@@ -123,12 +122,6 @@ module vd_ram_grid_sp #(
       assign row_index = 1'b0;
     end
   endgenerate
-
-  always @(posedge clk) begin
-    if (en) begin
-      rd_row_reg <= row_index;
-    end
-  end
 
   // WORD PADDING
   // Bits past the word are written with zeros.
@@ -244,7 +237,23 @@ module vd_ram_grid_sp #(
   endgenerate
 
   // READ SELECT
-  wire [COLS*BITS-1:0] rdata_pad = grid_data[rd_row_reg*COLS*BITS+:COLS*BITS];
+  wire [COLS*BITS-1:0] rdata_pad;
+
+  generate
+    if (ROWS > 1) begin : g_select
+      reg [ROW_W-1:0] rd_row_reg;
+
+      always @(posedge clk) begin
+        if (en) begin
+          rd_row_reg <= row_index;
+        end
+      end
+
+      assign rdata_pad = grid_data[rd_row_reg*COLS*BITS+:COLS*BITS];
+    end else begin : g_no_select
+      assign rdata_pad = grid_data;
+    end
+  endgenerate
 
   assign rdata = rdata_pad[WIDTH-1:0];
 
