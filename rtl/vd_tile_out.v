@@ -349,24 +349,64 @@ module vd_tile_out #(
   end
 
   // RING
-  wire [ACC_W-1:0] ring_rdata[0:7];
-  wire [RING_W-1:0] ring_read_addr = read_word_reg[RING_W-1:0];
+  // Even and odd words sit in two banks of 8 lanes, so the two words of a rotated group are
+  // written in one cycle under a lane mask. Lane 7 always writes the group's first word and
+  // lane 0 the next word when the group wraps.
+  localparam BANK_WORDS = RING_WORDS / 2;
+
+  wire [ RING_W-1:0] ring_read_addr = read_word_reg[RING_W-1:0];
+  wire [ RING_W-1:0] group_first = lane_addr_reg[7];
+  wire [ RING_W-1:0] group_next = lane_addr_reg[0];
+  wire [8*ACC_W-1:0] group_data;
+  wire [8*ACC_W-1:0] bank_rdata                                 [0:1];
+  wire [        7:0] lane_odd;
+  reg                read_odd_reg;
+
+  genvar lane_bit;
+  generate
+    for (lane_bit = 0; lane_bit < 8; lane_bit = lane_bit + 1) begin : g_group
+      assign group_data[ACC_W*lane_bit+:ACC_W] = lane_data_reg[lane_bit];
+      assign lane_odd[lane_bit] = lane_addr_reg[lane_bit][0];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (read_issue) begin
+      read_odd_reg <= ring_read_addr[0];
+    end
+  end
 
   genvar bank;
   generate
-    for (bank = 0; bank < 8; bank = bank + 1) begin : g_lane
-      vd_ram_1r1w #(
-          .WIDTH(ACC_W),
-          .DEPTH(RING_WORDS)
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      wire [RING_W-1:0] write_word = (group_first[0] == bank[0]) ? group_first : group_next;
+
+      vd_ram_1r1w_mask #(
+          .WIDTH(8 * ACC_W),
+          .DEPTH(BANK_WORDS),
+          .LANES(8)
       ) u_ring (
-          .clk    (clk),
-          .wr_en  (lane_en_reg[bank]),
-          .wr_addr(lane_addr_reg[bank]),
-          .wr_data(lane_data_reg[bank]),
-          .rd_en  (read_issue),
-          .rd_addr(ring_read_addr),
-          .rd_data(ring_rdata[bank])
+          .clk     (clk),
+          .wr_lanes(lane_en_reg & (bank[0] ? lane_odd : ~lane_odd)),
+          .wr_addr (write_word[RING_W-1:1]),
+          .wr_data (group_data),
+          .rd_en   (read_issue && (ring_read_addr[0] == bank[0])),
+          .rd_addr (ring_read_addr[RING_W-1:1]),
+          .rd_data (bank_rdata[bank])
       );
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_word = write_word[0];
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
+  wire [8*ACC_W-1:0] ring_word = bank_rdata[read_odd_reg];
+  wire [ACC_W-1:0] ring_rdata[0:7];
+
+  generate
+    for (lane_bit = 0; lane_bit < 8; lane_bit = lane_bit + 1) begin : g_read_lane
+      assign ring_rdata[lane_bit] = ring_word[ACC_W*lane_bit+:ACC_W];
     end
   endgenerate
 

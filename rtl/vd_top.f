@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/vd_ram_sp.v
 rtl/vd_ram_1r1w.v
+rtl/vd_ram_1r1w_mask.v
 rtl/vd_fifo.v
 rtl/vd_rom_recip.v
 rtl/vd_mul64.v
