@@ -77,6 +77,45 @@ module tb_ram_grid #(
       .rd_data(tp_rd_data_ref)
   );
 
+  // Lane writes, where the word splits into 8 lanes
+  localparam LANES = (WIDTH % 8 == 0) ? 8 : 1;
+  reg  [LANES-1:0] mk_wr_lanes;
+  wire [WIDTH-1:0] mk_wr_bits;
+  wire [WIDTH-1:0] mk_rd_data_grid;
+  wire [WIDTH-1:0] mk_rd_data_ref;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_bits
+    assign mk_wr_bits[lane*(WIDTH/LANES)+:WIDTH/LANES] = {(WIDTH / LANES) {mk_wr_lanes[lane]}};
+  end
+
+  vd_ram_grid_1r1w #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_grid_mask (
+      .clk    (clk),
+      .wr_en  (|mk_wr_lanes),
+      .wr_addr(tp_wr_addr),
+      .wr_data(tp_wr_data),
+      .wr_bits(mk_wr_bits),
+      .rd_en  (tp_rd_en),
+      .rd_addr(tp_rd_addr),
+      .rd_data(mk_rd_data_grid)
+  );
+
+  vd_ram_1r1w_mask #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH),
+      .LANES(LANES)
+  ) u_ref_mask (
+      .clk     (clk),
+      .wr_lanes(mk_wr_lanes),
+      .wr_addr (tp_wr_addr),
+      .wr_data (tp_wr_data),
+      .rd_en   (tp_rd_en),
+      .rd_addr (tp_rd_addr),
+      .rd_data (mk_rd_data_ref)
+  );
+
   // GRID SHAPES
   int sp_words;
   int sp_bits;
@@ -96,6 +135,9 @@ module tb_ram_grid #(
   int tp_holds;
   int tp_side_writes;
   int tp_row_changes;
+  int mk_checks;
+  int mk_known;
+  int mk_partial_writes;
   logic [WIDTH-1:0] tp_last_read;
   logic [ADDR_W-1:0] tp_last_row_addr;
 
@@ -127,6 +169,13 @@ module tb_ram_grid #(
     end else if (!$isunknown(tp_rd_data_ref)) begin
       tp_known++;
     end
+    mk_checks++;
+    if (mk_rd_data_grid !== mk_rd_data_ref) begin
+      errors++;
+      if (errors < 10) $error("lane grid %h, wrapper %h", mk_rd_data_grid, mk_rd_data_ref);
+    end else if (!$isunknown(mk_rd_data_ref)) begin
+      mk_known++;
+    end
   end
 
   // STIMULUS HELPERS
@@ -143,6 +192,7 @@ module tb_ram_grid #(
     sp_we    = 1'b0;
     tp_wr_en = 1'b0;
     tp_rd_en = 1'b0;
+    mk_wr_lanes = '0;
   endtask
 
   task automatic sp_access(input bit write, input int address, input logic [WIDTH-1:0] data);
@@ -153,9 +203,10 @@ module tb_ram_grid #(
   endtask
 
   task automatic tp_write(input int address, input logic [WIDTH-1:0] data);
-    tp_wr_en   = 1'b1;
-    tp_wr_addr = ADDR_W'(address);
-    tp_wr_data = data;
+    tp_wr_en    = 1'b1;
+    tp_wr_addr  = ADDR_W'(address);
+    tp_wr_data  = data;
+    mk_wr_lanes = '1;
   endtask
 
   task automatic tp_read(input int address);
@@ -219,7 +270,11 @@ module tb_ram_grid #(
       rd_address = $urandom_range(DEPTH - 1);
       wr_address = ($urandom_range(3) == 0) ? rd_address : $urandom_range(DEPTH - 1);
       if ($urandom_range(9) < 6) tp_read(rd_address);
-      if ($urandom_range(9) < 5) tp_write(wr_address, random_word());
+      if ($urandom_range(9) < 5) begin
+        tp_write(wr_address, random_word());
+        mk_wr_lanes = LANES'($urandom);
+        if (mk_wr_lanes != '1 && mk_wr_lanes != '0) mk_partial_writes++;
+      end
       if (tp_rd_en && tp_wr_en && tp_rd_addr != tp_wr_addr) tp_side_writes++;
       if (!tp_rd_en) tp_holds++;
       if (!sp_en) sp_holds++;
@@ -317,8 +372,11 @@ module tb_ram_grid #(
     $display("single-port checks %0d, known %0d, holds %0d", sp_checks, sp_known, sp_holds);
     $display("two-port checks %0d, known %0d, holds %0d, reads beside a write %0d, row changes %0d",
              tp_checks, tp_known, tp_holds, tp_side_writes, tp_row_changes);
+    $display("lane writes: checks %0d, known %0d, partial writes %0d", mk_checks, mk_known,
+             mk_partial_writes);
     if (sp_known < 2 * DEPTH || tp_known < 2 * DEPTH || sp_holds == 0 || tp_holds == 0 ||
-        tp_side_writes == 0 || (tp_rows > 1 && tp_row_changes == 0)) begin
+        tp_side_writes == 0 || (tp_rows > 1 && tp_row_changes == 0) || mk_known < 2 * DEPTH ||
+        (LANES > 1 && mk_partial_writes == 0)) begin
       errors++;
       $error("cases not reached");
     end
