@@ -22,9 +22,26 @@ set lef_files [list \
 set dont_use_cells {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # MEMORIES
-# RAM wrappers stay as black boxes. No macro of the kit has their shapes with one read
-# and one write port, so the RAMs are generated or chosen at floorplanning.
-set blackbox_modules {vd_ram_1r1w vd_ram_sp}
+# The layout build's file list defines VD_RAM_MACROS, and its RAM wrappers then hold grids of
+# the kit's SRAM and register file macros, read here as cells. Otherwise the wrappers stay
+# black boxes.
+set macro_names {
+  fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34
+  fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+}
+set macro_cell_pattern fake*
+if {[info exists rtl_defines] && "VD_RAM_MACROS" in $rtl_defines} {
+  set blackbox_modules {}
+  set macro_lib_files {}
+  set macro_lef_files {}
+  foreach macro $macro_names {
+    lappend macro_lib_files $lib_dir/$macro.lib
+    lappend macro_lef_files $platform_dir/lef/$macro.lef
+  }
+} else {
+  set blackbox_modules {vd_ram_1r1w vd_ram_1r1w_mask vd_ram_sp}
+}
 
 # FIFOs are built from flops in arrays of at most 4,096 bits, so a larger array is a RAM
 # written outside its wrapper and stops the run.
