@@ -545,8 +545,9 @@ Result ring
   counted from the section's base in a ring of 512 x ``TILE_DIM`` INT32
   values. That is twice the largest projection block row (``TILE_DIM`` x 256
   values), so one block row is read out while the next one is computed. The
-  ring is 8 lanes of 32 bits (1R1W), so a group that starts at any position
-  is one rotate and one write per lane.
+  ring keeps even and odd words in two banks of 8 lanes of 32 bits (1R1W
+  with a write enable per lane), so a group that starts at any position is
+  one rotate and at most one masked write in each bank.
 
   Each section (triangle or projection) starts on a fresh 8-value word. When
   the last pass of a block row has drained, the frontier moves to the end of
@@ -911,9 +912,9 @@ RAMs
    * - Tile weight scratchpad (even and odd words)
      - 2 x 1,024 x 256 bits
      - ``vd_ram_sp``
-   * - Tile result ring
-     - 8 lanes x 64 x TILE_DIM x 32 bits
-     - ``vd_ram_1r1w``
+   * - Tile result ring (even and odd words)
+     - 2 x 32 x TILE_DIM x 256 bits, 8 lanes
+     - ``vd_ram_1r1w_mask``
    * - Cache tags
      - 4 ways x W x 38 bits (W = 1,024 at 256 KB, 256 at 64 KB)
      - ``vd_ram_sp``
@@ -924,21 +925,67 @@ RAMs
      - 3 copies x 64 x 170 bits
      - ``vd_ram_1r1w``
 
-RAM wrappers have a registered read. A read of the address written in the same
-cycle returns X in simulation, so every user forwards. Arrays over 4,096 bits
-map to macros, smaller ones to flops.
+Every wrapper has a registered read: the word addressed in a cycle with the
+read enable (``rd_en``, or ``en`` without ``we`` on the one-port wrapper)
+appears on the read data after that clock edge and stays there until the next
+read. The units rely on the following, and nothing more:
+
+- A read of the address written in the same cycle is undefined (X in
+  simulation), so every user forwards the new word itself.
+- A write on the one-port wrapper leaves its read data undefined.
+- No content is relied on after reset. Words read before they are written
+  are undefined.
+- The read data holds while no read is made. The units rely on this: with
+  wrappers whose read data turns to X in the cycle after a read, the
+  top-level cases ``top_modes``, ``top_backpressure`` and ``top_random``
+  fail, for example on a row address from the miss tracker's entry RAM that
+  changes while the row port stalls.
+
+``vd_ram_1r1w_mask`` is the two-port wrapper with a write enable for each of
+``LANES`` equal lanes of the word.
 
 Macro plan
 ~~~~~~~~~~
 
-Synthesis keeps every wrapper as a black box. For layout we map each instance
-to the ASAP7 kit's fakeram macros as below, at default parameters. Every
-``vd_ram_1r1w`` reads and writes in the same cycle, so it takes the 1R1W
-register file macros (128 x 64, 64 x 64, 32 x 46). The one-port
-``vd_ram_sp`` instances of the cache and the tile take the single-port
-fakeram7 macros. A RAM that is deeper or wider than its macro is built as a grid of
-macros: the upper address bits pick the row of the grid and drive the read
-select one cycle later, and the columns split the word.
+Synthesis and simulation take the wrappers' flop arrays by default, and
+synthesis then keeps every wrapper as a black box. The layout build defines
+``VD_RAM_MACROS`` (file list ``rtl/vd_top_macros.f``), and every wrapper
+array over 4,096 bits is then built as a grid of the ASAP7 kit's fakeram7 and
+fakeregfile macros. Arrays of 4,096 bits or fewer stay in flops. The grids
+are ``vd_ram_grid_1r1w`` and ``vd_ram_grid_sp``:
+
+- The two-port wrappers take the register files (fakeregfile 128 x 64,
+  64 x 64 and 32 x 46, one read and one write port, each bit with its write
+  mask). Every two-port user reads and writes in one cycle, so none can take
+  a one-port macro.
+- The one-port wrapper takes the single-port SRAMs (fakeram7 128 x 64,
+  2048 x 39, 256 x 256, 256 x 32, 256 x 34, 64 x 21, 64 x 25, 64 x 256 and
+  64 x 28, chip enable and write enable, no mask).
+- The grid is chosen from the wrapper's depth and width by a table of the
+  macros in the grid module. Each macro is charged its LEF area with a
+  2 um halo on each side, and the grid of the lowest total wins. Without the
+  halo, grids of many small macros would win by a sliver of area (32 fakeram7
+  64 x 21 for a 1,024 x 38 tag bank).
+- The upper address bits pick the grid row, and only that row's macros are
+  enabled. They are registered with the read and select the row's read data
+  one cycle later. The columns split the word. Unused columns are written
+  with zeros (and masked off in the register files), and their read data is
+  left unconnected.
+- The row select of the one-port grid follows every access, so a write shows
+  the written macro's undefined read data as the wrapper does.
+
+We take the macros' behaviour from their Liberty views: read data registered
+on the rising clock edge, active-high enables, and a write mask whose high
+bits are written. The views do not say what the read data does while a macro
+is not read. Our simulation models in ``dv/macros`` hold it, and the grids
+hold their read data only as far as the macros do. Since the units rely on
+the hold, it must be confirmed for the macros of the layout, or a holding
+register added to each grid (one flop for each bit of the word).
+``dv/macros/tb.f`` builds the top-level testbench on the models.
+
+At default parameters the plan is as below. Areas are the macros' LEF sizes
+(fakeregfile 128 x 64: 280.9 um2, 64 x 64: 234.1 um2, 32 x 46: 102.1 um2,
+fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
 
 .. list-table::
    :header-rows: 1
@@ -948,111 +995,181 @@ select one cycle later, and the columns split the word.
      - Macro
      - Grid
      - Macros
+     - Area (um2)
    * - ``u_pool.u_acc``
      - 512 x 2,048
      - fakeregfile_128x64
      - 4 x 32
      - 128
+     - 35,954.7
    * - ``u_mshr.u_walk.u_node_ram``
      - 512 x 28
      - fakeregfile_128x64
      - 4 x 1
      - 4
+     - 1,123.6
    * - ``u_mshr.u_entry_ram``
      - 256 x 68
      - fakeregfile_128x64
      - 2 x 2
      - 4
+     - 1,123.6
+   * - ``u_mshr.u_fill_ram``
+     - 256 x 56
+     - fakeregfile_128x64
+     - 2 x 1
+     - 2
+     - 561.8
    * - ``u_mshr.u_free_nodes.u_ram``
      - 512 x 9
      - fakeregfile_128x64
      - 4 x 1
      - 4
+     - 1,123.6
    * - ``u_fetch.u_ids.u_buffer``
      - 256 x 257
      - fakeregfile_128x64
      - 2 x 5
      - 10
+     - 2,809.0
    * - ``u_fetch.u_offsets.u_buffer``, ``u_fetch.u_weights.u_buffer``
      - 32 x 257 each
      - fakeregfile_32x46
      - 1 x 6
      - 12
+     - 1,225.7
    * - ``u_fetch.u_check.u_features``
      - 128 x 45
      - fakeregfile_128x64
      - 1 x 1
      - 1
+     - 280.9
    * - ``u_hash.u_table_ram``
      - 128 x 163
      - fakeregfile_128x64
      - 1 x 3
      - 3
+     - 842.7
    * - ``u_requant.u_table``
      - 128 x 37
      - fakeregfile_128x64
      - 1 x 1
      - 1
+     - 280.9
    * - ``u_seq.u_hdr_ram``
      - 64 x 153
      - fakeregfile_64x64
      - 1 x 3
      - 3
+     - 702.2
    * - ``u_writer.u_emb``
      - 32 x 256
      - fakeregfile_32x46
      - 1 x 6
      - 6
-   * - Cache tags, one per way (planned)
-     - 1,024 x 38
-     - fakeram7_2048x39
-     - 1 x 1
-     - 4
-   * - Cache data, one per way (planned)
-     - 1,024 x 512
-     - fakeram7_256x256
-     - 4 x 2
-     - 32
-   * - ``u_tile.u_fbuf.g_bank[0..1].u_bank``
-     - 512 x 256 each
-     - fakeram7_256x256
-     - 2 x 1
-     - 4
-   * - ``u_tile.u_wbuf.u_even``, ``u_tile.u_wbuf.u_odd``
-     - 1,024 x 256 each
-     - fakeram7_256x256
-     - 4 x 1
-     - 8
+     - 612.9
    * - ``u_tile.u_fbuf.u_dense``
      - 32 x 256
      - fakeregfile_32x46
      - 1 x 6
      - 6
-   * - ``u_tile.u_out.g_lane[0..7].u_ring``
-     - 1,024 x 32 each
+     - 612.9
+   * - ``u_tile.u_out.g_bank[0..1].u_ring``
+     - 512 x 256 each
      - fakeregfile_128x64
-     - 8 x 1
-     - 64
+     - 4 x 4
+     - 32
+     - 8,988.7
+   * - ``g_cache.u_cache.u_keep.g_copy[0..2].u_copy``
+     - 64 x 170 each
+     - fakeregfile_64x64
+     - 1 x 3
+     - 9
+     - 2,106.7
+   * - ``g_cache.u_cache.g_tag[0..3].u_tag``
+     - 1,024 x 38 each
+     - fakeram7_2048x39
+     - 1 x 1
+     - 4
+     - 13,547.9
+   * - ``g_cache.u_cache.u_hitq.g_bank[0..3].u_data``
+     - 1,024 x 512 each
+     - fakeram7_256x256
+     - 4 x 2
+     - 32
+     - 89,376.0
+   * - ``u_tile.u_fbuf.g_bank[0..3].u_bank``
+     - 512 x 256 each
+     - fakeram7_256x256
+     - 2 x 1
+     - 8
+     - 22,344.0
+   * - ``u_tile.u_wbuf.u_even``, ``u_tile.u_wbuf.u_odd``
+     - 1,024 x 256 each
+     - fakeram7_256x256
+     - 4 x 1
+     - 8
+     - 22,344.0
+   * - Register files
+     -
+     -
+     -
+     - 225
+     - 58,349.9
+   * - SRAMs
+     -
+     -
+     -
+     - 52
+     - 147,611.9
+   * - Total
+     -
+     -
+     -
+     - 277
+     - 205,961.8
+
+The free entry and timeout queues (256 x 8) and the feature map summary
+(64 x 7) stay in flops. ``make synth TOP_F=rtl/vd_top_macros.f`` (with the
+ring in eight lanes, before the change below) counted 309 macros, which
+is this plan's count with 64 ring macros in place of 32.
+
+At the smallest parameters (NUM_SLOTS 16, NUM_READS 32, CACHE_KB 0,
+TILE_DIM 8) the accumulator is 128 x 2,048 (1 x 32 register files), the
+result ring banks are 256 x 256 (2 x 4 each), and the miss tracker's RAMs and
+the bag headers stay in flops. At CACHE_KB 64 a tag bank is 256 x 38 (two
+fakeram7_128x64 in a column) and a data bank 256 x 512 (1 x 2 fakeram7_256x256).
 
 Notes on the plan:
 
-- The accumulator has no macro of its shape. 128 register files of 128 x 64
-  take about 36,000 um2, less than the 16 single-port 256 x 256 macros it
-  would need (about 45,000 um2), which could not read and write in one cycle
-  anyway.
+- The accumulator reads and writes every cycle, so it needs two-port macros,
+  and no two-port macro is larger than 128 x 64. Its 128 register files are
+  therefore the fewest that hold it. They also take less area per bit than
+  the single-port SRAMs (16 fakeram7_256x256 would take 44,688 um2 and could
+  not read and write in one cycle).
+- The result ring was eight rings of 1,024 x 32, 64 register files with half
+  of every word unused. A rotated group of 8 values writes at most two
+  adjacent words, which lie in different banks once even and odd words are
+  kept apart. The ring is now two lane-masked banks of 512 x 256, each read
+  and written once a cycle, so it keeps the rates of the drain and the
+  reader in 32 register files with every bit used.
 - The node RAM (512 x 28), the entry RAM (256 x 68) and the free node queue
-  (512 x 9) are deeper than any 1R1W macro. They are stacked from 128-word
-  register files, and the entry RAM also takes two columns for its 68 bits.
-- A cache tag bank of 1,024 words fills half of a fakeram7_2048x39. At
-  ``CACHE_KB`` = 64 a tag bank is 256 x 38 (two fakeram7_256x32 side by
-  side) and a data bank is 256 x 512 (two fakeram7_256x256).
-- The free entry and timeout queues (256 x 8) and the feature map summary
-  (64 x 7) are under 4,096 bits and stay in flops.
-- Each of the tile's eight result rings writes at its own address, so the
-  rings cannot share the 64-bit words of a register file, and half of each
-  word stays unused. The 64 macros are the largest count in the plan.
+  (512 x 9) are deeper than any register file and are stacked from 128-word
+  macros.
+- A cache tag bank of 1,024 words fills half of a fakeram7_2048x39, which is
+  still smaller with its halo than eight fakeram7_256x32.
 - The line valid bits of the cache (4 x 1,024) are flops beside the tag
   banks, so an invalidation clears them in one cycle.
+
+The unit testbench ``tb_ram_grid`` (``dv/unit/ram``, run by ``make test``)
+checks every grid shape of the default and smallest parameters and of
+CACHE_KB 64 against the flop wrappers, in all four states: every word and bit
+at both values, both sides of every grid row boundary, reads beside writes to
+other words, back-to-back reads across rows, read data held while the read
+port is idle, and random traffic with partial lane writes. The expected grid
+of each shape comes from ``dv/macros/plan.py``, which reads the LEF sizes.
+The same list runs the wrapper test and four tile cases with the define set,
+and twelve short top-level cases (``top_macros_*``) on the macro models.
 
 Flow control
 ------------
