@@ -22,8 +22,8 @@ fi
 {
   echo
   echo "RAM BLACK BOXES (instance, depth x width)"
-  grep -o 'SV-071\] .*' "$log" | sort -u |
-    sed -E "s/.* (vd_ram_[a-z0-9_]+__[0-9a-f]+) stands for .*DEPTH\(32'sh([0-9a-f]+)\), \.WIDTH\(32'sh([0-9a-f]+)\).*/\1 \2 \3/" |
+  { grep -o 'SV-071\] .*' "$log" || true; } | sort -u |
+    sed -E "s/.* (vd_ram_[a-z0-9_]+__[0-9a-f]+) stands for .*DEPTH\(32'sh([0-9a-f]+)\).*\.WIDTH\(32'sh([0-9a-f]+)\).*/\1 \2 \3/" |
     while read -r box depth width; do
       grep -E "^ *$box " "$out_dir/$top.v" | awk '{ sub(/^\\/, "", $2); print $2 }' |
         while read -r instance; do

@@ -1,15 +1,16 @@
 # ARGUMENTS
 lassign $argv top file_list sdc_file settings out_dir threads
-source $settings
 set reports $out_dir/reports
 file mkdir $reports
 
 # FILE LIST
-proc read_file_list {path} {
-  set files {}
-  set include_dirs {}
+# Lines are files, +incdir+ folders, +define+ names and -f lists read in place.
+proc read_file_list {path files_name dirs_name defines_name} {
+  upvar $files_name files $dirs_name include_dirs $defines_name defines
   set channel [open $path r]
-  foreach line [split [read $channel] "\n"] {
+  set lines [split [read $channel] "\n"]
+  close $channel
+  foreach line $lines {
     set line [string trim [regsub {//.*$} $line ""]]
     if {$line eq ""} {
       continue
@@ -20,19 +21,36 @@ proc read_file_list {path} {
           lappend include_dirs $dir
         }
       }
+    } elseif {[string match "+define+*" $line]} {
+      foreach define [split [string range $line 8 end] "+"] {
+        if {$define ne ""} {
+          lappend defines $define
+        }
+      }
+    } elseif {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+      read_file_list $nested files include_dirs defines
     } else {
       lappend files $line
     }
   }
-  close $channel
-  return [list $files $include_dirs]
 }
-lassign [read_file_list $file_list] rtl_files include_dirs
+set rtl_files {}
+set include_dirs {}
+set rtl_defines {}
+read_file_list $file_list rtl_files include_dirs rtl_defines
+
+# The settings may choose by the file list's defines ($rtl_defines).
+source $settings
 
 # SETUP
 set_thread_count $threads
 read_liberty $lib_files
 read_lef $lef_files
+# Macros come after the cells, whose first library sets the units.
+if {[info exists macro_lib_files] && [llength $macro_lib_files]} {
+  read_liberty $macro_lib_files
+  read_lef $macro_lef_files
+}
 set_dont_use $dont_use_cells
 set_memory_limit $memory_max_bits
 set_reset_inputs $reset_port
@@ -41,6 +59,9 @@ set_design_rules -same_polarity -no_loops
 set read_options [list -top $top -boxes_by_parameters]
 foreach dir $include_dirs {
   lappend read_options -include $dir
+}
+foreach define $rtl_defines {
+  lappend read_options -define $define
 }
 foreach module $blackbox_modules {
   lappend read_options -blackbox $module
@@ -61,8 +82,12 @@ report_check_types -max_slew -max_capacitance -max_fanout -violators > $reports/
 report_checks -path_count 10 -digits 1 > $reports/paths.rpt
 report_checks -path_count 100000 -format end -digits 1 > $reports/endpoints.rpt
 
-# RAM BOXES
+# RAM BOXES AND MACROS
 set boxes [get_cells -filter "ref_name =~ vd_ram_*" *]
+set macros {}
+if {[info exists macro_cell_pattern]} {
+  set macros [get_cells -quiet -filter "ref_name =~ $macro_cell_pattern" *]
+}
 
 # SUMMARY HELPERS
 proc read_text {path} {
@@ -156,6 +181,7 @@ figure "Cells" [result_value $results cells]
 figure "Registers" [result_value $results registers]
 figure "Area, standard cells (um2)" [result_value $results area]
 figure "RAM black boxes" [llength $boxes]
+figure "RAM macros" [llength $macros]
 figure "Latches" [llength $latches]
 figure "Combinational loops" "none (a loop stops the run)"
 figure "Register bits without a flip-flop" $removed_count

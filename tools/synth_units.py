@@ -6,8 +6,10 @@ import collections
 import re
 import sys
 
-OUTPUT_PINS = {"Y", "QN", "Q", "SN", "CON", "CO", "H", "L", "rd_data", "rdata"}
-CLOCK_PINS = {"CLK", "clk"}
+# RAM macros read from Liberty name their read data rd_out or rdata_out.
+MACRO_OUTPUT_PINS = {"rd_out", "rdata_out"}
+OUTPUT_PINS = {"Y", "QN", "Q", "SN", "CON", "CO", "H", "L", "rd_data", "rdata"} | MACRO_OUTPUT_PINS
+CLOCK_PINS = {"CLK", "clk", "rclk", "wclk"}
 INSTANCE = re.compile(r"^\s*(\S+)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
 PIN = re.compile(r"^\s*\.(\w+)\((.*?)\),?$")
 USAGE = re.compile(r"^\s*(\d+)\s+([\d.]+)\s+(\S+)\s*$")
@@ -100,7 +102,7 @@ def main():
     areas = read_areas(args.cell_usage)
     owners = attribute(cells)
 
-    totals = collections.defaultdict(lambda: [0, 0, 0, 0.0])
+    totals = collections.defaultdict(lambda: [0, 0, 0, 0.0, 0.0])
     for cell, unit in zip(cells, owners):
         row = totals[unit]
         if cell["type"].startswith("vd_ram_"):
@@ -108,20 +110,26 @@ def main():
             continue
         if cell["type"] not in areas:
             sys.exit(f"no area for {cell['type']}")
+        if any(pin in MACRO_OUTPUT_PINS for pin in cell["pins"]):
+            row[2] += 1
+            row[4] += areas[cell["type"]]
+            continue
         row[0] += 1
         row[3] += areas[cell["type"]]
         if any(pin in CLOCK_PINS for pin in cell["pins"]):
             row[1] += 1
 
-    print(f"{'unit':<14} {'cells':>8} {'registers':>10} {'RAMs':>5} {'area (um2)':>11}")
+    print(f"{'unit':<14} {'cells':>8} {'registers':>10} {'RAMs':>5} {'area (um2)':>11} {'RAM area':>10}")
     for unit in sorted(totals):
-        cells_count, registers, rams, area = totals[unit]
-        print(f"{unit:<14} {cells_count:>8} {registers:>10} {rams:>5} {area:>11.1f}")
+        cells_count, registers, rams, area, ram_area = totals[unit]
+        print(f"{unit:<14} {cells_count:>8} {registers:>10} {rams:>5} {area:>11.1f} {ram_area:>10.1f}")
     all_cells = sum(row[0] for row in totals.values())
     all_registers = sum(row[1] for row in totals.values())
     all_rams = sum(row[2] for row in totals.values())
     all_area = sum(row[3] for row in totals.values())
-    print(f"{'total':<14} {all_cells:>8} {all_registers:>10} {all_rams:>5} {all_area:>11.1f}")
+    all_ram_area = sum(row[4] for row in totals.values())
+    print(f"{'total':<14} {all_cells:>8} {all_registers:>10} {all_rams:>5} {all_area:>11.1f}"
+          f" {all_ram_area:>10.1f}")
 
 
 if __name__ == "__main__":
