@@ -15,6 +15,7 @@ dv/sva/vd_inter_sva.sv
 dv/sva/vd_mshr_sva.sv
 dv/sva/vd_pool_sva.sv
 dv/sva/vd_ram_1r1w_sva.sv
+dv/sva/vd_ram_1r1w_mask_sva.sv
 dv/sva/vd_ram_sp_sva.sv
 dv/sva/vd_regs_sva.sv
 dv/sva/vd_requant_sva.sv

@@ -14,5 +14,6 @@ rtl/vd_tile.v
 dv/sva/vd_fifo_sva.sv
 dv/sva/vd_ram_sp_sva.sv
 dv/sva/vd_ram_1r1w_sva.sv
+dv/sva/vd_ram_1r1w_mask_sva.sv
 dv/unit/tile/tb_tile.sv
 dv/sva/vd_tile_sva.sv
