@@ -1130,9 +1130,14 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      - 205,961.8
 
 The free entry and timeout queues (256 x 8) and the feature map summary
-(64 x 7) stay in flops. ``make synth TOP_F=rtl/vd_top_macros.f`` (with the
-ring in eight lanes, before the change below) counted 309 macros, which
-is this plan's count with 64 ring macros in place of 32.
+(64 x 7) stay in flops.
+
+``make synth TOP_F=rtl/vd_top_macros.f`` builds the netlist with these 277
+macros. Their Liberty areas add up to 202,246 um2 (the Liberty gives each
+macro a little less than its LEF size). Against the build with black boxes
+(``make synth``) the standard cells grow from 100,425 to 104,034 um2 and the
+registers from 151,297 to 155,888, for the arrays kept in flops and the grids'
+row selects, and the layout estimate meets the clock with 31.9 ps to spare.
 
 At the smallest parameters (NUM_SLOTS 16, NUM_READS 32, CACHE_KB 0,
 TILE_DIM 8) the accumulator is 128 x 2,048 (1 x 32 register files), the
