@@ -179,7 +179,11 @@ lappend lines "Design $top, ASAP7 slow corner (SS, RVT), clock period [get_prope
 lappend lines ""
 figure "Cells" [result_value $results cells]
 figure "Registers" [result_value $results registers]
-figure "Area, standard cells (um2)" [result_value $results area]
+if {[llength $macros]} {
+  figure "Area, cells and RAM macros (um2)" [result_value $results area]
+} else {
+  figure "Area, standard cells (um2)" [result_value $results area]
+}
 figure "RAM black boxes" [llength $boxes]
 figure "RAM macros" [llength $macros]
 figure "Latches" [llength $latches]
