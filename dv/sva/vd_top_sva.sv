@@ -2,73 +2,97 @@
 `include "vd_defines.vh"
 
 module vd_top_sva #(
-    parameter int NUM_SLOTS = 64,
-    parameter int RET_BOUND = 48
+    parameter int NUM_SLOTS     = 64,
+    parameter int CACHE_KB      = 256,
+    parameter int INDEX_W       = 8,
+    parameter int RET_BOUND     = 48,
+    parameter int MAX_FANOUT    = 32,
+    parameter int FEATURE_BANKS = 4
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        abort,
-    input logic        fq_valid,
-    input logic        fq_ready,
-    input logic        fq_hdr,
-    input logic [10:0] fq_count,
-    input logic [63:0] fq_emb_addr,
-    input logic [ 7:0] fq_cause,
-    input logic        rq_valid,
-    input logic        rq_ready,
-    input logic [ 5:0] rq_slot,
-    input logic [ 2:0] rq_gen,
-    input logic        mq_valid,
-    input logic        mq_ready,
-    input logic [ 5:0] mq_slot,
-    input logic [ 2:0] mq_gen,
-    input logic        wb_valid,
-    input logic        wb_ready,
-    input logic [ 5:0] wb_slot,
-    input logic [ 2:0] wb_gen,
-    input logic        wb_last,
-    input logic        hb_valid,
-    input logic        hb_ready,
-    input logic [ 5:0] hb_slot,
-    input logic [ 2:0] hb_gen,
-    input logic [ 7:0] hb_cause,
-    input logic        hb_last,
-    input logic        hc_valid,
-    input logic [ 5:0] hc_slot,
-    input logic [ 2:0] hc_gen,
-    input logic        pc_valid,
-    input logic [ 5:0] pc_slot,
-    input logic [ 2:0] pc_gen,
-    input logic [ 2:0] cur_gen,
-    input logic        oldest_valid,
-    input logic [ 5:0] oldest_slot,
-    input logic        rt_valid,
-    input logic        rt_ready,
-    input logic [ 5:0] rt_slot,
-    input logic [10:0] rt_count,
-    input logic [63:0] rt_emb_addr,
-    input logic [ 7:0] rt_cause,
-    input logic        aborting,
-    input logic        ij_valid,
-    input logic        ij_ready,
-    input logic        ij_bank,
-    input logic        iw_valid,
-    input logic        iw_ready,
-    input logic        iw_last,
-    input logic        iw_bank,
-    input logic        iw_job_last,
-    input logic [ 3:0] m_axi_awid,
-    input logic        m_axi_awvalid,
-    input logic        m_axi_awready,
-    input logic [ 3:0] m_axi_bid,
-    input logic        m_axi_bvalid,
-    input logic        m_axi_bready,
-    input logic        rec_valid,
-    input logic        rec_ready,
-    input logic        rec_bank,
-    input logic        dn_valid,
-    input logic        dn_last,
-    input logic        dn_release
+    input logic               clk,
+    input logic               rst_n,
+    input logic               abort,
+    input logic               fq_valid,
+    input logic               fq_ready,
+    input logic               fq_hdr,
+    input logic [       10:0] fq_count,
+    input logic [        3:0] fq_beats,
+    input logic [       63:0] fq_emb_addr,
+    input logic [        7:0] fq_cause,
+    input logic               rq_valid,
+    input logic               rq_ready,
+    input logic [        5:0] rq_slot,
+    input logic [        2:0] rq_gen,
+    input logic               mq_valid,
+    input logic               mq_ready,
+    input logic [        5:0] mq_slot,
+    input logic [        2:0] mq_gen,
+    input logic               wb_valid,
+    input logic               wb_ready,
+    input logic [        5:0] wb_slot,
+    input logic [        2:0] wb_gen,
+    input logic               wb_last,
+    input logic               hb_valid,
+    input logic               hb_ready,
+    input logic [        5:0] hb_slot,
+    input logic [        2:0] hb_gen,
+    input logic [        7:0] hb_cause,
+    input logic               hb_last,
+    input logic               hc_valid,
+    input logic [        5:0] hc_slot,
+    input logic [        2:0] hc_gen,
+    input logic               pc_valid,
+    input logic [        5:0] pc_slot,
+    input logic [        2:0] pc_gen,
+    input logic [        2:0] cur_gen,
+    input logic               oldest_valid,
+    input logic [        5:0] oldest_slot,
+    input logic               rt_valid,
+    input logic               rt_ready,
+    input logic [        5:0] rt_slot,
+    input logic [       10:0] rt_count,
+    input logic [       63:0] rt_emb_addr,
+    input logic [        7:0] rt_cause,
+    input logic               aborting,
+    input logic               ij_valid,
+    input logic               ij_ready,
+    input logic               ij_bank,
+    input logic               iw_valid,
+    input logic               iw_ready,
+    input logic               iw_last,
+    input logic               iw_bank,
+    input logic               iw_job_last,
+    input logic [        3:0] m_axi_awid,
+    input logic               m_axi_awvalid,
+    input logic               m_axi_awready,
+    input logic [        3:0] m_axi_bid,
+    input logic               m_axi_bvalid,
+    input logic               m_axi_bready,
+    input logic               rec_valid,
+    input logic               rec_ready,
+    input logic               rec_bank,
+    input logic               dn_valid,
+    input logic               dn_last,
+    input logic               dn_release,
+    input logic               row_rvalid,
+    input logic               row_rready,
+    input logic [INDEX_W-1:0] row_rid,
+    input logic               cam_alloc,
+    input logic               cam_append,
+    input logic [INDEX_W-1:0] cam_target,
+    input logic [        5:0] cam_slot,
+    input logic [        2:0] cam_gen,
+    input logic               timeout_pop,
+    input logic [INDEX_W-1:0] timeout_entry,
+    input logic               tj_valid,
+    input logic               tj_ready,
+    input logic [        5:0] tj_features,
+    input logic [       15:0] tj_samples,
+    input logic               fe_valid,
+    input logic               fe_ready,
+    input logic               fe_last,
+    input logic               clr_counters,
+    input logic [       31:0] cnt_tile_stall
 );
 
   // HEADER ORDER
@@ -77,6 +101,7 @@ module vd_top_sva #(
     logic [63:0] emb_addr;
     logic [7:0]  cause;
     int unsigned slot;
+    int unsigned beats;
   } bag_t;
 
   bag_t bags_q[$];
@@ -114,7 +139,7 @@ module vd_top_sva #(
       cycle <= cycle + 1;
       if (hdr_fire) begin
         bags_q.push_back('{count: fq_count, emb_addr: fq_emb_addr, cause: fq_cause,
-                         slot: next_slot});
+                         slot: next_slot, beats: 32'(fq_beats)});
         next_slot <= (next_slot + 1) % NUM_SLOTS;
       end
       if (rq_fire && rq_gen == cur_gen) begin
@@ -201,7 +226,7 @@ module vd_top_sva #(
     end
   end
 
-  // OLDEST BAG BOUND
+  // RETIREMENT OFFER
   // Once the oldest bag has every outcome in, it is offered for retirement within RET_BOUND cycles.
   logic [15:0] complete_age;
   always_ff @(posedge clk) begin
@@ -216,6 +241,165 @@ module vd_top_sva #(
     end
   end
 
+  a_retire_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(complete_age) <= RET_BOUND)
+  else $error("vd_top_sva: oldest bag complete but not offered within %0d cycles", RET_BOUND);
+
+  // OLDEST BAG BOUND
+  // The interval starts at the last of these events: the bag becomes the oldest incomplete bag,
+  // a request of the bag leaves the hash unit or merges into a read, a beat of a read serving
+  // the bag is accepted on the row port, and a timeout walk of such a read starts. It ends
+  // when the bag's last outcome is counted.
+  localparam int WALK_RECORDS = 3 * MAX_FANOUT + 3;
+
+  function automatic int unsigned oldest_bound(int unsigned beats);
+    int unsigned hits;
+    if (CACHE_KB == 0) return WALK_RECORDS + 64;
+    hits = 11 * beats + 5;
+    return WALK_RECORDS + hits + ((WALK_RECORDS > hits) ? WALK_RECORDS : hits) + 64 + 70;
+  endfunction
+
+  logic [63:0] entry_slots[2**INDEX_W];  // slots each miss entry serves in the current generation
+  int unsigned last_event[64];
+  int unsigned oldest_since[64];
+  int prev_oldest;
+  int unsigned prev_beats;
+  int unsigned worst_oldest;
+
+  function automatic bit bag_complete(bag_t bag);
+    return reads_done[bag.slot] == reads_issued[bag.slot] &&
+        reads_done[bag.slot] + direct_done[bag.slot] == 32'(bag.count);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      foreach (entry_slots[e]) entry_slots[e] <= '0;
+      if (!rst_n) worst_oldest <= 0;
+      foreach (last_event[s]) begin
+        last_event[s]   <= 0;
+        oldest_since[s] <= 0;
+      end
+      prev_oldest <= -1;
+    end else begin
+      automatic int oldest = -1;
+      automatic int unsigned beats = 0;
+      if (rq_now) last_event[rq_slot] <= cycle;
+      if (hc_valid && hc_gen == cur_gen) last_event[hc_slot] <= cycle;
+      if (cam_alloc && cam_gen == cur_gen) begin
+        entry_slots[cam_target] <= 64'd1 << cam_slot;
+        last_event[cam_slot] <= cycle;
+      end
+      if (cam_append && cam_gen == cur_gen) begin
+        entry_slots[cam_target] <= entry_slots[cam_target] | (64'd1 << cam_slot);
+        last_event[cam_slot] <= cycle;
+      end
+      if (row_rvalid && row_rready) begin
+        for (int s = 0; s < 64; s++) if (entry_slots[row_rid][s]) last_event[s] <= cycle;
+      end
+      if (timeout_pop) begin
+        for (int s = 0; s < 64; s++) if (entry_slots[timeout_entry][s]) last_event[s] <= cycle;
+      end
+
+      foreach (bags_q[i]) begin
+        if (!bag_complete(bags_q[i])) begin
+          oldest = bags_q[i].slot;
+          beats  = bags_q[i].beats;
+          break;
+        end
+      end
+      if (oldest != prev_oldest) begin
+        if (oldest >= 0) oldest_since[oldest] <= cycle;
+        // The previous oldest bag stops being oldest only by completing
+        if (prev_oldest >= 0) begin
+          automatic
+          int unsigned
+          start = oldest_since[prev_oldest] > last_event[prev_oldest] ?
+              oldest_since[prev_oldest] : last_event[prev_oldest];
+          automatic int unsigned age = cycle - start;
+          if (age > worst_oldest) worst_oldest <= age;
+          a_oldest_bound :
+          assert (age <= oldest_bound(prev_beats))
+          else
+            $error(
+                "vd_top_sva: oldest bag of slot %0d completed %0d cycles after its last event, bound %0d",
+                prev_oldest,
+                age,
+                oldest_bound(
+                    prev_beats
+                )
+            );
+        end
+      end
+      prev_oldest <= oldest;
+      prev_beats  <= beats;
+    end
+  end
+
+  final begin
+    $display("vd_top_sva: oldest bags completed at most %0d cycles after their last event",
+             worst_oldest);
+    $display("vd_top_sva: %0d tile stall cycles since the last counter clear", tile_stalls);
+  end
+
+  // TILE STALL COUNT
+  // Cycles in which an interaction beat waits at the tile while a tile job is active and all
+  // feature banks hold samples, counted from the tile's handshakes. A bank fills at a sample's
+  // last feature beat and empties one cycle before its dn_release pulse.
+  logic tile_job_active;
+  int unsigned tile_features;
+  int unsigned tile_samples;
+  int unsigned tile_feature;
+  int unsigned tile_sample;
+  int unsigned banks_full;
+  logic [31:0] tile_stalls;
+
+  wire fe_fire = fe_valid && fe_ready;
+  wire tile_sample_done = fe_fire && fe_last && tile_feature == tile_features - 1;
+  wire [31:0] banks_now = banks_full - (dn_release ? 1 : 0);
+  wire tile_stall = fe_valid && !abort && tile_job_active && banks_now == FEATURE_BANKS;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      tile_job_active <= 1'b0;
+      tile_feature    <= 0;
+      tile_sample     <= 0;
+      banks_full      <= 0;
+    end else begin
+      if (tj_valid && tj_ready) begin
+        tile_job_active <= 1'b1;
+        tile_features   <= (32'(tj_features) % 32 == 0) ? 32 : 32'(tj_features) % 32;
+        tile_samples    <= 32'(tj_samples);
+        tile_sample     <= 0;
+      end
+      if (fe_fire && fe_last) tile_feature <= tile_sample_done ? 0 : tile_feature + 1;
+      if (tile_sample_done) begin
+        tile_sample <= tile_sample + 1;
+        if (tile_sample == tile_samples - 1) tile_job_active <= 1'b0;
+      end
+      banks_full <= banks_now + (tile_sample_done ? 1 : 0);
+      assert (banks_now + (tile_sample_done ? 1 : 0) <= FEATURE_BANKS)
+      else $error("vd_top_sva: more than %0d feature banks hold samples", FEATURE_BANKS);
+    end
+  end
+
+  // A counter clear drops the events of its own cycle, as the register does.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clr_counters) begin
+      tile_stalls <= '0;
+    end else if (tile_stall) begin
+      tile_stalls <= tile_stalls + 1'b1;
+    end
+  end
+
+  a_tile_stall_count :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_tile_stall == tile_stalls)
+  else
+    $error(
+        "vd_top_sva: CNT_TILE_STALL %0d, %0d stall cycles counted from the handshakes",
+        cnt_tile_stall,
+        tile_stalls
+    );
+
   // The oldest slot the credit reserve sees is a bag in flight
   always_ff @(posedge clk) begin
     if (rst_n && !abort && oldest_valid) begin
@@ -225,10 +409,6 @@ module vd_top_sva #(
       else $error("vd_top_sva: oldest slot %0d holds no bag in flight", oldest_slot);
     end
   end
-
-  a_oldest_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(complete_age) <= RET_BOUND)
-  else $error("vd_top_sva: oldest bag complete but not retired within %0d cycles", RET_BOUND);
 
   a_hit_data :
   assert property (@(posedge clk) disable iff (!rst_n) hb_valid |-> hb_cause == 8'd0)
@@ -309,70 +489,92 @@ module vd_top_sva #(
 endmodule
 
 bind vd_top vd_top_sva #(
-    .NUM_SLOTS(NUM_SLOTS)
+    .NUM_SLOTS(NUM_SLOTS),
+    .CACHE_KB (CACHE_KB),
+    .INDEX_W  ($clog2(NUM_READS))
 ) u_top_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .abort        (abort),
-    .fq_valid     (fq_valid),
-    .fq_ready     (fq_ready),
-    .fq_hdr       (fq_hdr),
-    .fq_count     (fq_count),
-    .fq_emb_addr  (fq_emb_addr),
-    .fq_cause     (fq_cause),
-    .rq_valid     (rq_valid),
-    .rq_ready     (rq_ready),
-    .rq_slot      (rq_slot),
-    .rq_gen       (rq_gen),
-    .mq_valid     (mq_valid),
-    .mq_ready     (mq_ready),
-    .mq_slot      (mq_slot),
-    .mq_gen       (mq_gen),
-    .wb_valid     (wb_valid),
-    .wb_ready     (wb_ready),
-    .wb_slot      (wb_slot),
-    .wb_gen       (wb_gen),
-    .wb_last      (wb_last),
-    .hb_valid     (hb_valid),
-    .hb_ready     (hb_ready),
-    .hb_slot      (hb_slot),
-    .hb_gen       (hb_gen),
-    .hb_cause     (hb_cause),
-    .hb_last      (hb_last),
-    .hc_valid     (hc_valid),
-    .hc_slot      (hc_slot),
-    .hc_gen       (hc_gen),
-    .pc_valid     (pc_valid),
-    .pc_slot      (pc_slot),
-    .pc_gen       (pc_gen),
-    .cur_gen      (cur_gen),
-    .oldest_valid (oldest_valid),
-    .oldest_slot  (oldest_slot),
-    .rt_valid     (rt_valid),
-    .rt_ready     (rt_ready),
-    .rt_slot      (rt_slot),
-    .rt_count     (rt_count),
-    .rt_emb_addr  (rt_emb_addr),
-    .rt_cause     (rt_cause),
-    .aborting     (cmd_aborting),
-    .ij_valid     (ij_valid),
-    .ij_ready     (ij_ready),
-    .ij_bank      (ij_bank),
-    .iw_valid     (iw_valid),
-    .iw_ready     (iw_ready),
-    .iw_last      (iw_last),
-    .iw_bank      (iw_bank),
-    .iw_job_last  (iw_job_last),
-    .m_axi_awid   (m_axi_awid),
-    .m_axi_awvalid(m_axi_awvalid),
-    .m_axi_awready(m_axi_awready),
-    .m_axi_bid    (m_axi_bid),
-    .m_axi_bvalid (m_axi_bvalid),
-    .m_axi_bready (m_axi_bready),
-    .rec_valid    (rec_valid),
-    .rec_ready    (rec_ready),
-    .rec_bank     (rec_bank),
-    .dn_valid     (dn_valid),
-    .dn_last      (dn_last),
-    .dn_release   (dn_release)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .abort         (abort),
+    .fq_valid      (fq_valid),
+    .fq_ready      (fq_ready),
+    .fq_hdr        (fq_hdr),
+    .fq_count      (fq_count),
+    .fq_beats      (fq_beats),
+    .fq_emb_addr   (fq_emb_addr),
+    .fq_cause      (fq_cause),
+    .rq_valid      (rq_valid),
+    .rq_ready      (rq_ready),
+    .rq_slot       (rq_slot),
+    .rq_gen        (rq_gen),
+    .mq_valid      (mq_valid),
+    .mq_ready      (mq_ready),
+    .mq_slot       (mq_slot),
+    .mq_gen        (mq_gen),
+    .wb_valid      (wb_valid),
+    .wb_ready      (wb_ready),
+    .wb_slot       (wb_slot),
+    .wb_gen        (wb_gen),
+    .wb_last       (wb_last),
+    .hb_valid      (hb_valid),
+    .hb_ready      (hb_ready),
+    .hb_slot       (hb_slot),
+    .hb_gen        (hb_gen),
+    .hb_cause      (hb_cause),
+    .hb_last       (hb_last),
+    .hc_valid      (hc_valid),
+    .hc_slot       (hc_slot),
+    .hc_gen        (hc_gen),
+    .pc_valid      (pc_valid),
+    .pc_slot       (pc_slot),
+    .pc_gen        (pc_gen),
+    .cur_gen       (cur_gen),
+    .oldest_valid  (oldest_valid),
+    .oldest_slot   (oldest_slot),
+    .rt_valid      (rt_valid),
+    .rt_ready      (rt_ready),
+    .rt_slot       (rt_slot),
+    .rt_count      (rt_count),
+    .rt_emb_addr   (rt_emb_addr),
+    .rt_cause      (rt_cause),
+    .aborting      (cmd_aborting),
+    .ij_valid      (ij_valid),
+    .ij_ready      (ij_ready),
+    .ij_bank       (ij_bank),
+    .iw_valid      (iw_valid),
+    .iw_ready      (iw_ready),
+    .iw_last       (iw_last),
+    .iw_bank       (iw_bank),
+    .iw_job_last   (iw_job_last),
+    .m_axi_awid    (m_axi_awid),
+    .m_axi_awvalid (m_axi_awvalid),
+    .m_axi_awready (m_axi_awready),
+    .m_axi_bid     (m_axi_bid),
+    .m_axi_bvalid  (m_axi_bvalid),
+    .m_axi_bready  (m_axi_bready),
+    .rec_valid     (rec_valid),
+    .rec_ready     (rec_ready),
+    .rec_bank      (rec_bank),
+    .dn_valid      (dn_valid),
+    .dn_last       (dn_last),
+    .dn_release    (dn_release),
+    .row_rvalid    (m_axi_row_rvalid),
+    .row_rready    (m_axi_row_rready),
+    .row_rid       (m_axi_row_rid[$clog2(NUM_READS)-1:0]),
+    .cam_alloc     (u_mshr.alloc),
+    .cam_append    (u_mshr.append),
+    .cam_target    (u_mshr.target),
+    .cam_slot      (u_mshr.s2_slot),
+    .cam_gen       (u_mshr.s2_gen),
+    .timeout_pop   (u_mshr.timeout_pop),
+    .timeout_entry (u_mshr.timeout_entry),
+    .tj_valid      (tj_valid),
+    .tj_ready      (tj_ready),
+    .tj_features   (tj_features),
+    .tj_samples    (tj_samples),
+    .fe_valid      (fe_valid),
+    .fe_ready      (fe_ready),
+    .fe_last       (fe_last),
+    .clr_counters  (u_regs.clr_counters_reg),
+    .cnt_tile_stall(u_regs.count_reg[u_regs.C_TILE_STALL])
 );
