@@ -92,14 +92,34 @@ module vd_pool_acct #(
       "reads in flight, none returned"
   };
 
+  // Jobs are taken in groups of group_jobs, and each group has its own window. With
+  // +ACCT_CHECK every group after the first must keep the pool busy in at least
+  // ACCT_MIN_BUSY per mille of its cycles and take at most ACCT_MAX_RATIO per mille of the first
+  // group's cycles a job.
+  localparam int MAX_GROUPS = 4;
+
   bit enabled;
+  bit check;
   int first_job;
   int last_job;
+  int group_jobs;
+  int min_busy;
+  int max_ratio;
+  int group;
+  int groups_done;
+  longint group_span[MAX_GROUPS];
+  longint group_taken[MAX_GROUPS];
+  string group_text[MAX_GROUPS];
 
   initial begin
     enabled = $test$plusargs("ACCT");
+    check   = $test$plusargs("ACCT_CHECK");
     if (!$value$plusargs("ACCT_FIRST_JOB=%d", first_job)) first_job = 1;
     if (!$value$plusargs("ACCT_LAST_JOB=%d", last_job)) last_job = 4;
+    if (!$value$plusargs("ACCT_GROUP=%d", group_jobs)) group_jobs = 1 << 30;
+    if (!$value$plusargs("ACCT_MIN_BUSY=%d", min_busy)) min_busy = 880;
+    if (!$value$plusargs("ACCT_MAX_RATIO=%d", max_ratio)) max_ratio = 1030;
+    groups_done = 0;
   end
 
   // JOB OF EVERY SLOT
@@ -138,6 +158,71 @@ module vd_pool_acct #(
 
   wire pb_fire = pb_valid && pb_ready;
   wire hdr_fire = fq_valid && fq_ready && fq_hdr;
+
+  function automatic bit in_window(int job);
+    return job % group_jobs >= first_job && job % group_jobs <= last_job;
+  endfunction
+
+  // Report of the window that has just ended, kept until the end of the run
+  function automatic void close_group();
+    longint span;
+    string  text;
+    longint sum = 0;
+    if (groups_done >= MAX_GROUPS) return;
+    span = window_last - window_start + 1;
+    foreach (snap[i]) sum += snap[i];
+    if (sum != span) $error("vd_pool_acct: %0d cycles classified of %0d", sum, span);
+    text = $sformatf(
+        "ACCT group %0d: window cycles %0d, jobs %0d to %0d, %0d cycles a job\n",
+        group,
+        span,
+        group * group_jobs + first_job,
+        group * group_jobs + last_job,
+        span / (last_job - first_job + 1)
+    );
+    foreach (snap[i]) begin
+      text = {
+        text, $sformatf("ACCT %-45s %8d  %5.1f%%\n", names[i], snap[i], 100.0 * snap[i] / span)
+      };
+    end
+    text = {
+      text,
+      $sformatf(
+          "ACCT row port busy %.1f%%, row reads %0d, lookups %0d, hits %0d, merges %0d\n",
+          100.0 * row_beats_snap / span,
+          row_ars_snap,
+          lookups_snap,
+          hits_snap,
+          merges_snap
+      )
+    };
+    text = {
+      text,
+      $sformatf(
+          "ACCT mean slots in use %.1f, reads outstanding %.1f, entries in use %.1f, nodes in use %.1f\n",
+          real'(sum_slots_snap) / span,
+          real'(sum_outstanding_snap) / span,
+          real'(sum_entries_snap) / span,
+          real'(sum_nodes_snap) / span
+      )
+    };
+    text = {
+      text,
+      $sformatf(
+          "MEASURE pool_busy_g%0d %.4f\nMEASURE row_port_busy_g%0d %.4f\nMEASURE job_cycles_g%0d %0d",
+          group,
+          real'(snap[C_TAKEN]) / span,
+          group,
+          real'(row_beats_snap) / span,
+          group,
+          span / (last_job - first_job + 1)
+      )
+    };
+    group_span[groups_done] = span;
+    group_taken[groups_done] = snap[C_TAKEN];
+    group_text[groups_done] = text;
+    groups_done++;
+  endfunction
 
   function automatic cause_e classify();
     if (pb_fire) return C_TAKEN;
@@ -204,10 +289,11 @@ module vd_pool_acct #(
         sum_nodes <= sum_nodes + (2 * NUM_READS - free_nodes);
       end
 
-      // The window runs from the first to the last beat taken for a bag of the chosen jobs.
-      if (pb_fire && !aborted && slot_job[pb_slot] >= first_job && slot_job[pb_slot] <= last_job)
-      begin
-        if (window_start < 0) begin
+      // A window runs from the first to the last beat taken for a bag of its group's jobs.
+      if (pb_fire && !aborted && in_window(slot_job[pb_slot])) begin
+        if (window_start < 0 || slot_job[pb_slot] / group_jobs != group) begin
+          if (window_start >= 0) close_group();
+          group <= slot_job[pb_slot] / group_jobs;
           window_start <= cycle;
           foreach (total[i]) total[i] <= (i == C_TAKEN) ? 1 : 0;
           row_beats <= (row_rvalid && row_rready) ? 1 : 0;
@@ -238,31 +324,31 @@ module vd_pool_acct #(
 
   final begin
     if (enabled) begin
-      longint span;
-      longint sum;
-      if (window_start < 0 || window_last <= window_start || aborted) begin
-        $error("vd_pool_acct: no measurement window (jobs %0d to %0d, %0d jobs seen%s)", first_job,
-               last_job, jobs_seen, aborted ? ", aborted" : "");
-      end else begin
-        span = window_last - window_start + 1;
-        sum  = 0;
-        foreach (snap[i]) sum += snap[i];
-        $display("ACCT window cycles %0d, jobs %0d to %0d, %0d cycles a job", span, first_job,
-                 last_job, span / (last_job - first_job + 1));
-        foreach (snap[i]) begin
-          $display("ACCT %-45s %8d  %5.1f%%", names[i], snap[i], 100.0 * snap[i] / span);
-        end
-        $display("ACCT row port busy %.1f%%, row reads %0d, lookups %0d, hits %0d, merges %0d",
-                 100.0 * row_beats_snap / span, row_ars_snap, lookups_snap, hits_snap, merges_snap);
-        $display(
-            "ACCT mean slots in use %.1f, reads outstanding %.1f, entries in use %.1f, nodes in use %.1f",
-            real'(sum_slots_snap) / span, real'(sum_outstanding_snap) / span,
-            real'(sum_entries_snap) / span, real'(sum_nodes_snap) / span);
-        $display("MEASURE pool_busy %.4f", real'(snap[C_TAKEN]) / span);
-        $display("MEASURE row_port_busy %.4f", real'(row_beats_snap) / span);
-        $display("MEASURE job_cycles %0d", span / (last_job - first_job + 1));
-        if (sum != span) $error("vd_pool_acct: %0d cycles classified of %0d", sum, span);
+      if (window_start >= 0 && window_last > window_start) close_group();
+      if (groups_done == 0 || aborted) begin
+        $error("vd_pool_acct: no measurement window (%0d jobs seen%s)", jobs_seen,
+               aborted ? ", aborted" : "");
       end
+      for (int g = 0; g < groups_done; g++) begin
+        $display("%s", group_text[g]);
+        if (check && g > 0) begin
+          if (group_taken[g] * 1000 < longint'(min_busy) * group_span[g])
+            $error(
+                "vd_pool_acct: group %0d pool busy %.4f, below %.3f",
+                g,
+                real'(group_taken[g]) / group_span[g],
+                min_busy / 1000.0
+            );
+          if (group_span[g] * 1000 > longint'(max_ratio) * group_span[0])
+            $error(
+                "vd_pool_acct: group %0d took %.4f of group 0's cycles, above %.3f",
+                g,
+                real'(group_span[g]) / group_span[0],
+                max_ratio / 1000.0
+            );
+        end
+      end
+      if (check && groups_done < 2) $error("vd_pool_acct: %0d windows, two needed", groups_done);
     end
   end
 

@@ -1365,6 +1365,7 @@ function vd_test make_test(string name, vd_env env);
   vd_test_w1c_race w1c_race;
   if (name.len() > 6 && name.substr(0, 5) == "cache_") return make_cache_test(name, env);
   if (name.substr(0, 5) == "inter_") return make_inter_test(name, env);
+  if (name.substr(0, 4) == "zipf_") return make_zipf_test(name, env);
   case (name)
     "smoke": begin
       smoke = new(env);
