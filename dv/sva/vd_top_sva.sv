@@ -92,7 +92,9 @@ module vd_top_sva #(
     input logic               fe_ready,
     input logic               fe_last,
     input logic               clr_counters,
-    input logic [       31:0] cnt_tile_stall
+    input logic [       31:0] cnt_tile_stall,
+    input logic               m_axi_arvalid,
+    input logic               m_axi_arready
 );
 
   // HEADER ORDER
@@ -256,7 +258,7 @@ module vd_top_sva #(
     int unsigned hits;
     if (CACHE_KB == 0) return WALK_RECORDS + 64;
     hits = 11 * beats + 5;
-    return WALK_RECORDS + hits + ((WALK_RECORDS > hits) ? WALK_RECORDS : hits) + 64 + 70;
+    return WALK_RECORDS + hits + ((WALK_RECORDS > hits) ? WALK_RECORDS : hits) + 64 + 70 + 105;
   endfunction
 
   logic [63:0] entry_slots[2**INDEX_W];  // slots each miss entry serves in the current generation
@@ -338,7 +340,23 @@ module vd_top_sva #(
   final begin
     $display("vd_top_sva: oldest bags completed at most %0d cycles after their last event",
              worst_oldest);
-    $display("vd_top_sva: %0d tile stall cycles since the last counter clear", tile_stalls);
+  end
+
+  // READS AFTER AN ABORT
+  // Only the two reads of the AR queue and the one held by each of the three fetch streams and
+  // the descriptor loader may still go out on the 256-bit port once an abort has started.
+  localparam int ABORT_READS = 6;
+  int unsigned reads_after_abort;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      reads_after_abort <= 0;
+    end else if (aborting && m_axi_arvalid && m_axi_arready) begin
+      reads_after_abort <= reads_after_abort + 1;
+      a_abort_reads :
+      assert (reads_after_abort < ABORT_READS)
+      else $error("vd_top_sva: more than %0d 256-bit reads issued during an abort", ABORT_READS);
+    end
   end
 
   // TILE STALL COUNT
@@ -389,6 +407,10 @@ module vd_top_sva #(
     end else if (tile_stall) begin
       tile_stalls <= tile_stalls + 1'b1;
     end
+  end
+
+  final begin
+    $display("vd_top_sva: %0d tile stall cycles since the last counter clear", tile_stalls);
   end
 
   a_tile_stall_count :
@@ -576,5 +598,7 @@ bind vd_top vd_top_sva #(
     .fe_ready      (fe_ready),
     .fe_last       (fe_last),
     .clr_counters  (u_regs.clr_counters_reg),
-    .cnt_tile_stall(u_regs.count_reg[u_regs.C_TILE_STALL])
+    .cnt_tile_stall(u_regs.count_reg[u_regs.C_TILE_STALL]),
+    .m_axi_arvalid (m_axi_arvalid),
+    .m_axi_arready (m_axi_arready)
 );
