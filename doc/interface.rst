@@ -1031,7 +1031,7 @@ Abort
 
 Writing ``CONTROL.ABORT`` starts an abort: ``STATUS.ABORTING`` is set, no
 new descriptor, stream read or row read is requested (256-bit reads already
-queued inside the engine, at most five, may still be issued and their data is
+queued inside the engine, at most six, may still be issued and their data is
 dropped), every outstanding row read is marked stale, and all bags in flight are dropped without status words.
 Write bursts already issued complete. The engine then waits for every
 outstanding transfer on both masters; stale row responses are accepted and
@@ -1079,16 +1079,49 @@ Ordering and shared resources
 Bounds
 ------
 
-- Oldest bag: once a row read's last beat is accepted and the bag is the
-  oldest, its slot completes within ``MAX_FANOUT * (R + 1) + 64`` cycles
-  when the pool drains: the walker delivers the beat to at most
-  ``MAX_FANOUT`` requests per beat, may first finish one pending timeout walk
-  of ``MAX_FANOUT`` records, and the return FIFO and pipeline add the rest.
-  With ``CACHE_KB`` nonzero, hit beats take turns with the walker's records
-  at the pool's input, so the bound becomes ``2 * MAX_FANOUT * (R + 1) + 64``
-  cycles.
-- Abort: idle within 2,000 cycles of the last row response or watchdog
-  expiry, with both masters' write and read channels ready.
+- Oldest bag: a bag of R-beat rows completes (its last contribution is
+  counted) within ``B`` cycles of the last of these events, provided the
+  pool drains: the bag becomes the oldest bag whose contributions are not all
+  in, a request of the bag leaves the hash unit or joins a read, a beat of a
+  read serving the bag is accepted on the row port, or a timeout walk of such
+  a read starts. With ``W = 3 * MAX_FANOUT + 3`` and, with the cache,
+  ``H = 11 * R + 5``:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - ``CACHE_KB``
+       - ``B``
+       - At R = 2
+     * - 0
+       - ``W + 64``
+       - 163
+     * - 64 or 256
+       - ``W + H + max(W, H) + 239``
+       - 464
+
+  W counts the walker's records that can come first: the job it is on, one
+  timeout walk it may take before the next beat, the held beat's own
+  records and the three records already past its node read. H counts the hit
+  beats that can come first: the lookups in the cache's input, its two
+  compare stages and its hit queue of 8 (each a whole row) and the five
+  beats of its output. Older bags have retired, so these are the bag's own
+  or belong to no bag. The beat arbiter lets neither side pass more than one
+  beat of the other, so the later of the two streams waits behind at most
+  ``max(W, H)`` beats of the other. The constant covers the return FIFO and
+  the pool's stages (64), a keep decision at the job's first lookup (70),
+  and the tag commits that hold the cache's input (35 commits of up to 3
+  cycles: the 32 fills in progress and three more completed inside the
+  interval).
+- Abort: the engine reaches idle within 2,000 cycles of the last of the last
+  row response, the last watchdog expiry and the last 256-bit response, with
+  both masters' write and read channels ready. Once ``STATUS.ABORTING`` is
+  set at most six 256-bit reads are issued: the two in the read arbiter's AR
+  queue, which can be dense or projection weight reads, and the one each of
+  the offsets, ID and weight streams and the descriptor loader holds. The
+  dense and projection weight streams withdraw their own requests at the
+  abort. Each read is at most 32 beats, so the port returns at most 192
+  beats for them after their latency.
 - Write port: a bag of R beats reads ``L*R`` row beats and writes ``2R``
   256-bit beats and 4 bytes of status, so bags of one row (L = 1) cap the row
   port at 50% busy.

@@ -205,7 +205,7 @@ Checks
        stream read for a bad descriptor
    * - ordering
      - a record only after every B of its job and after the previous job's
-       record, no output write after its job's record, at most five
+       record, no output write after its job's record, at most six
        256-bit reads issued once an abort has started
    * - register slave
      - OKAY responses, B only after AW and W, R only after AR

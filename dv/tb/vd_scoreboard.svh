@@ -179,7 +179,7 @@ class vd_scoreboard;
     end
     if (abort_hi >= 0 && cycle > abort_hi && cycle < abort_done_cycle()) begin
       reads_in_abort++;
-      vd_log::check(reads_in_abort <= 5, $sformatf(
+      vd_log::check(reads_in_abort <= 6, $sformatf(
                     "256-bit read %0d at 0x%0h issued during an abort", reads_in_abort, address));
     end
     if (!stream_reads_checked) return;
