@@ -338,6 +338,143 @@ latency and about 250 at 480. With 256 entries less the reserve of 8, the
 measured figures sit at the accumulator port's bound of L/(L+1) (95% at
 pooling 20, 97% at pooling 32) at both latencies.
 
+Skewed traffic
+~~~~~~~~~~~~~~
+
+We account for every cycle at the pooling unit's input with a testbench
+monitor bound to ``vd_top`` (``+ACCT``), which watches the units' handshakes
+and prints its breakdown at the end of the run. A cycle is a beat taken, or
+idle for the first of these reasons that holds: the pool not ready, the beat
+arbiter holding no offer, the walker between beats or on a timeout walk, a
+lookup in the cache with no hit beat out yet, a row beat at the walker not
+taken, the key match stalled on miss entries, fan-out nodes or the AR queue,
+a row AR not accepted, the cache's input held, the hash unit full, every slot
+allocated, the sequencer held, the fetcher with no item, and reads in flight
+with none returned. The window runs from the first to the last beat taken for
+a bag of jobs 2 to 5.
+
+The cases ``top_zipf_rate_p20`` and ``top_zipf_rate_p20_kb0`` (``make test``)
+run five uniform jobs and then five Zipf jobs (alpha 1.05 over 1M rows, keep
+cache set) of the performance workload at pooling 20 and latency
+192 +/- 64 in one run, and fail unless the Zipf window keeps the pool busy in
+88% of its cycles and takes at most 3% more cycles than the uniform one. The
+breakdown of jobs 2 to 5 of each group, in cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Uniform
+     - Zipf, ``CACHE_KB`` = 0
+     - Zipf, ``CACHE_KB`` = 256
+   * - beat taken
+     - 33,567 (95.2%)
+     - 33,611 (95.2%)
+     - 33,746 (95.3%)
+   * - pool not ready
+     - 1,685 (4.8%)
+     - 1,637 (4.6%)
+     - 1,582 (4.5%)
+   * - walker between beats
+     - 0
+     - 17
+     - 9
+   * - lookup in the cache, no hit beat
+     - 0
+     - 0
+     - 73
+   * - row beat at the walker not taken
+     - 0
+     - 6
+     - 0
+   * - reads in flight, none returned
+     - 0
+     - 29
+     - 0
+   * - every other class
+     - 0
+     - 0
+     - 0
+   * - window
+     - 35,252
+     - 35,300
+     - 35,410
+
+The uniform column is the ``CACHE_KB`` = 0 run. Every Zipf contribution,
+whether it comes from a merged read, a hit or a read of its own, still costs
+the pool one RMW read of its accumulator word per beat, and a bag's readout
+takes one read per output word on the same port. That is the accumulator
+port's bound of L/(L+1) in the specification's Bounds section (95.2% at
+pooling 20, 97.0% at pooling 32), and the pool sits at it with either traffic
+and any cache size. Merges and hits take reads off the row port (86% busy with
+the cache off, 71% at 256 KB, against 95% for uniform traffic) but cannot
+shorten a job. The Zipf figure of 25% more cycles than uniform jobs came from
+the window of the cache's Zipf case, which opens at the first row AR after the
+second descriptor is read. With two jobs in flight that read comes early in
+the first job, so the window spans five jobs, where the bandwidth cases'
+window spans four.
+
+Measured by the monitor over jobs 2 to 5, latency 192 +/- 64:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pooling
+     - ``CACHE_KB``
+     - Uniform cycles a job
+     - Zipf cycles a job
+     - Zipf pool busy
+     - Zipf row port busy
+   * - 20
+     - 0
+     - 8,813
+     - 8,825 (+0.1%)
+     - 95.2%
+     - 86.3%
+   * - 20
+     - 64
+     - 8,820
+     - 8,922 (+1.2%)
+     - 94.6%
+     - 79.3%
+   * - 20
+     - 256
+     - 8,815
+     - 8,852 (+0.4%)
+     - 95.3%
+     - 71.1%
+   * - 32
+     - 0
+     - 13,796
+     - 13,807 (+0.1%)
+     - 96.9%
+     - 84.6%
+   * - 32
+     - 64
+     - 13,790
+     - 13,866 (+0.6%)
+     - 96.9%
+     - 81.1%
+   * - 32
+     - 256
+     - 13,802
+     - 13,850 (+0.3%)
+     - 97.0%
+     - 72.3%
+
+Pooling 20 at 0 and 256 KB is measured by ``make test``, the other rows by
+``make test-long`` (``top_long_zipf_rate_*``). The uniform jobs keep the pool
+busy in 95.1% to 95.2% of their cycles at pooling 20 and 96.9% to 97.0% at
+pooling 32.
+
+``top_corner_hot_row`` (``make test``) puts one row in every bag of a job of
+256 bags of 20 rows on one table, twice in every fourth bag, and checks every
+bag bit-exact. The job took 10,708 cycles with the pool busy in 95.6% of them
+and the row port in 89.6%, with 318 cache hits against 320 hot-row
+requests. With the cache off (``top_long_corner_hot_row_kb0``,
+``make test-long``) it took 10,668 cycles, with the pool busy in 96.0% and the
+row port in 90.3%, and 303 requests merged.
+
 Unit notes
 ----------
 

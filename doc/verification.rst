@@ -1103,6 +1103,15 @@ like the walker's.
 It checks that a job's record is asked for only after its last
 interaction burst has its B response, and that the tile never holds more
 than two dense vectors.
+It checks the specification's oldest-bag bound on every bag that completes
+as the oldest, from the last of its events (becoming the oldest, a request
+leaving the hash unit or joining a read, a beat of a read serving it on the
+row port, a timeout walk of such a read) to its last contribution, and
+prints the largest interval of the run. It counts the 256-bit reads issued
+while an abort runs against the six the specification allows. It keeps its
+own count of tile stall cycles from the tile's job, feature and dense
+release handshakes and compares it with ``CNT_TILE_STALL`` in every cycle,
+clearing it with ``CLR_COUNTERS`` as the register does.
 The miss tracker's checker bounds the walker term of the specification's
 oldest-bag bound. The checkers run in every unit and top-level test.
 
