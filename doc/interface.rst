@@ -1081,11 +1081,11 @@ Bounds
 
 - Oldest bag: a bag of R-beat rows completes (its last contribution is
   counted) within ``B`` cycles of the last of these events, provided the
-  pool drains: the bag becomes the oldest bag whose contributions are not all
-  in, a request of the bag leaves the hash unit or joins a read, a beat of a
-  read serving the bag is accepted on the row port, or a timeout walk of such
-  a read starts. With ``W = 3 * MAX_FANOUT + 3`` and, with the cache,
-  ``H = 11 * R + 5``:
+  requantizer and the writer take the pool's output: the bag becomes the
+  oldest bag whose contributions are not all in, a request of the bag leaves
+  the hash unit or joins a read, a beat of a read serving the bag is accepted
+  on the row port, or a timeout walk of such a read starts. With
+  ``W = 3 * MAX_FANOUT + 3`` and, with the cache, ``H = 11 * R + 5``:
 
   .. list-table::
      :header-rows: 1
@@ -1094,25 +1094,28 @@ Bounds
        - ``B``
        - At R = 2
      * - 0
-       - ``W + 64``
-       - 163
+       - ``2 * (W + 16) + 32``
+       - 262
      * - 64 or 256
-       - ``W + H + max(W, H) + 239``
-       - 464
+       - ``2 * (W + H + max(W, H) + 16) + 207``
+       - 689
 
   W counts the walker's records that can come first: the job it is on, one
   timeout walk it may take before the next beat, the held beat's own
   records and the three records already past its node read. H counts the hit
   beats that can come first: the lookups in the cache's input, its two
   compare stages and its hit queue of 8 (each a whole row) and the five
-  beats of its output. Older bags have retired, so these are the bag's own
-  or belong to no bag. The beat arbiter lets neither side pass more than one
-  beat of the other, so the later of the two streams waits behind at most
-  ``max(W, H)`` beats of the other. The constant covers the return FIFO and
-  the pool's stages (64), a keep decision at the job's first lookup (70),
-  and the tag commits that hold the cache's input (35 commits of up to 3
-  cycles: the 32 fills in progress and three more completed inside the
-  interval).
+  beats of its output. Older bags still in flight have all their
+  contributions, so these beats are the bag's own or those of younger bags.
+  The beat arbiter lets neither side pass more than one beat of the other,
+  so the later of the two streams waits behind at most ``max(W, H)`` beats
+  of the other, and 16 more may sit in the return FIFO. Complete bags ahead
+  of the bag retire meanwhile, and their readout takes every other cycle of
+  the accumulator port, so every beat is counted twice. The constant covers
+  the pool's stages (32) and, with the cache, a keep decision at the job's
+  first lookup (70) and the tag commits that hold the cache's input (35
+  commits of up to 3 cycles: the 32 fills in progress and three more
+  completed inside the interval).
 - Abort: the engine reaches idle within 2,000 cycles of the last of the last
   row response, the last watchdog expiry and the last 256-bit response, with
   both masters' write and read channels ready. Once ``STATUS.ABORTING`` is

@@ -254,11 +254,14 @@ module vd_top_sva #(
   // when the bag's last outcome is counted.
   localparam int WALK_RECORDS = 3 * MAX_FANOUT + 3;
 
+  // Readout takes every other cycle of the accumulator port while bags ahead of the oldest
+  // retire, so the beats to deliver are counted twice.
   function automatic int unsigned oldest_bound(int unsigned beats);
     int unsigned hits;
-    if (CACHE_KB == 0) return WALK_RECORDS + 64;
+    if (CACHE_KB == 0) return 2 * (WALK_RECORDS + 16) + 32;
     hits = 11 * beats + 5;
-    return WALK_RECORDS + hits + ((WALK_RECORDS > hits) ? WALK_RECORDS : hits) + 64 + 70 + 105;
+    return 2 * (WALK_RECORDS + hits + ((WALK_RECORDS > hits) ? WALK_RECORDS : hits) + 16) + 32 +
+        70 + 105;
   endfunction
 
   logic [63:0] entry_slots[2**INDEX_W];  // slots each miss entry serves in the current generation
