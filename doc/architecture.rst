@@ -433,8 +433,8 @@ Measured by the monitor over jobs 2 to 5, latency 192 +/- 64:
      - 86.3%
    * - 20
      - 64
-     - 8,820
-     - 8,922 (+1.2%)
+     - 8,800
+     - 8,912 (+1.3%)
      - 94.6%
      - 79.3%
    * - 20
@@ -462,10 +462,10 @@ Measured by the monitor over jobs 2 to 5, latency 192 +/- 64:
      - 97.0%
      - 72.3%
 
-Pooling 20 at 0 and 256 KB is measured by ``make test``, the other rows by
-``make test-long`` (``top_long_zipf_rate_*``). The uniform jobs keep the pool
-busy in 95.1% to 95.2% of their cycles at pooling 20 and 96.9% to 97.0% at
-pooling 32.
+Pooling 20 is measured by ``make test`` (``top_zipf_rate_p20*``), pooling 32
+by ``make test-long`` (``top_long_zipf_rate_p32*``). The uniform jobs keep the
+pool busy in 95.2% to 95.3% of their cycles at pooling 20 and 96.9% to 97.0%
+at pooling 32.
 
 ``top_corner_hot_row`` (``make test``) puts one row in every bag of a job of
 256 bags of 20 rows on one table, twice in every fourth bag, and checks every
