@@ -196,5 +196,6 @@ package vd_tb_pkg;
   `include "vd_tests_cache.svh"
   `include "vd_tests_inter.svh"
   `include "vd_tests_gaps.svh"
+  `include "vd_tests_review.svh"
 
 endpackage

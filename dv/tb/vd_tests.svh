@@ -1368,6 +1368,7 @@ function vd_test make_test(string name, vd_env env);
   vd_test_w1c_race w1c_race;
   if (name.len() > 6 && name.substr(0, 5) == "cache_") return make_cache_test(name, env);
   if (name.substr(0, 5) == "inter_") return make_inter_test(name, env);
+  if (name.substr(0, 6) == "review_") return make_review_test(name, env);
   case (name)
     "smoke": begin
       smoke = new(env);

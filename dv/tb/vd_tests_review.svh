@@ -1,0 +1,238 @@
+// Two jobs back to back on the same table numbers and rows at other bases, so a line of the
+// first job made valid after the second job's invalidation would hit with the first job's bytes
+class vd_test_review_epoch_race extends vd_cache_test;
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.row.lat_min = env.arg("LAT_MIN", 16);
+    env.row.lat_max = env.arg("LAT_MAX", 48);
+    env.max_cycles  = 2_000_000;
+  endfunction
+
+  virtual task body();
+    vd_table tables[$];
+    vd_table moved[$];
+    longint unsigned ids[$][$];
+    int rounds;
+    env.setup_ring(4);
+    baseline = new();
+
+    // t0 R=2 all ways, t1 R=2 hashed ways 0-1, t2 R=1 ways 2-3
+    tables.push_back(new_table(2, 4'hF));
+    tables.push_back(new_table(2, 4'h3, 1));
+    tables.push_back(new_table(1, 4'hC));
+    foreach (tables[t]) begin
+      longint unsigned list[$];
+      fresh_ids(tables[t], 96, list);
+      ids.push_back(list);
+    end
+
+    // Each pair runs with both jobs in flight, the second refused for its bases
+    rounds = env.arg("ROUNDS", 4);
+    for (int round = 0; round < rounds; round++) begin
+      clone_set(tables, moved);
+      foreach (moved[t]) moved[t].base += 64 * longint'($urandom_range(4000, 1000));
+      env.submit(directed_job(tables, ids, 4, round % 2));
+      env.submit(directed_job(moved, ids, 4, 1));
+      env.doorbell();
+      env.wait_done();
+      env.check_jobs();
+      account_jobs();
+      tables = moved;
+    end
+    env.final_checks();
+    check_cache_totals();
+  endtask
+endclass
+
+// An abort while the row port holds ARREADY low, so row reads wait in the port's address slice
+class vd_test_review_abort_slice extends vd_test;
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.knobs.samples_min = 16;
+    env.knobs.samples_max = 16;
+    env.knobs.features_min = 4;
+    env.knobs.features_max = 4;
+    env.knobs.len_min = 8;
+    env.knobs.len_max = 16;
+    env.knobs.oor_pct = 0;
+    env.knobs.hashed_pct = 100;
+    env.row.lat_min = 300;
+    env.row.lat_max = 400;
+    env.max_cycles = 400_000;
+  endfunction
+
+  virtual task body();
+    longint accepted_at_done;
+    longint accepted_before;
+    env.setup_ring(3);
+    for (int j = 0; j < 3; j++) env.submit(env.make_job());
+    env.doorbell();
+    wait_outstanding(env.num_reads / 2, 20_000);
+
+    // Nearly every AR now waits, so the slice holds reads when the abort starts
+    env.row.ar_stall_pct = env.arg("HOLD_PCT", 97);
+    env.wait_cycles(40);
+    accepted_before = env.row.ar_count;
+    abort_and_wait();
+    accepted_at_done = env.row.ar_count;
+    vd_log::info(
+        $sformatf(
+        "%0d row ARs accepted between the abort and ABORT_DONE", accepted_at_done - accepted_before
+        ));
+
+    // Idle means no row read waits at the port either
+    env.row.ar_stall_pct = 0;
+    for (int i = 0; i < 3000; i++) begin
+      @(posedge env.vif.clk);
+      vd_log::check(!env.row.previous.arvalid, $sformatf(
+                    "row ARVALID high %0d cycles after ABORT_DONE with ENABLE clear", i));
+      if (env.row.previous.arvalid) break;
+    end
+    vd_log::check_eq("row ARs accepted after ABORT_DONE", env.row.ar_count - accepted_at_done, 0);
+    vd_log::check_eq("row reads outstanding after ABORT_DONE", env.row.outstanding, 0);
+
+    // A fresh job after the abort must see none of the old reads
+    env.row.lat_min = 20;
+    env.row.lat_max = 80;
+    enable();
+    env.submit(env.make_job());
+    env.doorbell();
+    env.wait_done();
+    env.final_checks();
+  endtask
+endclass
+
+// The tile budget of the specification's section Bounds on a one-pass sample, with dense vectors
+// that take longer to arrive than the pass
+class vd_test_review_tile_dense extends vd_test_inter_budget;
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    env.knobs.samples_min = env.arg("SAMPLES", 24);
+    env.knobs.samples_max = env.arg("SAMPLES", 24);
+    env.knobs.features_min = 1;
+    env.knobs.features_max = 1;
+    env.knobs.tables_min = 1;
+    env.knobs.tables_max = 1;
+    env.knobs.beats_min = 1;
+    env.knobs.beats_max = 1;
+    env.mem.r_lat_min = env.arg("MEM_LAT", 480) - 16;
+    env.mem.r_lat_max = env.arg("MEM_LAT", 480);
+    env.max_cycles = 400_000;
+  endfunction
+endclass
+
+// ERR_INTER_SAT polled back to back while it passes 0xFFFF, where its upper half takes the carry
+class vd_test_review_inter_sat extends vd_test_inter;
+  localparam bit [11:0] REG_ERR_INTER_SAT = 12'h0B0;
+
+  function new(vd_env env);
+    super.new(env, "sat");
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    env.knobs.samples_min = env.arg("SAMPLES", 150);
+    env.knobs.samples_max = env.arg("SAMPLES", 150);
+    env.knobs.features_min = 31;
+    env.knobs.features_max = 31;
+    env.knobs.tables_min = 4;
+    env.knobs.tables_max = 4;
+    env.knobs.beats_min = 1;
+    env.knobs.beats_max = 1;
+    env.knobs.len_min = 1;
+    env.knobs.len_max = 1;
+    env.knobs.empty_pct = 0;
+    env.knobs.oor_pct = 0;
+    env.row.lat_min = 20;
+    env.row.lat_max = 60;
+    gen.project_pct = 0;
+    gen.diag = 1;
+    gen.int32 = 0;
+    gen.wide_scale_pct = 0;
+    env.max_cycles = 600_000;
+  endfunction
+
+  virtual task body();
+    vd_job job;
+    bit done;
+    bit [31:0] value;
+    bit [31:0] previous;
+    longint reads;
+    env.setup_ring(3);
+
+    // Embeddings equal to their rows and the largest scale saturate nearly every triangle value
+    job = make_job(0);
+    job.inter_mult = 32'h7FFF_FFFF;
+    job.inter_shift = 0;
+    foreach (job.tbl[t]) begin
+      job.tbl[t].mult  = 32'h7FFF_FFFF;
+      job.tbl[t].shift = 0;
+    end
+    submit(job);
+    env.doorbell();
+
+    // Every read must see a value at or above the one before
+    done = 0;
+    previous = 0;
+    reads = 0;
+    fork
+      begin
+        env.wait_done();
+        done = 1;
+      end
+      begin
+        while (!done) begin
+          env.read_reg(REG_ERR_INTER_SAT, value, 1);
+          reads++;
+          vd_log::check(
+              value >= previous, $sformatf(
+              "ERR_INTER_SAT fell from 0x%08h to 0x%08h at cycle %0d", previous, value, env.cycle));
+          previous = value;
+        end
+      end
+    join
+    check_all();
+    env.read_reg(REG_ERR_INTER_SAT, value);
+    vd_log::info($sformatf("ERR_INTER_SAT 0x%08h after %0d reads", value, reads));
+    vd_log::check(
+        env.sb.inter.saturated > 32'hFFFF, $sformatf(
+        "only %0d saturated values, the counter never passed 0xFFFF", env.sb.inter.saturated));
+    vd_log::check_eq("ERR_INTER_SAT", value, env.sb.inter.saturated);
+  endtask
+endclass
+
+function vd_test make_review_test(string name, vd_env env);
+  vd_test_review_epoch_race  epoch_race;
+  vd_test_review_abort_slice abort_slice;
+  vd_test_review_tile_dense  tile_dense;
+  vd_test_review_inter_sat   inter_sat;
+  case (name)
+    "review_epoch_race": begin
+      epoch_race = new(env);
+      return epoch_race;
+    end
+    "review_abort_slice": begin
+      abort_slice = new(env);
+      return abort_slice;
+    end
+    "review_tile_dense": begin
+      tile_dense = new(env);
+      return tile_dense;
+    end
+    "review_inter_sat": begin
+      inter_sat = new(env);
+      return inter_sat;
+    end
+    default: return null;
+  endcase
+endfunction
