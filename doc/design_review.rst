@@ -208,3 +208,124 @@ were built. They have not had a review of their own.
   Covered by ``cache_directed``, ``top_cache_one_way``,
   ``top_cache_one_way_64k``, the cache checker's one-way assertions and the
   cache pipeline Murphi model.
+
+Review of the late changes
+--------------------------
+
+The five late changes were reviewed from the specification and the
+microarchitecture note alone, by working cases through the documents and
+then running a directed top-level case for each suspected fault. The rows
+below record the faults found and the cases that were worked through
+without one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 9 31 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - An interaction job with F = 1 and R0 = 1 (one Gram pass of 64
+       cycles) on a 256-bit port that answers in 464 to 480 cycles. The
+       dense read of sample s+2 is issued only when sample s is released,
+       so two samples take at least one pass time plus one read latency,
+       and the tile runs at about (64 + 8 + 480) / 2 cycles a sample. The
+       specification's section Bounds gives 64 + 100. Measured 267.4 cycles
+       a sample against 164 (72.0 at a latency of 40).
+     - major
+     - Not fixed. Either read dense vectors as far ahead as there are
+       feature banks (a dense buffer of ``FEATURE_BANKS`` entries), or add
+       to the bound that a sample also waits for its dense vector, read when
+       the sample two ahead of it is released.
+     - ``top_review_tile_dense`` (fails, listed as a known issue)
+   * - L2
+     - Row reads wait in the row port's address slice (ARREADY held low)
+       when an abort starts. AXI forbids withdrawing them, so they are
+       issued after the abort, while the specification's section Abort says
+       no row read is requested. Measured 3 row ARs accepted between the
+       abort write and ``ABORT_DONE``. Their data is dropped, no ARID is
+       reused, and no AR follows ``ABORT_DONE``.
+     - minor
+     - The specification should allow the row reads already in the port's
+       slice to be issued after an abort, as it does for the 256-bit port,
+       and make the abort's idle bound depend on the row port accepting
+       them.
+     - ``top_review_abort_slice``, ``top_review_abort_slice_min``
+   * - L3
+     - Two jobs in flight on the same table numbers and rows at other bases,
+       the second refused for its bases. The second job's first lookup
+       invalidates the cache while fills of the first job are due for
+       commit. A commit landing after the invalidation would make a line of
+       the older table set valid, and the second job would hit it. Worked
+       through the documents: fill beats of the old epoch are ignored, but
+       neither document says that the invalidation also drops the fill
+       table's busy and commit-due bits and the commit register. No fault
+       was seen at 256 KB or at 64 KB with 32 miss entries.
+     - minor
+     - State in the microarchitecture note that an invalidation clears the
+       fill table and the commit register in the same cycle as the valid
+       bits.
+     - ``top_review_epoch_race``, ``top_review_epoch_race_64k``
+   * - L4
+     - The microarchitecture note still describes the scheme that the fill
+       table replaced. Its second list of cache limits says a row can sit in
+       two ways and that fills beyond 32 rows are not cached, and its
+       protocol decisions say a tag is committed only after a clean fill and
+       a victim is invalid from its choice. The RAM macro plan places two
+       feature banks (4 macros) where ``FEATURE_BANKS`` = 4 needs 8, and
+       leaves out the four side tag RAMs. Checks and the layout written from
+       these lines would be wrong.
+     - minor
+     - Rewrite those lines to the scheme of the section Fill, and add the
+       two feature banks and the side tags to the RAM table and the macro
+       plan.
+     - none (documents only)
+   * - L5
+     - The note's section Fill lets a miss entry whose last line still waits
+       for its commit take no new line on its next read. The
+       specification's allocation rule has no such case, so the row is not
+       cached although a way qualifies. A stress run (32 miss entries,
+       L = 1, row latency 1 to 3 cycles, hot rows) found no such beat among
+       309 eligible first beats.
+     - minor
+     - Add the case to the specification's reasons for not caching a row,
+       or keep the commit apart from the entry so that the entry can be
+       reused at once.
+     - the cache checker's monitor (``entry busy`` count) in every cached
+       case
+   * - L6
+     - ``ERR_INTER_SAT`` is kept in halves with the carry resolved a cycle
+       later. A read accepted in the cycle the carry is pending would return
+       the lower half wrapped and the upper half stale (0x0000xxxx after
+       0x0000FFxx). The counter was polled every 3 cycles while it passed
+       0xFFFF (150 samples of 528 INT8 values, 79,020 saturated). No fall was
+       seen and the final value matched the reference. A read lands in a
+       given cycle with a chance of about one in three, so this run does not
+       rule the case out.
+     - none seen
+     - The specification requires every read to return the value of its
+       cycle, so the read path must add the pending carry or the counter
+       must resolve it before it is visible.
+     - ``top_review_inter_sat``
+   * - L7
+     - Worked through without a fault: a lookup that reads the old tag and
+       valid bit while a victim of its set and way is chosen one cycle
+       before its tag read, in either of the two cycles before its compare,
+       or in its compare cycle. The first case reads the cleared valid bit,
+       the next two are misses by the victim rule and the last by the rule
+       on a first fill beat in stage 3. A hit pushed in the cycle of a
+       victim choice is therefore never taken as a victim.
+     - none
+     - None needed.
+     - ``top_cache_cx_victim_bypass``, ``top_cache_cx_victim_pinned``
+   * - L8
+     - Worked through without a fault: three table copies always leave a
+       free copy for a bank that starts a new table set, since at most the
+       other bank and the resident set hold one each, and the resident copy
+       is never written while it is resident.
+     - none
+     - None needed.
+     - ``top_cache_keep_fields``, ``top_review_epoch_race``
