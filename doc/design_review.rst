@@ -245,14 +245,16 @@ without one.
      - Row reads wait in the row port's address slice (ARREADY held low)
        when an abort starts. AXI forbids withdrawing them, so they are
        issued after the abort, while the specification's section Abort says
-       no row read is requested. Measured 3 row ARs accepted between the
-       abort write and ``ABORT_DONE``. Their data is dropped, no ARID is
-       reused, and no AR follows ``ABORT_DONE``.
+       no row read is requested. With ARREADY high in 3% of cycles, 3 row
+       ARs were accepted after the cycle in which the abort write was
+       accepted, at default parameters and at ``NUM_SLOTS`` = 16,
+       ``NUM_READS`` = 32. Their data is dropped, no ARID is reused, and no
+       AR follows ``ABORT_DONE``.
      - minor
-     - The specification should allow the row reads already in the port's
-       slice to be issued after an abort, as it does for the 256-bit port,
-       and make the abort's idle bound depend on the row port accepting
-       them.
+     - The specification should allow the row reads already passed to the
+       port to be issued after an abort, with their number, as it does for
+       the 256-bit port, and make the abort's idle bound depend on the row
+       port accepting them.
      - ``top_review_abort_slice``, ``top_review_abort_slice_min``
    * - L3
      - Two jobs in flight on the same table numbers and rows at other bases,
@@ -301,14 +303,16 @@ without one.
        later. A read accepted in the cycle the carry is pending would return
        the lower half wrapped and the upper half stale (0x0000xxxx after
        0x0000FFxx). The counter was polled every 3 cycles while it passed
-       0xFFFF (150 samples of 528 INT8 values, 79,020 saturated). No fall was
-       seen and the final value matched the reference. A read lands in a
-       given cycle with a chance of about one in three, so this run does not
-       rule the case out.
-     - none seen
-     - The specification requires every read to return the value of its
-       cycle, so the read path must add the pending carry or the counter
-       must resolve it before it is visible.
+       0xFFFF (150 samples of 528 INT8 values, about 79,000 saturated) in
+       three runs (seeds 3106 to 3108). No fall was seen and the final value
+       matched the reference every time. A read lands in a given cycle with
+       a chance of about one in three, so these runs do not rule the case
+       out.
+     - not shown
+     - None if the read path adds the pending carry. Otherwise the counter
+       must resolve the carry before the new lower half is visible, because
+       the specification requires every read to return the value of its
+       cycle.
      - ``top_review_inter_sat``
    * - L7
      - Worked through without a fault: a lookup that reads the old tag and

@@ -69,7 +69,8 @@ class vd_test_review_abort_slice extends vd_test;
 
   virtual task body();
     longint accepted_at_done;
-    longint accepted_before;
+    longint abort_cycle;
+    longint ar_at[longint];
     env.setup_ring(3);
     for (int j = 0; j < 3; j++) env.submit(env.make_job());
     env.doorbell();
@@ -78,13 +79,22 @@ class vd_test_review_abort_slice extends vd_test;
     // Nearly every AR now waits, so the slice holds reads when the abort starts
     env.row.ar_stall_pct = env.arg("HOLD_PCT", 97);
     env.wait_cycles(40);
-    accepted_before = env.row.ar_count;
-    abort_and_wait();
+    fork
+      abort_and_wait();
+      while (env.sb.abort_done_at < 0) begin
+        ar_at[env.cycle] = env.row.ar_count;
+        @(posedge env.vif.clk);
+      end
+    join
     accepted_at_done = env.row.ar_count;
-    vd_log::info(
-        $sformatf(
-        "%0d row ARs accepted between the abort and ABORT_DONE", accepted_at_done - accepted_before
-        ));
+    abort_cycle = env.sb.abort_lo + 2;
+    if (ar_at.exists(abort_cycle)) begin
+      vd_log::info($sformatf(
+                   "%0d row ARs accepted after the abort write's cycle %0d, before ABORT_DONE",
+                   accepted_at_done - ar_at[abort_cycle],
+                   abort_cycle
+                   ));
+    end else vd_log::error($sformatf("no row AR count sampled at cycle %0d", abort_cycle));
 
     // Idle means no row read waits at the port either
     env.row.ar_stall_pct = 0;
