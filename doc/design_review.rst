@@ -333,3 +333,18 @@ without one.
      - none
      - None needed.
      - ``top_cache_keep_fields``, ``top_review_epoch_race``
+   * - L9
+     - A job refuses the keep while the previous job's reads of the same
+       rows are still open. If its requests merged into those reads, the
+       miss tracker would clear their fill flags at the new epoch's first
+       request, and rows that missed and were read with OKAY would get no
+       line, against the specification's allocation rule. A kept third job
+       would then miss where it must hit. In the run the second job's
+       requests merged into nothing (``CNT_MERGES`` 0), as expected when
+       entries carry their job's bank, and the kept job hit on all 144
+       lookups. Neither document says that requests of the two banks never
+       merge.
+     - minor
+     - State in the microarchitecture note that the miss key includes the
+       bank, which makes this case unreachable.
+     - ``top_review_merge_epoch``, ``top_review_merge_epoch_64k``

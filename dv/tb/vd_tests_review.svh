@@ -221,11 +221,85 @@ class vd_test_review_inter_sat extends vd_test_inter;
   endtask
 endclass
 
+// A job that refuses the keep while the previous job's reads of its rows are still open, so its
+// requests merge into reads of the older epoch; every row it missed must still get a line
+class vd_test_review_merge_epoch extends vd_cache_test;
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.row.lat_min = env.arg("LAT_MIN", 250);
+    env.row.lat_max = env.arg("LAT_MAX", 350);
+    env.max_cycles  = 1_000_000;
+  endfunction
+
+  virtual task body();
+    vd_table tables[$];
+    longint unsigned ids[$][$];
+    int in_set[int];
+    int rows_per_table;
+    int lookups;
+    bit [31:0] merges;
+    vd_cache_counts earlier;
+    vd_cache_counts after;
+    vd_cache_counts since;
+    env.setup_ring(4);
+    baseline = new();
+    rows_per_table = env.arg("ROWS", 48);
+
+    // Direct tables of two beats in every way, at most four rows a set over all tables
+    for (int t = 0; t < 3; t++) tables.push_back(new_table(2, 4'hF));
+    foreach (tables[t]) begin
+      longint unsigned list[$];
+      bit used[longint unsigned];
+      while (list.size() < rows_per_table) begin
+        longint unsigned row;
+        int set;
+        row = longint'($urandom) % tables[t].rows;
+        if (used.exists(row)) continue;
+        set = vd_cache_ref::set_of(geometry_kb(), 2, t, row);
+        if (in_set.exists(set) && in_set[set] >= 4) continue;
+        in_set[set] = in_set.exists(set) ? in_set[set] + 1 : 1;
+        used[row]   = 1;
+        list.push_back(row);
+      end
+      ids.push_back(list);
+    end
+    lookups = 3 * rows_per_table;
+
+    // The second job is refused (keep clear) and follows the first at once
+    env.submit(directed_job(tables, ids, 4, 0));
+    env.submit(directed_job(tables, ids, 4, 0));
+    env.doorbell();
+    env.wait_done();
+    env.check_jobs();
+    account_jobs();
+    env.read_reg(REG_CNT_MERGES, merges);
+    vd_log::info($sformatf("row reads %0d, merged requests %0d", env.row.reads_count, merges));
+
+    // Every row missed in the second job and no set overflowed, so a kept job hits everywhere
+    read_counts(earlier);
+    run_job(directed_job(tables, ids, 4, 1));
+    read_counts(after);
+    since = after.minus(earlier);
+    vd_log::info($sformatf("kept job: %s, %0d lookups", since.text(), lookups));
+    if (cache_on()) begin
+      vd_log::check_eq("kept job: flushes", since.flush, 0);
+      vd_log::check_eq("kept job: hits", since.hit, lookups);
+      vd_log::check_eq("kept job: misses", since.miss, 0);
+    end
+    env.final_checks();
+    check_cache_totals();
+  endtask
+endclass
+
 function vd_test make_review_test(string name, vd_env env);
   vd_test_review_epoch_race  epoch_race;
   vd_test_review_abort_slice abort_slice;
   vd_test_review_tile_dense  tile_dense;
   vd_test_review_inter_sat   inter_sat;
+  vd_test_review_merge_epoch merge_epoch;
   case (name)
     "review_epoch_race": begin
       epoch_race = new(env);
@@ -242,6 +316,10 @@ function vd_test make_review_test(string name, vd_env env);
     "review_inter_sat": begin
       inter_sat = new(env);
       return inter_sat;
+    end
+    "review_merge_epoch": begin
+      merge_epoch = new(env);
+      return merge_epoch;
     end
     default: return null;
   endcase
