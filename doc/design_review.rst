@@ -304,10 +304,10 @@ without one.
        the lower half wrapped and the upper half stale (0x0000xxxx after
        0x0000FFxx). The counter was polled every 3 cycles while it passed
        0xFFFF (150 samples of 528 INT8 values, about 79,000 saturated) in
-       three runs (seeds 3106 to 3108). No fall was seen and the final value
+       five runs (seeds 3106 to 3110). No fall was seen and the final value
        matched the reference every time. A read lands in a given cycle with
-       a chance of about one in three, so these runs do not rule the case
-       out.
+       a chance of about one in three, so the five runs would all miss a
+       one-cycle fault with a chance of about 13%.
      - not shown
      - None if the read path adds the pending carry. Otherwise the counter
        must resolve the carry before the new lower half is visible, because
