@@ -348,3 +348,13 @@ without one.
      - State in the microarchitecture note that the miss key includes the
        bank, which makes this case unreachable.
      - ``top_review_merge_epoch``, ``top_review_merge_epoch_64k``
+   * - L10
+     - Worked through without a fault: stream reads wait in the 256-bit
+       port's address slices (ARREADY high in 3% of cycles) when an abort
+       starts. The arbiter's two-word slice and the port slice may issue
+       them after the abort, within the specification's five. Measured 4
+       read bursts after the abort at default parameters and 0 at
+       ``NUM_SLOTS`` = 16, ``NUM_READS`` = 32, none after ``ABORT_DONE``.
+     - none
+     - None needed.
+     - ``top_review_abort_reads``, ``top_review_abort_reads_min``

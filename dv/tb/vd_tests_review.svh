@@ -294,12 +294,79 @@ class vd_test_review_merge_epoch extends vd_cache_test;
   endtask
 endclass
 
+// An abort while the 256-bit port holds ARREADY low, so stream reads wait in its address slices
+class vd_test_review_abort_reads extends vd_test;
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.knobs.samples_min = 16;
+    env.knobs.samples_max = 16;
+    env.knobs.features_min = 4;
+    env.knobs.features_max = 4;
+    env.knobs.len_min = 8;
+    env.knobs.len_max = 16;
+    env.knobs.oor_pct = 0;
+    env.row.lat_min = 100;
+    env.row.lat_max = 200;
+    env.max_cycles = 400_000;
+  endfunction
+
+  virtual task body();
+    longint bursts_at[longint];
+    longint bursts_at_done;
+    longint abort_cycle;
+    longint after_abort;
+    env.setup_ring(3);
+    for (int j = 0; j < 3; j++) env.submit(env.make_job());
+    env.doorbell();
+    wait_outstanding(16, 20_000);
+
+    // Nearly every stream read now waits at the port when the abort starts
+    env.mem.ar_stall_pct = env.arg("HOLD_PCT", 97);
+    env.wait_cycles(60);
+    fork
+      abort_and_wait();
+      while (env.sb.abort_done_at < 0) begin
+        bursts_at[env.cycle] = env.mem.read_bursts;
+        @(posedge env.vif.clk);
+      end
+    join
+    bursts_at_done = env.mem.read_bursts;
+    abort_cycle = env.sb.abort_lo + 2;
+    if (!bursts_at.exists(abort_cycle)) begin
+      vd_log::error($sformatf("no read burst count sampled at cycle %0d", abort_cycle));
+    end else begin
+      after_abort = bursts_at_done - bursts_at[abort_cycle];
+      vd_log::info($sformatf("%0d 256-bit read bursts accepted after the abort", after_abort));
+      vd_log::check(
+          after_abort <= 5, $sformatf(
+          "%0d 256-bit read bursts issued after the abort, at most five allowed", after_abort));
+    end
+
+    // Nothing more is read while the engine is idle and disabled
+    env.mem.ar_stall_pct = 0;
+    env.wait_cycles(3000);
+    vd_log::check_eq("256-bit read bursts after ABORT_DONE", env.mem.read_bursts - bursts_at_done,
+                     0);
+
+    // A fresh job after the abort
+    enable();
+    env.submit(env.make_job());
+    env.doorbell();
+    env.wait_done();
+    env.final_checks();
+  endtask
+endclass
+
 function vd_test make_review_test(string name, vd_env env);
   vd_test_review_epoch_race  epoch_race;
   vd_test_review_abort_slice abort_slice;
   vd_test_review_tile_dense  tile_dense;
   vd_test_review_inter_sat   inter_sat;
   vd_test_review_merge_epoch merge_epoch;
+  vd_test_review_abort_reads abort_reads;
   case (name)
     "review_epoch_race": begin
       epoch_race = new(env);
@@ -320,6 +387,10 @@ function vd_test make_review_test(string name, vd_env env);
     "review_merge_epoch": begin
       merge_epoch = new(env);
       return merge_epoch;
+    end
+    "review_abort_reads": begin
+      abort_reads = new(env);
+      return abort_reads;
     end
     default: return null;
   endcase
