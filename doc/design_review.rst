@@ -351,8 +351,8 @@ without one.
    * - L10
      - Worked through without a fault: stream reads wait in the 256-bit
        port's address slices (ARREADY high in 3% of cycles) when an abort
-       starts. The arbiter's two-word slice and the port slice may issue
-       them after the abort, within the specification's five. Measured 4
+       starts. The reads already queued are issued after the abort, and
+       their number stays within the specification's five. Measured 4
        read bursts after the abort at default parameters and 0 at
        ``NUM_SLOTS`` = 16, ``NUM_READS`` = 32, none after ``ABORT_DONE``.
      - none
