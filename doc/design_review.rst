@@ -212,11 +212,11 @@ were built. They have not had a review of their own.
 Review of the late changes
 --------------------------
 
-The five late changes were reviewed from the specification and the
-microarchitecture note alone, by working cases through the documents and
-then running a directed top-level case for each suspected fault. The rows
-below record the faults found and the cases that were worked through
-without one.
+We worked cases of the five late changes through the specification and the
+microarchitecture note, without the RTL, and ran a directed top-level case
+for each suspected fault. The rows below record the faults found and the
+cases that were worked through without one. Cases not listed here were not
+examined.
 
 .. list-table::
    :header-rows: 1
