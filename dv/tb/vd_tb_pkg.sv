@@ -197,5 +197,6 @@ package vd_tb_pkg;
   `include "vd_tests_inter.svh"
   `include "vd_tests_gaps.svh"
   `include "vd_tests_zipf.svh"
+  `include "vd_tests_review.svh"
 
 endpackage
