@@ -1111,10 +1111,9 @@ Limits
 
 - A job's first lookup waits up to about 70 cycles when keep is asked for
   and its early compare has not finished or was dropped.
-- A row can sit in two ways when a second read of it starts after the first
-  read's first beat. Both lines hold the same bytes.
 - Hits of an older epoch block their whole way for victims until they drain.
-- Fills beyond 32 rows with beats outstanding at once are not cached.
+- An entry whose previous line still waits for its commit when the entry's
+  next read returns its first beat takes no line for that read.
 - The ``idle`` output and the ``abort`` input have little slack against the
   port budgets of a standalone synthesis, and the netlist before buffering
   misses on the ``abort`` fan-out.
@@ -1338,6 +1337,12 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      - 1 x 3
      - 9
      - 2,106.7
+   * - ``g_cache.u_cache.u_fill.g_side[0..3].u_side_tag``
+     - 1,024 x 38 each
+     - fakeregfile_128x64
+     - 8 x 1
+     - 32
+     - 8,988.7
    * - ``g_cache.u_cache.g_tag[0..3].u_tag``
      - 1,024 x 38 each
      - fakeram7_2048x39
@@ -1366,8 +1371,8 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      -
      -
      -
-     - 225
-     - 58,349.9
+     - 257
+     - 67,338.6
    * - SRAMs
      -
      -
@@ -1378,14 +1383,15 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      -
      -
      -
-     - 277
-     - 205,961.8
+     - 309
+     - 214,950.5
 
 The free entry and timeout queues (256 x 8) and the feature map summary
 (64 x 7) stay in flops.
 
-``make synth TOP_F=rtl/vd_top_macros.f`` builds the netlist with these 277
-macros. Their Liberty areas add up to 202,246 um2 (the Liberty gives each
+``make synth TOP_F=rtl/vd_top_macros.f`` builds the netlist with these
+macros. The figures below were taken before the cache's side tags were added,
+with 277 macros. Their Liberty areas add up to 202,246 um2 (the Liberty gives each
 macro a little less than its LEF size). Against the build with black boxes
 (``make synth``) the standard cells grow from 100,425 to 104,034 um2 and the
 registers from 151,297 to 155,888, for the arrays kept in flops and the grids'
@@ -1481,8 +1487,8 @@ below, and the cache follows them.
   takes a first fill beat in its compare cycle.
 - A pinned way is never a victim.
 - A victim is invalid from its choice, so an abandoned fill needs no tag
-  write.
-- A tag is committed only after a clean fill, and the fill-in-progress entry
-  is released in the cycle of its tag write.
+  write. Its new tag is written one cycle after the choice, and the line
+  becomes valid only at the commit after a clean fill.
+- A row that is valid or being filled in its set takes no second way.
 - A tag write takes the tag bank's only port, so the lookup input waits that
   cycle.
