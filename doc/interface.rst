@@ -1096,15 +1096,16 @@ Abort
 Writing ``CONTROL.ABORT`` starts an abort: ``STATUS.ABORTING`` is set, no
 new descriptor, stream read or row read is requested (256-bit reads already
 queued inside the engine, at most six, may still be issued and their data is
-dropped), every outstanding row read is marked stale, and all bags in flight are dropped without status words.
+dropped, and so may row reads already handed to the row port's address
+slice), every outstanding row read is marked stale, and all bags in flight are dropped without status words.
 Write bursts already issued complete. The engine then waits for every
 outstanding transfer on both masters; stale row responses are accepted and
 dropped. It then writes a status record with result ABORTED for every job in
 flight (in ring order), advances ``CONSUMER`` past them, clears
 ``CONTROL.ENABLE`` and ``STATUS.ABORTING``, and sets
 ``INT_STATUS.ABORT_DONE``. The engine reaches idle within 2,000 cycles of the
-last row response or watchdog expiry, provided the 256-bit port accepts and
-answers its transfers within that time. Embedding and status words of aborted jobs may be partly
+last row response or watchdog expiry, provided both masters' ports accept
+and answer their transfers within that time. Embedding and status words of aborted jobs may be partly
 written. An abort written while no job is in flight still completes with
 ``ABORT_DONE``. An abort while an abort is running is ignored. A job whose
 record was written before the abort started keeps its record. A stale read
@@ -1226,6 +1227,8 @@ With ``CACHE_KB`` = 0 there is no cache.
 - A row is held by one way at most. A read of a row that is valid or being
   filled in its set when the read's first beat returns allocates nothing, as
   when the row missed again after its first read stopped taking requests.
+- A read is also left uncached when the line of the previous read with the
+  same ARID has not yet become valid at the read's first beat.
 
 Keep cache
 ~~~~~~~~~~
