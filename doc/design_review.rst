@@ -251,10 +251,10 @@ examined.
        ``NUM_READS`` = 32. Their data is dropped, no ARID is reused, and no
        AR follows ``ABORT_DONE``.
      - minor
-     - The specification should allow the row reads already passed to the
-       port to be issued after an abort, with their number, as it does for
-       the 256-bit port, and make the abort's idle bound depend on the row
-       port accepting them.
+     - Fixed in the specification's section Abort: row reads already in
+       the row port's address slice may be issued, and the idle bound holds
+       provided both ports accept and answer their transfers. Their number
+       is not stated.
      - ``top_review_abort_slice``, ``top_review_abort_slice_min``
    * - L3
      - Two jobs in flight on the same table numbers and rows at other bases,
@@ -281,9 +281,9 @@ examined.
        leaves out the four side tag RAMs. Checks and the layout written from
        these lines would be wrong.
      - minor
-     - Rewrite those lines to the scheme of the section Fill, and add the
-       two feature banks and the side tags to the RAM table and the macro
-       plan.
+     - Fixed. The limits and protocol decisions follow the section Fill,
+       and the macro plan holds four feature banks (8 macros) and the four
+       side tag RAMs (32 register files).
      - none (documents only)
    * - L5
      - The note's section Fill lets a miss entry whose last line still waits
@@ -293,9 +293,9 @@ examined.
        L = 1, row latency 1 to 3 cycles, hot rows) found no such beat among
        309 eligible first beats.
      - minor
-     - Add the case to the specification's reasons for not caching a row,
-       or keep the commit apart from the entry so that the entry can be
-       reused at once.
+     - Fixed in the specification. Its section Hot-row cache now lists the
+       case (a read whose ARID's previous line is not yet valid at its first
+       beat is left uncached).
      - the cache checker's monitor (``entry busy`` count) in every cached
        case
    * - L6
