@@ -266,8 +266,9 @@ Pipelines and budgets
        26 entries, the 25 stages and one more for full rate, and a credit
        count gate the input.
    * - Miss CAM
-     - Stage 1 compares the key with every open entry and registers a
-       one-hot match. Stage 2 re-checks that the entry is open and its
+     - Stage 1 compares the key (table bank, table and row) with every
+       open entry and registers a one-hot match, so requests of two jobs on
+       different table banks never merge. Stage 2 re-checks that the entry is open and its
        allocation tag unchanged, and appends or allocates. Only an
        allocation one cycle ahead needs a bypass, because stage 1 sees an
        entry allocated two cycles ahead.
@@ -945,6 +946,8 @@ Hazards
   in stage 1 or 2 misses, a fill beat whose context carries the old epoch is
   ignored, and a hit of the old epoch pins its whole way, because its set
   index was taken with the old L.
+- An invalidation also clears the fill table and the commit candidate in the
+  same cycle as the valid bits, so no fill of the older contents can commit.
 
 .. list-table:: Fill context (``mq_fctx``, ``fb_fctx``)
    :header-rows: 1

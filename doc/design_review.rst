@@ -267,9 +267,9 @@ examined.
        table's busy and commit-due bits and the commit register. No fault
        was seen at 256 KB or at 64 KB with 32 miss entries.
      - minor
-     - State in the microarchitecture note that an invalidation clears the
-       fill table and the commit register in the same cycle as the valid
-       bits.
+     - Fixed in the microarchitecture note (section Hot-row cache,
+       Hazards), which now states it; the fill unit clears both on the
+       invalidation.
      - ``top_review_epoch_race``, ``top_review_epoch_race_64k``
    * - L4
      - The microarchitecture note still describes the scheme that the fill
@@ -345,8 +345,8 @@ examined.
        lookups. Neither document says that requests of the two banks never
        merge.
      - minor
-     - State in the microarchitecture note that the miss key includes the
-       bank, which makes this case unreachable.
+     - Fixed in the microarchitecture note (the miss CAM's key includes the
+       table bank), which makes this case unreachable.
      - ``top_review_merge_epoch``, ``top_review_merge_epoch_64k``
    * - L10
      - Worked through without a fault: stream reads wait in the 256-bit
