@@ -12,7 +12,11 @@ module vd_mshr_sva #(
     input logic                 init_done,
     input logic                 oldest_valid,
     input logic [          5:0] oldest_slot,
+    input logic                 mq_valid,
     input logic                 mq_ready,
+    input logic [          5:0] mq_slot,
+    input logic [          2:0] mq_gen,
+    input logic [          3:0] mq_beats,
     input logic                 ar_valid,
     input logic                 ar_ready,
     input logic [          7:0] ar_entry,
@@ -21,6 +25,7 @@ module vd_mshr_sva #(
     input logic                 rb_valid,
     input logic                 rb_ready,
     input logic [  INDEX_W-1:0] rb_index,
+    input logic                 rb_last,
     input logic                 pb_valid,
     input logic                 pb_ready,
     input logic [          5:0] pb_slot,
@@ -276,6 +281,109 @@ module vd_mshr_sva #(
   ) ? 1 : 0))
   else report("a_fill_set_by_alloc");
 
+  // REQUESTER BOOK
+  // The book counts, per slot, the requests of the current generation (one more per abort)
+  // and their records. A slot can have several requests waiting, all of one row length, so a
+  // data record of beat b needs a request that has had one more record of beat b - 1 than of
+  // beat b. Where waiting requests differ in row length, the longest one bounds the beat and
+  // the last flag is left to the scoreboard. Records of older generations are dropped by the pool and are not counted.
+  localparam int SLOTS = 64;
+  localparam int BEATS = 8;
+
+  logic [2:0] book_gen;
+  int unsigned book_taken[SLOTS];
+  int unsigned book_ended[SLOTS];
+  int unsigned book_beat[SLOTS][BEATS];
+  logic [3:0] book_beats[SLOTS];
+  logic [SLOTS-1:0] book_mixed;  // waiting requests differ in row length
+  int unsigned book_waiting;
+  logic [NUM_READS-1:0] id_busy;  // read issued, last beat not yet taken
+
+  wire mq_current = mq_valid && mq_ready && !abort && (mq_gen == book_gen);
+  wire pb_current = pb_valid && pb_ready && !abort && (pb_gen == book_gen);
+  wire pb_data_record = pb_current && (pb_cause == 8'd0);
+  wire pb_ended = pb_current && pb_last;
+  wire mq_fire = mq_valid && mq_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        book_taken[slot] <= 0;
+        book_ended[slot] <= 0;
+        book_beats[slot] <= 4'd0;
+        for (int beat = 0; beat < BEATS; beat++) book_beat[slot][beat] <= 0;
+      end
+      book_mixed   <= '0;
+      book_waiting <= 0;
+    end else begin
+      if (mq_current) begin
+        book_taken[mq_slot] <= book_taken[mq_slot] + 1;
+        if (book_taken[mq_slot] == book_ended[mq_slot]) begin
+          book_beats[mq_slot] <= mq_beats;
+          book_mixed[mq_slot] <= 1'b0;
+        end else if (book_beats[mq_slot] != mq_beats) begin
+          book_mixed[mq_slot] <= 1'b1;
+          if (mq_beats > book_beats[mq_slot]) book_beats[mq_slot] <= mq_beats;
+        end
+      end
+      if (pb_data_record) book_beat[pb_slot][pb_beat] <= book_beat[pb_slot][pb_beat] + 1;
+      if (pb_ended) book_ended[pb_slot] <= book_ended[pb_slot] + 1;
+      book_waiting <= book_waiting + (mq_current ? 1 : 0) - (pb_ended ? 1 : 0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) book_gen <= 3'd0;
+    else if (abort) book_gen <= book_gen + 3'd1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      id_busy <= '0;
+    end else begin
+      if (rb_valid && rb_ready && rb_last) id_busy[rb_index] <= 1'b0;
+      if (ar_valid && ar_ready && int'(ar_entry) < NUM_READS)
+        id_busy[ar_entry[INDEX_W-1:0]] <= 1'b1;
+    end
+  end
+
+  a_book_waiting :
+  assert property (disable iff (!rst_n) pb_current |-> book_ended[pb_slot] < book_taken[pb_slot])
+  else report("a_book_waiting");
+
+  a_book_beat_range :
+  assert property (disable iff (!rst_n) pb_data_record |-> 4'(pb_beat) < book_beats[pb_slot])
+  else report("a_book_beat_range");
+
+  a_book_first_beat :
+  assert property (disable iff (!rst_n)
+                   pb_data_record && pb_beat == 3'd0 |-> book_beat[pb_slot][0] < book_taken[pb_slot])
+  else report("a_book_first_beat");
+
+  a_book_beat_order :
+  assert property (disable iff (!rst_n) pb_data_record && pb_beat != 3'd0 |->
+                   book_beat[pb_slot][pb_beat] < book_beat[pb_slot][pb_beat-3'd1])
+  else report("a_book_beat_order");
+
+  a_book_last_beat :
+  assert property (disable iff (!rst_n) pb_data_record && !book_mixed[pb_slot] |->
+                   pb_last == (4'(pb_beat) == book_beats[pb_slot] - 4'd1))
+  else report("a_book_last_beat");
+
+  a_book_flagged_last :
+  assert property (disable iff (!rst_n) pb_current && pb_cause != 8'd0 |-> pb_last)
+  else report("a_book_flagged_last");
+
+  // The idle flag is registered, so a request taken in the cycle before is not yet part of it.
+  a_book_idle :
+  assert property (disable iff (!rst_n) idle && !$past(mq_fire) |-> book_waiting == 0)
+  else report("a_book_idle");
+
+  a_ar_free_id :
+  assert property (disable iff (!rst_n)
+                   ar_valid && ar_ready |-> int'(ar_entry) < NUM_READS && !id_busy[ar_entry[INDEX_W-1:0]])
+  else report("a_ar_free_id");
+
   // IDLE
   a_idle_empty :
   assert property (disable iff (!rst_n) idle |-> $past(entry_used) == '0)
@@ -455,7 +563,11 @@ bind vd_mshr vd_mshr_sva #(
     .init_done        (init_done),
     .oldest_valid     (oldest_valid),
     .oldest_slot      (oldest_slot),
+    .mq_valid         (mq_valid),
     .mq_ready         (mq_ready),
+    .mq_slot          (mq_slot),
+    .mq_gen           (mq_gen),
+    .mq_beats         (mq_beats),
     .ar_valid         (ar_valid),
     .ar_ready         (ar_ready),
     .ar_entry         (ar_entry),
@@ -464,6 +576,7 @@ bind vd_mshr vd_mshr_sva #(
     .rb_valid         (rb_valid),
     .rb_ready         (rb_ready),
     .rb_index         (rb_index),
+    .rb_last          (rb_last),
     .pb_valid         (pb_valid),
     .pb_ready         (pb_ready),
     .pb_slot          (pb_slot),
