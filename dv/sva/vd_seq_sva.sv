@@ -70,7 +70,17 @@ module vd_seq_sva #(
     input wire [   SLOT_AW-1:0] launch_index,
     input wire                  fetch_valid_reg,
     input wire                  rt_in_ready,
-    input wire [RT_COUNT_W-1:0] rt_count_used
+    input wire [RT_COUNT_W-1:0] rt_count_used,
+
+    input wire [`VD_SLOT_W-1:0] alloc_ptr_reg,
+    input wire [`VD_SLOT_W-1:0] launch_ptr_reg,
+    input wire [`VD_SLOT_W:0] unlaunched_reg,
+    input wire [NUM_SLOTS-1:0] busy_reg,
+    input wire [`VD_SLOT_W-1:0] fetch_slot_reg,
+    input wire hc_hit_reg,
+    input wire [`VD_SLOT_W-1:0] hc_slot_reg,
+    input wire pc_hit_reg,
+    input wire [`VD_SLOT_W-1:0] pc_slot_reg
 );
 
   localparam SHADOW_SLOTS = 1 << `VD_SLOT_W;
@@ -288,6 +298,45 @@ module vd_seq_sva #(
   header_ram_no_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(hdr_accept && launch && alloc_index == launch_index));
+
+  // SLOT RING
+  // The design's side of the formal proof's invariants. Slots run, in ring order from the
+  // oldest launched one, through the retirement FIFO, the header fetch and the unlaunched
+  // slots up to the allocation pointer.
+  function automatic int ring_slot(int slot);
+    return ((slot % NUM_SLOTS) + NUM_SLOTS) % NUM_SLOTS;
+  endfunction
+
+  wire [RT_COUNT_W:0] launched = {1'b0, rt_count_used} + {{RT_COUNT_W{1'b0}}, fetch_valid_reg};
+  wire [`VD_SLOT_W-1:0] ring_alloc = `VD_SLOT_W'(ring_slot(
+      int'(launch_ptr_reg) + int'(unlaunched_reg)
+  ));
+  wire [`VD_SLOT_W-1:0] ring_fetch = `VD_SLOT_W'(ring_slot(int'(launch_ptr_reg) - 1));
+  wire [`VD_SLOT_W-1:0] ring_head = `VD_SLOT_W'(ring_slot(int'(launch_ptr_reg) - int'(launched)));
+  wire [`VD_SLOT_W:0] busy_count = ($countones(busy_reg));
+  wire [`VD_SLOT_W:0] busy_needed = unlaunched_reg + launched;
+
+  alloc_pointer_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_ptr_reg == next_alloc && busy_reg == allocated[NUM_SLOTS-1:0]);
+
+  launch_pointer_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      launch_ptr_reg <= LAST_SLOT && unlaunched_reg <= NUM_SLOTS && ring_alloc == alloc_ptr_reg);
+
+  held_slots_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_needed <= busy_count);
+
+  fetch_slot_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid_reg |-> fetch_slot_reg == ring_fetch);
+
+  rt_slot_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) rt_valid |-> rt_slot == ring_head);
+
+  hits_on_held_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!hc_hit_reg || (hc_slot_reg <= LAST_SLOT && busy_reg[hc_slot_reg])) &&
+      (!pc_hit_reg || (pc_slot_reg <= LAST_SLOT && busy_reg[pc_slot_reg])));
 
   // ABORT
   abort_steps_generation :
