@@ -20,7 +20,7 @@ KNOWN_ISSUES := dv/tests/known_issues.txt
 RTL_SOURCES := $(wildcard rtl/*.v)
 DV_SOURCES := $(shell find dv -name '*.sv' 2>/dev/null)
 
-OPEN_TOOLS := verilator slang verible-verilog-format $(PYTHON) gcc shuf sby yosys yices-smt2
+OPEN_TOOLS := verilator slang verible-verilog-format $(PYTHON) gcc shuf sby yosys yices-smt2 bitwuzla
 
 # LINT
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) lint/verilator.vlt
