@@ -1,11 +1,11 @@
-# Bounded from reset, because k-induction with the counters tied to the shadow book did not converge.
+# Unbounded by k-induction over the invariants that tie the unit's state to the shadow book.
 [options]
-mode bmc
-depth 11
+mode prove
+depth 1
 timeout 540
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL vd_fifo.v vd_ram_1r1w.v vd_seq.v vd_seq_formal.sv --top vd_seq_formal

@@ -373,4 +373,162 @@ module vd_seq_formal #(
     end
   end
 
+  // INVARIANTS
+  // These tie the unit's state to the shadow book, so that k-induction closes. Slots from the
+  // oldest held one onwards are, in ring order, retired, launched (fetch stage, then
+  // retirement FIFO) and not yet launched.
+  localparam HDR_W = 1 + `VD_TBL_W + `VD_MODE_W + `VD_BEATS_W + `VD_LEN_W + 2 * `VD_ADDR_W + 1;
+  localparam RT_W = `VD_SLOT_W + HDR_W + `VD_CAUSE_W + 1;
+  localparam RING_W = $clog2(NUM_SLOTS);
+  localparam COUNT_W = RING_W + 3;  // sums of counts never wrap
+
+  function [RING_W-1:0] ring;
+    input [`VD_SLOT_W-1:0] slot;
+    begin
+      ring = slot[RING_W-1:0];
+    end
+  endfunction
+
+  function [HDR_W-1:0] header;
+    input integer slot;
+    begin
+      header = {
+        bank[slot],
+        table_number[slot],
+        mode[slot],
+        beats[slot],
+        expected[slot],
+        emb_addr[slot],
+        stat_addr[slot],
+        job_last[slot]
+      };
+    end
+  endfunction
+
+  function [RT_W-1:0] retire_word;
+    input integer slot;
+    begin
+      retire_word = {slot[`VD_SLOT_W-1:0], header(slot), cause[slot], zero_seen[slot]};
+    end
+  endfunction
+
+  function [COUNT_W-1:0] ones;
+    input [NUM_SLOTS-1:0] bits;
+    integer i;
+    begin
+      ones = {COUNT_W{1'b0}};
+      for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+        ones = ones + {{(COUNT_W - 1) {1'b0}}, bits[i]};
+      end
+    end
+  endfunction
+
+  wire [COUNT_W-1:0] held_count = ones(allocated);
+  wire [COUNT_W-1:0] retired_count = ones(retired);
+  wire [COUNT_W-1:0] fifo_count = dut.rt_count_used;
+  wire [COUNT_W-1:0] fetch_count = {{(COUNT_W - 1) {1'b0}}, dut.fetch_valid_reg};
+  wire [COUNT_W-1:0] unlaunched_count = dut.unlaunched_reg[COUNT_W-1:0];
+  wire [RING_W-1:0] launch_ring = ring(dut.launch_ptr_reg);
+  wire [RING_W-1:0] retire_ring = ring(next_retire);
+  wire [RING_W-1:0] free_ring = ring(next_free);
+  wire [RING_W-1:0] fifo_read = dut.u_rt_fifo.rd_ptr_reg;
+  wire [RING_W-1:0] fifo_write = dut.u_rt_fifo.wr_ptr_reg;
+  wire [RING_W-1:0] fetch_ring = ring(dut.fetch_slot_reg);
+  wire head_launched = (fifo_count != 0) || dut.fetch_valid_reg;
+
+  integer slot;
+  integer place;
+  reg [RING_W-1:0] offset;
+  reg [RING_W-1:0] position;
+  reg [`VD_LEN_W-1:0] pending;
+  reg [`VD_CAUSE_W-1:0] pending_cause;
+  reg pending_zero;
+
+  always @(*) begin
+    if (checking) begin
+      // pointers and counts
+      assert ((next_alloc <= LAST_SLOT) && (next_retire <= LAST_SLOT) && (next_free <= LAST_SLOT));
+      assert (dut.launch_ptr_reg <= LAST_SLOT);
+      assert (dut.alloc_ptr_reg == next_alloc);
+      assert (dut.busy_reg == allocated);
+      assert (dut.unlaunched_reg <= NUM_SLOTS);
+      assert (retired_count + fifo_count + fetch_count + unlaunched_count == held_count);
+      assert (retire_ring == free_ring + retired_count[RING_W-1:0]);
+      assert (launch_ring == retire_ring + fifo_count[RING_W-1:0] + fetch_count[RING_W-1:0]);
+      assert (ring(next_alloc) == launch_ring + unlaunched_count[RING_W-1:0]);
+      assert (fifo_write == fifo_read + fifo_count[RING_W-1:0]);
+      if (dut.fetch_valid_reg) begin
+        assert (dut.fetch_slot_reg <= LAST_SLOT);
+        assert (fetch_ring == retire_ring + fifo_count[RING_W-1:0]);
+      end
+
+      // current bag
+      if (items_left != 0) begin
+        assert ((dut.cur_slot_reg == cur_slot) && (cur_slot <= LAST_SLOT));
+        assert (ring(cur_slot) + 1'b1 == ring(next_alloc));
+        assert (allocated[cur_slot] && (unlaunched_count != 0));
+      end
+
+      // pending contributions
+      if (dut.hc_hit_reg) begin
+        assert ((dut.hc_slot_reg <= LAST_SLOT) && allocated[dut.hc_slot_reg]);
+      end
+
+      // every held slot
+      for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
+        offset = slot[RING_W-1:0] - free_ring;
+        pending = ((dut.hc_hit_reg && (dut.hc_slot_reg == slot)) ? ONE : 0) +
+            ((dut.pc_hit_reg && (dut.pc_slot_reg == slot)) ? ONE : 0);
+        pending_cause = ((dut.hc_hit_reg && (dut.hc_slot_reg == slot)) ? dut.hc_cause_reg : 0) |
+            ((dut.pc_hit_reg && (dut.pc_slot_reg == slot)) ? dut.pc_cause_reg : 0);
+        pending_zero = dut.hc_hit_reg && (dut.hc_slot_reg == slot) && dut.hc_zero_reg;
+        assert (allocated[slot] == ({1'b0, offset} < held_count));
+        assert (retired[slot] == ({1'b0, offset} < retired_count));
+        if (allocated[slot]) begin
+          assert (expected[slot] <= MAX_LEN);
+          assert ((received[slot] <= issued[slot]) && (issued[slot] <= expected[slot]));
+          if ((items_left != 0) && (cur_slot == slot)) begin
+            assert (issued[slot] + items_left == expected[slot]);
+          end
+          assert (dut.remaining_reg[slot] == expected[slot] - received[slot] + pending);
+          assert (cause[slot] == (dut.cause_reg[slot] | pending_cause));
+          assert (zero_seen[slot] == (dut.zero_reg[slot] | pending_zero));
+          if ({1'b0, offset} >= retired_count + fifo_count + fetch_count) begin
+            assert (dut.u_hdr_ram.mem[slot] == header(slot));
+          end else begin
+            assert (received[slot] == expected[slot]);
+          end
+        end
+      end
+
+      // fetch stage and retirement FIFO
+      // Written per slot and per FIFO place, so that no check picks a slot by a variable index.
+      for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
+        offset   = slot[RING_W-1:0] - retire_ring;
+        position = fifo_read + offset;
+        if (dut.fetch_valid_reg && (fetch_ring == slot)) begin
+          assert (dut.hdr_rd_data == header(slot));
+          assert (dut.fetch_cause_reg == cause[slot]);
+          assert (dut.fetch_zero_reg == zero_seen[slot]);
+        end
+        for (place = 0; place < 4; place = place + 1) begin
+          if (({1'b0, offset} < fifo_count) && (position == place)) begin
+            assert (dut.u_rt_fifo.g_slice[0].mem[place] == retire_word(slot));
+          end
+        end
+      end
+
+      // oldest bag wait
+      if (retire_wait != 0) begin
+        assert (dut.remaining_reg[next_retire] == 0);
+      end
+      if (retire_wait >= 2) begin
+        assert (head_launched);
+      end
+      if (retire_wait >= 3) begin
+        assert (fifo_count != 0);
+      end
+    end
+  end
+
 endmodule
