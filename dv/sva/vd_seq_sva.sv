@@ -313,8 +313,8 @@ module vd_seq_sva #(
   ));
   wire [`VD_SLOT_W-1:0] ring_fetch = `VD_SLOT_W'(ring_slot(int'(launch_ptr_reg) - 1));
   wire [`VD_SLOT_W-1:0] ring_head = `VD_SLOT_W'(ring_slot(int'(launch_ptr_reg) - int'(launched)));
-  wire [`VD_SLOT_W:0] busy_count = ($countones(busy_reg));
-  wire [`VD_SLOT_W:0] busy_needed = unlaunched_reg + launched;
+  wire [`VD_SLOT_W:0] busy_count = (`VD_SLOT_W + 1)'($countones(busy_reg));
+  wire [`VD_SLOT_W:0] busy_needed = unlaunched_reg + (`VD_SLOT_W + 1)'(launched);
 
   alloc_pointer_in_step :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -322,7 +322,8 @@ module vd_seq_sva #(
 
   launch_pointer_in_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
-      launch_ptr_reg <= LAST_SLOT && unlaunched_reg <= NUM_SLOTS && ring_alloc == alloc_ptr_reg);
+      int'(launch_ptr_reg) < NUM_SLOTS && int'(unlaunched_reg) <= NUM_SLOTS &&
+      ring_alloc == alloc_ptr_reg);
 
   held_slots_counted :
   assert property (@(posedge clk) disable iff (!rst_n) busy_needed <= busy_count);
@@ -335,8 +336,8 @@ module vd_seq_sva #(
 
   hits_on_held_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!hc_hit_reg || (hc_slot_reg <= LAST_SLOT && busy_reg[hc_slot_reg])) &&
-      (!pc_hit_reg || (pc_slot_reg <= LAST_SLOT && busy_reg[pc_slot_reg])));
+      (!hc_hit_reg || allocated[hc_slot_reg]) &&
+      (!pc_hit_reg || allocated[pc_slot_reg]));
 
   // ABORT
   abort_steps_generation :
