@@ -1,4 +1,5 @@
-# Bounded from reset at four entries, two rows and four requesters.
+# Bounded from reset at four entries, two rows and four requesters. abc pdr did not converge
+# within CI time at this size or at two entries and two requesters.
 [options]
 mode bmc
 depth 16

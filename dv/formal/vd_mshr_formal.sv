@@ -14,10 +14,11 @@ module vd_mshr_formal #(
     input wire                   rq_row_pick,
     input wire                   rq_fill,
     input wire                   rq_epoch,
+    input wire [            1:0] rq_fctx_pick,
     input wire                   ar_ready,
-    input wire                   rb_valid,
-    input wire [`VD_ENTRY_W-1:0] rb_entry,
-    input wire                   rb_err,
+    input wire                   beat_load,
+    input wire [`VD_ENTRY_W-1:0] beat_load_entry,
+    input wire                   beat_load_err,
     input wire                   pb_ready,
     input wire                   oldest_valid,
     input wire [ `VD_SLOT_W-1:0] oldest_slot,
@@ -36,6 +37,7 @@ module vd_mshr_formal #(
   wire [    `VD_WGT_W-1:0] rq_weight = {2'b00, rq_slot};
   wire [   `VD_MODE_W-1:0] rq_mode = `VD_MODE_SUM;
   wire [             31:0] cfg_wdog_cycles = {29'd0, wdog_pick};
+  wire [   `VD_FCTX_W-1:0] rq_fctx = {{(`VD_FCTX_W - 2) {1'b0}}, rq_fctx_pick};
 
   // DESIGN
   wire                     idle;
@@ -45,6 +47,10 @@ module vd_mshr_formal #(
   wire [  `VD_ENTRY_W-1:0] ar_entry;
   wire [   `VD_ADDR_W-1:0] ar_addr;
   wire [  `VD_BEATS_W-1:0] ar_beats;
+  wire                     rb_load;
+  wire                     rb_valid;
+  wire [  `VD_ENTRY_W-1:0] rb_entry;
+  wire                     rb_err;
   wire                     rb_ready;
   wire [   `VD_BEAT_W-1:0] rb_beat;
   wire [`VD_ROWDATA_W-1:0] rb_data;
@@ -59,6 +65,15 @@ module vd_mshr_formal #(
   wire [   `VD_MODE_W-1:0] pb_mode;
   wire [  `VD_CAUSE_W-1:0] pb_cause;
   wire                     pb_last;
+  wire                     fb_valid;
+  wire [  `VD_ENTRY_W-1:0] fb_entry;
+  wire [   `VD_BEAT_W-1:0] fb_beat;
+  wire [`VD_ROWDATA_W-1:0] fb_data;
+  wire                     fb_err;
+  wire                     fb_last;
+  wire [   `VD_FCTX_W-1:0] fb_fctx;
+  wire                     fx_valid;
+  wire [  `VD_ENTRY_W-1:0] fx_entry;
   wire                     evt_merge;
   wire                     evt_expire;
 
@@ -85,7 +100,7 @@ module vd_mshr_formal #(
       .mq_weight      (rq_weight),
       .mq_mode        (rq_mode),
       .mq_fill        (rq_fill),
-      .mq_fctx        ({`VD_FCTX_W{1'b0}}),
+      .mq_fctx        (rq_fctx),
       .mq_epoch       (rq_epoch),
       .ar_valid       (ar_valid),
       .ar_ready       (ar_ready),
@@ -100,8 +115,8 @@ module vd_mshr_formal #(
       .rb_err         (rb_err),
       .rb_last        (rb_last),
       .row_hold       (row_hold),
-      .rb_load        (1'b0),
-      .rb_load_entry  ({`VD_ENTRY_W{1'b0}}),
+      .rb_load        (rb_load),
+      .rb_load_entry  (beat_load_entry),
       .pb_valid       (pb_valid),
       .pb_ready       (pb_ready),
       .pb_slot        (pb_slot),
@@ -112,15 +127,15 @@ module vd_mshr_formal #(
       .pb_mode        (pb_mode),
       .pb_cause       (pb_cause),
       .pb_last        (pb_last),
-      .fb_valid       (),
-      .fb_entry       (),
-      .fb_beat        (),
-      .fb_data        (),
-      .fb_err         (),
-      .fb_last        (),
-      .fb_fctx        (),
-      .fx_valid       (),
-      .fx_entry       (),
+      .fb_valid       (fb_valid),
+      .fb_entry       (fb_entry),
+      .fb_beat        (fb_beat),
+      .fb_data        (fb_data),
+      .fb_err         (fb_err),
+      .fb_last        (fb_last),
+      .fb_fctx        (fb_fctx),
+      .fx_valid       (fx_valid),
+      .fx_entry       (fx_entry),
       .evt_merge      (evt_merge),
       .evt_expire     (evt_expire)
   );
@@ -150,36 +165,56 @@ module vd_mshr_formal #(
   wire pb_current = (pb_gen == rq_gen);
 
   // MEMORY SIDE
-  // Each issued read returns its beats in order under its own ID, interleaved with other IDs.
-  reg [NUM_READS-1:0] read_busy;
+  // Each issued read loads its beats in order under its own ID, interleaved with other IDs,
+  // into a beat register that holds its beat until the walker takes it.
+  reg [NUM_READS-1:0] read_busy;  // beats still to load
   reg read_row[NUM_READS];
   reg [`VD_BEAT_W-1:0] read_next[NUM_READS];
+  reg beat_valid;
+  reg [`VD_ENTRY_W-1:0] beat_entry;
+  reg [`VD_BEAT_W-1:0] beat_number;
+  reg beat_row;
+  reg beat_err;
   wire [`VD_ENTRY_W-1:0] entry_limit = NUM_READS;
-  wire rb_entry_ok = rb_entry < entry_limit;
+  wire [$clog2(NUM_READS)-1:0] load_index = beat_load_entry[$clog2(NUM_READS)-1:0];
   wire [$clog2(NUM_READS)-1:0] rb_index = rb_entry[$clog2(NUM_READS)-1:0];
+  wire beat_free = !beat_valid || rb_ready;
+  assign rb_load  = beat_load && beat_free;
 
-  assign rb_beat  = read_next[rb_index];
-  assign rb_last  = (read_next[rb_index] == LAST_BEAT);
-  assign rb_data  = {{(`VD_ROWDATA_W - 1 - `VD_BEAT_W) {1'b0}}, read_row[rb_index], rb_beat};
+  assign rb_valid = beat_valid;
+  assign rb_entry = beat_entry;
+  assign rb_err   = beat_err;
+  assign rb_beat  = beat_number;
+  assign rb_last  = (beat_number == LAST_BEAT);
+  assign rb_data  = {{(`VD_ROWDATA_W - 1 - `VD_BEAT_W) {1'b0}}, beat_row, beat_number};
   assign row_hold = rb_valid && !rb_ready;
 
   wire ar_taken = ar_valid && ar_ready;
   wire rb_taken = rb_valid && rb_ready;
   wire [$clog2(NUM_READS)-1:0] ar_index = ar_entry[$clog2(NUM_READS)-1:0];
+  wire load_last = (read_next[load_index] == LAST_BEAT);
 
   integer e;
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_busy <= {NUM_READS{1'b0}};
+      read_busy  <= {NUM_READS{1'b0}};
+      beat_valid <= 1'b0;
       for (e = 0; e < NUM_READS; e = e + 1) begin
         read_next[e] <= {`VD_BEAT_W{1'b0}};
         read_row[e]  <= 1'b0;
       end
     end else begin
-      if (rb_taken) begin
-        read_next[rb_index] <= rb_last ? {`VD_BEAT_W{1'b0}} : rb_beat + 1'b1;
-        if (rb_last) begin
-          read_busy[rb_index] <= 1'b0;
+      if (beat_free) begin
+        beat_valid <= rb_load;
+      end
+      if (rb_load) begin
+        beat_entry            <= beat_load_entry;
+        beat_number           <= read_next[load_index];
+        beat_row              <= read_row[load_index];
+        beat_err              <= beat_load_err;
+        read_next[load_index] <= load_last ? {`VD_BEAT_W{1'b0}} : read_next[load_index] + 1'b1;
+        if (load_last) begin
+          read_busy[load_index] <= 1'b0;
         end
       end
       if (ar_taken) begin
@@ -224,23 +259,90 @@ module vd_mshr_formal #(
     end
   end
 
+  // FILL BOOK
+  // Requests in the input buffer and stage 2, oldest first, are resolved one a cycle by an
+  // allocation or an append. The book keeps each one's fill flag and context and whether an
+  // epoch change came after it.
+  localparam BOOK_DEPTH = 4;
+  reg book_fill[BOOK_DEPTH];
+  reg [1:0] book_fctx[BOOK_DEPTH];
+  reg book_changed[BOOK_DEPTH];
+  reg [2:0] book_count;
+  reg epoch_now;
+  reg [NUM_READS-1:0] fill_live;  // fill flag due, read neither stale nor expired
+  reg [1:0] fill_fctx[NUM_READS];
+  wire resolve = dut.alloc || dut.append;
+  wire epoch_change = rq_taken && (rq_epoch != epoch_now);
+  wire fill_due = book_fill[0] && !book_changed[0] && !epoch_change;
+  wire [$clog2(NUM_READS)-1:0] alloc_index = dut.target;
+  wire [$clog2(NUM_READS)-1:0] fx_index = fx_entry[$clog2(NUM_READS)-1:0];
+  wire [2:0] book_kept = book_count - (resolve ? 3'd1 : 3'd0);
+  integer b;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_now <= 1'b0;
+    end else if (rq_taken) begin
+      epoch_now <= rq_epoch;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      book_count <= 3'd0;
+    end else begin
+      book_count <= book_kept + (rq_taken ? 3'd1 : 3'd0);
+      for (b = 0; b < BOOK_DEPTH; b = b + 1) begin
+        if (resolve && (b < BOOK_DEPTH - 1)) begin
+          book_fill[b]    <= book_fill[b+1];
+          book_fctx[b]    <= book_fctx[b+1];
+          book_changed[b] <= book_changed[b+1] || epoch_change;
+        end else begin
+          book_changed[b] <= book_changed[b] || epoch_change;
+        end
+      end
+      if (rq_taken) begin
+        book_fill[book_kept[1:0]]    <= rq_fill;
+        book_fctx[book_kept[1:0]]    <= rq_fctx_pick;
+        book_changed[book_kept[1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || abort || epoch_change) begin
+      fill_live <= {NUM_READS{1'b0}};
+    end else begin
+      if (rb_taken && rb_last) begin
+        fill_live[rb_index] <= 1'b0;
+      end
+      if (fx_valid) begin
+        fill_live[fx_index] <= 1'b0;
+      end
+      if (dut.alloc) begin
+        fill_live[alloc_index] <= fill_due;
+        fill_fctx[alloc_index] <= book_fctx[0];
+      end
+    end
+  end
+
   // ENVIRONMENT
   reg rq_hold;
-  reg rb_hold;
   reg [`VD_SLOT_W-1:0] rq_slot_last;
   reg rq_row_last;
-  reg [`VD_ENTRY_W-1:0] rb_entry_last;
-  reg rb_err_last;
+  reg rq_fill_last;
+  reg rq_epoch_last;
+  reg [1:0] rq_fctx_last;
   reg [2:0] wdog_first;
   reg wdog_set = 1'b0;
 
   always @(posedge clk) begin
     rq_hold       <= rst_n && !abort && rq_valid && !rq_ready;
-    rb_hold       <= rst_n && rb_valid && !rb_ready;
     rq_slot_last  <= rq_slot;
     rq_row_last   <= rq_row_pick;
-    rb_entry_last <= rb_entry;
-    rb_err_last   <= rb_err;
+    rq_fill_last  <= rq_fill;
+    rq_epoch_last <= rq_epoch;
+    rq_fctx_last  <= rq_fctx_pick;
     if (!wdog_set) begin
       wdog_first <= wdog_pick;
       wdog_set   <= 1'b1;
@@ -256,12 +358,11 @@ module vd_mshr_formal #(
     end
     if (rq_hold) begin
       assume (rq_valid && (rq_slot == rq_slot_last) && (rq_row_pick == rq_row_last));
+      assume ((rq_fill == rq_fill_last) && (rq_epoch == rq_epoch_last));
+      assume (rq_fctx_pick == rq_fctx_last);
     end
-    if (rb_valid) begin
-      assume (rb_entry_ok && read_busy[rb_index]);
-    end
-    if (rb_hold) begin
-      assume (rb_valid && (rb_entry == rb_entry_last) && (rb_err == rb_err_last));
+    if (beat_load) begin
+      assume ((beat_load_entry < entry_limit) && read_busy[load_index]);
     end
   end
 
@@ -297,12 +398,34 @@ module vd_mshr_formal #(
     end
   end
 
+  // The fill tap sends exactly the beats the walker takes for a live read whose allocating
+  // request asked for a fill in the current epoch, with that request's context.
+  always @(posedge clk) begin
+    if (checking) begin
+      assert (book_count <= 3'd3);
+      if (resolve) begin
+        assert (book_count != 3'd0);
+      end
+      assert (fb_valid == (rb_taken && !abort && fill_live[rb_index]));
+      if (fb_valid) begin
+        assert (fb_fctx == {{(`VD_FCTX_W - 2) {1'b0}}, fill_fctx[rb_index]});
+        assert ((fb_entry == rb_entry) && (fb_beat == rb_beat) && (fb_last == rb_last));
+        assert ((fb_err == rb_err) && (fb_data == rb_data));
+      end
+      assert (fx_valid == (evt_expire && fill_live[dut.expire_entry]));
+      if (fx_valid) begin
+        assert (fx_entry == {{(`VD_ENTRY_W - $clog2(NUM_READS)) {1'b0}}, dut.expire_entry});
+      end
+    end
+  end
+
   // Reads go out only for a row that a requester is waiting for.
   always @(posedge clk) begin
     if (checking && ar_taken) begin
       assert (ar_beats == BEATS);
       assert (ar_entry < entry_limit);
       assert (!read_busy[ar_index]);
+      assert (!(beat_valid && (beat_entry == ar_entry)));
     end
   end
 
