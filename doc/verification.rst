@@ -1110,64 +1110,142 @@ Formal proofs
 -------------
 
 ``make formal`` runs every SymbiYosys job in ``dv/formal`` in CI and fails
-on any result but a pass. The sequencer's wrapper drives the unit at
-``NUM_SLOTS`` = 4 from a legal fetcher and pool and keeps a shadow record of
-every slot: expected and received contributions, header fields and cause
-bits. Current-generation contributions come only for stamped items still
-owed; older-generation ones may name any slot at any time.
+on any result but a pass. Each job drives its unit from a wrapper that plays
+a legal environment, keeps a shadow book of what the unit owes and asserts
+the unit's outputs against that book.
 
 .. list-table::
    :header-rows: 1
 
    * - Job
      - Size
-     - Mode
-     - Depth
+     - Engine
+     - Result
      - Time
    * - ``vd_seq``
      - ``NUM_SLOTS`` = 4
-     - bmc (smtbmc, yices)
-     - 11 cycles from reset
-     - 94 to 326 s
+     - k-induction (smtbmc, bitwuzla)
+     - unbounded, induction depth 1
+     - 62 to 280 s
    * - ``vd_mshr``
-     - ``NUM_READS`` = 4, two rows of two beats
+     - ``NUM_READS`` = 4, two rows of two beats, four requesters
      - bmc (smtbmc, yices)
-     - 16 cycles from reset
-     - 34 to 115 s
+     - bounded, 16 cycles from reset
+     - 71 to 252 s
    * - ``vd_tile_fbuf``
      - 2, 3, 4 and 6 feature banks
-     - prove (k-induction, smtbmc, yices)
+     - k-induction (smtbmc, yices)
      - unbounded, induction depth 4
-     - under a minute
+     - 4 s
 
-Up to that depth the job proves that slots are allocated in ring order and
-never while held, that items carry their bag's slot and the current
+The times are wall-clock times of ``make formal`` and of single runs of
+each job on the shared eight-core machine while other work kept its load
+above 100. The solvers themselves used 21 s for the sequencer and 72 s for
+the miss tracker in the ``make formal`` run.
+
+The sequencer's wrapper drives the unit from a legal fetcher and pool and
+keeps a shadow record of every slot: expected and received contributions,
+items issued, header fields and cause bits. Current-generation contributions
+come only for stamped items still owed, and older-generation ones may name
+any slot at any time. The job proves that slots are allocated in ring order
+and never while held, that items carry their bag's slot and the current
 generation, that retirement follows allocation order with exactly the bag's
 count of current-generation contributions, that the retired header fields,
 causes and zero flag are those given, and that a complete oldest bag is
-offered within 3 cycles. The same properties run as concurrent SVA in the
-sequencer's bound checker. k-induction did not converge, so the proof is
-bounded, and depth 11 completes only bags of a few items.
+offered within 3 cycles.
 
-A second job proves the miss tracker's merge and fan-out at four entries,
+The proof holds for every reachable state. k-induction closes at depth 1
+with these invariants, written as assertions that tie the unit's state to
+the shadow book:
+
+- The allocation pointer and the busy bits equal the book's next slot and
+  held slots, and every pointer is a valid slot.
+- From the oldest held slot the ring holds, in order, the retired slots, the
+  retirement FIFO's entries, the slot in the header fetch and the slots not
+  yet launched, and their counts add up to the held slots. The FIFO's write
+  pointer is its read pointer plus its count.
+- While a bag's items are still coming, its slot is the newest held one, is
+  not launched and is the unit's current slot.
+- A hash-unit contribution still in the unit's input register names a held
+  slot.
+- A held slot's remaining count is its length less its counted
+  contributions plus those still registered, and its cause bits and zero
+  flag are the book's less those still registered. Items issued never
+  exceed the length, and the current bag's items issued and still to come
+  add up to its length.
+- Launched slots are complete, and the header RAM holds the header of every
+  slot not yet launched.
+- The header fetch and each FIFO entry hold their slot's header, causes and
+  zero flag.
+- Once a complete oldest bag has waited one cycle its count is zero, after
+  two it is launched, and after three it is in the FIFO.
+
+We ran the induction once without each invariant, and it failed without
+every one but two. Without the current bag's slot being the newest held
+one, or without the hash-unit contribution naming a held slot, the
+induction step ran past five minutes, so these two are kept for the run
+time. Six further invariants that the induction did not need were removed.
+
+The sequencer's bound checker holds the job's properties as concurrent SVA,
+and also those invariants that concern the design alone: the allocation and
+launch pointers in ring order, the slots of the header fetch and of the
+FIFO's head, the launched and unlaunched slots counted within the busy
+ones, and contributions in the input registers naming busy slots. It ran
+in the sequencer's unit tests and in ``top_abort`` and
+``top_cache_repeat``.
+
+The miss tracker's job proves merge, fan-out and fill tap at four entries,
 two rows of two beats and four requesters, bounded from reset at depth 16.
-The environment returns each issued read's beats in order under its own ID,
-interleaved freely, with error responses, RREADY holds, a watchdog of one to
-seven cycles and up to three aborts. It proves that every current-generation
-record goes to a requester that is waiting, that a data record carries the
-requested row's beat in order (each beat once, the last flagged exactly on
-the row's last beat), that a flagged record is the request's last, that the
-tracker is never idle while a request waits, and that a read is issued only
-for a free ID. Removing the first-beat close or the open re-check of the CAM's
-second stage breaks the proof within the bound. The allocation-tag check is
+The environment loads each issued read's beats in order under its own ID,
+interleaved freely, into a beat register that holds a beat until the walker
+takes it and pulses ``rb_load`` as it loads. It adds error responses, a
+watchdog of one to seven cycles, up to three aborts, and a fill flag, a
+context and an epoch bit on every request. The job proves that every
+current-generation record goes to a requester that is waiting, that a data
+record carries the requested row's beat in order (each beat once, the last
+flagged exactly on the row's last beat), that a flagged record is the
+request's last, that the tracker is never idle while a request waits, and
+that a read is issued only for a free ID. For the fill tap the wrapper
+keeps each request from its handshake until stage 2 allocates or appends it
+(read from the tracker), with its fill flag, its context and whether an
+epoch change came after it. The job proves that ``fb_valid`` is asserted
+exactly for the beats the walker takes of a read that is neither stale,
+expired nor finished and whose allocating request asked for a fill with no
+epoch change since its handshake, that ``fb_fctx`` is that request's
+context and the other ``fb_*`` fields are the beat's, and that ``fx_valid``
+is asserted exactly for the expiries of such reads. A fill beat is first
+reached at cycle 12, but no expiry comes within 20 cycles, so the expiry
+part of the fill tap is not exercised within the bound. Removing the
+first-beat close of the CAM's second stage breaks the beat-order assertion
+at cycle 15, and removing its open re-check broke the earlier form of the
+proof, before the beat register was modelled. The allocation-tag check is
 redundant in this pipeline, because a request in stage 2 blocks every later
-allocation, so removing it does not break the proof. The properties are
-immediate assertions over the harness's requester book. In simulation the
-miss tracker's bound checker holds the local parts as concurrent SVA (an
-append only to an open entry, a flagged record is the last, beats only for
-issued entries) and the top-level scoreboard checks the end-to-end rule on
-every bag; the requester-book properties themselves are not written as
-concurrent SVA.
+allocation, so removing it does not break the proof.
+
+We tried twice to make the miss tracker's proof unbounded, and it stays
+bounded. abc pdr ran for 8 minutes at this size and for 6 minutes at two
+entries and two requesters, and in both it proved only 8 of the 20
+assertions (the record payload and flag checks, the depth of the request
+book, the fill beat's fields and the read ID's range). The requester book,
+the idle rule and the fill flag need invariants that relate each waiting
+requester to a node in an entry's list and to the beats that entry has
+already walked, through the links in the node RAM, and we have not written
+them, so k-induction was not attempted.
+
+The miss tracker's bound checker keeps its own requester book from the
+tracker's ports and holds the same rules as concurrent SVA. In the design a
+slot can have several requests waiting, so the checker counts per slot:
+a data record of beat 0 needs fewer earlier beat-0 records than requests,
+one of beat b needs more earlier records of beat b - 1 than of beat b, a
+data record's last flag must fall on the
+row's last beat where the waiting requests share one row length, a flagged
+record must be last, no record comes for a slot without a waiting request,
+the tracker is not idle while one waits, and a read goes out only on an ID
+whose previous read has had its last beat taken. The checker ran in the
+miss tracker's unit tests and in ``top_repeat_ids``, ``top_merge_abort``,
+``top_abort``, ``top_min_abort`` and ``top_cache_repeat``. Copies of both
+checkers with some of the new rules broken on purpose failed in the unit
+tests, so the rules are evaluated.
 
 The third job proves the tile's feature-bank ring for every reachable state
 at 2, 3, 4 and 6 banks, with the RAMs replaced by data-free boxes: the full
