@@ -220,10 +220,9 @@ Failing tests are listed in `dv/tests/known_issues.txt`. The rest:
 - CI takes about 45 minutes on 8 cores against the half hour we aim at,
   mostly in the two Verilator builds of the testbench (about 14 minutes
   each).
-- The proofs of the sequencer and the miss tracker are bounded (depth 11 at
-  four slots, depth 16 at four entries), and the miss tracker's
-  requester-book properties are not also written as concurrent SVA. The
-  fill tap of the miss tracker is not in its proof.
+- The sequencer's proof is unbounded, but the miss tracker's, fill tap
+  included, is bounded at depth 16 (four entries), and no watchdog expiry
+  is reached within that depth.
 - A counter passing 2^32 is not reached in simulation, so counter wrap is
   not tested. Counters are checked exactly above 2^16.
 - The top-level scoreboard checks bags served by randomly failing reads
@@ -237,8 +236,7 @@ Failing tests are listed in `dv/tests/known_issues.txt`. The rest:
   cache's valid-bit flops and resident table set, the four feature banks,
   the split accumulators) have had no independent review; see the design
   review's last section.
-- Mutants 27, 33 and 40 are waived with their reasons, one more than the
-  two we allow ourselves: mutant 40 (a reset value the fetcher never
-  exposes) has no equivalence proof yet. Mutants 16 and 36 were proved
-  equivalent. Five rows whose lines were rewritten for timing were retired
-  and replaced by new draws; see `dv/mutants/README.rst`.
+- Mutants 27 and 33 are waived with their reasons, the two we allow
+  ourselves. Mutants 16, 36 and 40 were proved equivalent. Five rows whose
+  lines were rewritten for timing were retired and replaced by new draws;
+  see `dv/mutants/README.rst`.
