@@ -1214,8 +1214,9 @@ expired nor finished and whose allocating request asked for a fill with no
 epoch change since its handshake, that ``fb_fctx`` is that request's
 context and the other ``fb_*`` fields are the beat's, and that ``fx_valid``
 is asserted exactly for the expiries of such reads. A fill beat is first
-reached at cycle 12, but no expiry comes within 20 cycles, so the expiry
-part of the fill tap is not exercised within the bound. Removing the
+reached at cycle 12, but the first expiry comes at cycle 22, so the expiry
+part of the fill tap is not exercised within the bound. A bound of 24 was
+tried and had not finished cycle 17 after 16 minutes, far beyond CI time. Removing the
 first-beat close of the CAM's second stage breaks the beat-order assertion
 at cycle 15, and removing its open re-check broke the earlier form of the
 proof, before the beat register was modelled. The allocation-tag check is
