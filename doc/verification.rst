@@ -1216,12 +1216,13 @@ context and the other ``fb_*`` fields are the beat's, and that ``fx_valid``
 is asserted exactly for the expiries of such reads. A fill beat is first
 reached at cycle 12, but the first expiry comes at cycle 22, so the expiry
 part of the fill tap is not exercised within the bound. A bound of 24 was
-tried and had not finished cycle 17 after 16 minutes, far beyond CI time. Removing the
-first-beat close of the CAM's second stage breaks the beat-order assertion
-at cycle 15, and removing its open re-check broke the earlier form of the
-proof, before the beat register was modelled. The allocation-tag check is
-redundant in this pipeline, because a request in stage 2 blocks every later
-allocation, so removing it does not break the proof.
+tried and had not finished cycle 17 after 16 minutes, far beyond CI time.
+Removing the first-beat close of the CAM's second stage breaks the
+beat-order assertion at cycle 15, and removing its open re-check broke the
+earlier form of the proof, before the beat register was modelled. The
+allocation-tag check is redundant in this pipeline, because a request in
+stage 2 blocks every later allocation, so removing it does not break the
+proof.
 
 We tried twice to make the miss tracker's proof unbounded, and it stays
 bounded. abc pdr ran for 8 minutes at this size and for 6 minutes at two
