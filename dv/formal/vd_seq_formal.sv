@@ -494,7 +494,7 @@ module vd_seq_formal #(
           assert (cause[slot] == (dut.cause_reg[slot] | pending_cause));
           assert (zero_seen[slot] == (dut.zero_reg[slot] | pending_zero));
           if ({1'b0, offset} >= retired_count + fifo_count + fetch_count) begin
-            assert (dut.u_hdr_ram.mem[slot] == header(slot));
+            assert (dut.u_hdr_ram.g_array.mem[slot] == header(slot));
           end else begin
             assert (received[slot] == expected[slot]);
           end
