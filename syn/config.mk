@@ -1,0 +1,33 @@
+export PLATFORM = asap7
+export DESIGN_NAME ?= vd_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export SDC_FILE = $(dir $(DESIGN_CONFIG))vd_top.sdc
+
+# CORNERS
+# Setup is closed at the slow corner and hold at the fast one.
+export CORNER = WC
+export CORNERS = WC BC
+
+# RAM MACROS
+RAM_MACROS ?= $(notdir $(basename $(wildcard $(PLATFORM_DIR)/lef/fakeram7_*.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_*.lef)))
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 50
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY ?= 0.60
+
+# REPAIR
+# Hold is repaired with a margin so that the fast corner keeps it after routing.
+export HOLD_SLACK_MARGIN = 20
+export SETUP_SLACK_MARGIN = 0
+export TNS_END_PERCENT = 100
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_slack.tcl

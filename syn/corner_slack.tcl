@@ -1,0 +1,13 @@
+# SLACK BY CORNER
+set channel [open $::env(REPORTS_DIR)/6_corner_slack.rpt w]
+foreach corner {WC BC} {
+  puts $channel [format "setup %s %.2f" $corner [worst_slack -max -corner $corner]]
+  puts $channel [format "hold %s %.2f" $corner [worst_slack -min -corner $corner]]
+}
+close $channel
+
+# WORST PATHS
+report_checks -path_delay max -corner WC -group_path_count 5 -format end \
+  > $::env(REPORTS_DIR)/6_setup_wc.rpt
+report_checks -path_delay min -corner BC -group_path_count 5 -format end \
+  > $::env(REPORTS_DIR)/6_hold_bc.rpt
