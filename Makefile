@@ -158,3 +158,30 @@ format-check:
 
 clean:
 	rm -rf $(BUILD)
+
+# LAYOUT
+# Outside CI. One block a call, named by PNR_NAME, with the router's reports in
+# build/pnr/PNR_NAME.
+include tools/pnr.mk
+PNR_TOP ?= vd_top
+PNR_NAME ?= $(PNR_TOP)
+PNR_PARAMS ?=
+PNR_DEFINES ?=
+PNR_MACRO_LIBS ?=
+PNR_CORES ?= 4
+PNR_ARGS = $(PNR_NAME) $(PNR_TOP) "$(PNR_PARAMS)" "$(PNR_DEFINES)" $(PNR_CORES) "$(PNR_MACRO_LIBS)"
+
+.PHONY: pnr pnr-report pnr-eq pnr-sim
+
+pnr: $(TOP_F)
+	$(PNR_RUN) $(PNR_ARGS)
+	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr/$(PNR_NAME) $(PNR_TOP)
+
+pnr-report:
+	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr/$(PNR_NAME) $(PNR_TOP)
+
+pnr-eq: $(TOP_F)
+	$(PNR_EQ_RUN) $(PNR_ARGS)
+
+pnr-sim: $(TOP_F)
+	$(PNR_SIM_RUN) $(PNR_ARGS)
