@@ -2,13 +2,14 @@
 set -euo pipefail
 
 # ARGUMENTS
-# name, top, parameters (name=value words), defines, cores, macro libraries
+# name, top, file list, parameters (name=value words), defines, cores, macro libraries
 name=$1
 top=$2
-parameters=${3:-}
-defines=${4:-}
-cores=${5:-4}
-macro_libs=${6:-}
+file_list=$3
+parameters=${4:-}
+defines=${5:-}
+cores=${6:-4}
+macro_libs=${7:-}
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 root=$PWD
 work=$root/build/pnr/$name
@@ -31,7 +32,7 @@ timed() {
 }
 
 # SYNTHESIS
-if ! timed synthesis env TMPDIR=/tmp gatesyn tools/pnr_synth.tcl "$top" rtl/vd_top.f syn/vd_top.sdc \
+if ! timed synthesis env TMPDIR=/tmp gatesyn tools/pnr_synth.tcl "$top" "$file_list" syn/vd_top.sdc \
   syn/asap7_slow.tcl "$synth_dir" "$cores" "$parameters" "$defines" "$macro_libs" \
   >"$synth_dir/synth.log" 2>&1; then
   grep -E '^(ERROR|Error)' "$synth_dir/synth.log" || tail -n 20 "$synth_dir/synth.log"

@@ -2,13 +2,14 @@
 set -euo pipefail
 
 # ARGUMENTS
-# name, top, parameters (name=value words), defines, cores, macro libraries
+# name, top, file list, parameters (name=value words), defines, cores, macro libraries
 name=$1
 top=$2
-parameters=${3:-}
-defines=${4:-}
-cores=${5:-4}
-macro_libs=${6:-}
+file_list=$3
+parameters=${4:-}
+defines=${5:-}
+cores=${6:-4}
+macro_libs=${7:-}
 root=$PWD
 work=$root/build/pnr/$name
 netlist=$work/results/asap7/$top/base/6_final.v
@@ -45,7 +46,7 @@ if [ -z "$macro_libs" ]; then
   ref_options+=(--blackbox vd_ram_1r1w --blackbox vd_ram_sp)
 fi
 TMPDIR=/tmp gatesyn ref "${ref_options[@]}" "${lib_options[@]}" -o "$inputs/ref.v" \
-  --findings "$inputs/findings.txt" -f rtl/vd_top.f >"$eq_dir/ref.log" 2>&1 ||
+  --findings "$inputs/findings.txt" -f "$file_list" >"$eq_dir/ref.log" 2>&1 ||
   { tail -n 20 "$eq_dir/ref.log"; echo "reference failed, see $eq_dir/ref.log"; exit 1; }
 cp "$netlist" "$inputs/net.v"
 cp -r "$work/synth/stages" "$inputs/stages"

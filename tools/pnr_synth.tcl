@@ -6,25 +6,41 @@ set reports $out_dir/reports
 file mkdir $reports
 
 # FILE LIST
+# Lines are files, +incdir+, +define+ and -f of a further list
 set rtl_files {}
 set include_dirs {}
-set channel [open $file_list r]
-foreach line [split [read $channel] "\n"] {
-  set line [string trim [regsub {//.*$} $line ""]]
-  if {$line eq ""} {
-    continue
-  }
-  if {[string match "+incdir+*" $line]} {
-    foreach dir [split [string range $line 8 end] "+"] {
-      if {$dir ne ""} {
-        lappend include_dirs $dir
-      }
+set list_defines {}
+proc read_file_list {path} {
+  upvar rtl_files rtl_files include_dirs include_dirs list_defines list_defines
+  set channel [open $path r]
+  set lines [split [read $channel] "\n"]
+  close $channel
+  foreach line $lines {
+    set line [string trim [regsub {//.*$} $line ""]]
+    if {$line eq ""} {
+      continue
     }
-  } else {
-    lappend rtl_files $line
+    if {[string match "+incdir+*" $line]} {
+      foreach dir [split [string range $line 8 end] "+"] {
+        if {$dir ne ""} {
+          lappend include_dirs $dir
+        }
+      }
+    } elseif {[string match "+define+*" $line]} {
+      foreach define [split [string range $line 8 end] "+"] {
+        if {$define ne ""} {
+          lappend list_defines $define
+        }
+      }
+    } elseif {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+      read_file_list $nested
+    } else {
+      lappend rtl_files $line
+    }
   }
 }
-close $channel
+read_file_list $file_list
+set defines [concat $list_defines $defines]
 
 # SETUP
 set_thread_count $threads
