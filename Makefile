@@ -165,23 +165,25 @@ clean:
 include tools/pnr.mk
 PNR_TOP ?= vd_top
 PNR_NAME ?= $(PNR_TOP)
+PNR_FILE_LIST ?= $(TOP_F)
 PNR_PARAMS ?=
 PNR_DEFINES ?=
 PNR_MACRO_LIBS ?=
+PNR_SIM_MODELS ?=
 PNR_CORES ?= 4
-PNR_ARGS = $(PNR_NAME) $(PNR_TOP) "$(PNR_PARAMS)" "$(PNR_DEFINES)" $(PNR_CORES) "$(PNR_MACRO_LIBS)"
+PNR_ARGS = $(PNR_NAME) $(PNR_TOP) $(PNR_FILE_LIST) "$(PNR_PARAMS)" "$(PNR_DEFINES)" $(PNR_CORES) "$(PNR_MACRO_LIBS)"
 
 .PHONY: pnr pnr-report pnr-eq pnr-sim
 
-pnr: $(TOP_F)
+pnr: $(PNR_FILE_LIST)
 	$(PNR_RUN) $(PNR_ARGS)
 	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr/$(PNR_NAME) $(PNR_TOP)
 
 pnr-report:
 	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr/$(PNR_NAME) $(PNR_TOP)
 
-pnr-eq: $(TOP_F)
+pnr-eq: $(PNR_FILE_LIST)
 	$(PNR_EQ_RUN) $(PNR_ARGS)
 
-pnr-sim: $(TOP_F)
-	$(PNR_SIM_RUN) $(PNR_ARGS)
+pnr-sim: $(PNR_FILE_LIST)
+	$(PNR_SIM_RUN) $(PNR_ARGS) "$(PNR_SIM_MODELS)"
