@@ -28,6 +28,7 @@ export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN = 20
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT = 100
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold_repair.tcl
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_slack.tcl

@@ -11,3 +11,8 @@ report_checks -path_delay max -corner WC -group_path_count 5 -format end \
   > $::env(REPORTS_DIR)/6_setup_wc.rpt
 report_checks -path_delay min -corner BC -group_path_count 5 -format end \
   > $::env(REPORTS_DIR)/6_hold_bc.rpt
+
+# Register to register, apart from the port budgets of a unit laid out alone
+report_checks -path_delay max -corner WC -group_path_count 5 -format end \
+  -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  > $::env(REPORTS_DIR)/6_setup_wc_registers.rpt

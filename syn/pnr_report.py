@@ -37,6 +37,19 @@ def corner_slack(path):
     return slack
 
 
+def register_slack(path):
+    slacks = []
+    for line in read(path).splitlines():
+        match = re.match(r"\S+ \(.*\)\s+-?[\d.]+\s+-?[\d.]+\s+(-?[\d.]+)", line.strip())
+        if match:
+            slacks.append(float(match[1]))
+    if not slacks:
+        if "No paths found" in read(path):
+            return None
+        raise ReportError(f"{path} has no path")
+    return min(slacks)
+
+
 def antenna_count(path):
     nets = pins = None
     for line in read(path).splitlines():
@@ -73,6 +86,7 @@ def main():
     logs = args.work / "logs/asap7" / args.top / "base"
     try:
         slack = corner_slack(reports / "6_corner_slack.rpt")
+        internal = register_slack(reports / "6_setup_wc_registers.rpt")
         finish_path = logs / "6_report.json"
         finish = json.loads(read(finish_path))
         route_path = logs / "5_2_route.json"
@@ -93,6 +107,8 @@ def main():
     checks = [
         ("Setup slack at WC (ps)", f"{setup:.2f}", setup >= 0),
         ("Hold slack at BC (ps)", f"{hold:.2f}", hold >= 0),
+        ("Setup slack at WC, flop to flop (ps)",
+         "none" if internal is None else f"{internal:.2f}", None),
         ("Routing DRC violations", f"{drc}", drc == 0),
         ("Antenna violations (nets, pins)", f"{antenna_nets}, {antenna_pins}", None),
         ("Standard cell area (um2)", f"{area:.1f}", None),
@@ -103,7 +119,7 @@ def main():
     print(f"Layout of {args.top} ({args.work})")
     for label, value, met in checks:
         verdict = "" if met is None else ("met" if met else "MISSED")
-        print(f"{label:34} {value:>14}  {verdict}")
+        print(f"{label:38} {value:>14}  {verdict}")
     for step, seconds, megabytes, status in steps:
         print(f"Run {step:30} {seconds:>8} s {megabytes:>7} MB  exit {status}")
 
