@@ -165,11 +165,12 @@ clean:
 include tools/pnr.mk
 PNR_TOP ?= vd_top
 PNR_NAME ?= $(PNR_TOP)
-PNR_FILE_LIST ?= $(TOP_F)
+PNR_MIN_PARAMS := NUM_SLOTS=16 NUM_READS=32 CACHE_KB=0 TILE_DIM=8
+PNR_FILE_LIST ?= rtl/vd_top_macros.f
 PNR_PARAMS ?=
 PNR_DEFINES ?=
-PNR_MACRO_LIBS ?=
-PNR_SIM_MODELS ?=
+PNR_MACRO_LIBS ?= fakeram7_*.lib fakeregfile_*.lib
+PNR_SIM_MODELS ?= dv/macros/models.f
 PNR_CORES ?= 4
 PNR_ARGS = $(PNR_NAME) $(PNR_TOP) $(PNR_FILE_LIST) "$(PNR_PARAMS)" "$(PNR_DEFINES)" $(PNR_CORES) "$(PNR_MACRO_LIBS)"
 
