@@ -1112,3 +1112,95 @@ below, and the cache follows them.
   is released in the cycle of its tag write.
 - A tag write takes the tag bank's only port, so the lookup input waits that
   cycle.
+
+Layout
+------
+
+``make pnr`` lays out one block with the stock OpenROAD flow on ASAP7, from a
+netlist synthesized for it at the slow corner. The settings are in
+``syn/config.mk`` and the constraints in ``syn/vd_top.sdc``, the same file that
+``make synth`` reads. Setup is closed at the slow corner (WC) and hold at the
+fast one (BC). ``PNR_TOP``, ``PNR_PARAMS`` and ``PNR_NAME`` choose the block,
+its parameters and its folder in ``build/pnr``, and the run ends with a table
+of both slacks, area, utilization, macros, and the router's DRC and antenna
+counts (``make pnr-report``). A missing report or a line that cannot be read
+fails the target, and so does a missed setup, hold or DRC target.
+
+The layout build reads ``rtl/vd_top_macros.f``, so RAM wrappers over 4,096
+bits are grids of the kit's fakeram7 and fakeregfile macros, which synthesis
+keeps as black boxes from their Liberty files. The macros get a 2 um halo.
+
+The constraints give every port a min and a max delay as fractions of the
+period: inputs arrive at 0.40 of the period at the latest and 0.01 at the
+earliest, and outputs are due 0.40 of the period before the edge and held for
+0.01. Synthesis leaves ``rst_n`` untimed, because it is not buffered there.
+Layout buffers it and times it as a data input.
+
+The whole design at default parameters did not fit in the time we had, so we
+laid out units alone at their default parameters and started the top at the
+smallest corner (``NUM_SLOTS`` 16, ``NUM_READS`` 32, ``CACHE_KB`` 0,
+``TILE_DIM`` 8). A unit laid out alone keeps the top's port budgets on its own
+ports, so a path from an input to an output has only 0.2 of the period. Its
+flop-to-flop slack is given apart.
+
+.. list-table:: Layout results (``make pnr``), times on four cores of a shared machine
+   :header-rows: 1
+
+   * - Block
+     - Setup at WC (ps)
+     - Hold at BC (ps)
+     - DRC
+     - Antenna
+     - Cell area (um2)
+     - Utilization
+     - Macros
+     - Layout time, peak memory
+   * - ``vd_regs``
+     - +32.6
+     - +17.0
+     - 0
+     - 0
+     - 1,043
+     - 68.9%
+     - 0
+     - 2 min, 0.4 GB
+   * - ``vd_seq``
+     - +228.9
+     - -7.7
+     - 0
+     - 0
+     - 1,907
+     - 63.1%
+     - 3
+     - 24 min, 0.4 GB
+   * - ``vd_tile_array``
+     - -119.4 (port to port)
+     - +12.5
+     - 0
+     - 0
+     - 20,531
+     - 62.2%
+     - 0
+     - 56 min, 1.8 GB
+
+The setup miss of ``vd_tile_array`` is the read-out path from the
+``result_row`` input to the ``result_data`` outputs, a row select of 16
+accumulator rows. Inside the tile it runs from the drain step register of the
+output stage through the row select and the chunk select to the stage's
+value register, so the budget of 0.2 of the period is an artifact of laying
+the array out alone.
+
+The hold miss of ``vd_seq`` (first run) is on the enabled flops of its FIFO
+arrays, whose output loops back to their input through one mux. Hold repair
+stopped at its default limit of buffers, a fifth of the cells. The flow now
+repairs hold once more after the clock tree with a limit of half.
+
+``make pnr-eq`` proves the routed netlist equal to the RTL, with macros
+compared at their pins, and passed on ``vd_regs`` and ``vd_seq``.
+``make pnr-sim`` runs ``dv/gate/tb_gate.sv`` on the top netlist with the kit's
+cell models and the macro models, from unknown values. It holds reset for 16
+cycles, checks that every valid, ready and interrupt output is known for 200
+cycles after it, reads ``ID``, ``VERSION``, ``CONFIG0``, ``CONFIG1`` and
+``CONTROL`` against the specification's reset values and waits for the
+post-reset sweep to end with the engine idle. It passed on the synthesized
+top at the smallest corner.
