@@ -1196,7 +1196,8 @@ stopped at its default limit of buffers, a fifth of the cells. The flow now
 repairs hold once more after the clock tree with a limit of half.
 
 ``make pnr-eq`` proves the routed netlist equal to the RTL, with macros
-compared at their pins, and passed on ``vd_regs`` and ``vd_seq``.
+compared at their pins. It passed on ``vd_regs``, ``vd_seq`` (2 minutes) and
+``vd_tile_array`` (12 minutes, 1.7 GB).
 ``make pnr-sim`` runs ``dv/gate/tb_gate.sv`` on the top netlist with the kit's
 cell models and the macro models, from unknown values. It holds reset for 16
 cycles, checks that every valid, ready and interrupt output is known for 200
