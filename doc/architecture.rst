@@ -1148,6 +1148,7 @@ flop-to-flop slack is given apart.
 
    * - Block
      - Setup at WC (ps)
+     - Flop to flop (ps)
      - Hold at BC (ps)
      - DRC
      - Antenna
@@ -1156,25 +1157,28 @@ flop-to-flop slack is given apart.
      - Macros
      - Layout time, peak memory
    * - ``vd_regs``
-     - +32.6
-     - +17.0
+     - +39.8
+     - +292.7
+     - +17.8
      - 0
      - 0
-     - 1,043
-     - 68.9%
+     - 1,046
+     - 69.1%
      - 0
-     - 2 min, 0.4 GB
+     - 12 min, 0.4 GB
    * - ``vd_seq``
-     - +228.9
-     - -7.7
+     - +232.2
+     - +287.9
+     - +19.1
      - 0
      - 0
-     - 1,907
-     - 63.1%
+     - 2,029
+     - 66.1%
      - 3
-     - 24 min, 0.4 GB
+     - 13 min, 0.4 GB
    * - ``vd_tile_array``
-     - -119.4 (port to port)
+     - -119.4
+     - not reported
      - +12.5
      - 0
      - 0
@@ -1188,12 +1192,20 @@ The setup miss of ``vd_tile_array`` is the read-out path from the
 accumulator rows. Inside the tile it runs from the drain step register of the
 output stage through the row select and the chunk select to the stage's
 value register, so the budget of 0.2 of the period is an artifact of laying
-the array out alone.
+the array out alone. Its run came before the flop-to-flop report was added.
 
-The hold miss of ``vd_seq`` (first run) is on the enabled flops of its FIFO
-arrays, whose output loops back to their input through one mux. Hold repair
-stopped at its default limit of buffers, a fifth of the cells. The flow now
-repairs hold once more after the clock tree with a limit of half.
+The first layout of ``vd_seq`` missed hold at BC by 7.7 ps on the enabled
+flops of its FIFO arrays, whose output loops back to their input through one
+mux. Hold repair had stopped at its default limit of buffers, a fifth of the
+cells. The flow now repairs hold once more after the clock tree with a limit
+of half, and the table gives the second run.
+
+The top at the smallest corner synthesized to 448,951 cells, 97,265 of them
+registers, and 119 macros (16 fakeram7_256x256, 79 fakeregfile_128x64 and 24
+fakeregfile_32x46), with a layout estimate 43 ps inside the clock. Synthesis
+took 26 minutes and 2.9 GB. Its layout was still in global placement when we
+stopped, after 27 minutes of floorplan and macro placement, with +19.8 ps of
+setup slack at floorplan on a die of 273,923 um2.
 
 ``make pnr-eq`` proves the routed netlist equal to the RTL, with macros
 compared at their pins. It passed on ``vd_regs``, ``vd_seq`` (2 minutes) and
