@@ -26,7 +26,11 @@ mkdir -p "$inputs"
 mapfile -t libs < <(tclsh <<TCL
 set ::env(FLOW_HOME) [expr {[info exists ::env(FLOW_HOME)] ? \$::env(FLOW_HOME) : "/opt/orfs/flow"}]
 source syn/asap7_slow.tcl
-puts [join [concat \$lib_files {$macro_libs}] "\n"]
+set macro_files {}
+foreach pattern {$macro_libs} {
+  lappend macro_files {*}[lsort [glob -directory \$lib_dir \$pattern]]
+}
+puts [join [concat \$lib_files \$macro_files] "\n"]
 TCL
 )
 lib_options=()

@@ -42,9 +42,20 @@ proc read_file_list {path} {
 read_file_list $file_list
 set defines [concat $list_defines $defines]
 
+# MACROS
+# Macro libraries are names or patterns in the platform's library folder
+set macro_files {}
+foreach pattern $macro_libs {
+  set matches [lsort [glob -nocomplain -directory $lib_dir $pattern]]
+  if {![llength $matches]} {
+    error "no macro library matches $pattern"
+  }
+  lappend macro_files {*}$matches
+}
+
 # SETUP
 set_thread_count $threads
-read_liberty [concat $lib_files $macro_libs]
+read_liberty [concat $lib_files $macro_files]
 read_lef $lef_files
 set_dont_use $dont_use_cells
 set_memory_limit $memory_max_bits
