@@ -1178,7 +1178,7 @@ flop-to-flop slack is given apart.
      - 13 min, 0.4 GB
    * - ``vd_tile_array``
      - -119.4
-     - not reported
+     - +299.1
      - +12.5
      - 0
      - 0
@@ -1192,7 +1192,7 @@ The setup miss of ``vd_tile_array`` is the read-out path from the
 accumulator rows. Inside the tile it runs from the drain step register of the
 output stage through the row select and the chunk select to the stage's
 value register, so the budget of 0.2 of the period is an artifact of laying
-the array out alone. Its run came before the flop-to-flop report was added.
+the array out alone. Its final report was run again for the flop-to-flop figure.
 
 The first layout of ``vd_seq`` missed hold at BC by 7.7 ps on the enabled
 flops of its FIFO arrays, whose output loops back to their input through one
