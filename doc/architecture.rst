@@ -1143,7 +1143,7 @@ smallest corner (``NUM_SLOTS`` 16, ``NUM_READS`` 32, ``CACHE_KB`` 0,
 ports, so a path from an input to an output has only 0.2 of the period. Its
 flop-to-flop slack is given apart.
 
-.. list-table:: Layout results (``make pnr``), times on four cores of a shared machine
+.. list-table:: Layout results (``make pnr``), times on a shared machine with four cores (``vd_regs`` two)
    :header-rows: 1
 
    * - Block
