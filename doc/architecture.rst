@@ -1203,15 +1203,16 @@ of half, and the table gives the second run.
 The top at the smallest corner synthesized to 448,951 cells, 97,265 of them
 registers, and 119 macros (16 fakeram7_256x256, 79 fakeregfile_128x64 and 24
 fakeregfile_32x46), with a layout estimate 43 ps inside the clock. Synthesis
-took 26 minutes and 2.9 GB. Its layout was in clock tree synthesis when we
-stopped, after 27 minutes of floorplan and macro placement and 28 of
-placement (3.7 GB at most), on a die of 273,923 um2 with 523,331 cells placed
-at 51% utilization. After placement the worst setup slack at WC was -32.2 ps,
-on the path from the ``rst_n`` input through one AND gate to the
-``s_axil_awready`` output. The register slave drives ``s_axil_awready`` from
-``rst_n`` and a flop, so the path has only 0.2 of the period. Five endpoints
-missed setup there, by 147 ps in all, and 75,629 missed hold, which the clock
-tree step repairs.
+took 26 minutes and 2.9 GB. Its layout was repairing hold after the clock tree
+when we stopped, after 27 minutes of floorplan and macro placement, 28 of
+placement (3.7 GB at most) and 15 of clock tree, on a die of 273,923 um2 with
+523,331 cells placed at 51% utilization. After placement the worst setup
+slack at WC was -32.2 ps, on the path from the ``rst_n`` input through one
+AND gate to the ``s_axil_awready`` output. The register slave drives
+``s_axil_awready`` from ``rst_n`` and a flop, so the path has only 0.2 of the
+period. After the clock tree, setup repair at WC ended at +31.7 ps with every
+endpoint met, on placement wires. 75,629 endpoints missed hold after
+placement. Routing, and so the figures that count, were not reached.
 
 ``make pnr-eq`` proves the routed netlist equal to the RTL, with macros
 compared at their pins. It passed on ``vd_regs``, ``vd_seq`` (2 minutes) and
