@@ -1205,7 +1205,7 @@ registers, and 119 macros (16 fakeram7_256x256, 79 fakeregfile_128x64 and 24
 fakeregfile_32x46), with a layout estimate 43 ps inside the clock. Synthesis
 took 26 minutes and 2.9 GB. Its layout was repairing hold after the clock tree
 when we stopped, after 27 minutes of floorplan and macro placement, 28 of
-placement (3.7 GB at most) and 15 of clock tree, on a die of 273,923 um2 with
+placement (3.7 GB at most) and at least 15 of clock tree, on a die of 273,923 um2 with
 523,331 cells placed at 51% utilization. After placement the worst setup
 slack at WC was -32.2 ps, on the path from the ``rst_n`` input through one
 AND gate to the ``s_axil_awready`` output. The register slave drives
