@@ -1211,8 +1211,8 @@ slack at WC was -32.2 ps, on the path from the ``rst_n`` input through one
 AND gate to the ``s_axil_awready`` output. The register slave drives
 ``s_axil_awready`` from ``rst_n`` and a flop, so the path has only 0.2 of the
 period. After the clock tree, setup repair at WC ended at +31.7 ps with every
-endpoint met, on placement wires. 75,629 endpoints missed hold after
-placement. Routing, and so the figures that count, were not reached.
+endpoint met, on placement wires. Hold repair found 90,685 endpoints that
+missed hold at BC. Routing, and so the figures that count, were not reached.
 
 ``make pnr-eq`` proves the routed netlist equal to the RTL, with macros
 compared at their pins. It passed on ``vd_regs``, ``vd_seq`` (2 minutes) and
