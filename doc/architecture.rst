@@ -1212,7 +1212,12 @@ AND gate to the ``s_axil_awready`` output. The register slave drives
 ``s_axil_awready`` from ``rst_n`` and a flop, so the path has only 0.2 of the
 period. After the clock tree, setup repair at WC ended at +31.7 ps with every
 endpoint met, on placement wires. Hold repair found 90,685 endpoints that
-missed hold at BC. Routing, and so the figures that count, were not reached.
+missed hold at BC, the worst by 639 ps at ``u_axi_rd.beat_data_reg``, which
+takes ``m_axi_row_rdata`` straight from the port. Input delays count from the
+clock at the port, while the clock tree of the whole top reaches the flops
+several hundred picoseconds later, so the port delays of the top must take
+the tree's insertion delay into account before its layout can close hold.
+Routing, and so the figures that count, were not reached.
 
 ``make pnr-eq`` proves the routed netlist equal to the RTL, with macros
 compared at their pins. It passed on ``vd_regs``, ``vd_seq`` (2 minutes) and
