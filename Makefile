@@ -158,3 +158,33 @@ format-check:
 
 clean:
 	rm -rf $(BUILD)
+
+# LAYOUT
+# Outside CI. One block a call, named by PNR_NAME, with the router's reports in
+# build/pnr/PNR_NAME.
+include tools/pnr.mk
+PNR_TOP ?= vd_top
+PNR_NAME ?= $(PNR_TOP)
+PNR_MIN_PARAMS := NUM_SLOTS=16 NUM_READS=32 CACHE_KB=0 TILE_DIM=8
+PNR_FILE_LIST ?= rtl/vd_top_macros.f
+PNR_PARAMS ?=
+PNR_DEFINES ?=
+PNR_MACRO_LIBS ?= fakeram7_*.lib fakeregfile_*.lib
+PNR_SIM_MODELS ?= dv/macros/models.f
+PNR_CORES ?= 4
+PNR_ARGS = $(PNR_NAME) $(PNR_TOP) $(PNR_FILE_LIST) "$(PNR_PARAMS)" "$(PNR_DEFINES)" $(PNR_CORES) "$(PNR_MACRO_LIBS)"
+
+.PHONY: pnr pnr-report pnr-eq pnr-sim
+
+pnr: $(PNR_FILE_LIST)
+	$(PNR_RUN) $(PNR_ARGS)
+	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr/$(PNR_NAME) $(PNR_TOP)
+
+pnr-report:
+	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr/$(PNR_NAME) $(PNR_TOP)
+
+pnr-eq: $(PNR_FILE_LIST)
+	$(PNR_EQ_RUN) $(PNR_ARGS)
+
+pnr-sim: $(PNR_FILE_LIST)
+	$(PNR_SIM_RUN) $(PNR_ARGS) "$(PNR_SIM_MODELS)"

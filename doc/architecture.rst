@@ -1495,3 +1495,120 @@ below, and the cache follows them.
 - A row that is valid or being filled in its set takes no second way.
 - A tag write takes the tag bank's only port, so the lookup input waits that
   cycle.
+
+Layout
+------
+
+``make pnr`` lays out one block with the stock OpenROAD flow on ASAP7, from a
+netlist synthesized for it at the slow corner. The settings are in
+``syn/config.mk`` and the constraints in ``syn/vd_top.sdc``, the same file that
+``make synth`` reads. Setup is closed at the slow corner (WC) and hold at the
+fast one (BC). ``PNR_TOP``, ``PNR_PARAMS`` and ``PNR_NAME`` choose the block,
+its parameters and its folder in ``build/pnr``, and the run ends with a table
+of both slacks, area, utilization, macros, and the router's DRC and antenna
+counts (``make pnr-report``). A missing report or a line that cannot be read
+fails the target, and so does a missed setup, hold or DRC target.
+
+The layout build reads ``rtl/vd_top_macros.f``, so RAM wrappers over 4,096
+bits are grids of the kit's fakeram7 and fakeregfile macros, which synthesis
+keeps as black boxes from their Liberty files. The macros get a 2 um halo.
+
+The constraints give every port a min and a max delay as fractions of the
+period: inputs arrive at 0.40 of the period at the latest and 0.01 at the
+earliest, and outputs are due 0.40 of the period before the edge and held for
+0.01. Synthesis leaves ``rst_n`` untimed, because it is not buffered there.
+Layout buffers it and times it as a data input.
+
+The whole design at default parameters did not fit in the time we had, so we
+laid out units alone at their default parameters and started the top at the
+smallest corner (``NUM_SLOTS`` 16, ``NUM_READS`` 32, ``CACHE_KB`` 0,
+``TILE_DIM`` 8). A unit laid out alone keeps the top's port budgets on its own
+ports, so a path from an input to an output has only 0.2 of the period. Its
+flop-to-flop slack is given apart.
+
+.. list-table:: Layout results (``make pnr``), times on a shared machine with four cores (``vd_regs`` two)
+   :header-rows: 1
+
+   * - Block
+     - Setup at WC (ps)
+     - Flop to flop (ps)
+     - Hold at BC (ps)
+     - DRC
+     - Antenna
+     - Cell area (um2)
+     - Utilization
+     - Macros
+     - Layout time, peak memory
+   * - ``vd_regs``
+     - +39.8
+     - +292.7
+     - +17.8
+     - 0
+     - 0
+     - 1,046
+     - 69.1%
+     - 0
+     - 12 min, 0.4 GB
+   * - ``vd_seq``
+     - +232.2
+     - +287.9
+     - +19.1
+     - 0
+     - 0
+     - 2,029
+     - 66.1%
+     - 3
+     - 13 min, 0.4 GB
+   * - ``vd_tile_array``
+     - -119.4
+     - +299.1
+     - +12.5
+     - 0
+     - 0
+     - 20,531
+     - 62.2%
+     - 0
+     - 56 min, 1.8 GB
+
+The setup miss of ``vd_tile_array`` is the read-out path from the
+``result_row`` input to the ``result_data`` outputs, a row select of 16
+accumulator rows. Inside the tile it runs from the drain step register of the
+output stage through the row select and the chunk select to the stage's
+value register, so the budget of 0.2 of the period is an artifact of laying
+the array out alone. Its final report was run again for the flop-to-flop figure.
+
+The first layout of ``vd_seq`` missed hold at BC by 7.7 ps on the enabled
+flops of its FIFO arrays, whose output loops back to their input through one
+mux. Hold repair had stopped at its default limit of buffers, a fifth of the
+cells. The flow now repairs hold once more after the clock tree with a limit
+of half, and the table gives the second run.
+
+The top at the smallest corner synthesized to 448,951 cells, 97,265 of them
+registers, and 119 macros (16 fakeram7_256x256, 79 fakeregfile_128x64 and 24
+fakeregfile_32x46), with a layout estimate 43 ps inside the clock. Synthesis
+took 26 minutes and 2.9 GB. Its layout was repairing hold after the clock tree
+when we stopped, after 27 minutes of floorplan and macro placement, 28 of
+placement (3.7 GB at most) and at least 15 of clock tree, on a die of 273,923 um2 with
+523,331 cells placed at 51% utilization. After placement the worst setup
+slack at WC was -32.2 ps, on the path from the ``rst_n`` input through one
+AND gate to the ``s_axil_awready`` output. The register slave drives
+``s_axil_awready`` from ``rst_n`` and a flop, so the path has only 0.2 of the
+period. After the clock tree, setup repair at WC ended at +31.7 ps with every
+endpoint met, on placement wires. Hold repair found 90,685 endpoints that
+missed hold at BC, the worst by 639 ps at ``u_axi_rd.beat_data_reg``, which
+takes ``m_axi_row_rdata`` straight from the port. Input delays count from the
+clock at the port, while the clock tree of the whole top reaches the flops
+several hundred picoseconds later, so the port delays of the top must take
+the tree's insertion delay into account before its layout can close hold.
+Routing, and so the figures that count, were not reached.
+
+``make pnr-eq`` proves the routed netlist equal to the RTL, with macros
+compared at their pins. It passed on ``vd_regs``, ``vd_seq`` (2 minutes) and
+``vd_tile_array`` (12 minutes, 1.7 GB).
+``make pnr-sim`` runs ``dv/gate/tb_gate.sv`` on the top netlist with the kit's
+cell models and the macro models, from unknown values. It holds reset for 16
+cycles, checks that every valid, ready and interrupt output is known for 200
+cycles after it, reads ``ID``, ``VERSION``, ``CONFIG0``, ``CONFIG1`` and
+``CONTROL`` against the specification's reset values and waits for the
+post-reset sweep to end with the engine idle. It passed on the synthesized
+top at the smallest corner.
