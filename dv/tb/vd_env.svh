@@ -5,6 +5,7 @@ class vd_env;
   vd_axi_mem mem;
   vd_lite lite;
   vd_scoreboard sb;
+  vd_cover cov;
   vd_alloc alloc;
   vd_knobs knobs;
   string test_name;
@@ -54,6 +55,10 @@ class vd_env;
     mem.sb = sb;
     alloc = new();
     knobs = new();
+    cov = new(num_slots, num_reads, cache_kb, tile_dim);
+    cov.sb = sb;
+    sb.cov = cov;
+    row.cov = cov;
     rst_n = 0;
     reset_left = 10;
   endfunction
@@ -147,7 +152,10 @@ class vd_env;
     lite_out = lite.tick(lite_in, in_reset, reset_next, cycle);
     if (!in_reset) begin
       if ($isunknown(irq_in)) vd_log::error($sformatf("irq unknown at cycle %0d", cycle));
-      if (irq_in && !irq_level) irq_rise_cycle = cycle;
+      if (irq_in && !irq_level) begin
+        irq_rise_cycle = cycle;
+        cov.on_irq_rise(coal_count, coal_timer, int_enable);
+      end
       if (trace_irq) irq_trace[cycle] = irq_in;
       irq_level = irq_in;
     end else irq_level = 0;
@@ -187,6 +195,7 @@ class vd_env;
     reset_left = cycles + 1;
     @(posedge vif.clk);
     sb.new_epoch();
+    cov.on_reset();
     producer = 0;
     enable_expected = 0;
     abort_done_expected = 0;
@@ -377,6 +386,18 @@ class vd_env;
       end
       expect_reg(REG_ERR_SAT, sb.sat_total, '1, "ERR_SAT");
     end
+
+    // INTERACTION SATURATION AND DENSE READ ORDER
+    if (sb.counters_exact && sb.inter.samples_exact) begin
+      expect_reg(REG_ERR_INTER_SAT, sb.inter.saturated, '1, "ERR_INTER_SAT");
+    end
+    if (sb.inter.dense_reads_checked != 0) begin
+      vd_log::info($sformatf(
+                   "dense reads %0d, most samples before one unwritten %0d",
+                   sb.inter.dense_reads_checked,
+                   sb.inter.dense_lead_max
+                   ));
+    end
     if (sb.items_exact && sb.counters_exact)
       expect_reg(REG_CNT_ITEMS, sb.items_expected, '1, "CNT_ITEMS");
     read_reg(REG_CNT_MERGES, value);
@@ -402,6 +423,12 @@ class vd_env;
                  ));
     // A cache hit answers one request without a read or a merge
     read_reg(REG_CNT_CACHE_HIT, hits);
+    begin : cover_cache
+      bit [31:0] misses;
+      read_reg(REG_CNT_CACHE_MISS, misses);
+      cov.on_cache_counts(hits, misses);
+      cov.finish_rows();
+    end
     if (hits != 0) begin
       bit [31:0] cache_counts[4];
       for (int c = 0; c < 4; c++) read_reg(REG_CNT_CACHE_HIT + 4 * (c + 1), cache_counts[c]);
@@ -466,6 +493,7 @@ class vd_env;
   endtask
 
   function void finish();
+    cov.report();
     $display("checks %0d, failures %0d, cycles %0d", vd_log::checks, vd_log::errors, cycle);
     if (vd_log::errors == 0 && vd_log::checks > 0) $display("TEST PASSED");
     else if (vd_log::checks == 0) $error("no check ran");

@@ -12,6 +12,11 @@ class vd_inter_check;
   longint first_write_cycle;
   longint block_write_cycle[longint unsigned];  // latest AW that covered each output block
 
+  // dense reads against the outputs written
+  int dense_lead_limit = 2;
+  int dense_lead_max;
+  longint dense_reads_checked;
+
   function new(vd_scoreboard sb);
     this.sb = sb;
     clear_totals();
@@ -26,6 +31,54 @@ class vd_inter_check;
     samples_checked = 0;
     first_write_cycle = -1;
     block_write_cycle.delete();
+    dense_lead_max = 0;
+    dense_reads_checked = 0;
+  endfunction
+
+  // DENSE READS AHEAD OF THE TILE
+  // The tile takes samples in ring order. When the dense vector of a sample is read, the
+  // samples before it whose output has not yet been accepted on AW are counted: at most
+  // two, the ones the tile may still work on. A stalled write port lets finished outputs
+  // queue behind the tile, so the count is only logged when the write port stalls.
+  static function bit tile_job(vd_job job);
+    return job.fetched && !job.dropped && !job.table_err && !job.desc_err &&
+        vd_inter_area::active(job);
+  endfunction
+
+  static function longint unsigned last_block(vd_job job, int s);
+    return (job.inter_addr + longint'(s + 1) * job.inter_shape().sample_bytes() - 1) >> 5;
+  endfunction
+
+  function void on_dense_read(longint unsigned lo, longint unsigned hi, longint cycle);
+    int pending;
+    if (sb.abort_lo >= 0) return;
+    foreach (sb.jobs[j]) begin
+      vd_job job = sb.jobs[j];
+      int s;
+      if (!tile_job(job)) continue;
+      if (!vd_inter_area::in_dense(job, lo, hi)) begin
+        if (job.record_seen) continue;
+        for (int t = 0; t < job.samples; t++) begin
+          pending += !block_write_cycle.exists(last_block(job, t));
+        end
+        continue;
+      end
+      s = (hi - 1 - job.dense_addr) / (64 * job.r0());
+      if (s >= job.samples) s = job.samples - 1;
+      for (int t = 0; t < s; t++) pending += !block_write_cycle.exists(last_block(job, t));
+      dense_reads_checked++;
+      if (pending > dense_lead_max) dense_lead_max = pending;
+      if (sb.mem.aw_stall_pct == 0 && sb.mem.w_stall_pct == 0) begin
+        vd_log::check(pending <= dense_lead_limit, $sformatf(
+                      "job %0d: dense vector of sample %0d read at cycle %0d, %0d samples before it unwritten",
+                      job.index,
+                      s,
+                      cycle,
+                      pending
+                      ));
+      end
+      return;
+    end
   endfunction
 
   function void on_write(longint unsigned address, int beats, longint cycle);
@@ -102,6 +155,7 @@ class vd_inter_check;
     if (!job.control[JC_INTERACT]) return;
     name = $sformatf("job %0d", job.index);
     shape = job.inter_shape();
+    if (sb.cov != null) sb.cov.on_inter_job(job);
 
     // projection weights
     weight_err = 0;
@@ -157,6 +211,7 @@ class vd_inter_check;
     vd_inter_ref::sample_image(shape, x, job.proj_weights, dense_err, weight_err, image,
                                sample_saturated);
     saturated += sample_saturated;
+    if (sb.cov != null) sb.cov.on_inter_sample(shape, dense_err, sample_saturated);
     samples_written++;
     samples_checked++;
     vd_log::checks++;

@@ -31,6 +31,7 @@ class vd_row_mem;
   int beat_gap[longint unsigned];  // row address to cycles between its beats
   int row_expect[longint unsigned];  // row address to beats, from the scoreboard
   vd_row_watch watch;
+  vd_cover cov;
 
   // outstanding reads, one a row port ID
   row_burst_t bursts[256][$];
@@ -202,6 +203,7 @@ class vd_row_mem;
       read_err[id] = 1;
       error_beats++;
     end
+    if (cov != null) cov.on_row_beat(id, out.rresp, cycle);
     bursts[id][0].sent++;
     if (beat_gap.exists(read_row[id]) && bursts[id][0].sent < bursts[id][0].beats) begin
       bursts[id][0].ready = cycle + beat_gap[read_row[id]];
@@ -231,6 +233,7 @@ class vd_row_mem;
     else outcome[read_row[id]] = result;
     busy[id] = 0;
     outstanding--;
+    if (cov != null) cov.on_row_done(id, 0);
   endfunction
 
   function void accept_ar(row_req_t in, longint cycle);
@@ -291,6 +294,7 @@ class vd_row_mem;
       outstanding++;
       reads_count++;
       if (outstanding > max_outstanding) max_outstanding = outstanding;
+      if (cov != null) cov.on_row_read(id, address, outstanding, cycle);
       vd_log::check(outstanding <= num_reads, "row port: more reads outstanding than NUM_READS");
       read_row[id] = address;
       if (watch != null) watch.on_read(id, address, cycle);

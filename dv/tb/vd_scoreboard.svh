@@ -12,6 +12,7 @@ class vd_scoreboard;
   vd_row_mem row;
   vd_axi_mem mem;
   vd_inter_check inter;
+  vd_cover cov;
   vd_job jobs[$];  // jobs of the current reset epoch, in ring order
   vd_job all_jobs[$];
   int next_fetch;
@@ -80,6 +81,7 @@ class vd_scoreboard;
   function void add_job(vd_job job);
     jobs.push_back(job);
     all_jobs.push_back(job);
+    if (cov != null) cov.on_job_added(job);
     if (job.desc_bad()) return;
     for (int k = 0; k < job.bags(); k++) begin
       int f;
@@ -177,6 +179,7 @@ class vd_scoreboard;
         next_fetch++;
       end
     end
+    if (id == STREAM_DENSE) inter.on_dense_read(lo, hi, cycle);
     if (abort_hi >= 0 && cycle > abort_hi && cycle < abort_done_cycle()) begin
       reads_in_abort++;
       vd_log::check(reads_in_abort <= 5, $sformatf(
@@ -328,6 +331,7 @@ class vd_scoreboard;
     job = write_job(id, lo, lo + 32 * beats);
     if (job == null) return;
     if (id == WRITE_RECORD) begin
+      if (cov != null) cov.on_completion(cycle);
       job.record_b_cycle = cycle;
       job.record_seen = 1;
       if (resp != RESP_OKAY) job.record_err = 1;
@@ -573,6 +577,7 @@ class vd_scoreboard;
       end
     end
     result = record[1][7:0];
+    if (record_ok && cov != null) cov.on_result(result);
     if (record_ok) begin
       vd_log::check_eq({name, " record tag"}, record[0], job.tag);
       vd_log::check_eq({name, " record ring_index"}, record[6], {16'd0, 16'(job.index)});
@@ -658,6 +663,7 @@ class vd_scoreboard;
     end
     job.evaluated = 1;
     sat_total += saturated;
+    if (cov != null) cov.on_job_done(job);
     if (full) inter.check_job(job);
     if (!record_ok) return;
     expected_result = bad_bags != 0 ? RESULT_BAGS_BAD : RESULT_OK;
@@ -745,6 +751,7 @@ class vd_scoreboard;
     end
     vd_log::check(!(causes[CAUSE_BAD_OFFSETS] && causes[CAUSE_BAD_LEN]), $sformatf(
                   "%s: status 0x%0h has both BAD_OFFSETS and BAD_LEN", name, word));
+    if (cov != null) cov.on_bag(job, k, word, expected);
     if (causes == 0) begin
       vd_log::check(!expected.unread, $sformatf(
                     "%s: good, but an input it needs was never read", name));

@@ -68,6 +68,7 @@ package vd_tb_pkg;
   localparam bit [11:0] REG_ERR_WRITE = 12'h0A4;
   localparam bit [11:0] REG_ERR_SAT = 12'h0A8;
   localparam bit [11:0] REG_ERR_RECORD = 12'h0AC;
+  localparam bit [11:0] REG_ERR_INTER_SAT = 12'h0B0;
 
   localparam bit [31:0] ID_VALUE = 32'h5644_454D;
   localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -179,6 +180,7 @@ package vd_tb_pkg;
 
   typedef class vd_env;
   typedef class vd_inter_check;
+  typedef class vd_cover;
 
   `include "vd_log.svh"
   `include "vd_ref.svh"
@@ -191,10 +193,12 @@ package vd_tb_pkg;
   `include "vd_lite.svh"
   `include "vd_scoreboard.svh"
   `include "vd_inter_check.svh"
+  `include "vd_cover.svh"
   `include "vd_env.svh"
   `include "vd_tests.svh"
   `include "vd_tests_cache.svh"
   `include "vd_tests_inter.svh"
   `include "vd_tests_gaps.svh"
+  `include "vd_tests_corner.svh"
 
 endpackage

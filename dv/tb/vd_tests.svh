@@ -37,6 +37,7 @@ virtual class vd_test;
     env.irq_rise_cycle = -1;
     txn = env.lite.post(1, REG_CONTROL, (1 << CONTROL_ABORT) | (1 << CONTROL_ENABLE), 4'hF, 1);
     while (txn.accept_cycle < 0) @(posedge env.vif.clk);
+    env.cov.on_abort(env.row.outstanding, txn.accept_cycle);
     env.sb.abort_lo = txn.accept_cycle - 2;
     env.sb.reads_in_abort = 0;
     env.sb.abort_hi = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -52,6 +53,7 @@ virtual class vd_test;
     while (env.irq_rise_cycle < 0 && env.cycle - start < limit) @(posedge env.vif.clk);
     vd_log::check(env.irq_rise_cycle >= 0, "abort never completed (no ABORT_DONE interrupt)");
     env.sb.abort_done_at = env.irq_rise_cycle;
+    env.cov.on_abort_done();
     last_response = env.row.last_beat_cycle > txn.accept_cycle ? env.row.last_beat_cycle :
         txn.accept_cycle;
     vd_log::info($sformatf("MEASURE abort_to_idle %0d", env.irq_rise_cycle - last_response));
@@ -1365,6 +1367,10 @@ function vd_test make_test(string name, vd_env env);
   vd_test_w1c_race w1c_race;
   if (name.len() > 6 && name.substr(0, 5) == "cache_") return make_cache_test(name, env);
   if (name.substr(0, 5) == "inter_") return make_inter_test(name, env);
+  if (name inside {"corner_merged_error", "corner_bag_extremes", "corner_abort_full",
+                   "corner_evict_race"}) begin
+    return make_corner_test(name, env);
+  end
   case (name)
     "smoke": begin
       smoke = new(env);
