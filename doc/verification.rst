@@ -658,27 +658,154 @@ stall target from passing on a counter that never counts.
 Cover points
 ------------
 
-The tests are directed at these points, and the log of each run shows the
-split reads, the outstanding reads at an abort and the measured figures.
+The class-based testbench holds the functional cover points as covergroups
+of its own (``vd_cover``), sampled from the bus monitors and from the
+scoreboard's transactions: a bag when its status word is checked, a job
+when its record is checked, a row read at its AR and at its last beat. Every
+bin is listed by name, crosses are plain, and no bin depends on ``binsof``,
+so the simulator that counts coverage sees every bin. Levels of reads and
+bags are relative to the parameters: ``one`` is 1, ``below_half`` 2 to N/2 -
+1, ``half_to_full`` N/2 to N - 1 and ``full`` exactly N.
 
-- every pooling mode with hashed and direct tables, and every policy with
-  IDs in and out of range
-- row sizes 1 to 8 in one job, rows split at 4 KB
-- empty bags, 1,024-row bags and every malformed-bag kind
-- every descriptor rule and every descriptor fetch error
-- ROW_ERR, ROW_TIMEOUT, FETCH, RANGE, BAD_TABLE, BAD_OFFSETS and BAD_LEN,
-  alone and together
-- a merge in the cycle of a first beat, of an expiry and of an abort
-- ``NUM_READS`` reads outstanding at an abort, an abort during a write burst,
-  a reset with reads outstanding
-- register accesses and a doorbell in the first cycle after reset
-- WRITE_ERR, RECORD_ERR, DESC_FETCH, BAD_DESC and ABORTED results
-- the ring index, ``DOORBELL`` and ``CONSUMER`` through 65535 to 0,
-  ``CNT_JOBS`` above 2^16 and ``CNT_BUSY`` read across a 2^16 step
-- ``CLR_COUNTERS`` and a cleared ``ENABLE`` with row reads outstanding
-- a job of 65,535 samples
-- a read ID reissued to another row within 8 cycles of its last beat while
-  the old row is asked for again
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Covergroup
+     - Sampled
+     - Bins
+   * - ``cg_table``
+     - every checked bag of a valid table
+     - ``cp_mode`` (sum, weighted, mean, max) x ``cp_rows`` (r1 to r8) x
+       ``cp_index`` (direct, hashed) x ``cp_policy`` (zero_row, clamp,
+       error), crossed as ``x_table``
+   * - ``cg_bag_length``
+     - every checked bag with legal offsets
+     - zero, one, short_2_19, pool_20_32, long_33_1023, max_1024
+   * - ``cg_status``
+     - every cause bit set in a status word
+     - bad_len, bad_offsets, bad_table, range, fetch, row_err, row_timeout
+   * - ``cg_result``
+     - every status record read back
+     - ok, bags_bad, bad_desc, desc_fetch, write_err, aborted
+   * - ``cg_row_read``
+     - the last beat of a row read that a bag in flight wanted
+     - ``cp_resp`` (okay, slverr, decerr; the worst beat) x ``cp_merged``
+       (one_bag, merged)
+   * - ``cg_reads_outstanding``
+     - every row AR, with the reads then outstanding
+     - one, below_half, half_to_full, full (``NUM_READS``)
+   * - ``cg_bags_in_flight``
+     - every bag header, with the bags then in flight
+     - one, below_half, half_to_full, full (``NUM_SLOTS``)
+   * - ``cg_fanout``
+     - every row of a table without a lookup, at the end of a test
+     - one, few_2_7, many_8_31, limit_32
+   * - ``cg_cache``
+     - row reads and the cache counters
+     - hit_one_way, hit_some_ways, hit_all_ways, miss_one_way,
+       miss_some_ways, miss_all_ways, no_lookup_mask_none
+   * - ``cg_inter``
+     - every checked interaction job
+     - ``cp_diag`` (without_diag, with_diag) x ``cp_output`` (int8, int32),
+       ``cp_output`` x ``cp_proj`` (no_proj, p_multiple_of_tile,
+       p_not_multiple), ``cp_rows`` (rows_2, rows_17, rows_32)
+   * - ``cg_emb_sat``
+     - every good bag
+     - none, some_lanes, all_lanes
+   * - ``cg_inter_sat``
+     - every INT8 interaction sample without a dense error
+     - none, some_values, all_values
+   * - ``cg_abort``
+     - every abort, at ``ABORT_DONE``
+     - ``cp_reads_at_abort`` (below_200, from_200), ``cp_late_returns``
+       (none, late_returns)
+   * - ``cg_irq``
+     - every rise of ``irq`` with only ``JOB_DONE`` enabled and
+       ``COAL_COUNT`` above 1
+     - by_count, by_timer
+
+Bags in flight are not visible at the ports. The testbench takes bag headers
+and retirements from the checker bound to the top (the signals it already
+follows) and counts headers less retirements, as the checker does. It also
+uses the embedding address of each header to know which bags are in flight,
+so a row read counts as merged when two or more bags in flight asked for its
+row at some time between its AR and its last beat. That is the model's view
+and not the engine's, which no port shows.
+
+Requesters per read are not visible either. For a row of a table that no
+lookup can serve, every request of a good bag was served by a read of that
+row, and a read serves at most ``MAX_FANOUT`` requests, so the requests of
+good bags divided by the reads of the row (rounded up) is a lower bound on
+the busiest read. ``cg_fanout`` samples that bound, and the testbench fails
+when it passes 32.
+
+A cache hit is visible only in ``CNT_CACHE_HIT``. A miss bin is sampled at
+every row read of a table with a nonzero mask, since only a miss reads
+memory. A hit bin is sampled at the end of a test when ``CNT_CACHE_HIT`` is
+nonzero and every table with a lookup had the same kind of mask.
+``no_lookup_mask_none`` is sampled for every good bag of a table with a zero
+mask, or of any table without the cache.
+
+An interrupt rise is put down to the count when the records written since
+the previous rise reach ``COAL_COUNT``, and to the timer when they fall
+short with ``COAL_TIMER`` set.
+
+The requirements name five corner cases. Each has a directed test in
+``dv/tests/top.list`` and a covergroup of one bin, sampled only when the case
+is reached, and each test also fails if its case was not reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 46 28
+
+   * - Test
+     - Stimulus and checks
+     - Cover point
+   * - ``top_corner_hot_row``
+     - one ID repeated inside a bag and across 64 bags in flight, with a
+       throughput measurement
+     - ``cg_corner_hot_row``: a row wanted by 32 or more bags in flight,
+       one of which asks for it twice
+   * - ``top_corner_merged_error``
+     - two jobs of 32 samples on one table with two hot rows, SLVERR on the
+       first beat of the hottest row and DECERR on the last beat of the
+       next, fixed latency of 32 cycles; every bag that asked for either row
+       must get ROW_ERR, every other bag is bit-exact
+     - ``cg_corner_merged_error``: a read with an error response wanted by
+       two or more bags in flight
+   * - ``top_corner_bag_extremes``
+     - one job with an empty bag and a bag of 1,024 rows, checked bit-exact
+     - ``cg_corner_bag_extremes``: both in one checked job
+   * - ``top_corner_abort_full``
+     - a first job of one 1,024-row bag and two jobs behind it, latency 1,500
+       to 1,900 cycles, abort once ``NUM_READS`` reads are outstanding;
+       idle within 2,000 cycles of the last row response, an ABORTED record
+       for every job in flight, then a job after re-enable checked bit-exact
+     - ``cg_corner_abort_full``: ``NUM_READS`` reads outstanding at the
+       abort and row beats accepted after it
+   * - ``top_corner_evict_race``
+     - 4 hot and 40 cold rows of one cache set at 256 KB, slow cold beats and
+       stalled writes, so hits wait while fills choose victims; every output
+       is checked against the model, which has no cache, so it is bit-exact
+       with the cache-off result
+     - ``cg_corner_evict_race``: hits and evictions in a run on one set
+
+``top_corner_abort_full`` starts with a 1,024-row bag because the miss
+tracker keeps a credit reserve of eight entries for the oldest bag. With
+bags of 16 to 24 rows the reads outstanding stopped at ``NUM_READS`` - 8,
+and only an oldest bag with requests still to issue takes the last eight.
+``top_cover_some_ways`` runs ``cache_mix`` with every mask at 0x6, so the
+some-ways bins have a case.
+
+The test plan's other points are reached by the directed tests above:
+every descriptor rule and descriptor fetch error, a merge in the cycle of a
+first beat, of an expiry and of an abort, an abort during a write burst, a
+reset with reads outstanding, register accesses and a doorbell in the first
+cycle after reset, the ring index, ``DOORBELL`` and ``CONSUMER`` through
+65535 to 0, ``CNT_JOBS`` above 2^16, ``CLR_COUNTERS`` and a cleared
+``ENABLE`` with row reads outstanding, a job of 65,535 samples, rows split at
+4 KB and a read ID reissued to another row within 8 cycles of its last beat.
 
 A counter passing 2^32 is not reached in simulation, so the wrap of a 32-bit
 counter is not tested. The host can observe a counter only by reading it,
