@@ -118,8 +118,8 @@ module tb #(
   // BAGS IN FLIGHT
   // Bag headers and retirements come from the checker bound to the top, since no port shows them
   always @(posedge clk) begin : bags_in_flight
-    if (env != null && rst_n) begin
-      if (dut.u_top_sva.abort) env.cov.drop_bags();
+    if (env != null) begin
+      if (!rst_n || dut.u_top_sva.abort) env.cov.drop_bags();
       else begin
         if (dut.u_top_sva.rt_fire) env.cov.on_bag_retire(dut.u_top_sva.rt_emb_addr);
         if (dut.u_top_sva.hdr_fire) env.cov.on_bag_header(dut.u_top_sva.fq_emb_addr);

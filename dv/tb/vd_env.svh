@@ -393,8 +393,9 @@ class vd_env;
     end
     if (sb.inter.dense_reads_checked != 0) begin
       vd_log::info($sformatf(
-                   "dense reads %0d, most samples before one unwritten %0d",
+                   "dense reads checked %0d against %0d rows, most samples before one unwritten %0d",
                    sb.inter.dense_reads_checked,
+                   sb.inter.dense_rows_checked,
                    sb.inter.dense_lead_max
                    ));
     end

@@ -12,10 +12,13 @@ class vd_inter_check;
   longint first_write_cycle;
   longint block_write_cycle[longint unsigned];  // latest AW that covered each output block
 
-  // dense reads against the outputs written
-  int dense_lead_limit = 2;
+  // dense reads against the outputs written and the rows returned
   int dense_lead_max;
   longint dense_reads_checked;
+  longint dense_rows_checked;
+  vd_job dense_job[$];
+  int dense_sample[$];
+  longint dense_cycle[$];
 
   function new(vd_scoreboard sb);
     this.sb = sb;
@@ -33,13 +36,18 @@ class vd_inter_check;
     block_write_cycle.delete();
     dense_lead_max = 0;
     dense_reads_checked = 0;
+    dense_rows_checked = 0;
+    dense_job.delete();
+    dense_sample.delete();
+    dense_cycle.delete();
   endfunction
 
   // DENSE READS AHEAD OF THE TILE
-  // The tile takes samples in ring order. When the dense vector of a sample is read, the
-  // samples before it whose output has not yet been accepted on AW are counted: at most
-  // two, the ones the tile may still work on. A stalled write port lets finished outputs
-  // queue behind the tile, so the count is only logged when the write port stalls.
+  // The tile takes samples in ring order and reads dense vectors at most two samples ahead,
+  // so when the dense vector of sample s is read the tile has finished sample s - 3, and
+  // every row of its good bags has returned on the row port. Rows a lookup may serve are
+  // left out. The samples before s whose output is not yet on AW are only logged, because
+  // finished outputs may wait in the write path.
   static function bit tile_job(vd_job job);
     return job.fetched && !job.dropped && !job.table_err && !job.desc_err &&
         vd_inter_area::active(job);
@@ -66,17 +74,10 @@ class vd_inter_check;
       s = (hi - 1 - job.dense_addr) / (64 * job.r0());
       if (s >= job.samples) s = job.samples - 1;
       for (int t = 0; t < s; t++) pending += !block_write_cycle.exists(last_block(job, t));
-      dense_reads_checked++;
       if (pending > dense_lead_max) dense_lead_max = pending;
-      if (sb.mem.aw_stall_pct == 0 && sb.mem.w_stall_pct == 0) begin
-        vd_log::check(pending <= dense_lead_limit, $sformatf(
-                      "job %0d: dense vector of sample %0d read at cycle %0d, %0d samples before it unwritten",
-                      job.index,
-                      s,
-                      cycle,
-                      pending
-                      ));
-      end
+      dense_job.push_back(job);
+      dense_sample.push_back(s);
+      dense_cycle.push_back(cycle);
       return;
     end
   endfunction
@@ -145,6 +146,47 @@ class vd_inter_check;
     end
   endfunction
 
+  // Rows of sample s - 3 against the first dense read of sample s, once the statuses are known
+  function void check_dense_order(vd_job job);
+    longint first_read[int];
+    foreach (dense_job[i]) begin
+      if (dense_job[i] == job && !first_read.exists(dense_sample[i]))
+        first_read[dense_sample[i]] = dense_cycle[i];
+    end
+    foreach (first_read[s]) begin
+      int u;
+      u = s - 3;
+      if (u < 0) continue;
+      dense_reads_checked++;
+      for (int f = 0; f < job.features; f++) begin
+        int k;
+        int table_number;
+        vd_table table_desc;
+        k = u * job.features + f;
+        table_number = job.fmap_table[f];
+        if (table_number >= job.tables || job.status_words.size() <= k) continue;
+        if (job.status_words[k][NUM_CAUSES-1:0] != 0) continue;
+        table_desc = job.tbl[table_number];
+        if (sb.cov.cache_kb != 0 && table_desc.mask != 0) continue;
+        for (int i = job.offsets[k]; i < job.offsets[k+1]; i++) begin
+          longint unsigned address;
+          if (!vd_scoreboard::resolve_row(table_desc, job.ids[i], address)) continue;
+          dense_rows_checked++;
+          vd_log::check(sb.row.first_return.exists(address) &&
+                            sb.row.first_return[address] < first_read[s], $sformatf(
+                        "job %0d: dense vector of sample %0d read at cycle %0d before row 0x%0h of bag %0d (sample %0d) returned",
+                        job.index,
+                        s,
+                        first_read[s],
+                        address,
+                        k,
+                        u
+                        ));
+        end
+      end
+    end
+  endfunction
+
   // CHECK ONE FINISHED JOB
   function void check_job(vd_job job);
     vd_inter_shape shape;
@@ -156,6 +198,7 @@ class vd_inter_check;
     name = $sformatf("job %0d", job.index);
     shape = job.inter_shape();
     if (sb.cov != null) sb.cov.on_inter_job(job);
+    if (sb.abort_lo < 0) check_dense_order(job);
 
     // projection weights
     weight_err = 0;

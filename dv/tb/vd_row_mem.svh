@@ -69,6 +69,7 @@ class vd_row_mem;
   longint window_beats;
   longint error_beats;
   byte outcome[longint unsigned];
+  longint first_return[longint unsigned];  // row address to the last beat of its first read
 
   function new();
     reset_state();
@@ -102,6 +103,7 @@ class vd_row_mem;
     window_last = -1;
     window_beats = 0;
     error_beats = 0;
+    first_return.delete();
   endfunction
 
   function row_rsp_t tick(row_req_t in, bit in_reset, longint cycle);
@@ -213,6 +215,7 @@ class vd_row_mem;
       void'(bursts[id].pop_front());
       current = -1;
       if (bursts[id].size() == 0 && !second_pending[id]) begin
+        if (!first_return.exists(read_row[id])) first_return[read_row[id]] = cycle;
         finish_read(id);
         if (watch != null) watch.on_done(id, read_row[id], cycle);
       end else make_eligible(id, cycle);
