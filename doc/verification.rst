@@ -796,7 +796,8 @@ tracker keeps a credit reserve of eight entries for the oldest bag. With
 bags of 16 to 24 rows the reads outstanding stopped at ``NUM_READS`` - 8,
 and only an oldest bag with requests still to issue takes the last eight.
 ``top_cover_some_ways`` runs ``cache_mix`` with every mask at 0x6, so the
-some-ways bins have a case.
+some-ways bins have a case, and ``top_cover_inter_rows17`` runs Gram jobs of
+16 features, so F + 1 = 17 has one.
 
 The test plan's other points are reached by the directed tests above:
 every descriptor rule and descriptor fetch error, a merge in the cycle of a

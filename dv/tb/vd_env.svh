@@ -385,6 +385,8 @@ class vd_env;
         expect_reg(REG_ERR_BASE + 4 * c, sb.cause_count[c], '1, $sformatf("cause %0d counter", c));
       end
       expect_reg(REG_ERR_SAT, sb.sat_total, '1, "ERR_SAT");
+    end else if (sb.sat_exact) begin
+      expect_reg(REG_ERR_SAT, sb.sat_total, '1, "ERR_SAT");
     end
 
     // INTERACTION SATURATION AND DENSE READ ORDER

@@ -37,6 +37,7 @@ class vd_scoreboard;
   longint requests_max;  // requests of every bag that passed validation
   bit counters_exact = 1;
   bit items_exact = 1;
+  bit sat_exact = 1;  // ERR_SAT known, also where write errors leave other counters unknown
   bit any_error_job;
   bit any_record;
 
@@ -61,6 +62,7 @@ class vd_scoreboard;
     requests_max = 0;
     counters_exact = 1;
     items_exact = 1;
+    sat_exact = 1;
     any_error_job = 0;
     any_record = 0;
     if (inter != null) inter.clear_totals();
@@ -610,6 +612,7 @@ class vd_scoreboard;
       end
       inter.samples_exact = 0;
       counters_exact = 0;
+      sat_exact = 0;
       items_exact = 0;
       any_error_job = 1;
       return;
@@ -643,6 +646,7 @@ class vd_scoreboard;
       write_err_jobs++;
       any_error_job  = 1;
       counters_exact = 0;
+      add_write_err_sat(job);
       if (record_ok) begin
         vd_log::check_eq({name, " record result"}, result, RESULT_WRITE_ERR);
         vd_log::check_eq({name, " record bags"}, record[2], job.bags());
@@ -671,6 +675,17 @@ class vd_scoreboard;
     vd_log::check_eq({name, " record bags"}, record[2], job.bags());
     vd_log::check_eq({name, " record bad_bags"}, record[3], bad_bags);
     vd_log::check_eq({name, " record sat"}, record[4], saturated);
+  endfunction
+
+  // A write error hides the status words, so the saturated lanes come from the model
+  // where every bag's outcome is certain
+  function void add_write_err_sat(vd_job job);
+    for (int k = 0; k < job.bags(); k++) begin
+      vd_bag_result expected;
+      expected = evaluate_bag(job, k, 1);
+      if (expected.may != 0 || (expected.must == 0 && !expected.good_possible)) sat_exact = 0;
+      else if (expected.must == 0) sat_total += expected.saturated;
+    end
   endfunction
 
   function void check_empty_record(vd_job job, bit [31:0] record[8], string name);
