@@ -207,6 +207,8 @@ class vd_cover;
   vd_cover_bag bags[longint unsigned];  // bags in flight by embedding address
   int wanting[longint unsigned];  // bags in flight that want a row
   int checker_bags;  // headers less retirements, as the checker counts them
+  longint headers;
+  longint unknown_headers;  // headers whose embedding address names no bag of a job in flight
   int read_bags[256];  // bags that wanted the row of a read while it was outstanding
   int read_err[256];
   longint unsigned read_address[256];
@@ -335,7 +337,11 @@ class vd_cover;
     slots_level = level(checker_bags, num_slots);
     if (slots_level != 0) cg_bags_in_flight.sample();
     bag = find_bag(address);
-    if (bag == null) return;
+    headers++;
+    if (bag == null) begin
+      unknown_headers++;
+      return;
+    end
     bag_rows(bag);
     bags[address] = bag;
     foreach (bag.want[row]) begin
@@ -593,6 +599,7 @@ class vd_cover;
     $display("cover emb_sat %0.1f inter_sat %0.1f abort %0.1f irq %0.1f",
              cg_emb_sat.get_inst_coverage(), cg_inter_sat.get_inst_coverage(),
              cg_abort.get_inst_coverage(), cg_irq.get_inst_coverage());
+    $display("cover bag headers %0d, %0d not matched to a bag", headers, unknown_headers);
     $display(
         "cover corners hot_row %0d merged_error %0d bag_extremes %0d abort_full %0d evict_race %0d",
         corner_hot_row, corner_merged_error, corner_bag_extremes, corner_abort_full,
