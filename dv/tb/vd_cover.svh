@@ -252,6 +252,38 @@ class vd_cover;
     cg_corner_evict_race = new();
   endfunction
 
+  // BIN NAMES FOR THE LOG
+  // The simulator without coverage counting gets each sampled bin by name in its log
+  int unsigned bin_hits[string];
+
+  function void note(string group, string point, string bin);
+    string name;
+    name = {group, ".", point, ".", bin};
+    if (bin_hits.exists(name)) bin_hits[name]++;
+    else bin_hits[name] = 1;
+  endfunction
+
+  static function string pick(int value, string names[$]);
+    if (value < 0 || value >= names.size()) return "none";
+    return names[value];
+  endfunction
+
+  static function string length_bin(int length);
+    if (length == 0) return "zero";
+    if (length == 1) return "one";
+    if (length < 20) return "short_2_19";
+    if (length <= 32) return "pool_20_32";
+    if (length < MAX_BAG) return "long_33_1023";
+    return "max_1024";
+  endfunction
+
+  static function string requesters_bin(int value);
+    if (value == 1) return "one";
+    if (value < 8) return "few_2_7";
+    if (value < 32) return "many_8_31";
+    return "limit_32";
+  endfunction
+
   static function int level(int value, int full);
     if (value <= 0) return 0;
     if (value == 1) return 1;
@@ -335,7 +367,11 @@ class vd_cover;
     vd_log::check(checker_bags <= num_slots, $sformatf(
                   "%0d bags in flight, above NUM_SLOTS", checker_bags));
     slots_level = level(checker_bags, num_slots);
-    if (slots_level != 0) cg_bags_in_flight.sample();
+    if (slots_level != 0) begin
+      cg_bags_in_flight.sample();
+      note("cg_bags_in_flight", "cp_bags", pick(
+           slots_level, {"none", "one", "below_half", "half_to_full", "full"}));
+    end
     bag = find_bag(address);
     headers++;
     if (bag == null) begin
@@ -356,6 +392,7 @@ class vd_cover;
           if (bags[other].want.exists(row) && bags[other].want[row] >= 2) begin
             corner_hot_row = 1;
             cg_corner_hot_row.sample();
+            note("cg_corner_hot_row", "cp_reached", "bags_32_and_repeat");
             break;
           end
         end
@@ -379,6 +416,8 @@ class vd_cover;
   function void on_row_read(int id, longint unsigned address, int outstanding, longint cycle);
     reads_level = level(outstanding, num_reads);
     cg_reads_outstanding.sample();
+    note("cg_reads_outstanding", "cp_reads", pick(
+         reads_level, {"none", "one", "below_half", "half_to_full", "full"}));
     read_open[id] = 1;
     read_address[id] = address;
     read_err[id] = 0;
@@ -389,6 +428,7 @@ class vd_cover;
       if (region_kind[address>>42] > 0) begin
         cache_code = 3 + region_kind[address>>42];
         cg_cache.sample();
+        note_cache();
       end
     end
   endfunction
@@ -407,10 +447,14 @@ class vd_cover;
     read_resp   = read_err[id];
     read_merged = read_bags[id] >= 2;
     cg_row_read.sample();
+    note("cg_row_read", "x_resp_merged", {
+         pick(read_resp, '{"okay", "slverr", "decerr"}), "_x_", read_merged ? "merged" : "one_bag"
+         });
     if (read_resp != 0 && read_merged) begin
       error_merged_seen   = 1;
       corner_merged_error = 1;
       cg_corner_merged_error.sample();
+      note("cg_corner_merged_error", "cp_reached", "error_on_merged_read");
     end
   endfunction
 
@@ -448,20 +492,32 @@ class vd_cover;
       hashed = table_desc.hashed;
       policy = table_desc.policy;
       cg_table.sample();
+      note("cg_table", "x_table", {
+           pick(mode, '{"sum", "weighted", "mean", "max"}),
+           $sformatf("_x_r%0d_x_", beats),
+           hashed ? "hashed" : "direct",
+           "_x_",
+           pick(policy, '{"zero_row", "clamp", "error"})
+           });
     end
     if (hi >= lo && hi <= job.num_ids && hi - lo <= MAX_BAG) begin
       bag_length = hi - lo;
       cg_bag_length.sample();
+      note("cg_bag_length", "cp_length", length_bin(bag_length));
     end
     for (int c = 0; c < NUM_CAUSES; c++) begin
       if (word[c]) begin
         cause = c;
         cg_status.sample();
+        note("cg_status", "cp_cause", pick(
+             c, '{"bad_len", "bad_offsets", "bad_table", "range", "fetch", "row_err", "row_timeout"}
+             ));
       end
     end
     if (word[NUM_CAUSES-1:0] == 0 && valid_table) begin
       emb_sat = word[31:16] == 0 ? 0 : (word[31:16] >= 64 * table_desc.beats ? 2 : 1);
       cg_emb_sat.sample();
+      note("cg_emb_sat", "cp_emb_sat", pick(emb_sat, '{"none", "some_lanes", "all_lanes"}));
       count_good_requests(table_desc, job, lo, hi);
     end
   endfunction
@@ -475,6 +531,7 @@ class vd_cover;
     if (hi > lo) begin
       cache_code = 7;
       cg_cache.sample();
+      note_cache();
     end
     for (int i = lo; i < hi; i++) begin
       longint unsigned address;
@@ -488,6 +545,8 @@ class vd_cover;
   function void on_result(int record_result);
     result = record_result;
     cg_result.sample();
+    note("cg_result", "cp_result", pick(
+         result, '{"ok", "bags_bad", "bad_desc", "desc_fetch", "write_err", "aborted"}));
   endfunction
 
   function void on_job_done(vd_job job);
@@ -501,6 +560,7 @@ class vd_cover;
     if (has_zero && has_max && job.evaluated) begin
       corner_bag_extremes = 1;
       cg_corner_bag_extremes.sample();
+      note("cg_corner_bag_extremes", "cp_reached", "zero_and_1024_in_job");
     end
   endfunction
 
@@ -512,12 +572,22 @@ class vd_cover;
     inter_proj = !shape.project ? 0 : (shape.cols % tile_dim == 0 ? 1 : 2);
     inter_rows = shape.rows();
     cg_inter.sample();
+    note("cg_inter", "x_diag_output", {
+         inter_diag ? "with_diag" : "without_diag", "_x_", inter_int32 ? "int32" : "int8"});
+    note("cg_inter", "x_output_proj", {
+         inter_int32 ? "int32" : "int8",
+         "_x_",
+         pick(inter_proj, '{"no_proj", "p_multiple_of_tile", "p_not_multiple"})
+         });
+    if (inter_rows inside {2, 17, 32})
+      note("cg_inter", "cp_rows", $sformatf("rows_%0d", inter_rows));
   endfunction
 
   function void on_inter_sample(vd_inter_shape shape, bit dense_err, int saturated);
     if (shape.int32 || dense_err) return;
     inter_sat = saturated == 0 ? 0 : (saturated >= shape.tri_count() ? 2 : 1);
     cg_inter_sat.sample();
+    note("cg_inter_sat", "cp_inter_sat", pick(inter_sat, '{"none", "some_values", "all_values"}));
   endfunction
 
   // END OF A TEST
@@ -539,6 +609,7 @@ class vd_cover;
                     ));
       requesters = bound > MAX_FANOUT ? MAX_FANOUT : int'(bound);
       cg_fanout.sample();
+      note("cg_fanout", "cp_requesters", requesters_bin(requesters));
     end
     good_requests.delete();
   endfunction
@@ -555,6 +626,7 @@ class vd_cover;
         if (kind > 0) begin
           cache_code = kind;
           cg_cache.sample();
+          note_cache();
         end
       end
     end
@@ -571,9 +643,12 @@ class vd_cover;
     abort_reads = abort_outstanding;
     abort_late  = late_beats != 0;
     cg_abort.sample();
+    note("cg_abort", "cp_reads_at_abort", abort_reads < 200 ? "below_200" : "from_200");
+    note("cg_abort", "cp_late_returns", abort_late ? "late_returns" : "none");
     if (abort_outstanding >= num_reads && late_beats != 0) begin
       corner_abort_full = 1;
       cg_corner_abort_full.sample();
+      note("cg_corner_abort_full", "cp_reached", "full_reads_late_returns");
     end
     abort_cycle = -1;
   endfunction
@@ -582,6 +657,7 @@ class vd_cover;
     if (hits != 0 && evictions != 0 && sets == 1) begin
       corner_evict_race = 1;
       cg_corner_evict_race.sample();
+      note("cg_corner_evict_race", "cp_reached", "hits_and_evictions_one_set");
     end
   endfunction
 
@@ -600,11 +676,28 @@ class vd_cover;
              cg_emb_sat.get_inst_coverage(), cg_inter_sat.get_inst_coverage(),
              cg_abort.get_inst_coverage(), cg_irq.get_inst_coverage());
     $display("cover bag headers %0d, %0d not matched to a bag", headers, unknown_headers);
+    foreach (bin_hits[name]) $display("COVER_BIN %s %0d", name, bin_hits[name]);
     $display(
         "cover corners hot_row %0d merged_error %0d bag_extremes %0d abort_full %0d evict_race %0d",
         corner_hot_row, corner_merged_error, corner_bag_extremes, corner_abort_full,
         corner_evict_race);
 `endif
+  endfunction
+
+  function void note_cache();
+    note("cg_cache", "cp_outcome_mask", pick(
+         cache_code,
+         '{
+             "none",
+             "hit_one_way",
+             "hit_some_ways",
+             "hit_all_ways",
+             "miss_one_way",
+             "miss_some_ways",
+             "miss_all_ways",
+             "no_lookup_mask_none"
+         }
+         ));
   endfunction
 
   // INTERRUPT COALESCING
@@ -623,9 +716,11 @@ class vd_cover;
     if (since >= coal_count && since < 2 * coal_count) begin
       coalesce = 0;
       cg_irq.sample();
+      note("cg_irq", "cp_coalesce", "by_count");
     end else if (since < coal_count && coal_timer != 0) begin
       coalesce = 1;
       cg_irq.sample();
+      note("cg_irq", "cp_coalesce", "by_timer");
     end
   endfunction
 endclass
