@@ -663,7 +663,9 @@ of its own (``vd_cover``), sampled from the bus monitors and from the
 scoreboard's transactions: a bag when its status word is checked, a job
 when its record is checked, a row read at its AR and at its last beat. Every
 bin is listed by name, crosses are plain, and no bin depends on ``binsof``,
-so the simulator that counts coverage sees every bin. Levels of reads and
+so the simulator that counts coverage sees every bin. The testbench also
+prints each bin it sampled as a ``COVER_BIN`` line at the end of a run, for
+the simulator that counts none. Levels of reads and
 bags are relative to the parameters: ``one`` is 1, ``below_half`` 2 to N/2 -
 1, ``half_to_full`` N/2 to N - 1 and ``full`` exactly N.
 
