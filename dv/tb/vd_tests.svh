@@ -1368,7 +1368,7 @@ function vd_test make_test(string name, vd_env env);
   if (name.len() > 6 && name.substr(0, 5) == "cache_") return make_cache_test(name, env);
   if (name.substr(0, 5) == "inter_") return make_inter_test(name, env);
   if (name inside {"corner_merged_error", "corner_bag_extremes", "corner_abort_full",
-                   "corner_evict_race"}) begin
+                   "corner_evict_race", "cover_tables"}) begin
     return make_corner_test(name, env);
   end
   case (name)

@@ -181,11 +181,54 @@ class vd_test_corner_evict_race extends vd_test_cache_race;
   endtask
 endclass
 
+// Every pooling mode, row size, indexing and policy once, one table a feature
+class vd_test_cover_tables extends vd_test;
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+  virtual function void configure();
+    env.knobs.samples_min = 1;
+    env.knobs.samples_max = 1;
+    env.knobs.features_min = 64;
+    env.knobs.features_max = 64;
+    env.knobs.len_min = 2;
+    env.knobs.len_max = 3;
+    env.knobs.empty_pct = 0;
+    env.knobs.oor_pct = 30;
+    env.knobs.one_table_per_feature = 1;
+  endfunction
+  virtual task body();
+    env.setup_ring(3);
+    for (int j = 0; j < 3; j++) begin
+      env.knobs.shared_tables.delete();
+      for (int t = 0; t < 64; t++) begin
+        vd_table table_desc = new();
+        int combination;
+        combination = 64 * j + t;
+        table_desc.rows_mask = 1 << 0;
+        table_desc.region = env.alloc.table_region();
+        if (!table_desc.randomize()) vd_log::error("table randomization failed");
+        table_desc.mode   = 2'(combination % 4);
+        table_desc.beats  = 4'((combination / 4) % 8 + 1);
+        table_desc.hashed = (combination / 32) % 2;
+        table_desc.policy = 2'(combination / 64);
+        env.knobs.shared_tables.push_back(table_desc);
+      end
+      env.submit(env.make_job());
+      env.doorbell();
+    end
+    env.knobs.shared_tables.delete();
+    env.wait_done();
+    env.final_checks();
+  endtask
+endclass
+
 function vd_test make_corner_test(string name, vd_env env);
   vd_test_corner_merged_error merged_error;
   vd_test_corner_bag_extremes bag_extremes;
-  vd_test_corner_abort_full   abort_full;
-  vd_test_corner_evict_race   evict_race;
+  vd_test_corner_abort_full abort_full;
+  vd_test_corner_evict_race evict_race;
+  vd_test_cover_tables cover_tables;
   case (name)
     "corner_merged_error": begin
       merged_error = new(env);
@@ -202,6 +245,10 @@ function vd_test make_corner_test(string name, vd_env env);
     "corner_evict_race": begin
       evict_race = new(env);
       return evict_race;
+    end
+    "cover_tables": begin
+      cover_tables = new(env);
+      return cover_tables;
     end
     default: return null;
   endcase
