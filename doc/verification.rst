@@ -802,8 +802,8 @@ some-ways bins have a case, and ``top_cover_inter_rows17`` runs Gram jobs of
 16 features, so F + 1 = 17 has one. ``top_cover_tables`` runs three jobs of
 64 features, one table each, whose tables take each of the 192 cells of
 ``x_table`` once. ``top_cover_fanout_limit`` has 96 one-row bags ask for one
-row with a latency of 1,500 cycles. The row is read three times, so each read
-served exactly 32 requests.
+row with a latency of 1,500 cycles, so when the row is read three times each
+read served exactly 32 requests.
 
 The test plan's other points are reached by the directed tests above:
 every descriptor rule and descriptor fetch error, a merge in the cycle of a
