@@ -31,6 +31,7 @@ class vd_row_mem;
   int beat_gap[longint unsigned];  // row address to cycles between its beats
   int row_expect[longint unsigned];  // row address to beats, from the scoreboard
   vd_row_watch watch;
+  vd_cover cov;
 
   // outstanding reads, one a row port ID
   row_burst_t bursts[256][$];
@@ -68,6 +69,7 @@ class vd_row_mem;
   longint window_beats;
   longint error_beats;
   byte outcome[longint unsigned];
+  longint first_return[longint unsigned];  // row address to the last beat of its first read
 
   function new();
     reset_state();
@@ -101,6 +103,7 @@ class vd_row_mem;
     window_last = -1;
     window_beats = 0;
     error_beats = 0;
+    first_return.delete();
   endfunction
 
   function row_rsp_t tick(row_req_t in, bit in_reset, longint cycle);
@@ -202,6 +205,7 @@ class vd_row_mem;
       read_err[id] = 1;
       error_beats++;
     end
+    if (cov != null) cov.on_row_beat(id, out.rresp, cycle);
     bursts[id][0].sent++;
     if (beat_gap.exists(read_row[id]) && bursts[id][0].sent < bursts[id][0].beats) begin
       bursts[id][0].ready = cycle + beat_gap[read_row[id]];
@@ -211,6 +215,7 @@ class vd_row_mem;
       void'(bursts[id].pop_front());
       current = -1;
       if (bursts[id].size() == 0 && !second_pending[id]) begin
+        if (!first_return.exists(read_row[id])) first_return[read_row[id]] = cycle;
         finish_read(id);
         if (watch != null) watch.on_done(id, read_row[id], cycle);
       end else make_eligible(id, cycle);
@@ -231,6 +236,7 @@ class vd_row_mem;
     else outcome[read_row[id]] = result;
     busy[id] = 0;
     outstanding--;
+    if (cov != null) cov.on_row_done(id, 0);
   endfunction
 
   function void accept_ar(row_req_t in, longint cycle);
@@ -291,6 +297,7 @@ class vd_row_mem;
       outstanding++;
       reads_count++;
       if (outstanding > max_outstanding) max_outstanding = outstanding;
+      if (cov != null) cov.on_row_read(id, address, outstanding, cycle);
       vd_log::check(outstanding <= num_reads, "row port: more reads outstanding than NUM_READS");
       read_row[id] = address;
       if (watch != null) watch.on_read(id, address, cycle);

@@ -266,6 +266,7 @@ class vd_scoreboard;
   vd_row_mem row;
   vd_axi_mem mem;
   vd_inter_check inter;
+  vd_cover cov;
   vd_job jobs[$];  // jobs of the current reset epoch, in ring order
   vd_job all_jobs[$];
   int next_fetch;
@@ -290,6 +291,7 @@ class vd_scoreboard;
   longint requests_max;  // requests of every bag that passed validation
   bit counters_exact = 1;
   bit items_exact = 1;
+  bit sat_exact = 1;  // ERR_SAT known, also where write errors leave other counters unknown
   bit any_error_job;
   bit any_record;
   vd_cache_expect cache = new();
@@ -315,6 +317,7 @@ class vd_scoreboard;
     requests_max = 0;
     counters_exact = 1;
     items_exact = 1;
+    sat_exact = 1;
     any_error_job = 0;
     any_record = 0;
     if (cache != null) cache.clear();
@@ -336,6 +339,7 @@ class vd_scoreboard;
   function void add_job(vd_job job);
     jobs.push_back(job);
     all_jobs.push_back(job);
+    if (cov != null) cov.on_job_added(job);
     if (job.desc_bad()) return;
     for (int k = 0; k < job.bags(); k++) begin
       int f;
@@ -433,6 +437,7 @@ class vd_scoreboard;
         next_fetch++;
       end
     end
+    if (id == STREAM_DENSE) inter.on_dense_read(lo, hi, cycle);
     if (abort_hi >= 0 && cycle > abort_hi && cycle < abort_done_cycle()) begin
       reads_in_abort++;
       vd_log::check(reads_in_abort <= 6, $sformatf(
@@ -584,6 +589,7 @@ class vd_scoreboard;
     job = write_job(id, lo, lo + 32 * beats);
     if (job == null) return;
     if (id == WRITE_RECORD) begin
+      if (cov != null) cov.on_completion(cycle);
       job.record_b_cycle = cycle;
       job.record_seen = 1;
       if (resp != RESP_OKAY) job.record_err = 1;
@@ -829,6 +835,7 @@ class vd_scoreboard;
       end
     end
     result = record[1][7:0];
+    if (record_ok && cov != null) cov.on_result(result);
     if (record_ok) begin
       vd_log::check_eq({name, " record tag"}, record[0], job.tag);
       vd_log::check_eq({name, " record ring_index"}, record[6], {16'd0, 16'(job.index)});
@@ -861,6 +868,7 @@ class vd_scoreboard;
       end
       inter.samples_exact = 0;
       counters_exact = 0;
+      sat_exact = 0;
       items_exact = 0;
       any_error_job = 1;
       return;
@@ -894,6 +902,7 @@ class vd_scoreboard;
       write_err_jobs++;
       any_error_job  = 1;
       counters_exact = 0;
+      add_write_err_sat(job);
       if (record_ok) begin
         vd_log::check_eq({name, " record result"}, result, RESULT_WRITE_ERR);
         vd_log::check_eq({name, " record bags"}, record[2], job.bags());
@@ -914,6 +923,7 @@ class vd_scoreboard;
     end
     job.evaluated = 1;
     sat_total += saturated;
+    if (cov != null) cov.on_job_done(job);
     if (full) inter.check_job(job);
     if (!record_ok) return;
     expected_result = bad_bags != 0 ? RESULT_BAGS_BAD : RESULT_OK;
@@ -921,6 +931,17 @@ class vd_scoreboard;
     vd_log::check_eq({name, " record bags"}, record[2], job.bags());
     vd_log::check_eq({name, " record bad_bags"}, record[3], bad_bags);
     vd_log::check_eq({name, " record sat"}, record[4], saturated);
+  endfunction
+
+  // A write error hides the status words, so the saturated lanes come from the model
+  // where every bag's outcome is certain
+  function void add_write_err_sat(vd_job job);
+    for (int k = 0; k < job.bags(); k++) begin
+      vd_bag_result expected;
+      expected = evaluate_bag(job, k, 1);
+      if (expected.may != 0 || (expected.must == 0 && !expected.good_possible)) sat_exact = 0;
+      else if (expected.must == 0) sat_total += expected.saturated;
+    end
   endfunction
 
   function void check_empty_record(vd_job job, bit [31:0] record[8], string name);
@@ -1001,6 +1022,7 @@ class vd_scoreboard;
     end
     vd_log::check(!(causes[CAUSE_BAD_OFFSETS] && causes[CAUSE_BAD_LEN]), $sformatf(
                   "%s: status 0x%0h has both BAD_OFFSETS and BAD_LEN", name, word));
+    if (cov != null) cov.on_bag(job, k, word, expected);
     if (causes == 0) begin
       vd_log::check(!expected.unread, $sformatf(
                     "%s: good, but an input it needs was never read", name));

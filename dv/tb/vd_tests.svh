@@ -38,6 +38,7 @@ virtual class vd_test;
     txn = env.lite.post(1, REG_CONTROL, (1 << CONTROL_ABORT) | (1 << CONTROL_ENABLE), 4'hF, 1);
     while (txn.accept_cycle < 0) @(posedge env.vif.clk);
     env.sb.note_abort();
+    env.cov.on_abort(env.row.outstanding, txn.accept_cycle);
     env.sb.abort_lo = txn.accept_cycle - 2;
     env.sb.reads_in_abort = 0;
     env.sb.abort_hi = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -53,6 +54,7 @@ virtual class vd_test;
     while (env.irq_rise_cycle < 0 && env.cycle - start < limit) @(posedge env.vif.clk);
     vd_log::check(env.irq_rise_cycle >= 0, "abort never completed (no ABORT_DONE interrupt)");
     env.sb.abort_done_at = env.irq_rise_cycle;
+    env.cov.on_abort_done();
     last_response = env.row.last_beat_cycle > txn.accept_cycle ? env.row.last_beat_cycle :
         txn.accept_cycle;
     vd_log::info($sformatf("MEASURE abort_to_idle %0d", env.irq_rise_cycle - last_response));
@@ -1370,6 +1372,10 @@ function vd_test make_test(string name, vd_env env);
   if (name.substr(0, 5) == "inter_") return make_inter_test(name, env);
   if (name.substr(0, 4) == "zipf_") return make_zipf_test(name, env);
   if (name.substr(0, 6) == "review_") return make_review_test(name, env);
+  if (name inside {"corner_merged_error", "corner_bag_extremes", "corner_abort_full",
+                   "corner_evict_race", "cover_tables"}) begin
+    return make_corner_test(name, env);
+  end
   case (name)
     "smoke": begin
       smoke = new(env);
