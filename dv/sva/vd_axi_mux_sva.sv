@@ -124,6 +124,24 @@ module vd_axi_mux_sva #(
     end
   endgenerate
 
+  // COVER POINTS
+  c_ar_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_axi_mux.ar_in_ready);
+
+  c_ports_contend :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(rd_req_valid) > 1);
+
+  c_ar_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_axi_mux.m_axi_arvalid && !vd_axi_mux.m_axi_arready);
+
+  c_r_interleaved :
+  cover property (@(posedge clk) disable iff (!rst_n) vd_axi_mux.r_done && $past(
+      vd_axi_mux.r_done && !vd_axi_mux.m_axi_rlast
+  ) && vd_axi_mux.m_axi_rid != $past(
+      vd_axi_mux.m_axi_rid
+  ));
+
 endmodule
 
 bind vd_axi_mux vd_axi_mux_sva #(.NUM_PORTS(NUM_PORTS)) u_sva (.*);

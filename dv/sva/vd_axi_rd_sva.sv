@@ -135,6 +135,31 @@ module vd_axi_rd_sva #(
   assert property (disable iff (!rst_n) ar_valid |-> ar_beats != 4'd0 && ar_beats <= 4'd8)
   else report("a_beat_count");
 
+  // COVER POINTS
+  c_split_4k :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_valid && ar_ready && split);
+
+  c_split_one_beat_first :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                ar_valid && ar_ready && split && vd_axi_rd.first_beats == 1);
+
+  c_split_second_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_axi_rd.second_valid_reg && !m_axi_row_arready);
+
+  c_ar_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_row_arvalid && !m_axi_row_arready);
+
+  c_rb_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) rb_valid && !rb_ready);
+
+  c_r_interleaved :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_row_rvalid && m_axi_row_rready && $past(
+      m_axi_row_rvalid && m_axi_row_rready && !vd_axi_rd.r_row_last
+  ) && m_axi_row_rid != $past(
+      m_axi_row_rid
+  ));
+
 endmodule
 
 bind vd_axi_rd vd_axi_rd_sva #(

@@ -125,6 +125,22 @@ module vd_beat_arb_sva (
   assert property (disable iff (!rst_n) walk_passed <= 1)
   else report("a_walk_served");
 
+  // COVER POINTS
+  c_both_offer :
+  cover property (@(posedge clk) disable iff (!rst_n) vd_beat_arb.wb_valid && vd_beat_arb.hb_valid);
+
+  c_both_offer_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_beat_arb.wb_valid && vd_beat_arb.hb_valid && !vd_beat_arb.pb_ready);
+
+  c_hold_hit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_beat_arb.held && vd_beat_arb.held_hit_reg && vd_beat_arb.wb_valid);
+
+  c_hold_walker :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_beat_arb.held && !vd_beat_arb.held_hit_reg && vd_beat_arb.hb_valid);
+
 endmodule
 
 bind vd_beat_arb vd_beat_arb_sva u_beat_arb_sva (

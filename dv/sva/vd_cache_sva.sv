@@ -193,6 +193,34 @@ module vd_cache_sva #(
   assert property (disable iff (!rst_n) keep_flush || abort |=> evt_cache_flush)
   else report("a_flush_event");
 
+  // COVER POINTS
+  c_miss_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_cache.u_miss.in_ready);
+
+  c_race_keep_epoch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_cache.s2_valid_reg && vd_cache.s2_lookup &&
+                vd_cache.s2_epoch_reg != vd_cache.epoch_reg);
+
+  c_race_first_fill :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_cache.s2_valid_reg && vd_cache.s2_lookup && vd_cache.fill_first_valid &&
+                vd_cache.fill_first_set == vd_cache.s2_set[WORD_W-1:0]);
+
+  c_lookup_after_evict :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_cache.s2_valid_reg && vd_cache.prev_evict_reg &&
+                vd_cache.prev_evict_set_reg == vd_cache.s2_set[WORD_W-1:0]);
+
+  c_evict_valid_line :
+  cover property (@(posedge clk) disable iff (!rst_n) vd_cache.evict_valid && vd_cache.evict_held);
+
+  c_commit_held :
+  cover property (@(posedge clk) disable iff (!rst_n) vd_cache.commit_held);
+
+  c_way_pinned :
+  cover property (@(posedge clk) disable iff (!rst_n) |vd_cache.pinned);
+
 endmodule
 
 // The fill unit and the hit queue have their checkers beside the cache's.
@@ -341,6 +369,16 @@ module vd_cache_fill_sva #(
   assert property (disable iff (!rst_n) commit_now |-> !$isunknown({commit_way, commit_set}))
   else report("a_commit_known");
 
+  // COVER POINTS
+  c_fill_table_full :
+  cover property (@(posedge clk) disable iff (!rst_n) &vd_cache_fill.fip_busy_reg);
+
+  c_fill_poisoned :
+  cover property (@(posedge clk) disable iff (!rst_n) |vd_cache_fill.fip_poison_reg);
+
+  c_commits_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(vd_cache_fill.fip_commit_reg) > 1);
+
 endmodule
 
 module vd_cache_hitq_sva #(
@@ -415,6 +453,20 @@ module vd_cache_hitq_sva #(
   a_out_room :
   assert property (disable iff (!rst_n) rd_valid_reg |-> int'(out_count) < 4)
   else report("a_out_room");
+
+  // COVER POINTS
+  c_hit_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) &vd_cache_hitq.hit_valid_reg);
+
+  c_fill_buffer_full :
+  cover property (@(posedge clk) disable iff (!rst_n) |vd_cache_hitq.buf_full);
+
+  c_head_blocked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                |vd_cache_hitq.hit_valid_reg && vd_cache_hitq.head_blocked);
+
+  c_out_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_cache_hitq.u_out.in_ready);
 
 endmodule
 

@@ -29,6 +29,14 @@ module vd_cmd_fmap_sva (
   restart_when_empty :
   assert property (@(posedge clk) disable iff (!rst_n) restart |-> !busy);
 
+  // COVER POINTS
+  c_fmap_buffer_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_cmd_fmap.fmap_buf_ready);
+
+  c_fmap_bad :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_cmd_fmap.f2_valid_reg && vd_cmd_fmap.f2_bad);
+
 endmodule
 
 bind vd_cmd_fmap vd_cmd_fmap_sva u_sva (.*);

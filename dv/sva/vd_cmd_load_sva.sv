@@ -29,6 +29,17 @@ module vd_cmd_load_sva (
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |->
       quiet && !tbl_wr_valid && !fm_wr_valid);
 
+  // COVER POINTS
+  c_request_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_cmd_load.req_valid_reg && !vd_cmd_load.rd_req_ready);
+
+  c_table_error :
+  cover property (@(posedge clk) disable iff (!rst_n) vd_cmd_load.table_err_reg);
+
+  c_descriptor_bad :
+  cover property (@(posedge clk) disable iff (!rst_n) vd_cmd_load.desc_bad_reg);
+
 endmodule
 
 bind vd_cmd_load vd_cmd_load_sva u_sva (.*);

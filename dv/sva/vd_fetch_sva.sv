@@ -150,6 +150,34 @@ module vd_fetch_sva (
     end
   endgenerate
 
+  // COVER POINTS
+  c_bag_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_fetch.u_bag_fifo.in_ready);
+
+  c_emit_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_fetch.u_emit.u_out_fifo.in_ready);
+
+  c_offset_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_fetch.u_offsets.u_queue.in_ready);
+
+  c_id_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_fetch.u_ids.u_queue.in_ready);
+
+  c_weight_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_fetch.u_weights.u_queue.in_ready);
+
+  c_offset_ranges_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_fetch.u_offsets.u_range_fifo.in_ready);
+
+  c_id_ranges_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_fetch.u_ids.u_range_fifo.in_ready);
+
+  c_weight_ranges_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_fetch.u_weights.u_range_fifo.in_ready);
+
+  c_id_elements_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_fetch.u_ids.u_elem_fifo.in_ready);
+
 endmodule
 
 bind vd_fetch vd_fetch_sva u_sva (.*);

@@ -105,6 +105,17 @@ module vd_hash_sva #(
   idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> !rq_valid && !hc_valid);
 
+  // COVER POINTS
+  c_request_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_hash.req_in_ready);
+
+  c_out_of_range :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_hash.s2_valid_reg && !vd_hash.s2_in_range_reg);
+
+  c_zero_row :
+  cover property (@(posedge clk) disable iff (!rst_n) vd_hash.hc_valid_reg && vd_hash.hc_zero_reg);
+
 endmodule
 
 bind vd_hash vd_hash_sva #(

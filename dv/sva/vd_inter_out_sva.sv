@@ -58,6 +58,17 @@ module vd_inter_out_sva (
   a_results_with_job :
   assert property (disable iff (!rst_n) tr_valid && tr_ready |-> job_valid);
 
+  // COVER POINTS
+  c_data_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_inter_out.data_in_ready);
+
+  c_meta_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_inter_out.meta_in_ready);
+
+  c_status_waits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_inter_out.status_hold_reg && !vd_inter_out.start_ok);
+
 endmodule
 
 bind vd_inter_out vd_inter_out_sva u_sva (.*);

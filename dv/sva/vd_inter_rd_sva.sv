@@ -95,6 +95,21 @@ module vd_inter_rd_sva (
   a_dense_last :
   assert property (disable iff (!rst_n) dn_valid && dn_last |-> sb_valid);
 
+  // COVER POINTS
+  c_dense_credit_spent :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_inter_rd.dn_state_reg == vd_inter_rd.DN_WAIT && vd_inter_rd.credit_reg == 0);
+
+  c_sample_beats_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_inter_rd.sb_in_ready);
+
+  c_beat_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) vd_inter_rd.dn_beat && vd_inter_rd.drop_reg);
+
+  c_weight_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_inter_rd.wt_done_reg && vd_inter_rd.wt_done_err_reg);
+
 endmodule
 
 bind vd_inter_rd vd_inter_rd_sva u_sva (.*);

@@ -150,6 +150,13 @@ module vd_inter_sva (
       }
   ));
 
+  // COVER POINTS
+  c_two_jobs_held :
+  cover property (@(posedge clk) disable iff (!rst_n) vd_inter.queued == 2);
+
+  c_weights_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n) vd_inter.wt_skip);
+
 endmodule
 
 bind vd_inter vd_inter_sva u_sva (.*);

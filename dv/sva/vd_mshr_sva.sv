@@ -1,4 +1,5 @@
 // Checkers for the miss tracker and its key match, walker and index queues.
+`include "vd_defines.vh"
 module vd_mshr_sva #(
     parameter int NUM_READS = 256,
     parameter int INDEX_W   = 8,
@@ -285,6 +286,25 @@ module vd_mshr_sva #(
   assert property (disable iff (!rst_n) idle |-> int'($past(free_node_count)) == NODE_COUNT)
   else report("a_idle_nodes");
 
+  // COVER POINTS
+  c_request_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_mshr.req_in_ready);
+
+  c_ar_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !ar_queue_ready);
+
+  c_entries_at_reserve :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(free_entry_count) == `VD_CREDIT_RESERVE);
+
+  c_entries_all_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) free_entry_count == 0);
+
+  c_nodes_all_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) free_node_count == 0);
+
+  c_timeout_walk :
+  cover property (@(posedge clk) disable iff (!rst_n) timeout_valid && timeout_pop);
+
 endmodule
 
 // Key match stages.
@@ -325,6 +345,30 @@ module vd_mshr_cam_sva #(
   a_act_valid :
   assert property (disable iff (!rst_n) alloc || append |-> s2_valid_reg && !abort)
   else report("a_act_valid");
+
+  // COVER POINTS
+  c_match_closing :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                s2_valid_reg && vd_mshr_cam.still_open && vd_mshr_cam.closing);
+
+  c_reserve_holds_entry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                s2_valid_reg && !abort && !vd_mshr_cam.hit && !vd_mshr_cam.is_oldest &&
+                vd_mshr_cam.free_entry_valid &&
+                vd_mshr_cam.free_entry_count <= vd_mshr_cam.ENTRY_RESERVE);
+
+  c_reserve_holds_node :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                s2_valid_reg && !abort && !vd_mshr_cam.is_oldest && vd_mshr_cam.free_node_valid &&
+                vd_mshr_cam.free_node_count <= vd_mshr_cam.NODE_RESERVE);
+
+  c_reserve_serves_oldest :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                alloc && vd_mshr_cam.is_oldest &&
+                vd_mshr_cam.free_entry_count <= vd_mshr_cam.ENTRY_RESERVE);
+
+  c_bypass_new_entry :
+  cover property (@(posedge clk) disable iff (!rst_n) req_pop && vd_mshr_cam.bypass);
 
 endmodule
 
@@ -387,6 +431,18 @@ module vd_mshr_walk_sva (
   a_rb_ready_no_x :
   assert property (disable iff (!rst_n) !$isunknown({rb_ready, take_beat, take_timeout}))
   else report("a_rb_ready_no_x");
+
+  // COVER POINTS
+  c_fanout_limit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_mshr_walk.job_load && int'(vd_mshr_walk.fanout) == `VD_MAX_FANOUT);
+
+  c_beat_and_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                rb_valid && vd_mshr_walk.timeout_valid && vd_mshr_walk.load_ok);
+
+  c_out_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !out_ready);
 
 endmodule
 

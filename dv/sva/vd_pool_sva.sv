@@ -168,6 +168,26 @@ module vd_pool_sva #(
   a_idle_quiet :
   assert property (disable iff (!rst_n) idle |-> !ro_valid && !pc_valid);
 
+  // COVER POINTS
+  c_forward_distance1 :
+  cover property (@(posedge clk) disable iff (!rst_n) add_valid_reg && add_forward_reg);
+
+  c_forward_distance2 :
+  cover property (@(posedge clk) disable iff (!rst_n) old_valid_reg && old_match_sum_reg);
+
+  c_forward_distance3 :
+  cover property (@(posedge clk) disable iff (!rst_n) old_valid_reg && vd_pool.old_match_done_reg);
+
+  c_forward_max :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                add_valid_reg && add_forward_reg && vd_pool.add_max_reg);
+
+  c_return_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !pb_ready);
+
+  c_readout_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) ro_valid && !ro_ready);
+
 endmodule
 
 bind vd_pool vd_pool_sva #(

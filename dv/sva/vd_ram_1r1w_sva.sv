@@ -37,6 +37,10 @@ module vd_ram_1r1w_sva #(
   a_rd_range :
   assert property (@(posedge clk) disable iff (!armed) rd_en |-> 32'(rd_addr) < DEPTH);
 
+  // COVER POINTS
+  c_read_during_write :
+  cover property (@(posedge clk) disable iff (!armed) rd_en && wr_en && rd_addr == wr_addr);
+
 endmodule
 
 bind vd_ram_1r1w vd_ram_1r1w_sva #(

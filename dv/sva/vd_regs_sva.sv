@@ -116,6 +116,28 @@ module vd_regs_sva (
       evt_abort_done
   ));
 
+  // COVER POINTS
+  c_address_before_data :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_full_reg && !w_full_reg);
+
+  c_data_before_address :
+  cover property (@(posedge clk) disable iff (!rst_n) w_full_reg && !aw_full_reg);
+
+  c_read_and_write :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_fire && s_axil_arvalid && s_axil_arready);
+
+  c_b_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready);
+
+  c_r_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid && !s_axil_rready);
+
+  c_coalesce_count :
+  cover property (@(posedge clk) disable iff (!rst_n) vd_regs.count_hit);
+
+  c_coalesce_timer :
+  cover property (@(posedge clk) disable iff (!rst_n) vd_regs.timer_hit && !vd_regs.count_hit);
+
 endmodule
 
 bind vd_regs vd_regs_sva u_sva (.*);

@@ -111,6 +111,17 @@ module vd_requant_sva (
   a_idle_quiet :
   assert property (disable iff (!rst_n) idle |-> !wq_valid);
 
+  // COVER POINTS
+  c_header_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_requant.hdr_in_ready);
+
+  c_out_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_requant.out_in_ready);
+
+  c_mean_waits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_requant.word_valid_reg && vd_requant.mean_valid_reg);
+
 endmodule
 
 bind vd_requant vd_requant_sva u_sva (.*);

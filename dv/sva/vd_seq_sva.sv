@@ -298,6 +298,25 @@ module vd_seq_sva #(
   abort_blocks_input :
   assert property (@(posedge clk) disable iff (!rst_n) abort |-> !fq_ready && !hq_valid);
 
+  // COVER POINTS
+  c_slots_all_busy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_seq.fq_valid && vd_seq.fq_hdr && !vd_seq.alloc_free);
+
+  c_two_outcomes_one_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) |(vd_seq.hc_hits & vd_seq.pc_hits));
+
+  c_launch_waits_room :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_seq.oldest_valid && vd_seq.launch_done && !vd_seq.rt_room);
+
+  c_retire_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_seq.rt_in_ready);
+
+  c_stale_outcome :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_seq.pc_valid && vd_seq.pc_gen != vd_seq.cur_gen_reg);
+
 endmodule
 
 bind vd_seq vd_seq_sva #(

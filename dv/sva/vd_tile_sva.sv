@@ -289,6 +289,16 @@ module vd_tile_sva #(
   a_idle_quiet :
   assert property (idle |-> !tr_valid && !draining && !wl_valid);
 
+  // COVER POINTS
+  c_descriptor_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_tile.u_out.desc_in_ready);
+
+  c_beat_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_tile.u_out.beat_in_ready);
+
+  c_result_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) tr_valid && !tr_ready);
+
 endmodule
 
 bind vd_tile vd_tile_sva #(

@@ -306,6 +306,20 @@ module vd_top_sva #(
     end
   end
 
+  // COVER POINTS
+  c_abort_reads_outstanding :
+  cover property (@(posedge clk) disable iff (!rst_n) abort && !vd_top.mshr_idle);
+
+  c_abort_write_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) abort && vd_top.m_axi_wvalid);
+
+  c_abort_interaction :
+  cover property (@(posedge clk) disable iff (!rst_n) abort && !vd_top.inter_idle);
+
+  c_all_channels_busy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_top.m_axi_row_rvalid && vd_top.m_axi_rvalid && vd_top.m_axi_wvalid);
+
 endmodule
 
 bind vd_top vd_top_sva #(

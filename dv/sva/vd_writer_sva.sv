@@ -219,6 +219,67 @@ module vd_writer_sva (
   a_idle_quiet :
   assert property (disable iff (!rst_n) idle |-> !m_axi_awvalid && !m_axi_wvalid);
 
+  // COVER POINTS
+  c_burst_waits_data :
+  cover property (@(posedge clk) disable iff (!rst_n) vd_writer.bag_beats_reg != 0 && !wq_valid);
+
+  c_inter_burst_waits_data :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_writer.iw_beats_reg != 0 && !vd_writer.iw_valid);
+
+  c_split_4k :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_writer.commit_emb && vd_writer.crosses && !vd_writer.split_reg);
+
+  c_split_second :
+  cover property (@(posedge clk) disable iff (!rst_n) vd_writer.commit_emb && vd_writer.split_reg);
+
+  c_aw_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_writer.m_axi_awvalid && !vd_writer.m_axi_awready);
+
+  c_w_before_aw :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_writer.m_axi_wvalid && vd_writer.m_axi_wready && vd_writer.m_axi_awvalid &&
+                !vd_writer.m_axi_awready);
+
+  c_record_first :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                vd_writer.commit_rec && vd_writer.cmd_out_valid);
+
+  c_command_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_writer.cmd_in_ready);
+
+  c_inter_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_writer.inter_in_ready);
+
+  c_inter_command_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_writer.icmd_in_ready);
+
+  c_order_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_writer.worder_in_ready);
+
+  c_prefetch_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_writer.u_pf_fifo.in_ready);
+
+  c_emb_bid_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_writer.u_emb_bid_fifo.in_ready);
+
+  c_status_bid_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_writer.u_status_bid_fifo.in_ready);
+
+  c_inter_bid_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_writer.u_inter_bid_fifo.in_ready);
+
+  c_record_bid_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_writer.u_rec_bid_fifo.in_ready);
+
+  c_job_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !vd_writer.u_job_fifo.in_ready);
+
+  c_abort_drops_beats :
+  cover property (@(posedge clk) disable iff (!rst_n) vd_writer.inter_drop);
+
 endmodule
 
 bind vd_writer vd_writer_sva u_sva (.*);
