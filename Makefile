@@ -14,7 +14,6 @@ SWEEP_MIN := -GNUM_SLOTS=16 -GNUM_READS=32 -GCACHE_KB=0 -GTILE_DIM=8
 
 TEST_LIST ?= dv/tests/tests.list $(wildcard dv/unit/*/tests.list) $(wildcard dv/tests/top.list)
 TEST_LONG_LIST ?= dv/tests/top_long.list
-TEST_VERILATOR_LIST ?= dv/tests/tests_verilator.list
 KNOWN_ISSUES := dv/tests/known_issues.txt
 
 RTL_SOURCES := $(wildcard rtl/*.v)
@@ -27,26 +26,32 @@ VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) lint/verilator
 SLANG_LINT := slang -f lint/slang.f --top $(TOP)
 
 # VERILATOR TESTBENCH
-# The testbench mixes int arithmetic with sized fields, so width warnings are off for its build;
-# the design itself is linted with -Wall by the lint target.
-VERILATOR_TB_FLAGS := --binary --timing --assert -j 0 --x-assign unique --x-initial unique \
-  -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC
-VERILATOR_BUILD := verilator $(VERILATOR_TB_FLAGS) -f {filelist} --top-module {top} -Mdir {builddir} -o sim {build_args}
-VERILATOR_RUN := {builddir}/sim +verilator+seed+{seed} {plusargs}
+# One build with line, branch and user coverage serves test-verilator and coverage, at the default
+# parameters and at SWEEP_MIN. The testbench mixes int arithmetic with sized fields, so width
+# warnings are off for its build; the design itself is linted with -Wall by the lint target.
+VERILATOR_DIR := $(BUILD)/verilator
+VERILATOR_TB_FLAGS := --main --exe --timing --assert --x-assign unique --x-initial unique \
+  --coverage-line --coverage-user -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --output-groups $(JOBS) \
+  -f dv/tb/tb.f --top-module tb -o sim
+VERILATOR_TB_SOURCES := $(RTL_SOURCES) $(wildcard rtl/*.vh) $(TOP_F) $(SVA_F) dv/tb/tb.f \
+  $(wildcard dv/sva/*.sv dv/tb/*.sv dv/tb/*.svh)
+# Optimization of the generated C++, chosen by measurement: see the test plan's Running section
+VERILATOR_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+VERILATOR_RUN = $(VERILATOR_DIR)/$(1)/sim +verilator+seed+{seed} \
+  +verilator+coverage+file+$(BUILD)/coverage/$(2)/{name}.dat {plusargs}
 VERILATOR_RANDOM_INIT := +verilator+rand+reset+2
+TEST_VERILATOR_LIST ?= dv/tests/tests_verilator.list
 
 # COVERAGE
 COVERAGE_LIST ?= dv/tests/coverage.list
+COVERAGE_MIN_LIST ?= dv/tests/coverage_min.list
 COVERAGE_MIN ?= 90
-VERILATOR_COV_BUILD := verilator $(VERILATOR_TB_FLAGS) --coverage-line --coverage-user -f {filelist} \
-  --top-module {top} -Mdir {builddir} -o sim {build_args}
-VERILATOR_COV_RUN := {builddir}/sim +verilator+seed+{seed} \
-  +verilator+coverage+file+$(BUILD)/coverage/data/{name}.dat {plusargs}
 
 RUN_TESTS := $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --known-issues $(KNOWN_ISSUES) --build-timeout 2400
 
-.PHONY: all lint lint-rtl lint-header lint-generated test test-long test-verilator coverage elab model \
-	mutants formal format format-check check-tools clean synth
+.PHONY: all lint lint-rtl lint-header lint-generated test test-long test-verilator verilator-build \
+	verilator-build-default coverage elab model \
+	mutants formal format format-check check-tools clean synth FORCE
 
 all: lint test elab
 
@@ -70,19 +75,27 @@ lint-generated:
 	$(PYTHON) scripts/gen_recip_rom.py --check
 	$(PYTHON) dv/onnx/gen_inter_vectors.py --check
 
+# Each tool runs at both parameter points, JOBS runs at a time.
+LINT_RUN_verilator = $(VERILATOR_LINT) -f $(TOP_F)
+LINT_RUN_verilator-sva = $(VERILATOR_LINT) --assert -f $(TOP_F) -f $(SVA_F)
+LINT_RUN_slang = $(SLANG_LINT) -f $(TOP_F)
+LINT_RUN_slang-sva = $(SLANG_LINT) -f $(TOP_F) -f $(SVA_F)
+LINT_RUNS := $(foreach point,default min,$(addsuffix .$(point),verilator verilator-sva slang slang-sva))
+POINT_PARAMS_default :=
+POINT_PARAMS_min := $(SWEEP_MIN)
+
 lint-rtl: $(TOP_F) $(SVA_F)
-	@for point in default min; do \
-	  params=""; [ $$point = min ] && params="$(SWEEP_MIN)"; \
-	  echo "== Verilator, $$point parameters"; \
-	  $(VERILATOR_LINT) -f $(TOP_F) $$params; \
-	  echo "== Verilator with assertions, $$point parameters"; \
-	  $(VERILATOR_LINT) --assert -f $(TOP_F) -f $(SVA_F) $$params; \
-	  echo "== slang, $$point parameters"; \
-	  $(SLANG_LINT) -f $(TOP_F) $$params; \
-	  echo "== slang with assertions, $$point parameters"; \
-	  $(SLANG_LINT) -f $(TOP_F) -f $(SVA_F) $$params; \
-	done
+	@mkdir -p $(BUILD)/lint
+	@+$(MAKE) -j$(JOBS) -k --no-print-directory $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(LINT_RUNS)))
 	@echo "lint passed"
+
+$(BUILD)/lint/%.ok: FORCE
+	@rm -f $@
+	@if $(LINT_RUN_$(basename $*)) $(POINT_PARAMS_$(subst .,,$(suffix $*))) > $(BUILD)/lint/$*.log 2>&1; then \
+	  echo "== $(basename $*), $(subst .,,$(suffix $*)) parameters: passed"; touch $@; \
+	else \
+	  cat $(BUILD)/lint/$*.log; echo "== $(basename $*), $(subst .,,$(suffix $*)) parameters: failed"; exit 1; \
+	fi
 
 test:
 	$(RUN_TESTS) $(addprefix --list ,$(TEST_LIST)) --log-dir $(BUILD)/test \
@@ -92,28 +105,60 @@ test-long:
 	$(RUN_TESTS) --list $(TEST_LONG_LIST) --log-dir $(BUILD)/test \
 	  --run '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)'
 
-test-verilator:
-	$(RUN_TESTS) --list $(TEST_VERILATOR_LIST) --log-dir $(BUILD)/test-verilator \
-	  --build-dir $(BUILD)/test-verilator/exe \
-	  --build '$(VERILATOR_BUILD)' --run '$(VERILATOR_RUN)' \
-	  --random-init '$(VERILATOR_RANDOM_INIT)'
+# The builds take their compiles from make's job server, so two at once never run more than JOBS.
+.PRECIOUS: $(VERILATOR_DIR)/%/Vtb.mk $(VERILATOR_DIR)/%/sim
 
-coverage:
-	@rm -rf $(BUILD)/coverage/data; mkdir -p $(BUILD)/coverage/data
-	$(RUN_TESTS) --list $(COVERAGE_LIST) --log-dir $(BUILD)/coverage \
-	  --build-dir $(BUILD)/coverage/exe \
-	  --build '$(VERILATOR_COV_BUILD)' --run '$(VERILATOR_COV_RUN)' \
-	  --random-init '$(VERILATOR_RANDOM_INIT)'
-	$(PYTHON) scripts/coverage_report.py '$(BUILD)/coverage/data/*.dat' --min $(COVERAGE_MIN) \
+verilator-build:
+	+$(MAKE) -j$(JOBS) --no-print-directory $(VERILATOR_DIR)/default/sim $(VERILATOR_DIR)/min/sim
+
+verilator-build-default:
+	+$(MAKE) -j$(JOBS) --no-print-directory $(VERILATOR_DIR)/default/sim
+
+$(VERILATOR_DIR)/%/Vtb.mk: $(VERILATOR_TB_SOURCES)
+	@rm -rf $(@D); mkdir -p $(@D)
+	@echo "== Verilator, $* parameters"
+	@start=$$(date +%s); \
+	verilator $(VERILATOR_TB_FLAGS) -Mdir $(@D) $(POINT_PARAMS_$*) > $(@D).log 2>&1 || \
+	  { rm -f $@; tail -n 30 $(@D).log; exit 1; }; \
+	echo "== Verilator, $* parameters, took $$(( $$(date +%s) - start )) s"
+
+$(VERILATOR_DIR)/%/sim: $(VERILATOR_DIR)/%/Vtb.mk
+	@echo "== C++ build, $* parameters"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -C $(@D) -f Vtb.mk $(VERILATOR_CXX_OPT) >> $(@D).log 2>&1 || \
+	  { tail -n 30 $(@D).log; exit 1; }; \
+	echo "== C++ build, $* parameters, took $$(( $$(date +%s) - start )) s"
+
+# The runs write coverage files, which make coverage counts with its own lists.
+test-verilator: verilator-build-default
+	@rm -rf $(BUILD)/coverage/verilator; mkdir -p $(BUILD)/coverage/verilator
+	$(RUN_TESTS) --list $(TEST_VERILATOR_LIST) --log-dir $(BUILD)/test-verilator \
+	  --run '$(call VERILATOR_RUN,default,verilator)' --random-init '$(VERILATOR_RANDOM_INIT)'
+
+coverage: verilator-build test-verilator
+	@rm -rf $(BUILD)/coverage/default $(BUILD)/coverage/min
+	@mkdir -p $(BUILD)/coverage/default $(BUILD)/coverage/min
+	$(RUN_TESTS) --list $(COVERAGE_LIST) --log-dir $(BUILD)/coverage/log \
+	  --run '$(call VERILATOR_RUN,default,default)' --random-init '$(VERILATOR_RANDOM_INIT)'
+	$(RUN_TESTS) --list $(COVERAGE_MIN_LIST) --log-dir $(BUILD)/coverage/log \
+	  --run '$(call VERILATOR_RUN,min,min)' --random-init '$(VERILATOR_RANDOM_INIT)'
+	$(PYTHON) scripts/coverage_report.py --min $(COVERAGE_MIN) \
+	  --corner 'default=$(BUILD)/coverage/verilator/*.dat $(BUILD)/coverage/default/*.dat' \
+	  --corner 'min=$(BUILD)/coverage/min/*.dat' --declared dv/sva dv/tb \
 	  --exclusions dv/coverage/exclusions.txt --known-issues $(KNOWN_ISSUES)
 
 elab: $(TOP_F)
-	@for point in default min; do \
-	  params=""; [ $$point = min ] && params="$(SWEEP_MIN)"; \
-	  echo "== elaboration check, $$point parameters"; \
-	  $(SYNTH_LINT) --top $(TOP) -f $(TOP_F) $$params; \
-	done
+	@mkdir -p $(BUILD)/elab
+	@+$(MAKE) -j$(JOBS) -k --no-print-directory $(BUILD)/elab/default.ok $(BUILD)/elab/min.ok
 	@echo "elaboration check passed"
+
+$(BUILD)/elab/%.ok: FORCE
+	@rm -f $@
+	@if $(SYNTH_LINT) --top $(TOP) -f $(TOP_F) $(POINT_PARAMS_$*) > $(BUILD)/elab/$*.log 2>&1; then \
+	  cat $(BUILD)/elab/$*.log; echo "== elaboration check, $* parameters: passed"; touch $@; \
+	else \
+	  cat $(BUILD)/elab/$*.log; echo "== elaboration check, $* parameters: failed"; exit 1; \
+	fi
 
 model:
 	$(MAKE) -C dv/protocol
@@ -126,28 +171,38 @@ synth: $(TOP_F)
 MUTANT_IDS ?=
 export SIM_RUN SIM_BUILD_CHECK SIM_RANDOM_INIT
 mutants:
-	bash scripts/mutants/run.sh $(MUTANT_IDS)
+	JOBS=$(JOBS) bash scripts/mutants/run.sh $(MUTANT_IDS)
 
 # FORMAL
 # Every job must pass. A failure, an error, an undecided proof or a timeout fails the target.
+# The jobs run side by side, JOBS at a time.
 FORMAL_JOBS := $(wildcard dv/formal/*.sby)
+FORMAL_NAMES := $(basename $(notdir $(FORMAL_JOBS)))
 
 formal:
-	@mkdir -p $(BUILD)/formal
+	@mkdir -p $(BUILD)/formal; rm -f $(BUILD)/formal/*.status
+	@+$(MAKE) -j$(JOBS) -k --no-print-directory \
+	  $(addprefix $(BUILD)/formal/,$(addsuffix .status,$(FORMAL_NAMES))) || true
 	@status=0; \
-	for job in $(FORMAL_JOBS); do \
-	  name=$$(basename $$job .sby); \
-	  start=$$(date +%s); \
-	  if TMPDIR=/tmp sby -f -d $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1; then \
-	    result=PASS; \
-	  else \
-	    result=FAIL; status=1; \
-	  fi; \
-	  done_line=$$(grep -o 'DONE (.*' $(BUILD)/formal/$$name.log | tail -n 1 || true); \
-	  printf '%-5s %-16s %-24s %4d s  %s\n' $$result $$name "$${done_line:-no result}" \
-	    $$(( $$(date +%s) - start )) $(BUILD)/formal/$$name.log; \
+	for name in $(FORMAL_NAMES); do \
+	  line=$$(cat $(BUILD)/formal/$$name.status 2>/dev/null || echo "FAIL  $$name  no result"); \
+	  echo "$$line"; \
+	  case "$$line" in PASS*) ;; *) status=1 ;; esac; \
 	done; \
 	exit $$status
+
+$(BUILD)/formal/%.status: dv/formal/%.sby FORCE
+	@start=$$(date +%s); \
+	if TMPDIR=/tmp sby -f -d $(BUILD)/formal/$* $< > $(BUILD)/formal/$*.log 2>&1; then \
+	  result=PASS; \
+	else \
+	  result=FAIL; \
+	fi; \
+	done_line=$$(grep -o 'DONE (.*' $(BUILD)/formal/$*.log | tail -n 1 || true); \
+	printf '%-5s %-16s %-24s %4d s  %s\n' $$result $* "$${done_line:-no result}" \
+	  $$(( $$(date +%s) - start )) $(BUILD)/formal/$*.log > $@
+
+FORCE:
 
 # FORMAT
 format:

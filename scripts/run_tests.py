@@ -252,6 +252,12 @@ def main():
         sys.exit("no test to run")
     if args.random_init == "" and any(test.random_init for test in tests):
         sys.exit("a test asks for random-init, but no --random-init template was given")
+    takes_build_args = args.build or any(field in args.run for field in ("{args}", "{build_args}"))
+    if not takes_build_args:
+        for test in tests:
+            build_args, _ = split_words(test.words)
+            if build_args:
+                sys.exit(f"{test.source}: {' '.join(build_args)} needs a build, but this run has a built executable")
 
     known = read_known_issues(args.known_issues)
     runner = Runner(args)
