@@ -36,7 +36,7 @@ VERILATOR_TB_FLAGS := --main --exe --timing --assert --x-assign unique --x-initi
 VERILATOR_TB_SOURCES := $(RTL_SOURCES) $(wildcard rtl/*.vh) $(TOP_F) $(SVA_F) dv/tb/tb.f \
   $(wildcard dv/sva/*.sv dv/tb/*.sv dv/tb/*.svh)
 # Optimization of the generated C++, chosen by measurement: see the test plan's Running section
-VERILATOR_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+VERILATOR_CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VERILATOR_RUN = $(VERILATOR_DIR)/$(1)/sim +verilator+seed+{seed} \
   +verilator+coverage+file+$(BUILD)/coverage/$(2)/{name}.dat {plusargs}
 VERILATOR_RANDOM_INIT := +verilator+rand+reset+2
