@@ -694,307 +694,525 @@ Running
    * - Target
      - Runs
    * - ``make test``
-     - the CI set, including ``dv/tests/top.list``
+     - the unit lists, ``dv/tests/tests.list`` and ``dv/tests/top.list`` in
+       the simulator (CI)
    * - ``make test-long``
-     - the top-level long seeds and extreme knobs of
-       ``dv/tests/top_long.list``
+     - the longer seeds, extreme knobs and corner bandwidth runs of
+       ``dv/tests/top_long.list`` (outside CI)
    * - ``make test-verilator``
-     - the cases of ``dv/tests/tests_verilator.list`` built and run under
-       Verilator
+     - the cases of ``dv/tests/tests_verilator.list`` in the Verilator build
+       that ``make coverage`` counts (CI)
+   * - ``make coverage``
+     - the runs of ``make test-verilator``, the cases of
+       ``dv/tests/coverage.list`` at the default parameters and those of
+       ``dv/tests/coverage_min.list`` at the smallest corner, then the
+       coverage report (CI)
    * - ``make mutants``
      - the deliberate test bugs of ``dv/mutants/table.tsv``, each against
-       its catching unit test
+       its catching test (CI)
    * - ``make formal``
      - the three SymbiYosys jobs of ``dv/formal`` (CI)
-   * - ``make coverage``
-     - the cases of ``dv/tests/coverage.list`` under Verilator with coverage
-       counting, and the coverage report (CI)
    * - ``make model``
      - the two Murphi protocol models (outside CI)
 
-Each case runs from the lists below, with one line per seed and parameter
-point. ``make test`` took 907 s of wall time with three runs at a time on a
-machine shared with other jobs. Its runs add up to 2,700 s, and the longest
-took 49 s. ``top_long.list`` holds longer seeds, extreme knobs, the bandwidth
-at other corners and ``big_job`` at the smallest corner. A case whose run
-passes about a minute moves there.
+CI runs ``.ci/run``, which installs what is missing and then runs
+``make lint test elab test-verilator coverage``, ``make mutants`` and
+``make formal``. Every target runs as many jobs at once as the machine has
+cores (``nproc``), or ``JOBS`` where it is given: test runs, lint runs,
+mutants and formal jobs alike. The two Verilator builds of the testbench
+(default parameters and smallest corner) take their compiles from one job
+server of ``JOBS`` slots, and each splits its C++ into ``JOBS`` groups.
+
+The testbench's Verilator build compiles the generated code that runs every
+cycle at -O1 and the code that runs once at -O0. We chose this by measuring
+one build of the default parameters in two groups, on a machine shared with
+other jobs, with the CPU time of the compiles and of three runs:
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 22 32
+   :widths: 34 22 14 14 16
+
+   * - Compile options
+     - Compile CPU
+     - ``smoke``
+     - ``modes``
+     - ``random``
+   * - -O0 throughout
+     - 245 s
+     - 3.5 s
+     - 7.6 s
+     - 15.8 s
+   * - -O1, run-once code at -O0
+     - 614 s
+     - 0.8 s
+     - 1.6 s
+     - 3.3 s
+   * - -Os, Verilator's default
+     - not finished
+     - not run
+     - not run
+     - not run
+
+At -Os the two groups of code that runs every cycle had taken 166 s and
+170 s of CPU when we stopped them, against 39 s and 60 s at -O0 and 180 s
+and 213 s at -O1. One of the eight groups of the former build had taken
+474 s when it was stopped, in line with the 14 minutes a build used to take.
+The first 17 runs of ``tests_verilator.list`` took 616 s of CPU at -O0, about
+4.5 times what -O1 needs, so -O1 saves more run time than it adds compile
+time. The largest file is the coverage
+table's set-up function (7 MB), which takes 35 s of CPU at -O0 and bounds
+the build from below.
+
+We measured ``.ci/run`` on a clean clone with an empty ``HOME`` while
+other jobs loaded the eight cores (load average 95 on average, 152 at
+most), so these times are upper bounds. Before the change (the main line,
+one target after another, under a lighter load) and after it, on eight
+cores:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step
+     - Before
+     - After
+   * - ``make lint``
+     - not measured
+     - 21.5 min
+   * - ``make test``
+     - 315 s
+     - 17.7 min
+   * - ``make elab``
+     - 10 s
+     - 37 s
+   * - ``make mutants``
+     - 168 s
+     - 135 s
+   * - ``make formal``
+     - 502 s
+     - 546 s, ``vd_seq`` stopped by its 540 s limit
+   * - ``make test-verilator``
+     - stopped after 1,252 s in its build
+     - see below
+   * - ``make coverage``
+     - not run
+     - see below
+
+The SymbiYosys limits are wall-clock times, so a loaded machine can stop a
+proof that passes on an idle one. The two-core run (``taskset -c 0,1``) had
+not finished when these notes were written.
+
+Each case runs from the lists below, with one line per seed and parameter
+point. ``top_long.list`` holds longer seeds, extreme knobs, the bandwidth at
+other corners and ``big_job`` at the smallest corner. A case whose run
+passes about a minute moves there. The Verilator lists run the same cases
+under Verilator, and the last column gives the longest run of each case in
+``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 14 30 22
 
    * - Case
-     - ``top.list`` runs
-     - ``top_long.list`` runs
+     - ``top.list``
+     - ``top_long.list``
+     - Verilator lists
      - Longest run in ``make test``
    * - ``model_vectors``
      - 1
+     - 0
      - 0
      - 0 s
    * - ``inter_vectors``
      - 1
      - 0
-     - 1 s
+     - 0
+     - 0 s
    * - ``regs``
      - 3
      - 0
-     - 30 s
+     - coverage 1, smallest corner 1
+     - 7 s
    * - ``smoke``
      - 5
      - 0
-     - 14 s
+     - test-verilator 1, smallest corner 1
+     - 5 s
    * - ``doorbell_first``
      - 1
      - 0
-     - 17 s
+     - coverage 1
+     - 4 s
    * - ``reset_traffic``
      - 1
      - 0
-     - 49 s
+     - coverage 1
+     - 12 s
    * - ``coalesce``
      - 1
      - 0
-     - 39 s
+     - coverage 1
+     - 11 s
    * - ``bad_desc``
      - 1
      - 0
-     - 41 s
+     - coverage 1
+     - 12 s
    * - ``modes``
-     - 4
+     - 5
      - 1
-     - 22 s
+     - test-verilator 1
+     - 8 s
    * - ``policies``
      - 1
      - 0
-     - 16 s
+     - test-verilator 1
+     - 8 s
    * - ``hash``
      - 1
      - 0
-     - 14 s
+     - coverage 1
+     - 8 s
    * - ``cross4k``
      - 1
      - 0
-     - 17 s
+     - coverage 1, smallest corner 1
+     - 6 s
    * - ``mixed_rows``
      - 1
      - 0
-     - 19 s
+     - test-verilator 1, smallest corner 1
+     - 11 s
    * - ``two_jobs``
      - 1
      - 0
-     - 16 s
+     - coverage 1
+     - 8 s
    * - ``repeat_ids``
-     - 4
+     - 5
      - 0
-     - 22 s
+     - coverage 2, smallest corner 1
+     - 20 s
    * - ``bag_extremes``
      - 1
      - 1
-     - 12 s
+     - coverage 1
+     - 9 s
    * - ``bad_tables``
      - 1
      - 0
-     - 13 s
+     - coverage 1
+     - 7 s
    * - ``malformed``
      - 1
      - 0
-     - 15 s
+     - coverage 1
+     - 9 s
    * - ``poison``
      - 2
      - 0
-     - 21 s
+     - test-verilator 1, smallest corner 1
+     - 11 s
    * - ``fetch_err_long``
      - 1
      - 0
-     - 23 s
+     - coverage 1
+     - 16 s
    * - ``write_err``
      - 1
      - 0
-     - 9 s
+     - coverage 1
+     - 6 s
    * - ``stream_err``
      - 1
      - 0
-     - 14 s
+     - coverage 1
+     - 10 s
    * - ``wdog_race``
      - 1
      - 1
-     - 16 s
+     - coverage 1
+     - 7 s
    * - ``long_bag_wdog``
      - 1
      - 0
-     - 34 s
+     - coverage 1
+     - 24 s
    * - ``error_workload``
      - 3
      - 1
-     - 25 s
+     - test-verilator 1, smallest corner 1
+     - 14 s
    * - ``merge_first_beat``
      - 5
      - 4
-     - 22 s
+     - 0
+     - 10 s
    * - ``merge_expiry``
      - 2
      - 1
-     - 13 s
+     - coverage 1, smallest corner 1
+     - 8 s
    * - ``merge_abort``
      - 2
      - 1
-     - 13 s
+     - coverage 1, smallest corner 1
+     - 11 s
    * - ``abort``
      - 9
      - 1
-     - 44 s
+     - test-verilator 1, smallest corner 1
+     - 33 s
    * - ``abort_write``
      - 2
      - 1
-     - 20 s
+     - coverage 1, smallest corner 1
+     - 10 s
    * - ``backpressure``
      - 1
      - 2
-     - 19 s
+     - coverage 1
+     - 7 s
    * - ``random``
-     - 8
+     - 10
      - 5
-     - 21 s
+     - test-verilator 1, coverage 3, smallest corner 1
+     - 12 s
    * - ``bandwidth``
-     - 4
-     - 3
-     - 40 s
+     - 5
+     - 6
+     - 0
+     - 34 s
    * - ``reg_edges``
      - 2
      - 0
-     - 18 s
+     - coverage 1
+     - 13 s
    * - ``ring_edges``
      - 1
      - 0
-     - 10 s
+     - coverage 1
+     - 8 s
    * - ``wide_job``
      - 1
      - 0
-     - 17 s
+     - 0
+     - 10 s
    * - ``coal_edges``
      - 1
      - 0
-     - 22 s
+     - coverage 1
+     - 13 s
    * - ``w1c_race``
      - 2
      - 0
-     - 15 s
+     - 0
+     - 9 s
    * - ``sweep``
      - 10
      - 0
-     - 15 s
+     - test-verilator 1, smallest corner 2
+     - 16 s
    * - ``ring_wrap``
      - 1
      - 0
-     - 37 s
+     - 0
+     - 47 s
    * - ``clear_live``
      - 2
      - 0
-     - 19 s
+     - test-verilator 1, smallest corner 1
+     - 16 s
    * - ``disable_live``
      - 2
      - 0
-     - 19 s
+     - test-verilator 1, smallest corner 1
+     - 14 s
    * - ``big_job``
      - 1
      - 1
-     - 41 s
+     - 0
+     - 45 s
    * - ``read_once``
      - 2
      - 0
-     - 19 s
+     - test-verilator 1, smallest corner 1
+     - 14 s
    * - ``merge_realloc``
      - 2
      - 3
-     - 18 s
+     - smallest corner 1
+     - 21 s
    * - ``reset_units``
      - 3
      - 0
-     - 16 s
+     - test-verilator 1, smallest corner 1
+     - 12 s
    * - ``reset_tile_weights``
      - 1
      - 0
-     - 17 s
+     - 0
+     - 14 s
    * - ``reset_tile_dense``
      - 1
      - 0
-     - 16 s
+     - 0
+     - 18 s
    * - ``reset_tile_pass``
      - 2
      - 0
-     - 22 s
+     - 0
+     - 26 s
    * - ``inter_gram``
      - 2
      - 1
-     - 9 s
+     - test-verilator 1, smallest corner 1
+     - 14 s
    * - ``inter_proj16``
      - 2
      - 0
-     - 15 s
+     - test-verilator 1, smallest corner 1
+     - 20 s
    * - ``inter_proj_odd``
      - 1
      - 1
-     - 8 s
+     - coverage 1
+     - 11 s
    * - ``inter_rows2``
      - 1
      - 0
-     - 19 s
+     - 0
+     - 24 s
    * - ``inter_rows32``
      - 1
      - 1
+     - 0
      - 18 s
    * - ``inter_mixed_rows``
      - 1
      - 0
-     - 10 s
+     - coverage 1
+     - 16 s
    * - ``inter_bad_bags``
      - 1
      - 1
-     - 12 s
+     - coverage 1
+     - 15 s
    * - ``inter_two_proj``
      - 1
      - 1
-     - 30 s
+     - coverage 1
+     - 33 s
    * - ``inter_dense_err``
      - 1
      - 0
-     - 18 s
+     - test-verilator 1
+     - 22 s
    * - ``inter_weight_err``
      - 1
      - 0
-     - 16 s
+     - test-verilator 1
+     - 14 s
    * - ``inter_dense_race``
      - 1
      - 1
-     - 22 s
+     - coverage 1
+     - 35 s
    * - ``inter_abort``
      - 1
      - 1
-     - 23 s
+     - coverage 1, smallest corner 1
+     - 30 s
    * - ``inter_reset``
      - 1
      - 0
-     - 27 s
+     - coverage 1
+     - 36 s
    * - ``inter_bad_desc``
      - 1
      - 0
-     - 21 s
+     - coverage 1
+     - 35 s
    * - ``inter_random``
      - 1
      - 3
-     - 23 s
+     - coverage 1, smallest corner 1
+     - 30 s
    * - ``inter_budget``
      - 2
      - 1
-     - 18 s
+     - 0
+     - 34 s
    * - ``inter_stall``
      - 6
      - 2
-     - 27 s
+     - 0
+     - 31 s
    * - ``bandwidth_corner``
      - 0
      - 20
+     - 0
      -
+   * - ``cache_mix``
+     - 5
+     - 5
+     - coverage 1
+     - 11 s
+   * - ``cache_keep``
+     - 1
+     - 1
+     - test-verilator 1
+     - 16 s
+   * - ``cache_keep_reset``
+     - 1
+     - 0
+     - coverage 1
+     - 8 s
+   * - ``cache_keep_abort``
+     - 1
+     - 1
+     - coverage 1
+     - 17 s
+   * - ``cache_lines``
+     - 1
+     - 1
+     - 0
+     - 35 s
+   * - ``cache_cut_error``
+     - 1
+     - 0
+     - test-verilator 1
+     - 7 s
+   * - ``cache_cut_expiry``
+     - 1
+     - 0
+     - coverage 1
+     - 15 s
+   * - ``cache_cut_abort``
+     - 1
+     - 0
+     - coverage 1
+     - 12 s
+   * - ``cache_reset_traffic``
+     - 1
+     - 0
+     - coverage 1
+     - 18 s
+   * - ``cache_race``
+     - 8
+     - 2
+     - test-verilator 1, coverage 2
+     - 12 s
+   * - ``cache_zipf``
+     - 2
+     - 2
+     - 0
+     - 28 s
+   * - ``inter_write_err``
+     - 1
+     - 0
+     - 0
+     - 18 s
 
 A failing test that stays failing is listed with its reason in
 ``dv/tests/known_issues.txt``. The runner then reports it as a known issue,
@@ -1179,23 +1397,58 @@ The tile's bound checker holds the same rules as concurrent SVA.
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench under Verilator with line,
-branch and user coverage, runs the cases of ``dv/tests/coverage.list``
-(the main-path, cache and interaction cases at the default parameters, one
-build for all), merges the results and reports every design file under
-``rtl/`` with ``scripts/coverage_report.py``. Verilator's line points are
-statement blocks, and its branch points are each arm of every ``if``,
-``case`` and conditional operator. A point counts as hit when any instance
-of it was hit in any run. The target is 90% of each, and the target fails
-CI unless ``dv/tests/known_issues.txt`` lists it. The only exclusion, in
-``dv/coverage/exclusions.txt``, is the reciprocal ROM's table, whose entries
-``make lint`` checks one by one against the generator. On the 60 cases of the
-list, ``make coverage`` measured 98.3% of lines (703 of 715) and 99.0% of
-branches (1,335 of 1,348). The only SystemVerilog cover properties are the
-six of the tile's checker; five are hit, and ``c_ring_full`` (the result
-ring full) is hit only by the tile's unit tests, which is listed in
-``dv/tests/known_issues.txt``. There are no covergroups, and the cover
-points below are directed cases.
+``make coverage`` counts line, branch and user coverage of the top-level
+testbench under Verilator at two parameter points. One build at the default
+parameters serves the runs of ``make test-verilator`` and the cases of
+``dv/tests/coverage.list``. A second build at the smallest corner
+(``NUM_SLOTS`` 16, ``NUM_READS`` 32, ``CACHE_KB`` 0, ``TILE_DIM`` 8) runs
+``dv/tests/coverage_min.list``: registers, every pooling mode, merges,
+errors, aborts, resets and interaction jobs on the 8 x 8 tile, so that the
+points that exist at that corner are reached there.
+``scripts/coverage_report.py`` merges the files of each corner.
+
+- Lines and branches of every design file under ``rtl/``. Verilator's line
+  points are statement blocks, and its branch points are each arm of every
+  ``if``, ``case`` and conditional operator. A point counts as hit when any
+  instance of it was hit in any run at either corner, and the target is 90%
+  of each. The only exclusion, in ``dv/coverage/exclusions.txt``, is the
+  reciprocal ROM's table, whose entries ``make lint`` checks one by one
+  against the generator.
+- User points: the cover properties of the bound checkers, named
+  ``checker.label``, and the covergroup bins of the testbench, named
+  ``group.coverpoint.bin``. Every point built at a corner must be hit at
+  that corner, or be listed by name in ``dv/tests/known_issues.txt`` with
+  its reason. A name there followed by ``@default`` or ``@min`` excuses one
+  corner only. The points of a unit that a corner leaves out (the cache at
+  ``CACHE_KB`` 0) are printed by name as not built there. A cover property
+  or covergroup of the sources that is in no coverage file fails the report,
+  as do an unparsed line and a point of an unknown kind.
+
+Each checker ends with cover properties for its unit's corner states: every
+FIFO and queue full, a key match on a miss entry that closes in the same
+cycle, the credit reserve holding back a request and serving the oldest bag,
+the walker at the fan-out limit, the cache's hit queue, fill buffers and
+fill table full, the tile's result ring full, pool forwarding at distances 1,
+2 and 3, a row read and a write burst split at 4 KB, a write burst waiting
+for its data, stalls on every AXI channel, interleaved read data and aborts
+with reads, writes or interaction work outstanding.
+
+The last full count at the default parameters, on the 59 runs of
+``tests_verilator.list`` and ``coverage.list`` that had finished, gave
+98.3% of lines (703 of 715) and 98.7% of branches (1,331 of 1,348), and 103
+of the 121 cover properties. The 18 missed are listed by name in
+``dv/tests/known_issues.txt`` with their reasons: FIFOs that the cases never
+fill (the writer's B-response queues, since the testbench never holds B,
+the offset stream, the feature map buffer, the requantizer's headers, the
+tile's result descriptors and result ring), aborts with interaction work in
+flight, a register read in the cycle a write commits, a lookup racing a
+change of the kept tables, and the sequencer's check for a stale
+contribution, which the pool makes unreachable. The runs of the smallest
+corner had not finished when these notes were written. Without the cache
+the beat merge never sees a hit beat, so its four hit-side points are
+listed for that corner, and the cache's own points are not built there.
+The testbench has no covergroups yet, and the report was checked against
+a covergroup in a separate build.
 
 Protocol models
 ---------------
