@@ -793,14 +793,18 @@ cores:
      - 546 s, ``vd_seq`` stopped by its 540 s limit
    * - ``make test-verilator``
      - stopped after 1,252 s in its build
-     - see below
+     - 19.8 min (Verilator 95 s, C++ 1,045 s, runs 50 s)
    * - ``make coverage``
      - not run
-     - see below
+     - not finished
 
-The SymbiYosys limits are wall-clock times, so a loaded machine can stop a
-proof that passes on an idle one. The two-core run (``taskset -c 0,1``) had
-not finished when these notes were written.
+``make test-verilator`` and ``make coverage`` ran after the others, under a
+load average of about 35. The SymbiYosys limits are wall-clock times, so a
+loaded machine can stop a proof that passes on an idle one. The two-core run
+(``taskset -c 0,1``) took 19.3 min for ``make lint`` and 36 min for 260 of
+the 263 runs of ``make test``, and had not finished when these notes were
+written. None of these figures shows whether the targets of 25 minutes on
+eight cores and 90 minutes on two are met.
 
 Each case runs from the lists below, with one line per seed and parameter
 point. ``top_long.list`` holds longer seeds, extreme knobs, the bandwidth at
