@@ -801,9 +801,9 @@ cores:
 ``make test-verilator`` and ``make coverage`` ran after the others, under a
 load average of about 35. The SymbiYosys limits are wall-clock times, so a
 loaded machine can stop a proof that passes on an idle one. The two-core run
-(``taskset -c 0,1``) took 19.3 min for ``make lint`` and 36 min for 260 of
-the 263 runs of ``make test``, and had not finished when these notes were
-written. None of these figures shows whether the targets of 25 minutes on
+(``taskset -c 0,1``) took 19.3 min for ``make lint``, 37.2 min for
+``make test``, 12 s for ``make elab`` and 3.2 min for ``make mutants``, and
+was stopped in ``make formal`` after 60.6 min. None of these figures shows whether the targets of 25 minutes on
 eight cores and 90 minutes on two are met.
 
 Each case runs from the lists below, with one line per seed and parameter
