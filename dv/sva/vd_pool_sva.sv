@@ -192,7 +192,7 @@ module vd_pool_sva #(
 
   // COVER POINTS
   c_forward_distance1 :
-  cover property (@(posedge clk) disable iff (!rst_n) add_valid_reg && add_forward_reg);
+  cover property (@(posedge clk) disable iff (!rst_n) old_valid_reg && vd_pool.old_match_add);
 
   c_forward_distance2 :
   cover property (@(posedge clk) disable iff (!rst_n) old_valid_reg && old_match_sum_reg);
@@ -202,7 +202,7 @@ module vd_pool_sva #(
 
   c_forward_max :
   cover property (@(posedge clk) disable iff (!rst_n)
-                add_valid_reg && add_forward_reg && vd_pool.add_max_reg);
+                old_valid_reg && vd_pool.old_match_add && vd_pool.old_max_reg);
 
   c_return_fifo_full :
   cover property (@(posedge clk) disable iff (!rst_n) !pb_ready);
