@@ -1157,7 +1157,8 @@ module tb_mshr #(
         return;
       end
     end
-    if (reads_after_abort > 1)
+    // The row port's address slice holds two reads, and AXI lets neither be withdrawn
+    if (reads_after_abort > 2)
       fail($sformatf("%s: %0d row reads after the abort", phase, reads_after_abort));
     begin
       int stale_keys[$];
