@@ -369,11 +369,15 @@ module vd_cache_fill #(
   wire beat_live = s3_valid_reg && (s3_epoch_reg == epoch) && !flush;
   wire first_beat = beat_live && (s3_beat_reg == {`VD_BEAT_W{1'b0}});
   wire entry_busy = fill_busy_reg[s3_entry_reg];
+  // An expiry can reach stage 3 with a beat of its own entry, so that beat takes no line.
+  wire expire_same = s3_expire_reg && (s3_expire_entry_reg == s3_entry_reg);
   wire entry_due = fill_commit_reg[s3_entry_reg] ||
       (cand_valid_reg && (cand_index_reg == s3_entry_reg));
-  wire allocate = first_beat && !s3_err_reg && !entry_busy && !key_resident && choice_found;
+  wire allocate = first_beat && !s3_err_reg && !entry_busy && !key_resident && choice_found &&
+      !expire_same;
   wire allocate_commit = allocate && s3_last_reg;
-  wire continue_beat = beat_live && (s3_beat_reg != {`VD_BEAT_W{1'b0}}) && entry_busy && !entry_due;
+  wire continue_beat = beat_live && (s3_beat_reg != {`VD_BEAT_W{1'b0}}) && entry_busy && !entry_due &&
+      !expire_same;
   wire continue_poison = fill_poison_reg[s3_entry_reg] || s3_err_reg;
   wire expire_hit = s3_expire_reg && fill_busy_reg[s3_expire_entry_reg] &&
       !fill_commit_reg[s3_expire_entry_reg] &&
