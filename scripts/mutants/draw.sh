@@ -5,22 +5,33 @@ here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../.." && pwd)"
 table="dv/mutants/table.tsv"
 count=""
-while getopts "t:n:" option; do
+fill=()
+while getopts "t:n:f" option; do
   case "$option" in
     t) table="$OPTARG" ;;
     n) count="$OPTARG" ;;
+    f) fill=(--fill) ;;
     *) exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
 if [ -z "$count" ] || [ $# -eq 0 ]; then
-  echo "usage: $0 [-t TABLE] -n COUNT UNIT..." >&2
+  echo "usage: $0 [-t TABLE] [-f] -n COUNT UNIT... or UNIT=FILE..." >&2
   exit 2
 fi
 
 cd "$root"
 sources=()
 for unit in "$@"; do
+  # one named file of a unit
+  if [[ "$unit" == *=* ]]; then
+    if [ ! -f "${unit#*=}" ]; then
+      echo "no RTL file ${unit#*=}" >&2
+      exit 1
+    fi
+    sources+=("$unit")
+    continue
+  fi
   found=0
   for file in rtl/vd_"$unit".v rtl/vd_"$unit"_*.v; do
     if [ -f "$file" ]; then
@@ -48,4 +59,4 @@ done
 
 # APPEND
 python3 "$here/mutate.py" append --table "$table" --count "$count" \
-  --control "$work/control.tsv" --data "$work/data.tsv"
+  --control "$work/control.tsv" --data "$work/data.tsv" "${fill[@]}"

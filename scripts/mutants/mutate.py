@@ -9,7 +9,7 @@ import os
 import re
 import sys
 
-COLUMNS = ["id", "file", "line", "old", "new", "unit", "test", "status"]
+COLUMNS = ["id", "file", "line", "old", "new", "unit", "test", "status", "top"]
 
 SKIP_START = re.compile(
     r"^\s*(input|output|inout|parameter|localparam|module|endmodule|function|endfunction|"
@@ -218,7 +218,11 @@ def command_append(args):
     wanted_control = math.ceil(args.count / 2)
     take_control = min(wanted_control, len(control))
     take_data = min(args.count - take_control, len(data))
-    if take_control < wanted_control:
+    if take_control < wanted_control and args.fill:
+        # a file short of control lines is filled with data lines
+        take_data = min(args.count - take_control, len(data))
+        print(f"only {len(control)} control lines left, filled with data lines", file=sys.stderr)
+    elif take_control < wanted_control:
         # keep at least half of the draw in control logic
         take_data = min(take_data, take_control)
         print(f"only {len(control)} control lines left", file=sys.stderr)
@@ -247,7 +251,7 @@ def command_append(args):
         pairs = mutations(code, names)
         operator, new_code = choose(pairs, used, f"{path}:{text}")
         used[operator] += 1
-        new_rows.append([str(next_id), path, number, text, new_code + comment, unit, "", "new"])
+        new_rows.append([str(next_id), path, number, text, new_code + comment, unit, "", "new", ""])
         print(f"{next_id}\t{kind}\t{operator}\t{path}:{number}")
         next_id += 1
 
@@ -302,6 +306,7 @@ def main():
     append.add_argument("--count", type=int, required=True)
     append.add_argument("--control", required=True)
     append.add_argument("--data", required=True)
+    append.add_argument("--fill", action="store_true", help="fill with data lines when control lines run out")
     append.set_defaults(run=command_append)
 
     apply = commands.add_parser("apply", help="apply one row to a copy of the tree")
