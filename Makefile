@@ -158,3 +158,10 @@ format-check:
 
 clean:
 	rm -rf $(BUILD)
+
+# MUTANT SEARCH
+# Outside CI. mutants-find fills the catching test of new rows, mutants-top the top column.
+MUTANT_JOBS ?= 3
+.PHONY: mutants-find mutants-top
+mutants-find mutants-top:
+	python3 scripts/mutants/hunt.py $(patsubst mutants-%,%,$@) --jobs $(MUTANT_JOBS) $(MUTANT_IDS)
