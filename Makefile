@@ -162,6 +162,8 @@ clean:
 # MUTANT SEARCH
 # Outside CI. mutants-find fills the catching test of new rows, mutants-top the top column.
 MUTANT_JOBS ?= 3
+MUTANT_BUDGET ?= 0
 .PHONY: mutants-find mutants-top
 mutants-find mutants-top:
-	python3 scripts/mutants/hunt.py $(patsubst mutants-%,%,$@) --jobs $(MUTANT_JOBS) $(MUTANT_IDS)
+	python3 scripts/mutants/hunt.py $(patsubst mutants-%,%,$@) --jobs $(MUTANT_JOBS) \
+	  --budget $(MUTANT_BUDGET) $(MUTANT_IDS)

@@ -65,10 +65,15 @@ class Runner:
         self.seconds = read_seconds()
         os.makedirs(args.out, exist_ok=True)
 
-    def run_one(self, name, root, log_dir):
+    def run_one(self, name, root, log_dir, reuse=False):
         """Run one test under root; return status and seconds."""
         results = os.path.join(log_dir, f"{name}.result")
         os.makedirs(log_dir, exist_ok=True)
+        if reuse and os.path.exists(results):
+            with open(results, encoding="utf-8") as handle:
+                fields = handle.readline().rstrip("\n").split("\t")
+            if len(fields) >= 3 and fields[1] in ("PASS", "FAIL", "TIMEOUT"):
+                return fields[1], float(fields[2])
         command = [sys.executable, "scripts/run_tests.py"]
         for path in all_lists():
             command += ["--list", path]
@@ -99,7 +104,7 @@ class Runner:
         if not owner:
             event.wait()
             return self.baseline[name]
-        status, seconds = self.run_one(name, ROOT, os.path.join(self.args.out, "baseline"))
+        status, seconds = self.run_one(name, ROOT, os.path.join(self.args.out, "baseline"), reuse=True)
         with self.lock:
             self.baseline[name] = status == "PASS"
             if status == "PASS" and name in self.top_names:
@@ -109,8 +114,14 @@ class Runner:
 
     def copy_tree(self, row_id):
         directory = os.path.join(self.args.out, row_id)
-        shutil.rmtree(directory, ignore_errors=True)
-        os.makedirs(directory)
+        # keep the logs, so that an interrupted search resumes
+        os.makedirs(os.path.join(directory, "log"), exist_ok=True)
+        for entry in os.listdir(directory):
+            path = os.path.join(directory, entry)
+            if os.path.islink(path):
+                os.unlink(path)
+            elif entry == "rtl":
+                shutil.rmtree(path)
         shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(directory, "rtl"))
         for entry in os.listdir(ROOT):
             if entry not in ("rtl", "build") and not entry.startswith("."):
@@ -133,8 +144,10 @@ class Runner:
         if code != 0:
             return row_id, "apply-error", "", []
         notes = []
-        for name in names:
-            status, seconds = self.run_one(name, directory, os.path.join(directory, "log"))
+        for count, name in enumerate(names):
+            if self.args.budget and count >= self.args.budget:
+                return row_id, "deferred", "", notes
+            status, seconds = self.run_one(name, directory, os.path.join(directory, "log"), reuse=True)
             if status == "BUILD-ERROR":
                 return row_id, "no-build", name, notes
             if status == "PASS":
@@ -184,6 +197,7 @@ def main():
     parser.add_argument("--out", default="build/mutants-hunt")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--timeout", type=float, default=300.0)
+    parser.add_argument("--budget", type=int, default=0, help="stop a row after this many tests, 0 for no limit")
     args = parser.parse_intermixed_args()
     os.chdir(ROOT)
 

@@ -9,7 +9,7 @@ read_verilog -I rtl rtl/vd_axi_slice.v rtl/vd_axi_mux.v
 chparam -set NUM_PORTS 6 vd_axi_mux
 prep -top vd_axi_mux
 flatten
-rename vd_axi_mux gold
+rename -top gold
 design -stash gold
 read_verilog -I rtl rtl/vd_axi_slice.v build/m50/rtl/vd_axi_mux.v
 chparam -set NUM_PORTS 6 vd_axi_mux
@@ -18,7 +18,7 @@ flatten
 cd vd_axi_mux
 rename upper_port upper_port_mutant
 cd ..
-rename vd_axi_mux gate
+rename -top gate
 design -stash gate
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
