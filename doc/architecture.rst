@@ -359,6 +359,143 @@ latency and about 250 at 480. With 256 entries less the reserve of 8, the
 measured figures sit at the accumulator port's bound of L/(L+1) (95% at
 pooling 20, 97% at pooling 32) at both latencies.
 
+Skewed traffic
+~~~~~~~~~~~~~~
+
+We account for every cycle at the pooling unit's input with a testbench
+monitor bound to ``vd_top`` (``+ACCT``), which watches the units' handshakes
+and prints its breakdown at the end of the run. A cycle is a beat taken, or
+idle for the first of these reasons that holds: the pool not ready, the beat
+arbiter holding no offer, the walker between beats or on a timeout walk, a
+lookup in the cache with no hit beat out yet, a row beat at the walker not
+taken, the key match stalled on miss entries, fan-out nodes or the AR queue,
+a row AR not accepted, the cache's input held, the hash unit full, every slot
+allocated, the sequencer held, the fetcher with no item, and reads in flight
+with none returned. The window runs from the first to the last beat taken for
+a bag of jobs 2 to 5.
+
+The cases ``top_zipf_rate_p20`` and ``top_zipf_rate_p20_kb0`` (``make test``)
+run five uniform jobs and then five Zipf jobs (alpha 1.05 over 1M rows, keep
+cache set) of the performance workload at pooling 20 and latency
+192 +/- 64 in one run, and fail unless the Zipf window keeps the pool busy in
+88% of its cycles and takes at most 3% more cycles than the uniform one. The
+breakdown of jobs 2 to 5 of each group, in cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Uniform
+     - Zipf, ``CACHE_KB`` = 0
+     - Zipf, ``CACHE_KB`` = 256
+   * - beat taken
+     - 33,567 (95.2%)
+     - 33,611 (95.2%)
+     - 33,746 (95.3%)
+   * - pool not ready
+     - 1,685 (4.8%)
+     - 1,637 (4.6%)
+     - 1,582 (4.5%)
+   * - walker between beats
+     - 0
+     - 17
+     - 9
+   * - lookup in the cache, no hit beat
+     - 0
+     - 0
+     - 73
+   * - row beat at the walker not taken
+     - 0
+     - 6
+     - 0
+   * - reads in flight, none returned
+     - 0
+     - 29
+     - 0
+   * - every other class
+     - 0
+     - 0
+     - 0
+   * - window
+     - 35,252
+     - 35,300
+     - 35,410
+
+The uniform column is the ``CACHE_KB`` = 0 run. Every Zipf contribution,
+whether it comes from a merged read, a hit or a read of its own, still costs
+the pool one RMW read of its accumulator word per beat, and a bag's readout
+takes one read per output word on the same port. That is the accumulator
+port's bound of L/(L+1) in the specification's Bounds section (95.2% at
+pooling 20, 97.0% at pooling 32), and the pool sits at it with either traffic
+and any cache size. Merges and hits take reads off the row port (86% busy with
+the cache off, 71% at 256 KB, against 95% for uniform traffic) but cannot
+shorten a job. The Zipf figure of 25% more cycles than uniform jobs came from
+the window of the cache's Zipf case, which opens at the first row AR after the
+second descriptor is read. With two jobs in flight that read comes early in
+the first job, so the window spans five jobs, where the bandwidth cases'
+window spans four.
+
+Measured by the monitor over jobs 2 to 5, latency 192 +/- 64:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pooling
+     - ``CACHE_KB``
+     - Uniform cycles a job
+     - Zipf cycles a job
+     - Zipf pool busy
+     - Zipf row port busy
+   * - 20
+     - 0
+     - 8,813
+     - 8,825 (+0.1%)
+     - 95.2%
+     - 86.3%
+   * - 20
+     - 64
+     - 8,800
+     - 8,912 (+1.3%)
+     - 94.6%
+     - 79.3%
+   * - 20
+     - 256
+     - 8,815
+     - 8,852 (+0.4%)
+     - 95.3%
+     - 71.1%
+   * - 32
+     - 0
+     - 13,796
+     - 13,807 (+0.1%)
+     - 96.9%
+     - 84.6%
+   * - 32
+     - 64
+     - 13,790
+     - 13,866 (+0.6%)
+     - 96.9%
+     - 81.1%
+   * - 32
+     - 256
+     - 13,802
+     - 13,850 (+0.3%)
+     - 97.0%
+     - 72.3%
+
+Pooling 20 is measured by ``make test`` (``top_zipf_rate_p20*``), pooling 32
+by ``make test-long`` (``top_long_zipf_rate_p32*``). The uniform jobs keep the
+pool busy in 95.2% to 95.3% of their cycles at pooling 20 and 96.9% to 97.0%
+at pooling 32.
+
+``top_corner_hot_row`` (``make test``) puts one row in every bag of a job of
+256 bags of 20 rows on one table, twice in every fourth bag, and checks every
+bag bit-exact. The job took 10,708 cycles with the pool busy in 95.6% of them
+and the row port in 89.6%, with 318 cache hits against 320 hot-row
+requests. With the cache off (``top_long_corner_hot_row_kb0``,
+``make test-long``) it took 10,668 cycles, with the pool busy in 96.0% and the
+row port in 90.3%, and 303 requests merged.
+
 Unit notes
 ----------
 
@@ -574,8 +711,9 @@ Result ring
   counted from the section's base in a ring of 512 x ``TILE_DIM`` INT32
   values. That is twice the largest projection block row (``TILE_DIM`` x 256
   values), so one block row is read out while the next one is computed. The
-  ring is 8 lanes of 32 bits (1R1W), so a group that starts at any position
-  is one rotate and one write per lane.
+  ring keeps even and odd words in two banks of 8 lanes of 32 bits (1R1W
+  with a write enable per lane), so a group that starts at any position is
+  one rotate and at most one masked write in each bank.
 
   Each section (triangle or projection) starts on a fresh 8-value word. When
   the last pass of a block row has drained, the frontier moves to the end of
@@ -700,7 +838,8 @@ walker takes. We split it into four files.
    * - ``vd_cache_keep``
      - Table copies, lookup masks, keep-cache decision.
    * - ``vd_cache_fill``
-     - Fill pipeline, fill-in-progress table, victim choice, tag commit.
+     - Fill pipeline, fill-in-progress table, fill-side tags, victim choice,
+       line commit.
    * - ``vd_cache_hitq``
      - Hit queue, data banks, write buffers, hit beat output.
 
@@ -715,7 +854,8 @@ Lookup
      - Work
    * - Input
      - The request is registered and its table's mask is read as it is taken.
-       It waits here for its job's keep decision and for a pending tag commit.
+       It waits here for its job's keep decision and while an allocation
+       writes its tag.
        It leaves only when the hit queue (8) and the miss FIFO (4) have room for
        it and for every lookup ahead of it, and then reads all four tag banks.
    * - 1
@@ -740,24 +880,43 @@ Fill
    * - Stage
      - Work
    * - 1
-     - ``fb_*`` and ``fx_*`` registered. The set's valid bits, the
-       fill-in-progress matches by miss entry and by set, and the set's pins
-       are read. ``set * L`` is registered.
+     - ``fb_*`` and ``fx_*`` registered. A first beat reads the fill-side
+       tags of its set. The set's valid bits, the ways being filled in the
+       set and the set's pins are read.
    * - 2
-     - A clean first beat chooses a victim among its mask's ways that are
-       neither pinned nor being filled, an invalid way first and otherwise by
-       a rotating pointer. Every beat of an allocated fill goes to its way's
-       write buffer. A clean last beat marks the entry for commit. A fill
-       that saw an error beat, an expiry or an abort leaves the table at once
-       and its victim stays invalid. A first beat with an error allocates
-       nothing.
+     - The fill-side tags are compared with the beat's key. ``set * L`` is
+       registered.
+   * - 3
+     - A clean first beat whose row is neither valid nor being filled in its
+       set chooses a victim among its mask's ways that are neither pinned nor
+       being filled, an invalid way first and otherwise by a rotating pointer.
+       Every beat of an allocated fill goes to its way's write buffer. A clean
+       last beat marks the entry for commit. A fill that saw an error beat, an
+       expiry or an abort leaves the table at once and its victim stays
+       invalid. A first beat with an error allocates nothing.
+   * - Tag write
+     - In the cycle after the choice the line's tag is written into both tag
+       copies, and the lookup input waits for that cycle.
    * - Commit
-     - One entry due for commit is moved into registers. It writes its tag
-       and sets its valid bit once none of its beats wait in the write
-       buffer, and the lookup input waits while it is there.
+     - One entry due for commit is moved into registers. It sets the line's
+       valid bit once none of its beats wait in the write buffer.
 
-The fill-in-progress table has 32 entries. With none free, or no way
-allowed, the row is not cached.
+The fill-in-progress table has one entry per miss entry (256), indexed by
+``fb_entry`` and ``fx_entry``, so a fill never waits for room and no search
+finds its entry. An entry holds busy, commit-due and poison bits, the way and
+the set. The ways being filled in a set are found by comparing the set with
+all 256 entries in stage 1. An entry whose last line still waits for its
+commit when its next read's first beat arrives takes no new line. We have
+not seen this happen.
+
+The victim choice reads a second copy of the tags (four 1R1W RAMs of W x 38
+bits), written with the lookup's copy at every allocation, so it can check
+the row's key without taking the lookup's tag port. A way holds the row when
+its key matches and it is valid or being filled. Stage 1 read the table, the
+valid bits and the pins two cycles before the choice, and the side tags miss
+the writes of the three cycles before it. Stage 3 therefore adds the
+allocations of the last three cycles (set, way and key), and the commits and
+hit pushes of the last two.
 
 Hazards
 ~~~~~~~
@@ -766,11 +925,18 @@ Hazards
   4,096-bit clear decode off the victim path. A lookup compares two cycles
   after its tag read, so it misses when a victim of its set and way was
   chosen in either of the two cycles before its compare, and when a first
-  fill beat of its set is in fill stage 2 during its compare. The last rule
+  fill beat of its set is in fill stage 3 during its compare. The last rule
   ignores the way the beat takes, because checking the chosen way would put
   the victim choice in front of the compare.
-- The first fill stage compares against the table and the hit queue as they
-  stand, so stage 2 adds the allocation and the hit of the cycle between.
+- A line's tag changes at its allocation, a cycle after the victim's valid
+  bit starts to clear, so a lookup that reads the new tag reads a cleared
+  valid bit and misses until the commit. A commit only sets a valid bit, so
+  lookups no longer wait for commits.
+- A row that misses again while its first fill is in flight gets a read of
+  its own once the first read stopped taking requests (at its first beat, at
+  ``MAX_FANOUT`` requests or at expiry). Its first beat finds the row's key
+  in the side tags and allocates nothing, so a row is held by one way at
+  most.
 - Each way's data bank has one port. Hits read first. A two-entry write
   buffer per way writes when its way is not read, when it is full, or when a
   commit waits for it. Fill beats arrive at most one per cycle, so the
@@ -796,6 +962,9 @@ Hazards
    * - 55:53
      - zero
 
+The miss tracker is unchanged by the fill table. It already sends each beat's
+fill context and its miss entry.
+
 Keep decision
 ~~~~~~~~~~~~~
 
@@ -817,11 +986,32 @@ An abort drops every stage, queue, buffer and fill, clears the valid bits and
 the resident set, and ``idle`` rises in the next cycle. The events are
 registered one-cycle pulses.
 
+Limits
+~~~~~~
+
+- Every fill-eligible miss now gets a line, but that does not raise the hit
+  rate on the Zipf workload (see below). The cache has no admission rule, so
+  a row asked for once evicts a line as readily as a hot row does.
+- Every allocation takes the lookup's tag port for a cycle. As every miss
+  is now filled, there are more such cycles: on uniform rows at pooling 20
+  and latency 192 (``top_cache_bw_p20_l192``, ``make test``) the row port
+  is busy 94.9% of the window, against 95.2% with the 32-entry table.
+- The one-way check is made at the first beat. A lookup that misses on a
+  valid line because a fill of its set is in the compare window still reads
+  memory, and its fill then allocates nothing.
+- The side tags are four more 1R1W RAMs of W x 38 bits (19 KB at 256 KB),
+  which the RAM macro plan does not list yet.
+- The commit candidate is found by a two-level search of the 256 due bits
+  and a 256-way read of the entry's set and way, and the stage 1 compare of
+  the set against all 256 entries feeds the victim choice. These are the
+  deepest logic of the fill unit. Placement and routing have not been run.
+
 Measured
 ~~~~~~~~
 
 Synthesis of ``vd_cache`` alone at 256 KB, RAMs as black boxes
-(``make synth TOP=vd_cache``):
+(``make synth TOP=vd_cache``), with the fill table of one entry per miss
+entry and the side tags:
 
 .. list-table::
    :header-rows: 1
@@ -829,14 +1019,48 @@ Synthesis of ``vd_cache`` alone at 256 KB, RAMs as black boxes
    * - Measure
      - Value
    * - Cells
-     - about 71,700 (16,700 registers)
+     - about 86,500 (19,300 registers)
    * - Standard-cell area
-     - about 10,300 um2, RAMs not counted
+     - about 12,350 um2, RAMs not counted
    * - Worst setup slack, layout estimate
-     - +15.9 ps (commit candidate load in the fill unit)
+     - +12.8 ps (keep decision state to ``rq_ready``)
    * - Worst setup slack, netlist before buffering
-     - -179 ps (``abort`` input through unbuffered fan-out to the fill
-       table, with the input arriving at 0.4 of the period)
+     - +4.8 ps (``abort`` input through unbuffered fan-out to the valid
+       bits, with the input arriving at 0.4 of the period)
+
+The fill unit has about 30,800 cells and 5,900 registers of these. The
+commit candidate is searched in two levels of 16 entries, which keeps it off
+the latest paths.
+
+Fill allocation on the Zipf workload (26 tables, alpha 1.05 over 1M rows,
+128-byte rows, 256 KB, latency 192 +/- 64), counted by the fill checker's
+monitor (``top_cache_zipf_p20_l192`` and ``top_cache_zipf_p32_l192``,
+``make test``). A clean first beat of the current epoch with a nonzero mask
+is eligible. The 32-entry table that this one replaced is given for
+comparison.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Pooling 20
+     - Pooling 32
+   * - eligible first beats left without a line, 32-entry table
+     - 19.7% (3,088 of 15,640, table full)
+     - 27.2% (6,835 of 25,151, table full)
+   * - the same, one entry per miss entry
+     - 0.25% (39 of 15,665, row already held)
+     - 0.11% (28 of 25,122, row already held)
+   * - hit rate, 32-entry table
+     - 22.2%
+     - 20.0%
+   * - hit rate, one entry per miss entry
+     - 21.7%
+     - 20.0%
+
+Filling almost every miss does not raise the hit rate. Each of the 26 tables
+draws from 1M rows, far more than the 2,048 lines of the cache at L = 2, and
+a fill evicts a line that is about as likely to be asked for again.
 
 Lines valid after twice as many distinct rows as lines were filled, with
 each read's beats returned back to back (``cache_lines256``, ``make test``).
@@ -940,9 +1164,9 @@ RAMs
    * - Tile weight scratchpad (even and odd words)
      - 2 x 1,024 x 256 bits
      - ``vd_ram_sp``
-   * - Tile result ring
-     - 8 lanes x 64 x TILE_DIM x 32 bits
-     - ``vd_ram_1r1w``
+   * - Tile result ring (even and odd words)
+     - 2 x 32 x TILE_DIM x 256 bits, 8 lanes
+     - ``vd_ram_1r1w_mask``
    * - Cache tags
      - 4 ways x W x 38 bits (W = 1,024 at 256 KB, 256 at 64 KB)
      - ``vd_ram_sp``
@@ -953,21 +1177,67 @@ RAMs
      - 3 copies x 64 x 170 bits
      - ``vd_ram_1r1w``
 
-RAM wrappers have a registered read. A read of the address written in the same
-cycle returns X in simulation, so every user forwards. Arrays over 4,096 bits
-map to macros, smaller ones to flops.
+Every wrapper has a registered read: the word addressed in a cycle with the
+read enable (``rd_en``, or ``en`` without ``we`` on the one-port wrapper)
+appears on the read data after that clock edge and stays there until the next
+read. The units rely on the following, and nothing more:
+
+- A read of the address written in the same cycle is undefined (X in
+  simulation), so every user forwards the new word itself.
+- A write on the one-port wrapper leaves its read data undefined.
+- No content is relied on after reset. Words read before they are written
+  are undefined.
+- The read data holds while no read is made. The units rely on this: with
+  wrappers whose read data turns to X in the cycle after a read, the
+  top-level cases ``top_modes``, ``top_backpressure`` and ``top_random``
+  fail, for example on a row address from the miss tracker's entry RAM that
+  changes while the row port stalls.
+
+``vd_ram_1r1w_mask`` is the two-port wrapper with a write enable for each of
+``LANES`` equal lanes of the word.
 
 Macro plan
 ~~~~~~~~~~
 
-Synthesis keeps every wrapper as a black box. For layout we map each instance
-to the ASAP7 kit's fakeram macros as below, at default parameters. Every
-``vd_ram_1r1w`` reads and writes in the same cycle, so it takes the 1R1W
-register file macros (128 x 64, 64 x 64, 32 x 46). The one-port
-``vd_ram_sp`` instances of the cache and the tile take the single-port
-fakeram7 macros. A RAM that is deeper or wider than its macro is built as a grid of
-macros: the upper address bits pick the row of the grid and drive the read
-select one cycle later, and the columns split the word.
+Synthesis and simulation take the wrappers' flop arrays by default, and
+synthesis then keeps every wrapper as a black box. The layout build defines
+``VD_RAM_MACROS`` (file list ``rtl/vd_top_macros.f``), and every wrapper
+array over 4,096 bits is then built as a grid of the ASAP7 kit's fakeram7 and
+fakeregfile macros. Arrays of 4,096 bits or fewer stay in flops. The grids
+are ``vd_ram_grid_1r1w`` and ``vd_ram_grid_sp``:
+
+- The two-port wrappers take the register files (fakeregfile 128 x 64,
+  64 x 64 and 32 x 46, one read and one write port, each bit with its write
+  mask). Every two-port user reads and writes in one cycle, so none can take
+  a one-port macro.
+- The one-port wrapper takes the single-port SRAMs (fakeram7 128 x 64,
+  2048 x 39, 256 x 256, 256 x 32, 256 x 34, 64 x 21, 64 x 25, 64 x 256 and
+  64 x 28, chip enable and write enable, no mask).
+- The grid is chosen from the wrapper's depth and width by a table of the
+  macros in the grid module. Each macro is charged its LEF area with a
+  2 um halo on each side, and the grid of the lowest total wins. Without the
+  halo, grids of many small macros would win by a sliver of area (32 fakeram7
+  64 x 21 for a 1,024 x 38 tag bank).
+- The upper address bits pick the grid row, and only that row's macros are
+  enabled. They are registered with the read and select the row's read data
+  one cycle later. The columns split the word. Unused columns are written
+  with zeros (and masked off in the register files), and their read data is
+  left unconnected.
+- The row select of the one-port grid follows every access, so a write shows
+  the written macro's undefined read data as the wrapper does.
+
+We take the macros' behaviour from their Liberty views: read data registered
+on the rising clock edge, active-high enables, and a write mask whose high
+bits are written. The views do not say what the read data does while a macro
+is not read. Our simulation models in ``dv/macros`` hold it, and the grids
+hold their read data only as far as the macros do. Since the units rely on
+the hold, it must be confirmed for the macros of the layout, or a holding
+register added to each grid (one flop for each bit of the word).
+``dv/macros/tb.f`` builds the top-level testbench on the models.
+
+At default parameters the plan is as below. Areas are the macros' LEF sizes
+(fakeregfile 128 x 64: 280.9 um2, 64 x 64: 234.1 um2, 32 x 46: 102.1 um2,
+fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
 
 .. list-table::
    :header-rows: 1
@@ -977,111 +1247,186 @@ select one cycle later, and the columns split the word.
      - Macro
      - Grid
      - Macros
+     - Area (um2)
    * - ``u_pool.u_acc``
      - 512 x 2,048
      - fakeregfile_128x64
      - 4 x 32
      - 128
+     - 35,954.7
    * - ``u_mshr.u_walk.u_node_ram``
      - 512 x 28
      - fakeregfile_128x64
      - 4 x 1
      - 4
+     - 1,123.6
    * - ``u_mshr.u_entry_ram``
      - 256 x 68
      - fakeregfile_128x64
      - 2 x 2
      - 4
+     - 1,123.6
+   * - ``u_mshr.u_fill_ram``
+     - 256 x 56
+     - fakeregfile_128x64
+     - 2 x 1
+     - 2
+     - 561.8
    * - ``u_mshr.u_free_nodes.u_ram``
      - 512 x 9
      - fakeregfile_128x64
      - 4 x 1
      - 4
+     - 1,123.6
    * - ``u_fetch.u_ids.u_buffer``
      - 256 x 257
      - fakeregfile_128x64
      - 2 x 5
      - 10
+     - 2,809.0
    * - ``u_fetch.u_offsets.u_buffer``, ``u_fetch.u_weights.u_buffer``
      - 32 x 257 each
      - fakeregfile_32x46
      - 1 x 6
      - 12
+     - 1,225.7
    * - ``u_fetch.u_check.u_features``
      - 128 x 45
      - fakeregfile_128x64
      - 1 x 1
      - 1
+     - 280.9
    * - ``u_hash.u_table_ram``
      - 128 x 163
      - fakeregfile_128x64
      - 1 x 3
      - 3
+     - 842.7
    * - ``u_requant.u_table``
      - 128 x 37
      - fakeregfile_128x64
      - 1 x 1
      - 1
+     - 280.9
    * - ``u_seq.u_hdr_ram``
      - 64 x 153
      - fakeregfile_64x64
      - 1 x 3
      - 3
+     - 702.2
    * - ``u_writer.u_emb``
      - 32 x 256
      - fakeregfile_32x46
      - 1 x 6
      - 6
-   * - Cache tags, one per way (planned)
-     - 1,024 x 38
-     - fakeram7_2048x39
-     - 1 x 1
-     - 4
-   * - Cache data, one per way (planned)
-     - 1,024 x 512
-     - fakeram7_256x256
-     - 4 x 2
-     - 32
-   * - ``u_tile.u_fbuf.g_bank[0..1].u_bank``
-     - 512 x 256 each
-     - fakeram7_256x256
-     - 2 x 1
-     - 4
-   * - ``u_tile.u_wbuf.u_even``, ``u_tile.u_wbuf.u_odd``
-     - 1,024 x 256 each
-     - fakeram7_256x256
-     - 4 x 1
-     - 8
+     - 612.9
    * - ``u_tile.u_fbuf.u_dense``
      - 32 x 256
      - fakeregfile_32x46
      - 1 x 6
      - 6
-   * - ``u_tile.u_out.g_lane[0..7].u_ring``
-     - 1,024 x 32 each
+     - 612.9
+   * - ``u_tile.u_out.g_bank[0..1].u_ring``
+     - 512 x 256 each
      - fakeregfile_128x64
-     - 8 x 1
-     - 64
+     - 4 x 4
+     - 32
+     - 8,988.7
+   * - ``g_cache.u_cache.u_keep.g_copy[0..2].u_copy``
+     - 64 x 170 each
+     - fakeregfile_64x64
+     - 1 x 3
+     - 9
+     - 2,106.7
+   * - ``g_cache.u_cache.g_tag[0..3].u_tag``
+     - 1,024 x 38 each
+     - fakeram7_2048x39
+     - 1 x 1
+     - 4
+     - 13,547.9
+   * - ``g_cache.u_cache.u_hitq.g_bank[0..3].u_data``
+     - 1,024 x 512 each
+     - fakeram7_256x256
+     - 4 x 2
+     - 32
+     - 89,376.0
+   * - ``u_tile.u_fbuf.g_bank[0..3].u_bank``
+     - 512 x 256 each
+     - fakeram7_256x256
+     - 2 x 1
+     - 8
+     - 22,344.0
+   * - ``u_tile.u_wbuf.u_even``, ``u_tile.u_wbuf.u_odd``
+     - 1,024 x 256 each
+     - fakeram7_256x256
+     - 4 x 1
+     - 8
+     - 22,344.0
+   * - Register files
+     -
+     -
+     -
+     - 225
+     - 58,349.9
+   * - SRAMs
+     -
+     -
+     -
+     - 52
+     - 147,611.9
+   * - Total
+     -
+     -
+     -
+     - 277
+     - 205,961.8
+
+The free entry and timeout queues (256 x 8) and the feature map summary
+(64 x 7) stay in flops.
+
+``make synth TOP_F=rtl/vd_top_macros.f`` builds the netlist with these 277
+macros. Their Liberty areas add up to 202,246 um2 (the Liberty gives each
+macro a little less than its LEF size). Against the build with black boxes
+(``make synth``) the standard cells grow from 100,425 to 104,034 um2 and the
+registers from 151,297 to 155,888, for the arrays kept in flops and the grids'
+row selects, and the layout estimate meets the clock with 31.9 ps to spare.
+
+At the smallest parameters (NUM_SLOTS 16, NUM_READS 32, CACHE_KB 0,
+TILE_DIM 8) the accumulator is 128 x 2,048 (1 x 32 register files), the
+result ring banks are 256 x 256 (2 x 4 each), and the miss tracker's RAMs and
+the bag headers stay in flops. At CACHE_KB 64 a tag bank is 256 x 38 (two
+fakeram7_128x64 in a column) and a data bank 256 x 512 (1 x 2 fakeram7_256x256).
 
 Notes on the plan:
 
-- The accumulator has no macro of its shape. 128 register files of 128 x 64
-  take about 36,000 um2, less than the 16 single-port 256 x 256 macros it
-  would need (about 45,000 um2), which could not read and write in one cycle
-  anyway.
+- The accumulator reads and writes every cycle, so it needs two-port macros,
+  and no two-port macro is larger than 128 x 64. Its 128 register files are
+  therefore the fewest that hold it. They also take less area per bit than
+  the single-port SRAMs (16 fakeram7_256x256 would take 44,688 um2 and could
+  not read and write in one cycle).
+- The result ring was eight rings of 1,024 x 32, 64 register files with half
+  of every word unused. A rotated group of 8 values writes at most two
+  adjacent words, which lie in different banks once even and odd words are
+  kept apart. The ring is now two lane-masked banks of 512 x 256, each read
+  and written once a cycle, so it keeps the rates of the drain and the
+  reader in 32 register files with every bit used.
 - The node RAM (512 x 28), the entry RAM (256 x 68) and the free node queue
-  (512 x 9) are deeper than any 1R1W macro. They are stacked from 128-word
-  register files, and the entry RAM also takes two columns for its 68 bits.
-- A cache tag bank of 1,024 words fills half of a fakeram7_2048x39. At
-  ``CACHE_KB`` = 64 a tag bank is 256 x 38 (two fakeram7_256x32 side by
-  side) and a data bank is 256 x 512 (two fakeram7_256x256).
-- The free entry and timeout queues (256 x 8) and the feature map summary
-  (64 x 7) are under 4,096 bits and stay in flops.
-- Each of the tile's eight result rings writes at its own address, so the
-  rings cannot share the 64-bit words of a register file, and half of each
-  word stays unused. The 64 macros are the largest count in the plan.
+  (512 x 9) are deeper than any register file and are stacked from 128-word
+  macros.
+- A cache tag bank of 1,024 words fills half of a fakeram7_2048x39, which is
+  still smaller with its halo than eight fakeram7_256x32.
 - The line valid bits of the cache (4 x 1,024) are flops beside the tag
   banks, so an invalidation clears them in one cycle.
+
+The unit testbench ``tb_ram_grid`` (``dv/unit/ram``, run by ``make test``)
+checks every grid shape of the default and smallest parameters and of
+CACHE_KB 64 against the flop wrappers, in all four states: every word and bit
+at both values, both sides of every grid row boundary, reads beside writes to
+other words, back-to-back reads across rows, read data held while the read
+port is idle, and random traffic with partial lane writes. The expected grid
+of each shape comes from ``dv/macros/plan.py``, which reads the LEF sizes.
+The same list runs the wrapper test and four tile cases with the define set,
+and twelve short top-level cases (``top_macros_*``) on the macro models.
 
 Flow control
 ------------

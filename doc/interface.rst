@@ -458,8 +458,8 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
      - ``CNT_CACHE_FILL``
      - RO
      - 0
-     - cache lines written, counted when the tag is committed after a clean
-       fill
+     - cache lines written, counted when the line becomes valid after a
+       clean fill
    * - 0x06C
      - ``CNT_CACHE_EVICT``
      - RO
@@ -1095,7 +1095,7 @@ Abort
 
 Writing ``CONTROL.ABORT`` starts an abort: ``STATUS.ABORTING`` is set, no
 new descriptor, stream read or row read is requested (256-bit reads already
-queued inside the engine, at most five, may still be issued and their data is
+queued inside the engine, at most six, may still be issued and their data is
 dropped), every outstanding row read is marked stale, and all bags in flight are dropped without status words.
 Write bursts already issued complete. The engine then waits for every
 outstanding transfer on both masters; stale row responses are accepted and
@@ -1143,16 +1143,52 @@ Ordering and shared resources
 Bounds
 ------
 
-- Oldest bag: once a row read's last beat is accepted and the bag is the
-  oldest, its slot completes within ``MAX_FANOUT * (R + 1) + 64`` cycles
-  when the pool drains: the walker delivers the beat to at most
-  ``MAX_FANOUT`` requests per beat, may first finish one pending timeout walk
-  of ``MAX_FANOUT`` records, and the return FIFO and pipeline add the rest.
-  With ``CACHE_KB`` nonzero, hit beats take turns with the walker's records
-  at the pool's input, so the bound becomes ``2 * MAX_FANOUT * (R + 1) + 64``
-  cycles.
-- Abort: idle within 2,000 cycles of the last row response or watchdog
-  expiry, with both masters' write and read channels ready.
+- Oldest bag: a bag of R-beat rows completes (its last contribution is
+  counted) within ``B`` cycles of the last of these events, provided the
+  requantizer and the writer take the pool's output: the bag becomes the
+  oldest bag whose contributions are not all in, a request of the bag leaves
+  the hash unit or joins a read, a beat of a read serving the bag is accepted
+  on the row port, or a timeout walk of such a read starts. With
+  ``W = 3 * MAX_FANOUT + 3`` and, with the cache, ``H = 11 * R + 5``:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - ``CACHE_KB``
+       - ``B``
+       - At R = 2
+     * - 0
+       - ``2 * (W + 16) + 32``
+       - 262
+     * - 64 or 256
+       - ``2 * (W + H + max(W, H) + 16) + 207``
+       - 689
+
+  W counts the walker's records that can come first: the job it is on, one
+  timeout walk it may take before the next beat, the held beat's own
+  records and the three records already past its node read. H counts the hit
+  beats that can come first: the lookups in the cache's input, its two
+  compare stages and its hit queue of 8 (each a whole row) and the five
+  beats of its output. Older bags still in flight have all their
+  contributions, so these beats are the bag's own or those of younger bags.
+  The beat arbiter lets neither side pass more than one beat of the other,
+  so the later of the two streams waits behind at most ``max(W, H)`` beats
+  of the other, and 16 more may sit in the return FIFO. Complete bags ahead
+  of the bag retire meanwhile, and their readout takes every other cycle of
+  the accumulator port, so every beat is counted twice. The constant covers
+  the pool's stages (32) and, with the cache, a keep decision at the job's
+  first lookup (70) and the tag commits that hold the cache's input (35
+  commits of up to 3 cycles: the 32 fills in progress and three more
+  completed inside the interval).
+- Abort: the engine reaches idle within 2,000 cycles of the last of the last
+  row response, the last watchdog expiry and the last 256-bit response, with
+  both masters' write and read channels ready. Once ``STATUS.ABORTING`` is
+  set at most six 256-bit reads are issued: the two in the read arbiter's AR
+  queue, which can be dense or projection weight reads, and the one each of
+  the offsets, ID and weight streams and the descriptor loader holds. The
+  dense and projection weight streams withdraw their own requests at the
+  abort. Each read is at most 32 beats, so the port returns at most 192
+  beats for them after their latency.
 - Write port: a bag of R beats reads ``L*R`` row beats and writes ``2R``
   256-bit beats and 4 bytes of status, so bags of one row (L = 1) cap the row
   port at 50% busy.
@@ -1187,6 +1223,9 @@ With ``CACHE_KB`` = 0 there is no cache.
   the row is not cached. The line becomes valid only when every beat
   of the read has returned OKAY. A read that ends with an error beat, a
   watchdog expiry or an abort leaves the chosen way invalid.
+- A row is held by one way at most. A read of a row that is valid or being
+  filled in its set when the read's first beat returns allocates nothing, as
+  when the row missed again after its first read stopped taking requests.
 
 Keep cache
 ~~~~~~~~~~
@@ -1197,10 +1236,16 @@ was last invalidated. At a job's first lookup the cache is kept when all of
 these hold:
 
 - The job's ``control`` bit 3 (keep cache) is set.
-- Every table of the job with a nonzero mask has the same ``base``, ``rows``,
-  R, ``hashed``, ``seed`` and ``mask`` as the table of the same number in the
-  resident set, and that table is in the resident set.
+- Every valid table of the job with a nonzero mask has the same ``base``,
+  ``rows``, R, ``hashed``, ``seed`` and ``mask`` as the table of the same
+  number in the resident set, and that table is in the resident set.
 - The job's L equals that of the resident set.
+
+An invalid table takes no part in the comparison, whatever its mask. Its bags
+are BAD_TABLE and never looked up, it does not count towards L, and it never
+enters the resident set. A job that asks to keep the cache and differs from
+the resident set only in an invalid table keeps it, and a later job in which
+that table is valid with a nonzero mask is refused.
 
 Otherwise the whole cache is invalidated at that lookup and the job becomes
 the resident set. After reset and after an abort the resident set is empty,
@@ -1215,9 +1260,10 @@ later job asks to keep the cache, because the engine cannot see such a write.
 Counters
 ~~~~~~~~
 
-``CNT_CACHE_HIT`` and ``CNT_CACHE_MISS`` count lookups when their tags are
-compared, so without an abort their sum is the number of row reads of tables
-with a nonzero mask. A lookup dropped by an abort may already be counted.
+``CNT_CACHE_HIT`` counts a hit when its last beat is handed to the pool, and
+``CNT_CACHE_MISS`` a miss when the miss tracker takes it. A lookup dropped by
+an abort is not counted, so their sum is the number of lookups delivered, and
+without an abort the number of row reads of tables with a nonzero mask.
 ``CNT_CACHE_FILL`` counts lines made valid, ``CNT_CACHE_EVICT`` victims that
 held a valid line, and ``CNT_CACHE_FLUSH`` every invalidation at a first
 lookup (the first job after reset included) and every abort.

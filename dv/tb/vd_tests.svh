@@ -37,6 +37,7 @@ virtual class vd_test;
     env.irq_rise_cycle = -1;
     txn = env.lite.post(1, REG_CONTROL, (1 << CONTROL_ABORT) | (1 << CONTROL_ENABLE), 4'hF, 1);
     while (txn.accept_cycle < 0) @(posedge env.vif.clk);
+    env.sb.note_abort();
     env.sb.abort_lo = txn.accept_cycle - 2;
     env.sb.reads_in_abort = 0;
     env.sb.abort_hi = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -964,6 +965,7 @@ class vd_test_regs extends vd_test;
     // abort with no job: ABORT_DONE, W1C and the interrupt
     env.write_reg(REG_INT_ENABLE, 1 << INT_ABORT_DONE);
     env.write_reg(REG_CONTROL, (1 << CONTROL_ENABLE) | (1 << CONTROL_ABORT));
+    env.sb.note_abort();
     env.wait_cycles(50);
     env.expect_reg(REG_INT_STATUS, 1 << INT_ABORT_DONE, 32'hF, "INT_STATUS after an idle abort");
     env.expect_reg(REG_CONTROL, 0, 32'h7, "CONTROL after an idle abort");
@@ -1053,6 +1055,7 @@ class vd_test_reg_edges extends vd_test;
     expect_int_status(0, "after ABORT written without its strobe");
     env.expect_reg(REG_STATUS, 0, 1 << STATUS_ABORTING, "STATUS.ABORTING");
     env.write_reg(REG_CONTROL, (1 << CONTROL_ABORT), 4'b0001);
+    env.sb.note_abort();
     env.wait_cycles(60);
     expect_int_status(1 << INT_ABORT_DONE, "after an idle abort");
     env.write_reg(REG_INT_STATUS, 32'hF, 4'b1110);
@@ -1365,6 +1368,7 @@ function vd_test make_test(string name, vd_env env);
   vd_test_w1c_race w1c_race;
   if (name.len() > 6 && name.substr(0, 5) == "cache_") return make_cache_test(name, env);
   if (name.substr(0, 5) == "inter_") return make_inter_test(name, env);
+  if (name.substr(0, 4) == "zipf_") return make_zipf_test(name, env);
   case (name)
     "smoke": begin
       smoke = new(env);
