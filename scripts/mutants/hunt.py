@@ -173,7 +173,7 @@ def top_order(row, top_tests, seconds):
     """Own test first, then cases named after the unit, then the rest by run time."""
     names = [test.name for test in top_tests]
     first = [row["test"]] if row["test"] in names else []
-    unit = [name for name in names if row["unit"] in name and name not in first]
+    unit = [name for name in names if f"_{row['unit']}" in name and name not in first]
 
     def cost(test):
         return seconds.get(test.name, test.timeout or UNKNOWN_SECONDS)
@@ -206,7 +206,7 @@ def main():
     runner = Runner(args)
     runner.top_names = {test.name for test in top_tests}
     if args.ids:
-        chosen = [row for row in rows if row["id"] in args.ids]
+        chosen = sorted((row for row in rows if row["id"] in args.ids), key=lambda row: args.ids.index(row["id"]))
     elif args.mode == "top":
         chosen = [row for row in rows if row["top"] == "" and row["status"] != "line-gone"]
     else:
