@@ -3,11 +3,11 @@
 #   python3 scripts/mutants/mutate.py apply --table dv/mutants/table.tsv --root build/m36 36
 #   TMPDIR=/tmp yosys -q dv/mutants/eqy/m36.ys   (about half a minute)
 # The two loops differ only in a candidate index that repeats the first one of the window.
-read_verilog -I rtl rtl/vd_cache_fill.v
+read_verilog -I rtl rtl/vd_ram_1r1w.v rtl/vd_cache_fill.v
 prep -top vd_cache_fill
 rename vd_cache_fill gold
 design -stash gold
-read_verilog -I rtl build/m36/rtl/vd_cache_fill.v
+read_verilog -I rtl rtl/vd_ram_1r1w.v build/m36/rtl/vd_cache_fill.v
 prep -top vd_cache_fill
 rename vd_cache_fill gate
 design -stash gate
