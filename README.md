@@ -43,6 +43,9 @@ class-based SystemVerilog.
 - AXI4-Lite register file: ring, doorbell, consumer index, abort, interrupt
   with coalescing by count and timer, watchdog, performance, cache, tile and
   error counters. The C register header is `include/vd_regs.h`.
+- Every output port driven from a flop. The row port and the 256-bit port's
+  read addresses leave through full-rate register slices with skid
+  registers, and the register slave's handshakes are registered.
 - Two jobs in flight with double-banked table copies, so the row port does
   not idle between jobs.
 - Offset validation (monotone, length up to 1,024, inside the ID array,
@@ -53,8 +56,8 @@ class-based SystemVerilog.
 - Hot-row cache of 64 or 256 KB (or none), 4-way set-associative over
   one-port SRAMs, lines of one row with a hashed set index that fills the
   array for every line length, per-table way masks, pins that keep a line
-  with waiting hits from eviction, a fill-in-progress table, and keep-cache
-  across jobs whose tables are unchanged.
+  with waiting hits from eviction, a fill record per miss entry, one way at
+  most per row, and keep-cache across jobs whose tables are unchanged.
 - Out-of-order sequencer with in-order retirement of up to 64 bags, abort
   generations and a credit reserve for the oldest bag.
 - Miss tracker with 256 entries, a two-stage key CAM, merging of duplicate
@@ -70,14 +73,20 @@ class-based SystemVerilog.
   four feature banks as they are written.
 - Per-bag status words, per-sample interaction status words, per-job status
   records, and write bursts issued only with their data buffered.
+- RAM wrappers that build every array over 4,096 bits from a grid of the
+  ASAP7 kit's fakeram7 and fakeregfile macros for layout, with our own
+  simulation models of the macros.
 
 ## Documents
 
-- `doc/interface.rst`: the specification (ports, registers, formats,
-  arithmetic, errors, ordering, bounds, targets).
-- `doc/architecture.rst`: the microarchitecture, with the RAM macro plan.
+- `doc/interface.rst`: the specification (ports, port timing, registers,
+  formats, arithmetic, errors, ordering, bounds, targets).
+- `doc/architecture.rst`: the microarchitecture, the RAM macro plan and the
+  layout.
 - `doc/design_review.rst`: design review findings and their covering tests.
-- `doc/verification.rst`: the test plan.
+- `doc/verification.rst`: the test plan, with the covergroups, cover points,
+  proofs and which list runs each case.
+- `dv/mutants/README.rst`: the deliberate test bugs and their catching tests.
 - `tools/README.rst`: the tools behind each make target and their versions.
 
 ## Build and test
@@ -85,23 +94,28 @@ class-based SystemVerilog.
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint test test-verilator elab
+make lint test elab
 ```
 
-and CI then runs `make mutants`, `make formal` and `make coverage`.
+and CI then runs `make mutants`, `make formal` and `make test-verilator coverage`.
+`.ci/run` runs every step even after one fails, and fails at the end if any did.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the design with and without its checkers, at the default and smallest parameters; the C header's layout checks; the generated ROM and the interaction vectors against their generators |
-| `make test` | every unit test and the top-level tests in the simulator, with assertions on, many from a random initial state; the bandwidth, cache and tile targets are measured here |
+| `make test` | every unit test and the top-level tests in the simulator, with assertions on, many from a random initial state; the bandwidth, skewed-traffic, cache and tile targets are measured here |
 | `make elab` | the synthesis elaboration check of the whole design at both parameter points (no latch, loop, undriven or multiply driven net) |
-| `make test-verilator` | top-level cases of the testbench built and run in Verilator |
+| `make test-verilator` | top-level cases of the testbench built once in Verilator with coverage, at the default parameters |
+| `make coverage` | line, branch, cover property and covergroup coverage under Verilator at the default and smallest parameters, reusing the same builds |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` against their catching tests |
 | `make formal` | the SymbiYosys proofs of the sequencer, the miss tracker and the tile's feature banks |
-| `make coverage` | line, branch and cover points of the RTL under Verilator, against 90% |
 | `make test-long` | longer seeds, extreme knobs and the parameter-corner bandwidth runs (not in CI) |
+| `make mutants-find`, `make mutants-top` | the search for a new row's catching test, and whether the top-level list alone kills each row (not in CI) |
 | `make model` | the Murphi protocol models (needs the `rumur` package; not in CI) |
-| `make synth` | synthesis of the whole design at the slow corner with a timing summary and the cells, registers and area of each unit (not in CI) |
+| `make synth` | synthesis of the whole design at the slow corner with a timing summary and the cells, registers and area of each unit; `TOP_F=rtl/vd_top_macros.f` builds it with the RAM macros (not in CI) |
+| `make pnr`, `make pnr-eq`, `make pnr-sim` | layout of one block with the stock OpenROAD flow on ASAP7, the equivalence check of its routed netlist, and a gate-level reset test of the top netlist from unknown values (not in CI) |
+
+CI_TIME_PARAGRAPH
 
 ## Measured results
 
@@ -113,16 +127,16 @@ on the bus over jobs 2 to 5 of five back-to-back jobs of 208 bags (26 tables,
 | Workload | Target | Cache off | Cache on (256 KB, masks 0xF) |
 | --- | --- | --- | --- |
 | pooling 20, latency 192 +/- 64 | 88% | 95.2% | 95.2% |
-| pooling 32, latency 192 +/- 64 | 88% | 97.0% | 97.0% (`make test-long`) |
-| pooling 20, latency 480 +/- 64 | 80% | 95.2% | 95.2% (`make test-long`) |
-| pooling 32, latency 480 +/- 64 | 80% | 96.9% | 96.9% (`make test-long`) |
+| pooling 32, latency 192 +/- 64 | 88% | 97.0% | not re-run |
+| pooling 20, latency 480 +/- 64 | 80% | 95.2% | not re-run |
+| pooling 32, latency 480 +/- 64 | 80% | 96.9% | not re-run |
 
-The same workload at other parameter corners, by `make test-long`. A read
-holds its ID for at least its latency and its two beats, so by Little's law
-`NUM_READS` IDs carry at most `NUM_READS * 2 / (L + 2)` beats a cycle at mean
-latency L (the bound column). Configurations with 32 or 64 reads therefore
-cannot reach either target, and 128 reads cannot reach the one at 480
-cycles.
+Every case is at the accumulator port's bound of L/(L+1) of the beats (95.2%
+and 97.0%). The parameter corners were measured by `make test-long` before
+the row port's register slices and the cache's fill records went in, and
+have not been re-run. A read holds its ID for at least its latency and its
+two beats, so by Little's law `NUM_READS` IDs carry at most
+`NUM_READS * 2 / (L + 2)` beats a cycle at mean latency L (the bound column).
 
 | `NUM_SLOTS` | `NUM_READS` | Latency | Bound | Pooling 20 | Pooling 32 |
 | --- | --- | --- | --- | --- | --- |
@@ -137,106 +151,137 @@ cycles.
 | 16 | 256 | 192 +/- 64 | 100% | 83.3% | 90.3% |
 | 16 | 256 | 480 +/- 64 | 100% | 71.7% | 96.9% |
 
-Zipf workload (alpha 1.05 over 1M rows, 26 tables, 128-byte rows, cache
-256 KB, latency 192 +/- 64), by `make test`:
+Skewed traffic: five uniform jobs and then five Zipf jobs (alpha 1.05 over
+1M rows) of the same shape in one run (26 tables, pooling 20, 128-byte rows,
+latency 192 +/- 64), each group measured over its jobs 2 to 5, by `make test`
+(`top_zipf_rate_p20*`). The pool counts a cycle busy when it takes a hit or
+returned beat. Its only idle cause of any size is the accumulator's read
+port, which readout shares (the architecture note's Performance section has
+the cycle breakdown).
+
+| Cache | Uniform cycles a job | Zipf cycles a job | Zipf pool busy | Zipf row port busy |
+| --- | --- | --- | --- | --- |
+| off | ZU0 | ZZ0 | ZP0 | ZR0 |
+| 64 KB | ZU64 | ZZ64 | ZP64 | ZR64 |
+| 256 KB | ZU256 | ZZ256 | ZP256 | ZR256 |
+
+The targets are a pool busy in at least 88% of cycles and Zipf jobs within
+3% of the uniform ones. At pooling 32 the same comparison, by
+`make test-long`, gave 13,807, 13,866 and 13,850 Zipf cycles a job against
+13,796, 13,790 and 13,802 uniform at 0, 64 and 256 KB, with the pool 96.9 to
+97.0% busy.
+
+One hot row in every bag of a 256-bag job (pooling 20, the row twice in every
+fourth bag, `top_corner_hot_row`, `make test`): HOTROW. With the cache off
+(`make test-long`) the job took 10,668 cycles with the pool 96.0% busy.
+
+At 256 KB the Zipf workload hits ZHIT20 of lookups at pooling 20 and ZHIT32 at
+pooling 32 (`top_cache_zipf_*`, `make test`), and leaves ZUNALLOC of the
+misses that could be filled without a line (a row already held in its set);
+before the fill record per miss entry the share was 19.7% and 27.2%.
+
+Interaction tile, Zipf workload as above:
 
 | Measure | Pooling 20 | Pooling 32 | Target |
 | --- | --- | --- | --- |
-| cache hit rate | 22.2% | 20.0% | |
-| row port busy | 71.4% | 73.2% | |
 | tile stalls the embedding path, Gram alone, 16x16 | 0.00% | 0.00% | under 2% |
 | the same with a projection of P = 16 | 0.00% | 0.00% | under 2% |
-| 8x8 tile, Gram alone (reported) | 52.5% | 0.00% (`make test-long`) | |
-| 8x8 tile, P = 16 (reported) | 78.2% | 66.7% (`make test-long`) | |
+| 8x8 tile, Gram alone (reported) | 51.0% | 0.00% (`make test-long`) | |
+| 8x8 tile, P = 16 (reported) | 77.6% | 66.7% (`make test-long`) | |
 
-The tile took 1,533 cycles a sample for a tile-bound Gram matrix of 32 rows
-of 512 bytes (budget 1,636), 2,564 with P = 16 (budget 2,660), and 9,222 with
-P = 16 on the 8x8 tile (budget 9,316), by `make test` and `make test-long`.
-Every line length from 1 to 8 beats fills all 4 x floor(W / L) lines of the
-cache (`top_cache_lines`, `make test`).
+The tile took 2,564 cycles a sample with P = 16 (budget 2,660) and 9,224 on
+the 8x8 tile (budget 9,316), by `make test`.
 
-Coverage of the RTL under Verilator on 60 top-level cases (`make coverage`):
-98.3% of lines and 99.0% of branches, against 90%.
+COVERAGE_PARAGRAPH
 
 Abort to idle took 29 to 135 cycles in the abort tests (`make test`), against
-the 2,000-cycle bound.
+the 2,000-cycle bound; with 256 reads outstanding (`top_corner_abort_full`)
+idle came 38 cycles after the last row response.
 
 Synthesis of the whole design at the ASAP7 slow corner, 480 MHz, RAMs as
-black boxes (`make synth`, see `tools/README.rst`; per-unit figures are in its
-summary):
+black boxes (`make synth`, see `tools/README.rst`), after the register
+slices and the hash and pool re-pipelining and before the cache's fill
+records were merged:
 
 | Measure | Value |
 | --- | --- |
-| Cells | about 682,000 (151,000 registers) |
-| Standard-cell area | about 100,500 um2, RAMs not counted |
-| Worst setup slack, layout estimate | +53.5 ps (target +100 ps) |
-| Worst setup slack, netlist before buffering | -46 ps |
+| Cells | about 672,700 (153,900 registers) |
+| Standard-cell area | about 100,930 um2, RAMs not counted |
+| Worst setup slack, layout estimate | +16.8 ps (target +100 ps) |
+| Worst setup slack, netlist before buffering | -125.5 ps (fetcher offset request address) |
 | Latches, combinational loops | none |
 
-Placement and routing have not been run.
+With the macros (`make synth TOP_F=rtl/vd_top_macros.f`, before the cache's
+side tags were added) the design holds 277 macros and the estimate met the
+clock by 31.9 ps. The macro plan now counts 309 macros of about 215,000 um2
+(architecture note, Macro plan).
+
+Layout (`make pnr`, outside CI) has been run on units alone and started on
+the top at the smallest corner; the whole design has not been routed. Routed
+at 480 MHz: `vd_regs` (+39.8 ps setup at WC, +17.8 ps hold at BC), `vd_seq`
+(+232.2 ps, +19.1 ps, 3 macros) and `vd_tile_array` (-119.4 ps at its ports,
++299.1 ps flop to flop, +12.5 ps hold), each with no routing DRC or antenna
+violation, and each routed netlist proved equal to its RTL by `make pnr-eq`.
+`make pnr-sim` passed on the synthesized top at the smallest corner. The
+architecture note's Layout section has the details.
 
 ## Known issues
 
-Failing tests are listed in `dv/tests/known_issues.txt`. The rest:
+Failing tests are listed in `dv/tests/known_issues.txt`, with the cover
+points that no top-level run reaches. The rest:
 
-- At `NUM_SLOTS` 16 with pooling 20 the row port stays below both targets
-  (83.3% and 71.7%), although 256 reads could carry it: sixteen bags of 20
-  rows in flight cannot cover the latency. Pooling 32 meets them at the same
-  corner, and 24 slots meet both (89% and 95%). The two runs are listed as
-  known failing tests.
+- Layout: the whole design at default parameters has not been placed and
+  routed. The top at the smallest corner was stopped in hold repair after
+  the clock tree (one attempt, setup +31.7 ps on placement wires at that
+  point). Its hold missed by 639 ps at the row port's data register, because
+  the constraints time inputs from the clock at the port while the top's
+  clock tree reaches the flops several hundred picoseconds later.
+  `vd_tile_array` laid out alone misses setup by 119.4 ps at its own ports,
+  a budget that does not exist inside the tile. No routed top netlist has
+  been through the equivalence check or the gate-level test.
+- Timing after two attempts: the layout estimate meets 480 MHz by 16.8 ps
+  against the 100 ps we aim at, and the netlist before buffering misses by
+  125.5 ps on the fetcher's offset request address and by 0.3 ps at the
+  writer's `m_axi_awready`. The final tree, with the cache's fill records,
+  has not been synthesized.
+- The port delays in the constraints are 0.40 of the period (max) and 0.01
+  (min) on every port, not yet per input group as the specification's port
+  timing lists them.
+- The RAM grids assume that a macro's read data holds between reads, as our
+  models do; the kit's Liberty does not say so.
 - The 8x8 tile cannot meet the stall target at pooling 20: its Gram matrix
   alone takes ten passes of 128 cycles per sample, more than the embedding
   path's roughly 1,090 cycles. The target is met on the default 16x16 tile.
-- Timing after two rounds of fixes: the layout estimate meets 480 MHz by
-  53.5 ps against the 100 ps we aimed at, and the netlist before buffering
-  misses by 46 ps on the hash unit's set scaling and by 8 ps on the pool's
-  forwarding add. The design has not been placed and routed, hold is not
-  timed, and RAM pins are timed by an assumed budget.
-- The RAM wrappers are not yet mapped to macros. The plan, with the RAMs
-  that take a grid of register files, is in the architecture note.
-- The cache does not shorten Zipf jobs: with 22% hits the row port carries
-  17% fewer beats, but jobs take as long as with the cache off, about 25%
-  longer than uniform jobs of the same size. The limit has not been
-  identified. A miss is not filled while 32 fills are in progress (about a
-  quarter of Zipf misses), a row can sit in two ways at once, hits and misses
-  are counted at the tag compare (so a lookup dropped by an abort may be
-  counted), and some lookups miss conservatively when a first fill beat of
-  their set arrives in the compare cycle.
-- Whether an invalid table with a nonzero mask takes part in the keep-cache
-  comparison is not stated by the specification and not tested.
-- With the cache, a hit adds to the oldest bag's completion path, and the
-  specification's oldest-bag bound has not been re-derived or checked for it.
-  The bound of five queued 256-bit reads at an abort was not re-derived for
-  the dense and weight streams.
-- Interaction INT8 saturation is counted in the interaction status words
-  only, not in `ERR_SAT`. `CNT_TILE_STALL` is checked against bounds, not
-  exactly, and the rule that dense reads run at most two samples ahead is
-  not checked directly.
-- Coverage runs at the default parameters only. The only cover properties
-  are the six of the tile's checker, and one of them (the result ring full)
-  is hit in the tile's unit tests but not at the top level, so the coverage
-  target is listed as a known issue. There are no covergroups; the test
-  plan's cover points are directed cases.
-- CI takes about 45 minutes on 8 cores against the half hour we aim at,
-  mostly in the two Verilator builds of the testbench (about 14 minutes
-  each).
-- The sequencer's proof is unbounded, but the miss tracker's, fill tap
-  included, is bounded at depth 16 (four entries), and no watchdog expiry
-  is reached within that depth.
+- Dense vectors are read only two samples ahead, so with a slow 256-bit port
+  and tiny samples the tile misses the specification's tile bound
+  (`top_review_tile_dense`, 267 against 164 cycles a sample at a latency of
+  480); design review L1.
+- At `NUM_SLOTS` 16 with pooling 20 the row port stays below both targets
+  (83.3% and 71.7%): sixteen bags of 20 rows in flight cannot cover the
+  latency. The two runs are listed as known failing tests.
+- The oldest-bag bound's keep-decision and tag-commit terms are estimates,
+  not derived cycle by cycle.
+- The miss tracker's proof is bounded at depth 16 (four entries) after two
+  unbounded attempts (abc pdr proved 8 of its 20 assertions); no watchdog
+  expiry is reached within that depth. The sequencer's proof is unbounded.
+- Mutants: rows 27 and 33 are waived with their reasons. Rows 52, 81 and
+  85 survive their tests and have neither a test that observes them nor a
+  proof. Row 36's equivalence proof is undecided on the rewritten fill unit.
+  Rows 53, 55 and 80 survived the top-level cases tried so far, and six rows
+  have no top-level figure yet; see `dv/mutants/README.rst`.
+- Coverage: the cover points that no top-level run reaches are listed by
+  name in `dv/tests/known_issues.txt`, and several need a knob the testbench
+  lacks (holding B responses).
 - A counter passing 2^32 is not reached in simulation, so counter wrap is
   not tested. Counters are checked exactly above 2^16.
 - The top-level scoreboard checks bags served by randomly failing reads
   against a set of allowed outcomes, which is looser than an exact check;
-  poisoned addresses give exact checks.
+  poisoned addresses give exact checks. Cache fill and eviction counts are
+  exact only in cases with one resident table set and all-way masks, and
+  bounded otherwise.
+- `ERR_INTER_SAT` counts a status word when it is handed to the writer, so
+  after an abort it may include words the writer then drops.
 - A mean bag of one or two output words waits 3 to 4 cycles for its
   multiplier, which costs write-port cycles on such bags. With bags much
   shorter than 20 IDs and latency near 544 cycles, the fetcher's queues limit
   how far it runs ahead.
-- Three architecture changes made while the cache and tile were built (the
-  cache's valid-bit flops and resident table set, the four feature banks,
-  the split accumulators) have had no independent review; see the design
-  review's last section.
-- Mutants 27 and 33 are waived with their reasons, the two we allow
-  ourselves. Mutants 16, 36 and 40 were proved equivalent. Five rows whose
-  lines were rewritten for timing were retired and replaced by new draws;
-  see `dv/mutants/README.rst`.
