@@ -22,7 +22,11 @@ fi
 {
   echo
   echo "RAM BLACK BOXES (instance, depth x width)"
-  { grep -o 'SV-071\] .*' "$log" || true; } | sort -u |
+  # gatesyn folds repeated notes into one "N more like these" line, which names no box
+  if grep -q 'SV-071\] [0-9]* more like these' "$log"; then
+    echo "(gatesyn folded some SV-071 notes, so shapes named only there are missing)"
+  fi
+  { grep -o 'SV-071\] .* stands for .*' "$log" || true; } | sort -u |
     sed -E "s/.* (vd_ram_[a-z0-9_]+__[0-9a-f]+) stands for .*DEPTH\(32'sh([0-9a-f]+)\).*\.WIDTH\(32'sh([0-9a-f]+)\).*/\1 \2 \3/" |
     while read -r box depth width; do
       grep -E "^ *$box " "$out_dir/$top.v" | awk '{ sub(/^\\/, "", $2); print $2 }' |
