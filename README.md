@@ -199,16 +199,15 @@ the 2,000-cycle bound; with 256 reads outstanding (`top_corner_abort_full`)
 idle came 38 cycles after the last row response.
 
 Synthesis of the whole design at the ASAP7 slow corner, 480 MHz, RAMs as
-black boxes (`make synth`, see `tools/README.rst`), after the register
-slices and the hash and pool re-pipelining and before the cache's fill
-records were merged:
+black boxes (`make synth`, see `tools/README.rst`; per-unit figures are in its
+summary):
 
 | Measure | Value |
 | --- | --- |
-| Cells | about 672,700 (153,900 registers) |
-| Standard-cell area | about 100,930 um2, RAMs not counted |
-| Worst setup slack, layout estimate | +16.8 ps (target +100 ps) |
-| Worst setup slack, netlist before buffering | -125.5 ps (fetcher offset request address) |
+| Cells | about 693,800 (156,500 registers) |
+| Standard-cell area | about 103,400 um2, RAMs not counted |
+| Worst setup slack, layout estimate | +9.4 ps (target +100 ps), miss tracker tag to node RAM write data |
+| Worst setup slack, netlist before buffering | -172.5 ps (miss tracker walker count to the free entry queue, 33 levels) |
 | Latches, combinational loops | none |
 
 With the macros (`make synth TOP_F=rtl/vd_top_macros.f`, before the cache's
@@ -239,11 +238,13 @@ points that no top-level run reaches. The rest:
   `vd_tile_array` laid out alone misses setup by 119.4 ps at its own ports,
   a budget that does not exist inside the tile. No routed top netlist has
   been through the equivalence check or the gate-level test.
-- Timing after two attempts: the layout estimate meets 480 MHz by 16.8 ps
+- Timing after two attempts: the layout estimate meets 480 MHz by 9.4 ps
   against the 100 ps we aim at, and the netlist before buffering misses by
-  125.5 ps on the fetcher's offset request address and by 0.3 ps at the
-  writer's `m_axi_awready`. The final tree, with the cache's fill records,
-  has not been synthesized.
+  172.5 ps, on the miss tracker's walker count into its free entry queue.
+  The re-pipelining of the hash unit's set scaling and the pool's forwarding
+  add cleared those two paths (+324 ps and +287 ps), and each later run
+  found the worst path in another unit (the fetcher's offset request
+  address at -125.5 ps before the cache's fill records were merged).
 - The port delays in the constraints are 0.40 of the period (max) and 0.01
   (min) on every port, not yet per input group as the specification's port
   timing lists them.
