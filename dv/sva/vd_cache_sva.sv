@@ -467,7 +467,9 @@ module vd_cache_fill_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) |vd_cache_fill.fill_poison_reg);
 
   c_commits_waiting :
-  cover property (@(posedge clk) disable iff (!rst_n) $countones(vd_cache_fill.fill_commit_reg) > 1);
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(
+      vd_cache_fill.fill_commit_reg
+  ) > 1);
 
 endmodule
 

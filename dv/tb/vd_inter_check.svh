@@ -172,8 +172,8 @@ class vd_inter_check;
           longint unsigned address;
           if (!vd_scoreboard::resolve_row(table_desc, job.ids[i], address)) continue;
           dense_rows_checked++;
-          vd_log::check(sb.row.first_return.exists(address) &&
-                            sb.row.first_return[address] < first_read[s], $sformatf(
+          vd_log::check(sb.row.first_return.exists(address
+                        ) && sb.row.first_return[address] < first_read[s], $sformatf(
                         "job %0d: dense vector of sample %0d read at cycle %0d before row 0x%0h of bag %0d (sample %0d) returned",
                         job.index,
                         s,
@@ -195,7 +195,7 @@ class vd_inter_check;
     bit [31:0] result_word;
     string name;
     if (!job.control[JC_INTERACT]) return;
-    name = $sformatf("job %0d", job.index);
+    name  = $sformatf("job %0d", job.index);
     shape = job.inter_shape();
     if (sb.cov != null) sb.cov.on_inter_job(job);
     if (sb.abort_lo < 0) check_dense_order(job);

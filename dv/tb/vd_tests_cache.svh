@@ -1316,7 +1316,7 @@ class vd_test_cache_one_way extends vd_cache_test;
     longint unsigned hot;
     sets = env.arg("SETS", 8);
     bags = env.arg("BAGS", 64);
-    gap = env.arg("GAP", 400);
+    gap  = env.arg("GAP", 400);
     env.setup_ring(3);
     tables.push_back(new_table(2, 4'hF));
     rows_in_sets(2, 0, sets, 1, chosen, rows);

@@ -121,11 +121,14 @@ class vd_test_zipf_hot_row extends vd_test;
     // Most requests of the hot row merge into a read in flight or hit
     env.read_reg(REG_CNT_MERGES, merges);
     env.read_reg(REG_CNT_CACHE_HIT, hits);
-    vd_log::info($sformatf("hot row %0d: %0d merges, %0d cache hits over %0d bags", hot, merges,
-                           hits, job.bags()));
-    vd_log::check(merges + hits >= job.bags() / 2,
-                  $sformatf("hot row shared by %0d merges and hits, fewer than half the %0d bags",
-                            merges + hits, job.bags()));
+    vd_log::info(
+        $sformatf(
+        "hot row %0d: %0d merges, %0d cache hits over %0d bags", hot, merges, hits, job.bags()));
+    vd_log::check(merges + hits >= job.bags() / 2, $sformatf(
+                  "hot row shared by %0d merges and hits, fewer than half the %0d bags",
+                  merges + hits,
+                  job.bags()
+                  ));
   endtask
 endclass
 
