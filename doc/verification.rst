@@ -870,8 +870,8 @@ Running
      - the two Murphi protocol models (outside CI)
 
 CI runs ``.ci/run``, which installs what is missing and then runs
-``make lint test elab test-verilator coverage``, ``make mutants`` and
-``make formal``. Every target runs as many jobs at once as the machine has
+``make lint test elab``, ``make mutants``, ``make formal`` and
+``make test-verilator coverage``. Every target runs as many jobs at once as the machine has
 cores (``nproc``), or ``JOBS`` where it is given: test runs, lint runs,
 mutants and formal jobs alike. The two Verilator builds of the testbench
 (default parameters and smallest corner) take their compiles from one job
@@ -917,48 +917,45 @@ time. The largest file is the coverage
 table's set-up function (7 MB), which takes 35 s of CPU at -O0 and bounds
 the build from below.
 
-We measured ``.ci/run`` on a clean clone with an empty ``HOME`` while
-other jobs loaded the eight cores (load average 95 on average, 152 at
-most), so these times are upper bounds. Before the change (the main line,
-one target after another, under a lighter load) and after it, on eight
-cores:
+We measured the CI steps on clean clones with an empty ``HOME`` on an
+otherwise idle eight-core machine. For the two-core figure each step ran
+under ``taskset`` on two cores of its own, four pairs side by side, and the
+step times add up to the two-core run of ``.ci/run``. The eight-core column
+is one whole ``.ci/run``:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 50 25 25
 
    * - Step
-     - Before
-     - After
+     - Two cores
+     - Eight cores
    * - ``make lint``
-     - not measured
-     - 21.5 min
+     - 58 s
+     - 38 s
    * - ``make test``
-     - 315 s
-     - 17.7 min
+     - 1,636 s
+     - 608 s
    * - ``make elab``
-     - 10 s
-     - 37 s
+     - 2 s
+     - 3 s
    * - ``make mutants``
-     - 168 s
-     - 135 s
+     - 234 s (69 rows)
+     - 87 s (73 rows)
    * - ``make formal``
-     - 502 s
-     - 546 s, ``vd_seq`` stopped by its 540 s limit
-   * - ``make test-verilator``
-     - stopped after 1,252 s in its build
-     - 19.8 min (Verilator 95 s, C++ 1,045 s, runs 50 s)
-   * - ``make coverage``
-     - not run
-     - not finished
+     - 59 s
+     - 63 s
+   * - ``make test-verilator coverage``
+     - 1,072 s, without the report
+     - 552 s, with the report
+   * - ``.ci/run``
+     - about 52 min, adding the report's few seconds
+     - 1,351 s (22.5 min)
 
-``make test-verilator`` and ``make coverage`` ran after the others, under a
-load average of about 35. The SymbiYosys limits are wall-clock times, so a
-loaded machine can stop a proof that passes on an idle one. The two-core run
-(``taskset -c 0,1``) took 19.3 min for ``make lint``, 37.2 min for
-``make test``, 12 s for ``make elab`` and 3.2 min for ``make mutants``, and
-was stopped in ``make formal`` after 60.6 min. None of these figures shows whether the targets of 25 minutes on
-eight cores and 90 minutes on two are met.
+The two-core runs of the Verilator builds took 56 s and 37 s in Verilator
+and 268 s and 236 s of C++ at the default and smallest parameters. The
+SymbiYosys limits are wall-clock times, so a loaded machine can stop a proof
+that passes on an idle one.
 
 Each case runs from the lists below, with one line per seed and parameter
 point. ``top_long.list`` holds longer seeds, extreme knobs, the bandwidth at
@@ -966,6 +963,13 @@ other corners and ``big_job`` at the smallest corner. A case whose run
 passes about a minute moves there. The Verilator lists run the same cases
 under Verilator, and the last column gives the longest run of each case in
 ``make test``.
+The cases of the covergroups, the corner cases, the skewed-traffic
+comparison, the review and the cache's one-way and keep rules
+(``top_cover_*``, ``top_corner_*``, ``top_zipf_rate_*``, ``top_review_*``,
+``top_cache_one_way*``, ``top_cache_keep_invalid``) run from ``top.list`` in
+``make test`` and are not yet in the table. The cases on the RAM macro models
+(``top_macros_*``) run from the RAM unit list in ``make test``. None of them
+runs under Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -1680,22 +1684,30 @@ fill table full, the tile's result ring full, pool forwarding at distances 1,
 for its data, stalls on every AXI channel, interleaved read data and aborts
 with reads, writes or interaction work outstanding.
 
-The last full count at the default parameters, on the 59 runs of
-``tests_verilator.list`` and ``coverage.list`` that had finished, gave
-98.3% of lines (703 of 715) and 98.7% of branches (1,331 of 1,348), and 103
-of the 121 cover properties. The 18 missed are listed by name in
-``dv/tests/known_issues.txt`` with their reasons: FIFOs that the cases never
-fill (the writer's B-response queues, since the testbench never holds B,
-the offset stream, the feature map buffer, the requantizer's headers, the
-tile's result descriptors and result ring), aborts with interaction work in
-flight, a register read in the cycle a write commits, a lookup racing a
-change of the kept tables, and the sequencer's check for a stale
-contribution, which the pool makes unreachable. The runs of the smallest
-corner had not finished when these notes were written. Without the cache
-the beat merge never sees a hit beat, so its four hit-side points are
-listed for that corner, and the cache's own points are not built there.
-The testbench has no covergroups yet, and the report was checked against
-a covergroup in a separate build.
+The last ``make coverage`` (in the eight-core ``.ci/run`` of the section
+Running) gave 98.5% of lines (735 of 746) and 98.7% of branches (1,368 of
+1,386) at the default parameters, and 97.1% (626 of 645) and 96.6% (1,159 of
+1,200) at the smallest corner. Of the user points, 365 of 415 were hit at the
+default parameters and 270 of 402 at the smallest corner. Every point missed
+is listed by name in ``dv/tests/known_issues.txt`` with its reason:
+
+- FIFOs that the cases never fill (the writer's B-response queues, since the
+  testbench never holds B, the offset stream, the feature map buffer, the
+  requantizer's headers, the tile's result descriptors and result ring),
+  aborts with interaction work in flight, a register read in the cycle a
+  write commits, a lookup racing a change of the kept tables, and the
+  sequencer's check for a stale contribution, which the pool makes
+  unreachable.
+- Covergroup bins that the coverage lists do not reach. Most of them,
+  among them the cells of the table cross, are the aim of ``make test``
+  cases (``top_cover_*``, ``top_corner_*``) that run in the simulator only,
+  where the testbench logs every bin it samples (``COVER_BIN`` lines). Over
+  the top-level cases of ``make test`` every bin but one was hit: the abort
+  with every read outstanding, whose case is a known failure.
+- At the smallest corner, the points that its 23 cases do not reach. Without
+  the cache the beat merge never sees a hit beat and no lookup has an
+  outcome, so those points are listed for that corner, and the cache's own
+  checker points are not built there.
 
 Protocol models
 ---------------

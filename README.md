@@ -115,7 +115,13 @@ and CI then runs `make mutants`, `make formal` and `make test-verilator coverage
 | `make synth` | synthesis of the whole design at the slow corner with a timing summary and the cells, registers and area of each unit; `TOP_F=rtl/vd_top_macros.f` builds it with the RAM macros (not in CI) |
 | `make pnr`, `make pnr-eq`, `make pnr-sim` | layout of one block with the stock OpenROAD flow on ASAP7, the equivalence check of its routed netlist, and a gate-level reset test of the top netlist from unknown values (not in CI) |
 
-CI_TIME_PARAGRAPH
+On a clean clone with an empty `HOME`, `.ci/run` took 22.5 minutes on eight
+cores. On two cores its steps add up to about 52 minutes, each step run under
+`taskset` on two cores of its own. The budgets are 25 and 90 minutes. The
+test plan's section Running gives each step's time. No test left CI. The
+runs that `dv/tests/coverage.list` repeated from
+`dv/tests/tests_verilator.list` were dropped from it, because
+`make coverage` now counts the `make test-verilator` runs.
 
 ## Measured results
 
@@ -156,14 +162,14 @@ Skewed traffic: five uniform jobs and then five Zipf jobs (alpha 1.05 over
 latency 192 +/- 64), each group measured over its jobs 2 to 5, by `make test`
 (`top_zipf_rate_p20*`). The pool counts a cycle busy when it takes a hit or
 returned beat. Its only idle cause of any size is the accumulator's read
-port, which readout shares (the architecture note's Performance section has
+port, which readout shares (the architecture note's section Skewed traffic has
 the cycle breakdown).
 
 | Cache | Uniform cycles a job | Zipf cycles a job | Zipf pool busy | Zipf row port busy |
 | --- | --- | --- | --- | --- |
-| off | ZU0 | ZZ0 | ZP0 | ZR0 |
-| 64 KB | ZU64 | ZZ64 | ZP64 | ZR64 |
-| 256 KB | ZU256 | ZZ256 | ZP256 | ZR256 |
+| off | 8,852 | 8,837 | 95.1% | 86.2% |
+| 64 KB | 8,813 | 8,868 | 95.1% | 80.8% |
+| 256 KB | 8,842 | 8,871 | 94.9% | 72.3% |
 
 The targets are a pool busy in at least 88% of cycles and Zipf jobs within
 3% of the uniform ones. At pooling 32 the same comparison, by
@@ -172,11 +178,11 @@ The targets are a pool busy in at least 88% of cycles and Zipf jobs within
 97.0% busy.
 
 One hot row in every bag of a 256-bag job (pooling 20, the row twice in every
-fourth bag, `top_corner_hot_row`, `make test`): HOTROW. With the cache off
+fourth bag, `top_corner_hot_row`, `make test`): 10,702 cycles at 256 KB, the pool 95.7% busy and the row port 89.7%, with 283 cache hits. With the cache off
 (`make test-long`) the job took 10,668 cycles with the pool 96.0% busy.
 
-At 256 KB the Zipf workload hits ZHIT20 of lookups at pooling 20 and ZHIT32 at
-pooling 32 (`top_cache_zipf_*`, `make test`), and leaves ZUNALLOC of the
+At 256 KB the Zipf workload hits 20.6% of lookups at pooling 20 and 20.5% at
+pooling 32 (`top_cache_zipf_*`, `make test`), and leaves 0.26% and 0.14% of the
 misses that could be filled without a line (a row already held in its set);
 before the fill record per miss entry the share was 19.7% and 27.2%.
 
@@ -192,9 +198,19 @@ Interaction tile, Zipf workload as above:
 The tile took 2,564 cycles a sample with P = 16 (budget 2,660) and 9,224 on
 the 8x8 tile (budget 9,316), by `make test`.
 
-COVERAGE_PARAGRAPH
+Coverage under Verilator (`make coverage`, the test-verilator runs and the
+coverage lists, one build at each corner): 98.5% of lines and 98.7% of
+branches at the default parameters, 97.1% and 96.6% at the smallest corner,
+against 90%. Of the user cover points (cover properties of the bound
+checkers and covergroup bins), 365 of 415 were hit at the default parameters
+and 270 of 402 at the smallest corner; each one missed is listed by name in
+`dv/tests/known_issues.txt`. Most of the missed bins are aimed at by
+`make test` cases that run in the simulator only, where the testbench logs
+every bin it samples. Over the top-level cases of `make test` every
+covergroup bin but one was hit: the abort with every read outstanding, whose
+case (`top_corner_abort_full`) is a known failure.
 
-Abort to idle took 29 to 135 cycles in the abort tests (`make test`), against
+Abort to idle took 29 to 192 cycles in the abort tests (`make test`), against
 the 2,000-cycle bound; with 256 reads outstanding (`top_corner_abort_full`)
 idle came 38 cycles after the last row response.
 
