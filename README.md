@@ -284,10 +284,10 @@ points that no top-level run reaches. The rest:
 - Mutants: rows 27 and 33 are waived with their reasons. Rows 52, 81 and
   85 survive their tests and have neither a test that observes them nor a
   proof. Row 36's equivalence proof is undecided on the rewritten fill unit.
-  Of the 92 rows, 66 are killed by the top-level CI list alone
+  Of the 94 rows, 66 are killed by the top-level CI list alone
   (`make mutants-top`) and the 9 equivalent rows by none; rows 53, 55 and
-  80 survived the top-level cases tried so far, and ten rows (27, 33, 40,
-  52, 81, 85 and 89 to 92) have no top-level figure yet; see
+  80 survived the top-level cases tried so far, and twelve rows (27, 33, 40,
+  52, 81, 85 and 89 to 94) have no top-level figure yet; see
   `dv/mutants/README.rst`.
 - Coverage: the cover points that no top-level run reaches are listed by
   name in `dv/tests/known_issues.txt`, and several need a knob the testbench
