@@ -298,6 +298,42 @@ The deep input paths are ``s_axil_araddr`` and the write channel's
 every register in the cycle it is accepted, so the register read select
 stays in front of its flop.
 
+The block is constrained on the assumption that the AXI slices around it are
+clocked from the same clock tree as its own flops, and take the share of the
+2,083 ps period below. Delays are counted from the clock edge at the slices'
+flops, which is modelled as the block's clock insertion delay (500 ps in the
+constraints; the layout report prints the insertion delay that was built).
+
+.. list-table:: Port budgets
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Ports
+     - Latest input change, or output required
+     - Earliest input change
+     - Left to the block
+   * - inputs that go straight to a flop
+     - 80% after the edge
+     - 5% after the edge
+     - 20%
+   * - inputs of the table above, but for the deep ones and ``rst_n``
+     - 60% after the edge
+     - 5% after the edge
+     - 40%
+   * - ``rst_n``
+     - 60% after the edge
+     - 5% after the edge
+     - 40%
+   * - deep inputs (``s_axil_araddr``, ``m_axi_awready``, ``m_axi_wready``,
+       ``m_axi_bvalid``, ``m_axi_bid``, ``m_axi_bresp``)
+     - 40% after the edge
+     - 5% after the edge
+     - 60%
+   * - every output
+     - 40% after the edge (60% left to the slice)
+     - no hold time asked
+     - 40%
+
 Registers
 ---------
 

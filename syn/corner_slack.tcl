@@ -6,13 +6,13 @@ foreach corner {WC BC} {
 }
 close $channel
 
-# WORST PATHS
-report_checks -path_delay max -corner WC -group_path_count 5 -format end \
-  > $::env(REPORTS_DIR)/6_setup_wc.rpt
-report_checks -path_delay min -corner BC -group_path_count 5 -format end \
-  > $::env(REPORTS_DIR)/6_hold_bc.rpt
-
-# Register to register, apart from the port budgets of a unit laid out alone
-report_checks -path_delay max -corner WC -group_path_count 5 -format end \
-  -from [all_registers -clock_pins] -to [all_registers -data_pins] \
-  > $::env(REPORTS_DIR)/6_setup_wc_registers.rpt
+# CLOCK INSERTION
+# Compared by the report with the insertion delay that the constraints assume at the ports
+set latency_report $::env(REPORTS_DIR)/6_clock_latency.rpt
+close [open $latency_report w]
+foreach corner {WC BC} {
+  set channel [open $latency_report a]
+  puts $channel "corner $corner"
+  close $channel
+  report_clock_latency -clocks clk -corner $corner >> $latency_report
+}

@@ -64,6 +64,31 @@ def antenna_count(path):
     return nets, pins
 
 
+def clock_latency(path):
+    latency = {}
+    corner = None
+    for line in read(path).splitlines():
+        heading = re.fullmatch(r"corner (WC|BC)", line.strip())
+        if heading:
+            corner = heading[1]
+            continue
+        match = re.fullmatch(r"(-?\d+(?:\.\d+)?)\s+(-?\d+(?:\.\d+)?) latency", line.strip())
+        if match and corner:
+            low, high = latency.get(corner, (float("inf"), float("-inf")))
+            latency[corner] = (min(low, float(match[1])), max(high, float(match[2])))
+    for corner in ["WC", "BC"]:
+        if corner not in latency:
+            raise ReportError(f"{path} has no clock latency at {corner}")
+    return latency
+
+
+def assumed_insertion(path):
+    match = re.search(r"^set clk_insertion (\d+(?:\.\d+)?)$", read(path), re.MULTILINE)
+    if not match:
+        raise ReportError(f"{path} sets no clk_insertion")
+    return float(match[1])
+
+
 def runs(path):
     rows = []
     for line in read(path).splitlines():
@@ -98,6 +123,8 @@ def main():
         drc = metric(route, route_path, "detailedroute__route__drc_errors")
         antenna_nets, antenna_pins = antenna_count(logs / "5_2_route.log")
         steps = runs(args.work / "runs.txt")
+        latency = clock_latency(reports / "6_clock_latency.rpt")
+        assumed = assumed_insertion(Path(__file__).parent / "vd_top.sdc")
     except (ReportError, json.JSONDecodeError) as error:
         print(f"layout report failed: {error}")
         return 1
@@ -115,6 +142,11 @@ def main():
         ("Core area (um2)", f"{core_area:.1f}", None),
         ("Utilization", f"{100 * utilization:.1f} %", None),
         ("Macros", f"{macros}", None),
+        ("Clock insertion at WC, min to max (ps)",
+         f"{latency['WC'][0]:.1f} to {latency['WC'][1]:.1f}", None),
+        ("Clock insertion at BC, min to max (ps)",
+         f"{latency['BC'][0]:.1f} to {latency['BC'][1]:.1f}", None),
+        ("Insertion assumed at the ports (ps)", f"{assumed:.1f}", None),
     ]
     print(f"Layout of {args.top} ({args.work})")
     for label, value, met in checks:
