@@ -175,7 +175,7 @@ proc figure {label value} {
   upvar lines lines
   lappend lines [format "%-40s %s" $label $value]
 }
-lappend lines "Design $top, ASAP7 slow corner (SS, RVT), clock period [get_property [get_clocks *] period] ps"
+lappend lines "Design $top, ASAP7 slow corner (SS, RVT), clock period [get_property [get_clocks clk] period] ps"
 lappend lines ""
 figure "Cells" [result_value $results cells]
 figure "Registers" [result_value $results registers]
