@@ -799,7 +799,7 @@ is reached, and each test also fails if its case was not reached.
    * - ``top_corner_bag_extremes``
      - one job with an empty bag and a bag of 1,024 rows, checked bit-exact
      - ``cg_corner_bag_extremes``: both in one checked job
-   * - ``top_corner_abort_full``
+   * - ``top_corner_abort_full``, ``top_corner_abort_full_oldest``
      - a first job of one 1,024-row bag and two jobs behind it, latency 1,500
        to 1,900 cycles, abort once ``NUM_READS`` reads are outstanding;
        idle within 2,000 cycles of the last row response, an ABORTED record
@@ -817,6 +817,16 @@ is reached, and each test also fails if its case was not reached.
 tracker keeps a credit reserve of eight entries for the oldest bag. With
 bags of 16 to 24 rows the reads outstanding stopped at ``NUM_READS`` - 8,
 and only an oldest bag with requests still to issue takes the last eight.
+The case draws that bag's table at random, and at its seed the table has 38
+rows. The 1,024 requests then share 38 reads and hold all 512 fan-out nodes
+until rows return, so by the time younger bags take the entries the oldest
+bag has no request left and the reads stop at 248. The case fails and is
+listed as a known issue.
+``top_corner_abort_full_oldest`` (and ``top_corner_abort_full_oldest_min``
+at the smallest corner) runs the same abort with the first bag on one table
+of 2^20 rows without repeated IDs. It fails unless that bag asks for at
+least ``NUM_READS`` distinct rows, and it reaches ``NUM_READS`` reads at the
+abort.
 ``top_cover_some_ways`` runs ``cache_mix`` with every mask at 0x6, so the
 some-ways bins have a case, and ``top_cover_inter_rows17`` runs Gram jobs of
 16 features, so F + 1 = 17 has one. ``top_cover_tables`` runs three jobs of
@@ -1704,6 +1714,8 @@ is listed by name in ``dv/tests/known_issues.txt`` with its reason:
   where the testbench logs every bin it samples (``COVER_BIN`` lines). Over
   the top-level cases of ``make test`` every bin but one was hit: the abort
   with every read outstanding, whose case is a known failure.
+  ``top_corner_abort_full_oldest`` hits that bin when run alone, and was not
+  part of that run.
 - At the smallest corner, the points that its 23 cases do not reach. Without
   the cache the beat merge never sees a hit beat and no lookup has an
   outcome, so those points are listed for that corner, and the cache's own

@@ -166,6 +166,68 @@ class vd_test_corner_abort_full extends vd_test;
   endtask
 endclass
 
+// The same abort with a first bag of 1,024 distinct rows of a large table, so that as the
+// oldest bag it takes every miss entry, the credit reserve included
+class vd_test_corner_abort_full_oldest extends vd_test_corner_abort_full;
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+  virtual task body();
+    vd_job job;
+    int requests[longint unsigned];
+    int rows_mask;
+    int repeat_pct;
+    int empty_pct;
+    int tables_max;
+    env.setup_ring(3);
+
+    // FIRST JOB
+    rows_mask = env.knobs.rows_mask;
+    repeat_pct = env.knobs.repeat_pct;
+    empty_pct = env.knobs.empty_pct;
+    tables_max = env.knobs.tables_max;
+    env.knobs.samples_min = 1;
+    env.knobs.samples_max = 1;
+    env.knobs.features_min = 1;
+    env.knobs.features_max = 1;
+    env.knobs.tables_min = 1;
+    env.knobs.tables_max = 1;
+    env.knobs.long_pct = 100;
+    env.knobs.empty_pct = 0;
+    env.knobs.repeat_pct = 0;
+    env.knobs.rows_mask = 1 << 4;
+    env.knobs.fixed_rows = 1 << 20;
+    job = env.make_job();
+    vd_test_corner_merged_error::count_rows(job, requests);
+    vd_log::check(requests.num() >= env.num_reads, $sformatf(
+                  "first bag reads %0d distinct rows, fewer than NUM_READS", requests.num()));
+    env.submit(job);
+
+    // JOBS BEHIND IT
+    configure();
+    env.knobs.rows_mask  = rows_mask;
+    env.knobs.repeat_pct = repeat_pct;
+    env.knobs.empty_pct  = empty_pct;
+    env.knobs.tables_max = tables_max;
+    for (int j = 0; j < 2; j++) env.submit(env.make_job());
+    env.doorbell();
+
+    // ABORT AND A CHECKED JOB
+    wait_outstanding(env.num_reads, 20_000);
+    vd_log::check_eq("row reads outstanding at the abort", env.row.outstanding, env.num_reads);
+    abort_and_wait();
+    vd_log::check(env.cov.abort_late != 0, "no row beat returned after the abort");
+    vd_log::check(env.cov.corner_abort_full != 0, "abort with every read outstanding not reached");
+    env.row.lat_min = 20;
+    env.row.lat_max = 80;
+    enable();
+    env.submit(env.make_job());
+    env.doorbell();
+    env.wait_done();
+    env.final_checks();
+  endtask
+endclass
+
 // Fills of one set choose victims while hits on the same set wait behind stalled writes
 class vd_test_corner_evict_race extends vd_test_cache_race;
   function new(vd_env env);
@@ -227,6 +289,7 @@ function vd_test make_corner_test(string name, vd_env env);
   vd_test_corner_merged_error merged_error;
   vd_test_corner_bag_extremes bag_extremes;
   vd_test_corner_abort_full abort_full;
+  vd_test_corner_abort_full_oldest abort_full_oldest;
   vd_test_corner_evict_race evict_race;
   vd_test_cover_tables cover_tables;
   case (name)
@@ -241,6 +304,10 @@ function vd_test make_corner_test(string name, vd_env env);
     "corner_abort_full": begin
       abort_full = new(env);
       return abort_full;
+    end
+    "corner_abort_full_oldest": begin
+      abort_full_oldest = new(env);
+      return abort_full_oldest;
     end
     "corner_evict_race": begin
       evict_race = new(env);
