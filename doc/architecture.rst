@@ -1224,7 +1224,9 @@ are ``vd_ram_grid_1r1w`` and ``vd_ram_grid_sp``:
   enabled. They are registered with the read and select the row's read data
   one cycle later. The columns split the word. Unused columns are written
   with zeros (and masked off in the register files), and their read data is
-  left unconnected.
+  left unconnected. Where the row count is not a power of two, the row
+  select spans every row code and reads zero past the last row, so that no
+  read indexes beyond the grid.
 - The row select of the one-port grid follows every access, so a write shows
   the written macro's undefined read data as the wrapper does.
 
@@ -1429,10 +1431,11 @@ Notes on the plan:
 
 The unit testbench ``tb_ram_grid`` (``dv/unit/ram``, run by ``make test``)
 checks every grid shape of the default and smallest parameters and of
-CACHE_KB 64 against the flop wrappers, in all four states: every word and bit
-at both values, both sides of every grid row boundary, reads beside writes to
-other words, back-to-back reads across rows, read data held while the read
-port is idle, and random traffic with partial lane writes. The expected grid
+CACHE_KB 64, and two shapes of three grid rows, against the flop wrappers,
+in all four states: every word and bit at both values, both sides of every
+grid row boundary, reads beside writes to other words, back-to-back reads
+across rows, read data held while the read port is idle, and random traffic
+with partial lane writes. The expected grid
 of each shape comes from ``dv/macros/plan.py``, which reads the LEF sizes.
 The same list runs the wrapper test and four tile cases with the define set,
 and twelve short top-level cases (``top_macros_*``) on the macro models.

@@ -59,16 +59,19 @@ module vd_fifo #(
   end
 
   // DATA
-  // Depths that are not a power of two leave pointer codes past the end, which read as zero
-  wire rd_in_range = ((1 << ADDR_W) == DEPTH) || (rd_ptr_reg < DEPTH[ADDR_W-1:0]);
+  // The read mux spans every pointer code, so depths that are not a power of two read zero past
+  // the end instead of indexing beyond the array.
+  localparam CODES = 1 << ADDR_W;
 
   genvar slice;
+  genvar code;
   generate
     for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
       localparam LO = slice * SLICE_W;
       localparam W = (LO + SLICE_W > WIDTH) ? (WIDTH - LO) : SLICE_W;
 
-      reg [W-1:0] mem[0:DEPTH-1];
+      reg  [      W-1:0] mem        [0:DEPTH-1];
+      wire [CODES*W-1:0] read_words;
 
       always @(posedge clk) begin
         if (push) begin
@@ -76,7 +79,15 @@ module vd_fifo #(
         end
       end
 
-      assign out_data[LO+:W] = rd_in_range ? mem[rd_ptr_reg] : {W{1'b0}};
+      for (code = 0; code < CODES; code = code + 1) begin : g_code
+        if (code < DEPTH) begin : g_word
+          assign read_words[code*W+:W] = mem[code];
+        end else begin : g_past_end
+          assign read_words[code*W+:W] = {W{1'b0}};
+        end
+      end
+
+      assign out_data[LO+:W] = read_words[rd_ptr_reg*W+:W];
     end
   endgenerate
 

@@ -182,11 +182,15 @@ module vd_ram_grid_1r1w #(
   endgenerate
 
   // READ SELECT
+  // The select spans every row code, so a row past the end of a grid whose row count is not a
+  // power of two reads zero instead of indexing beyond the grid.
+  localparam SELECT_ROWS = 1 << ROW_W;
   wire [COLS*BITS-1:0] rd_data_pad;
 
   generate
     if (ROWS > 1) begin : g_select
-      reg [ROW_W-1:0] rd_row_reg;
+      reg  [                ROW_W-1:0] rd_row_reg;
+      wire [SELECT_ROWS*COLS*BITS-1:0] select_data;
 
       always @(posedge clk) begin
         if (rd_en) begin
@@ -194,7 +198,13 @@ module vd_ram_grid_1r1w #(
         end
       end
 
-      assign rd_data_pad = grid_data[rd_row_reg*COLS*BITS+:COLS*BITS];
+      if (SELECT_ROWS > ROWS) begin : g_past_end
+        assign select_data = {{((SELECT_ROWS - ROWS) * COLS * BITS) {1'b0}}, grid_data};
+      end else begin : g_all_rows
+        assign select_data = grid_data;
+      end
+
+      assign rd_data_pad = select_data[rd_row_reg*COLS*BITS+:COLS*BITS];
     end else begin : g_no_select
       assign rd_data_pad = grid_data;
     end
