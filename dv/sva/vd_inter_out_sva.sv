@@ -2,6 +2,7 @@
 module vd_inter_out_sva (
     input logic       clk,
     input logic       rst_n,
+    input logic       abort,
     input logic       b_valid,
     input logic       b_proj,
     input logic       b_sample_last,
@@ -38,12 +39,13 @@ module vd_inter_out_sva (
 
   // SAMPLES
   // Data beats only go out while the sample's addresses are ready, and the status word
-  // has a cycle of its own after the last result.
+  // has a cycle of its own after the last result, unless an abort drops it.
   a_addresses_ready :
   assert property (disable iff (!rst_n) b_valid |-> ad_state_reg == AD_READY);
 
   a_status_slot :
-  assert property (disable iff (!rst_n) b_valid && b_sample_last |=> !b_valid && status_hold_reg);
+  assert property (disable iff (!rst_n)
+      b_valid && b_sample_last && !abort |=> !b_valid && status_hold_reg);
 
   // The tile's triangle is exactly ceil(T/8) beats long.
   a_triangle_length :
