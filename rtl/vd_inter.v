@@ -1,7 +1,9 @@
 // Interaction path around the tile: job queue, feature tap, reads and result output.
 `include "vd_defines.vh"
 
-module vd_inter (
+module vd_inter #(
+    parameter FEATURE_BANKS = 4  // of the tile
+) (
     input  wire clk,
     input  wire rst_n,
     /* verilator lint_off SYMRSVDWORD */
@@ -270,10 +272,39 @@ module vd_inter (
   assign fe_first = wq_first;
   assign fe_last  = wq_last;
 
+  // SAMPLES TAKEN BY THE TILE
+  // The tile takes a job's beats only after the previous job's last one, so the features of
+  // the last configuration taken frame the samples of the beats.
+  reg  [4:0] tap_features_reg;
+  reg  [4:0] tap_feature_reg;
+  reg        sample_taken_reg;
+  wire       tap_beat_last = fe_valid && fe_ready && fe_last;
+  wire       tap_feature_last = (tap_feature_reg == tap_features_reg - 5'd1);
+
+  always @(posedge clk) begin
+    if (tj_fire) begin
+      tap_features_reg <= tj_features[4:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      tap_feature_reg  <= 5'd0;
+      sample_taken_reg <= 1'b0;
+    end else begin
+      sample_taken_reg <= tap_beat_last && tap_feature_last;
+      if (tap_beat_last) begin
+        tap_feature_reg <= tap_feature_last ? 5'd0 : tap_feature_reg + 5'd1;
+      end
+    end
+  end
+
   // READS
   wire rd_idle;
 
-  vd_inter_rd u_rd (
+  vd_inter_rd #(
+      .DENSE_ENTRIES(FEATURE_BANKS)
+  ) u_rd (
       .clk          (clk),
       .rst_n        (rst_n),
       .abort        (abort),
@@ -293,6 +324,7 @@ module vd_inter (
       .dn_err       (dn_err),
       .dn_last      (dn_last),
       .dn_release   (dn_release),
+      .sample_taken (sample_taken_reg),
       .wl_valid     (wl_valid),
       .wl_ready     (wl_ready),
       .wt_valid     (wt_valid),

@@ -1,7 +1,9 @@
 // Dense vector and projection weight reads of the interaction path.
 `include "vd_defines.vh"
 
-module vd_inter_rd (
+module vd_inter_rd #(
+    parameter DENSE_ENTRIES = 4  // dense entries of the tile, one per feature bank
+) (
     input  wire clk,
     input  wire rst_n,
     /* verilator lint_off SYMRSVDWORD */
@@ -30,6 +32,7 @@ module vd_inter_rd (
     output wire                     dn_err,
     output wire                     dn_last,
     input  wire                     dn_release,
+    input  wire                     sample_taken,  // every embedding of a sample is in the tile
     input  wire                     wl_valid,
     output wire                     wl_ready,
     output wire                     wt_valid,
@@ -60,10 +63,11 @@ module vd_inter_rd (
   localparam BEAT_SHIFT = 5;
   localparam PAGE_BEATS = 128;
   localparam MAX_BURST = 32;
-  localparam DENSE_ENTRIES = 2;
   localparam SAMPLE_BEATS_W = 5;  // 2 * R0, up to 16
   localparam WBEATS_W = 12;
-  localparam CREDIT_W = 2;
+  localparam CREDIT_W = $clog2(DENSE_ENTRIES + 1);
+  localparam LEAD = 3;  // dense reads allowed past the samples the tile has taken
+  localparam LEAD_W = $clog2(LEAD + DENSE_ENTRIES + 1);
 
   // DENSE STATES
   localparam [2:0] DN_IDLE = 3'd0;
@@ -89,8 +93,10 @@ module vd_inter_rd (
   reg [SAMPLE_BEATS_W-1:0] dn_len_reg;
   reg dn_req_valid_reg;
   reg [CREDIT_W-1:0] credit_reg;
+  reg [LEAD_W-1:0] lead_reg;
   wire dn_req_take = rd_req_valid[0] && rd_req_ready[0];
-  wire dn_start = (dn_state_reg == DN_WAIT) && (credit_reg != {CREDIT_W{1'b0}});
+  wire dn_start = (dn_state_reg == DN_WAIT) && (credit_reg != {CREDIT_W{1'b0}}) &&
+      (lead_reg != {LEAD_W{1'b0}});
 
   wire [7:0] dn_page_room = PAGE_BEATS[7:0] - {1'b0, dn_addr_reg[11:BEAT_SHIFT]};
   wire [SAMPLE_BEATS_W-1:0] dn_size = ({3'd0, dn_remain_reg} > dn_page_room) ?
@@ -110,7 +116,8 @@ module vd_inter_rd (
           end
         end
 
-        // one dense entry of the tile is reserved for every sample read
+        // one dense entry of the tile is reserved for every sample read, and sample s waits
+        // until the tile has taken the embeddings of sample s-3
         DN_WAIT: begin
           if (dn_start) begin
             dn_state_reg <= DN_SIZE;
@@ -175,9 +182,13 @@ module vd_inter_rd (
     endcase
   end
 
+  // ENTRY CREDITS AND EMBEDDING LEAD
+  // The lead runs across jobs, so a job's first samples also wait for the embeddings of the
+  // previous job's last samples, which is stricter than the ordering rule asks.
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       credit_reg <= DENSE_ENTRIES[CREDIT_W-1:0];
+      lead_reg   <= LEAD[LEAD_W-1:0];
     end else begin
       case ({
         dn_start, dn_release
@@ -185,6 +196,13 @@ module vd_inter_rd (
         2'b10:   credit_reg <= credit_reg - 1'b1;
         2'b01:   credit_reg <= credit_reg + 1'b1;
         default: credit_reg <= credit_reg;
+      endcase
+      case ({
+        dn_start, sample_taken
+      })
+        2'b10:   lead_reg <= lead_reg - 1'b1;
+        2'b01:   lead_reg <= lead_reg + 1'b1;
+        default: lead_reg <= lead_reg;
       endcase
     end
   end
@@ -318,7 +336,7 @@ module vd_inter_rd (
   // credits bound the queue and responses follow requests, which the checker confirms
   wire                      sb_valid;
   wire                      sb_in_ready;
-  wire [               1:0] sb_count;
+  wire [      CREDIT_W-1:0] sb_count;
   /* verilator lint_on UNUSEDSIGNAL */
   reg  [SAMPLE_BEATS_W-1:0] dn_rbeat_reg;
   wire                      dn_live = dn_beat && !drop_reg && !abort;

@@ -74,7 +74,7 @@ module vd_tile #(
   wire [FEATURE_BANKS-1:0] bank_full;
   wire [       BANK_W-1:0] bank_write_sel;
   wire [       BANK_W-1:0] bank_read_sel;
-  wire [              1:0] dense_full;
+  wire [FEATURE_BANKS-1:0] dense_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
   vd_tile_fbuf #(

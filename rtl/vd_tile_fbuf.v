@@ -53,11 +53,11 @@ module vd_tile_fbuf #(
     output wire [FEATURE_BANKS-1:0] bank_full,
     output wire [       BANK_W-1:0] bank_write_sel,
     output wire [       BANK_W-1:0] bank_read_sel,
-    output wire [              1:0] dense_full
+    output wire [FEATURE_BANKS-1:0] dense_full
 );
 
   localparam BANK_DEPTH = 512;  // 32 rows of 16 beats
-  localparam DENSE_DEPTH = 32;  // two entries of 16 beats
+  localparam DENSE_DEPTH = 16 * FEATURE_BANKS;  // one entry of 16 beats per bank
   localparam META_W = 5 + 4 + 1 + 1 + 9 + 1;
   localparam LAST_INDEX = FEATURE_BANKS - 1;
   localparam [BANK_W-1:0] LAST_BANK = LAST_INDEX[BANK_W-1:0];
@@ -160,19 +160,26 @@ module vd_tile_fbuf #(
   end
 
   // DENSE WRITES
-  reg       dense_write_reg;
-  reg       dense_read_reg;
-  reg [1:0] dense_full_reg;
-  reg [1:0] dense_err_reg;
+  // Entry k holds the dense vector of the sample in bank k. Both rings advance in sample order
+  // and empty together at a release, so the entries share the bank read pointer.
+  reg [BANK_W-1:0] dense_write_reg;
+  reg [FEATURE_BANKS-1:0] dense_full_reg;
+  reg [FEATURE_BANKS-1:0] dense_err_reg;
   reg [3:0] dense_beat_reg;
-  reg       release_reg;
+  reg release_reg;
+
+  wire [BANK_W-1:0] dense_write_next = (dense_write_reg == LAST_BANK) ? {BANK_W{1'b0}} :
+      dense_write_reg + 1'b1;
+  wire [FEATURE_BANKS-1:0] dense_written = {{(FEATURE_BANKS - 1) {1'b0}}, dn_valid && dn_last} <<
+      dense_write_reg;
+  wire [FEATURE_BANKS-1:0] dense_failed = {{(FEATURE_BANKS - 1) {1'b0}}, dn_valid && dn_err} <<
+      dense_write_reg;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
-      dense_write_reg <= 1'b0;
-      dense_read_reg  <= 1'b0;
-      dense_full_reg  <= 2'b00;
-      dense_err_reg   <= 2'b00;
+      dense_write_reg <= {BANK_W{1'b0}};
+      dense_full_reg  <= NO_BANKS;
+      dense_err_reg   <= NO_BANKS;
       dense_beat_reg  <= 4'd0;
       release_reg     <= 1'b0;
     end else begin
@@ -180,16 +187,11 @@ module vd_tile_fbuf #(
       if (dn_valid) begin
         dense_beat_reg <= dn_last ? 4'd0 : dense_beat_reg + 4'd1;
         if (dn_last) begin
-          dense_write_reg <= !dense_write_reg;
+          dense_write_reg <= dense_write_next;
         end
       end
-      if (sample_release) begin
-        dense_read_reg <= !dense_read_reg;
-      end
-      dense_full_reg <= (dense_full_reg | ({1'b0, dn_valid && dn_last} << dense_write_reg)) &
-          ~({1'b0, sample_release} << dense_read_reg);
-      dense_err_reg <= (dense_err_reg | ({1'b0, dn_valid && dn_err} << dense_write_reg)) &
-          ~({1'b0, sample_release} << dense_read_reg);
+      dense_full_reg <= (dense_full_reg | dense_written) & ~bank_emptied;
+      dense_err_reg  <= (dense_err_reg | dense_failed) & ~bank_emptied;
     end
   end
 
@@ -198,14 +200,14 @@ module vd_tile_fbuf #(
   // SAMPLE HAND-OVER
   wire [META_W-1:0] read_meta = meta_reg[read_bank_reg];
 
-  assign sample_ready     = bank_full_reg[read_bank_reg] && dense_full_reg[dense_read_reg];
+  assign sample_ready     = bank_full_reg[read_bank_reg] && dense_full_reg[read_bank_reg];
   assign sample_features  = read_meta[META_W-1-:5];
   assign sample_r0        = read_meta[META_W-6-:4];
   assign sample_diag      = read_meta[11];
   assign sample_project   = read_meta[10];
   assign sample_cols      = read_meta[9:1];
   assign sample_job_last  = read_meta[0];
-  assign sample_fetch_err = dense_err_reg[dense_read_reg];
+  assign sample_fetch_err = dense_err_reg[read_bank_reg];
 
   // OPERAND READS
   wire [4:0] rd_feature = rd_row - 5'd1;
@@ -256,13 +258,13 @@ module vd_tile_fbuf #(
       .wr_addr({dense_write_reg, dense_beat_reg}),
       .wr_data(dn_data),
       .rd_en  (rd_dense),
-      .rd_addr({dense_read_reg, rd_beat}),
+      .rd_addr({read_bank_reg, rd_beat}),
       .rd_data(dense_rdata)
   );
 
   assign rd_data = rd_dense_reg ? dense_rdata : (rd_bank_reg ? bank_rdata[rd_bank_sel_reg] : 256'd0);
 
-  assign idle = !job_active_reg && (bank_full_reg == NO_BANKS) && (dense_full_reg == 2'b00) &&
+  assign idle = !job_active_reg && (bank_full_reg == NO_BANKS) && (dense_full_reg == NO_BANKS) &&
       (dense_beat_reg == 4'd0) && !release_reg;
 
   // F is at most 31

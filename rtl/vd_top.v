@@ -81,6 +81,7 @@ module vd_top #(
 );
 
   localparam NUM_RD = `VD_NUM_RD_ALL;
+  localparam FEATURE_BANKS = 4;  // samples the tile holds, each with its dense entry
 
   // RESET AND ABORT
   wire                 abort;
@@ -1104,7 +1105,9 @@ module vd_top #(
   );
 
   // INTERACTION PATH
-  vd_inter u_inter (
+  vd_inter #(
+      .FEATURE_BANKS(FEATURE_BANKS)
+  ) u_inter (
       .clk           (clk),
       .rst_n         (rst_n),
       .abort         (abort),
@@ -1180,7 +1183,8 @@ module vd_top #(
 
   // INTERACTION TILE
   vd_tile #(
-      .TILE_DIM(TILE_DIM)
+      .TILE_DIM     (TILE_DIM),
+      .FEATURE_BANKS(FEATURE_BANKS)
   ) u_tile (
       .clk           (clk),
       .rst_n         (rst_n),

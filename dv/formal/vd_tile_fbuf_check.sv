@@ -46,7 +46,7 @@ module vd_tile_fbuf_check #(
   wire [FEATURE_BANKS-1:0] bank_full;
   wire [       BANK_W-1:0] bank_write_sel;
   wire [       BANK_W-1:0] bank_read_sel;
-  wire [              1:0] dense_full;
+  wire [FEATURE_BANKS-1:0] dense_full;
 
   vd_tile_fbuf #(
       .FEATURE_BANKS(FEATURE_BANKS)
@@ -120,7 +120,7 @@ module vd_tile_fbuf_check #(
       assume (sample_ready);
     end
     if (dn_valid) begin
-      assume (dense_full != 2'b11);
+      assume (!dut.dense_full_reg[dut.dense_write_reg]);
     end
   end
 

@@ -1,27 +1,31 @@
 // Checker for the dense vector and projection weight reads.
-module vd_inter_rd_sva (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         abort,
-    input logic [  1:0] rd_req_valid,
-    input logic [  1:0] rd_req_ready,
-    input logic [127:0] rd_req_addr,
-    input logic [ 15:0] rd_req_len,
-    input logic [  1:0] rd_resp_valid,
-    input logic [  1:0] credit_reg,
-    input logic         dn_start,
-    input logic         dn_release,
-    input logic         dn_valid,
-    input logic         dn_last,
-    input logic         sb_valid,
-    input logic         sb_in_ready,
-    input logic [  2:0] wt_state_reg,
-    input logic [ 11:0] dn_out_reg,
-    input logic [ 11:0] wt_out_reg,
-    input logic         wl_valid,
-    input logic         wl_ready,
-    input logic         wt_done,
-    input logic         wt_valid
+module vd_inter_rd_sva #(
+    parameter int DENSE_ENTRIES = 4,
+    parameter int CREDIT_W      = $clog2(DENSE_ENTRIES + 1)
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                abort,
+    input logic [         1:0] rd_req_valid,
+    input logic [         1:0] rd_req_ready,
+    input logic [       127:0] rd_req_addr,
+    input logic [        15:0] rd_req_len,
+    input logic [         1:0] rd_resp_valid,
+    input logic [CREDIT_W-1:0] credit_reg,
+    input logic                dn_start,
+    input logic                dn_release,
+    input logic                sample_taken,
+    input logic                dn_valid,
+    input logic                dn_last,
+    input logic                sb_valid,
+    input logic                sb_in_ready,
+    input logic [         2:0] wt_state_reg,
+    input logic [        11:0] dn_out_reg,
+    input logic [        11:0] wt_out_reg,
+    input logic                wl_valid,
+    input logic                wl_ready,
+    input logic                wt_done,
+    input logic                wt_valid
 );
 
   localparam [2:0] WT_IDLE = 3'd0;
@@ -57,16 +61,41 @@ module vd_inter_rd_sva (
       {1'b0, rd_req_addr[75:64]} + {rd_req_len[15:8], 5'd0} + 13'd32 <= 13'd4096);
 
   // DENSE ENTRIES
+  localparam bit [CREDIT_W-1:0] ENTRIES = DENSE_ENTRIES[CREDIT_W-1:0];
+
   // A dense read goes out only into an entry reserved for it, and the tile never
   // returns more entries than it has.
   a_credit_bound :
-  assert property (disable iff (!rst_n) credit_reg <= 2'd2);
+  assert property (disable iff (!rst_n) credit_reg <= ENTRIES);
 
   a_start_with_credit :
-  assert property (disable iff (!rst_n) dn_start |-> credit_reg != 2'd0);
+  assert property (disable iff (!rst_n) dn_start |-> credit_reg != 0);
 
   a_release_owed :
-  assert property (disable iff (!rst_n) dn_release |-> credit_reg != 2'd2 || dn_start);
+  assert property (disable iff (!rst_n) dn_release |-> credit_reg != ENTRIES || dn_start);
+
+  // The dense read of sample s starts only once the tile has taken every embedding of sample
+  // s-3, counted over all samples since the last reset or abort.
+  int unsigned samples_started;
+  int unsigned samples_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      samples_started <= 0;
+      samples_taken   <= 0;
+    end else begin
+      samples_started <= samples_started + (dn_start ? 1 : 0);
+      samples_taken   <= samples_taken + (sample_taken ? 1 : 0);
+    end
+  end
+
+  a_start_after_embeddings :
+  assert property (disable iff (!rst_n) dn_start && !abort |-> samples_started < samples_taken + 3);
+
+  // The tile takes a sample only into a free bank and frees a bank only with its sample's
+  // dense vector, so the lead never passes 3 + DENSE_ENTRIES.
+  a_taken_bound :
+  assert property (disable iff (!rst_n) samples_taken <= samples_started + DENSE_ENTRIES);
 
   a_sample_queue :
   assert property (disable iff (!rst_n) dn_start |-> sb_in_ready);
@@ -112,4 +141,4 @@ module vd_inter_rd_sva (
 
 endmodule
 
-bind vd_inter_rd vd_inter_rd_sva u_sva (.*);
+bind vd_inter_rd vd_inter_rd_sva #(.DENSE_ENTRIES(DENSE_ENTRIES)) u_sva (.*);

@@ -38,7 +38,8 @@ module vd_tile_sva #(
     input logic [          BANK_W-1:0] bank_write_sel,
     input logic [          BANK_W-1:0] bank_read_sel,
     input logic                        sample_release,
-    input logic [                 1:0] dense_full,
+    input logic [   FEATURE_BANKS-1:0] dense_full,
+    input logic [          BANK_W-1:0] dense_write_sel,
     input logic                        bank_read,
     input logic                        weights_reading,
     input logic                        weights_ready,
@@ -120,10 +121,10 @@ module vd_tile_sva #(
 
   // DENSE BUFFER
   a_dense_no_overflow :
-  assert property (dn_valid && !abort |-> dense_full != 2'b11);
+  assert property (dn_valid && !abort |-> !dense_full[dense_write_sel]);
 
   a_release_of_full :
-  assert property (dn_release |-> $past(dense_full) != 2'b00);
+  assert property (dn_release |-> $past(dense_full) != '0);
 
   // WEIGHT SCRATCHPAD
   a_no_load_while_reading :
@@ -247,8 +248,8 @@ module vd_tile_sva #(
   c_all_banks_full :
   cover property (fe_valid && &bank_full);
 
-  c_dense_both_full :
-  cover property (dense_full == 2'b11);
+  c_dense_all_full :
+  cover property (&dense_full);
 
   c_load_waits_for_reads :
   cover property (weights_reading && !weights_ready && !wl_valid);
@@ -339,6 +340,7 @@ bind vd_tile vd_tile_sva #(
     .bank_read_sel(bank_read_sel),
     .sample_release(sample_release),
     .dense_full(dense_full),
+    .dense_write_sel(u_fbuf.dense_write_reg),
     .bank_read(u_fbuf.rd_bank),
     .weights_reading(weights_reading),
     .weights_ready(weights_ready),

@@ -403,6 +403,14 @@ module vd_top_sva #(
     end
   end
 
+  // The interaction path counts the samples the tile takes on its own, for the dense reads.
+  a_sample_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) !abort && !$past(
+      abort
+  ) |-> vd_top.u_inter.sample_taken_reg == $past(
+      tile_sample_done
+  ));
+
   // A counter clear drops the events of its own cycle, as the register does.
   always_ff @(posedge clk) begin
     if (!rst_n || clr_counters) begin
@@ -504,9 +512,9 @@ module vd_top_sva #(
           $error("vd_top_sva: record of bank %0d before its interaction writes are done", rec_bank);
         inter_open[rec_bank] <= 1'b0;
       end
-      // the tile holds at most two dense vectors
+      // the tile holds at most one dense vector per feature bank
       dense_held <= dense_held + ((dn_valid && dn_last) ? 1 : 0) - (dn_release ? 1 : 0);
-      assert (dense_held <= 2)
+      assert (dense_held <= FEATURE_BANKS)
       else $error("vd_top_sva: %0d dense vectors held by the tile", dense_held);
     end
   end
@@ -529,8 +537,9 @@ endmodule
 
 bind vd_top vd_top_sva #(
     .NUM_SLOTS(NUM_SLOTS),
-    .CACHE_KB (CACHE_KB),
-    .INDEX_W  ($clog2(NUM_READS))
+    .CACHE_KB(CACHE_KB),
+    .INDEX_W($clog2(NUM_READS)),
+    .FEATURE_BANKS(FEATURE_BANKS)
 ) u_top_sva (
     .clk           (clk),
     .rst_n         (rst_n),

@@ -43,11 +43,10 @@ class vd_inter_check;
   endfunction
 
   // DENSE READS AHEAD OF THE TILE
-  // The tile takes samples in ring order and reads dense vectors at most two samples ahead,
-  // so when the dense vector of sample s is read the tile has finished sample s - 3, and
-  // every row of its good bags has returned on the row port. Rows a lookup may serve are
-  // left out. The samples before s whose output is not yet on AW are only logged, because
-  // finished outputs may wait in the write path.
+  // The dense vector of sample s is read only after the tile has taken every embedding of
+  // sample s - 3, so every row of that sample's good bags has returned on the row port. Rows a
+  // lookup may serve are left out. The samples before s whose output is not yet on AW are only
+  // logged, because finished outputs may wait in the write path.
   static function bit tile_job(vd_job job);
     return job.fetched && !job.dropped && !job.table_err && !job.desc_err &&
         vd_inter_area::active(job);

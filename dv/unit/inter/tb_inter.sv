@@ -9,6 +9,7 @@ module tb_inter;
   localparam int WATCHDOG_CYCLES = 4000000;
   localparam int ABORT_BOUND = 400;
   localparam longint PAGE = 4096;
+  localparam int DENSE_ENTRIES = 4;
 
   // DUT SIGNALS
   logic                     clk;
@@ -82,7 +83,9 @@ module tb_inter;
   wire                      iw_job_last;
   wire                      evt_sample;
 
-  vd_inter dut (
+  vd_inter #(
+      .FEATURE_BANKS(DENSE_ENTRIES)
+  ) dut (
       .clk           (clk),
       .rst_n         (rst_n),
       .abort         (abort),
@@ -435,6 +438,7 @@ module tb_inter;
   bit dn_sample_err;
   int dense_entries;
   bit dense_done_err[$];
+  int taken_count[int];  // samples of each job whose features the tile took
   int wl_job;  // position in tile_jobs of the next projection job to load
   int wt_job;  // job whose weights are arriving, -1 when none
   int wt_expect;
@@ -465,6 +469,7 @@ module tb_inter;
     dn_sample_err = 0;
     dense_entries = 0;
     dense_done_err.delete();
+    taken_count.delete();
     wl_job = 0;
     wt_job = -1;
     wt_seen_err = 0;
@@ -598,6 +603,7 @@ module tb_inter;
               done.job = tile_jobs[fe_job];
               done.sample = fe_sample;
               feature_done.push_back(done);
+              taken_count[done.job] = taken_count.exists(done.job) ? taken_count[done.job] + 1 : 1;
               fe_bank_samples++;
               fe_feature = 0;
               fe_sample++;
@@ -620,7 +626,7 @@ module tb_inter;
         end else begin
           job = inter_jobs[dn_job];
           if (dn_beat == 0) begin
-            if (dense_entries == 2) fail("dense vector with both entries in use");
+            if (dense_entries == DENSE_ENTRIES) fail("dense vector with every entry in use");
             dense_entries++;
           end
           if (dn_data !== mem_beat(
@@ -776,6 +782,31 @@ module tb_inter;
   burst_t bursts[2][$];
   int read_bursts;
   int split_reads;
+  int dense_order_checks;
+
+  // The dense read of sample s must wait until the tile has taken every embedding of s-3.
+  function automatic void check_dense_order(longint addr);
+    foreach (inter_jobs[j]) begin
+      job_t job = inter_jobs[j];
+      longint offset = addr - job.dense_addr;
+      int s;
+      if (addr < job.dense_addr || offset >= longint'(job.samples) * job.depth()) continue;
+      if (offset % job.depth() != 0) return;
+      s = offset / job.depth();
+      if (s < 3) return;
+      dense_order_checks++;
+      if (!taken_count.exists(j) || taken_count[j] < s - 2) begin
+        fail($sformatf(
+             "job %0d: dense read of sample %0d before the embeddings of sample %0d",
+             job.index,
+             s,
+             s - 3
+             ));
+      end
+      return;
+    end
+    fail($sformatf("dense read at %h outside every job's dense vectors", addr));
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -799,6 +830,7 @@ module tb_inter;
             fail($sformatf("read at %h of %0d beats crosses 4 KB", burst.addr, burst.beats));
           end
           if ((burst.addr + 32 * burst.beats) % PAGE == 0 && port == 0) split_reads++;
+          if (port == 0) check_dense_order(burst.addr);
           bursts[port].push_back(burst);
         end
       end
@@ -1122,8 +1154,11 @@ module tb_inter;
       fail($sformatf("%0d projection errors, expected %0d", pe_seen, pe_expected));
     $display("checks %0d, jobs %0d, samples %0d, read bursts %0d, dense reads at a page end %0d",
              checks, jobs.size(), samples_counted, read_bursts, split_reads);
-    $display("interaction bursts %0d, projection errors %0d", iw_bursts, pe_seen);
-    if (samples_counted < 40 || pe_seen == 0 || split_reads == 0) fail("a case was not reached");
+    $display(
+        "interaction bursts %0d, projection errors %0d, dense reads checked against the tile %0d",
+        iw_bursts, pe_seen, dense_order_checks);
+    if (samples_counted < 40 || pe_seen == 0 || split_reads == 0 || dense_order_checks == 0)
+      fail("a case was not reached");
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     $finish;
   end

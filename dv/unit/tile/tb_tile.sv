@@ -363,7 +363,7 @@ module tb_tile #(
   endtask
 
   // DENSE DRIVER
-  // Two entries are free after reset and abort; each release returns one.
+  // One entry per feature bank is free after reset and abort, and each release returns one.
   int dense_released;
 
   always @(posedge clk) begin
@@ -378,7 +378,7 @@ module tb_tile #(
     foreach (jobs[j]) begin
       for (int s = 0; s < jobs[j].samples; s++) begin
         int bad_beat;
-        while (2 + dense_released - released_before - sent == 0 || $urandom_range(
+        while (FEATURE_BANKS + dense_released - released_before - sent == 0 || $urandom_range(
             99
         ) >= dn_percent) begin
           tick();
