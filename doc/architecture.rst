@@ -606,11 +606,17 @@ Interaction path
   always the last to finish a job.
 
   ``vd_inter_rd`` reads each sample's dense vector (2*R0 beats, split at a
-  4 KB page) as soon as a dense entry is free, with two credits that the
-  tile returns by ``dn_release``. Weights are read in bursts of up to 32
-  beats only after the tile's load request, so the scratchpad is the space
-  reserved for them. Beats of reads issued before an abort are counted and
-  dropped.
+  4 KB page) as soon as a dense entry is free, with one credit per feature
+  bank of the tile (four), which the tile returns by ``dn_release``. A read
+  also waits until the tile has taken every embedding of the sample three
+  back, as the specification's ordering rule asks. ``vd_inter`` counts the
+  samples the tile takes at the feature tap, framed by the F of the last
+  ``tj_*`` configuration, and the reader keeps a lead of three reads over
+  that count. The lead runs across jobs, so a job's first samples also wait
+  for the previous job's last embeddings. Weights are read in bursts of up
+  to 32 beats only after the tile's load request, so the scratchpad is the
+  space reserved for them. Beats of reads issued before an abort are counted
+  and dropped.
 
   ``vd_inter_out`` takes results at one beat a cycle. INT32 values go out
   as they come; for INT8 output eight ``vd_requant_lane`` instances turn
@@ -671,10 +677,10 @@ Operand feed
   which are loaded later in the period. At ``TILE_DIM`` = 16 the bank port is
   busy in every cycle of a pass.
 
-  Row 0 comes from the dense buffer (two entries of 16 beats, 1R1W) and rows
-  past F read as zeros. A feature with Rf < R0 reads zeros from beat 2 Rf on,
-  using the Rf recorded with its first beat, so short rows are never padded
-  in the RAM.
+  Row 0 comes from the dense buffer (an entry of 16 beats per feature bank,
+  1R1W) and rows past F read as zeros. A feature with Rf < R0 reads zeros
+  from beat 2 Rf on, using the Rf recorded with its first beat, so short rows
+  are never padded in the RAM.
 
 Weights
   The scratchpad is two one-port banks of 1,024 x 256 bits, even and odd
@@ -733,22 +739,44 @@ Result ring
 
 Buffer ownership
   The feature banks form a ring of ``FEATURE_BANKS`` banks (a parameter of
-  ``vd_tile``, 4 by default and at least 2) with a write pointer, a read
-  pointer and a full bit per bank. Retirement writes the next sample into the
-  bank at the write pointer while the scheduler reads the oldest full bank at
-  the read pointer. A bank is released, with its dense entry
-  (``dn_release``), at the last step of the sample's last pass. ``fe_ready``
-  falls only while every bank is full, and ``evt_tile_stall`` marks those
-  cycles with a beat offered. A new job's configuration (``tj_*``) is taken
-  once the previous job's last feature beat has been written. That the full
-  bits follow the two pointers, that retirement writes only an empty bank
-  and that ``fe_ready`` falls only with every bank full is proved at 2, 3, 4
-  and 6 banks (``make formal``, job ``vd_tile_fbuf``).
+  ``vd_tile`` and ``vd_inter``, which ``vd_top`` sets to 4, and at least 2)
+  with a write pointer, a read pointer and a full bit per bank. Retirement
+  writes the next sample into the bank at the write pointer while the
+  scheduler reads the oldest full bank at the read pointer. A bank is
+  released, with its dense entry (``dn_release``), at the last step of the
+  sample's last pass. ``fe_ready`` falls only while every bank is full, and
+  ``evt_tile_stall`` marks those cycles with a beat offered. A new job's
+  configuration (``tj_*``) is taken once the previous job's last feature beat
+  has been written. That the full bits follow the two pointers, that
+  retirement writes only an empty bank and that ``fe_ready`` falls only with
+  every bank full is proved at 2, 3, 4 and 6 banks (``make formal``, job
+  ``vd_tile_fbuf``).
 
-  The dense buffer keeps two entries, since ``fe_ready`` does not depend on
-  it. The dense read of sample s+2 is issued when sample s is released, which
-  leaves the passes of sample s+1 (at least 392 cycles at F+1 = 27 and
-  D = 128) to cover the read latency.
+  The dense buffer has one entry per bank. Entry k holds the dense vector of
+  the sample in bank k, so both rings share the read pointer and an entry is
+  released with its bank. ``fe_ready`` does not depend on the dense buffer.
+
+Dense read-ahead
+  A dense entry is held from its read to the release of its sample: the
+  256-bit port's latency, the read arbiter, the 2*R0 beats, then the
+  sample's passes. With K entries the tile therefore needs at least that
+  time divided by K per sample. The shortest sample needs the most entries.
+  At F = 1 and R0 = 1 a sample is one pass of 64 cycles, and the
+  specification's section Bounds allows it 64 + 100 = 164 cycles. At 480
+  cycles of latency the entry is held for about 563 cycles (four times the
+  figure measured below), which needs K >= 563 / 164 = 3.4. At the 544
+  cycles of the specification's performance workloads it is held for about
+  627 cycles, and K >= 3.8. Four entries, one per feature bank, cover both.
+  With two entries the dense read of sample s+2 waited for the release of
+  sample s, and the same case ran at about (64 + 8 + 480) / 2 cycles a
+  sample.
+
+  ``top_review_tile_dense`` (``make test``) runs 24 such samples at a
+  latency of 464 to 480 cycles and measures 140.8 cycles a sample against
+  the bound of 164. The ordering rule never holds a read in this case,
+  because the embedding path runs ahead and the tile takes the sample three
+  back as soon as a bank frees, well before the entry of the sample being
+  read is free.
 
 Why four feature banks
   The tile's average rate is ample. At F+1 = 27 and D = 128 it needs 392
@@ -760,8 +788,8 @@ Why four feature banks
   to back within a few hundred cycles. Two banks cannot absorb that, and the
   burst then waits on the tile. We measured the stall share
   (``CNT_TILE_STALL`` over ``CNT_BUSY``) with the top-level cases
-  ``top_inter_stall_*`` of ``make test``, changing the default of
-  ``FEATURE_BANKS`` for each column.
+  ``top_inter_stall_*`` of ``make test``, changing ``FEATURE_BANKS`` in
+  ``vd_top`` for each column. The dense buffer follows the bank count.
 
   .. list-table::
      :header-rows: 1
@@ -772,39 +800,39 @@ Why four feature banks
        - 4 banks
        - 6 banks
      * - ``top_inter_stall_p20`` (Gram, pooling 20)
-       - 4.76%
-       - 0.47%
+       - 4.41%
+       - 0.59%
        - 0.00%
        - 0.00%
      * - ``top_inter_stall_p20_proj`` (P = 16, pooling 20)
-       - 12.14%
-       - 2.50%
+       - 12.10%
+       - 2.07%
        - 0.00%
        - 0.00%
      * - ``top_inter_stall_p32`` (Gram, pooling 32)
-       - 0.37%
+       - 0.05%
        - 0.00%
        - 0.00%
        - 0.00%
      * - ``top_inter_stall_p32_proj`` (P = 16, pooling 32)
-       - 1.87%
+       - 1.14%
        - 0.00%
        - 0.00%
        - 0.00%
      * - ``top_inter_stall_td8_p20`` (``TILE_DIM`` = 8)
-       - 76.13%
-       - 64.39%
-       - 52.50%
-       - 24.28%
+       - 75.20%
+       - 64.62%
+       - 53.95%
+       - 26.34%
      * - ``top_inter_stall_td8_p20_proj`` (``TILE_DIM`` = 8, P = 16)
-       - 85.71%
-       - 83.08%
-       - 78.23%
-       - 69.10%
+       - 85.26%
+       - 81.73%
+       - 78.30%
+       - 69.33%
 
   Three banks leave the projection case at pooling 20 above the 2% target,
   and four bring every ``TILE_DIM`` = 16 case to zero stalls. Each bank is
-  another 16 KB RAM, so we stop at four. The 8 x 8 tile needs more cycles per
+  another 16 KB RAM and 512 bytes of dense buffer, so we stop at four. The 8 x 8 tile needs more cycles per
   sample than the embedding path supplies (10 Gram passes of 128 cycles at
   F+1 = 27), so extra banks only delay its stalls, and its figures are only
   reported.
@@ -1161,7 +1189,7 @@ RAMs
      - ``FEATURE_BANKS`` (4) x 512 x 256 bits
      - ``vd_ram_sp``
    * - Tile dense buffer
-     - 32 x 256 bits
+     - ``FEATURE_BANKS`` x 16 x 256 bits (64 x 256)
      - ``vd_ram_1r1w``
    * - Tile weight scratchpad (even and odd words)
      - 2 x 1,024 x 256 bits
@@ -1323,11 +1351,11 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      - 6
      - 612.9
    * - ``u_tile.u_fbuf.u_dense``
-     - 32 x 256
-     - fakeregfile_32x46
-     - 1 x 6
-     - 6
-     - 612.9
+     - 64 x 256
+     - fakeregfile_64x64
+     - 1 x 4
+     - 4
+     - 936.3
    * - ``u_tile.u_out.g_bank[0..1].u_ring``
      - 512 x 256 each
      - fakeregfile_128x64
@@ -1374,8 +1402,8 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      -
      -
      -
-     - 257
-     - 67,338.6
+     - 255
+     - 67,662.0
    * - SRAMs
      -
      -
@@ -1386,8 +1414,8 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      -
      -
      -
-     - 309
-     - 214,950.5
+     - 307
+     - 215,273.9
 
 The free entry and timeout queues (256 x 8) and the feature map summary
 (64 x 7) stay in flops.

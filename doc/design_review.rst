@@ -236,11 +236,13 @@ examined.
        specification's section Bounds gives 64 + 100. Measured 267.4 cycles
        a sample against 164 (72.0 at a latency of 40).
      - major
-     - Not fixed. Either read dense vectors as far ahead as there are
-       feature banks (a dense buffer of ``FEATURE_BANKS`` entries), or add
-       to the bound that a sample also waits for its dense vector, read when
-       the sample two ahead of it is released.
-     - ``top_review_tile_dense`` (fails, listed as a known issue)
+     - The dense buffer has one entry per feature bank (four), and a dense
+       read is issued as soon as an entry is free and the tile has taken
+       the embeddings of the sample three back. An entry is held for about
+       563 cycles from read to release, so four entries keep the sample
+       under 164 cycles. Measured 140.8 cycles a sample against 164
+       (``make test``).
+     - ``top_review_tile_dense``
    * - L2
      - Row reads wait in the row port's address slice (ARREADY held low)
        when an abort starts. AXI forbids withdrawing them, so they are

@@ -1384,7 +1384,7 @@ The weights of a projection job are read into the tile's 64 KB weight
 scratchpad only after the tile has finished the previous projection job's
 last projection, and the job's first projection waits until its weights are
 loaded, so a job is never projected with another job's weights. Dense vectors
-are read sample by sample ahead of the bags that need them, at most two
+are read sample by sample ahead of the bags that need them, at most four
 samples ahead of the tile. The dense vector of sample s is read only after the tile has
 taken every embedding of sample s-3. A job's status record is written only after every
 interaction write of the job has its B response.

@@ -644,10 +644,10 @@ target under 2% on the 16 x 16 tile, four feature banks):
      - 8 x 8 tile
    * - pooling 20, Gram alone
      - 0.00% (``make test``)
-     - 52.5% (``make test``)
+     - 54.0% (``make test``)
    * - pooling 20, P = 16
      - 0.00% (``make test``)
-     - 78.2% (``make test``)
+     - 78.3% (``make test``)
    * - pooling 32, Gram alone
      - 0.00% (``make test``)
      - 0.00% (``make test-long``)
@@ -664,7 +664,7 @@ no bank count brings it under the target. The row port is busy 73% to 75% of
 cycles on these runs, as hits take no row reads. The tile-bound
 ``inter_budget`` jobs ran at 1,533 cycles a sample for the Gram matrix alone
 (budget 1,636, ``make test-long``), 2,564 with P = 16 (budget 2,660, ``make
-test``) and 9,222 with P = 16 on the 8 x 8 tile (budget 9,316, ``make
+test``) and 9,224 with P = 16 on the 8 x 8 tile (budget 9,316, ``make
 test``).
 
 The ``inter_budget`` case measures the mean spacing of sample completions
@@ -1460,9 +1460,11 @@ diagonal and a projection, run back to back with random backpressure on every
 handshake, dense and weight error beats, read bursts at 4 KB pages and two
 aborts. Every byte of every sample's output is compared with an image built
 from the specification's layout and requantization rules. The bench also
-fails if a dense vector arrives without a free entry, if weight beats arrive
-out of order or for the wrong job, or if a dense read at a page end, a
-projection error or 40 samples are never reached. The command
+fails if a dense vector arrives without a free entry, if the dense read of
+sample s starts before its tile model has taken every embedding of sample
+s-3, if weight beats arrive out of order or for the wrong job, or if a dense
+read at a page end, a projection error, a dense read checked against the
+tile model or 40 samples are never reached. The command
 processor's bench checks the interaction record against the descriptor and
 breaks each interaction rule once, and the writer's bench mixes interaction
 bursts into its jobs and checks that no drain report comes before them.
@@ -1481,8 +1483,9 @@ once, as a miss to the miss tracker or as a hit finished on its last beat,
 the walker answers every miss once, and the pool counts hit contributions
 like the walker's.
 It checks that a job's record is asked for only after its last
-interaction burst has its B response, and that the tile never holds more
-than two dense vectors.
+interaction burst has its B response, that the tile never holds more
+dense vectors than it has feature banks, and that the interaction path
+counts the samples the tile takes exactly as the tile does.
 It checks the specification's oldest-bag bound on every bag that completes
 as the oldest, from the last of its events (becoming the oldest, a request
 leaving the hash unit or joining a read, a beat of a read serving it on the
