@@ -662,7 +662,7 @@ Four banks absorb such a burst. The 8 x 8 tile needs ten Gram passes of 128
 cycles per sample, more than the embedding path's roughly 1,090 cycles, so
 no bank count brings it under the target. The row port is busy 73% to 75% of
 cycles on these runs, as hits take no row reads. The tile-bound
-``inter_budget`` jobs ran at 1,533 cycles a sample for the Gram matrix alone
+``inter_budget`` jobs ran at 1,542 cycles a sample for the Gram matrix alone
 (budget 1,636, ``make test-long``), 2,564 with P = 16 (budget 2,660, ``make
 test``) and 9,224 with P = 16 on the 8 x 8 tile (budget 9,316, ``make
 test``).
