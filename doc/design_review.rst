@@ -240,9 +240,11 @@ examined.
        read is issued as soon as an entry is free and the tile has taken
        the embeddings of the sample three back. An entry is held for about
        563 cycles from read to release, so four entries keep the sample
-       under 164 cycles. Measured 140.8 cycles a sample against 164
+       under 164 cycles. Measured 140.8 cycles a sample against 164, 157.7
+       at 528 to 544 cycles of latency and 141.1 on the 8x8 tile
        (``make test``).
-     - ``top_review_tile_dense``
+     - ``top_review_tile_dense``, ``top_review_tile_dense_lat544``,
+       ``top_review_tile_dense_td8``
    * - L2
      - Row reads wait in the row port's address slice (ARREADY held low)
        when an abort starts. AXI forbids withdrawing them, so they are
