@@ -773,7 +773,8 @@ Dense read-ahead
 
   ``top_review_tile_dense`` (``make test``) runs 24 such samples at a
   latency of 464 to 480 cycles and measures 140.8 cycles a sample against
-  the bound of 164. The ordering rule never holds a read in this case,
+  the bound of 164. At 528 to 544 cycles (``top_review_tile_dense_lat544``)
+  it measures 157.7, and on the 8x8 tile 141.1. The ordering rule never holds a read in this case,
   because the embedding path runs ahead and the tile takes the sample three
   back as soon as a bank frees, well before the entry of the sample being
   read is free.
