@@ -192,8 +192,8 @@ Interaction tile, Zipf workload as above:
 | --- | --- | --- | --- |
 | tile stalls the embedding path, Gram alone, 16x16 | 0.00% | 0.00% | under 2% |
 | the same with a projection of P = 16 | 0.00% | 0.00% | under 2% |
-| 8x8 tile, Gram alone (reported) | 51.0% | 0.00% (`make test-long`) | |
-| 8x8 tile, P = 16 (reported) | 77.6% | 66.7% (`make test-long`) | |
+| 8x8 tile, Gram alone (reported) | 54.0% | 0.00% (`make test-long`) | |
+| 8x8 tile, P = 16 (reported) | 78.3% | 66.7% (`make test-long`) | |
 
 The tile took 2,564 cycles a sample with P = 16 (budget 2,660) and 9,224 on
 the 8x8 tile (budget 9,316), by `make test`.
@@ -206,13 +206,15 @@ checkers and covergroup bins), 365 of 415 were hit at the default parameters
 and 270 of 402 at the smallest corner; each one missed is listed by name in
 `dv/tests/known_issues.txt`. Most of the missed bins are aimed at by
 `make test` cases that run in the simulator only, where the testbench logs
-every bin it samples. Over the top-level cases of `make test` every
-covergroup bin but one was hit: the abort with every read outstanding, whose
-case (`top_corner_abort_full`) is a known failure.
+every bin it samples. The abort with every read outstanding is reached by
+`top_corner_abort_full_oldest`, whose first bag asks for more distinct rows
+than there are miss entries; the older `top_corner_abort_full` stops at 248
+outstanding reads and is a known failure.
 
 Abort to idle took 29 to 192 cycles in the abort tests (`make test`), against
-the 2,000-cycle bound; with 256 reads outstanding (`top_corner_abort_full`)
-idle came 38 cycles after the last row response.
+the 2,000-cycle bound; with 256 reads outstanding
+(`top_corner_abort_full_oldest`) idle came 41 cycles after the last row
+response, and 46 with 32 at the smallest corner.
 
 Synthesis of the whole design at the ASAP7 slow corner, 480 MHz, RAMs as
 black boxes (`make synth`, see `tools/README.rst`; per-unit figures are in its
@@ -228,7 +230,7 @@ summary):
 
 With the macros (`make synth TOP_F=rtl/vd_top_macros.f`, before the cache's
 side tags were added) the design holds 277 macros and the estimate met the
-clock by 31.9 ps. The macro plan now counts 309 macros of about 215,000 um2
+clock by 31.9 ps. The macro plan now counts 307 macros of about 215,300 um2
 (architecture note, Macro plan).
 
 Layout (`make pnr`, outside CI) has been run on units alone and started on
@@ -269,10 +271,6 @@ points that no top-level run reaches. The rest:
 - The 8x8 tile cannot meet the stall target at pooling 20: its Gram matrix
   alone takes ten passes of 128 cycles per sample, more than the embedding
   path's roughly 1,090 cycles. The target is met on the default 16x16 tile.
-- Dense vectors are read only two samples ahead, so with a slow 256-bit port
-  and tiny samples the tile misses the specification's tile bound
-  (`top_review_tile_dense`, 267 against 164 cycles a sample at a latency of
-  480); design review L1.
 - At `NUM_SLOTS` 16 with pooling 20 the row port stays below both targets
   (83.3% and 71.7%): sixteen bags of 20 rows in flight cannot cover the
   latency. The two runs are listed as known failing tests.
