@@ -393,7 +393,8 @@ line adjust latency, backpressure and the job mix.
        off after its first beat by SLVERR on the second beat, by expiry
        under a short watchdog, or by an abort. A cut row evicts at most one
        line (none when the fill table is full) and writes none, and every
-       row it did not evict then hits
+       row it did not evict then hits in a job whose reads return only after
+       its last lookup
      - R3
    * - ``cache_race``
      - hot rows resident in a few sets and cold rows of the same sets

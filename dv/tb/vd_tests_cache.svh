@@ -880,6 +880,8 @@ class vd_test_cache_cut extends vd_cache_test;
     vd_cache_counts after;
     vd_cache_counts since;
     longint cut_evictions;
+    int latency_min;
+    int latency_max;
     sets = env.arg("SETS", 24);
     env.setup_ring(3);
     tables.push_back(new_table(4, 4'hF));
@@ -954,8 +956,39 @@ class vd_test_cache_cut extends vd_cache_test;
     foreach (rows[s]) list.push_back(rows[s][CACHE_WAYS]);
     both_ids.delete();
     both_ids.push_back(list);
+
+    // Every read of this job returns after the last lookup. A lookup compared while a first fill
+    // beat of its set is in the fill pipeline misses on a valid line, and the victims' refills
+    // share their sets with the spared rows.
+    latency_min = env.row.lat_min;
+    latency_max = env.row.lat_max;
+    env.row.lat_min = 1500;
+    env.row.lat_max = 1600;
+    if (cut == "expiry") begin
+      env.wdog_target = 100_000;
+      env.write_reg(REG_WDOG_CYCLES, env.wdog_target);
+    end
     read_counts(earlier);
-    run_job(directed_job(tables, both_ids, 8, 1));
+    begin
+      longint beats;
+      longint early_beats;
+      beats = env.row.beat_count;
+      early_beats = cache_on() ? -1 : 0;
+      fork
+        run_job(directed_job(tables, both_ids, 8, 1));
+        while (early_beats < 0) begin
+          bit [31:0] hits;
+          bit [31:0] misses;
+          env.read_reg(REG_CNT_CACHE_HIT, hits);
+          env.read_reg(REG_CNT_CACHE_MISS, misses);
+          if (hits + misses - earlier.hit - earlier.miss >= list.size())
+            early_beats = env.row.beat_count - beats;
+        end
+      join
+      vd_log::check_eq("row beats returned before the last lookup", early_beats, 0);
+    end
+    env.row.lat_min = latency_min;
+    env.row.lat_max = latency_max;
     read_counts(after);
     since = after.minus(earlier);
     vd_log::info($sformatf("resident rows after the cut: %s", since.text()));
