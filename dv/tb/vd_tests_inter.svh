@@ -368,6 +368,20 @@ class vd_test_inter_abort extends vd_test_inter;
     gen.project_pct = 100;
     gen.cols_min = 32;
     gen.cols_max = 64;
+
+    // The run is as long as the tile's passes. A job not yet in flight at the abort runs after
+    // it, so up to four jobs of 12 samples pass through the tile. At TILE_DIM = 8 the largest
+    // sample takes 42 passes of 512 cycles, and the four jobs then need over a million cycles.
+    begin
+      int blocks;
+      int passes;
+      longint tile_cycles;
+      blocks = (env.knobs.features_max + 1 + env.tile_dim - 1) / env.tile_dim;
+      passes = blocks * (blocks + 1) / 2 +
+          blocks * ((gen.cols_max + env.tile_dim - 1) / env.tile_dim);
+      tile_cycles = 4 * env.knobs.samples_max * (passes * 64 * env.knobs.beats_max + 100);
+      if (tile_cycles + 100_000 > env.max_cycles) env.max_cycles = tile_cycles + 100_000;
+    end
   endfunction
 
   virtual task body();
