@@ -274,6 +274,11 @@ points that no top-level run reaches. The rest:
 - At `NUM_SLOTS` 16 with pooling 20 the row port stays below both targets
   (83.3% and 71.7%): sixteen bags of 20 rows in flight cannot cover the
   latency. The two runs are listed as known failing tests.
+- A lookup of a valid row misses while the first beat of a fill of the same
+  set is in the fill's compare stage, whichever way the fill takes (the
+  architecture note's Hazards section). How many hits this costs has not
+  been measured. The cache cut cases hold their reads until every lookup is
+  done, so that their exact hit counts do not depend on it.
 - The oldest-bag bound's keep-decision and tag-commit terms are estimates,
   not derived cycle by cycle.
 - The miss tracker's proof is bounded at depth 16 (four entries) after two
