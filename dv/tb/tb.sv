@@ -21,11 +21,14 @@ module tb #(
 
   vd_clk_if clk_if (.clk(clk));
 
+  // A netlist has its parameters built in, and the testbench's own must match them.
   vd_top #(
+`ifndef VD_NETLIST
       .NUM_SLOTS(NUM_SLOTS),
       .NUM_READS(NUM_READS),
       .CACHE_KB (CACHE_KB),
       .TILE_DIM (TILE_DIM)
+`endif
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -93,6 +96,27 @@ module tb #(
       .irq              (irq)
   );
 
+  // OUTPUT SAMPLES
+  // The flops of a netlist change its outputs in the same time step as the rising edge, in a race
+  // with the models, so the netlist build samples every output at the falling edge before it.
+  row_req_t  row_seen;
+  axi_req_t  axi_seen;
+  lite_rsp_t lite_seen;
+  logic      irq_seen;
+`ifdef VD_NETLIST
+  always @(negedge clk) begin : output_samples
+    row_seen  <= row_req;
+    axi_seen  <= axi_req;
+    lite_seen <= lite_rsp;
+    irq_seen  <= irq;
+  end
+`else
+  assign row_seen  = row_req;
+  assign axi_seen  = axi_req;
+  assign lite_seen = lite_rsp;
+  assign irq_seen  = irq;
+`endif
+
   // CLOCK
   initial begin
     clk = 0;
@@ -108,15 +132,60 @@ module tb #(
     axi_rsp_t  axi_next;
     lite_req_t lite_next;
     bit        rst_n_next;
-    env.tick(row_req, axi_req, lite_rsp, irq, row_next, axi_next, lite_next, rst_n_next);
+    env.tick(row_seen, axi_seen, lite_seen, irq_seen, row_next, axi_next, lite_next, rst_n_next);
     row_rsp  <= row_next;
     axi_rsp  <= axi_next;
     lite_req <= lite_next;
     rst_n    <= rst_n_next;
   end
 
+  // KNOWN PAYLOADS
+  // The models turn port values into two-state numbers, so an unknown address, length, data byte
+  // under its strobe or response at a handshake is caught here.
+  always @(posedge clk) begin : known_payloads
+    if (env != null && rst_n === 1'b1) begin
+      if (row_seen.arvalid === 1'b1 && row_rsp.arready && $isunknown(
+              {row_seen.arid, row_seen.araddr, row_seen.arlen, row_seen.arsize, row_seen.arburst}
+          )) begin
+        vd_log::error($sformatf("row port: unknown AR payload at cycle %0d", env.cycle));
+      end
+      if (axi_seen.arvalid === 1'b1 && axi_rsp.arready && $isunknown(
+              {axi_seen.arid, axi_seen.araddr, axi_seen.arlen, axi_seen.arsize, axi_seen.arburst}
+          )) begin
+        vd_log::error($sformatf("256-bit port: unknown AR payload at cycle %0d", env.cycle));
+      end
+      if (axi_seen.awvalid === 1'b1 && axi_rsp.awready && $isunknown(
+              {axi_seen.awid, axi_seen.awaddr, axi_seen.awlen, axi_seen.awsize, axi_seen.awburst}
+          )) begin
+        vd_log::error($sformatf("256-bit port: unknown AW payload at cycle %0d", env.cycle));
+      end
+      if (axi_seen.wvalid === 1'b1 && axi_rsp.wready) begin
+        if ($isunknown({axi_seen.wstrb, axi_seen.wlast})) begin
+          vd_log::error($sformatf("256-bit port: unknown wstrb or wlast at cycle %0d", env.cycle));
+        end
+        for (int i = 0; i < 32; i++) begin
+          if (axi_seen.wstrb[i] === 1'b1 && $isunknown(axi_seen.wdata[8*i+:8])) begin
+            vd_log::error(
+                $sformatf(
+                "256-bit port: unknown data in strobed byte %0d at cycle %0d", i, env.cycle));
+          end
+        end
+      end
+      if (lite_seen.rvalid === 1'b1 && lite_req.rready && $isunknown(
+              {lite_seen.rdata, lite_seen.rresp}
+          )) begin
+        vd_log::error($sformatf("register slave: unknown read data at cycle %0d", env.cycle));
+      end
+      if (lite_seen.bvalid === 1'b1 && lite_req.bready && $isunknown(lite_seen.bresp)) begin
+        vd_log::error($sformatf("register slave: unknown bresp at cycle %0d", env.cycle));
+      end
+    end
+  end
+
   // BAGS IN FLIGHT
-  // Bag headers and retirements come from the checker bound to the top, since no port shows them
+  // Bag headers and retirements come from the checker bound to the top, since no port shows them.
+  // A netlist has no checker inside, so its build goes without this coverage.
+`ifndef VD_NETLIST
   always @(posedge clk) begin : bags_in_flight
     if (env != null) begin
       if (!rst_n || dut.u_top_sva.abort) env.cov.drop_bags();
@@ -126,6 +195,7 @@ module tb #(
       end
     end
   end
+`endif
 
   // TEST
   initial begin
