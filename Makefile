@@ -226,6 +226,7 @@ PNR_PARAMS ?=
 PNR_DEFINES ?=
 PNR_MACRO_LIBS ?= fakeram7_*.lib fakeregfile_*.lib
 PNR_SIM_MODELS ?= dv/macros/models.f
+PNR_SIM_LIST ?= dv/gate/netlist.list
 PNR_CORES ?= 4
 PNR_ARGS = $(PNR_NAME) $(PNR_TOP) $(PNR_FILE_LIST) "$(PNR_PARAMS)" "$(PNR_DEFINES)" $(PNR_CORES) "$(PNR_MACRO_LIBS)"
 
@@ -242,7 +243,7 @@ pnr-eq: $(PNR_FILE_LIST)
 	$(PNR_EQ_RUN) $(PNR_ARGS)
 
 pnr-sim: $(PNR_FILE_LIST)
-	$(PNR_SIM_RUN) $(PNR_ARGS) "$(PNR_SIM_MODELS)"
+	$(PNR_SIM_RUN) $(PNR_ARGS) "$(PNR_SIM_MODELS)" $(PNR_SIM_LIST)
 
 # MUTANT SEARCH
 # Outside CI. mutants-find fills the catching test of new rows, mutants-top the top column.

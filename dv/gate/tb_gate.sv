@@ -245,7 +245,7 @@ module tb_gate #(
 
     if (known_checks < KnownCycles) fail("too few cycles checked");
     $display("%0d cycles with every control output known, %0d errors", known_checks, errors);
-    if (errors == 0) $display("gate-level reset test passed");
+    if (errors == 0) $display("TEST PASSED");
     $finish;
   end
 endmodule

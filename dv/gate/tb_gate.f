@@ -1,0 +1,1 @@
+dv/gate/tb_gate.sv
