@@ -3,17 +3,19 @@ set -euo pipefail
 
 # ARGUMENTS
 # name, top, file list, parameters (name=value words), defines, cores, macro libraries,
-# macro simulation models (a file list)
+# macro simulation models (a file list), test list
 name=$1
 top=$2
 parameters=${4:-}
+cores=${6:-2}
 macro_models=${8:-}
+tests=${9:-dv/gate/netlist.list}
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 root=$PWD
 work=$root/build/pnr/$name
 sim_dir=$work/sim
 if [ "$top" != vd_top ]; then
-  echo "the gate-level test runs on vd_top only"
+  echo "the gate-level tests run on vd_top only"
   exit 1
 fi
 
@@ -29,32 +31,31 @@ rm -rf "$sim_dir"
 mkdir -p "$sim_dir"
 
 # FILES
+# Each test names its testbench, and the netlist with its models is added to it.
 {
-  echo "$root/dv/gate/tb_gate.sv"
   echo "$netlist"
   ls "$flow_home"/platforms/asap7/verilog/stdcell/*RVT*.v
   echo "$flow_home/platforms/asap7/verilog/stdcell/empty.v"
   if [ -n "$macro_models" ]; then
     echo "-f $root/$macro_models"
   fi
-} >"$sim_dir/files.f"
+} >"$sim_dir/netlist.f"
 
-options=(--top tb_gate --seed 1 -nospecify)
+options="-nospecify --timescale 1ns/1ps --threads 1"
 for parameter in $parameters; do
-  options+=(-G "$parameter")
+  options+=" -G$parameter"
 done
 
 # RUN
-# The netlist starts from unknown values: no two-state start is given.
+# The netlist starts from unknown values: no two-state start is given. A test passes only with
+# its pass line, so one that stops early fails.
 start=$(date +%s)
 status=0
-/usr/bin/time -f '%M' -o "$sim_dir/time.txt" poppy sim -f "$sim_dir/files.f" "${options[@]}" \
-  >"$sim_dir/sim.log" 2>&1 || status=$?
-grep -E 'passed|Error|error|= 0x|cycles with' "$sim_dir/sim.log" | head -n 30 || true
-if [ "$status" -eq 0 ] && ! grep -q 'gate-level reset test passed' "$sim_dir/sim.log"; then
-  echo "the test did not reach its end, see $sim_dir/sim.log"
-  status=1
-fi
-printf 'gate sim %6d s %8d MB exit %d (%s)\n' $(($(date +%s) - start)) \
-  $(($(tail -n 1 "$sim_dir/time.txt") / 1024)) "$status" "$(basename "$netlist")"
+python3 "$root/scripts/run_tests.py" --list "$tests" --jobs "$cores" --log-dir "$sim_dir" \
+  --run "/usr/bin/time -f 'peak memory %M kB' poppy sim -f {filelist} -f $sim_dir/netlist.f --top {top} --seed {seed} $options {args}" ||
+  status=$?
+for log in "$sim_dir"/*.log; do
+  grep -H -E '^checks [0-9]+, failures|cycles with every|^peak memory' "$log" || true
+done
+printf 'gate sim %6d s exit %d (%s)\n' $(($(date +%s) - start)) "$status" "$(basename "$netlist")"
 exit $status
