@@ -1605,10 +1605,8 @@ Routing, and so the figures that count, were not reached.
 ``make pnr-eq`` proves the routed netlist equal to the RTL, with macros
 compared at their pins. It passed on ``vd_regs``, ``vd_seq`` (2 minutes) and
 ``vd_tile_array`` (12 minutes, 1.7 GB).
-``make pnr-sim`` runs ``dv/gate/tb_gate.sv`` on the top netlist with the kit's
-cell models and the macro models, from unknown values. It holds reset for 16
-cycles, checks that every valid, ready and interrupt output is known for 200
-cycles after it, reads ``ID``, ``VERSION``, ``CONFIG0``, ``CONFIG1`` and
-``CONTROL`` against the specification's reset values and waits for the
-post-reset sweep to end with the engine idle. It passed on the synthesized
-top at the smallest corner.
+``make pnr-sim`` runs a reset test and two cases of the top-level testbench
+(four embedding jobs and four interaction jobs) on the top netlist with the
+kit's cell models and the macro models, from unknown values (Valdivia-EMB
+verification plan, Netlist runs). All three passed on the synthesized top at
+the smallest corner, in 46 s.

@@ -202,7 +202,9 @@ Checks
      - Invariant
    * - all
      - every ready, valid and ``irq`` low while in reset; no unknown valid
-       or ready; AR, AW and W held stable until their handshake
+       or ready; AR, AW and W held stable until their handshake; no unknown
+       ID, address, length, size, burst, strobe, ``WLAST``, strobed data
+       byte, register read data or response at a handshake
    * - row port
      - ARSIZE 6, INCR, ARLEN at most 7, 64-byte aligned, no burst across
        4 KB, a row crossing 4 KB read as two bursts with one ARID, no ARID
@@ -1379,6 +1381,71 @@ runs under Verilator.
 A failing test that stays failing is listed with its reason in
 ``dv/tests/known_issues.txt``. The runner then reports it as a known issue,
 and the check itself is never weakened.
+
+Netlist runs
+~~~~~~~~~~~~
+
+``make pnr-sim`` runs the cases of ``dv/gate/netlist.list`` on the top
+netlist of a layout run, the routed one where it exists and else the
+synthesized one, with the kit's cell models (timing off) and our macro
+models. No two-state start is given, so the netlist comes out of reset from
+unknown values. ``PNR_NAME`` and ``PNR_PARAMS`` choose the netlist and the
+parameters it was built with, and every case is built with those parameters.
+A case passes only with its pass line, and every case must pass.
+
+The first case is ``dv/gate/tb_gate.sv``. It holds reset for 16 cycles,
+checks that every valid, ready and interrupt output is known for 200 cycles,
+reads ``ID``, ``VERSION``, ``CONFIG0``, ``CONFIG1`` and ``CONTROL`` against
+the reset values and the parameters, and waits for the post-reset sweep to
+end. A netlist built at other parameters fails here.
+
+The other cases run the top-level testbench from ``dv/gate/tb_netlist.f``,
+which defines ``VD_NETLIST``. That build differs from the RTL one in three
+ways:
+
+- It leaves out the bound checkers, ``vd_pool_acct`` and the bags-in-flight
+  cover points, which read the checker bound to the top.
+- The design is instantiated without parameters, because a netlist has them
+  built in.
+- The outputs are sampled at the falling edge before each rising edge. A
+  netlist's flops change its outputs in the time step of the rising edge, in
+  a race with the models.
+
+The scoreboard and its checks are the same as in the RTL build. We ran the
+target on the synthesized top at the smallest corner, two cases at a time on
+a shared machine:
+
+.. list-table:: Netlist runs (``make pnr-sim``), synthesized top at the smallest corner
+   :header-rows: 1
+   :widths: 20 44 12 12 12
+
+   * - Case
+     - What it runs
+     - Cycles
+     - Wall time
+     - Result
+   * - ``gate_reset``
+     - reset, register reads and the sweep
+     - 212 after reset
+     - 5 s
+     - passed
+   * - ``gate_modes``
+     - ``modes``, four jobs of every pooling mode over hashed and direct
+       tables with out-of-range IDs
+     - 2,986
+     - 21 s
+     - passed
+   * - ``gate_inter_gram``
+     - ``inter_gram``, four interaction jobs on the 8x8 tile
+     - 12,375
+     - 40 s
+     - passed
+
+The whole target took 46 s. To see that these runs can fail, we tied bit 5
+of ``m_axi_wdata`` to 0 in a copy of the netlist, and to X in another. Both
+testbench cases failed on each copy, with wrong embedding and record bytes
+for the stuck bit and with unknown strobed bytes for the X, while
+``gate_reset`` passed. No routed top netlist has been run.
 
 Readings of the specification
 -----------------------------
