@@ -139,9 +139,41 @@ module tb #(
     rst_n    <= rst_n_next;
   end
 
+  // BAGS IN FLIGHT
+  // Bag headers and retirements come from the checker bound to the top, since no port shows them.
+  // A netlist has no checker inside, so its build goes without this coverage.
+`ifndef VD_NETLIST
+  always @(posedge clk) begin : bags_in_flight
+    if (env != null) begin
+      if (!rst_n || dut.u_top_sva.abort) env.cov.drop_bags();
+      else begin
+        if (dut.u_top_sva.rt_fire) env.cov.on_bag_retire(dut.u_top_sva.rt_emb_addr);
+        if (dut.u_top_sva.hdr_fire) env.cov.on_bag_header(dut.u_top_sva.fq_emb_addr);
+      end
+    end
+  end
+`endif
+
+  // TEST
+  initial begin
+    string  name;
+    vd_test test;
+    rst_n = 0;
+    row_rsp = '0;
+    axi_rsp = '0;
+    lite_req = '0;
+    env = new(clk_if, NUM_SLOTS, NUM_READS, CACHE_KB, TILE_DIM);
+    if (!$value$plusargs("CASE=%s", name)) name = "smoke";
+    env.test_name = name;
+    test = make_test(name, env);
+    if (test == null) $fatal(1, "unknown test case %s", name);
+    test.run();
+  end
+
   // KNOWN PAYLOADS
   // The models turn port values into two-state numbers, so an unknown address, length, data byte
-  // under its strobe or response at a handshake is caught here.
+  // under its strobe or response at a handshake is caught here. The block comes after the test's
+  // own process, so it leaves the seeds of the processes above unchanged.
   always @(posedge clk) begin : known_payloads
     if (env != null && rst_n === 1'b1) begin
       if (row_seen.arvalid === 1'b1 && row_rsp.arready && $isunknown(
@@ -180,36 +212,5 @@ module tb #(
         vd_log::error($sformatf("register slave: unknown bresp at cycle %0d", env.cycle));
       end
     end
-  end
-
-  // BAGS IN FLIGHT
-  // Bag headers and retirements come from the checker bound to the top, since no port shows them.
-  // A netlist has no checker inside, so its build goes without this coverage.
-`ifndef VD_NETLIST
-  always @(posedge clk) begin : bags_in_flight
-    if (env != null) begin
-      if (!rst_n || dut.u_top_sva.abort) env.cov.drop_bags();
-      else begin
-        if (dut.u_top_sva.rt_fire) env.cov.on_bag_retire(dut.u_top_sva.rt_emb_addr);
-        if (dut.u_top_sva.hdr_fire) env.cov.on_bag_header(dut.u_top_sva.fq_emb_addr);
-      end
-    end
-  end
-`endif
-
-  // TEST
-  initial begin
-    string  name;
-    vd_test test;
-    rst_n = 0;
-    row_rsp = '0;
-    axi_rsp = '0;
-    lite_req = '0;
-    env = new(clk_if, NUM_SLOTS, NUM_READS, CACHE_KB, TILE_DIM);
-    if (!$value$plusargs("CASE=%s", name)) name = "smoke";
-    env.test_name = name;
-    test = make_test(name, env);
-    if (test == null) $fatal(1, "unknown test case %s", name);
-    test.run();
   end
 endmodule
