@@ -1609,4 +1609,4 @@ compared at their pins. It passed on ``vd_regs``, ``vd_seq`` (2 minutes) and
 (four embedding jobs and four interaction jobs) on the top netlist with the
 kit's cell models and the macro models, from unknown values (Valdivia-EMB
 verification plan, Netlist runs). All three passed on the synthesized top at
-the smallest corner, in 46 s.
+the smallest corner, in 39 s.

@@ -1430,18 +1430,19 @@ a shared machine:
      - 5 s
      - passed
    * - ``gate_modes``
-     - ``modes``, four jobs of every pooling mode over hashed and direct
-       tables with out-of-range IDs
-     - 2,986
-     - 21 s
+     - ``modes``, four jobs (48 bags) of every pooling mode over hashed and
+       direct tables with out-of-range IDs
+     - 3,308
+     - 23 s
      - passed
    * - ``gate_inter_gram``
-     - ``inter_gram``, four interaction jobs on the 8x8 tile
-     - 12,375
-     - 40 s
+     - ``inter_gram``, four interaction jobs (82 bags, 19 samples) on the
+       8x8 tile
+     - 9,001
+     - 34 s
      - passed
 
-The whole target took 46 s. To see that these runs can fail, we tied bit 5
+The whole target took 39 s. To see that these runs can fail, we tied bit 5
 of ``m_axi_wdata`` to 0 in a copy of the netlist, and to X in another. Both
 testbench cases failed on each copy, with wrong embedding and record bytes
 for the stuck bit and with unknown strobed bytes for the X, while
