@@ -1409,7 +1409,9 @@ ways:
   built in.
 - The outputs are sampled at the falling edge before each rising edge. A
   netlist's flops change its outputs in the time step of the rising edge, in
-  a race with the models.
+  a race with the models. Read at the rising edge, both cases below also
+  passed, because the simulator ran the models ahead of the cells, but the
+  standard leaves that order open.
 
 The scoreboard and its checks are the same as in the RTL build. We ran the
 target on the synthesized top at the smallest corner, two cases at a time on
