@@ -1605,8 +1605,8 @@ Routing, and so the figures that count, were not reached.
 ``make pnr-eq`` proves the routed netlist equal to the RTL, with macros
 compared at their pins. It passed on ``vd_regs``, ``vd_seq`` (2 minutes) and
 ``vd_tile_array`` (12 minutes, 1.7 GB).
-``make pnr-sim`` runs a reset test and two cases of the top-level testbench
-(four embedding jobs and four interaction jobs) on the top netlist with the
-kit's cell models and the macro models, from unknown values (Valdivia-EMB
-verification plan, Netlist runs). All three passed on the synthesized top at
-the smallest corner, in 39 s.
+``make pnr-sim`` runs a reset test and four cases of the top-level testbench
+(embedding jobs of every pooling mode, interaction jobs, the registers and an
+abort) on the top netlist with the kit's cell models and the macro models,
+from unknown values (Valdivia-EMB verification plan, Netlist runs). All five
+passed on the synthesized top at the smallest corner, in 100 s.

@@ -1443,12 +1443,24 @@ a shared machine:
      - 9,001
      - 34 s
      - passed
+   * - ``gate_regs``
+     - ``regs``, every register's reset value and access type
+     - 1,495
+     - 13 s
+     - passed
+   * - ``gate_abort``
+     - ``abort``, an abort with 24 row reads outstanding and one job after it
+       (288 bags)
+     - 21,235
+     - 62 s
+     - passed
 
-The whole target took 39 s. To see that these runs can fail, we tied bit 5
-of ``m_axi_wdata`` to 0 in a copy of the netlist, and to X in another. Both
-testbench cases failed on each copy, with wrong embedding and record bytes
-for the stuck bit and with unknown strobed bytes for the X, while
-``gate_reset`` passed. No routed top netlist has been run.
+The whole target took 100 s. To see that these runs can fail, we tied bit 5
+of ``m_axi_wdata`` to 0 in a copy of the netlist, and to X in another, and
+ran the first three cases on each. ``gate_modes`` and ``gate_inter_gram``
+failed on both copies, with wrong embedding and record bytes for the stuck
+bit and with unknown strobed bytes for the X, while ``gate_reset`` passed.
+No routed top netlist has been run.
 
 Readings of the specification
 -----------------------------
