@@ -2,10 +2,10 @@
 `timescale 1ns / 1ps
 
 module tb_gate #(
-    parameter NUM_SLOTS = 16,
-    parameter NUM_READS = 32,
-    parameter CACHE_KB  = 0,
-    parameter TILE_DIM  = 8
+    parameter NUM_SLOTS = 64,
+    parameter NUM_READS = 256,
+    parameter CACHE_KB  = 256,
+    parameter TILE_DIM  = 16
 );
   localparam int ResetCycles = 16;
   localparam int KnownCycles = 200;
