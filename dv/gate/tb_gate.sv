@@ -2,10 +2,10 @@
 `timescale 1ns / 1ps
 
 module tb_gate #(
-    parameter NUM_SLOTS = 16,
-    parameter NUM_READS = 32,
-    parameter CACHE_KB  = 0,
-    parameter TILE_DIM  = 8
+    parameter NUM_SLOTS = 64,
+    parameter NUM_READS = 256,
+    parameter CACHE_KB  = 256,
+    parameter TILE_DIM  = 16
 );
   localparam int ResetCycles = 16;
   localparam int KnownCycles = 200;
@@ -245,7 +245,7 @@ module tb_gate #(
 
     if (known_checks < KnownCycles) fail("too few cycles checked");
     $display("%0d cycles with every control output known, %0d errors", known_checks, errors);
-    if (errors == 0) $display("gate-level reset test passed");
+    if (errors == 0) $display("TEST PASSED");
     $finish;
   end
 endmodule
