@@ -113,7 +113,7 @@ and CI then runs `make mutants`, `make formal` and `make test-verilator coverage
 | `make mutants-find`, `make mutants-top` | the search for a new row's catching test, and whether the top-level list alone kills each row (not in CI) |
 | `make model` | the Murphi protocol models (needs the `rumur` package; not in CI) |
 | `make synth` | synthesis of the whole design at the slow corner with a timing summary and the cells, registers and area of each unit; `TOP_F=rtl/vd_top_macros.f` builds it with the RAM macros (not in CI) |
-| `make pnr`, `make pnr-eq`, `make pnr-sim` | layout of one block with the stock OpenROAD flow on ASAP7, the equivalence check of its routed netlist, and a gate-level reset test of the top netlist from unknown values (not in CI) |
+| `make pnr`, `make pnr-eq`, `make pnr-sim` | layout of one block with the stock OpenROAD flow on ASAP7, the equivalence check of its routed netlist, and a gate-level reset test and four testbench cases (`dv/gate/netlist.list`) on the top netlist from unknown values (not in CI) |
 
 On a clean clone with an empty `HOME`, `.ci/run` took 22.5 minutes on eight
 cores. On two cores its steps add up to about 52 minutes, each step run under
