@@ -15,11 +15,14 @@ export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO = 2 2
+# The register file and SRAM macros have their signal and supply pins on M4 along one
+# edge. With a 2 um halo the router could not close the spacing between those pins, the
+# macro supply connections and the wires leaving them, so the macros keep 10 um clear.
+export MACRO_PLACE_HALO = 10 10
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION ?= 50
+export CORE_UTILIZATION ?= 35
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY ?= 0.60
 
