@@ -36,7 +36,10 @@ the edge. The tests run as class tasks on top of it.
      - AXI4 slave for reads and writes over a sparse byte memory. Unwritten
        memory reads as a canary pattern. Latency, AR, AW and W backpressure,
        read gaps, interleaved read beats, and error responses on R and B at a
-       rate or per address range. It records every byte the engine writes.
+       rate or per address range. B responses of chosen write IDs can be
+       held for a stretch of every period (``+B_HOLD``, ``+B_HOLD_PERIOD``,
+       ``+B_HOLD_MASK``), and responses of other IDs pass them. It records
+       every byte the engine writes.
    * - register driver
      - AXI4-Lite tasks for reads and writes with random gaps between AW, W
        and BREADY. Accesses queued during reset start in the first cycle
@@ -1691,11 +1694,10 @@ Running) gave 98.5% of lines (735 of 746) and 98.7% of branches (1,368 of
 default parameters and 270 of 402 at the smallest corner. Every point missed
 is listed by name in ``dv/tests/known_issues.txt`` with its reason:
 
-- FIFOs that the cases never fill (the writer's B-response queues, since the
-  testbench never holds B, the offset stream, the feature map buffer, the
-  requantizer's headers, the tile's result descriptors and result ring),
-  aborts with interaction work in flight, a register read in the cycle a
-  write commits, a lookup racing a change of the kept tables, and the
+- FIFOs that the cases never fill (the offset stream, the feature map
+  buffer, the requantizer's headers, the tile's result descriptors and result
+  ring), aborts with interaction work in flight, a register read in the cycle
+  a write commits, a lookup racing a change of the kept tables, and the
   sequencer's check for a stale contribution, which the pool makes
   unreachable.
 - Covergroup bins that the coverage lists do not reach. Most of them,
@@ -1708,6 +1710,16 @@ is listed by name in ``dv/tests/known_issues.txt`` with its reason:
   the cache the beat merge never sees a hit beat and no lookup has an
   outcome, so those points are listed for that corner, and the cache's own
   checker points are not built there.
+- The writer's queue of status records waiting for B, which is unreachable.
+  The command processor sends a record only after the previous record has
+  its B response, so the queue holds one record at most.
+
+The writer's other B-response queues were missed by that run, because the
+testbench then answered every write burst at once. The cases
+``top_b_hold_emb`` and ``top_b_hold_status_inter`` now hold B and check
+from the bus that 16 embedding, 16 status and 16 interaction bursts wait
+for B, which fills those queues. Their coverage twins are in the coverage
+list, but ``make coverage`` has not been run again since.
 
 Protocol models
 ---------------

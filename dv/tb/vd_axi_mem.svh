@@ -46,6 +46,9 @@ class vd_axi_mem;
   int r_err_ppm = 0;
   int r_err_id_mask = 4'b1100;  // random read errors only on the ID and weight streams
   int b_err_ppm = 0;
+  int b_hold_cycles = 0;  // B of the held IDs waits this long in every period
+  int b_hold_period = 0;
+  int b_hold_mask = 4'b1111;  // write IDs whose B is held
   axi_err_range_t err_ranges[$];
   vd_scoreboard sb;
 
@@ -69,6 +72,9 @@ class vd_axi_mem;
   longint aw_offer_cycle = -1;  // first cycle of the AW waiting for its handshake
   longint w_offer_cycle = -1;
   int max_early_beats;
+  int b_index;  // response on B
+  int b_open[16];  // bursts past their AW and not yet answered, by write ID
+  int b_open_max[16];
 
   function new();
     reset_state();
@@ -79,6 +85,7 @@ class vd_axi_mem;
     writes.delete();
     wbeats.delete();
     bresps.delete();
+    foreach (b_open[id]) b_open[id] = 0;
     current = -1;
     out = '0;
     previous = '0;
@@ -187,13 +194,29 @@ class vd_axi_mem;
     if (!(out.rvalid && !in.rready)) present_r(cycle);
     if (!(out.bvalid && !in.bready)) begin
       out.bvalid = 0;
-      if (bresps.size() != 0 && bresps[0].ready <= cycle) begin
+      b_index = next_bresp(cycle);
+      if (b_index >= 0 && bresps[b_index].ready <= cycle) begin
         out.bvalid = 1;
-        out.bid = 4'(bresps[0].id);
-        out.bresp = bresps[0].resp;
+        out.bid = 4'(bresps[b_index].id);
+        out.bresp = bresps[b_index].resp;
       end
     end
     return out;
+  endfunction
+
+  // B HOLD
+  function bit b_held(int id, longint cycle);
+    if (b_hold_cycles <= 0 || !b_hold_mask[id]) return 0;
+    if (b_hold_period <= 0) return cycle < b_hold_cycles;
+    return (cycle % b_hold_period) < b_hold_cycles;
+  endfunction
+
+  // Responses of other IDs may pass a held one, but one ID's responses keep their order
+  function int next_bresp(longint cycle);
+    foreach (bresps[i]) begin
+      if (!b_held(bresps[i].id, cycle)) return i;
+    end
+    return -1;
   endfunction
 
   function void stability_checks(axi_req_t in, longint cycle);
@@ -309,6 +332,8 @@ class vd_axi_mem;
     writes.push_back(burst);
     vd_log::debug($sformatf("256-bit AW id %0d 0x%0h beats %0d", in.awid, in.awaddr, burst.beats));
     write_bursts++;
+    b_open[burst.id]++;
+    if (b_open[burst.id] > b_open_max[burst.id]) b_open_max[burst.id] = b_open[burst.id];
     if (sb != null) sb.on_write_aw(burst.id, burst.address, burst.beats, cycle, aw_offer_cycle);
     aw_offer_cycle = -1;
   endfunction
@@ -369,7 +394,9 @@ class vd_axi_mem;
 
   function void accept_b(longint cycle);
     axi_bresp_t response;
-    response = bresps.pop_front();
+    response = bresps[b_index];
+    bresps.delete(b_index);
+    b_open[response.id]--;
     if (sb != null)
       sb.on_write_b(response.id, response.address, response.beats, response.resp, cycle);
   endfunction

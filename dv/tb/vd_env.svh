@@ -117,6 +117,9 @@ class vd_env;
     mem.ar_stall_pct = arg("AR_STALL", mem.ar_stall_pct);
     mem.r_gap_pct = arg("R_GAP", mem.r_gap_pct);
     mem.r_err_ppm = arg("STREAM_ERR_PPM", mem.r_err_ppm);
+    mem.b_hold_cycles = arg("B_HOLD", mem.b_hold_cycles);
+    mem.b_hold_period = arg("B_HOLD_PERIOD", mem.b_hold_period);
+    mem.b_hold_mask = arg("B_HOLD_MASK", mem.b_hold_mask);
     max_cycles = arg("MAX_CYCLES", int'(max_cycles));
     // A short watchdog makes the number of row reads depend on expiries
     if ($test$plusargs("WDOG_CYCLES=")) begin

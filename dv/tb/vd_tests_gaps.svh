@@ -955,6 +955,57 @@ class vd_test_reset_tile extends vd_test_inter;
   endtask
 endclass
 
+// Interaction jobs with write responses held for long stretches, so that the writer's B-response
+// queue of every held write ID fills
+class vd_test_b_hold extends vd_test_inter;
+  function new(vd_env env);
+    super.new(env, "gram");
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    env.knobs.samples_min = 14;
+    env.knobs.samples_max = 16;
+    env.knobs.features_min = 6;
+    env.knobs.features_max = 8;
+    env.knobs.len_max = 4;
+    env.mem.b_hold_cycles = 12_000;
+    env.mem.b_hold_period = 16_000;
+    env.mem.b_hold_mask = 1 << WRITE_EMBEDDING | 1 << WRITE_STATUS | 1 << WRITE_INTER;
+    env.max_cycles = 1_000_000;
+  endfunction
+
+  virtual task body();
+    int count;
+    count = env.arg("JOBS", 5);
+    env.setup_ring(3);
+    for (int j = 0; j < count; j++) begin
+      vd_job job;
+      job = make_job(0, j);
+      submit(job);
+      env.doorbell();
+    end
+    env.wait_done();
+    check_all();
+
+    // The writer keeps 16 bursts of each write ID and two records waiting for B
+    for (int id = WRITE_EMBEDDING; id <= WRITE_INTER; id++) begin
+      int depth;
+      depth = (id == WRITE_RECORD) ? 2 : 16;
+      vd_log::info($sformatf(
+                   "write ID %0d: %0d bursts waited for B at most", id, env.mem.b_open_max[id]));
+      if (env.mem.b_hold_mask[id]) begin
+        vd_log::check(env.mem.b_open_max[id] >= depth, $sformatf(
+                      "write ID %0d held but only %0d bursts waited for B, not %0d",
+                      id,
+                      env.mem.b_open_max[id],
+                      depth
+                      ));
+      end
+    end
+  endtask
+endclass
+
 function vd_test make_gaps_test(string name, vd_env env);
   vd_test_jobs sweep;
   vd_test_bandwidth_corner bandwidth_corner;
@@ -966,6 +1017,7 @@ function vd_test make_gaps_test(string name, vd_env env);
   vd_test_merge_realloc merge_realloc;
   vd_test_reset_units reset_units;
   vd_test_reset_tile reset_tile;
+  vd_test_b_hold b_hold;
   string mix;
   case (name)
     "sweep": begin
@@ -1008,6 +1060,10 @@ function vd_test make_gaps_test(string name, vd_env env);
     "reset_units": begin
       reset_units = new(env);
       return reset_units;
+    end
+    "b_hold": begin
+      b_hold = new(env);
+      return b_hold;
     end
     default: return null;
   endcase
