@@ -530,6 +530,11 @@ line adjust latency, backpressure and the job mix.
        table cached, then a register read and the doorbell of new interaction
        jobs in the first cycle after it
      -
+   * - ``b_hold``
+     - five interaction jobs of 14 to 16 samples and 6 to 8 features while
+       the B responses of the IDs in ``+B_HOLD_MASK`` are held, and a check
+       that 16 bursts of each held ID waited for B at once
+     -
 
 The cache cases take the cache size from ``-GCACHE_KB`` on their list line.
 One case runs ``modes`` with other row data (``+ROW_SALT``), and
