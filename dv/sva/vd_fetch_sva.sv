@@ -34,7 +34,10 @@ module vd_fetch_sva (
     input wire                    fq_flag,
     input wire                    job_open_reg,
     input wire [             1:0] ctx_loaded,
+    input wire [             1:0] ctx_validated,
     input wire [             1:0] ctx_bank,
+    input wire                    check_done_ctx,  // the context the checker is on
+    input wire                    off_valid,
     input wire                    bag_push,
     input wire                    bag_in_ready
 );
@@ -60,6 +63,12 @@ module vd_fetch_sva (
 
   bag_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) bag_push |-> bag_in_ready);
+
+  // The checker comes back to a checked context only once the other is checked, and that
+  // context's next offsets are read only after it is freed, so no offset waits for it.
+  checked_context_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      ctx_validated[check_done_ctx] |-> !off_valid);
 
   // BAG STREAM
   fq_held :
