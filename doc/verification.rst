@@ -532,8 +532,9 @@ line adjust latency, backpressure and the job mix.
      -
    * - ``b_hold``
      - five interaction jobs of 14 to 16 samples and 6 to 8 features while
-       the B responses of the IDs in ``+B_HOLD_MASK`` are held, and a check
-       that 16 bursts of each held ID waited for B at once
+       the B responses of the status and interaction IDs (or those of
+       ``+B_HOLD_MASK``) are held for 30,000 of every 36,000 cycles, and a
+       check that 16 bursts of each held ID waited for B at once
      -
 
 The cache cases take the cache size from ``-GCACHE_KB`` on their list line.

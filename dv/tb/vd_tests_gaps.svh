@@ -969,9 +969,10 @@ class vd_test_b_hold extends vd_test_inter;
     env.knobs.features_min = 6;
     env.knobs.features_max = 8;
     env.knobs.len_max = 4;
-    env.mem.b_hold_cycles = 12_000;
-    env.mem.b_hold_period = 16_000;
-    env.mem.b_hold_mask = 1 << WRITE_EMBEDDING | 1 << WRITE_STATUS | 1 << WRITE_INTER;
+    // Embedding bursts come first in the writer's queue, so holding them too would stop the rest
+    env.mem.b_hold_cycles = 30_000;
+    env.mem.b_hold_period = 36_000;
+    env.mem.b_hold_mask = 1 << WRITE_STATUS | 1 << WRITE_INTER;
     env.max_cycles = 1_000_000;
   endfunction
 
