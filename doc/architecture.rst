@@ -1237,10 +1237,14 @@ array over 4,096 bits is then built as a grid of the ASAP7 kit's fakeram7 and
 fakeregfile macros. Arrays of 4,096 bits or fewer stay in flops. The grids
 are ``vd_ram_grid_1r1w`` and ``vd_ram_grid_sp``:
 
-- The two-port wrappers take the register files (fakeregfile 128 x 64,
-  64 x 64 and 32 x 46, one read and one write port, each bit with its write
-  mask). Every two-port user reads and writes in one cycle, so none can take
-  a one-port macro.
+- The two-port wrappers take the register files (fakeregfile 64 x 64 and
+  32 x 46, one read and one write port, each bit with its write mask). Every
+  two-port user reads and writes in one cycle, so none can take a one-port
+  macro. The kit's 128 x 64 register file is not used. Its M4 signal pins lie
+  24 nm from its M4 supply rails, and the router left spacing and end-of-line
+  faults at nearly every one of them (8,560 of the 8,657 violations of a
+  layout of the top at the smallest corner, at 34 of its 63 instances, while
+  its 64 x 64, 32 x 46 and fakeram7 instances were nearly clean).
 - The one-port wrapper takes the single-port SRAMs (fakeram7 128 x 64,
   2048 x 39, 256 x 256, 256 x 32, 256 x 34, 64 x 21, 64 x 25, 64 x 256 and
   64 x 28, chip enable and write enable, no mask).
@@ -1269,7 +1273,7 @@ register added to each grid (one flop for each bit of the word).
 ``dv/macros/tb.f`` builds the top-level testbench on the models.
 
 At default parameters the plan is as below. Areas are the macros' LEF sizes
-(fakeregfile 128 x 64: 280.9 um2, 64 x 64: 234.1 um2, 32 x 46: 102.1 um2,
+(fakeregfile 64 x 64: 234.1 um2, 32 x 46: 102.1 um2,
 fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
 
 .. list-table::
@@ -1283,40 +1287,40 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      - Area (um2)
    * - ``u_pool.u_acc``
      - 512 x 2,048
-     - fakeregfile_128x64
-     - 4 x 32
-     - 128
-     - 35,954.7
+     - fakeregfile_64x64
+     - 8 x 32
+     - 256
+     - 59,924.5
    * - ``u_mshr.u_walk.u_node_ram``
      - 512 x 28
-     - fakeregfile_128x64
-     - 4 x 1
-     - 4
-     - 1,123.6
+     - fakeregfile_64x64
+     - 8 x 1
+     - 8
+     - 1,872.6
    * - ``u_mshr.u_entry_ram``
      - 256 x 68
-     - fakeregfile_128x64
-     - 2 x 2
-     - 4
-     - 1,123.6
+     - fakeregfile_64x64
+     - 4 x 2
+     - 8
+     - 1,872.6
    * - ``u_mshr.u_fill_ram``
      - 256 x 56
-     - fakeregfile_128x64
-     - 2 x 1
-     - 2
-     - 561.8
-   * - ``u_mshr.u_free_nodes.u_ram``
-     - 512 x 9
-     - fakeregfile_128x64
+     - fakeregfile_64x64
      - 4 x 1
      - 4
-     - 1,123.6
+     - 936.3
+   * - ``u_mshr.u_free_nodes.u_ram``
+     - 512 x 9
+     - fakeregfile_64x64
+     - 8 x 1
+     - 8
+     - 1,872.6
    * - ``u_fetch.u_ids.u_buffer``
      - 256 x 257
-     - fakeregfile_128x64
-     - 2 x 5
-     - 10
-     - 2,809.0
+     - fakeregfile_64x64
+     - 4 x 5
+     - 20
+     - 4,681.6
    * - ``u_fetch.u_offsets.u_buffer``, ``u_fetch.u_weights.u_buffer``
      - 32 x 257 each
      - fakeregfile_32x46
@@ -1325,22 +1329,22 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      - 1,225.7
    * - ``u_fetch.u_check.u_features``
      - 128 x 45
-     - fakeregfile_128x64
-     - 1 x 1
-     - 1
-     - 280.9
+     - fakeregfile_64x64
+     - 2 x 1
+     - 2
+     - 468.2
    * - ``u_hash.u_table_ram``
      - 128 x 163
-     - fakeregfile_128x64
-     - 1 x 3
-     - 3
-     - 842.7
+     - fakeregfile_64x64
+     - 2 x 3
+     - 6
+     - 1,404.5
    * - ``u_requant.u_table``
      - 128 x 37
-     - fakeregfile_128x64
-     - 1 x 1
-     - 1
-     - 280.9
+     - fakeregfile_64x64
+     - 2 x 1
+     - 2
+     - 468.2
    * - ``u_seq.u_hdr_ram``
      - 64 x 153
      - fakeregfile_64x64
@@ -1361,10 +1365,10 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      - 936.3
    * - ``u_tile.u_out.g_bank[0..1].u_ring``
      - 512 x 256 each
-     - fakeregfile_128x64
-     - 4 x 4
-     - 32
-     - 8,988.7
+     - fakeregfile_64x64
+     - 8 x 4
+     - 64
+     - 14,981.1
    * - ``g_cache.u_cache.u_keep.g_copy[0..2].u_copy``
      - 64 x 170 each
      - fakeregfile_64x64
@@ -1373,10 +1377,10 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      - 2,106.7
    * - ``g_cache.u_cache.u_fill.g_side[0..3].u_side_tag``
      - 1,024 x 38 each
-     - fakeregfile_128x64
-     - 8 x 1
-     - 32
-     - 8,988.7
+     - fakeregfile_64x64
+     - 16 x 1
+     - 64
+     - 14,981.1
    * - ``g_cache.u_cache.g_tag[0..3].u_tag``
      - 1,024 x 38 each
      - fakeram7_2048x39
@@ -1405,8 +1409,8 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      -
      -
      -
-     - 255
-     - 67,662.0
+     - 476
+     - 109,047.2
    * - SRAMs
      -
      -
@@ -1417,8 +1421,8 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      -
      -
      -
-     - 307
-     - 215,273.9
+     - 528
+     - 256,659.1
 
 The free entry and timeout queues (256 x 8) and the feature map summary
 (64 x 7) stay in flops.
@@ -1432,26 +1436,26 @@ registers from 151,297 to 155,888, for the arrays kept in flops and the grids'
 row selects, and the layout estimate meets the clock with 31.9 ps to spare.
 
 At the smallest parameters (NUM_SLOTS 16, NUM_READS 32, CACHE_KB 0,
-TILE_DIM 8) the accumulator is 128 x 2,048 (1 x 32 register files), the
-result ring banks are 256 x 256 (2 x 4 each), and the miss tracker's RAMs and
+TILE_DIM 8) the accumulator is 128 x 2,048 (2 x 32 register files), the
+result ring banks are 256 x 256 (4 x 4 each), and the miss tracker's RAMs and
 the bag headers stay in flops. At CACHE_KB 64 a tag bank is 256 x 38 (two
 fakeram7_128x64 in a column) and a data bank 256 x 512 (1 x 2 fakeram7_256x256).
 
 Notes on the plan:
 
 - The accumulator reads and writes every cycle, so it needs two-port macros,
-  and no two-port macro is larger than 128 x 64. Its 128 register files are
-  therefore the fewest that hold it. They also take less area per bit than
-  the single-port SRAMs (16 fakeram7_256x256 would take 44,688 um2 and could
-  not read and write in one cycle).
+  and no two-port macro we use is larger than 64 x 64. Its 256 register files
+  are therefore the fewest that hold it, at 59,925 um2 (the 128 x 64 register
+  file would have held it in 128, at 35,955 um2). Single-port SRAMs cannot
+  read and write in one cycle.
 - The result ring was eight rings of 1,024 x 32, 64 register files with half
   of every word unused. A rotated group of 8 values writes at most two
   adjacent words, which lie in different banks once even and odd words are
   kept apart. The ring is now two lane-masked banks of 512 x 256, each read
   and written once a cycle, so it keeps the rates of the drain and the
-  reader in 32 register files with every bit used.
+  reader in 64 register files with every bit used.
 - The node RAM (512 x 28), the entry RAM (256 x 68) and the free node queue
-  (512 x 9) are deeper than any register file and are stacked from 128-word
+  (512 x 9) are deeper than any register file and are stacked from 64-word
   macros.
 - A cache tag bank of 1,024 words fills half of a fakeram7_2048x39, which is
   still smaller with its halo than eight fakeram7_256x32.

@@ -73,7 +73,10 @@ module vd_ram_grid_1r1w #(
     end
   endfunction
 
-  localparam MACRO = best_macro(0);
+  // The 128-word register file is never chosen. Its signal pins sit 24 nm from its M4 supply
+  // rails, and the router leaves end-of-line and spacing faults at nearly every one of them.
+  localparam FIRST_MACRO = 1;
+  localparam MACRO = best_macro(FIRST_MACRO);
   localparam WORDS = macro_words(MACRO);
   localparam BITS = macro_bits(MACRO);
   localparam WORD_W = $clog2(WORDS);

@@ -11,7 +11,8 @@ FLOP_LIMIT_BITS = 4096
 ONE_PORT = ["fakeram7_2048x39", "fakeram7_256x256", "fakeram7_256x32", "fakeram7_256x34",
             "fakeram7_128x64", "fakeram7_64x256", "fakeram7_64x21", "fakeram7_64x25",
             "fakeram7_64x28"]
-TWO_PORT = ["fakeregfile_128x64", "fakeregfile_64x64", "fakeregfile_32x46"]
+# The 128-word register file is left out: the router cannot reach its pins cleanly.
+TWO_PORT = ["fakeregfile_64x64", "fakeregfile_32x46"]
 
 
 def lef_size(name):

@@ -230,7 +230,7 @@ summary):
 
 With the macros (`make synth TOP_F=rtl/vd_top_macros.f`, before the cache's
 side tags were added) the design holds 277 macros and the estimate met the
-clock by 31.9 ps. The macro plan now counts 307 macros of about 215,300 um2
+clock by 31.9 ps. The macro plan now counts 528 macros of about 256,700 um2
 (architecture note, Macro plan).
 
 Layout (`make pnr`, outside CI) has been run on units alone and started on
