@@ -263,9 +263,6 @@ points that no top-level run reaches. The rest:
   add cleared those two paths (+324 ps and +287 ps), and each later run
   found the worst path in another unit (the fetcher's offset request
   address at -125.5 ps before the cache's fill records were merged).
-- The port delays in the constraints are 0.40 of the period (max) and 0.01
-  (min) on every port, not yet per input group as the specification's port
-  timing lists them.
 - The RAM grids assume that a macro's read data holds between reads, as our
   models do; the kit's Liberty does not say so.
 - The 8x8 tile cannot meet the stall target at pooling 20: its Gram matrix
@@ -284,17 +281,24 @@ points that no top-level run reaches. The rest:
 - The miss tracker's proof is bounded at depth 16 (four entries) after two
   unbounded attempts (abc pdr proved 8 of its 20 assertions); no watchdog
   expiry is reached within that depth. The sequencer's proof is unbounded.
-- Mutants: rows 27 and 33 are waived with their reasons. Rows 52, 81 and
-  85 survive their tests and have neither a test that observes them nor a
-  proof. Row 36's equivalence proof is undecided on the rewritten fill unit.
-  Of the 94 rows, 66 are killed by the top-level CI list alone
-  (`make mutants-top`) and the 9 equivalent rows by none; rows 53, 55 and
-  80 survived the top-level cases tried so far, and twelve rows (27, 33, 40,
-  52, 81, 85 and 89 to 94) have no top-level figure yet; see
-  `dv/mutants/README.rst`.
+- Mutants: rows 27 and 33 are waived with their reasons. Row 52 survives
+  its tests and has neither a test that observes it nor a proof (an
+  assertion in the fetcher's checker now watches the condition it rests
+  on). Rows 81 and 85 are proved equivalent, each with a part of its
+  argument read from the source rather than proved. Row 36's equivalence
+  proof is undecided on the rewritten fill unit. Of the 94 rows, 66 are
+  killed by the top-level CI list alone (`make mutants-top`) and the 11
+  equivalent rows by none; rows 53, 55 and 80 survived the top-level cases
+  tried so far, and rows 27, 33, 40, 52 and 89 to 94 have no top-level
+  figure yet; see `dv/mutants/README.rst`.
 - Coverage: the cover points that no top-level run reaches are listed by
-  name in `dv/tests/known_issues.txt`, and several need a knob the testbench
-  lacks (holding B responses).
+  name in `dv/tests/known_issues.txt`. The writer's queue of two status
+  records waiting for B cannot fill, because a record is sent only after the
+  previous one's B.
+- slang reports two faults in the testbench, which `make lint` does not
+  read: a variable of the scoreboard used before its declaration and a
+  variable of the pool monitor written from two processes. The simulator
+  and Verilator accept both.
 - A counter passing 2^32 is not reached in simulation, so counter wrap is
   not tested. Counters are checked exactly above 2^16.
 - The top-level scoreboard checks bags served by randomly failing reads
