@@ -287,7 +287,7 @@ points that no top-level run reaches. The rest:
   on). Rows 81 and 85 are proved equivalent, each with a part of its
   argument read from the source rather than proved. Row 36's equivalence
   proof is undecided on the rewritten fill unit (a second run ran out of
-  memory), so it is listed as a survivor. Of the 94 rows, 66 are killed by
+  memory), so it is listed as a survivor. Of the 89 rows (numbered to 94), 66 are killed by
   the top-level CI list alone (`make mutants-top`) and the 10 equivalent
   rows by none; rows 53, 55 and 80 survived the top-level cases
   tried so far, and rows 27, 33, 40, 52 and 89 to 94 have no top-level
