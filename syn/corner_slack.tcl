@@ -9,10 +9,24 @@ close $channel
 # CLOCK INSERTION
 # Compared by the report with the insertion delay that the constraints assume at the ports
 set latency_report $::env(REPORTS_DIR)/6_clock_latency.rpt
-close [open $latency_report w]
+set channel [open $latency_report w]
 foreach corner {WC BC} {
-  set channel [open $latency_report a]
+  set corner_report $::env(REPORTS_DIR)/6_clock_latency_$corner.rpt
+  report_clock_latency -clocks clk -corner $corner > $corner_report
+  set part [open $corner_report r]
   puts $channel "corner $corner"
-  close $channel
-  report_clock_latency -clocks clk -corner $corner >> $latency_report
+  puts $channel [read $part]
+  close $part
 }
+close $channel
+
+# WORST PATHS
+report_checks -path_delay max -corner WC -group_path_count 5 -format end \
+  > $::env(REPORTS_DIR)/6_setup_wc.rpt
+report_checks -path_delay min -corner BC -group_path_count 5 -format end \
+  > $::env(REPORTS_DIR)/6_hold_bc.rpt
+
+# Register to register, apart from the port budgets of a unit laid out alone
+report_checks -path_delay max -corner WC -group_path_count 5 -format end \
+  -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  > $::env(REPORTS_DIR)/6_setup_wc_registers.rpt

@@ -82,10 +82,10 @@ def clock_latency(path):
     return latency
 
 
-def assumed_insertion(path):
-    match = re.search(r"^set clk_insertion (\d+(?:\.\d+)?)$", read(path), re.MULTILINE)
+def assumed_insertion(path, name):
+    match = re.search(rf"^set {name} (\d+(?:\.\d+)?)$", read(path), re.MULTILINE)
     if not match:
-        raise ReportError(f"{path} sets no clk_insertion")
+        raise ReportError(f"{path} sets no {name}")
     return float(match[1])
 
 
@@ -124,7 +124,9 @@ def main():
         antenna_nets, antenna_pins = antenna_count(logs / "5_2_route.log")
         steps = runs(args.work / "runs.txt")
         latency = clock_latency(reports / "6_clock_latency.rpt")
-        assumed = assumed_insertion(Path(__file__).parent / "vd_top.sdc")
+        constraints = Path(__file__).parent / "vd_top.sdc"
+        assumed = assumed_insertion(constraints, "clk_insertion")
+        assumed_fast = assumed_insertion(constraints, "clk_insertion_fast")
     except (ReportError, json.JSONDecodeError) as error:
         print(f"layout report failed: {error}")
         return 1
@@ -147,6 +149,7 @@ def main():
         ("Clock insertion at BC, min to max (ps)",
          f"{latency['BC'][0]:.1f} to {latency['BC'][1]:.1f}", None),
         ("Insertion assumed at the ports (ps)", f"{assumed:.1f}", None),
+        ("The same at the fast corner (ps)", f"{assumed_fast:.1f}", None),
     ]
     print(f"Layout of {args.top} ({args.work})")
     for label, value, met in checks:

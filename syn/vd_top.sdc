@@ -10,7 +10,10 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 # that the block's clock tree is expected to have. Before the clock tree is built the same
 # figure stands as the ideal clock's latency, so that port paths see one budget throughout.
 # The layout report prints the insertion delay that was built, to compare with this figure.
+# At the fast corner the tree is shorter, so the slices launch and capture earlier than this
+# figure. The min delays of the ports are moved earlier by the difference.
 set clk_insertion 500
+set clk_insertion_fast 300
 set_clock_latency $clk_insertion [get_clocks clk]
 create_clock -name io_clk -period $clk_period
 set_clock_latency -source $clk_insertion [get_clocks io_clk]
@@ -45,19 +48,20 @@ set direct_inputs [delete_from_list [all_inputs] \
   [concat [get_ports clk] [get_ports rst_n] $shallow_inputs $deep_inputs]]
 
 set input_min 0.05
+set early_shift [expr {$clk_insertion - $clk_insertion_fast}]
 set_input_delay -max [expr {0.80 * $clk_period}] -clock io_clk $direct_inputs
 set_input_delay -max [expr {0.60 * $clk_period}] -clock io_clk $shallow_inputs
 set_input_delay -max [expr {0.40 * $clk_period}] -clock io_clk $deep_inputs
-set_input_delay -min [expr {$input_min * $clk_period}] -clock io_clk \
+set_input_delay -min [expr {$input_min * $clk_period - $early_shift}] -clock io_clk \
   [concat $direct_inputs $shallow_inputs $deep_inputs]
 set_output_delay -max [expr {0.60 * $clk_period}] -clock io_clk [all_outputs]
-set_output_delay -min 0 -clock io_clk [all_outputs]
+set_output_delay -min $early_shift -clock io_clk [all_outputs]
 
 # RESET
 # The reset comes from a synchronizer flop on the same tree and fans out to every control
 # flop, so it has the shallow inputs' budget.
 set_input_delay -max [expr {0.60 * $clk_period}] -clock io_clk [get_ports rst_n]
-set_input_delay -min [expr {$input_min * $clk_period}] -clock io_clk [get_ports rst_n]
+set_input_delay -min [expr {$input_min * $clk_period - $early_shift}] -clock io_clk [get_ports rst_n]
 
 # Synthesis leaves the reset unbuffered, so it is untimed there. The layout flow sets
 # PLATFORM, buffers the reset like any other net and times it as a data input.
