@@ -301,8 +301,9 @@ stays in front of its flop.
 The block is constrained on the assumption that the AXI slices around it are
 clocked from the same clock tree as its own flops, and take the share of the
 2,083 ps period below. Delays are counted from the clock edge at the slices'
-flops, which is modelled as the block's clock insertion delay (500 ps in the
-constraints; the layout report prints the insertion delay that was built).
+flops, which is modelled as the block's clock insertion delay: 500 ps for the
+latest changes and 300 ps for the earliest, since the tree is shorter at the
+fast corner. The layout report prints the insertion delay that was built.
 
 .. list-table:: Port budgets
    :header-rows: 1
