@@ -222,10 +222,10 @@ summary):
 
 | Measure | Value |
 | --- | --- |
-| Cells | about 693,800 (156,500 registers) |
-| Standard-cell area | about 103,400 um2, RAMs not counted |
-| Worst setup slack, layout estimate | +9.4 ps (target +100 ps), miss tracker tag to node RAM write data |
-| Worst setup slack, netlist before buffering | -172.5 ps (miss tracker walker count to the free entry queue, 33 levels) |
+| Cells | about 695,400 (156,500 registers) |
+| Standard-cell area | about 103,300 um2, RAMs not counted |
+| Worst setup slack, layout estimate | +7.0 ps (target +100 ps), miss tracker tag to node RAM write data |
+| Worst setup slack, netlist before buffering | -127.2 ps (pool's output count to the requantizer's reciprocal table, 21 levels) |
 | Latches, combinational loops | none |
 
 With the macros (`make synth TOP_F=rtl/vd_top_macros.f`, before the cache's
@@ -256,13 +256,13 @@ points that no top-level run reaches. The rest:
   `vd_tile_array` laid out alone misses setup by 119.4 ps at its own ports,
   a budget that does not exist inside the tile. No routed top netlist has
   been through the equivalence check or the gate-level test.
-- Timing after two attempts: the layout estimate meets 480 MHz by 9.4 ps
-  against the 100 ps we aim at, and the netlist before buffering misses by
-  172.5 ps, on the miss tracker's walker count into its free entry queue.
-  The re-pipelining of the hash unit's set scaling and the pool's forwarding
-  add cleared those two paths (+324 ps and +287 ps), and each later run
-  found the worst path in another unit (the fetcher's offset request
-  address at -125.5 ps before the cache's fill records were merged).
+- Timing after two attempts: the synthesis estimate of the whole design
+  meets 480 MHz by 7.0 ps against the 100 ps we aim at, and the netlist
+  before buffering misses by 127.2 ps, on the pool's output count into the
+  requantizer's reciprocal table (`make synth`). The re-pipelining of the
+  hash unit's set scaling and the pool's forwarding add cleared those two
+  paths (+324 ps and +287 ps), and each later run found the worst path in
+  another unit.
 - The RAM grids assume that a macro's read data holds between reads, as our
   models do; the kit's Liberty does not say so.
 - The 8x8 tile cannot meet the stall target at pooling 20: its Gram matrix
