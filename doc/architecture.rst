@@ -1541,26 +1541,31 @@ netlist synthesized for it at the slow corner. The settings are in
 ``make synth`` reads. Setup is closed at the slow corner (WC) and hold at the
 fast one (BC). ``PNR_TOP``, ``PNR_PARAMS`` and ``PNR_NAME`` choose the block,
 its parameters and its folder in ``build/pnr``, and the run ends with a table
-of both slacks, area, utilization, macros, and the router's DRC and antenna
-counts (``make pnr-report``). A missing report or a line that cannot be read
-fails the target, and so does a missed setup, hold or DRC target.
+of both slacks, area, utilization, macros, the clock insertion delay at each
+corner, and the router's DRC and antenna counts (``make pnr-report``). A
+missing report or a line that cannot be read fails the target, and so does a
+missed setup, hold or DRC target.
 
 The layout build reads ``rtl/vd_top_macros.f``, so RAM wrappers over 4,096
 bits are grids of the kit's fakeram7 and fakeregfile macros, which synthesis
-keeps as black boxes from their Liberty files. The macros get a 2 um halo.
+keeps as black boxes from their Liberty files. The macros keep 10 um clear
+around them, and the core is sized for 35% utilization.
 
-The constraints give every port a min and a max delay as fractions of the
-period: inputs arrive at 0.40 of the period at the latest and 0.01 at the
-earliest, and outputs are due 0.40 of the period before the edge and held for
-0.01. Synthesis leaves ``rst_n`` untimed, because it is not buffered there.
-Layout buffers it and times it as a data input.
+The port delays follow the budgets of the specification's port timing
+section. The slices around the block are taken to hang on the block's own
+clock tree, so a virtual clock launches and captures the ports with 500 ps of
+source latency, the same figure the ideal clock carries before the tree is
+built. At the fast corner the tree is shorter (300 ps), so every min delay is
+moved 200 ps earlier. Synthesis leaves ``rst_n`` untimed, because it is not
+buffered there. Layout buffers it and times it as a data input.
 
-The whole design at default parameters did not fit in the time we had, so we
-laid out units alone at their default parameters and started the top at the
+We laid out units alone at their default parameters and the whole top at the
 smallest corner (``NUM_SLOTS`` 16, ``NUM_READS`` 32, ``CACHE_KB`` 0,
-``TILE_DIM`` 8). A unit laid out alone keeps the top's port budgets on its own
+``TILE_DIM`` 8), and ran the top at default parameters as far as the time
+allowed. A unit laid out alone keeps the top's port budgets on its own
 ports, so a path from an input to an output has only 0.2 of the period. Its
-flop-to-flop slack is given apart.
+flop-to-flop slack is given apart. The unit runs used the earlier
+constraints (0.40 of the period on every port) and a 2 um macro halo.
 
 .. list-table:: Layout results (``make pnr``), times on a shared machine with four cores (``vd_regs`` two)
    :header-rows: 1
@@ -1619,24 +1624,45 @@ mux. Hold repair had stopped at its default limit of buffers, a fifth of the
 cells. The flow now repairs hold once more after the clock tree with a limit
 of half, and the table gives the second run.
 
-The top at the smallest corner synthesized to 448,951 cells, 97,265 of them
-registers, and 119 macros (16 fakeram7_256x256, 79 fakeregfile_128x64 and 24
-fakeregfile_32x46), with a layout estimate 43 ps inside the clock. Synthesis
-took 26 minutes and 2.9 GB. Its layout was repairing hold after the clock tree
-when we stopped, after 27 minutes of floorplan and macro placement, 28 of
-placement (3.7 GB at most) and at least 15 of clock tree, on a die of 273,923 um2 with
-523,331 cells placed at 51% utilization. After placement the worst setup
-slack at WC was -32.2 ps, on the path from the ``rst_n`` input through one
-AND gate to the ``s_axil_awready`` output. The register slave drives
-``s_axil_awready`` from ``rst_n`` and a flop, so the path has only 0.2 of the
-period. After the clock tree, setup repair at WC ended at +31.7 ps with every
-endpoint met, on placement wires. Hold repair found 90,685 endpoints that
-missed hold at BC, the worst by 639 ps at ``u_axi_rd.beat_data_reg``, which
-takes ``m_axi_row_rdata`` straight from the port. Input delays count from the
-clock at the port, while the clock tree of the whole top reaches the flops
-several hundred picoseconds later, so the port delays of the top must take
-the tree's insertion delay into account before its layout can close hold.
-Routing, and so the figures that count, were not reached.
+The top at the smallest corner took four attempts:
+
+- The first stopped in hold repair after the clock tree. Its port delays
+  counted from the clock at the port, while the tree reached the flops
+  several hundred picoseconds later, so inputs missed hold by up to 639 ps.
+- With the virtual clock the second routed to the end (setup -16.3 ps after
+  the tree) but left 6,933 routing violations, mostly M4 spacing at macro
+  pins.
+- A 10 um halo did not help (8,657 violations). 8,560 of them lay at 34 of
+  the 63 fakeregfile 128 x 64 macros, whose signal pins sit 24 nm from their
+  M4 supply rails, and nearly none at the other macros. The grids now take
+  64 x 64 register files instead (Macro plan).
+- The fourth is clean. It was built with the constraints before the 200 ps
+  fast-corner shift, and its outputs then missed hold at BC by 82.6 ps
+  against the 500 ps insertion delay. The final report was run again on the
+  routed design with the shifted min delays, which gives the hold figure
+  below. Nothing else of the layout changed.
+
+.. list-table:: The top at the smallest corner (``make pnr``), on a machine shared with other runs
+   :header-rows: 1
+
+   * - Measure
+     - Value
+   * - Cells after synthesis
+     - 449,778 (99,606 registers), estimate +38 ps
+   * - Macros
+     - 164
+   * - Setup at WC
+     - +45.5 ps (flop to flop +191.4 ps)
+   * - Hold at BC
+     - +10.3 ps
+   * - Routing DRC, antenna
+     - 0, 0
+   * - Standard-cell area, core, utilization
+     - 76,993 um2, 413,074 um2, 37.3%
+   * - Clock insertion at WC, at BC
+     - 496 to 588 ps, 300 to 364 ps
+   * - Time, peak memory
+     - synthesis 2 min, layout 31 min, 6.4 GB
 
 ``make pnr-eq`` proves the routed netlist equal to the RTL, with macros
 compared at their pins. It passed on ``vd_regs``, ``vd_seq`` (2 minutes) and
@@ -1645,4 +1671,4 @@ compared at their pins. It passed on ``vd_regs``, ``vd_seq`` (2 minutes) and
 (embedding jobs of every pooling mode, interaction jobs, the registers and an
 abort) on the top netlist with the kit's cell models and the macro models,
 from unknown values (Valdivia-EMB verification plan, Netlist runs). All five
-passed on the synthesized top at the smallest corner, in 100 s.
+passed on the routed top at the smallest corner, in 139 s.
