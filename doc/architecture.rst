@@ -1664,6 +1664,39 @@ The top at the smallest corner took four attempts:
    * - Time, peak memory
      - synthesis 2 min, layout 31 min, 6.4 GB
 
+The whole top at default parameters was placed and routed once, with the
+same settings and the constraints before the fast-corner shift:
+
+.. list-table:: The top at default parameters (``make pnr``), on a machine shared with other runs
+   :header-rows: 1
+
+   * - Measure
+     - Value
+   * - Cells after synthesis
+     - 735,530 (161,157 registers), estimate +7 ps
+   * - Macros
+     - 528 (256,659 um2)
+   * - Setup at WC
+     - -181.0 ps (flop to flop +89.9 ps)
+   * - Hold at BC
+     - +5.3 ps
+   * - Routing DRC, antenna
+     - 0, 0
+   * - Standard-cell area, core, utilization
+     - 128,092 um2, 1,041,840 um2, 36.9%
+   * - Clock insertion at WC, at BC
+     - 694 to 844 ps, 425 to 521 ps
+   * - Time, peak memory
+     - synthesis 12 min, layout 50 min, 11.5 GB
+
+The setup misses are the 256-bit port's read data, which reaches its
+register slice with 0.2 of the period left across a core of 1.04 mm2
+(-181.0 ps), and the accumulator's read enable, which fans out to the rows
+of its 256 register files (-157.7 ps). The tree of this size reaches the
+flops later than the 500 ps the port constraints assume, so the port figures
+are off by up to 344 ps at WC. Replicating the accumulator's enables per grid
+row and placing the ports beside their slices are the next steps.
+
 ``make pnr-eq`` proves the routed netlist equal to the RTL, with macros
 compared at their pins. It passed on ``vd_regs``, ``vd_seq`` (2 minutes) and
 ``vd_tile_array`` (12 minutes, 1.7 GB).

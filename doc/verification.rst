@@ -1437,7 +1437,7 @@ The scoreboard and its checks are the same as in the RTL build. We ran the
 target on the synthesized top at the smallest corner, two cases at a time on
 a shared machine:
 
-.. list-table:: Netlist runs (``make pnr-sim``), synthesized top at the smallest corner
+.. list-table:: Netlist runs (``make pnr-sim``), routed top at the smallest corner
    :header-rows: 1
    :widths: 20 44 12 12 12
 
@@ -1455,32 +1455,34 @@ a shared machine:
      - ``modes``, four jobs (48 bags) of every pooling mode over hashed and
        direct tables with out-of-range IDs
      - 3,308
-     - 23 s
+     - 24 s
      - passed
    * - ``gate_inter_gram``
      - ``inter_gram``, four interaction jobs (82 bags, 19 samples) on the
        8x8 tile
-     - 9,001
-     - 34 s
+     - 9,241
+     - 35 s
      - passed
    * - ``gate_regs``
      - ``regs``, every register's reset value and access type
      - 1,495
-     - 13 s
+     - 12 s
      - passed
    * - ``gate_abort``
      - ``abort``, an abort with 24 row reads outstanding and one job after it
        (288 bags)
      - 21,235
-     - 62 s
+     - 102 s
      - passed
 
-The whole target took 100 s. To see that these runs can fail, we tied bit 5
-of ``m_axi_wdata`` to 0 in a copy of the netlist, and to X in another, and
-ran the first three cases on each. ``gate_modes`` and ``gate_inter_gram``
-failed on both copies, with wrong embedding and record bytes for the stuck
-bit and with unknown strobed bytes for the X, while ``gate_reset`` passed.
-No routed top netlist has been run.
+The whole target took 139 s on the routed netlist. The same five cases had
+passed on the synthesized netlist before the dense buffer grew to four
+entries, in 100 s. To see that these runs can fail, we tied bit 5 of
+``m_axi_wdata`` to 0 in a copy of the synthesized netlist, and to X in
+another, and ran the first three cases on each. ``gate_modes`` and
+``gate_inter_gram`` failed on both copies, with wrong embedding and record
+bytes for the stuck bit and with unknown strobed bytes for the X, while
+``gate_reset`` passed.
 
 Readings of the specification
 -----------------------------

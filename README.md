@@ -233,29 +233,50 @@ side tags were added) the design holds 277 macros and the estimate met the
 clock by 31.9 ps. The macro plan now counts 528 macros of about 256,700 um2
 (architecture note, Macro plan).
 
-Layout (`make pnr`, outside CI) has been run on units alone and started on
-the top at the smallest corner; the whole design has not been routed. Routed
-at 480 MHz: `vd_regs` (+39.8 ps setup at WC, +17.8 ps hold at BC), `vd_seq`
-(+232.2 ps, +19.1 ps, 3 macros) and `vd_tile_array` (-119.4 ps at its ports,
-+299.1 ps flop to flop, +12.5 ps hold), each with no routing DRC or antenna
-violation, and each routed netlist proved equal to its RTL by `make pnr-eq`.
-`make pnr-sim` passed on the synthesized top at the smallest corner. The
-architecture note's Layout section has the details.
+Layout (`make pnr`, outside CI) of the whole top at the smallest corner
+(`NUM_SLOTS` 16, `NUM_READS` 32, `CACHE_KB` 0, `TILE_DIM` 8) at 480 MHz:
+
+| Measure | Value |
+| --- | --- |
+| Setup slack at WC | +45.5 ps (flop to flop +191.4 ps) |
+| Hold slack at BC | +10.3 ps |
+| Routing DRC, antenna violations | 0, 0 |
+| Cells, macros | 449,778 after synthesis (99,606 registers), 164 macros |
+| Standard-cell area, core, utilization | 76,993 um2, 413,074 um2, 37.3% |
+| Layout time, peak memory | 31 min, 6.4 GB on a shared machine |
+
+`make pnr-sim` ran the reset test and four testbench cases on the routed
+netlist from unknown values, and all five passed. @@EQ@@ Units routed alone
+at default parameters: `vd_regs` (+39.8 ps setup at WC, +17.8 ps hold at
+BC), `vd_seq` (+232.2 ps, +19.1 ps, 3 macros) and `vd_tile_array`
+(-119.4 ps at its ports, +299.1 ps flop to flop, +12.5 ps hold), each with
+no routing DRC or antenna violation and proved equal to its RTL by
+`make pnr-eq`. The whole top at default parameters (528 macros, 1,088,546 cells placed on
+a core of 1.04 mm2) routed with no DRC or antenna violation and met hold at
+BC (+5.3 ps), but missed setup at WC by 181.0 ps (flop to flop +89.9 ps),
+on the 256-bit port's read data into its register slice and on the
+accumulator macros' read enables; its layout took 50 minutes and 11.5 GB.
+The architecture note's Layout section has the
+details.
 
 ## Known issues
 
 Failing tests are listed in `dv/tests/known_issues.txt`, with the cover
 points that no top-level run reaches. The rest:
 
-- Layout: the whole design at default parameters has not been placed and
-  routed. The top at the smallest corner was stopped in hold repair after
-  the clock tree (one attempt, setup +31.7 ps on placement wires at that
-  point). Its hold missed by 639 ps at the row port's data register, because
-  the constraints time inputs from the clock at the port while the top's
-  clock tree reaches the flops several hundred picoseconds later.
-  `vd_tile_array` laid out alone misses setup by 119.4 ps at its own ports,
-  a budget that does not exist inside the tile. No routed top netlist has
-  been through the equivalence check or the gate-level test.
+- Layout of the whole top at default parameters misses setup at WC by
+  181.0 ps after one complete run (`make pnr`). The worst paths run from the
+  256-bit port's read data inputs, which have 0.2 of the period on a core of
+  1.04 mm2, to their register slice, and from the accumulator's read enable
+  to its 256 register file macros (-157.7 ps). Its clock tree reached the
+  flops after 694 to 844 ps at WC and 425 to 521 ps at BC, not the 500 and
+  300 ps that the constraints assume at the ports, so its port figures are
+  off by that much. It was built with the constraints before the fast
+  corner's 200 ps shift and with the run's GDS merge redone after the disk
+  filled. The smallest corner meets every target.
+- The smallest corner's layout was also built before that shift, and its
+  outputs then missed hold at BC by 82.6 ps. Its hold figure comes from the
+  final report run again on the routed design with the shifted min delays.
 - Timing after two attempts: the synthesis estimate of the whole design
   meets 480 MHz by 7.0 ps against the 100 ps we aim at, and the netlist
   before buffering misses by 127.2 ps, on the pool's output count into the
