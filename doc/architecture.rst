@@ -1699,7 +1699,9 @@ row and placing the ports beside their slices are the next steps.
 
 ``make pnr-eq`` proves the routed netlist equal to the RTL, with macros
 compared at their pins. It passed on ``vd_regs``, ``vd_seq`` (2 minutes) and
-``vd_tile_array`` (12 minutes, 1.7 GB).
+``vd_tile_array`` (12 minutes, 1.7 GB), and on the routed top at the
+smallest corner (15 minutes, 12.5 GB, 164 macros). It was not run on the
+top at default parameters.
 ``make pnr-sim`` runs a reset test and four cases of the top-level testbench
 (embedding jobs of every pooling mode, interaction jobs, the registers and an
 abort) on the top netlist with the kit's cell models and the macro models,

@@ -239,14 +239,16 @@ Layout (`make pnr`, outside CI) of the whole top at the smallest corner
 | Measure | Value |
 | --- | --- |
 | Setup slack at WC | +45.5 ps (flop to flop +191.4 ps) |
-| Hold slack at BC | +10.3 ps |
+| Hold slack at BC | +10.3 ps (final report run again with the fast corner's min delays, see Known issues) |
 | Routing DRC, antenna violations | 0, 0 |
 | Cells, macros | 449,778 after synthesis (99,606 registers), 164 macros |
 | Standard-cell area, core, utilization | 76,993 um2, 413,074 um2, 37.3% |
 | Layout time, peak memory | 31 min, 6.4 GB on a shared machine |
 
 `make pnr-sim` ran the reset test and four testbench cases on the routed
-netlist from unknown values, and all five passed. @@EQ@@ Units routed alone
+netlist from unknown values, and all five passed.
+`make pnr-eq` proved the routed netlist equal to the RTL, with its 164
+macros compared at their pins (15 minutes, 12.5 GB). Units routed alone
 at default parameters: `vd_regs` (+39.8 ps setup at WC, +17.8 ps hold at
 BC), `vd_seq` (+232.2 ps, +19.1 ps, 3 macros) and `vd_tile_array`
 (-119.4 ps at its ports, +299.1 ps flop to flop, +12.5 ps hold), each with
