@@ -115,9 +115,11 @@ and CI then runs `make mutants`, `make formal` and `make test-verilator coverage
 | `make synth` | synthesis of the whole design at the slow corner with a timing summary and the cells, registers and area of each unit; `TOP_F=rtl/vd_top_macros.f` builds it with the RAM macros (not in CI) |
 | `make pnr`, `make pnr-eq`, `make pnr-sim` | layout of one block with the stock OpenROAD flow on ASAP7, the equivalence check of its routed netlist, and a gate-level reset test and four testbench cases (`dv/gate/netlist.list`) on the top netlist from unknown values (not in CI) |
 
-On a clean clone with an empty `HOME`, `.ci/run` took 22.5 minutes on eight
-cores. On two cores its steps add up to about 52 minutes, each step run under
-`taskset` on two cores of its own. The budgets are 25 and 90 minutes. The
+On a clean clone with an empty `HOME`, `.ci/run` took 22.8 minutes (1,370 s)
+on eight cores. On two cores its steps added up to about 52 minutes, each
+step run under `taskset` on two cores of its own, measured before the latest
+cases were added (the eight-core run then took 22.5 minutes). The budgets are
+25 and 90 minutes. The
 test plan's section Running gives each step's time. No test left CI. The
 runs that `dv/tests/coverage.list` repeated from
 `dv/tests/tests_verilator.list` were dropped from it, because
