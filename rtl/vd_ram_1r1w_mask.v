@@ -1,28 +1,34 @@
 // Two-port RAM wrapper with a write enable for each lane of the word.
 module vd_ram_1r1w_mask #(
-    parameter WIDTH  = 256,
-    parameter DEPTH  = 512,
-    parameter LANES  = 8,
-    parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter WIDTH = 256,
+    parameter DEPTH = 512,
+    parameter LANES = 8,
+    parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter COPIES = 1  // equal copies of the request, one for each group of macros
 ) (
-    input  wire              clk,
-    input  wire [ LANES-1:0] wr_lanes,
-    input  wire [ADDR_W-1:0] wr_addr,
-    input  wire [ WIDTH-1:0] wr_data,
-    input  wire              rd_en,
-    input  wire [ADDR_W-1:0] rd_addr,
-    output wire [ WIDTH-1:0] rd_data
+    input  wire                     clk,
+    input  wire [ COPIES*LANES-1:0] wr_lanes,
+    input  wire [COPIES*ADDR_W-1:0] wr_addr,
+    input  wire [        WIDTH-1:0] wr_data,
+    input  wire [       COPIES-1:0] rd_en,
+    input  wire [COPIES*ADDR_W-1:0] rd_addr,
+    output wire [        WIDTH-1:0] rd_data
 );
 
   localparam LANE_W = WIDTH / LANES;
 
-  wire             wr_en = |wr_lanes;
-  wire [WIDTH-1:0] wr_bits;
+  // LANE MASKS
+  wire [      COPIES-1:0] wr_en;
+  wire [COPIES*WIDTH-1:0] wr_bits;
 
+  genvar copy;
   genvar lane;
   generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_bits
-      assign wr_bits[lane*LANE_W+:LANE_W] = {LANE_W{wr_lanes[lane]}};
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+      assign wr_en[copy] = |wr_lanes[copy*LANES+:LANES];
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_bits
+        assign wr_bits[copy*WIDTH+lane*LANE_W+:LANE_W] = {LANE_W{wr_lanes[copy*LANES+lane]}};
+      end
     end
   endgenerate
 
@@ -39,7 +45,8 @@ module vd_ram_1r1w_mask #(
       vd_ram_grid_1r1w #(
           .WIDTH (WIDTH),
           .DEPTH (DEPTH),
-          .ADDR_W(ADDR_W)
+          .ADDR_W(ADDR_W),
+          .COPIES(COPIES)
       ) u_grid (
           .clk    (clk),
           .wr_en  (wr_en),
@@ -51,23 +58,30 @@ module vd_ram_1r1w_mask #(
           .rd_data(rd_data)
       );
     end else begin : g_array
+      // The flop array takes the first copy of the request.
+      wire              array_wr_en = wr_en[0];
+      wire [ WIDTH-1:0] array_wr_bits = wr_bits[WIDTH-1:0];
+      wire [ADDR_W-1:0] array_wr_addr = wr_addr[ADDR_W-1:0];
+      wire              array_rd_en = rd_en[0];
+      wire [ADDR_W-1:0] array_rd_addr = rd_addr[ADDR_W-1:0];
+
       // STORAGE
-      reg [WIDTH-1:0] mem         [0:DEPTH-1];
-      reg [WIDTH-1:0] rd_data_reg;
+      reg  [ WIDTH-1:0] mem                                 [0:DEPTH-1];
+      reg  [ WIDTH-1:0] rd_data_reg;
 
       always @(posedge clk) begin
-        if (wr_en) begin
-          mem[wr_addr] <= (mem[wr_addr] & ~wr_bits) | (wr_data & wr_bits);
+        if (array_wr_en) begin
+          mem[array_wr_addr] <= (mem[array_wr_addr] & ~array_wr_bits) | (wr_data & array_wr_bits);
         end
       end
 
       // Reading the address being written gives X, so callers forward the new lanes themselves.
       always @(posedge clk) begin
-        if (rd_en) begin
-          if (wr_en && (wr_addr == rd_addr)) begin
+        if (array_rd_en) begin
+          if (array_wr_en && (array_wr_addr == array_rd_addr)) begin
             rd_data_reg <= {WIDTH{1'bx}};
           end else begin
-            rd_data_reg <= mem[rd_addr];
+            rd_data_reg <= mem[array_rd_addr];
           end
         end
       end

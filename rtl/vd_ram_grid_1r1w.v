@@ -2,16 +2,17 @@
 module vd_ram_grid_1r1w #(
     parameter WIDTH  = 32,
     parameter DEPTH  = 256,
-    parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter COPIES = 1
 ) (
-    input  wire              clk,
-    input  wire              wr_en,
-    input  wire [ADDR_W-1:0] wr_addr,
-    input  wire [ WIDTH-1:0] wr_data,
-    input  wire [ WIDTH-1:0] wr_bits,  // bits written
-    input  wire              rd_en,
-    input  wire [ADDR_W-1:0] rd_addr,
-    output wire [ WIDTH-1:0] rd_data
+    input  wire                     clk,
+    input  wire [       COPIES-1:0] wr_en,
+    input  wire [COPIES*ADDR_W-1:0] wr_addr,
+    input  wire [        WIDTH-1:0] wr_data,
+    input  wire [ COPIES*WIDTH-1:0] wr_bits,  // bits written
+    input  wire [       COPIES-1:0] rd_en,
+    input  wire [COPIES*ADDR_W-1:0] rd_addr,
+    output wire [        WIDTH-1:0] rd_data
 );
 
   // MACRO TABLE
@@ -85,6 +86,10 @@ module vd_ram_grid_1r1w #(
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam PAD_W = COLS * BITS - WIDTH;
 
+  // FIRST COPY
+  wire [ADDR_W-1:0] first_wr_addr = wr_addr[ADDR_W-1:0];
+  wire [ADDR_W-1:0] first_rd_addr = rd_addr[ADDR_W-1:0];
+
   // ADDRESS SPLIT
   // The upper address bits pick the grid row; the read row is kept for the output select.
   wire [WORD_W-1:0] wr_word;
@@ -94,18 +99,18 @@ module vd_ram_grid_1r1w #(
 
   generate
     if (ROWS > 1) begin : g_rows
-      assign wr_word = wr_addr[WORD_W-1:0];
-      assign rd_word = rd_addr[WORD_W-1:0];
-      assign wr_row  = wr_addr[ADDR_W-1:WORD_W];
-      assign rd_row  = rd_addr[ADDR_W-1:WORD_W];
+      assign wr_word = first_wr_addr[WORD_W-1:0];
+      assign rd_word = first_rd_addr[WORD_W-1:0];
+      assign wr_row  = first_wr_addr[ADDR_W-1:WORD_W];
+      assign rd_row  = first_rd_addr[ADDR_W-1:WORD_W];
     end else if (WORD_W > ADDR_W) begin : g_short
-      assign wr_word = {{(WORD_W - ADDR_W) {1'b0}}, wr_addr};
-      assign rd_word = {{(WORD_W - ADDR_W) {1'b0}}, rd_addr};
+      assign wr_word = {{(WORD_W - ADDR_W) {1'b0}}, first_wr_addr};
+      assign rd_word = {{(WORD_W - ADDR_W) {1'b0}}, first_rd_addr};
       assign wr_row  = 1'b0;
       assign rd_row  = 1'b0;
     end else begin : g_full
-      assign wr_word = wr_addr;
-      assign rd_word = rd_addr;
+      assign wr_word = first_wr_addr;
+      assign rd_word = first_rd_addr;
       assign wr_row  = 1'b0;
       assign rd_row  = 1'b0;
     end
@@ -120,10 +125,10 @@ module vd_ram_grid_1r1w #(
   generate
     if (PAD_W > 0) begin : g_pad
       assign wr_data_pad = {{PAD_W{1'b0}}, wr_data};
-      assign wr_bits_pad = {{PAD_W{1'b0}}, wr_bits};
+      assign wr_bits_pad = {{PAD_W{1'b0}}, wr_bits[WIDTH-1:0]};
     end else begin : g_no_pad
       assign wr_data_pad = wr_data;
-      assign wr_bits_pad = wr_bits;
+      assign wr_bits_pad = wr_bits[WIDTH-1:0];
     end
   endgenerate
 
@@ -133,8 +138,8 @@ module vd_ram_grid_1r1w #(
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
       localparam [ROW_W-1:0] ROW_INDEX = row;
-      wire row_wr_en = wr_en && (wr_row == ROW_INDEX);
-      wire row_rd_en = rd_en && (rd_row == ROW_INDEX);
+      wire row_wr_en = wr_en[0] && (wr_row == ROW_INDEX);
+      wire row_rd_en = rd_en[0] && (rd_row == ROW_INDEX);
 
       for (col = 0; col < COLS; col = col + 1) begin : g_col
         wire [BITS-1:0] data = wr_data_pad[col*BITS+:BITS];
@@ -196,7 +201,7 @@ module vd_ram_grid_1r1w #(
       wire [SELECT_ROWS*COLS*BITS-1:0] select_data;
 
       always @(posedge clk) begin
-        if (rd_en) begin
+        if (rd_en[0]) begin
           rd_row_reg <= rd_row;
         end
       end

@@ -2,14 +2,15 @@
 module vd_ram_grid_sp #(
     parameter WIDTH  = 32,
     parameter DEPTH  = 256,
-    parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter COPIES = 1
 ) (
-    input  wire              clk,
-    input  wire              en,
-    input  wire              we,
-    input  wire [ADDR_W-1:0] addr,
-    input  wire [ WIDTH-1:0] wdata,
-    output wire [ WIDTH-1:0] rdata
+    input  wire                     clk,
+    input  wire [       COPIES-1:0] en,
+    input  wire [       COPIES-1:0] we,
+    input  wire [COPIES*ADDR_W-1:0] addr,
+    input  wire [        WIDTH-1:0] wdata,
+    output wire [        WIDTH-1:0] rdata
 );
 
   // MACRO TABLE
@@ -104,6 +105,9 @@ module vd_ram_grid_sp #(
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam PAD_W = COLS * BITS - WIDTH;
 
+  // FIRST COPY
+  wire [ADDR_W-1:0] first_addr = addr[ADDR_W-1:0];
+
   // ADDRESS SPLIT
   // The upper address bits pick the grid row. The row of every access is kept for the output
   // select, so that a write shows the written macro's undefined read data as the wrapper does.
@@ -112,13 +116,13 @@ module vd_ram_grid_sp #(
 
   generate
     if (ROWS > 1) begin : g_rows
-      assign word      = addr[WORD_W-1:0];
-      assign row_index = addr[ADDR_W-1:WORD_W];
+      assign word      = first_addr[WORD_W-1:0];
+      assign row_index = first_addr[ADDR_W-1:WORD_W];
     end else if (WORD_W > ADDR_W) begin : g_short
-      assign word      = {{(WORD_W - ADDR_W) {1'b0}}, addr};
+      assign word      = {{(WORD_W - ADDR_W) {1'b0}}, first_addr};
       assign row_index = 1'b0;
     end else begin : g_full
-      assign word      = addr;
+      assign word      = first_addr;
       assign row_index = 1'b0;
     end
   endgenerate
@@ -142,7 +146,7 @@ module vd_ram_grid_sp #(
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
       localparam [ROW_W-1:0] ROW_INDEX = row;
-      wire row_en = en && (row_index == ROW_INDEX);
+      wire row_en = en[0] && (row_index == ROW_INDEX);
 
       for (col = 0; col < COLS; col = col + 1) begin : g_col
         wire [BITS-1:0] data = wdata_pad[col*BITS+:BITS];
@@ -152,7 +156,7 @@ module vd_ram_grid_sp #(
           fakeram7_2048x39 u_macro (
               .clk    (clk),
               .ce_in  (row_en),
-              .we_in  (we),
+              .we_in  (we[0]),
               .addr_in(word),
               .wd_in  (data),
               .rd_out (rd_out)
@@ -161,7 +165,7 @@ module vd_ram_grid_sp #(
           fakeram7_256x256 u_macro (
               .clk    (clk),
               .ce_in  (row_en),
-              .we_in  (we),
+              .we_in  (we[0]),
               .addr_in(word),
               .wd_in  (data),
               .rd_out (rd_out)
@@ -170,7 +174,7 @@ module vd_ram_grid_sp #(
           fakeram7_256x32 u_macro (
               .clk    (clk),
               .ce_in  (row_en),
-              .we_in  (we),
+              .we_in  (we[0]),
               .addr_in(word),
               .wd_in  (data),
               .rd_out (rd_out)
@@ -179,7 +183,7 @@ module vd_ram_grid_sp #(
           fakeram7_256x34 u_macro (
               .clk    (clk),
               .ce_in  (row_en),
-              .we_in  (we),
+              .we_in  (we[0]),
               .addr_in(word),
               .wd_in  (data),
               .rd_out (rd_out)
@@ -188,7 +192,7 @@ module vd_ram_grid_sp #(
           fakeram7_128x64 u_macro (
               .clk    (clk),
               .ce_in  (row_en),
-              .we_in  (we),
+              .we_in  (we[0]),
               .addr_in(word),
               .wd_in  (data),
               .rd_out (rd_out)
@@ -197,7 +201,7 @@ module vd_ram_grid_sp #(
           fakeram7_64x256 u_macro (
               .clk    (clk),
               .ce_in  (row_en),
-              .we_in  (we),
+              .we_in  (we[0]),
               .addr_in(word),
               .wd_in  (data),
               .rd_out (rd_out)
@@ -206,7 +210,7 @@ module vd_ram_grid_sp #(
           fakeram7_64x21 u_macro (
               .clk    (clk),
               .ce_in  (row_en),
-              .we_in  (we),
+              .we_in  (we[0]),
               .addr_in(word),
               .wd_in  (data),
               .rd_out (rd_out)
@@ -215,7 +219,7 @@ module vd_ram_grid_sp #(
           fakeram7_64x25 u_macro (
               .clk    (clk),
               .ce_in  (row_en),
-              .we_in  (we),
+              .we_in  (we[0]),
               .addr_in(word),
               .wd_in  (data),
               .rd_out (rd_out)
@@ -224,7 +228,7 @@ module vd_ram_grid_sp #(
           fakeram7_64x28 u_macro (
               .clk    (clk),
               .ce_in  (row_en),
-              .we_in  (we),
+              .we_in  (we[0]),
               .addr_in(word),
               .wd_in  (data),
               .rd_out (rd_out)
@@ -248,7 +252,7 @@ module vd_ram_grid_sp #(
       wire [SELECT_ROWS*COLS*BITS-1:0] select_data;
 
       always @(posedge clk) begin
-        if (en) begin
+        if (en[0]) begin
           rd_row_reg <= row_index;
         end
       end

@@ -1,15 +1,16 @@
 // Single-port RAM wrapper with registered read.
 module vd_ram_sp #(
-    parameter WIDTH  = 32,
-    parameter DEPTH  = 256,
-    parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter WIDTH = 32,
+    parameter DEPTH = 256,
+    parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter COPIES = 1  // equal copies of the request, one for each group of macros
 ) (
-    input  wire              clk,
-    input  wire              en,
-    input  wire              we,
-    input  wire [ADDR_W-1:0] addr,
-    input  wire [ WIDTH-1:0] wdata,
-    output wire [ WIDTH-1:0] rdata
+    input  wire                     clk,
+    input  wire [       COPIES-1:0] en,
+    input  wire [       COPIES-1:0] we,
+    input  wire [COPIES*ADDR_W-1:0] addr,
+    input  wire [        WIDTH-1:0] wdata,
+    output wire [        WIDTH-1:0] rdata
 );
 
   // Arrays over 4,096 bits are built from macros in the layout build and stay in flops otherwise.
@@ -25,7 +26,8 @@ module vd_ram_sp #(
       vd_ram_grid_sp #(
           .WIDTH (WIDTH),
           .DEPTH (DEPTH),
-          .ADDR_W(ADDR_W)
+          .ADDR_W(ADDR_W),
+          .COPIES(COPIES)
       ) u_grid (
           .clk  (clk),
           .en   (en),
@@ -35,18 +37,23 @@ module vd_ram_sp #(
           .rdata(rdata)
       );
     end else begin : g_array
+      // The flop array takes the first copy of the request.
+      wire              array_en = en[0];
+      wire              array_we = we[0];
+      wire [ADDR_W-1:0] array_addr = addr[ADDR_W-1:0];
+
       // STORAGE
-      reg [WIDTH-1:0] mem       [0:DEPTH-1];
-      reg [WIDTH-1:0] rdata_reg;
+      reg  [ WIDTH-1:0] mem                           [0:DEPTH-1];
+      reg  [ WIDTH-1:0] rdata_reg;
 
       // A write returns X on the read data, as the macros leave it undefined.
       always @(posedge clk) begin
-        if (en) begin
-          if (we) begin
-            mem[addr] <= wdata;
+        if (array_en) begin
+          if (array_we) begin
+            mem[array_addr] <= wdata;
             rdata_reg <= {WIDTH{1'bx}};
           end else begin
-            rdata_reg <= mem[addr];
+            rdata_reg <= mem[array_addr];
           end
         end
       end
