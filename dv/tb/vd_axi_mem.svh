@@ -32,16 +32,28 @@ typedef struct {
 
 typedef class vd_scoreboard;
 
-class vd_axi_mem;
+class vd_axi_mem extends vd_stall_model;
+  localparam int STALL_AR = 0;
+  localparam int STALL_AW = 1;
+  localparam int STALL_W = 2;
+  localparam int STALL_R = 3;
+  localparam int STALL_B = 4;
+
   // knobs
   int r_lat_min = 6;
   int r_lat_max = 30;
   int b_lat_min = 2;
   int b_lat_max = 20;
   int ar_stall_pct = 0;
+  int ar_stall_run = 1;  // longest run of each stall pattern, in cycles
   int aw_stall_pct = 0;
+  int aw_stall_run = 1;
   int w_stall_pct = 0;
+  int w_stall_run = 1;
   int r_gap_pct = 0;
+  int r_gap_run = 1;
+  int b_gap_pct = 0;  // BVALID held low beyond the latency
+  int b_gap_run = 1;
   int r_interleave_pct = 0;
   int r_err_ppm = 0;
   int r_err_id_mask = 4'b1100;  // random read errors only on the ID and weight streams
@@ -92,6 +104,7 @@ class vd_axi_mem;
     previous_out = '0;
     aw_offer_cycle = -1;
     w_offer_cycle = -1;
+    clear_runs();
   endfunction
 
   // HOST ACCESS
@@ -188,13 +201,15 @@ class vd_axi_mem;
     drain_writes(cycle);
 
     // NEXT OUTPUTS
-    out.arready = ($urandom_range(99) >= ar_stall_pct);
-    out.awready = ($urandom_range(99) >= aw_stall_pct);
-    out.wready  = ($urandom_range(99) >= w_stall_pct);
+    out.arready = !stall_draw(STALL_AR, ar_stall_pct, ar_stall_run);
+    out.awready = !stall_draw(STALL_AW, aw_stall_pct, aw_stall_run);
+    out.wready  = !stall_draw(STALL_W, w_stall_pct, w_stall_run);
     if (!(out.rvalid && !in.rready)) present_r(cycle);
     if (!(out.bvalid && !in.bready)) begin
       out.bvalid = 0;
-      b_index = next_bresp(cycle);
+      b_index = -1;
+      // The B pattern draws only when set, so cases without it keep their seeds' traffic
+      if (b_gap_pct == 0 || !stall_draw(STALL_B, b_gap_pct, b_gap_run)) b_index = next_bresp(cycle);
       if (b_index >= 0 && bresps[b_index].ready <= cycle) begin
         out.bvalid = 1;
         out.bid = 4'(bresps[b_index].id);
@@ -269,7 +284,7 @@ class vd_axi_mem;
     int candidates[$];
     out.rvalid = 0;
     out.rlast  = 0;
-    if ($urandom_range(99) < r_gap_pct) return;
+    if (stall_draw(STALL_R, r_gap_pct, r_gap_run)) return;
     if (current >= 0 && reads[current].size() != 0 && reads[current][0].sent != 0 && $urandom_range(
             99
         ) >= r_interleave_pct) begin

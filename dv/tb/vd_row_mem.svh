@@ -16,12 +16,59 @@ virtual class vd_row_watch;
   pure virtual function void on_done(int id, longint unsigned address, longint cycle);
 endclass
 
-class vd_row_mem;
+// STALL RUNS
+// A run of 1 to run_max stall cycles starts with the chance pct. Outside a run the pattern draws
+// once a cycle, as the single-cycle knobs always did, so a run of one keeps every seed's traffic.
+// The state sits in the models themselves because a new object would take a seed from the
+// process and shift the traffic of every case.
+virtual class vd_stall_model;
+  int stall_left[5];
+  int stall_length[5];
+  longint stall_cycles[5];  // stall cycles drawn since the start
+  longint stall_longest[5];
+
+  function bit stall_draw(int channel, int pct, int run_max);
+    if (stall_left[channel] > 0) begin
+      stall_left[channel]--;
+      stall_count(channel);
+      return 1;
+    end
+    if ($urandom_range(99) >= pct) begin
+      stall_length[channel] = 0;
+      return 0;
+    end
+    if (run_max > 1) stall_left[channel] = $urandom_range(run_max, 1) - 1;
+    stall_count(channel);
+    return 1;
+  endfunction
+
+  function void stall_count(int channel);
+    stall_cycles[channel]++;
+    stall_length[channel]++;
+    if (stall_length[channel] > stall_longest[channel])
+      stall_longest[channel] = stall_length[channel];
+  endfunction
+
+  function void clear_runs();
+    foreach (stall_left[i]) stall_left[i] = 0;
+  endfunction
+
+  function string describe_stalls(int channel);
+    return $sformatf("%0d cycles, longest run %0d", stall_cycles[channel], stall_longest[channel]);
+  endfunction
+endclass
+
+class vd_row_mem extends vd_stall_model;
+  localparam int STALL_AR = 0;
+  localparam int STALL_R = 1;
+
   // knobs
   int lat_min = 20;
   int lat_max = 40;
   int ar_stall_pct = 0;
+  int ar_stall_run = 1;  // longest run of ARREADY low
   int r_stall_pct = 0;
+  int r_stall_run = 1;  // longest run of RVALID gaps
   int err_ppm = 0;
   int interleave_pct = 30;
   int num_reads = 256;
@@ -92,6 +139,7 @@ class vd_row_mem;
     previous = '0;
     previous_out = '0;
     counted = 0;
+    clear_runs();
     ar_count = 0;
     beat_count = 0;
     hold_count = 0;
@@ -137,12 +185,12 @@ class vd_row_mem;
     end
 
     // NEXT OUTPUTS
-    out.arready = ($urandom_range(99) >= ar_stall_pct);
+    out.arready = !stall_draw(STALL_AR, ar_stall_pct, ar_stall_run);
     if (!(out.rvalid && !in.rready)) begin
       int id;
       out.rvalid = 0;
       out.rlast  = 0;
-      if ($urandom_range(99) >= r_stall_pct) begin
+      if (!stall_draw(STALL_R, r_stall_pct, r_stall_run)) begin
         id = pick(cycle);
         if (id >= 0) present(id);
       end

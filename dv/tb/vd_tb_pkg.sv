@@ -202,5 +202,6 @@ package vd_tb_pkg;
   `include "vd_tests_zipf.svh"
   `include "vd_tests_review.svh"
   `include "vd_tests_corner.svh"
+  `include "vd_tests_stall.svh"
 
 endpackage
