@@ -208,6 +208,10 @@ def main():
                 print(f"  not hit: {name} (known issue: {reason})")
         if unexplained:
             failures.append(f"{unexplained} cover points not hit at {corner} and not known issues")
+        # A listed point that is hit should leave the list; this is printed, not failed
+        for name in sorted(name for name, count in points.items() if count):
+            if f"{name}@{corner}" in known or name in known:
+                print(f"  hit but listed as a known issue: {name}")
     for corner, _ in corners:
         absent = sorted(all_points - set(users[corner]))
         if absent:
