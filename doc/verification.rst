@@ -64,6 +64,57 @@ the edge. The tests run as class tasks on top of it.
      - Checks every output byte, status word, record, counter, register and
        the ``irq`` pin, and watches the bus rules as they happen.
 
+Stalls come from the two memory models. Each stall pattern has a chance in
+percent that a stall starts in a cycle and a longest run. A run lasts 1 to
+the longest run cycles, drawn uniformly, and no draw is made while it lasts,
+so a low chance with long runs fills the queues behind a channel where a high
+chance of single cycles only slows it. With the longest run at 1, the default,
+a pattern is the single-cycle stall the models always had and every case
+draws the same numbers as before. The B pattern draws nothing unless its
+chance is set. Tests set the same knobs in their own set-up, and the plusargs
+of the list line override them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 18 46
+
+   * - Plusargs
+     - Channel
+     - Stall
+   * - ``+ROW_AR_STALL``, ``+ROW_AR_STALL_RUN``
+     - row AR
+     - ARREADY low
+   * - ``+ROW_R_STALL``, ``+ROW_R_STALL_RUN``
+     - row R
+     - no beat offered
+   * - ``+AR_STALL``, ``+AR_STALL_RUN``
+     - 256-bit AR
+     - ARREADY low
+   * - ``+R_GAP``, ``+R_GAP_RUN``
+     - 256-bit R
+     - no beat offered
+   * - ``+AW_STALL``, ``+AW_STALL_RUN``
+     - 256-bit AW
+     - AWREADY low
+   * - ``+W_STALL``, ``+W_STALL_RUN``
+     - 256-bit W
+     - WREADY low
+   * - ``+B_GAP``, ``+B_GAP_RUN``
+     - 256-bit B
+     - no response offered, on top of the B latency
+   * - ``+LAT_MIN``, ``+LAT_MAX``
+     - row R
+     - latency, 20 to 40 cycles unless a test sets it
+   * - ``+R_LAT_MIN``, ``+R_LAT_MAX``
+     - 256-bit R
+     - latency, 6 to 30 cycles
+   * - ``+B_LAT_MIN``, ``+B_LAT_MAX``
+     - 256-bit B
+     - latency from the last W beat, 2 to 20 cycles
+
+The engine keeps RREADY and BREADY of the 256-bit port high, which the model
+checks, so the model is the only source of stalls on those channels.
+
 Every test has a cycle watchdog that stops it with ``$fatal``. A test prints
 ``TEST PASSED`` exactly once, and only when every check passed and at least
 one check ran. The tests start the design from a random two-state value with
@@ -486,6 +537,12 @@ line adjust latency, backpressure and the job mix.
    * - ``inter_random``
      - interaction and projection jobs with row and stream errors at a rate
      -
+   * - ``stall_mix``
+     - six jobs, every third an embedding job and the others interaction
+       jobs with a projection of up to 32 columns, 4 to 8 samples of 2 to
+       10 features, without errors, under the stall runs of the list line;
+       it logs the stall cycles and longest run of each channel
+     -
    * - ``sweep``
      - the ``random``, ``modes`` or ``repeat_ids`` mix (``+MIX``) with a share
        of tables given nonzero cache masks (``+CACHE_MASK``), at the parameter
@@ -839,7 +896,8 @@ at the smallest corner) runs the same abort with the first bag on one table
 of 2^20 rows without repeated IDs. It fails unless that bag asks for at
 least ``NUM_READS`` distinct rows, and it reaches ``NUM_READS`` reads at the
 abort.
-``top_cover_some_ways`` runs ``cache_mix`` with every mask at 0x6, so the
+``top_cover_some_ways`` (run as ``cov_cover_some_ways`` in ``make coverage``,
+like the other three) runs ``cache_mix`` with every mask at 0x6, so the
 some-ways bins have a case, and ``top_cover_inter_rows17`` runs Gram jobs of
 16 features, so F + 1 = 17 has one. ``top_cover_tables`` runs three jobs of
 64 features, one table each, whose tables take each of the 192 cells of
@@ -988,10 +1046,16 @@ under Verilator, and the last column gives the longest run of each case in
 The cases of the covergroups, the corner cases, the skewed-traffic
 comparison, the review and the cache's one-way and keep rules
 (``top_cover_*``, ``top_corner_*``, ``top_zipf_rate_*``, ``top_review_*``,
-``top_cache_one_way*``, ``top_cache_keep_invalid``) run from ``top.list`` in
-``make test`` and are not yet in the table. The cases on the RAM macro models
-(``top_macros_*``) run from the RAM unit list in ``make test``. None of them
-runs under Verilator.
+``top_cache_one_way*``, ``top_cache_keep_invalid``) are not yet in the table.
+The four ``top_cover_*`` cases run only as their coverage twins
+(``cov_cover_*``, same seed and plusargs) in ``make coverage``, and
+``cover_tables`` also at the smallest corner. Of the others,
+``corner_merged_error``, ``corner_bag_extremes`` and
+``corner_abort_full_oldest`` also run at both corners in the coverage lists,
+and ``corner_evict_race``, ``inter_rows32``, ``review_inter_sat`` and
+``cache_mix`` with one-way masks at the default parameters, each with the
+seed of its ``make test`` line. The cases on the RAM macro models
+(``top_macros_*``) run from the RAM unit list in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -1035,12 +1099,12 @@ runs under Verilator.
    * - ``coalesce``
      - 1
      - 0
-     - coverage 1
+     - coverage 1, smallest corner 1
      - 11 s
    * - ``bad_desc``
      - 1
      - 0
-     - coverage 1
+     - coverage 1, smallest corner 1
      - 12 s
    * - ``modes``
      - 5
@@ -1105,7 +1169,7 @@ runs under Verilator.
    * - ``write_err``
      - 1
      - 0
-     - coverage 1
+     - coverage 1, smallest corner 1
      - 6 s
    * - ``stream_err``
      - 1
@@ -1160,7 +1224,7 @@ runs under Verilator.
    * - ``random``
      - 10
      - 5
-     - test-verilator 1, coverage 3, smallest corner 1
+     - test-verilator 1, coverage 3, smallest corner 2
      - 12 s
    * - ``bandwidth``
      - 5
@@ -1270,7 +1334,7 @@ runs under Verilator.
    * - ``inter_rows32``
      - 1
      - 1
-     - 0
+     - coverage 1
      - 18 s
    * - ``inter_mixed_rows``
      - 1
@@ -1295,7 +1359,7 @@ runs under Verilator.
    * - ``inter_weight_err``
      - 1
      - 0
-     - test-verilator 1
+     - test-verilator 1, smallest corner 1
      - 14 s
    * - ``inter_dense_race``
      - 1
@@ -1340,7 +1404,7 @@ runs under Verilator.
    * - ``cache_mix``
      - 5
      - 5
-     - coverage 1
+     - coverage 2
      - 11 s
    * - ``cache_keep``
      - 1
@@ -1397,6 +1461,11 @@ runs under Verilator.
      - 0
      - 0
      - 18 s
+   * - ``stall_mix``
+     - 5
+     - 0
+     - coverage 2, smallest corner 2
+     - see Running, stall cases
 
 A failing test that stays failing is listed with its reason in
 ``dv/tests/known_issues.txt``. The runner then reports it as a known issue,
