@@ -80,7 +80,9 @@ LINT_RUN_verilator = $(VERILATOR_LINT) -f $(TOP_F)
 LINT_RUN_verilator-sva = $(VERILATOR_LINT) --assert -f $(TOP_F) -f $(SVA_F)
 LINT_RUN_slang = $(SLANG_LINT) -f $(TOP_F)
 LINT_RUN_slang-sva = $(SLANG_LINT) -f $(TOP_F) -f $(SVA_F)
-LINT_RUNS := $(foreach point,default min,$(addsuffix .$(point),verilator verilator-sva slang slang-sva))
+# The top-level testbench with the design and its checkers, at slang's default warnings
+LINT_RUN_slang-tb = slang -f dv/tb/tb.f --top tb -Werror --error-limit=0
+LINT_RUNS := $(foreach point,default min,$(addsuffix .$(point),verilator verilator-sva slang slang-sva slang-tb))
 POINT_PARAMS_default :=
 POINT_PARAMS_min := $(SWEEP_MIN)
 

@@ -312,12 +312,14 @@ examined.
        matched the reference every time. A read lands in a given cycle with
        a chance of about one in three, so the five runs would all miss a
        one-cycle fault with a chance of about 13%.
-     - not shown
-     - None if the read path adds the pending carry. Otherwise the counter
-       must resolve the carry before the new lower half is visible, because
-       the specification requires every read to return the value of its
-       cycle.
-     - ``top_review_inter_sat``
+     - none
+     - None needed. The read path adds the pending carry to the upper half
+       before the word is returned, so a read in the cycle the carry is
+       pending returns the counter's value of that cycle.
+     - the read path in the register slave's RTL; ``top_review_inter_sat``
+       polls the counter every 3 cycles across 0xFFFF, fails on any read
+       that falls below the one before, and compares the final value with
+       the reference. It meets the carry's cycle by chance only
    * - L7
      - Worked through without a fault: a lookup that reads the old tag and
        valid bit while a victim of its set and way is chosen one cycle

@@ -223,7 +223,7 @@ def main():
     parser.add_argument("--log-dir", default="build/test")
     parser.add_argument("--build-dir", default="build/test/exe")
     parser.add_argument("--results", default="", help="write name, status and reason as TSV")
-    parser.add_argument("--only", action="append", default=[], help="run only these tests")
+    parser.add_argument("--only", action="append", default=[], help="run only these tests (repeat, or separate by commas)")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=float, default=300.0, help="seconds a test")
     parser.add_argument("--build-timeout", type=float, default=900.0, help="seconds a build")
@@ -244,6 +244,7 @@ def main():
     if duplicates:
         sys.exit("tests named twice: " + " ".join(duplicates))
     if args.only:
+        args.only = [name for words in args.only for name in words.split(",") if name]
         unknown = sorted(set(args.only) - set(names))
         if unknown:
             sys.exit("no such test: " + " ".join(unknown))

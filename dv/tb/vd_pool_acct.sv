@@ -106,7 +106,7 @@ module vd_pool_acct #(
   int min_busy;
   int max_ratio;
   int group;
-  int groups_done;
+  int groups_done = 0;
   longint group_span[MAX_GROUPS];
   longint group_taken[MAX_GROUPS];
   string group_text[MAX_GROUPS];
@@ -119,7 +119,6 @@ module vd_pool_acct #(
     if (!$value$plusargs("ACCT_GROUP=%d", group_jobs)) group_jobs = 1 << 30;
     if (!$value$plusargs("ACCT_MIN_BUSY=%d", min_busy)) min_busy = 880;
     if (!$value$plusargs("ACCT_MAX_RATIO=%d", max_ratio)) max_ratio = 1030;
-    groups_done = 0;
   end
 
   // JOB OF EVERY SLOT
@@ -246,7 +245,7 @@ module vd_pool_acct #(
     return C_LATENCY;
   endfunction
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (!rst_n) begin
       jobs_seen    <= 0;
       next_slot    <= 0;

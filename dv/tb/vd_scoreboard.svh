@@ -275,6 +275,7 @@ class vd_scoreboard;
   int ring_log2;
   longint abort_lo = -1;
   longint abort_hi = -1;
+  int reads_in_abort;
   bit stream_reads_checked = 1;
 
   // totals since the counters were last cleared
@@ -483,7 +484,6 @@ class vd_scoreboard;
   endfunction
 
   longint abort_done_at = -1;
-  int reads_in_abort;
   function longint abort_done_cycle();
     return abort_done_at < 0 ? 64'h7FFF_FFFF_FFFF_FFFF : abort_done_at;
   endfunction

@@ -228,7 +228,7 @@ class vd_test_clear_live extends vd_test;
     end
   endtask
 
-  function longint at(ref longint counts[longint], input longint cycle);
+  function longint at(const ref longint counts[longint], input longint cycle);
     if (counts.exists(cycle)) return counts[cycle];
     vd_log::error($sformatf("no model count sampled at cycle %0d", cycle));
     return 0;

@@ -102,7 +102,7 @@ and CI then runs `make mutants`, `make formal` and `make test-verilator coverage
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the design with and without its checkers, at the default and smallest parameters; the C header's layout checks; the generated ROM and the interaction vectors against their generators |
+| `make lint` | Verilator `-Wall` and slang on the design with and without its checkers, and slang on the top-level testbench, at the default and smallest parameters; the C header's layout checks; the generated ROM and the interaction vectors against their generators |
 | `make test` | every unit test and the top-level tests in the simulator, with assertions on, many from a random initial state; the bandwidth, skewed-traffic, cache and tile targets are measured here |
 | `make elab` | the synthesis elaboration check of the whole design at both parameter points (no latch, loop, undriven or multiply driven net) |
 | `make test-verilator` | top-level cases of the testbench built once in Verilator with coverage, at the default parameters |
@@ -321,10 +321,6 @@ points that no top-level run reaches. The rest:
   name in `dv/tests/known_issues.txt`. The writer's queue of two status
   records waiting for B cannot fill, because a record is sent only after the
   previous one's B.
-- slang reports two faults in the testbench, which `make lint` does not
-  read: a variable of the scoreboard used before its declaration and a
-  variable of the pool monitor written from two processes. The simulator
-  and Verilator accept both.
 - A counter passing 2^32 is not reached in simulation, so counter wrap is
   not tested. Counters are checked exactly above 2^16.
 - The top-level scoreboard checks bags served by randomly failing reads
