@@ -6,11 +6,14 @@ module vd_ram_1r1w #(
     parameter COPIES = 1  // equal copies of the request, one for each group of macros
 ) (
     input  wire                     clk,
+    // The flop array reads only the first copy of the request.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [       COPIES-1:0] wr_en,
     input  wire [COPIES*ADDR_W-1:0] wr_addr,
     input  wire [        WIDTH-1:0] wr_data,
     input  wire [       COPIES-1:0] rd_en,
     input  wire [COPIES*ADDR_W-1:0] rd_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [        WIDTH-1:0] rd_data
 );
 
