@@ -77,6 +77,8 @@ module vd_fetch (
   reg  [      PEEK_W-1:0] peek_state_reg;
   reg                     peek_ctx_reg;
   reg  [   OFF_CNT_W-1:0] bags_reg;
+  reg  [            19:0] bags_low_reg;  // samples times features 3:0
+  reg  [            18:0] bags_high_reg;  // samples times features 6:4
   reg                     job_open_reg;
   reg                     open_ctx_reg;
   reg                     aborting_reg;
@@ -165,8 +167,12 @@ module vd_fetch (
       ctx_last_feature[peek_ctx_reg*`VD_FEAT_W+:`VD_FEAT_W] <= job_features[5:0] - 1'b1;
       ctx_bank[peek_ctx_reg]                                <= job_bank;
     end
+    if (peek_load) begin
+      bags_low_reg  <= job_samples * job_features[3:0];
+      bags_high_reg <= job_samples * job_features[6:4];
+    end
     if (peek_state_reg == PEEK_COUNT) begin
-      bags_reg <= job_samples * job_features;
+      bags_reg <= {3'd0, bags_low_reg} + {bags_high_reg, 4'd0};
     end
   end
 
@@ -362,7 +368,8 @@ module vd_fetch (
       .CNT_W      (`VD_LEN_W),
       .RANGE_DEPTH(8),
       .RANGE_ROOM (3),
-      .QUEUE_DEPTH(32)
+      .QUEUE_DEPTH(32),
+      .COPIES     (2)
   ) u_ids (
       .clk          (clk),
       .rst_n        (rst_n),

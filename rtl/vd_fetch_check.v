@@ -129,11 +129,13 @@ module vd_fetch_check (
   end
 
   // COMPARES
+  // The length is subtracted in two halves, the low half with the pair.
   reg         pair_valid_reg;
   reg         pair_ctx_reg;
   reg         pair_bank_reg;
   reg  [31:0] pair_low_reg;
   reg  [31:0] pair_high_reg;
+  reg  [16:0] pair_low_diff_reg;  // borrow and low half of high minus low
   reg         pair_err_reg;
   reg         pair_job_last_reg;
   reg         pair_sample_end_reg;
@@ -155,6 +157,7 @@ module vd_fetch_check (
       pair_bank_reg       <= ctx_bank[val_ctx_reg];
       pair_low_reg        <= prev_off_reg;
       pair_high_reg       <= off_data;
+      pair_low_diff_reg   <= {1'b0, off_data[15:0]} - {1'b0, prev_off_reg[15:0]};
       pair_err_reg        <= prev_err_reg || off_err;
       pair_job_last_reg   <= job_last;
       pair_sample_end_reg <= feature_last;
@@ -176,6 +179,7 @@ module vd_fetch_check (
   wire                   table_bad;
   wire                   good;
   wire [`VD_CAUSE_W-1:0] cause;
+  wire [           15:0] pair_high_diff;
   wire                   wants_ids;
   wire                   weighted;
   // Feature offsets are multiples of 64 bytes.
@@ -184,6 +188,8 @@ module vd_fetch_check (
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign feature_offset = cause_feature_reg[`VD_FM_OFFSET];
+  assign pair_high_diff = pair_high_reg[31:16] - pair_low_reg[31:16] -
+      {15'd0, pair_low_diff_reg[16]};
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -198,7 +204,7 @@ module vd_fetch_check (
       cause_ctx_reg        <= pair_ctx_reg;
       cause_bank_reg       <= pair_bank_reg;
       cause_low_reg        <= pair_low_reg;
-      cause_length_reg     <= pair_high_reg - pair_low_reg;
+      cause_length_reg     <= {pair_high_diff, pair_low_diff_reg[15:0]};
       cause_err_reg        <= pair_err_reg;
       cause_order_reg      <= (pair_high_reg < pair_low_reg) || (pair_high_reg > pair_num_ids);
       cause_job_last_reg   <= pair_job_last_reg;

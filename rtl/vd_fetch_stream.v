@@ -9,7 +9,8 @@ module vd_fetch_stream #(
     parameter CNT_W       = 11,   // elements per range
     parameter RANGE_DEPTH = 8,
     parameter RANGE_ROOM  = 3,    // free range entries behind range_room
-    parameter QUEUE_DEPTH = 32    // ranges between reader and unpacker
+    parameter QUEUE_DEPTH = 32,   // ranges between reader and unpacker
+    parameter COPIES      = 1     // request copies of the beat buffer
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -44,7 +45,7 @@ module vd_fetch_stream #(
   localparam REL_W = 33 - ELEM_SHIFT;  // beat index inside the array
   localparam LEN_W = 8;
   localparam IDX_W = 33;
-  localparam RANGE_W = 1 + 32 + CNT_W + 1;
+  localparam RANGE_W = 1 + IDX_W + CNT_W + 1;
   localparam QUEUE_W = 1 + ELEM_SHIFT + CNT_W + 1;
   localparam BEAT_W = `VD_BUSDATA_W + 1;
   localparam ELEM_DEPTH = 4;
@@ -87,9 +88,16 @@ module vd_fetch_stream #(
   wire [      RANGE_W-1:0] range_out_data;
   wire [RANGE_COUNT_W-1:0] range_fifo_count;
   wire                     in_ctx;
-  wire [             31:0] in_start;
+  wire [        IDX_W-1:0] in_first;
   wire [        CNT_W-1:0] in_count;
   wire                     in_release;
+  wire [   ELEM_SHIFT-1:0] range_lane_base;
+  wire [        IDX_W-1:0] range_first;
+
+  // The lane offset of the array base is added before the queue, which takes it off the
+  // queue's read path. The context's base is loaded before any range of it is pushed.
+  assign range_lane_base = ctx_addr[range_ctx*`VD_ADDR_W+5-ELEM_SHIFT+:ELEM_SHIFT];
+  assign range_first = {1'b0, range_start} + {{(IDX_W - ELEM_SHIFT) {1'b0}}, range_lane_base};
 
   vd_fifo #(
       .WIDTH(RANGE_W),
@@ -100,7 +108,7 @@ module vd_fetch_stream #(
       .clear    (clear_now),
       .in_valid (range_valid && !halt),
       .in_ready (range_in_ready),
-      .in_data  ({range_ctx, range_start, range_count, range_release}),
+      .in_data  ({range_ctx, range_first, range_count, range_release}),
       .out_valid(range_out_valid),
       .out_ready(range_pop),
       .out_data (range_out_data),
@@ -108,10 +116,9 @@ module vd_fetch_stream #(
   );
 
   assign range_room = !abort_reg && (range_fifo_count <= ROOM_LIMIT);
-  assign {in_ctx, in_start, in_count, in_release} = range_out_data;
+  assign {in_ctx, in_first, in_count, in_release} = range_out_data;
 
   // BEAT BOUNDS
-  // Stage one adds the lane offset of the base, stage two the element count.
   reg                   prep_valid_reg;
   reg                   prep_ctx_reg;
   reg  [     IDX_W-1:0] prep_first_reg;
@@ -128,17 +135,15 @@ module vd_fetch_stream #(
   wire                  absorb;
   wire                  bound_ready;
   wire                  prep_ready;
-  wire [ELEM_SHIFT-1:0] in_lane_base;
   // The lane bits of the last element do not matter.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [     IDX_W-1:0] prep_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign in_lane_base = ctx_addr[in_ctx*`VD_ADDR_W+5-ELEM_SHIFT+:ELEM_SHIFT];
-  assign bound_ready  = !bound_valid_reg || absorb;
-  assign prep_ready   = !prep_valid_reg || bound_ready;
-  assign range_pop    = range_out_valid && prep_ready && !halt;
-  assign prep_last    = prep_first_reg + {{(IDX_W - CNT_W) {1'b0}}, prep_span_reg};
+  assign bound_ready = !bound_valid_reg || absorb;
+  assign prep_ready  = !prep_valid_reg || bound_ready;
+  assign range_pop   = range_out_valid && prep_ready && !halt;
+  assign prep_last   = prep_first_reg + {{(IDX_W - CNT_W) {1'b0}}, prep_span_reg};
 
   always @(posedge clk) begin
     if (ctrl_rst) begin
@@ -157,7 +162,7 @@ module vd_fetch_stream #(
   always @(posedge clk) begin
     if (range_pop) begin
       prep_ctx_reg     <= in_ctx;
-      prep_first_reg   <= {1'b0, in_start} + {{(IDX_W - ELEM_SHIFT) {1'b0}}, in_lane_base};
+      prep_first_reg   <= in_first;
       prep_count_reg   <= in_count;
       prep_span_reg    <= in_count - 1'b1;
       prep_release_reg <= in_release;
@@ -207,7 +212,6 @@ module vd_fetch_stream #(
   reg               absorbed_last_reg;
   reg  [FREE_W-1:0] free_reg;
   reg               req1_valid_reg;
-  reg  [ REL_W-1:0] req1_beat_reg;
   reg  [ LEN_W-1:0] req1_len_reg;
   wire [       6:0] run_boundary_beat;
   wire [ LEN_W-1:0] to_boundary;
@@ -216,6 +220,8 @@ module vd_fetch_stream #(
   wire              issue_short;
   wire              issue;
   wire [ LEN_W-1:0] issue_len;
+  wire [ REL_W-1:0] run_next_full;
+  wire [ REL_W-1:0] run_next_short;
   wire              release_beat;
 
   assign run_boundary_beat = ctx_addr[run_ctx_reg*`VD_ADDR_W+5+:7] + run_next_reg[6:0];
@@ -230,6 +236,10 @@ module vd_fetch_stream #(
                        (free_reg >= {{(FREE_W - LEN_W) {1'b0}}, gap_reg[LEN_W-1:0]});
   assign issue = issue_full || issue_short;
   assign issue_len = issue_full ? cap_reg : gap_reg[LEN_W-1:0];
+
+  // Both sums are formed before the burst kind is known, to keep the adder off the issue path.
+  assign run_next_full = run_next_reg + {{(REL_W - LEN_W) {1'b0}}, cap_reg};
+  assign run_next_short = run_next_reg + {{(REL_W - LEN_W) {1'b0}}, gap_reg[LEN_W-1:0]};
 
   always @(posedge clk) begin
     if (ctrl_rst) begin
@@ -260,8 +270,10 @@ module vd_fetch_stream #(
           end
         end
       end
-      if (issue) begin
-        run_next_reg <= run_next_reg + {{(REL_W - LEN_W) {1'b0}}, issue_len};
+      if (issue_full) begin
+        run_next_reg <= run_next_full;
+      end else if (issue_short) begin
+        run_next_reg <= run_next_short;
       end
     end
   end
@@ -277,19 +289,19 @@ module vd_fetch_stream #(
   end
 
   // REQUEST STAGES
-  // The first stage takes the run's base with the burst, so the second stage only adds the beat
-  // offset, with the upper half picked by the lower carry.
+  // The first stage adds the beat to the low half of the base and also takes the upper half
+  // plus one, so the second stage only picks the upper half by the carry.
   reg  [`VD_ADDR_W-1:0] req_addr_reg;
   reg  [           7:0] req_len_reg;
-  reg  [          58:0] req1_base_reg;
-  wire [          58:0] req1_base;
-  wire [          32:0] req1_low_sum;
-  wire [          26:0] req1_high;
+  reg  [          32:0] req1_low_reg;  // carry and low address bits 36:5
+  reg  [          26:0] req1_high_reg;
+  reg  [          26:0] req1_high_up_reg;  // req1_high_reg + 1
+  wire [          58:0] run_base;
+  wire [          32:0] run_low_sum;
   wire                  req_load;
 
-  assign req1_base = req1_base_reg;
-  assign req1_low_sum = {1'b0, req1_base[31:0]} + {{(33 - REL_W) {1'b0}}, req1_beat_reg};
-  assign req1_high = req1_low_sum[32] ? req1_base[58:32] + 1'b1 : req1_base[58:32];
+  assign run_base = ctx_addr[run_ctx_reg*`VD_ADDR_W+5+:59];
+  assign run_low_sum = {1'b0, run_base[31:0]} + {{(33 - REL_W) {1'b0}}, run_next_reg};
   assign req_load = req1_valid_reg && !halt && (!req_valid_reg || rd_req_ready);
 
   always @(posedge clk) begin
@@ -314,13 +326,16 @@ module vd_fetch_stream #(
 
   always @(posedge clk) begin
     if (issue) begin
-      req1_base_reg <= ctx_addr[run_ctx_reg*`VD_ADDR_W+5+:59];
-      req1_beat_reg <= run_next_reg;
-      req1_len_reg  <= issue_len;
+      req1_low_reg     <= run_low_sum;
+      req1_high_reg    <= run_base[58:32];
+      req1_high_up_reg <= run_base[58:32] + 1'b1;
+      req1_len_reg     <= issue_len;
     end
     if (req_load) begin
-      req_addr_reg <= {req1_high, req1_low_sum[31:0], 5'd0};
-      req_len_reg  <= req1_len_reg - 1'b1;
+      req_addr_reg <= {
+        req1_low_reg[32] ? req1_high_up_reg : req1_high_reg, req1_low_reg[31:0], 5'd0
+      };
+      req_len_reg <= req1_len_reg - 1'b1;
     end
   end
 
@@ -344,24 +359,63 @@ module vd_fetch_stream #(
   end
 
   // BEAT BUFFER
-  reg  [SLOT_W-1:0] write_slot_reg;
-  reg  [FREE_W-1:0] avail_reg;  // beats landed and not yet released
-  reg  [SLOT_W-1:0] head_reg;
-  wire              emit;
-  wire [BEAT_W-1:0] beat_rd_data;
+  // Beats are written a cycle after they arrive and the buffer is read a cycle after the
+  // unpacker's decision, so that every group of macros takes its request from its own flops.
+  reg  [       COPIES-1:0] beat_wr_en_reg;
+  reg  [COPIES*SLOT_W-1:0] beat_wr_slot_reg;
+  reg  [       BEAT_W-1:0] beat_wr_data_reg;
+  reg  [       COPIES-1:0] beat_rd_en_reg;
+  reg  [COPIES*SLOT_W-1:0] beat_rd_slot_reg;
+  reg  [       SLOT_W-1:0] write_slot_reg;
+  reg  [       FREE_W-1:0] avail_reg;  // beats written and not yet released
+  reg  [       SLOT_W-1:0] head_reg;
+  wire                     emit;
+  wire                     beat_written;
+  wire [       BEAT_W-1:0] beat_rd_data;
+
+  // BUFFER WRITE COPIES
+  (* keep *)
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_wr_en_reg <= {COPIES{1'b0}};
+    end else begin
+      beat_wr_en_reg <= {COPIES{rd_resp_valid}};
+    end
+    beat_wr_slot_reg <= {COPIES{write_slot_reg}};
+  end
+
+  always @(posedge clk) begin
+    if (rd_resp_valid) begin
+      beat_wr_data_reg <= {rd_resp_err, rd_resp_data};
+    end
+  end
+
+  // BUFFER READ COPIES
+  (* keep *)
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_rd_en_reg <= {COPIES{1'b0}};
+    end else begin
+      beat_rd_en_reg <= {COPIES{emit}};
+    end
+    beat_rd_slot_reg <= {COPIES{head_reg}};
+  end
 
   vd_ram_1r1w #(
-      .WIDTH(BEAT_W),
-      .DEPTH(BUF_BEATS)
+      .WIDTH (BEAT_W),
+      .DEPTH (BUF_BEATS),
+      .COPIES(COPIES)
   ) u_buffer (
       .clk    (clk),
-      .wr_en  (rd_resp_valid),
-      .wr_addr(write_slot_reg),
-      .wr_data({rd_resp_err, rd_resp_data}),
-      .rd_en  (emit),
-      .rd_addr(head_reg),
+      .wr_en  (beat_wr_en_reg),
+      .wr_addr(beat_wr_slot_reg),
+      .wr_data(beat_wr_data_reg),
+      .rd_en  (beat_rd_en_reg),
+      .rd_addr(beat_rd_slot_reg),
       .rd_data(beat_rd_data)
   );
+
+  assign beat_written = beat_wr_en_reg[0];
 
   always @(posedge clk) begin
     if (ctrl_rst) begin
@@ -371,7 +425,7 @@ module vd_fetch_stream #(
       if (rd_resp_valid) begin
         write_slot_reg <= write_slot_reg + 1'b1;
       end
-      avail_reg <= avail_reg + {{(FREE_W - 1) {1'b0}}, rd_resp_valid} -
+      avail_reg <= avail_reg + {{(FREE_W - 1) {1'b0}}, beat_written} -
           {{(FREE_W - 1) {1'b0}}, release_beat};
     end
   end
@@ -413,8 +467,10 @@ module vd_fetch_stream #(
   reg  [  ELEM_SHIFT-1:0] lane_reg;
   reg  [       CNT_W-1:0] remaining_reg;
   reg                     release_cur_reg;
-  reg                     unpack_valid_reg;
+  reg                     unpack_valid_reg;  // buffer read under way
   reg  [  ELEM_SHIFT-1:0] unpack_lane_reg;
+  reg                     pick_valid_reg;  // read data valid
+  reg  [  ELEM_SHIFT-1:0] pick_lane_reg;
   wire [ELEM_COUNT_W-1:0] elem_count;
   wire                    credit;
   wire                    emit_last;
@@ -422,7 +478,8 @@ module vd_fetch_stream #(
   wire                    hold_now;
   wire                    load_release;
 
-  assign credit = ({1'b0, elem_count} + {{ELEM_COUNT_W{1'b0}}, unpack_valid_reg}) < ELEM_DEPTH;
+  assign credit = ({1'b0, elem_count} + {{ELEM_COUNT_W{1'b0}}, unpack_valid_reg} +
+      {{ELEM_COUNT_W{1'b0}}, pick_valid_reg}) < ELEM_DEPTH;
   assign emit = active_reg && !halt && (avail_reg != {FREE_W{1'b0}}) && credit;
   assign emit_last = emit && (remaining_reg == {{(CNT_W - 1) {1'b0}}, 1'b1});
   assign emit_wrap = emit && !emit_last && (lane_reg == LANES - 1);
@@ -440,8 +497,10 @@ module vd_fetch_stream #(
       remaining_reg    <= {CNT_W{1'b0}};
       release_cur_reg  <= 1'b0;
       unpack_valid_reg <= 1'b0;
+      pick_valid_reg   <= 1'b0;
     end else begin
       unpack_valid_reg <= emit;
+      pick_valid_reg   <= unpack_valid_reg;
       if (release_beat) begin
         head_reg <= head_reg + 1'b1;
       end
@@ -466,6 +525,9 @@ module vd_fetch_stream #(
     if (emit) begin
       unpack_lane_reg <= lane_reg;
     end
+    if (unpack_valid_reg) begin
+      pick_lane_reg <= unpack_lane_reg;
+    end
   end
 
   // ELEMENT QUEUE
@@ -477,7 +539,7 @@ module vd_fetch_stream #(
   wire [ELEM_W-1:0] lane_data;
   wire [  ELEM_W:0] elem_out_data;
 
-  assign lane_data = beat_rd_data[unpack_lane_reg*ELEM_W+:ELEM_W];
+  assign lane_data = beat_rd_data[pick_lane_reg*ELEM_W+:ELEM_W];
 
   vd_fifo #(
       .WIDTH(ELEM_W + 1),
@@ -486,7 +548,7 @@ module vd_fetch_stream #(
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear_now),
-      .in_valid (unpack_valid_reg),
+      .in_valid (pick_valid_reg),
       .in_ready (elem_in_ready),
       .in_data  ({beat_rd_data[BEAT_W-1], lane_data}),
       .out_valid(elem_out_valid),
@@ -504,6 +566,6 @@ module vd_fetch_stream #(
       QUEUE_DEPTH + 1
   ) {1'b0}}) && !active_reg && !holding_reg && !req1_valid_reg && !req_valid_reg &&
       (outstanding_reg == {FREE_W{1'b0}}) && (free_reg == ALL_FREE) && !elem_out_valid &&
-      !unpack_valid_reg;
+      !unpack_valid_reg && !pick_valid_reg;
 
 endmodule

@@ -2,50 +2,74 @@
 `include "vd_defines.vh"
 
 module vd_fetch_stream_sva #(
-    parameter ELEM_W    = 64,
-    parameter BUF_BEATS = 256,
-    parameter MAX_BURST = 32
+    parameter ELEM_W     = 64,
+    parameter ELEM_SHIFT = 2,
+    parameter BUF_BEATS  = 256,
+    parameter MAX_BURST  = 32,
+    parameter COPIES     = 1
 ) (
-    input wire                  clk,
-    input wire                  rst_n,
-    input wire                  abort,
-    input wire                  abort_reg,
-    input wire                  idle,
-    input wire                  halt,
-    input wire                  range_valid,
-    input wire                  range_in_ready,
-    input wire                  absorb,
-    input wire                  queue_in_ready,
-    input wire                  load,
-    input wire                  queue_out_valid,
-    input wire                  queue_share,
-    input wire                  queue_bare,
-    input wire                  hold_now,
-    input wire                  emit,
-    input wire                  emit_wrap,
-    input wire                  emit_last,
-    input wire                  release_cur_reg,
-    input wire                  load_release,
-    input wire                  release_beat,
-    input wire                  unpack_valid_reg,
-    input wire                  elem_in_ready,
-    input wire                  issue,
-    input wire [           7:0] issue_len,
-    input wire [           8:0] free_reg,
-    input wire [           8:0] avail_reg,
-    input wire [           8:0] outstanding_reg,
-    input wire                  rd_req_valid,
-    input wire                  rd_req_ready,
-    input wire [`VD_ADDR_W-1:0] rd_req_addr,
-    input wire [           7:0] rd_req_len,
-    input wire                  rd_resp_valid,
-    input wire                  elem_valid,
-    input wire                  elem_ready,
-    input wire [    ELEM_W-1:0] elem_data,
-    input wire                  elem_err
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    clear_now,
+    input wire [2*`VD_ADDR_W-1:0] ctx_addr,
+    input wire [            31:0] range_start,
+    input wire                    range_pop,
+    input wire                    in_ctx,
+    input wire [            32:0] in_first,
+    input wire [            58:0] run_base,
+    input wire [ 32-ELEM_SHIFT:0] run_next_reg,
+    input wire                    issue_full,
+    input wire                    issue_short,
+    input wire [ 32-ELEM_SHIFT:0] run_next_full,
+    input wire [ 32-ELEM_SHIFT:0] run_next_short,
+    input wire                    req1_valid_reg,
+    input wire [            32:0] req1_low_reg,
+    input wire [            26:0] req1_high_reg,
+    input wire [            26:0] req1_high_up_reg,
+    input wire                    beat_written,
+    input wire [      COPIES-1:0] beat_wr_en_reg,
+    input wire [      COPIES-1:0] beat_rd_en_reg,
+    input wire                    pick_valid_reg,
+    input wire                    abort,
+    input wire                    abort_reg,
+    input wire                    idle,
+    input wire                    halt,
+    input wire                    range_valid,
+    input wire                    range_in_ready,
+    input wire                    absorb,
+    input wire                    queue_in_ready,
+    input wire                    load,
+    input wire                    queue_out_valid,
+    input wire                    queue_share,
+    input wire                    queue_bare,
+    input wire                    hold_now,
+    input wire                    emit,
+    input wire                    emit_wrap,
+    input wire                    emit_last,
+    input wire                    release_cur_reg,
+    input wire                    load_release,
+    input wire                    release_beat,
+    input wire                    unpack_valid_reg,
+    input wire                    elem_in_ready,
+    input wire                    issue,
+    input wire [             7:0] issue_len,
+    input wire [             8:0] free_reg,
+    input wire [             8:0] avail_reg,
+    input wire [             8:0] outstanding_reg,
+    input wire                    rd_req_valid,
+    input wire                    rd_req_ready,
+    input wire [  `VD_ADDR_W-1:0] rd_req_addr,
+    input wire [             7:0] rd_req_len,
+    input wire                    rd_resp_valid,
+    input wire                    elem_valid,
+    input wire                    elem_ready,
+    input wire [      ELEM_W-1:0] elem_data,
+    input wire                    elem_err
 );
 
   localparam [8:0] ALL = BUF_BEATS;
+  localparam REL_W = 33 - ELEM_SHIFT;
+  localparam SHADOW_DEPTH = 16;
 
   // QUEUES
   range_push_room :
@@ -58,12 +82,12 @@ module vd_fetch_stream_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) load |-> queue_out_valid);
 
   elem_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) unpack_valid_reg |-> elem_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid_reg |-> elem_in_ready);
 
   // SPACE
   space_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_reg <= ALL && avail_reg + outstanding_reg <= ALL - free_reg);
+      free_reg <= ALL && avail_reg + outstanding_reg + beat_written <= ALL - free_reg);
 
   burst_length :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -71,7 +95,62 @@ module vd_fetch_stream_sva #(
 
   beat_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_resp_valid |-> outstanding_reg != 9'd0 && avail_reg < ALL);
+      rd_resp_valid |-> outstanding_reg != 9'd0 && avail_reg + beat_written < ALL);
+
+  // PRECOMPUTED VALUES
+  // A shadow of the queued range starts gives the lane sum as the queue's reader would form it.
+  logic [31:0] shadow_start[0:SHADOW_DEPTH-1];
+  logic [ 3:0] shadow_wr;
+  logic [ 3:0] shadow_rd;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear_now) begin
+      shadow_wr <= 4'd0;
+      shadow_rd <= 4'd0;
+    end else begin
+      if (range_valid && !halt) begin
+        shadow_start[shadow_wr] <= range_start;
+        shadow_wr <= shadow_wr + 4'd1;
+      end
+      if (range_pop) begin
+        shadow_rd <= shadow_rd + 4'd1;
+      end
+    end
+  end
+
+  range_first_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      range_pop |-> in_first == {1'b0, shadow_start[shadow_rd]} +
+      33'(ctx_addr[in_ctx*`VD_ADDR_W+5-ELEM_SHIFT+:ELEM_SHIFT]));
+
+  run_next_sums :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (issue_full |-> run_next_full == run_next_reg + REL_W'(issue_len)) and
+      (issue_short |-> run_next_short == run_next_reg + REL_W'(issue_len)));
+
+  req1_address_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |=> {(req1_low_reg[32] ? req1_high_up_reg : req1_high_reg), req1_low_reg[31:0]} ==
+      $past(
+      run_base + 59'(run_next_reg)
+  ));
+
+  req1_high_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req1_valid_reg |-> req1_high_up_reg == req1_high_reg + 27'd1);
+
+  // BUFFER REQUEST COPIES
+  buffer_write_late :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 beat_wr_en_reg == {COPIES{$past(
+      rd_resp_valid
+  )}});
+
+  buffer_read_late :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 beat_rd_en_reg == {COPIES{$past(
+      emit
+  )}} && pick_valid_reg == $past(
+      unpack_valid_reg
+  ));
 
   // UNPACKER
   emit_has_beat :
@@ -128,7 +207,9 @@ module vd_fetch_stream_sva #(
 endmodule
 
 bind vd_fetch_stream vd_fetch_stream_sva #(
-    .ELEM_W   (ELEM_W),
-    .BUF_BEATS(BUF_BEATS),
-    .MAX_BURST(MAX_BURST)
+    .ELEM_W    (ELEM_W),
+    .ELEM_SHIFT(ELEM_SHIFT),
+    .BUF_BEATS (BUF_BEATS),
+    .MAX_BURST (MAX_BURST),
+    .COPIES    (COPIES)
 ) u_sva (.*);

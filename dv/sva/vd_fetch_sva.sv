@@ -159,6 +159,25 @@ module vd_fetch_sva (
     end
   endgenerate
 
+  // PRECOMPUTED VALUES
+  bags_product_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vd_fetch.peek_state_reg == vd_fetch.PEEK_COUNT |->
+      {3'd0, vd_fetch.bags_low_reg} + {vd_fetch.bags_high_reg, 4'd0} ==
+      vd_fetch.job_samples * vd_fetch.job_features);
+
+  length_low_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vd_fetch.u_check.pair_valid_reg |-> vd_fetch.u_check.pair_low_diff_reg ==
+      {1'b0, vd_fetch.u_check.pair_high_reg[15:0]} - {1'b0, vd_fetch.u_check.pair_low_reg[15:0]});
+
+  length_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vd_fetch.u_check.pair_valid_reg |=> vd_fetch.u_check.cause_length_reg ==
+      $past(
+      vd_fetch.u_check.pair_high_reg - vd_fetch.u_check.pair_low_reg
+  ));
+
   // COVER POINTS
   c_bag_fifo_full :
   cover property (@(posedge clk) disable iff (!rst_n) !vd_fetch.u_bag_fifo.in_ready);
