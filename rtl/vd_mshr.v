@@ -140,6 +140,7 @@ module vd_mshr #(
   wire                          alloc;
   wire                          append;
   wire [           INDEX_W-1:0] target;
+  wire [           INDEX_W-1:0] hit_index;
   wire [            NODE_W-1:0] node;
   wire [             KEY_W-1:0] s2_key;
   wire [        `VD_SLOT_W-1:0] s2_slot;
@@ -402,6 +403,7 @@ module vd_mshr #(
       .alloc           (alloc),
       .append          (append),
       .target          (target),
+      .hit_index       (hit_index),
       .node            (node),
       .s2_key          (s2_key),
       .s2_slot         (s2_slot),
@@ -525,7 +527,7 @@ module vd_mshr #(
       .node_wr_gen        (s2_gen),
       .node_wr_weight     (s2_weight),
       .node_wr_mode       (s2_mode),
-      .node_wr_link       (append ? tail_reg[target] : {NODE_W{1'b0}}),
+      .node_wr_link       (append ? tail_reg[hit_index] : {NODE_W{1'b0}}),
       .node_free_valid    (node_free_valid),
       .node_free_index    (node_free_index),
       .pb_valid           (pb_valid),
@@ -564,6 +566,8 @@ module vd_mshr #(
   assign ar_issue = ar_queue_valid && !ar_head_stale && !abort && (!ar_valid_reg || ar_ready);
   assign ar_drop  = ar_queue_valid && ar_head_stale && !event_free;
 
+  // An allocation always takes the head of the free list, so the RAMs written only by
+  // allocations take their address from there and not from the hit decision.
   // RAM enables are held off in reset, when the flags they come from are not yet known.
   vd_ram_1r1w #(
       .WIDTH(ENTRY_DATA_W),
@@ -571,7 +575,7 @@ module vd_mshr #(
   ) u_entry_ram (
       .clk    (clk),
       .wr_en  (rst_n && alloc),
-      .wr_addr(target),
+      .wr_addr(free_entry),
       .wr_data({s2_addr, s2_beats}),
       .rd_en  (rst_n && ar_issue),
       .rd_addr(ar_queue_entry),
@@ -616,7 +620,7 @@ module vd_mshr #(
   ) u_fill_ram (
       .clk    (clk),
       .wr_en  (rst_n && alloc_fill),
-      .wr_addr(target),
+      .wr_addr(free_entry),
       .wr_data(s2_fctx),
       .rd_en  (rst_n && rb_load),
       .rd_addr(rb_load_entry[INDEX_W-1:0]),

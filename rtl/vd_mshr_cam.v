@@ -49,6 +49,7 @@ module vd_mshr_cam #(
     output wire                   alloc,
     output wire                   append,
     output wire [    INDEX_W-1:0] target,
+    output wire [    INDEX_W-1:0] hit_index,  // target of an append
     output wire [     NODE_W-1:0] node,
     output wire [      KEY_W-1:0] s2_key,
     output wire [ `VD_SLOT_W-1:0] s2_slot,
@@ -179,6 +180,7 @@ module vd_mshr_cam #(
 
   // OUTPUTS
   assign target    = hit ? s2_index_reg : free_entry;
+  assign hit_index = s2_index_reg;
   assign node      = free_node;
   assign s2_key    = s2_key_reg;
   assign s2_slot   = s2_slot_reg;

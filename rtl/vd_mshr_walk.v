@@ -86,6 +86,7 @@ module vd_mshr_walk #(
   reg job_valid_reg;
   reg job_first_reg;
   reg [FANOUT_W-1:0] job_left_reg;  // nodes still to read
+  reg job_one_left_reg;  // job_left_reg == ONE_LEFT
   reg [NODE_W-1:0] job_node_reg;  // newest node, where the walk starts
   reg [`VD_BEAT_W-1:0] job_beat_reg;
   reg [`VD_ROWDATA_W-1:0] job_data_reg;
@@ -108,7 +109,7 @@ module vd_mshr_walk #(
   // FLOW
   wire read_free = !read_valid_reg || out_ready;
   wire job_issue = job_valid_reg && read_free && !abort;
-  wire load_ok = !job_valid_reg || ((job_left_reg == ONE_LEFT) && read_free);
+  wire load_ok = !job_valid_reg || (job_one_left_reg && read_free);
 
   // ENTRY VIEW
   wire [NODE_W-1:0] tail_array[0:NUM_READS-1];
@@ -131,26 +132,28 @@ module vd_mshr_walk #(
   assign timeout_pop = take_timeout;
   assign event_entry = take_timeout ? timeout_entry : rb_entry;
 
-  wire                live = entry_live[event_entry];
-  wire                expired = entry_expired[event_entry];
-  wire                poisoned = entry_poison[event_entry] || rb_err;
-  wire                done = entry_done[event_entry];
-  wire                pending = entry_pending[event_entry];
-  wire [  NODE_W-1:0] tail = tail_array[event_entry];
-  wire [FANOUT_W-1:0] fanout = fanout_array[event_entry];
+  // Both candidates are looked up before the choice, which keeps the entry table's read
+  // multiplexers off the path from the job stage to the free list.
+  wire                beat_entry_live = entry_live[rb_entry];
+  wire                beat_entry_poisoned = entry_poison[rb_entry] || rb_err;
+  wire                beat_entry_pending = entry_pending[rb_entry];
+  wire                timeout_entry_expired = entry_expired[timeout_entry];
+  wire                timeout_entry_done = entry_done[timeout_entry];
+  wire [  NODE_W-1:0] tail = take_timeout ? tail_array[timeout_entry] : tail_array[rb_entry];
+  wire [FANOUT_W-1:0] fanout = take_timeout ? fanout_array[timeout_entry] : fanout_array[rb_entry];
 
   // Expired and stale entries only drain their beats.
-  wire                beat_live = take_beat && live;
-  wire                beat_walk = beat_live && (rb_last || !poisoned);
-  wire                timeout_walk = take_timeout && expired;
+  wire                beat_live = take_beat && beat_entry_live;
+  wire                beat_walk = beat_live && (rb_last || !beat_entry_poisoned);
+  wire                timeout_walk = take_timeout && timeout_entry_expired;
   wire                job_load = !abort && (beat_walk || timeout_walk);
 
   assign event_close = beat_live;
   assign event_poison = beat_live && rb_err;
   assign event_done = take_beat && rb_last;
   assign event_clear_pending = take_timeout;
-  assign event_free = (beat_live && rb_last) || (take_beat && !live && rb_last && !pending) ||
-      (take_timeout && done);
+  assign event_free = (take_beat && rb_last && (beat_entry_live || !beat_entry_pending)) ||
+      (take_timeout && timeout_entry_done);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -167,22 +170,23 @@ module vd_mshr_walk #(
       job_valid_reg <= 1'b0;
     end else if (job_load) begin
       job_valid_reg <= 1'b1;
-    end else if (job_issue && (job_left_reg == ONE_LEFT)) begin
+    end else if (job_issue && job_one_left_reg) begin
       job_valid_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (job_load) begin
-      job_first_reg <= 1'b1;
-      job_left_reg  <= fanout;
-      job_node_reg  <= tail;
-      job_last_reg  <= timeout_walk || rb_last;
+      job_first_reg    <= 1'b1;
+      job_left_reg     <= fanout;
+      job_one_left_reg <= (fanout == ONE_LEFT);
+      job_node_reg     <= tail;
+      job_last_reg     <= timeout_walk || rb_last;
       if (timeout_walk) begin
         job_beat_reg  <= {`VD_BEAT_W{1'b0}};
         job_data_reg  <= {`VD_ROWDATA_W{1'b0}};
         job_cause_reg <= CAUSE_TIMEOUT;
-      end else if (poisoned) begin
+      end else if (beat_entry_poisoned) begin
         job_beat_reg  <= rb_beat;
         job_data_reg  <= {`VD_ROWDATA_W{1'b0}};
         job_cause_reg <= CAUSE_ROW_ERR;
@@ -192,8 +196,9 @@ module vd_mshr_walk #(
         job_cause_reg <= CAUSE_NONE;
       end
     end else if (job_issue) begin
-      job_first_reg <= 1'b0;
-      job_left_reg  <= job_left_reg - 1'b1;
+      job_first_reg    <= 1'b0;
+      job_left_reg     <= job_left_reg - 1'b1;
+      job_one_left_reg <= (job_left_reg == ONE_LEFT + 1'b1);
     end
   end
 

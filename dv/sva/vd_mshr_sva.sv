@@ -40,6 +40,7 @@ module vd_mshr_sva #(
     input logic                 alloc,
     input logic                 append,
     input logic [  INDEX_W-1:0] target,
+    input logic [  INDEX_W-1:0] free_entry,
     input logic [          5:0] s2_slot,
     input logic                 ar_queue_ready,
     input logic                 ar_issue,
@@ -184,6 +185,11 @@ module vd_mshr_sva #(
   a_alloc_free :
   assert property (disable iff (!rst_n) alloc |-> !entry_used[target])
   else report("a_alloc_free");
+
+  // The entry and fill RAMs are written at the free list's head.
+  a_alloc_head :
+  assert property (disable iff (!rst_n) alloc |-> target == free_entry)
+  else report("a_alloc_head");
 
   a_append_open :
   assert property (disable iff (!rst_n) append |-> entry_open[target])
@@ -419,7 +425,8 @@ endmodule
 // The tracker's checkers share one file with its submodules' checkers.
 /* verilator lint_off DECLFILENAME */
 module vd_mshr_cam_sva #(
-    parameter int NUM_READS = 256
+    parameter int NUM_READS = 256,
+    parameter int INDEX_W   = 8
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -429,7 +436,9 @@ module vd_mshr_cam_sva #(
     input logic                 req_valid,
     input logic                 req_pop,
     input logic                 alloc,
-    input logic                 append
+    input logic                 append,
+    input logic [  INDEX_W-1:0] target,
+    input logic [  INDEX_W-1:0] hit_index
 );
 
   default clocking cb @(posedge clk);
@@ -441,6 +450,11 @@ module vd_mshr_cam_sva #(
     failures++;
     $error("%m: %s failed", name);
   endfunction
+
+  // The node link is read by hit_index, ahead of the hit decision.
+  a_hit_index :
+  assert property (disable iff (!rst_n) append |-> hit_index == target)
+  else report("a_hit_index");
 
   a_one_match :
   assert property (disable iff (!rst_n) s2_valid_reg |-> $onehot0(s2_match_reg))
@@ -493,6 +507,7 @@ module vd_mshr_walk_sva (
     input logic       job_valid_reg,
     input logic       job_first_reg,
     input logic [5:0] job_left_reg,
+    input logic       job_one_left_reg,
     input logic       job_issue,
     input logic       read_valid_reg,
     input logic       out_ready
@@ -519,6 +534,10 @@ module vd_mshr_walk_sva (
   a_left_range :
   assert property (disable iff (!rst_n) job_valid_reg |-> job_left_reg != 6'd0 && job_left_reg <= 6'd32)
   else report("a_left_range");
+
+  a_one_left_late :
+  assert property (disable iff (!rst_n) job_valid_reg |-> job_one_left_reg == (job_left_reg == 6'd1))
+  else report("a_one_left_late");
 
   // A later node's address is the link in the read data still held by the read stage.
   a_link_held :
@@ -646,6 +665,7 @@ bind vd_mshr vd_mshr_sva #(
     .alloc            (alloc),
     .append           (append),
     .target           (target),
+    .free_entry       (free_entry),
     .s2_slot          (s2_slot),
     .ar_queue_ready   (ar_queue_ready),
     .ar_issue         (ar_issue),
@@ -683,7 +703,8 @@ bind vd_mshr vd_mshr_sva #(
 );
 
 bind vd_mshr_cam vd_mshr_cam_sva #(
-    .NUM_READS(NUM_READS)
+    .NUM_READS(NUM_READS),
+    .INDEX_W  (INDEX_W)
 ) u_cam_sva (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -693,24 +714,27 @@ bind vd_mshr_cam vd_mshr_cam_sva #(
     .req_valid   (req_valid),
     .req_pop     (req_pop),
     .alloc       (alloc),
-    .append      (append)
+    .append      (append),
+    .target      (target),
+    .hit_index   (hit_index)
 );
 
 bind vd_mshr_walk vd_mshr_walk_sva u_walk_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .abort         (abort),
-    .pb_ready      (pb_ready),
-    .rb_valid      (rb_valid),
-    .rb_ready      (rb_ready),
-    .take_beat     (take_beat),
-    .take_timeout  (take_timeout),
-    .job_valid_reg (job_valid_reg),
-    .job_first_reg (job_first_reg),
-    .job_left_reg  (job_left_reg),
-    .job_issue     (job_issue),
-    .read_valid_reg(read_valid_reg),
-    .out_ready     (out_ready)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .abort           (abort),
+    .pb_ready        (pb_ready),
+    .rb_valid        (rb_valid),
+    .rb_ready        (rb_ready),
+    .take_beat       (take_beat),
+    .take_timeout    (take_timeout),
+    .job_valid_reg   (job_valid_reg),
+    .job_first_reg   (job_first_reg),
+    .job_left_reg    (job_left_reg),
+    .job_one_left_reg(job_one_left_reg),
+    .job_issue       (job_issue),
+    .read_valid_reg  (read_valid_reg),
+    .out_ready       (out_ready)
 );
 
 bind vd_mshr_queue vd_mshr_queue_sva #(
