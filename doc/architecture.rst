@@ -517,9 +517,29 @@ Fetcher
   8 KB, weights up to 128 bytes into 1 KB. ``vd_fetch_check`` validates
   bags from two offsets at a time, and ``vd_fetch_emit`` emits headers and
   items, building output addresses by running sums. The next job's offset
-  and ID reads start while the current job's last items are emitted. A
-  stream takes its run's base address when it issues a burst, so the
-  request stage holds one add of the beat offset.
+  and ID reads start while the current job's last items are emitted.
+
+  A burst's address is formed in two stages. When the burst issues, the
+  first stage adds the run's next beat to the low 32 bits of the array base
+  (address bits 36 to 5) and takes the upper 27 bits and their increment.
+  The second stage only picks the upper half by the carry, and the request
+  register is loaded through a multiplexer. The run's next beat after a
+  burst is summed for both burst lengths before the length is chosen. The
+  lane offset of the array base is added to a range's first element as the
+  range enters its queue, and the bag length is subtracted in two 16-bit
+  halves, the low half as the offset pair is taken. The job's bag count
+  (samples times features) is multiplied in two partial products while
+  the job waits and added one cycle later.
+
+  The IDs buffer (256 x 257) is built of 20 register files in the layout.
+  Its request comes from two copies of flops, each driving the 10 macros
+  of two grid rows. To give every request a flop, each stream
+  writes a beat into its buffer one cycle after it arrives and reads the
+  buffer one cycle after the unpacker decides to emit. The unpacker's
+  credit counts both stages in flight, and the four-entry element queue
+  still takes one element per cycle. An element therefore leaves two
+  cycles later than before, and the offsets and weights streams, which use
+  one copy, share the same stages.
 
 Read arbiter
   Round robin over the six read streams into a two-word AR register slice,
@@ -552,6 +572,16 @@ Miss tracker
   at once. The watchdog prescaler steps every ``ceil(WDOG_CYCLES / 8)``
   counted cycles and an expiry walk visits one entry per cycle. Beats and
   timeout walks take turns on the walker.
+
+  Some RAM inputs are taken ahead of the CAM's hit decision to keep it off
+  their paths. The node written by an append links to the entry's previous
+  tail, which is read by the index matched in the first CAM stage. The
+  entry and fill RAMs are written only by allocations, which always take
+  the head of the free entry list, and that head is their write address.
+  The walker looks up the entry flags of the waiting beat and of the
+  waiting timeout walk separately and picks between them afterwards, and
+  it keeps a flag for the job's last node beside the node count. No
+  decision moves to another cycle.
 
   The allocating request's fill flag is kept in a flop per entry and its
   fill context in a RAM. Merges leave both alone. The RAM is read when the
