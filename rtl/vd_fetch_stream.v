@@ -344,34 +344,39 @@ module vd_fetch_stream #(
   assign rd_req_len   = req_len_reg;
 
   // BEATS IN FLIGHT
-  wire req_done;
+  wire              req_done;
+  wire [FREE_W-1:0] outstanding_next;
 
   assign req_done = rd_req_valid && rd_req_ready;
+  assign outstanding_next = ctrl_rst ? {FREE_W{1'b0}} : outstanding_reg +
+      (req_done ? {{(FREE_W - 8) {1'b0}}, req_len_reg} + 1'b1 : {FREE_W{1'b0}}) -
+      {{(FREE_W - 1) {1'b0}}, rd_resp_valid};
 
   always @(posedge clk) begin
-    if (ctrl_rst) begin
-      outstanding_reg <= {FREE_W{1'b0}};
-    end else begin
-      outstanding_reg <= outstanding_reg +
-          (req_done ? {{(FREE_W - 8) {1'b0}}, req_len_reg} + 1'b1 : {FREE_W{1'b0}}) -
-          {{(FREE_W - 1) {1'b0}}, rd_resp_valid};
-    end
+    outstanding_reg <= outstanding_next;
   end
 
   // BEAT BUFFER
-  // Beats are written a cycle after they arrive and the buffer is read a cycle after the
-  // unpacker's decision, so that every group of macros takes its request from its own flops.
+  // The buffer is written in every cycle with a read outstanding, at the slot the next beat
+  // takes, and read in every cycle the unpacker is active, at its head. Both requests are then
+  // known a cycle ahead and come from flops, one copy for each group of macros. A cycle without
+  // a beat writes the response register's old word into that free slot, and the beat overwrites
+  // it. A read that no emit asked for is never used.
   reg  [       COPIES-1:0] beat_wr_en_reg;
   reg  [COPIES*SLOT_W-1:0] beat_wr_slot_reg;
-  reg  [       BEAT_W-1:0] beat_wr_data_reg;
   reg  [       COPIES-1:0] beat_rd_en_reg;
   reg  [COPIES*SLOT_W-1:0] beat_rd_slot_reg;
   reg  [       SLOT_W-1:0] write_slot_reg;
-  reg  [       FREE_W-1:0] avail_reg;  // beats written and not yet released
+  reg  [       FREE_W-1:0] avail_reg;  // beats landed and not yet released
   reg  [       SLOT_W-1:0] head_reg;
   wire                     emit;
-  wire                     beat_written;
+  wire                     active_next;
+  wire [       SLOT_W-1:0] write_slot_next;
+  wire [       SLOT_W-1:0] head_next;
   wire [       BEAT_W-1:0] beat_rd_data;
+
+  assign write_slot_next = ctrl_rst ? {SLOT_W{1'b0}} : write_slot_reg + {{(SLOT_W - 1) {1'b0}},
+      rd_resp_valid};
 
   // BUFFER WRITE COPIES
   (* keep *)
@@ -379,15 +384,9 @@ module vd_fetch_stream #(
     if (!rst_n) begin
       beat_wr_en_reg <= {COPIES{1'b0}};
     end else begin
-      beat_wr_en_reg <= {COPIES{rd_resp_valid}};
+      beat_wr_en_reg <= {COPIES{outstanding_next != {FREE_W{1'b0}}}};
     end
-    beat_wr_slot_reg <= {COPIES{write_slot_reg}};
-  end
-
-  always @(posedge clk) begin
-    if (rd_resp_valid) begin
-      beat_wr_data_reg <= {rd_resp_err, rd_resp_data};
-    end
+    beat_wr_slot_reg <= {COPIES{write_slot_next}};
   end
 
   // BUFFER READ COPIES
@@ -396,9 +395,9 @@ module vd_fetch_stream #(
     if (!rst_n) begin
       beat_rd_en_reg <= {COPIES{1'b0}};
     end else begin
-      beat_rd_en_reg <= {COPIES{emit}};
+      beat_rd_en_reg <= {COPIES{active_next}};
     end
-    beat_rd_slot_reg <= {COPIES{head_reg}};
+    beat_rd_slot_reg <= {COPIES{head_next}};
   end
 
   vd_ram_1r1w #(
@@ -409,23 +408,18 @@ module vd_fetch_stream #(
       .clk    (clk),
       .wr_en  (beat_wr_en_reg),
       .wr_addr(beat_wr_slot_reg),
-      .wr_data(beat_wr_data_reg),
+      .wr_data({rd_resp_err, rd_resp_data}),
       .rd_en  (beat_rd_en_reg),
       .rd_addr(beat_rd_slot_reg),
       .rd_data(beat_rd_data)
   );
 
-  assign beat_written = beat_wr_en_reg[0];
-
   always @(posedge clk) begin
+    write_slot_reg <= write_slot_next;
     if (ctrl_rst) begin
-      write_slot_reg <= {SLOT_W{1'b0}};
-      avail_reg      <= {FREE_W{1'b0}};
+      avail_reg <= {FREE_W{1'b0}};
     end else begin
-      if (rd_resp_valid) begin
-        write_slot_reg <= write_slot_reg + 1'b1;
-      end
-      avail_reg <= avail_reg + {{(FREE_W - 1) {1'b0}}, beat_written} -
+      avail_reg <= avail_reg + {{(FREE_W - 1) {1'b0}}, rd_resp_valid} -
           {{(FREE_W - 1) {1'b0}}, release_beat};
     end
   end
@@ -467,10 +461,8 @@ module vd_fetch_stream #(
   reg  [  ELEM_SHIFT-1:0] lane_reg;
   reg  [       CNT_W-1:0] remaining_reg;
   reg                     release_cur_reg;
-  reg                     unpack_valid_reg;  // buffer read under way
+  reg                     unpack_valid_reg;
   reg  [  ELEM_SHIFT-1:0] unpack_lane_reg;
-  reg                     pick_valid_reg;  // read data valid
-  reg  [  ELEM_SHIFT-1:0] pick_lane_reg;
   wire [ELEM_COUNT_W-1:0] elem_count;
   wire                    credit;
   wire                    emit_last;
@@ -478,8 +470,7 @@ module vd_fetch_stream #(
   wire                    hold_now;
   wire                    load_release;
 
-  assign credit = ({1'b0, elem_count} + {{ELEM_COUNT_W{1'b0}}, unpack_valid_reg} +
-      {{ELEM_COUNT_W{1'b0}}, pick_valid_reg}) < ELEM_DEPTH;
+  assign credit = ({1'b0, elem_count} + {{ELEM_COUNT_W{1'b0}}, unpack_valid_reg}) < ELEM_DEPTH;
   assign emit = active_reg && !halt && (avail_reg != {FREE_W{1'b0}}) && credit;
   assign emit_last = emit && (remaining_reg == {{(CNT_W - 1) {1'b0}}, 1'b1});
   assign emit_wrap = emit && !emit_last && (lane_reg == LANES - 1);
@@ -487,25 +478,24 @@ module vd_fetch_stream #(
   assign load = queue_out_valid && !halt && (!active_reg || emit_last);
   assign load_release = load && hold_now && (queue_bare || !queue_share);
   assign release_beat = emit_wrap || (emit_last && release_cur_reg) || load_release;
+  assign head_next = ctrl_rst ? {SLOT_W{1'b0}} : head_reg + {{(SLOT_W - 1) {1'b0}}, release_beat};
+  assign active_next = !ctrl_rst && (load ? !queue_bare : active_reg && !emit_last);
+
+  always @(posedge clk) begin
+    head_reg   <= head_next;
+    active_reg <= active_next;
+  end
 
   always @(posedge clk) begin
     if (ctrl_rst) begin
-      active_reg       <= 1'b0;
       holding_reg      <= 1'b0;
-      head_reg         <= {SLOT_W{1'b0}};
       lane_reg         <= {ELEM_SHIFT{1'b0}};
       remaining_reg    <= {CNT_W{1'b0}};
       release_cur_reg  <= 1'b0;
       unpack_valid_reg <= 1'b0;
-      pick_valid_reg   <= 1'b0;
     end else begin
       unpack_valid_reg <= emit;
-      pick_valid_reg   <= unpack_valid_reg;
-      if (release_beat) begin
-        head_reg <= head_reg + 1'b1;
-      end
       if (load) begin
-        active_reg      <= !queue_bare;
         holding_reg     <= 1'b0;
         lane_reg        <= queue_lane;
         remaining_reg   <= queue_elems;
@@ -514,7 +504,6 @@ module vd_fetch_stream #(
         lane_reg      <= lane_reg + 1'b1;
         remaining_reg <= remaining_reg - 1'b1;
         if (emit_last) begin
-          active_reg  <= 1'b0;
           holding_reg <= !release_cur_reg;
         end
       end
@@ -524,9 +513,6 @@ module vd_fetch_stream #(
   always @(posedge clk) begin
     if (emit) begin
       unpack_lane_reg <= lane_reg;
-    end
-    if (unpack_valid_reg) begin
-      pick_lane_reg <= unpack_lane_reg;
     end
   end
 
@@ -539,7 +525,7 @@ module vd_fetch_stream #(
   wire [ELEM_W-1:0] lane_data;
   wire [  ELEM_W:0] elem_out_data;
 
-  assign lane_data = beat_rd_data[pick_lane_reg*ELEM_W+:ELEM_W];
+  assign lane_data = beat_rd_data[unpack_lane_reg*ELEM_W+:ELEM_W];
 
   vd_fifo #(
       .WIDTH(ELEM_W + 1),
@@ -548,7 +534,7 @@ module vd_fetch_stream #(
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear_now),
-      .in_valid (pick_valid_reg),
+      .in_valid (unpack_valid_reg),
       .in_ready (elem_in_ready),
       .in_data  ({beat_rd_data[BEAT_W-1], lane_data}),
       .out_valid(elem_out_valid),
@@ -566,6 +552,6 @@ module vd_fetch_stream #(
       QUEUE_DEPTH + 1
   ) {1'b0}}) && !active_reg && !holding_reg && !req1_valid_reg && !req_valid_reg &&
       (outstanding_reg == {FREE_W{1'b0}}) && (free_reg == ALL_FREE) && !elem_out_valid &&
-      !unpack_valid_reg && !pick_valid_reg;
+      !unpack_valid_reg;
 
 endmodule

@@ -8,63 +8,66 @@ module vd_fetch_stream_sva #(
     parameter MAX_BURST  = 32,
     parameter COPIES     = 1
 ) (
-    input wire                    clk,
-    input wire                    rst_n,
-    input wire                    clear_now,
-    input wire [2*`VD_ADDR_W-1:0] ctx_addr,
-    input wire [            31:0] range_start,
-    input wire                    range_pop,
-    input wire                    in_ctx,
-    input wire [            32:0] in_first,
-    input wire [            58:0] run_base,
-    input wire [ 32-ELEM_SHIFT:0] run_next_reg,
-    input wire                    issue_full,
-    input wire                    issue_short,
-    input wire [ 32-ELEM_SHIFT:0] run_next_full,
-    input wire [ 32-ELEM_SHIFT:0] run_next_short,
-    input wire                    req1_valid_reg,
-    input wire [            32:0] req1_low_reg,
-    input wire [            26:0] req1_high_reg,
-    input wire [            26:0] req1_high_up_reg,
-    input wire                    beat_written,
-    input wire [      COPIES-1:0] beat_wr_en_reg,
-    input wire [      COPIES-1:0] beat_rd_en_reg,
-    input wire                    pick_valid_reg,
-    input wire                    abort,
-    input wire                    abort_reg,
-    input wire                    idle,
-    input wire                    halt,
-    input wire                    range_valid,
-    input wire                    range_in_ready,
-    input wire                    absorb,
-    input wire                    queue_in_ready,
-    input wire                    load,
-    input wire                    queue_out_valid,
-    input wire                    queue_share,
-    input wire                    queue_bare,
-    input wire                    hold_now,
-    input wire                    emit,
-    input wire                    emit_wrap,
-    input wire                    emit_last,
-    input wire                    release_cur_reg,
-    input wire                    load_release,
-    input wire                    release_beat,
-    input wire                    unpack_valid_reg,
-    input wire                    elem_in_ready,
-    input wire                    issue,
-    input wire [             7:0] issue_len,
-    input wire [             8:0] free_reg,
-    input wire [             8:0] avail_reg,
-    input wire [             8:0] outstanding_reg,
-    input wire                    rd_req_valid,
-    input wire                    rd_req_ready,
-    input wire [  `VD_ADDR_W-1:0] rd_req_addr,
-    input wire [             7:0] rd_req_len,
-    input wire                    rd_resp_valid,
-    input wire                    elem_valid,
-    input wire                    elem_ready,
-    input wire [      ELEM_W-1:0] elem_data,
-    input wire                    elem_err
+    input wire                                clk,
+    input wire                                rst_n,
+    input wire                                clear_now,
+    input wire [            2*`VD_ADDR_W-1:0] ctx_addr,
+    input wire [                        31:0] range_start,
+    input wire                                range_pop,
+    input wire                                in_ctx,
+    input wire [                        32:0] in_first,
+    input wire [                        58:0] run_base,
+    input wire [             32-ELEM_SHIFT:0] run_next_reg,
+    input wire                                issue_full,
+    input wire                                issue_short,
+    input wire [             32-ELEM_SHIFT:0] run_next_full,
+    input wire [             32-ELEM_SHIFT:0] run_next_short,
+    input wire                                req1_valid_reg,
+    input wire [                        32:0] req1_low_reg,
+    input wire [                        26:0] req1_high_reg,
+    input wire [                        26:0] req1_high_up_reg,
+    input wire [                  COPIES-1:0] beat_wr_en_reg,
+    input wire [                  COPIES-1:0] beat_rd_en_reg,
+    input wire [COPIES*$clog2(BUF_BEATS)-1:0] beat_wr_slot_reg,
+    input wire [COPIES*$clog2(BUF_BEATS)-1:0] beat_rd_slot_reg,
+    input wire [       $clog2(BUF_BEATS)-1:0] write_slot_reg,
+    input wire [       $clog2(BUF_BEATS)-1:0] head_reg,
+    input wire                                active_reg,
+    input wire                                abort,
+    input wire                                abort_reg,
+    input wire                                idle,
+    input wire                                halt,
+    input wire                                range_valid,
+    input wire                                range_in_ready,
+    input wire                                absorb,
+    input wire                                queue_in_ready,
+    input wire                                load,
+    input wire                                queue_out_valid,
+    input wire                                queue_share,
+    input wire                                queue_bare,
+    input wire                                hold_now,
+    input wire                                emit,
+    input wire                                emit_wrap,
+    input wire                                emit_last,
+    input wire                                release_cur_reg,
+    input wire                                load_release,
+    input wire                                release_beat,
+    input wire                                unpack_valid_reg,
+    input wire                                elem_in_ready,
+    input wire                                issue,
+    input wire [                         7:0] issue_len,
+    input wire [                         8:0] free_reg,
+    input wire [                         8:0] avail_reg,
+    input wire [                         8:0] outstanding_reg,
+    input wire                                rd_req_valid,
+    input wire                                rd_req_ready,
+    input wire [              `VD_ADDR_W-1:0] rd_req_addr,
+    input wire [                         7:0] rd_req_len,
+    input wire                                rd_resp_valid,
+    input wire                                elem_valid,
+    input wire                                elem_ready,
+    input wire [                  ELEM_W-1:0] elem_data,
+    input wire                                elem_err
 );
 
   localparam [8:0] ALL = BUF_BEATS;
@@ -82,12 +85,12 @@ module vd_fetch_stream_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) load |-> queue_out_valid);
 
   elem_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_valid_reg |-> elem_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) unpack_valid_reg |-> elem_in_ready);
 
   // SPACE
   space_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_reg <= ALL && avail_reg + outstanding_reg + beat_written <= ALL - free_reg);
+      free_reg <= ALL && avail_reg + outstanding_reg <= ALL - free_reg);
 
   burst_length :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -95,7 +98,7 @@ module vd_fetch_stream_sva #(
 
   beat_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_resp_valid |-> outstanding_reg != 9'd0 && avail_reg + beat_written < ALL);
+      rd_resp_valid |-> outstanding_reg != 9'd0 && avail_reg < ALL);
 
   // PRECOMPUTED VALUES
   // A shadow of the queued range starts gives the lane sum as the queue's reader would form it.
@@ -140,17 +143,21 @@ module vd_fetch_stream_sva #(
       req1_valid_reg |-> req1_high_up_reg == req1_high_reg + 27'd1);
 
   // BUFFER REQUEST COPIES
-  buffer_write_late :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 beat_wr_en_reg == {COPIES{$past(
-      rd_resp_valid
-  )}});
+  // The copies are loaded from next-state values and must equal the registers they track.
+  buffer_write_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_wr_en_reg == {COPIES{outstanding_reg != 9'd0}} &&
+      beat_wr_slot_reg == {COPIES{write_slot_reg}});
 
-  buffer_read_late :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 beat_rd_en_reg == {COPIES{$past(
-      emit
-  )}} && pick_valid_reg == $past(
-      unpack_valid_reg
-  ));
+  buffer_read_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_rd_en_reg == {COPIES{active_reg}} && beat_rd_slot_reg == {COPIES{head_reg}});
+
+  beat_written :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_resp_valid |-> beat_wr_en_reg[0]);
+
+  beat_read :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> beat_rd_en_reg[0]);
 
   // UNPACKER
   emit_has_beat :
