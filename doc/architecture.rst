@@ -533,13 +533,15 @@ Fetcher
 
   The IDs buffer (256 x 257) is built of 20 register files in the layout.
   Its request comes from two copies of flops, each driving the 10 macros
-  of two grid rows. To give every request a flop, each stream
-  writes a beat into its buffer one cycle after it arrives and reads the
-  buffer one cycle after the unpacker decides to emit. The unpacker's
-  credit counts both stages in flight, and the four-entry element queue
-  still takes one element per cycle. An element therefore leaves two
-  cycles later than before, and the offsets and weights streams, which use
-  one copy, share the same stages.
+  of two grid rows, and every stream's buffer request comes from flops.
+  These are loaded from next-state values, and the buffer keeps its timing.
+  Because the arrival of a beat is not known a cycle ahead, the buffer is
+  written in every cycle in which a read is outstanding, at the slot the
+  next beat takes. A cycle without a beat writes the response register's
+  old word into that free slot, and the beat overwrites it later. The
+  buffer is read in every cycle in which the unpacker is active, at its
+  head, and only the reads that an emit asked for are used. A stream's
+  requests on the port and its elements keep their cycles.
 
 Read arbiter
   Round robin over the six read streams into a two-word AR register slice,
