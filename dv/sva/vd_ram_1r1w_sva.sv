@@ -49,9 +49,16 @@ module vd_ram_1r1w_sva #(
   a_rd_range :
   assert property (@(posedge clk) disable iff (!armed) first_rd_en |-> 32'(first_rd_addr) < DEPTH);
 
-  // Every group of macros must see the same request as the first.
+  // Every group of macros must see the same request as the first. The copy registers start
+  // from arbitrary values and agree from their first load on, one edge after the enables are known.
+  logic copies_armed;
+  initial copies_armed = 1'b0;
+  always @(posedge clk) begin
+    copies_armed <= armed;
+  end
+
   a_copies_equal :
-  assert property (@(posedge clk) disable iff (!armed)
+  assert property (@(posedge clk) disable iff (!copies_armed)
       wr_en == {COPIES{first_wr_en}} && rd_en == {COPIES{first_rd_en}} &&
       (first_wr_en -> wr_addr == {COPIES{first_wr_addr}}) &&
       (first_rd_en -> rd_addr == {COPIES{first_rd_addr}}));
