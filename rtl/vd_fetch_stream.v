@@ -181,8 +181,12 @@ module vd_fetch_stream #(
   // Ranges that share or abut the run's last beat extend it, so one burst serves several bags.
   reg              prev_valid_reg;
   reg              prev_ctx_reg;
-  reg              run_ctx_reg;
   reg  [REL_W-1:0] run_next_reg;  // next beat to request
+  reg  [REL_W-1:0] run_beat_reg;  // copy of run_next_reg for the address sums
+  reg  [     58:0] run_base_reg;  // array base of the run's context, address bits 63:5
+  reg  [     26:0] run_high_up_reg;  // run_base_reg[58:32] + 1
+  wire             run_start;
+  wire [REL_W-1:0] run_next_next;
   reg  [REL_W-1:0] run_end_reg;  // last beat of the run
   reg  [REL_W-1:0] run_after_reg;  // run_end_reg + 1
   wire             queue_in_ready;
@@ -224,7 +228,7 @@ module vd_fetch_stream #(
   wire [ REL_W-1:0] run_next_short;
   wire              release_beat;
 
-  assign run_boundary_beat = ctx_addr[run_ctx_reg*`VD_ADDR_W+5+:7] + run_next_reg[6:0];
+  assign run_boundary_beat = run_base_reg[6:0] + run_next_reg[6:0];
   assign to_boundary = BOUNDARY_BEATS[LEN_W-1:0] - {1'b0, run_boundary_beat};
   assign gap_covers_cap = (gap_reg >= {{(REL_W - LEN_W) {1'b0}}, cap_reg});
   assign req1_free = !req1_valid_reg || !req_valid_reg || rd_req_ready;
@@ -240,13 +244,33 @@ module vd_fetch_stream #(
   // Both sums are formed before the burst kind is known, to keep the adder off the issue path.
   assign run_next_full = run_next_reg + {{(REL_W - LEN_W) {1'b0}}, cap_reg};
   assign run_next_short = run_next_reg + {{(REL_W - LEN_W) {1'b0}}, gap_reg[LEN_W-1:0]};
+  assign run_start = absorb && !bound_bare && !share && !abut;
+  assign run_next_next = ctrl_rst ? {REL_W{1'b0}} : issue_full ? run_next_full :
+      issue_short ? run_next_short : run_start ? bound_first_reg : run_next_reg;
+
+  always @(posedge clk) begin
+    run_next_reg <= run_next_next;
+  end
+
+  // The address sums read their own copy, which keeps the gap subtract's operand lightly loaded.
+  (* keep *)
+  always @(posedge clk) begin
+    run_beat_reg <= run_next_next;
+  end
+
+  // A run's base is taken as it starts, and its upper half plus one a cycle later. No burst
+  // issues in that cycle, because the gap register still holds the last run's zero gap.
+  always @(posedge clk) begin
+    if (run_start) begin
+      run_base_reg <= ctx_addr[bound_ctx_reg*`VD_ADDR_W+5+:59];
+    end
+    run_high_up_reg <= run_base_reg[58:32] + 1'b1;
+  end
 
   always @(posedge clk) begin
     if (ctrl_rst) begin
       prev_valid_reg    <= 1'b0;
       prev_ctx_reg      <= 1'b0;
-      run_ctx_reg       <= 1'b0;
-      run_next_reg      <= {REL_W{1'b0}};
       run_end_reg       <= {REL_W{1'b0}};
       run_after_reg     <= {REL_W{1'b0}};
       gap_reg           <= {REL_W{1'b0}};
@@ -264,16 +288,7 @@ module vd_fetch_stream #(
         if (!bound_bare) begin
           run_end_reg   <= bound_last_reg;
           run_after_reg <= bound_last_reg + 1'b1;
-          if (!share && !abut) begin
-            run_ctx_reg  <= bound_ctx_reg;
-            run_next_reg <= bound_first_reg;
-          end
         end
-      end
-      if (issue_full) begin
-        run_next_reg <= run_next_full;
-      end else if (issue_short) begin
-        run_next_reg <= run_next_short;
       end
     end
   end
@@ -289,19 +304,29 @@ module vd_fetch_stream #(
   end
 
   // REQUEST STAGES
-  // The first stage adds the beat to the low half of the base and also takes the upper half
-  // plus one, so the second stage only picks the upper half by the carry.
+  // The first stage adds the beat to the base in 16-bit sections, the middle one with and
+  // without a carry in, and the second stage only selects by the section carries.
   reg  [`VD_ADDR_W-1:0] req_addr_reg;
   reg  [           7:0] req_len_reg;
-  reg  [          32:0] req1_low_reg;  // carry and low address bits 36:5
-  reg  [          26:0] req1_high_reg;
+  reg  [          16:0] req1_low_reg;  // carry and address bits 20:5
+  reg  [          16:0] req1_mid_reg;  // carry and address bits 36:21
+  reg  [          16:0] req1_mid_up_reg;  // req1_mid_reg + 1
+  reg  [          26:0] req1_high_reg;  // address bits 63:37
   reg  [          26:0] req1_high_up_reg;  // req1_high_reg + 1
-  wire [          58:0] run_base;
-  wire [          32:0] run_low_sum;
+  wire [          16:0] run_low_sum;
+  wire [          16:0] run_mid_sum;
+  wire [          16:0] run_mid_up;
+  wire [          16:0] req1_mid;
+  wire [          26:0] req1_high;
   wire                  req_load;
 
-  assign run_base = ctx_addr[run_ctx_reg*`VD_ADDR_W+5+:59];
-  assign run_low_sum = {1'b0, run_base[31:0]} + {{(33 - REL_W) {1'b0}}, run_next_reg};
+  assign run_low_sum = {1'b0, run_base_reg[15:0]} + {1'b0, run_beat_reg[15:0]};
+  assign run_mid_sum = {1'b0, run_base_reg[31:16]} +
+      {{(33 - REL_W) {1'b0}}, run_beat_reg[REL_W-1:16]};
+  assign run_mid_up = {1'b0, run_base_reg[31:16]} +
+      {{(33 - REL_W) {1'b0}}, run_beat_reg[REL_W-1:16]} + 17'd1;
+  assign req1_mid = req1_low_reg[16] ? req1_mid_up_reg : req1_mid_reg;
+  assign req1_high = req1_mid[16] ? req1_high_up_reg : req1_high_reg;
   assign req_load = req1_valid_reg && !halt && (!req_valid_reg || rd_req_ready);
 
   always @(posedge clk) begin
@@ -327,15 +352,15 @@ module vd_fetch_stream #(
   always @(posedge clk) begin
     if (issue) begin
       req1_low_reg     <= run_low_sum;
-      req1_high_reg    <= run_base[58:32];
-      req1_high_up_reg <= run_base[58:32] + 1'b1;
+      req1_mid_reg     <= run_mid_sum;
+      req1_mid_up_reg  <= run_mid_up;
+      req1_high_reg    <= run_base_reg[58:32];
+      req1_high_up_reg <= run_high_up_reg;
       req1_len_reg     <= issue_len;
     end
     if (req_load) begin
-      req_addr_reg <= {
-        req1_low_reg[32] ? req1_high_up_reg : req1_high_reg, req1_low_reg[31:0], 5'd0
-      };
-      req_len_reg <= req1_len_reg - 1'b1;
+      req_addr_reg <= {req1_high, req1_mid[15:0], req1_low_reg[15:0], 5'd0};
+      req_len_reg  <= req1_len_reg - 1'b1;
     end
   end
 

@@ -16,14 +16,22 @@ module vd_fetch_stream_sva #(
     input wire                                range_pop,
     input wire                                in_ctx,
     input wire [                        32:0] in_first,
-    input wire [                        58:0] run_base,
+    input wire [                        58:0] run_base_reg,
+    input wire [                        26:0] run_high_up_reg,
+    input wire                                run_start,
+    input wire                                bound_ctx_reg,
+    input wire [             32-ELEM_SHIFT:0] run_beat_reg,
     input wire [             32-ELEM_SHIFT:0] run_next_reg,
     input wire                                issue_full,
     input wire                                issue_short,
     input wire [             32-ELEM_SHIFT:0] run_next_full,
     input wire [             32-ELEM_SHIFT:0] run_next_short,
     input wire                                req1_valid_reg,
-    input wire [                        32:0] req1_low_reg,
+    input wire [                        16:0] req1_low_reg,
+    input wire [                        16:0] req1_mid_reg,
+    input wire [                        16:0] req1_mid_up_reg,
+    input wire [                        16:0] req1_mid,
+    input wire [                        26:0] req1_high,
     input wire [                        26:0] req1_high_reg,
     input wire [                        26:0] req1_high_up_reg,
     input wire [                  COPIES-1:0] beat_wr_en_reg,
@@ -73,6 +81,19 @@ module vd_fetch_stream_sva #(
   localparam [8:0] ALL = BUF_BEATS;
   localparam REL_W = 33 - ELEM_SHIFT;
   localparam SHADOW_DEPTH = 16;
+
+  // The run's context, tracked here since the stream keeps only its base.
+  logic run_ctx;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear_now) begin
+      run_ctx <= 1'b0;
+    end else if (run_start) begin
+      run_ctx <= bound_ctx_reg;
+    end
+  end
+
+  wire [58:0] ctx_base = ctx_addr[run_ctx*`VD_ADDR_W+5+:59];
 
   // QUEUES
   range_push_room :
@@ -131,16 +152,31 @@ module vd_fetch_stream_sva #(
       (issue_full |-> run_next_full == run_next_reg + REL_W'(issue_len)) and
       (issue_short |-> run_next_short == run_next_reg + REL_W'(issue_len)));
 
+  run_beat_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) run_beat_reg == run_next_reg);
+
+  run_base_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> run_base_reg == ctx_base && run_high_up_reg == run_base_reg[58:32] + 27'd1);
+
   req1_address_late :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue |=> {(req1_low_reg[32] ? req1_high_up_reg : req1_high_reg), req1_low_reg[31:0]} ==
+      issue |=> {req1_high, req1_mid[15:0], req1_low_reg[15:0]} ==
       $past(
-      run_base + 59'(run_next_reg)
+      ctx_base + 59'(run_next_reg)
   ));
 
-  req1_high_up :
+  req1_section_carries :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |=> req1_low_reg == $past(
+      {1'b0, ctx_base[15:0]} + {1'b0, run_next_reg[15:0]}
+  ) && req1_mid == $past(
+      {1'b0, ctx_base[31:16]} + 17'(run_next_reg >> 16) + 17'(ctx_base[15:0] + run_next_reg[15:0] > 17'hffff)
+  ));
+
+  req1_up_values :
   assert property (@(posedge clk) disable iff (!rst_n)
-      req1_valid_reg |-> req1_high_up_reg == req1_high_reg + 27'd1);
+      req1_valid_reg |-> req1_high_up_reg == req1_high_reg + 27'd1 &&
+      req1_mid_up_reg == req1_mid_reg + 17'd1);
 
   // BUFFER REQUEST COPIES
   // The copies are loaded from next-state values and must equal the registers they track.
