@@ -519,17 +519,21 @@ Fetcher
   items, building output addresses by running sums. The next job's offset
   and ID reads start while the current job's last items are emitted.
 
-  A burst's address is formed in two stages. When the burst issues, the
-  first stage adds the run's next beat to the low 32 bits of the array base
-  (address bits 36 to 5) and takes the upper 27 bits and their increment.
-  The second stage only picks the upper half by the carry, and the request
-  register is loaded through a multiplexer. The run's next beat after a
-  burst is summed for both burst lengths before the length is chosen. The
-  lane offset of the array base is added to a range's first element as the
-  range enters its queue, and the bag length is subtracted in two 16-bit
-  halves, the low half as the offset pair is taken. The job's bag count
-  (samples times features) is multiplied in two partial products while
-  the job waits and added one cycle later.
+  A stream registers the array base of a run's context as the run starts,
+  and the base's upper 27 bits plus one a cycle later, before the run's
+  first burst can issue. A burst's address is then formed in two stages.
+  When the burst issues, the first stage adds the run's next beat to the
+  base in 16-bit sections, the middle section with and without a carry
+  in, from a copy of the next-beat register that keeps the gap subtract's
+  operand lightly loaded. The second stage only selects by the section
+  carries, and the request register is loaded through multiplexers. The
+  run's next beat after a burst is summed for both burst lengths before
+  the length is chosen. The lane offset of the array base is added to a
+  range's first element as the range enters its queue, and the bag length
+  is subtracted in two 16-bit halves, the low half as the offset pair is
+  taken. The job's bag count (samples times features) is multiplied in two
+  partial products while the job waits and added one cycle later. None of
+  these changes moves a request or an element to another cycle.
 
   The IDs buffer (256 x 257) is built of 20 register files in the layout.
   Its request comes from two copies of flops, each driving the 10 macros
