@@ -122,6 +122,7 @@ module vd_fetch_emit (
   reg                   job_open_reg;  // addresses of the next header loaded
   reg  [`VD_ADDR_W-1:0] sample_base_reg;
   reg  [`VD_ADDR_W-1:0] stat_addr_reg;
+  reg  [          31:0] stride_reg;  // sample stride of the open job
   wire                  job_load;
   wire [`VD_ADDR_W-1:0] base;
   wire [`VD_ADDR_W-1:0] stat;
@@ -134,7 +135,7 @@ module vd_fetch_emit (
   assign job_load = !job_open_reg && next_valid_reg && ctx_taken[next_ctx_reg];
   assign base = sample_base_reg;
   assign stat = stat_addr_reg;
-  assign stride = ctx_stride[next_ctx_reg*32+:32];
+  assign stride = stride_reg;
   assign step = next_sample_end_reg ? stride : 32'd0;
   assign emb = add_low(base, {next_offset_reg[25:0], 6'd0});
   assign sample_base_next = add_low(base, step);
@@ -168,6 +169,7 @@ module vd_fetch_emit (
         job_open_reg    <= 1'b1;
         sample_base_reg <= ctx_emb[next_ctx_reg*`VD_ADDR_W+:`VD_ADDR_W];
         stat_addr_reg   <= ctx_status[next_ctx_reg*`VD_ADDR_W+:`VD_ADDR_W];
+        stride_reg      <= ctx_stride[next_ctx_reg*32+:32];
       end
       if (header_go) begin
         job_open_reg    <= !next_job_last_reg;

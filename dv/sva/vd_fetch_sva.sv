@@ -160,6 +160,13 @@ module vd_fetch_sva (
   endgenerate
 
   // PRECOMPUTED VALUES
+  wire [31:0] header_stride = vd_fetch.u_emit.next_ctx_reg ?
+      vd_fetch.u_emit.ctx_stride[63:32] : vd_fetch.u_emit.ctx_stride[31:0];
+
+  stride_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vd_fetch.u_emit.header_go |-> vd_fetch.u_emit.stride_reg == header_stride);
+
   bags_product_late :
   assert property (@(posedge clk) disable iff (!rst_n)
       vd_fetch.peek_state_reg == vd_fetch.PEEK_COUNT |->
