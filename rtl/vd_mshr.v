@@ -609,6 +609,8 @@ module vd_mshr #(
   assign {ar_addr, ar_beats} = entry_rd_data;
 
   // FILL TAP
+  // Every allocation writes its fill context, which keeps the epoch check off the RAM's enable.
+  // The word is read only for entries whose fill flag is set.
   // The context RAM is read as the read master's beat register loads, so its word sits beside
   // the beat the walker takes. A beat taken in the abort cycle is not sent, as its entry goes
   // stale at that edge.
@@ -619,7 +621,7 @@ module vd_mshr #(
       .DEPTH(NUM_READS)
   ) u_fill_ram (
       .clk    (clk),
-      .wr_en  (rst_n && alloc_fill),
+      .wr_en  (rst_n && alloc),
       .wr_addr(free_entry),
       .wr_data(s2_fctx),
       .rd_en  (rst_n && rb_load),
