@@ -440,12 +440,16 @@ module vd_regs #(
   assign irq = irq_reg;
 
   // READ CHANNEL
-  reg         r_valid_reg;
-  reg         ar_ready_reg;
-  reg  [31:0] r_data_reg;
-  reg  [31:0] read_value;
-  wire        ar_take = s_axil_arvalid && ar_ready_reg;
-  wire        r_valid_next = ar_take || (r_valid_reg && !s_axil_rready);
+  // The address is registered when AR is accepted, and the registers are sampled in the next
+  // cycle, so the read select starts from flops. RVALID follows one cycle after the sample.
+  reg                    ar_ready_reg;
+  reg  [WORD_ADDR_W-1:0] rd_addr_reg;
+  reg                    rd_sample_reg;
+  reg                    r_valid_reg;
+  reg  [           31:0] r_data_reg;
+  reg  [           31:0] read_value;
+  wire                   ar_take = s_axil_arvalid && ar_ready_reg;
+  wire                   r_valid_next = rd_sample_reg || (r_valid_reg && !s_axil_rready);
 
   assign s_axil_arready = ar_ready_reg;
   assign s_axil_rvalid  = r_valid_reg;
@@ -455,7 +459,7 @@ module vd_regs #(
   always @(*) begin
     read_value = 32'd0;
     case ({
-      s_axil_araddr[`VD_REG_ADDR_W-1:2], 2'b00
+      rd_addr_reg, 2'b00
     })
       `VD_REG_ID:              read_value = `VD_ID_VALUE;
       `VD_REG_CONFIG0:         read_value = CONFIG0_VALUE;
@@ -513,16 +517,21 @@ module vd_regs #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      r_valid_reg  <= 1'b0;
-      ar_ready_reg <= 1'b0;
+      ar_ready_reg  <= 1'b0;
+      rd_sample_reg <= 1'b0;
+      r_valid_reg   <= 1'b0;
     end else begin
-      r_valid_reg  <= r_valid_next;
-      ar_ready_reg <= !r_valid_next;
+      ar_ready_reg  <= !ar_take && !rd_sample_reg && !r_valid_next;
+      rd_sample_reg <= ar_take;
+      r_valid_reg   <= r_valid_next;
     end
   end
 
   always @(posedge clk) begin
     if (ar_take) begin
+      rd_addr_reg <= s_axil_araddr[`VD_REG_ADDR_W-1:2];
+    end
+    if (rd_sample_reg) begin
       r_data_reg <= read_value;
     end
   end

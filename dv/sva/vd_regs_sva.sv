@@ -92,6 +92,26 @@ module vd_regs_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       (s_axil_bresp == `VD_AXI_OKAY) && (s_axil_rresp == `VD_AXI_OKAY));
 
+  // A read samples the registers in the cycle after its AR handshake, and RVALID rises in the
+  // cycle after the sample. No second AR is taken until the R handshake.
+  read_sample_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_arvalid && s_axil_arready |=>
+      vd_regs.rd_sample_reg);
+
+  read_data_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) vd_regs.rd_sample_reg |=> s_axil_rvalid);
+
+  read_data_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      s_axil_rvalid
+  ) |-> $past(
+      vd_regs.rd_sample_reg
+  ));
+
+  one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) vd_regs.rd_sample_reg || s_axil_rvalid |->
+      !s_axil_arready);
+
   one_write :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> !wr_fire);
 
@@ -132,8 +152,13 @@ module vd_regs_sva (
   c_data_before_address :
   cover property (@(posedge clk) disable iff (!rst_n) w_full_reg && !aw_full_reg);
 
+  // A write lands in the cycle a read samples, so the read returns the old value.
   c_read_and_write :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_fire && s_axil_arvalid && s_axil_arready);
+  cover property (@(posedge clk) disable iff (!rst_n) wr_fire && vd_regs.rd_sample_reg);
+
+  // The read samples in the cycle after the write lands and returns the new value.
+  c_read_after_write :
+  cover property (@(posedge clk) disable iff (!rst_n) vd_regs.rd_sample_reg && $past(wr_fire));
 
   c_b_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready);

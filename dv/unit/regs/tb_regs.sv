@@ -344,7 +344,7 @@ module tb_regs #(
     longint    slack;
   } read_expect_t;
 
-  read_expect_t        reads_expected           [$];
+  read_expect_t        reads_expected                                           [$];
   bit                  aw_seen;
   bit                  w_seen;
   bit                  window_open;
@@ -356,6 +356,11 @@ module tb_regs #(
   int                  reads_done;
   int                  counter_reads_with_slack;
   int                  same_cycle_checks;
+  int                  after_write_checks;
+  bit                  sample_pending;
+  bit           [11:0] sample_address;
+  bit                  sample_override;  // the next read expects override_value
+  bit           [31:0] override_value;
   int                  irq_checks;
   bit           [ 3:0] prev_status;
   bit           [ 3:0] prev_enable;
@@ -406,21 +411,31 @@ module tb_regs #(
       prev_unknown = model.int_unknown;
       prev_quiet   = quiet;
 
-      // reads: expected value is the one of the cycle the read is accepted in
-      if (s_axil_arvalid && s_axil_arready) begin
-        expect_read.address = s_axil_araddr;
+      // reads: expected value is the one of the cycle after the read is accepted
+      if (sample_pending) begin
+        expect_read.address = sample_address;
         expect_read.value =
-            model.read(s_axil_araddr, {cmd_idle, cmd_sweep, cmd_aborting, cmd_busy}, cmd_consumer);
+            model.read(sample_address, {cmd_idle, cmd_sweep, cmd_aborting, cmd_busy}, cmd_consumer);
         expect_read.mask = 32'hFFFF_FFFF;
         expect_read.slack = 0;
-        if (s_axil_araddr[11:2] == ('h2C >> 2)) expect_read.mask = ~{28'd0, model.int_unknown};
-        if (reg_model::is_counter(s_axil_araddr[11:2])) begin
-          expect_read.slack = model.slack[s_axil_araddr[11:2]];
+        if (sample_address[11:2] == ('h2C >> 2)) expect_read.mask = ~{28'd0, model.int_unknown};
+        if (reg_model::is_counter(sample_address[11:2])) begin
+          expect_read.slack = model.slack[sample_address[11:2]];
         end
+        if (sample_override) begin
+          expect_read.value = override_value;
+          expect_read.mask  = 32'hFFFF_FFFF;
+          expect_read.slack = 0;
+          sample_override   = 0;
+        end
+        reads_expected.push_back(expect_read);
+      end
+      sample_pending = s_axil_arvalid && s_axil_arready;
+      if (sample_pending) begin
+        sample_address = s_axil_araddr;
         if (s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready) begin
           same_cycle_checks++;
         end
-        reads_expected.push_back(expect_read);
       end
       if (s_axil_rvalid && s_axil_rready) begin
         if (reads_expected.size() == 0) begin
@@ -563,7 +578,8 @@ module tb_regs #(
     s_axil_rready = 0;
   endtask
 
-  // A read and a write offered together are taken in the same cycle, the read sees the old value.
+  // A read and a write offered together are taken in the same cycle. The write lands in the cycle
+  // the read samples, so the read sees the old value.
   task automatic read_and_write(bit [11:0] read_address, bit [11:0] write_address_in,
                                 bit [31:0] data, bit [3:0] strb);
     @(negedge clk);
@@ -585,6 +601,36 @@ module tb_regs #(
     while (s_axil_bvalid || s_axil_rvalid || window_open) @(negedge clk);
     s_axil_bready = 0;
     s_axil_rready = 0;
+  endtask
+
+  // AW and W are taken together and the read is offered in the next cycle, so it samples the
+  // register after the write has landed and returns the new value.
+  task automatic read_after_write(bit [11:0] address, bit [31:0] data);
+    @(negedge clk);
+    s_axil_awaddr  = address;
+    s_axil_awvalid = 1;
+    s_axil_wdata   = data;
+    s_axil_wstrb   = 4'hF;
+    s_axil_wvalid  = 1;
+    #1;
+    if (!(s_axil_awready && s_axil_wready)) fail("slave not ready for the write");
+    @(negedge clk);
+    s_axil_awvalid  = 0;
+    s_axil_wvalid   = 0;
+    s_axil_araddr   = address;
+    s_axil_arvalid  = 1;
+    sample_override = 1;
+    override_value  = data;
+    #1;
+    if (!s_axil_arready) fail("slave not ready for the read");
+    @(negedge clk);
+    s_axil_arvalid = 0;
+    s_axil_bready  = 1;
+    s_axil_rready  = 1;
+    while (s_axil_bvalid || s_axil_rvalid || window_open || sample_pending) @(negedge clk);
+    s_axil_bready = 0;
+    s_axil_rready = 0;
+    after_write_checks++;
   endtask
 
   // EVENT STIMULUS
@@ -721,6 +767,8 @@ module tb_regs #(
     w_seen = 0;
     window_open = 0;
     reads_expected.delete();
+    sample_pending = 0;
+    sample_override = 0;
     prev_quiet = 0;
     rst_n = 1;
   endtask
@@ -744,11 +792,15 @@ module tb_regs #(
     end
   endtask
 
+  // registers that read back exactly what a full write stores
+  int plain[$] = '{'h01C, 'h038, 'h03C};
+
   task automatic same_cycle_accesses(int count);
     for (int access = 0; access < count; access ++) begin
       bit [11:0] address = mapped[$urandom_range(4, 15)];
       read_and_write(address, address, $urandom & 32'hFFFF_FFF9, 4'hF);
       read_reg(address);
+      read_after_write(plain[$urandom_range(plain.size()-1)], $urandom);
     end
   endtask
 
@@ -940,13 +992,16 @@ module tb_regs #(
     random_accesses(200);
     repeat (10) @(negedge clk);
 
-    $display("checks %0d, reads %0d, with slack %0d, same cycle %0d, irq %0d, aborts %0d", checks,
-             reads_done, counter_reads_with_slack, same_cycle_checks, irq_checks, abort_pulses);
+    $display(
+        "checks %0d, reads %0d, with slack %0d, same cycle %0d, after write %0d, irq %0d, aborts %0d",
+        checks, reads_done, counter_reads_with_slack, same_cycle_checks, after_write_checks,
+        irq_checks, abort_pulses);
     if (reads_expected.size() != 0) fail("reads left without data");
     if (abort_pulses != model.aborts) begin
       fail($sformatf("%0d abort pulses for %0d abort writes", abort_pulses, model.aborts));
     end
-    if (reads_done < 1000 || irq_checks < 1000 || same_cycle_checks < 30 || model.aborts == 0) begin
+    if (reads_done < 1000 || irq_checks < 1000 || same_cycle_checks < 30 ||
+        after_write_checks < 30 || model.aborts == 0) begin
       fail("too few checks ran");
     end
     if (errors == 0) $display("TEST PASSED");
