@@ -24,7 +24,10 @@ module vd_axi_mux #(
     input  wire                            m_axi_arready,
     input  wire [        `VD_BUS_ID_W-1:0] m_axi_rid,
     input  wire [       `VD_BUSDATA_W-1:0] m_axi_rdata,
+    // Bit 1 of RRESP alone tells SLVERR and DECERR from OKAY and EXOKAY.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                     1:0] m_axi_rresp,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                            m_axi_rlast,
     input  wire                            m_axi_rvalid,
     output wire                            m_axi_rready
@@ -117,20 +120,47 @@ module vd_axi_mux #(
   assign m_axi_arsize  = `VD_AXI_SIZE_32B;
   assign m_axi_arburst = `VD_AXI_BURST_INCR;
 
+  // R SLICE
+  // The slice sits at the pins and the response register behind it feeds the requesters.
+  // Every requester reserves space before it asks, so R is never held and RREADY stays high.
+  localparam R_W = ID_W + `VD_BUSDATA_W + 2;
+
+  wire                     r_valid;
+  wire [         ID_W-1:0] r_id;
+  wire [`VD_BUSDATA_W-1:0] r_data;
+  wire                     r_resp_err;
+  wire                     r_last;
+
+  vd_axi_slice #(
+      .WIDTH(R_W)
+  ) u_r_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (m_axi_rvalid),
+      .in_ready (m_axi_rready),
+      .in_data  ({m_axi_rid, m_axi_rdata, m_axi_rresp[1], m_axi_rlast}),
+      .out_valid(r_valid),
+      .out_ready(1'b1),
+      .out_data ({r_id, r_data, r_resp_err, r_last})
+  );
+
   // BURSTS IN FLIGHT
+  // The AR handshake is registered before it is counted, so ARREADY meets one flop only. Its
+  // first beat leaves the R slice two cycles after the handshake at the earliest.
+  reg                      ar_done_reg;
   wire                     ar_done;
-  wire                     r_done;
   wire                     burst_done;
   reg  [OUTSTANDING_W-1:0] outstanding_reg;
 
-  assign ar_done    = m_axi_arvalid && m_axi_arready;
-  assign r_done     = m_axi_rvalid && m_axi_rready;
-  assign burst_done = r_done && m_axi_rlast;
+  assign ar_done    = ar_done_reg;
+  assign burst_done = r_valid && r_last;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      ar_done_reg     <= 1'b0;
       outstanding_reg <= {OUTSTANDING_W{1'b0}};
     end else begin
+      ar_done_reg <= m_axi_arvalid && m_axi_arready;
       case ({
         ar_done, burst_done
       })
@@ -141,9 +171,7 @@ module vd_axi_mux #(
     end
   end
 
-  // R STAGE
-  // Every requester reserves space before it asks, so R is never held.
-  reg                     rready_reg;
+  // RESPONSE REGISTER
   reg                     resp_valid_reg;
   reg [         ID_W-1:0] resp_id_reg;
   reg [`VD_BUSDATA_W-1:0] resp_data_reg;
@@ -152,20 +180,18 @@ module vd_axi_mux #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rready_reg     <= 1'b0;
       resp_valid_reg <= 1'b0;
     end else begin
-      rready_reg     <= 1'b1;
-      resp_valid_reg <= r_done;
+      resp_valid_reg <= r_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (r_done) begin
-      resp_id_reg   <= m_axi_rid;
-      resp_data_reg <= m_axi_rdata;
-      resp_err_reg  <= (m_axi_rresp == `VD_AXI_SLVERR) || (m_axi_rresp == `VD_AXI_DECERR);
-      resp_last_reg <= m_axi_rlast;
+    if (r_valid) begin
+      resp_id_reg   <= r_id;
+      resp_data_reg <= r_data;
+      resp_err_reg  <= r_resp_err;
+      resp_last_reg <= r_last;
     end
   end
 
@@ -177,10 +203,11 @@ module vd_axi_mux #(
     end
   endgenerate
 
-  assign m_axi_rready = rready_reg;
   assign rd_resp_data = resp_data_reg;
   assign rd_resp_err = resp_err_reg;
   assign rd_resp_last = resp_last_reg;
-  assign idle = (outstanding_reg == {OUTSTANDING_W{1'b0}}) && !ar_out_valid && !resp_valid_reg;
+  assign idle = (outstanding_reg == {OUTSTANDING_W{1'b0}}) && !ar_out_valid && !ar_done_reg &&
+      !r_valid &&
+      !resp_valid_reg;
 
 endmodule

@@ -379,13 +379,14 @@ module vd_writer (
   end
 
   // AW COMMIT
-  // A burst is committed when it enters the AW register, because AWVALID is
-  // then held until AWREADY; its W beats may go out ahead of the handshake.
+  // A burst is committed when it enters the AW register, because the register and the port
+  // slice behind it hold it until AWREADY; its W beats may go out ahead of the handshake.
   reg                     aw_valid_reg;
   reg  [`VD_BUS_ID_W-1:0] aw_id_reg;
   reg  [  `VD_ADDR_W-1:0] aw_addr_reg;
   reg  [             7:0] aw_len_reg;
   wire                    aw_free;
+  wire                    aw_slice_ready;
   wire                    worder_in_ready;
   wire                    emb_bid_ready;
   wire                    status_bid_ready;
@@ -400,7 +401,7 @@ module vd_writer (
   wire                    commit_line;
   wire                    job_in_ready;
 
-  assign aw_free = !aw_valid_reg || m_axi_awready;
+  assign aw_free = !aw_valid_reg || aw_slice_ready;
   assign commit_rec = aw_free && rec_pending_reg && worder_in_ready && rec_bid_ready;
   assign cmd_can = aw_free && !commit_rec && !abort && cmd_out_valid && worder_in_ready &&
                    (head_status ? status_bid_ready && (job_in_ready || !head_job_last) :
@@ -427,7 +428,7 @@ module vd_writer (
       end
       if (commit_rec || commit_cmd || commit_inter) begin
         aw_valid_reg <= 1'b1;
-      end else if (m_axi_awready) begin
+      end else if (aw_slice_ready) begin
         aw_valid_reg <= 1'b0;
       end
       if (rec_valid && rec_ready) begin
@@ -482,6 +483,20 @@ module vd_writer (
       end
     end
   end
+
+  // AW SLICE
+  vd_axi_slice #(
+      .WIDTH(`VD_BUS_ID_W + `VD_ADDR_W + 8)
+  ) u_aw_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (aw_valid_reg),
+      .in_ready (aw_slice_ready),
+      .in_data  ({aw_id_reg, aw_addr_reg, aw_len_reg}),
+      .out_valid(m_axi_awvalid),
+      .out_ready(m_axi_awready),
+      .out_data ({m_axi_awid, m_axi_awaddr, m_axi_awlen})
+  );
 
   // W ORDER
   wire            worder_push;
@@ -581,10 +596,11 @@ module vd_writer (
   reg                w_last_reg;
   reg  [BURST_W-1:0] w_beat_reg;
   wire               w_free;
+  wire               w_slice_ready;
   wire               w_load;
   wire               w_final;
 
-  assign w_free = !w_valid_reg || m_axi_wready;
+  assign w_free = !w_valid_reg || w_slice_ready;
   assign w_load     = w_free && worder_out_valid &&
                       (wo_emb ? pf_out_valid : (!wo_inter || inter_out_valid));
   assign w_final = !wo_stream || (w_beat_reg == wo_beats - 1'b1);
@@ -600,7 +616,7 @@ module vd_writer (
       if (w_load) begin
         w_valid_reg <= 1'b1;
         w_beat_reg  <= w_final ? {BURST_W{1'b0}} : w_beat_reg + 1'b1;
-      end else if (m_axi_wready) begin
+      end else if (w_slice_ready) begin
         w_valid_reg <= 1'b0;
       end
     end
@@ -614,8 +630,40 @@ module vd_writer (
     end
   end
 
+  vd_axi_slice #(
+      .WIDTH(DATA_W + STRB_W + 1)
+  ) u_w_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (w_valid_reg),
+      .in_ready (w_slice_ready),
+      .in_data  ({w_data_reg, w_strb_reg, w_last_reg}),
+      .out_valid(m_axi_wvalid),
+      .out_ready(m_axi_wready),
+      .out_data ({m_axi_wdata, m_axi_wstrb, m_axi_wlast})
+  );
+
+  // B SLICE
+  // The B accounting takes a response in every cycle, so the slice never holds one and BREADY
+  // stays high.
+  wire                    b_valid;
+  wire [`VD_BUS_ID_W-1:0] b_id;
+  wire                    b_resp_err;
+
+  vd_axi_slice #(
+      .WIDTH(`VD_BUS_ID_W + 1)
+  ) u_b_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (m_axi_bvalid),
+      .in_ready (m_axi_bready),
+      .in_data  ({m_axi_bid, m_axi_bresp[1]}),
+      .out_valid(b_valid),
+      .out_ready(1'b1),
+      .out_data ({b_id, b_resp_err})
+  );
+
   // B ROUTING
-  reg        bready_reg;
   wire       b_fire;
   wire       b_err;
   wire       b_emb;
@@ -638,20 +686,12 @@ module vd_writer (
   wire [1:0] rec_bid_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign b_fire   = m_axi_bvalid && bready_reg;
-  assign b_err    = m_axi_bresp[1];
-  assign b_emb    = b_fire && (m_axi_bid == `VD_WID_EMB);
-  assign b_status = b_fire && (m_axi_bid == `VD_WID_STATUS);
-  assign b_record = b_fire && (m_axi_bid == `VD_WID_RECORD);
-  assign b_inter  = b_fire && (m_axi_bid == `VD_WID_INTER);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      bready_reg <= 1'b0;
-    end else begin
-      bready_reg <= 1'b1;
-    end
-  end
+  assign b_fire   = b_valid;
+  assign b_err    = b_resp_err;
+  assign b_emb    = b_fire && (b_id == `VD_WID_EMB);
+  assign b_status = b_fire && (b_id == `VD_WID_STATUS);
+  assign b_record = b_fire && (b_id == `VD_WID_RECORD);
+  assign b_inter  = b_fire && (b_id == `VD_WID_INTER);
 
   vd_fifo #(
       .WIDTH(1),
@@ -880,17 +920,8 @@ module vd_writer (
   end
 
   // OUTPUTS
-  assign m_axi_awid = aw_id_reg;
-  assign m_axi_awaddr = aw_addr_reg;
-  assign m_axi_awlen = aw_len_reg;
   assign m_axi_awsize = `VD_AXI_SIZE_32B;
   assign m_axi_awburst = `VD_AXI_BURST_INCR;
-  assign m_axi_awvalid = aw_valid_reg;
-  assign m_axi_wdata = w_data_reg;
-  assign m_axi_wstrb = w_strb_reg;
-  assign m_axi_wlast = w_last_reg;
-  assign m_axi_wvalid = w_valid_reg;
-  assign m_axi_bready = bready_reg;
 
   assign bag_done_valid = bag_done_valid_reg;
   assign bag_done_bank = bag_done_reg[BAG_W-1];
@@ -905,7 +936,7 @@ module vd_writer (
   assign idle = (bag_beats_reg == {BURST_W{1'b0}}) && !line_open_reg && !flush_pending_reg &&
                 !cmd_out_valid && (emb_wr_ptr_reg == emb_rd_ptr_reg) &&
                 (pf_used_reg == {PF_CNT_W{1'b0}}) && !worder_out_valid && !w_valid_reg &&
-                !aw_valid_reg && !rec_pending_reg && !rec_bid_valid && !emb_bid_valid &&
+                !m_axi_wvalid && !aw_valid_reg && !m_axi_awvalid && !b_valid && !rec_pending_reg && !rec_bid_valid && !emb_bid_valid &&
                 !status_bid_valid && (bag_count == {BAG_PTR_W{1'b0}}) && !bag_done_valid_reg &&
                 !job_head_valid && !drained_valid_reg && !rec_done_valid_reg &&
                 (iw_beats_reg == {BURST_W{1'b0}}) && !inter_out_valid && !icmd_valid &&

@@ -58,8 +58,11 @@ module vd_axi_mux_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_rready);
 
   r_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_axi_rid < NUM_PORTS);
+
+  r_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_rvalid |-> m_axi_rid < NUM_PORTS && outstanding_reg != 10'd0);
+      vd_axi_mux.r_valid |-> outstanding_reg != 10'd0);
 
   outstanding_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -136,10 +139,10 @@ module vd_axi_mux_sva #(
                 vd_axi_mux.m_axi_arvalid && !vd_axi_mux.m_axi_arready);
 
   c_r_interleaved :
-  cover property (@(posedge clk) disable iff (!rst_n) vd_axi_mux.r_done && $past(
-      vd_axi_mux.r_done && !vd_axi_mux.m_axi_rlast
-  ) && vd_axi_mux.m_axi_rid != $past(
-      vd_axi_mux.m_axi_rid
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && m_axi_rready && $past(
+      m_axi_rvalid && m_axi_rready && !vd_axi_mux.m_axi_rlast
+  ) && m_axi_rid != $past(
+      m_axi_rid
   ));
 
 endmodule
