@@ -19,6 +19,10 @@ KNOWN_ISSUES := dv/tests/known_issues.txt
 RTL_SOURCES := $(wildcard rtl/*.v)
 DV_SOURCES := $(shell find dv -name '*.sv' 2>/dev/null)
 
+# The OpenROAD flow and its ASAP7 platform, for synthesis and layout alike
+FLOW_HOME ?= /opt/orfs/flow
+export FLOW_HOME
+
 OPEN_TOOLS := verilator slang verible-verilog-format $(PYTHON) gcc shuf sby yosys yices-smt2 bitwuzla
 
 # LINT
@@ -60,6 +64,11 @@ check-tools:
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 	@echo "all tools found"
+	@if [ -d "$(FLOW_HOME)/platforms/asap7" ]; then \
+	  echo "flow folder: $(FLOW_HOME)"; \
+	else \
+	  echo "no ASAP7 platform in the flow folder $(FLOW_HOME)"; exit 1; \
+	fi
 
 $(TOP_F) $(SVA_F):
 	@echo "$@ is missing"; exit 1
@@ -228,22 +237,25 @@ PNR_MACRO_LIBS ?= fakeram7_*.lib fakeregfile_*.lib
 PNR_SIM_MODELS ?= dv/macros/models.f
 PNR_SIM_LIST ?= dv/gate/netlist.list
 PNR_CORES ?= 4
+# Layout size whose clock insertion the constraints assume: min at the smallest corner's
+# parameters, default otherwise
+PNR_SIZE ?= $(if $(strip $(PNR_PARAMS)),$(if $(filter-out $(PNR_MIN_PARAMS),$(PNR_PARAMS))$(filter-out $(PNR_PARAMS),$(PNR_MIN_PARAMS)),other,min),default)
 PNR_ARGS = $(PNR_NAME) $(PNR_TOP) $(PNR_FILE_LIST) "$(PNR_PARAMS)" "$(PNR_DEFINES)" $(PNR_CORES) "$(PNR_MACRO_LIBS)"
 
 .PHONY: pnr pnr-report pnr-eq pnr-sim
 
 pnr: $(PNR_FILE_LIST)
-	$(PNR_RUN) $(PNR_ARGS)
-	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr/$(PNR_NAME) $(PNR_TOP)
+	VD_LAYOUT_SIZE=$(PNR_SIZE) $(PNR_RUN) $(PNR_ARGS)
+	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr/$(PNR_NAME) $(PNR_TOP) --size $(PNR_SIZE)
 
 pnr-report:
-	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr/$(PNR_NAME) $(PNR_TOP)
+	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr/$(PNR_NAME) $(PNR_TOP) --size $(PNR_SIZE)
 
 pnr-eq: $(PNR_FILE_LIST)
-	$(PNR_EQ_RUN) $(PNR_ARGS)
+	VD_LAYOUT_SIZE=$(PNR_SIZE) $(PNR_EQ_RUN) $(PNR_ARGS)
 
 pnr-sim: $(PNR_FILE_LIST)
-	$(PNR_SIM_RUN) $(PNR_ARGS) "$(PNR_SIM_MODELS)" $(PNR_SIM_LIST)
+	VD_LAYOUT_SIZE=$(PNR_SIZE) $(PNR_SIM_RUN) $(PNR_ARGS) "$(PNR_SIM_MODELS)" $(PNR_SIM_LIST)
 
 # MUTANT SEARCH
 # Outside CI. mutants-find fills the catching test of new rows, mutants-top the top column.

@@ -524,7 +524,10 @@ Fetcher
 Read arbiter
   Round robin over the six read streams into a two-word AR register slice,
   so no path runs from ARREADY to a stream and the AR outputs come from
-  flops. R is registered and routed by RID.
+  flops. R enters a slice at the pins, and the response register behind it
+  routes each beat by RID, one cycle later than the port. The slice is never
+  held, so RREADY stays high. The AR handshake is registered before it
+  counts a burst in flight, so ARREADY reaches only flops.
 
 Hash unit
   The fields an item needs after its multiplies (item header, row count,
@@ -596,6 +599,10 @@ Writer
   take turns. An abort drops the interaction beats of bursts not yet
   committed after the committed ones have gone out. A job's drain report
   also waits for the commit of its last interaction burst.
+  AW, W and B each pass a register slice at the pins. The AW and W registers
+  feed the slices, so the commit and the W select see only the slices'
+  registered ready. B responses reach the accounting one cycle after their
+  handshake.
 
 Interaction path
   ``vd_inter`` keeps up to two interaction jobs in order. Their sizes (T, the
@@ -1544,19 +1551,37 @@ its parameters and its folder in ``build/pnr``, and the run ends with a table
 of both slacks, area, utilization, macros, the clock insertion delay at each
 corner, and the router's DRC and antenna counts (``make pnr-report``). A
 missing report or a line that cannot be read fails the target, and so does a
-missed setup, hold or DRC target.
+missed setup, hold or DRC target, or a clock tree more than 100 ps from the
+insertion delay that the constraints assume.
 
 The layout build reads ``rtl/vd_top_macros.f``, so RAM wrappers over 4,096
 bits are grids of the kit's fakeram7 and fakeregfile macros, which synthesis
 keeps as black boxes from their Liberty files. The macros keep 10 um clear
 around them, and the core is sized for 35% utilization.
 
+Pins are placed by interface, so that each port's slices and the logic they
+feed sit at one edge. ``syn/vd_top_pins.tcl``, which the flow reads at the end
+of the floorplan (``IO_CONSTRAINTS``), constrains the pin placer:
+
+- Row port (``m_axi_row_*``): left edge.
+- 256-bit port (``m_axi_*``): right edge.
+- Register slave, ``clk``, ``rst_n`` and ``irq``: top edge.
+
+A unit laid out alone has none of these ports, and its pins are placed freely.
+
 The port delays follow the budgets of the specification's port timing
 section. The slices around the block are taken to hang on the block's own
-clock tree, so a virtual clock launches and captures the ports with 500 ps of
-source latency, the same figure the ideal clock carries before the tree is
-built. At the fast corner the tree is shorter (300 ps), so every min delay is
-moved 200 ps earlier. Synthesis leaves ``rst_n`` untimed, because it is not
+clock tree, so a virtual clock launches and captures the ports with the
+tree's expected insertion delay as source latency, the same figure the ideal
+clock carries before the tree is built. The figure is set for each layout
+size and corner (specification, Port timing). ``make pnr``
+passes the size to the constraints in ``VD_LAYOUT_SIZE`` (``PNR_SIZE``:
+``min`` when ``PNR_PARAMS`` are the smallest corner's, ``default`` when no
+parameters are given, and otherwise set by hand), and synthesis takes the
+default size. The min delays are moved earlier by the difference between the
+two corners' figures. A unit laid out alone is held to the default size's
+figure, which its shorter tree misses, so its report fails on that line.
+Synthesis leaves ``rst_n`` untimed, because it is not
 buffered there. Layout buffers it and times it as a data input.
 
 We laid out units alone at their default parameters and the whole top at the
@@ -1693,9 +1718,10 @@ The setup misses are the 256-bit port's read data, which reaches its
 register slice with 0.2 of the period left across a core of 1.04 mm2
 (-181.0 ps), and the accumulator's read enable, which fans out to the rows
 of its 256 register files (-157.7 ps). The tree of this size reaches the
-flops later than the 500 ps the port constraints assume, so the port figures
-are off by up to 344 ps at WC. Replicating the accumulator's enables per grid
-row and placing the ports beside their slices are the next steps.
+flops later than the 500 ps the port constraints then assumed, so the port
+figures are off by up to 344 ps at WC. The constraints now take their
+insertion figures from this run and the smallest corner's, and the pins are
+placed by interface, but neither layout has been run again since.
 
 ``make pnr-eq`` proves the routed netlist equal to the RTL, with macros
 compared at their pins. It passed on ``vd_regs``, ``vd_seq`` (2 minutes) and

@@ -122,8 +122,11 @@ Ports
 
 The slave accepts AW and W independently and answers each write with one B
 after both have arrived. It handles one write and one read at a time. A read
-and a write that arrive in the same cycle are both accepted; the read returns
-the register value before the write. Unmapped addresses read as zero and
+samples the registers in the cycle after its AR handshake. A write lands at
+the end of the cycle after the later of its AW and W handshakes, or later
+while the previous write's B is still waiting. A read accepted in the same
+cycle as the later of AW and W therefore returns the value before the write,
+and a read accepted one cycle later returns the new value. Unmapped addresses read as zero and
 ignore writes.
 
 .. list-table:: AXI4 row read master (``m_axi_row_``)
@@ -250,60 +253,59 @@ Port timing
 Every output is driven straight from a flop, with no logic between the flop
 and the port. The fixed fields (``arsize``, ``arburst``, ``awsize``,
 ``awburst``, ``bresp`` and ``rresp`` of the register slave) are constants.
-The row port and the 256-bit port's read address channel leave through
-register slices with a skid register, so they keep one address and one beat
-per cycle while ARREADY and RVALID reach only flops.
 
-Inputs reach the logic below before their first flop. An input not listed
-goes straight to a flop, or to a flop through one enable or one 2:1 select.
+Every AXI4 channel of the row port and the 256-bit port passes through a
+register slice with a skid register at the pins. A slice takes one address or
+beat per cycle with no bubble, and its ready output comes from a flop. Where
+the slice's outputs spread across the die, a second register stage stands
+behind it, so the slice can be placed at its pins:
 
-.. list-table:: Inputs with logic before their first flop
-   :header-rows: 1
-   :widths: 30 70
+- Row port read data: the beat register that feeds the miss tracker.
+- 256-bit port read data: the response register that feeds the requesters.
+- 256-bit port AW and W: the writer's AW and W registers, which feed the
+  slices from the other side.
 
-   * - Inputs
-     - Logic before the first flop
-   * - ``rst_n``
-     - the synchronous reset of every control flop and the RAM enables
-   * - ``s_axil_araddr``
-     - the register read select (address decode and a choice among 44
-       words) into the 32-bit read data register
-   * - ``s_axil_awvalid``, ``s_axil_wvalid``, ``s_axil_arvalid``,
-       ``s_axil_bready``, ``s_axil_rready``
-     - two gates into the slave's handshake flops, and the load enables of
-       the address, data and read data registers
-   * - ``m_axi_row_arready``, ``m_axi_arready``
-     - the slice's load enables of its output register (81 and 76 bits), its
-       ready flop and the registered port events; on the 256-bit port also
-       the 10-bit count of bursts in flight
-   * - ``m_axi_row_rvalid``
-     - the slice's load enables of its 522-bit output and skid registers,
-       its ready flop and the registered port events
-   * - ``m_axi_rvalid``, ``m_axi_rresp``, ``m_axi_rlast``
-     - the load enable of the 262-bit response register, a 2-bit compare of
-       the response, and the 10-bit count of bursts in flight
-   * - ``m_axi_awready``
-     - the writer's choice of the next burst to commit (status record,
-       embedding or status line, interaction burst), the pushes and pops of
-       its burst queues and the AW registers
-   * - ``m_axi_wready``
-     - the writer's next W beat: the pop of the W order queue and the select
-       of the 256 data bits, strobes and last flag into the W registers
-   * - ``m_axi_bvalid``, ``m_axi_bid``, ``m_axi_bresp``
-     - the writer's B accounting: the ID decode and the per-bank counts of
-       bursts in flight
+The 256-bit port's RREADY and BREADY stay high after reset, because every
+beat and response is taken by the register behind its slice in the cycle it
+leaves the slice. R beats and B responses reach the block's logic one cycle
+after their handshake.
 
-The deep input paths are ``s_axil_araddr`` and the write channel's
-``m_axi_awready``, ``m_axi_wready`` and ``m_axi_bvalid``. A read must sample
-every register in the cycle it is accepted, so the register read select
-stays in front of its flop.
+The register slave registers ``araddr`` when AR is accepted. A read samples
+the registers in the cycle after its AR handshake, and RVALID rises in the
+cycle after that. No second AR is accepted until the R handshake of the
+first.
+
+Every input except ``rst_n`` reaches its first flop directly or through a
+few gates into the flop's data or load enable, and no input meets a decode, a
+compare or an adder before its first flop. Data inputs of a slice
+reach its output register through the 2:1 select of the skid register.
+``rst_n`` is the synchronous reset of every control flop and the RAM enables.
 
 The block is constrained on the assumption that the AXI slices around it are
 clocked from the same clock tree as its own flops, and take the share of the
 2,083 ps period below. Delays are counted from the clock edge at the slices'
-flops, which is modelled as the block's clock insertion delay: 500 ps for the
-latest changes and 300 ps for the earliest, since the tree is shorter at the
-fast corner. The layout report prints the insertion delay that was built.
+flops, which is modelled as the block's clock insertion delay. The figure
+depends on the layout size and the corner, and is the middle of the range
+that the last layout of that size built. A layout whose tree strays more than
+100 ps from its figure at either corner fails ``make pnr``.
+
+.. list-table:: Clock insertion model
+   :header-rows: 1
+
+   * - Layout size
+     - Slow corner (WC)
+     - Fast corner (BC)
+   * - default parameters
+     - 769 ps
+     - 473 ps
+   * - smallest corner (``NUM_SLOTS`` 16, ``NUM_READS`` 32, ``CACHE_KB`` 0,
+       ``TILE_DIM`` 8)
+     - 542 ps
+     - 332 ps
+
+The latest input changes and the output required times are counted from the
+slow-corner figure. The earliest input changes are counted from the
+fast-corner figure, since the tree is shorter there.
 
 .. list-table:: Port budgets
    :header-rows: 1
@@ -313,23 +315,14 @@ fast corner. The layout report prints the insertion delay that was built.
      - Latest input change, or output required
      - Earliest input change
      - Left to the block
-   * - inputs that go straight to a flop
+   * - every input but ``rst_n``
      - 80% after the edge
      - 5% after the edge
      - 20%
-   * - inputs of the table above, but for the deep ones and ``rst_n``
-     - 60% after the edge
-     - 5% after the edge
-     - 40%
    * - ``rst_n``
      - 60% after the edge
      - 5% after the edge
      - 40%
-   * - deep inputs (``s_axil_araddr``, ``m_axi_awready``, ``m_axi_wready``,
-       ``m_axi_bvalid``, ``m_axi_bid``, ``m_axi_bresp``)
-     - 40% after the edge
-     - 5% after the edge
-     - 60%
    * - every output
      - 40% after the edge (60% left to the slice)
      - no hold time asked
@@ -593,7 +586,7 @@ set. Register writes take effect in the cycle after both AW and W have been
 accepted. When the abort's clearing of ``CONTROL.ENABLE`` meets a host write
 of ``CONTROL`` in the same cycle, the clear wins. Counters
 count an event in the cycle after it, and a read returns the value of the
-cycle in which the read is accepted.
+cycle after the one in which the read is accepted.
 
 Job ring and doorbell
 ---------------------
@@ -1174,7 +1167,10 @@ Ordering and shared resources
        the record write had started when the abort arrived and ABORTED
        otherwise; ``CONSUMER`` passes it once
    * - register read and write in one cycle
-     - both accepted; the read returns the old value
+     - both accepted; the read samples in the cycle the write lands and
+       returns the old value
+   * - register read accepted in the cycle after the write's AW and W
+     - the read samples after the write has landed and returns the new value
    * - abort and ``ENABLE`` set in one write
      - the abort runs and clears ``ENABLE`` at its end
 

@@ -1,8 +1,15 @@
 # PLATFORM
+# The layout's flow sets PLATFORM_DIR. Otherwise the platform is taken from FLOW_HOME, or from
+# the installed flow as the layout scripts do.
 if {[info exists ::env(PLATFORM_DIR)]} {
   set platform_dir $::env(PLATFORM_DIR)
-} else {
+} elseif {[info exists ::env(FLOW_HOME)] && $::env(FLOW_HOME) ne ""} {
   set platform_dir $::env(FLOW_HOME)/platforms/asap7
+} else {
+  set platform_dir /opt/orfs/flow/platforms/asap7
+}
+if {![file isdirectory $platform_dir]} {
+  error "no ASAP7 platform in $platform_dir"
 }
 set lib_dir $platform_dir/lib/NLDM
 

@@ -26,6 +26,10 @@ export CORE_UTILIZATION ?= 35
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY ?= 0.60
 
+# PINS
+# Read at the end of the floorplan step, so the pin placer keeps each interface on its edge.
+export IO_CONSTRAINTS = $(dir $(DESIGN_CONFIG))vd_top_pins.tcl
+
 # REPAIR
 # Hold is repaired with a margin so that the fast corner keeps it after routing.
 export HOLD_SLACK_MARGIN = 20

@@ -9,11 +9,20 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 # Their launch is modelled by a virtual clock whose source latency is the insertion delay
 # that the block's clock tree is expected to have. Before the clock tree is built the same
 # figure stands as the ideal clock's latency, so that port paths see one budget throughout.
-# The layout report prints the insertion delay that was built, to compare with this figure.
-# At the fast corner the tree is shorter, so the slices launch and capture earlier than this
-# figure. The min delays of the ports are moved earlier by the difference.
-set clk_insertion 500
-set clk_insertion_fast 300
+# The figures are the middle of the range that each size's last layout built, at WC and at
+# BC. The layout sets VD_LAYOUT_SIZE, and synthesis takes the default size. The layout
+# report fails when the built tree strays more than 100 ps from the figure.
+set insertion_default {769 473}
+set insertion_min {542 332}
+set layout_size default
+if {[info exists ::env(VD_LAYOUT_SIZE)] && $::env(VD_LAYOUT_SIZE) ne ""} {
+  set layout_size $::env(VD_LAYOUT_SIZE)
+}
+if {![info exists insertion_$layout_size]} {
+  error "no clock insertion figure for layout size $layout_size"
+}
+set clk_insertion [lindex [set insertion_$layout_size] 0]
+set clk_insertion_fast [lindex [set insertion_$layout_size] 1]
 set_clock_latency $clk_insertion [get_clocks clk]
 create_clock -name io_clk -period $clk_period
 set_clock_latency -source $clk_insertion [get_clocks io_clk]
@@ -21,45 +30,23 @@ set_clock_uncertainty -setup 50 [get_clocks io_clk]
 set_clock_uncertainty -hold 20 [get_clocks io_clk]
 
 # PORT DELAYS
-# Fractions of the period taken outside the block, by input group as the port timing
-# section of the interface specification lists them. Inputs that go straight to a flop
-# leave the block a fifth of the period; inputs with a few gates before their flop leave
-# it two fifths; the deep inputs, which hold a decode or a choice of the next burst, leave
-# it three fifths. The earliest change is 5% of the period after the slice's clock edge.
-# Every output is driven from a flop and leaves the slice behind it 60% of the period,
-# with no hold time asked of it.
-proc port_group {names} {
-  set ports {}
-  foreach name $names {
-    foreach port [get_ports -quiet $name] {
-      lappend ports $port
-    }
-  }
-  return $ports
-}
-set shallow_inputs [port_group {
-  s_axil_awvalid s_axil_wvalid s_axil_arvalid s_axil_bready s_axil_rready
-  m_axi_row_arready m_axi_arready m_axi_row_rvalid m_axi_rvalid m_axi_rresp* m_axi_rlast
-}]
-set deep_inputs [port_group {
-  s_axil_araddr* m_axi_awready m_axi_wready m_axi_bvalid m_axi_bid* m_axi_bresp*
-}]
-set direct_inputs [delete_from_list [all_inputs] \
-  [concat [get_ports clk] [get_ports rst_n] $shallow_inputs $deep_inputs]]
-
+# Every input but the reset reaches its first flop through at most a gate and a load
+# enable, so all of them leave the block a fifth of the period. The earliest change is 5%
+# of the period after the slice's clock edge. Every output is driven from a flop and leaves
+# the slice behind it 60% of the period, with no hold time asked of it. At the fast corner
+# the tree is shorter, so the slices launch and capture earlier than the WC figure, and the
+# min delays are moved earlier by the difference.
+set data_inputs [delete_from_list [all_inputs] [list [get_ports clk] [get_ports rst_n]]]
 set input_min 0.05
 set early_shift [expr {$clk_insertion - $clk_insertion_fast}]
-set_input_delay -max [expr {0.80 * $clk_period}] -clock io_clk $direct_inputs
-set_input_delay -max [expr {0.60 * $clk_period}] -clock io_clk $shallow_inputs
-set_input_delay -max [expr {0.40 * $clk_period}] -clock io_clk $deep_inputs
-set_input_delay -min [expr {$input_min * $clk_period - $early_shift}] -clock io_clk \
-  [concat $direct_inputs $shallow_inputs $deep_inputs]
+set_input_delay -max [expr {0.80 * $clk_period}] -clock io_clk $data_inputs
+set_input_delay -min [expr {$input_min * $clk_period - $early_shift}] -clock io_clk $data_inputs
 set_output_delay -max [expr {0.60 * $clk_period}] -clock io_clk [all_outputs]
 set_output_delay -min $early_shift -clock io_clk [all_outputs]
 
 # RESET
 # The reset comes from a synchronizer flop on the same tree and fans out to every control
-# flop, so it has the shallow inputs' budget.
+# flop, so it keeps two fifths of the period.
 set_input_delay -max [expr {0.60 * $clk_period}] -clock io_clk [get_ports rst_n]
 set_input_delay -min [expr {$input_min * $clk_period - $early_shift}] -clock io_clk [get_ports rst_n]
 

@@ -274,8 +274,10 @@ points that no top-level run reaches. The rest:
   1.04 mm2, to their register slice, and from the accumulator's read enable
   to its 256 register file macros (-157.7 ps). Its clock tree reached the
   flops after 694 to 844 ps at WC and 425 to 521 ps at BC, not the 500 and
-  300 ps that the constraints assume at the ports, so its port figures are
-  off by that much. It was built with the constraints before the fast
+  300 ps that the constraints then assumed at the ports, so its port figures
+  are off by that much. The constraints now take their insertion figures
+  from this run, and the pins are placed by interface; the layout has not
+  been run again. It was built with the constraints before the fast
   corner's 200 ps shift and with the run's GDS merge redone after the disk
   filled. The smallest corner meets every target.
 - The smallest corner's layout was also built before that shift, and its
