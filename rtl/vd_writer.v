@@ -630,6 +630,7 @@ module vd_writer (
     end
   end
 
+  // W SLICE
   vd_axi_slice #(
       .WIDTH(DATA_W + STRB_W + 1)
   ) u_w_slice (
