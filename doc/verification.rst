@@ -1556,6 +1556,10 @@ cycles later with its own srdhm and rounding shift. The other units
 (register file and command processor, fetcher and read arbiter, hash unit
 and multiplier, pool, requantizer, writer, FIFO, RAM wrappers and reciprocal
 ROM) have benches of the same kind.
+The register file's bench takes each read's expected value from its model in
+the cycle after the AR handshake, when the slave samples. It offers AR, AW
+and W in one cycle and expects the value before the write, and offers AR one
+cycle after AW and W and expects the value written (``regs_*``).
 
 The interaction path's bench (``dv/unit/inter``) plays the command processor,
 the requantizer, a loop model of the tile, both read streams and the writer.
