@@ -87,6 +87,18 @@ module vd_ram_1r1w_mask #(
       end
 
       assign rd_data = rd_data_reg;
+
+      if (COPIES > 1) begin : g_unused
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire unused_copies = ^{
+          wr_en[COPIES-1:1],
+          wr_bits[COPIES*WIDTH-1:WIDTH],
+          wr_addr[COPIES*ADDR_W-1:ADDR_W],
+          rd_en[COPIES-1:1],
+          rd_addr[COPIES*ADDR_W-1:ADDR_W]
+        };
+        /* verilator lint_on UNUSEDSIGNAL */
+      end
     end
   endgenerate
 

@@ -105,32 +105,73 @@ module vd_ram_grid_sp #(
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam PAD_W = COLS * BITS - WIDTH;
 
-  // FIRST COPY
-  wire [ADDR_W-1:0] first_addr = addr[ADDR_W-1:0];
+  // MACRO GROUPS
+  // Group k of the macros, in row-major order, takes copy k of the request. Copies past the last
+  // group are left unused, which happens where COPIES exceeds the macro count or does not divide
+  // it. They are not refused, because a caller sets COPIES for its default parameters and the
+  // grid shrinks at smaller ones.
+  localparam GRID_MACROS = ROWS * COLS;
+  localparam GROUP_MACROS = (GRID_MACROS + COPIES - 1) / COPIES;
+  localparam GROUPS = (GRID_MACROS + GROUP_MACROS - 1) / GROUP_MACROS;
 
   // ADDRESS SPLIT
-  // The upper address bits pick the grid row. The row of every access is kept for the output
-  // select, so that a write shows the written macro's undefined read data as the wrapper does.
-  wire [WORD_W-1:0] word;
-  wire [ ROW_W-1:0] row_index;
+  // The upper address bits pick the grid row, split from each group's own copy.
+  wire [GROUPS*WORD_W-1:0] word;
+  wire [ GROUPS*ROW_W-1:0] row_index;
 
+  genvar group;
   generate
-    if (ROWS > 1) begin : g_rows
-      assign word      = first_addr[WORD_W-1:0];
-      assign row_index = first_addr[ADDR_W-1:WORD_W];
-    end else if (WORD_W > ADDR_W) begin : g_short
-      assign word      = {{(WORD_W - ADDR_W) {1'b0}}, first_addr};
-      assign row_index = 1'b0;
-    end else begin : g_full
-      assign word      = first_addr;
-      assign row_index = 1'b0;
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_split
+      wire [ADDR_W-1:0] group_addr = addr[group*ADDR_W+:ADDR_W];
+
+      if (ROWS > 1) begin : g_rows
+        assign word[group*WORD_W+:WORD_W]    = group_addr[WORD_W-1:0];
+        assign row_index[group*ROW_W+:ROW_W] = group_addr[ADDR_W-1:WORD_W];
+      end else if (WORD_W > ADDR_W) begin : g_short
+        assign word[group*WORD_W+:WORD_W]    = {{(WORD_W - ADDR_W) {1'b0}}, group_addr};
+        assign row_index[group*ROW_W+:ROW_W] = 1'b0;
+      end else begin : g_full
+        assign word[group*WORD_W+:WORD_W]    = group_addr;
+        assign row_index[group*ROW_W+:ROW_W] = 1'b0;
+      end
+    end
+  endgenerate
+
+  // ROW DECODE
+  // One enable for each group and each row that the group holds, so that no decode gate drives
+  // macros of two groups. Rows outside a group are tied off.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [GROUPS*ROWS-1:0] row_en;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar row;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_decode
+      localparam GROUP_START = group * GROUP_MACROS;
+      localparam GROUP_END = (GROUP_START + GROUP_MACROS < GRID_MACROS) ?
+          GROUP_START + GROUP_MACROS : GRID_MACROS;
+      localparam FIRST_ROW = GROUP_START / COLS;
+      localparam LAST_ROW = (GROUP_END - 1) / COLS;
+      wire [ROW_W-1:0] group_row = row_index[group*ROW_W+:ROW_W];
+
+      for (row = 0; row < ROWS; row = row + 1) begin : g_group_row
+        localparam [ROW_W-1:0] ROW_INDEX = row;
+
+        if (row >= FIRST_ROW && row <= LAST_ROW) begin : g_held
+          assign row_en[group*ROWS+row] = en[group] && (group_row == ROW_INDEX);
+        end else begin : g_other
+          assign row_en[group*ROWS+row] = 1'b0;
+        end
+      end
     end
   endgenerate
 
   // WORD PADDING
   // Bits past the word are written with zeros.
   wire [     COLS*BITS-1:0] wdata_pad;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [ROWS*COLS*BITS-1:0] grid_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   generate
     if (PAD_W > 0) begin : g_pad
@@ -141,95 +182,95 @@ module vd_ram_grid_sp #(
   endgenerate
 
   // MACROS
-  genvar row;
   genvar col;
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
-      localparam [ROW_W-1:0] ROW_INDEX = row;
-      wire row_en = en[0] && (row_index == ROW_INDEX);
-
       for (col = 0; col < COLS; col = col + 1) begin : g_col
-        wire [BITS-1:0] data = wdata_pad[col*BITS+:BITS];
-        wire [BITS-1:0] rd_out;
+        localparam GROUP = (row * COLS + col) / GROUP_MACROS;
+        wire              macro_en = row_en[GROUP*ROWS+row];
+        wire              macro_we = we[GROUP];
+        wire [WORD_W-1:0] macro_word = word[GROUP*WORD_W+:WORD_W];
+        wire [  BITS-1:0] data = wdata_pad[col*BITS+:BITS];
+        wire [  BITS-1:0] rd_out;
 
         if (MACRO == 0) begin : g_2048x39
           fakeram7_2048x39 u_macro (
               .clk    (clk),
-              .ce_in  (row_en),
-              .we_in  (we[0]),
-              .addr_in(word),
+              .ce_in  (macro_en),
+              .we_in  (macro_we),
+              .addr_in(macro_word),
               .wd_in  (data),
               .rd_out (rd_out)
           );
         end else if (MACRO == 1) begin : g_256x256
           fakeram7_256x256 u_macro (
               .clk    (clk),
-              .ce_in  (row_en),
-              .we_in  (we[0]),
-              .addr_in(word),
+              .ce_in  (macro_en),
+              .we_in  (macro_we),
+              .addr_in(macro_word),
               .wd_in  (data),
               .rd_out (rd_out)
           );
         end else if (MACRO == 2) begin : g_256x32
           fakeram7_256x32 u_macro (
               .clk    (clk),
-              .ce_in  (row_en),
-              .we_in  (we[0]),
-              .addr_in(word),
+              .ce_in  (macro_en),
+              .we_in  (macro_we),
+              .addr_in(macro_word),
               .wd_in  (data),
               .rd_out (rd_out)
           );
         end else if (MACRO == 3) begin : g_256x34
           fakeram7_256x34 u_macro (
               .clk    (clk),
-              .ce_in  (row_en),
-              .we_in  (we[0]),
-              .addr_in(word),
+              .ce_in  (macro_en),
+              .we_in  (macro_we),
+              .addr_in(macro_word),
               .wd_in  (data),
               .rd_out (rd_out)
           );
         end else if (MACRO == 4) begin : g_128x64
           fakeram7_128x64 u_macro (
               .clk    (clk),
-              .ce_in  (row_en),
-              .we_in  (we[0]),
-              .addr_in(word),
+              .ce_in  (macro_en),
+              .we_in  (macro_we),
+              .addr_in(macro_word),
               .wd_in  (data),
               .rd_out (rd_out)
           );
         end else if (MACRO == 5) begin : g_64x256
           fakeram7_64x256 u_macro (
               .clk    (clk),
-              .ce_in  (row_en),
-              .we_in  (we[0]),
-              .addr_in(word),
+              .ce_in  (macro_en),
+              .we_in  (macro_we),
+              .addr_in(macro_word),
               .wd_in  (data),
               .rd_out (rd_out)
           );
         end else if (MACRO == 6) begin : g_64x21
           fakeram7_64x21 u_macro (
               .clk    (clk),
-              .ce_in  (row_en),
-              .we_in  (we[0]),
-              .addr_in(word),
+              .ce_in  (macro_en),
+              .we_in  (macro_we),
+              .addr_in(macro_word),
               .wd_in  (data),
               .rd_out (rd_out)
           );
         end else if (MACRO == 7) begin : g_64x25
           fakeram7_64x25 u_macro (
               .clk    (clk),
-              .ce_in  (row_en),
-              .we_in  (we[0]),
-              .addr_in(word),
+              .ce_in  (macro_en),
+              .we_in  (macro_we),
+              .addr_in(macro_word),
               .wd_in  (data),
               .rd_out (rd_out)
           );
         end else begin : g_64x28
           fakeram7_64x28 u_macro (
               .clk    (clk),
-              .ce_in  (row_en),
-              .we_in  (we[0]),
-              .addr_in(word),
+              .ce_in  (macro_en),
+              .we_in  (macro_we),
+              .addr_in(macro_word),
               .wd_in  (data),
               .rd_out (rd_out)
           );
@@ -241,40 +282,56 @@ module vd_ram_grid_sp #(
   endgenerate
 
   // READ SELECT
-  // The select spans every row code, so a row past the end of a grid whose row count is not a
-  // power of two reads zero instead of indexing beyond the grid.
+  // The row of every access is kept, so that a write shows the written macro's undefined read
+  // data as the wrapper does. It is kept in one register for every 64 bits of the word, so that
+  // no select flop drives more than 64 select cells. Slice s loads from the group that holds its
+  // column's macro in row s mod ROWS, which spreads the loads over the groups. The select spans
+  // every row code, so a row past the end of a grid whose row count is not a power of two reads
+  // zero.
   localparam SELECT_ROWS = 1 << ROW_W;
-  wire [COLS*BITS-1:0] rdata_pad;
+  localparam SLICE_W = 64;
+  localparam SLICES = (WIDTH + SLICE_W - 1) / SLICE_W;
 
+  genvar slice;
   generate
     if (ROWS > 1) begin : g_select
-      reg  [                ROW_W-1:0] rd_row_reg;
-      wire [SELECT_ROWS*COLS*BITS-1:0] select_data;
+      for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+        localparam FIRST_BIT = slice * SLICE_W;
+        localparam SLICE_BITS = (WIDTH - FIRST_BIT < SLICE_W) ? WIDTH - FIRST_BIT : SLICE_W;
+        localparam SLICE_GROUP = ((slice % ROWS) * COLS + FIRST_BIT / BITS) / GROUP_MACROS;
+        reg  [                 ROW_W-1:0] rd_row_reg;
+        wire [SELECT_ROWS*SLICE_BITS-1:0] select_data;
 
-      always @(posedge clk) begin
-        if (en[0]) begin
-          rd_row_reg <= row_index;
+        (* keep *)
+        always @(posedge clk) begin
+          if (en[SLICE_GROUP]) begin
+            rd_row_reg <= row_index[SLICE_GROUP*ROW_W+:ROW_W];
+          end
         end
-      end
 
-      if (SELECT_ROWS > ROWS) begin : g_past_end
-        assign select_data = {{((SELECT_ROWS - ROWS) * COLS * BITS) {1'b0}}, grid_data};
-      end else begin : g_all_rows
-        assign select_data = grid_data;
-      end
+        for (row = 0; row < SELECT_ROWS; row = row + 1) begin : g_select_row
+          if (row < ROWS) begin : g_held
+            assign select_data[row*SLICE_BITS+:SLICE_BITS] =
+                grid_data[row*COLS*BITS+FIRST_BIT+:SLICE_BITS];
+          end else begin : g_past_end
+            assign select_data[row*SLICE_BITS+:SLICE_BITS] = {SLICE_BITS{1'b0}};
+          end
+        end
 
-      assign rdata_pad = select_data[rd_row_reg*COLS*BITS+:COLS*BITS];
+        assign rdata[FIRST_BIT+:SLICE_BITS] = select_data[rd_row_reg*SLICE_BITS+:SLICE_BITS];
+      end
     end else begin : g_no_select
-      assign rdata_pad = grid_data;
+      assign rdata = grid_data[WIDTH-1:0];
     end
   endgenerate
 
-  assign rdata = rdata_pad[WIDTH-1:0];
-
+  // UNUSED COPIES
   generate
-    if (PAD_W > 0) begin : g_unused
+    if (GROUPS < COPIES) begin : g_unused
       /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_bits = ^rdata_pad[COLS*BITS-1:WIDTH];
+      wire unused_copies = ^{
+        en[COPIES-1:GROUPS], we[COPIES-1:GROUPS], addr[COPIES*ADDR_W-1:GROUPS*ADDR_W]
+      };
       /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate

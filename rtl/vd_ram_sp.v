@@ -59,6 +59,12 @@ module vd_ram_sp #(
       end
 
       assign rdata = rdata_reg;
+
+      if (COPIES > 1) begin : g_unused
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire unused_copies = ^{en[COPIES-1:1], we[COPIES-1:1], addr[COPIES*ADDR_W-1:ADDR_W]};
+        /* verilator lint_on UNUSEDSIGNAL */
+      end
     end
   endgenerate
 
