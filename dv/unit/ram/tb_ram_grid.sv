@@ -1,6 +1,7 @@
 module tb_ram_grid #(
-    parameter WIDTH = 256,
-    parameter DEPTH = 512
+    parameter WIDTH  = 256,
+    parameter DEPTH  = 512,
+    parameter COPIES = 1
 );
 
   localparam ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -10,7 +11,7 @@ module tb_ram_grid #(
   reg               clk;
 
   // PORTS
-  // Each grid and its behavioural wrapper take the same stimulus.
+  // Each grid and its behavioural wrapper take the same stimulus, every copy of the request equal.
   reg               sp_en;
   reg               sp_we;
   reg  [ADDR_W-1:0] sp_addr;
@@ -27,53 +28,57 @@ module tb_ram_grid #(
   wire [ WIDTH-1:0] tp_rd_data_ref;
 
   vd_ram_grid_sp #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .COPIES(COPIES)
   ) u_grid_sp (
       .clk  (clk),
-      .en   (sp_en),
-      .we   (sp_we),
-      .addr (sp_addr),
+      .en   ({COPIES{sp_en}}),
+      .we   ({COPIES{sp_we}}),
+      .addr ({COPIES{sp_addr}}),
       .wdata(sp_wdata),
       .rdata(sp_rdata_grid)
   );
 
   vd_ram_sp #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .COPIES(COPIES)
   ) u_ref_sp (
       .clk  (clk),
-      .en   (sp_en),
-      .we   (sp_we),
-      .addr (sp_addr),
+      .en   ({COPIES{sp_en}}),
+      .we   ({COPIES{sp_we}}),
+      .addr ({COPIES{sp_addr}}),
       .wdata(sp_wdata),
       .rdata(sp_rdata_ref)
   );
 
   vd_ram_grid_1r1w #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .COPIES(COPIES)
   ) u_grid_1r1w (
       .clk    (clk),
-      .wr_en  (tp_wr_en),
-      .wr_addr(tp_wr_addr),
+      .wr_en  ({COPIES{tp_wr_en}}),
+      .wr_addr({COPIES{tp_wr_addr}}),
       .wr_data(tp_wr_data),
-      .wr_bits({WIDTH{1'b1}}),
-      .rd_en  (tp_rd_en),
-      .rd_addr(tp_rd_addr),
+      .wr_bits({(COPIES * WIDTH) {1'b1}}),
+      .rd_en  ({COPIES{tp_rd_en}}),
+      .rd_addr({COPIES{tp_rd_addr}}),
       .rd_data(tp_rd_data_grid)
   );
 
   vd_ram_1r1w #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .COPIES(COPIES)
   ) u_ref_1r1w (
       .clk    (clk),
-      .wr_en  (tp_wr_en),
-      .wr_addr(tp_wr_addr),
+      .wr_en  ({COPIES{tp_wr_en}}),
+      .wr_addr({COPIES{tp_wr_addr}}),
       .wr_data(tp_wr_data),
-      .rd_en  (tp_rd_en),
-      .rd_addr(tp_rd_addr),
+      .rd_en  ({COPIES{tp_rd_en}}),
+      .rd_addr({COPIES{tp_rd_addr}}),
       .rd_data(tp_rd_data_ref)
   );
 
@@ -89,30 +94,32 @@ module tb_ram_grid #(
   end
 
   vd_ram_grid_1r1w #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .COPIES(COPIES)
   ) u_grid_mask (
       .clk    (clk),
-      .wr_en  (|mk_wr_lanes),
-      .wr_addr(tp_wr_addr),
+      .wr_en  ({COPIES{|mk_wr_lanes}}),
+      .wr_addr({COPIES{tp_wr_addr}}),
       .wr_data(tp_wr_data),
-      .wr_bits(mk_wr_bits),
-      .rd_en  (tp_rd_en),
-      .rd_addr(tp_rd_addr),
+      .wr_bits({COPIES{mk_wr_bits}}),
+      .rd_en  ({COPIES{tp_rd_en}}),
+      .rd_addr({COPIES{tp_rd_addr}}),
       .rd_data(mk_rd_data_grid)
   );
 
   vd_ram_1r1w_mask #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH),
-      .LANES(LANES)
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .LANES (LANES),
+      .COPIES(COPIES)
   ) u_ref_mask (
       .clk     (clk),
-      .wr_lanes(mk_wr_lanes),
-      .wr_addr (tp_wr_addr),
+      .wr_lanes({COPIES{mk_wr_lanes}}),
+      .wr_addr ({COPIES{tp_wr_addr}}),
       .wr_data (tp_wr_data),
-      .rd_en   (tp_rd_en),
-      .rd_addr (tp_rd_addr),
+      .rd_en   ({COPIES{tp_rd_en}}),
+      .rd_addr ({COPIES{tp_rd_addr}}),
       .rd_data (mk_rd_data_ref)
   );
 
@@ -351,6 +358,8 @@ module tb_ram_grid #(
              sp_cols, sp_words, sp_bits);
     $display("two-port %0d x %0d: %0d x %0d grid of %0d x %0d macros", DEPTH, WIDTH, tp_rows,
              tp_cols, tp_words, tp_bits);
+    $display("%0d request copies: single-port groups of %0d macros, two-port groups of %0d",
+             COPIES, u_grid_sp.GROUP_MACROS, u_grid_1r1w.GROUP_MACROS);
     check_shape("SP", sp_words, sp_bits, sp_rows, sp_cols);
     check_shape("TP", tp_words, tp_bits, tp_rows, tp_cols);
     repeat (2) @(posedge clk);
