@@ -490,7 +490,7 @@ module vd_regs #(
       `VD_REG_CNT_BAGS:        read_value = count_reg[C_BAGS];
       `VD_REG_CNT_JOBS:        read_value = count_reg[C_JOBS];
       `VD_REG_CNT_ITEMS:       read_value = count_reg[C_ITEMS];
-      `VD_REG_CNT_RHOLD:       read_value = count_reg[C_ROW_HOLD];
+      `VD_REG_CNT_ROW_HOLD:    read_value = count_reg[C_ROW_HOLD];
       `VD_REG_CNT_CACHE_HIT:   read_value = count_reg[C_CACHE_HIT];
       `VD_REG_CNT_CACHE_MISS:  read_value = count_reg[C_CACHE_MISS];
       `VD_REG_CNT_CACHE_FILL:  read_value = count_reg[C_CACHE_FILL];
