@@ -6,14 +6,11 @@ module vd_ram_1r1w #(
     parameter COPIES = 1  // equal copies of the request, one for each group of macros
 ) (
     input  wire                     clk,
-    // The flop array reads only the first copy of the request.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [       COPIES-1:0] wr_en,
     input  wire [COPIES*ADDR_W-1:0] wr_addr,
     input  wire [        WIDTH-1:0] wr_data,
     input  wire [       COPIES-1:0] rd_en,
     input  wire [COPIES*ADDR_W-1:0] rd_addr,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire [        WIDTH-1:0] rd_data
 );
 
@@ -71,6 +68,17 @@ module vd_ram_1r1w #(
       end
 
       assign rd_data = rd_data_reg;
+
+      if (COPIES > 1) begin : g_unused
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire unused_copies = ^{
+          wr_en[COPIES-1:1],
+          wr_addr[COPIES*ADDR_W-1:ADDR_W],
+          rd_en[COPIES-1:1],
+          rd_addr[COPIES*ADDR_W-1:ADDR_W]
+        };
+        /* verilator lint_on UNUSEDSIGNAL */
+      end
     end
   endgenerate
 

@@ -2,7 +2,8 @@
 module vd_ram_1r1w_sva #(
     parameter int DEPTH  = 256,
     parameter int ADDR_W = 8,
-    parameter int COPIES = 1
+    parameter int COPIES = 1,
+    parameter bit REPORT = 1'b1  // 0 only counts failures, for the checker's own test
 ) (
     input logic                     clk,
     input logic [       COPIES-1:0] wr_en,
@@ -12,18 +13,13 @@ module vd_ram_1r1w_sva #(
 );
 
   // FIRST COPY
-  logic              first_wr_en;
-  logic [ADDR_W-1:0] first_wr_addr;
-  logic              first_rd_en;
-  logic [ADDR_W-1:0] first_rd_addr;
-
-  assign first_wr_en   = wr_en[0];
-  assign first_wr_addr = wr_addr[ADDR_W-1:0];
-  assign first_rd_en   = rd_en[0];
-  assign first_rd_addr = rd_addr[ADDR_W-1:0];
+  wire               first_wr_en = wr_en[0];
+  wire  [ADDR_W-1:0] first_wr_addr = wr_addr[ADDR_W-1:0];
+  wire               first_rd_en = rd_en[0];
+  wire  [ADDR_W-1:0] first_rd_addr = rd_addr[ADDR_W-1:0];
 
   // The wrapper has no reset, so checks start once the enables have been known for a cycle
-  logic armed;
+  logic              armed;
   initial armed = 1'b0;
   always @(posedge clk) begin
     if (!$isunknown({first_wr_en, first_rd_en})) armed <= 1'b1;
@@ -49,23 +45,52 @@ module vd_ram_1r1w_sva #(
   a_rd_range :
   assert property (@(posedge clk) disable iff (!armed) first_rd_en |-> 32'(first_rd_addr) < DEPTH);
 
-  // Every group of macros must see the same request as the first. The copy registers start
-  // from arbitrary values and agree from their first load on, one edge after the enables are known.
-  logic copies_armed;
-  initial copies_armed = 1'b0;
-  always @(posedge clk) begin
-    copies_armed <= armed;
+  // REQUEST COPIES
+  // Addresses need no reset, so their copies can differ after a random start. They are compared
+  // from the first request of their port on, and the enables in every armed cycle.
+  int   failures = 0;
+  logic wr_seen;
+  logic rd_seen;
+
+  function automatic void report(string name);
+    failures++;
+    if (REPORT) $error("%m: %s failed", name);
+  endfunction
+
+  initial begin
+    wr_seen = 1'b0;
+    rd_seen = 1'b0;
   end
 
-  a_copies_equal :
-  assert property (@(posedge clk) disable iff (!copies_armed)
-      wr_en == {COPIES{first_wr_en}} && rd_en == {COPIES{first_rd_en}} &&
-      (first_wr_en -> wr_addr == {COPIES{first_wr_addr}}) &&
-      (first_rd_en -> rd_addr == {COPIES{first_rd_addr}}));
+  always @(posedge clk) begin
+    if (armed && first_wr_en) wr_seen <= 1'b1;
+    if (armed && first_rd_en) rd_seen <= 1'b1;
+  end
+
+  for (genvar copy = 1; copy < COPIES; copy++) begin : g_copy
+    a_wr_en_copy :
+    assert property (@(posedge clk) disable iff (!armed) wr_en[copy] === first_wr_en)
+    else report("a_wr_en_copy");
+
+    a_wr_addr_copy :
+    assert property (@(posedge clk) disable iff (!armed) (wr_seen || first_wr_en) |->
+        wr_addr[copy*ADDR_W+:ADDR_W] === first_wr_addr)
+    else report("a_wr_addr_copy");
+
+    a_rd_en_copy :
+    assert property (@(posedge clk) disable iff (!armed) rd_en[copy] === first_rd_en)
+    else report("a_rd_en_copy");
+
+    a_rd_addr_copy :
+    assert property (@(posedge clk) disable iff (!armed) (rd_seen || first_rd_en) |->
+        rd_addr[copy*ADDR_W+:ADDR_W] === first_rd_addr)
+    else report("a_rd_addr_copy");
+  end
 
   // COVER POINTS
   c_read_during_write :
-  cover property (@(posedge clk) disable iff (!armed) first_rd_en && first_wr_en && first_rd_addr == first_wr_addr);
+  cover property (@(posedge clk) disable iff (!armed) first_rd_en && first_wr_en &&
+      first_rd_addr == first_wr_addr);
 
 endmodule
 
