@@ -57,32 +57,38 @@ module vd_ram_1r1w_sva #(
     if (REPORT) $error("%m: %s failed", name);
   endfunction
 
+  // Copy registers start from arbitrary values after a random start, and they agree from their
+  // first load on, one edge after the enables are known.
+  logic copies_armed;
+
   initial begin
     wr_seen = 1'b0;
     rd_seen = 1'b0;
+    copies_armed = 1'b0;
   end
 
   always @(posedge clk) begin
-    if (armed && first_wr_en) wr_seen <= 1'b1;
-    if (armed && first_rd_en) rd_seen <= 1'b1;
+    copies_armed <= armed;
+    if (copies_armed && first_wr_en) wr_seen <= 1'b1;
+    if (copies_armed && first_rd_en) rd_seen <= 1'b1;
   end
 
   for (genvar copy = 1; copy < COPIES; copy++) begin : g_copy
     a_wr_en_copy :
-    assert property (@(posedge clk) disable iff (!armed) wr_en[copy] === first_wr_en)
+    assert property (@(posedge clk) disable iff (!copies_armed) wr_en[copy] === first_wr_en)
     else report("a_wr_en_copy");
 
     a_wr_addr_copy :
-    assert property (@(posedge clk) disable iff (!armed) (wr_seen || first_wr_en) |->
+    assert property (@(posedge clk) disable iff (!copies_armed) (wr_seen || first_wr_en) |->
         wr_addr[copy*ADDR_W+:ADDR_W] === first_wr_addr)
     else report("a_wr_addr_copy");
 
     a_rd_en_copy :
-    assert property (@(posedge clk) disable iff (!armed) rd_en[copy] === first_rd_en)
+    assert property (@(posedge clk) disable iff (!copies_armed) rd_en[copy] === first_rd_en)
     else report("a_rd_en_copy");
 
     a_rd_addr_copy :
-    assert property (@(posedge clk) disable iff (!armed) (rd_seen || first_rd_en) |->
+    assert property (@(posedge clk) disable iff (!copies_armed) (rd_seen || first_rd_en) |->
         rd_addr[copy*ADDR_W+:ADDR_W] === first_rd_addr)
     else report("a_rd_addr_copy");
   end
