@@ -532,8 +532,10 @@ Fetcher
   range's first element as the range enters its queue, and the bag length
   is subtracted in two 16-bit halves, the low half as the offset pair is
   taken. The job's bag count (samples times features) is multiplied in two
-  partial products while the job waits and added one cycle later. None of
-  these changes moves a request or an element to another cycle.
+  partial products while the job waits and added one cycle later. The
+  emitter registers the open job's sample stride when it loads the job's
+  addresses, so the per-bag context select is off the running sum. None of
+  these changes moves a request, an element or a header to another cycle.
 
   The IDs buffer (256 x 257) is built of 20 register files in the layout.
   Its request comes from two copies of flops, each driving the 10 macros
@@ -587,6 +589,8 @@ Miss tracker
   tail, which is read by the index matched in the first CAM stage. The
   entry and fill RAMs are written only by allocations, which always take
   the head of the free entry list, and that head is their write address.
+  The fill RAM is written at every allocation, also one without a fill,
+  because its word is read only for entries whose fill flag is set.
   The walker looks up the entry flags of the waiting beat and of the
   waiting timeout walk separately and picks between them afterwards, and
   it keeps a flag for the job's last node beside the node count. No
