@@ -1273,11 +1273,14 @@ are ``vd_ram_grid_1r1w`` and ``vd_ram_grid_sp``:
 We take the macros' behaviour from their Liberty views: read data registered
 on the rising clock edge, active-high enables, and a write mask whose high
 bits are written. The views do not say what the read data does while a macro
-is not read. Our simulation models in ``dv/macros`` hold it, and the grids
-hold their read data only as far as the macros do. Since the units rely on
-the hold, it must be confirmed for the macros of the layout, or a holding
-register added to each grid (one flop for each bit of the word).
-``dv/macros/tb.f`` builds the top-level testbench on the models.
+is not read, and the kit's own SRAM models turn it unknown. The units rely on
+the wrapper's read data holding between reads, so each grid keeps the last
+word it read in a holding register (one flop for each bit of the word, with a
+read flag for every 64 bits) and shows it while no read is made. Our
+simulation models in ``dv/macros`` turn the read data unknown in every cycle
+without a read, so the top-level cases on the models (``dv/macros/tb.f``)
+fail if a unit reads a grid's output that the holding register does not
+cover.
 
 At default parameters the plan is as below. Areas are the macros' LEF sizes
 (fakeregfile 64 x 64: 234.1 um2, 32 x 46: 102.1 um2,

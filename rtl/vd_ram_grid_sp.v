@@ -281,24 +281,35 @@ module vd_ram_grid_sp #(
     end
   endgenerate
 
-  // READ SELECT
+  // READ SELECT AND HOLD
   // The row of every access is kept, so that a write shows the written macro's undefined read
-  // data as the wrapper does. It is kept in one register for every 64 bits of the word, so that
-  // no select flop drives more than 64 select cells. Slice s loads from the group that holds its
-  // column's macro in row s mod ROWS, which spreads the loads over the groups. The select spans
-  // every row code, so a row past the end of a grid whose row count is not a power of two reads
-  // zero.
+  // data as the wrapper does.
+  // The kit does not state that a macro keeps its read data while it is not read, so each
+  // slice keeps the last word it read and shows it until the next read. The row and the read
+  // flag are kept in one register for every 64 bits of the word, so that no select flop drives
+  // more than 64 select cells. Slice s loads from the group that holds its column's macro in row
+  // s mod ROWS, which spreads the loads over the groups. The select spans every row code, so a
+  // row past the end of a grid whose row count is not a power of two reads zero.
   localparam SELECT_ROWS = 1 << ROW_W;
   localparam SLICE_W = 64;
   localparam SLICES = (WIDTH + SLICE_W - 1) / SLICE_W;
 
   genvar slice;
   generate
-    if (ROWS > 1) begin : g_select
-      for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
-        localparam FIRST_BIT = slice * SLICE_W;
-        localparam SLICE_BITS = (WIDTH - FIRST_BIT < SLICE_W) ? WIDTH - FIRST_BIT : SLICE_W;
-        localparam SLICE_GROUP = ((slice % ROWS) * COLS + FIRST_BIT / BITS) / GROUP_MACROS;
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+      localparam FIRST_BIT = slice * SLICE_W;
+      localparam SLICE_BITS = (WIDTH - FIRST_BIT < SLICE_W) ? WIDTH - FIRST_BIT : SLICE_W;
+      localparam SLICE_GROUP = ((slice % ROWS) * COLS + FIRST_BIT / BITS) / GROUP_MACROS;
+      reg                   read_reg;  // the macros were read at the last edge
+      reg  [SLICE_BITS-1:0] hold_reg;
+      wire [SLICE_BITS-1:0] fresh_data;
+
+      (* keep *)
+      always @(posedge clk) begin
+        read_reg <= en[SLICE_GROUP];
+      end
+
+      if (ROWS > 1) begin : g_select
         reg  [                 ROW_W-1:0] rd_row_reg;
         wire [SELECT_ROWS*SLICE_BITS-1:0] select_data;
 
@@ -318,10 +329,18 @@ module vd_ram_grid_sp #(
           end
         end
 
-        assign rdata[FIRST_BIT+:SLICE_BITS] = select_data[rd_row_reg*SLICE_BITS+:SLICE_BITS];
+        assign fresh_data = select_data[rd_row_reg*SLICE_BITS+:SLICE_BITS];
+      end else begin : g_no_select
+        assign fresh_data = grid_data[FIRST_BIT+:SLICE_BITS];
       end
-    end else begin : g_no_select
-      assign rdata = grid_data[WIDTH-1:0];
+
+      always @(posedge clk) begin
+        if (read_reg) begin
+          hold_reg <= fresh_data;
+        end
+      end
+
+      assign rdata[FIRST_BIT+:SLICE_BITS] = read_reg ? fresh_data : hold_reg;
     end
   endgenerate
 

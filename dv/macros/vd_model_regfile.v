@@ -29,7 +29,8 @@ module vd_model_regfile #(
   end
 
   // READ PORT
-  // A read of the word written at the same edge is undefined.
+  // A read of the word written at the same edge is undefined. The views do not say that the read
+  // data holds while the macro is not read, so it turns unknown then, as in the kit's SRAM models.
   always @(posedge rclk) begin
     if (ren_in !== 1'b0) begin
       if (ren_in !== 1'b1 || (wen_in !== 1'b0 && (waddr_in == raddr_in) !== 1'b0)) begin
@@ -37,6 +38,8 @@ module vd_model_regfile #(
       end else begin
         rdata_out_reg <= mem[raddr_in];
       end
+    end else begin
+      rdata_out_reg <= {BITS{1'bx}};
     end
   end
 

@@ -16,7 +16,8 @@ module vd_model_sram #(
   reg [BITS-1:0] rd_out_reg;
 
   // A write leaves the read data undefined, and an unknown enable spoils the read data and, when
-  // it may be a write, the addressed word.
+  // it may be a write, the addressed word. The read data turns unknown while the macro is not
+  // enabled, as in the kit's own models.
   always @(posedge clk) begin
     if (ce_in !== 1'b0) begin
       if (ce_in !== 1'b1 || we_in !== 1'b0) begin
@@ -29,6 +30,8 @@ module vd_model_sram #(
       end else if (we_in !== 1'b0) begin
         mem[addr_in] <= {BITS{1'bx}};
       end
+    end else begin
+      rd_out_reg <= {BITS{1'bx}};
     end
   end
 

@@ -290,8 +290,6 @@ points that no top-level run reaches. The rest:
   hash unit's set scaling and the pool's forwarding add cleared those two
   paths (+324 ps and +287 ps), and each later run found the worst path in
   another unit.
-- The RAM grids assume that a macro's read data holds between reads, as our
-  models do; the kit's Liberty does not say so.
 - The 8x8 tile cannot meet the stall target at pooling 20: its Gram matrix
   alone takes ten passes of 128 cycles per sample, more than the embedding
   path's roughly 1,090 cycles. The target is met on the default 16x16 tile.
