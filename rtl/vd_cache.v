@@ -135,16 +135,21 @@ module vd_cache #(
 
   assign rq_ready = !s0_valid_reg || s0_advance;
 
+  wire              rq_take = rq_valid && rq_ready;
+  wire              s0_valid_next = rq_ready ? rq_valid : s0_valid_reg;
+  wire [  WAYS-1:0] s0_mask_next = rq_take ? rq_mask : s0_mask;
+  wire [WORD_W-1:0] s0_set_next = rq_take ? rq_set[WORD_W-1:0] : s0_set;
+
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       s0_valid_reg <= 1'b0;
-    end else if (rq_ready) begin
-      s0_valid_reg <= rq_valid;
+    end else begin
+      s0_valid_reg <= s0_valid_next;
     end
   end
 
   always @(posedge clk) begin
-    if (rq_valid && rq_ready) begin
+    if (rq_take) begin
       s0_req_reg <= {
         rq_slot, rq_gen, rq_bank, rq_table, rq_row, rq_addr, rq_beats, rq_weight, rq_mode, rq_set
       };
@@ -208,25 +213,54 @@ module vd_cache #(
   wire commit_held;
   wire [`VD_ENTRY_W-1:0] write_line;
   wire [1:0] commit_way;
-  wire [WORD_W-1:0] tag_write_set;
-  wire [1:0] tag_write_way;
   wire [`VD_CTAG_W-1:0] tag_write_tag;
   wire [`VD_CTAG_W-1:0] tag_rdata[0:WAYS-1];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the read that a lookup uses, for the checker
   wire tag_read = s0_advance && s0_lookup;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire evict_valid;
+  wire [WORD_W-1:0] evict_set;
+  wire [1:0] evict_way;
+
+  // TAG REQUEST COPIES
+  // Every way has its own request registers, loaded a cycle ahead. A lookup waiting in stage 0
+  // reads its set in every cycle, and only the read of the cycle it advances in is used. The
+  // write of an allocation follows its victim choice by a cycle, as the lookup expects.
+  reg [WAYS-1:0] tag_en_reg;
+  reg [WAYS-1:0] tag_we_reg;
+  reg [WORD_W-1:0] tag_addr_reg[0:WAYS-1];
+  wire tag_look_next = s0_valid_next && (s0_mask_next != {WAYS{1'b0}});
 
   genvar way;
   generate
     for (way = 0; way < WAYS; way = way + 1) begin : g_tag
-      wire way_write = tag_write && (tag_write_way == way);
+      wire write_next = evict_valid && (evict_way == way);
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n || abort) begin
+          tag_en_reg[way] <= 1'b0;
+          tag_we_reg[way] <= 1'b0;
+        end else begin
+          tag_en_reg[way] <= tag_look_next || write_next;
+          tag_we_reg[way] <= write_next;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        tag_addr_reg[way] <= write_next ? evict_set : s0_set_next;
+      end
 
       vd_ram_sp #(
           .WIDTH(`VD_CTAG_W),
           .DEPTH(WAY_WORDS)
       ) u_tag (
           .clk  (clk),
-          .en   (tag_read || way_write),
-          .we   (way_write),
-          .addr (way_write ? tag_write_set : s0_set),
+          .en   (tag_en_reg[way]),
+          .we   (tag_we_reg[way]),
+          .addr (tag_addr_reg[way]),
           .wdata(tag_write_tag),
           .rdata(tag_rdata[way])
       );
@@ -234,9 +268,6 @@ module vd_cache #(
   endgenerate
 
   // VALID BITS
-  wire evict_valid;
-  wire [WORD_W-1:0] evict_set;
-  wire [1:0] evict_way;
   wire evict_held;
   reg [WAY_WORDS-1:0] line_valid_reg[0:WAYS-1];
 
@@ -477,8 +508,6 @@ module vd_cache #(
       .evict_way     (evict_way),
       .evict_held    (evict_held),
       .tag_write     (tag_write),
-      .tag_write_set (tag_write_set),
-      .tag_write_way (tag_write_way),
       .tag_write_tag (tag_write_tag),
       .commit_pending(commit_pending),
       .commit_fire   (commit_fire),

@@ -50,8 +50,6 @@ module vd_cache_fill #(
 
     // tag write of an allocated line, a cycle after its victim choice
     output wire                  tag_write,
-    output wire [    WORD_W-1:0] tag_write_set,
-    output wire [           1:0] tag_write_way,
     output wire [`VD_CTAG_W-1:0] tag_write_tag,
 
     // line commit, held until the line's beats have left the write buffer
@@ -119,7 +117,6 @@ module vd_cache_fill #(
   end
 
   wire [WORD_W-1:0] s1_set = s1_fctx_reg[CTX_SET_LSB+:WORD_W];
-  wire              s1_first = s1_valid_reg && (s1_beat_reg == {`VD_BEAT_W{1'b0}});
 
   assign probe_set = s1_set;
 
@@ -128,38 +125,28 @@ module vd_cache_fill #(
   reg  [   ENTRIES-1:0] fill_busy_reg;
   reg  [   ENTRIES-1:0] fill_commit_reg;  // clean last beat seen, line commit due
   reg  [   ENTRIES-1:0] fill_poison_reg;
-  reg  [    WORD_W-1:0] fill_set_reg                                              [0:ENTRIES-1];
-  reg  [           1:0] fill_way_reg                                              [0:ENTRIES-1];
+  reg  [    WORD_W-1:0] fill_set_reg                                               [0:ENTRIES-1];
+  reg  [           1:0] fill_way_reg                                               [0:ENTRIES-1];
 
   // FILL-SIDE TAGS
   // A copy of the tags, written with the lookup's copy when a line is allocated, lets the
   // victim choice see the keys of its set without taking the lookup's tag port.
   wire                  alloc_write;
-  wire [    WORD_W-1:0] alloc_write_set;
-  wire [           1:0] alloc_write_way;
   wire [`VD_CTAG_W-1:0] alloc_write_tag;
-  wire [`VD_CTAG_W-1:0] side_tag                                                  [   0:WAYS-1];
+  wire [`VD_CTAG_W-1:0] side_tag                                                   [   0:WAYS-1];
 
-  genvar way;
-  generate
-    for (way = 0; way < WAYS; way = way + 1) begin : g_side
-      vd_ram_1r1w #(
-          .WIDTH(`VD_CTAG_W),
-          .DEPTH(SETS)
-      ) u_side_tag (
-          .clk    (clk),
-          .wr_en  (alloc_write && (alloc_write_way == way)),
-          .wr_addr(alloc_write_set),
-          .wr_data(alloc_write_tag),
-          .rd_en  (s1_first),
-          .rd_addr(s1_set),
-          .rd_data(side_tag[way])
-      );
-    end
-  endgenerate
+  // Every way has its own request registers, loaded a cycle ahead from the values that feed
+  // stage 1 and the allocation history, so no flop drives more than one way's macros.
+  reg  [      WAYS-1:0] side_rd_en_reg;
+  reg  [    WORD_W-1:0] side_rd_addr_reg                                           [   0:WAYS-1];
+  reg  [      WAYS-1:0] side_wr_en_reg;
+  reg  [    WORD_W-1:0] side_wr_addr_reg                                           [   0:WAYS-1];
+  reg  [`VD_CTAG_W-1:0] side_wr_data_reg                                           [   0:WAYS-1];
+  wire                  side_rd_next = fb_valid && (fb_beat == {`VD_BEAT_W{1'b0}});
+  wire [      WAYS-1:0] side_wr_next;
 
   // WAYS BEING FILLED IN THE STAGE 1 SET
-  reg [WAYS-1:0] filling;
+  reg  [      WAYS-1:0] filling;
 
   always @(*) begin
     filling = {WAYS{1'b0}};
@@ -228,24 +215,44 @@ module vd_cache_fill #(
     end
   end
 
+  // EARLY HISTORY MATCH
+  // Each history entry is compared with the value that will shift into it as the beat enters
+  // stage 3, so stage 3 only gates the matches with the history's valid bits.
+  wire [              2:0] alloc_set_next;
+  wire [              2:0] alloc_key_next;
+  wire [              1:0] commit_set_next;
+  wire [              1:0] push_set_next;
+
+  // EARLY ENTRY STATE
+  // The stage 2 entry's busy and due bits are read here and take this cycle's table update,
+  // which is what stage 3 would read from the table.
+  wire                     entry_busy_next;
+  wire                     entry_due_next;
+
   // STAGE 3
-  reg                     s3_valid_reg;
-  reg [  `VD_ENTRY_W-1:0] s3_entry_reg;
-  reg [   `VD_BEAT_W-1:0] s3_beat_reg;
-  reg [`VD_ROWDATA_W-1:0] s3_data_reg;
-  reg                     s3_err_reg;
-  reg                     s3_last_reg;
-  reg [       WORD_W-1:0] s3_set_reg;
-  reg [   `VD_CTAG_W-1:0] s3_tag_reg;
-  reg [         WAYS-1:0] s3_mask_reg;
-  reg                     s3_epoch_reg;
-  reg [       WORD_W-1:0] s3_base_reg;
-  reg [         WAYS-1:0] s3_held_reg;
-  reg [         WAYS-1:0] s3_filling_reg;
-  reg [         WAYS-1:0] s3_pinned_reg;
-  reg [         WAYS-1:0] s3_match_reg;
-  reg                     s3_expire_reg;
-  reg [  `VD_ENTRY_W-1:0] s3_expire_entry_reg;
+  reg                      s3_valid_reg;
+  reg  [  `VD_ENTRY_W-1:0] s3_entry_reg;
+  reg  [   `VD_BEAT_W-1:0] s3_beat_reg;
+  reg  [`VD_ROWDATA_W-1:0] s3_data_reg;
+  reg                      s3_err_reg;
+  reg                      s3_last_reg;
+  reg  [       WORD_W-1:0] s3_set_reg;
+  reg  [   `VD_CTAG_W-1:0] s3_tag_reg;
+  reg  [         WAYS-1:0] s3_mask_reg;
+  reg                      s3_epoch_reg;
+  reg  [       WORD_W-1:0] s3_base_reg;
+  reg  [         WAYS-1:0] s3_held_reg;
+  reg  [         WAYS-1:0] s3_filling_reg;
+  reg  [         WAYS-1:0] s3_pinned_reg;
+  reg  [         WAYS-1:0] s3_match_reg;
+  reg                      s3_expire_reg;
+  reg  [  `VD_ENTRY_W-1:0] s3_expire_entry_reg;
+  reg  [              2:0] s3_alloc_set_reg;  // history set and key matches, by history entry
+  reg  [              2:0] s3_alloc_key_reg;
+  reg  [              1:0] s3_commit_set_reg;
+  reg  [              1:0] s3_push_set_reg;
+  reg                      s3_entry_busy_reg;
+  reg                      s3_entry_due_reg;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -260,20 +267,26 @@ module vd_cache_fill #(
   // Only first beats read the side tags, so the match of a later beat is never used.
   always @(posedge clk) begin
     if (s2_valid_reg) begin
-      s3_entry_reg   <= s2_entry_reg;
-      s3_beat_reg    <= s2_beat_reg;
-      s3_data_reg    <= s2_data_reg;
-      s3_err_reg     <= s2_err_reg;
-      s3_last_reg    <= s2_last_reg;
-      s3_set_reg     <= s2_set_reg;
-      s3_tag_reg     <= s2_tag_reg;
-      s3_mask_reg    <= s2_mask_reg;
-      s3_epoch_reg   <= s2_epoch_reg;
-      s3_base_reg    <= s2_base_reg;
-      s3_held_reg    <= s2_held_reg;
-      s3_filling_reg <= s2_filling_reg;
-      s3_pinned_reg  <= s2_pinned_reg;
-      s3_match_reg   <= (s2_beat_reg == {`VD_BEAT_W{1'b0}}) ? side_match : {WAYS{1'b0}};
+      s3_entry_reg      <= s2_entry_reg;
+      s3_beat_reg       <= s2_beat_reg;
+      s3_data_reg       <= s2_data_reg;
+      s3_err_reg        <= s2_err_reg;
+      s3_last_reg       <= s2_last_reg;
+      s3_set_reg        <= s2_set_reg;
+      s3_tag_reg        <= s2_tag_reg;
+      s3_mask_reg       <= s2_mask_reg;
+      s3_epoch_reg      <= s2_epoch_reg;
+      s3_base_reg       <= s2_base_reg;
+      s3_held_reg       <= s2_held_reg;
+      s3_filling_reg    <= s2_filling_reg;
+      s3_pinned_reg     <= s2_pinned_reg;
+      s3_match_reg      <= (s2_beat_reg == {`VD_BEAT_W{1'b0}}) ? side_match : {WAYS{1'b0}};
+      s3_alloc_set_reg  <= alloc_set_next;
+      s3_alloc_key_reg  <= alloc_key_next;
+      s3_commit_set_reg <= commit_set_next;
+      s3_push_set_reg   <= push_set_next;
+      s3_entry_busy_reg <= entry_busy_next;
+      s3_entry_due_reg  <= entry_due_next;
     end
     if (s2_expire_reg) begin
       s3_expire_entry_reg <= s2_expire_entry_reg;
@@ -313,18 +326,18 @@ module vd_cache_fill #(
     held_now   = s3_held_reg;
     pinned_now = s3_pinned_reg;
     for (k = 0; k < 3; k = k + 1) begin
-      if (hist_alloc_reg[k] && (hist_set_reg[k] == s3_set_reg)) begin
+      if (hist_alloc_reg[k] && s3_alloc_set_reg[k]) begin
         recent_way[hist_way_reg[k]] = 1'b1;
-        if (hist_tag_reg[k] == s3_tag_reg) begin
+        if (s3_alloc_key_reg[k]) begin
           recent_key[hist_way_reg[k]] = 1'b1;
         end
       end
     end
     for (k = 0; k < 2; k = k + 1) begin
-      if (hist_commit_reg[k] && (hist_commit_set_reg[k] == s3_set_reg)) begin
+      if (hist_commit_reg[k] && s3_commit_set_reg[k]) begin
         held_now[hist_commit_way_reg[k]] = 1'b1;
       end
-      if (hist_push_reg[k] && (hist_push_set_reg[k] == s3_set_reg)) begin
+      if (hist_push_reg[k] && s3_push_set_reg[k]) begin
         pinned_now[hist_push_way_reg[k]] = 1'b1;
       end
     end
@@ -368,11 +381,10 @@ module vd_cache_fill #(
   // line still waits for its commit takes no new line.
   wire beat_live = s3_valid_reg && (s3_epoch_reg == epoch) && !flush;
   wire first_beat = beat_live && (s3_beat_reg == {`VD_BEAT_W{1'b0}});
-  wire entry_busy = fill_busy_reg[s3_entry_reg];
+  wire entry_busy = s3_entry_busy_reg;
   // An expiry can reach stage 3 with a beat of its own entry, so that beat takes no line.
   wire expire_same = s3_expire_reg && (s3_expire_entry_reg == s3_entry_reg);
-  wire entry_due = fill_commit_reg[s3_entry_reg] ||
-      (cand_valid_reg && (cand_index_reg == s3_entry_reg));
+  wire entry_due = s3_entry_due_reg;
   wire allocate = first_beat && !s3_err_reg && !entry_busy && !key_resident && choice_found &&
       !expire_same;
   wire allocate_commit = allocate && s3_last_reg;
@@ -415,8 +427,6 @@ module vd_cache_fill #(
   end
 
   assign alloc_write = hist_alloc_reg[0];
-  assign alloc_write_set = hist_set_reg[0];
-  assign alloc_write_way = hist_way_reg[0];
   assign alloc_write_tag = hist_tag_reg[0];
 
   // COMMIT CANDIDATE
@@ -517,6 +527,56 @@ module vd_cache_fill #(
     end
   end
 
+  // EARLY MATCH AND ENTRY STATE
+  assign alloc_set_next = {
+    s2_set_reg == hist_set_reg[1], s2_set_reg == hist_set_reg[0], s2_set_reg == s3_set_reg
+  };
+  assign alloc_key_next = {
+    s2_tag_reg == hist_tag_reg[1], s2_tag_reg == hist_tag_reg[0], s2_tag_reg == s3_tag_reg
+  };
+  assign commit_set_next = {s2_set_reg == hist_commit_set_reg[0], s2_set_reg == cand_set_reg};
+  assign push_set_next = {s2_set_reg == hist_push_set_reg[0], s2_set_reg == hit_push_set};
+
+  wire table_clear = !rst_n || abort || flush;
+  wire entry_in_s3 = (s2_entry_reg == s3_entry_reg);
+  wire cand_valid_next = !table_clear && (load_cand ? pick : cand_valid_reg);
+  wire [`VD_ENTRY_W-1:0] cand_index_next = load_cand ? due_index : cand_index_reg;
+  reg busy_next;
+  reg commit_next;
+
+  // The updates take the order of the table update above.
+  always @(*) begin
+    busy_next   = fill_busy_reg[s2_entry_reg];
+    commit_next = fill_commit_reg[s2_entry_reg];
+    if (commit_now && (cand_index_reg == s2_entry_reg)) begin
+      busy_next = 1'b0;
+    end
+    if (pick && (due_index == s2_entry_reg)) begin
+      commit_next = 1'b0;
+    end
+    if (continue_beat && s3_last_reg && entry_in_s3) begin
+      if (continue_poison) begin
+        busy_next = 1'b0;
+      end else begin
+        commit_next = 1'b1;
+      end
+    end
+    if (expire_hit && (s3_expire_entry_reg == s2_entry_reg)) begin
+      busy_next = 1'b0;
+    end
+    if (allocate && entry_in_s3) begin
+      busy_next   = 1'b1;
+      commit_next = allocate_commit;
+    end
+    if (table_clear) begin
+      busy_next   = 1'b0;
+      commit_next = 1'b0;
+    end
+  end
+
+  assign entry_busy_next = busy_next;
+  assign entry_due_next  = commit_next || (cand_valid_next && (cand_index_next == s2_entry_reg));
+
   always @(posedge clk) begin
     if (allocate) begin
       fill_set_reg[s3_entry_reg] <= s3_set_reg;
@@ -528,10 +588,62 @@ module vd_cache_fill #(
     end
   end
 
+  // SIDE TAG BANKS
+  genvar way;
+  generate
+    for (way = 0; way < WAYS; way = way + 1) begin : g_side
+      // SIDE TAG READ COPY
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n || abort) begin
+          side_rd_en_reg[way] <= 1'b0;
+        end else begin
+          side_rd_en_reg[way] <= side_rd_next;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (fb_valid) begin
+          side_rd_addr_reg[way] <= fb_fctx[CTX_SET_LSB+:WORD_W];
+        end
+      end
+
+      // SIDE TAG WRITE COPY
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n || abort || flush) begin
+          side_wr_en_reg[way] <= 1'b0;
+        end else begin
+          side_wr_en_reg[way] <= side_wr_next[way];
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        side_wr_addr_reg[way] <= s3_set_reg;
+        side_wr_data_reg[way] <= s3_tag_reg;
+      end
+
+      vd_ram_1r1w #(
+          .WIDTH(`VD_CTAG_W),
+          .DEPTH(SETS)
+      ) u_side_tag (
+          .clk    (clk),
+          .wr_en  (side_wr_en_reg[way]),
+          .wr_addr(side_wr_addr_reg[way]),
+          .wr_data(side_wr_data_reg[way]),
+          .rd_en  (side_rd_en_reg[way]),
+          .rd_addr(side_rd_addr_reg[way]),
+          .rd_data(side_tag[way])
+      );
+    end
+  endgenerate
+
+  assign side_wr_next = {WAYS{allocate}} & (4'b0001 << choice);
+
   // OUTPUTS
   assign tag_write = alloc_write;
-  assign tag_write_set = alloc_write_set;
-  assign tag_write_way = alloc_write_way;
   assign tag_write_tag = alloc_write_tag;
 
   assign commit_pending = cand_valid_reg;

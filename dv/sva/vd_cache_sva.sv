@@ -126,6 +126,22 @@ module vd_cache_sva #(
   assert property (disable iff (!rst_n) keep_flush |-> !s0_advance)
   else report("a_flush_holds_input");
 
+  // Every way's tag request copy writes the allocation of the cycle before, and reads the set
+  // of a lookup that advances.
+  for (genvar w = 0; w < 4; w++) begin : g_tag_copy
+    a_tag_write_copy :
+    assert property (disable iff (!rst_n)
+        vd_cache.tag_we_reg[w] == (tag_write && vd_cache.u_fill.hist_way_reg[0] == w) &&
+        (vd_cache.tag_we_reg[w] -> vd_cache.tag_en_reg[w] &&
+         vd_cache.tag_addr_reg[w] == vd_cache.u_fill.hist_set_reg[0]))
+    else report("a_tag_write_copy");
+
+    a_tag_read_copy :
+    assert property (disable iff (!rst_n) tag_read |-> vd_cache.tag_en_reg[w] &&
+                     !vd_cache.tag_we_reg[w] && vd_cache.tag_addr_reg[w] == vd_cache.s0_set)
+    else report("a_tag_read_copy");
+  end
+
   // VICTIM
   // A waiting hit pins its set and way, or its whole way when it is of an older epoch.
   logic victim_pinned;
@@ -244,6 +260,36 @@ module vd_cache_sva #(
   a_flush_event :
   assert property (disable iff (!rst_n) keep_flush || abort |=> evt_cache_flush)
   else report("a_flush_event");
+
+  // FIRST-FILL RACE
+  // A lookup whose row is valid in its set, unevicted and of the current epoch, misses while a
+  // first fill beat of its set is in the fill's stage 3. Such lookups are counted against all
+  // compares of the run and reported at its end.
+  longint lookups;
+  longint race_misses;
+
+  initial begin
+    lookups = 0;
+    race_misses = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !abort && s2_valid_reg && s2_lookup) begin
+      lookups <= lookups + 1;
+      if (vd_cache.s2_match != 4'd0 && vd_cache.s2_epoch_reg == vd_cache.epoch_reg &&
+          vd_cache.fill_first_valid &&
+          vd_cache.fill_first_set == vd_cache.s2_set[WORD_W-1:0]) begin
+        race_misses <= race_misses + 1;
+      end
+    end
+  end
+
+  final begin
+    if (lookups != 0) begin
+      $display("MEASURE cache_first_fill_race_misses %0d of %0d lookups (%.4f%%)", race_misses,
+               lookups, 100.0 * real'(race_misses) / real'(lookups));
+    end
+  end
 
   // COVER POINTS
   c_miss_fifo_full :
@@ -419,6 +465,67 @@ module vd_cache_fill_sva #(
   a_commit_known :
   assert property (disable iff (!rst_n) commit_now |-> !$isunknown({commit_way, commit_set}))
   else report("a_commit_known");
+
+  // EARLY MATCH
+  // The matches and entry bits registered in stage 2 must equal the compare of stage 3's own
+  // set, key and entry against the history and the table, wherever a history entry is valid.
+  logic [2:0] late_alloc_set;
+  logic [2:0] late_alloc_key;
+  logic [1:0] late_commit_set;
+  logic [1:0] late_push_set;
+
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      late_alloc_set[k] = vd_cache_fill.hist_set_reg[k] == s3_set;
+      late_alloc_key[k] = vd_cache_fill.hist_tag_reg[k] == vd_cache_fill.s3_tag_reg;
+    end
+    for (int k = 0; k < 2; k++) begin
+      late_commit_set[k] = vd_cache_fill.hist_commit_set_reg[k] == s3_set;
+      late_push_set[k]   = vd_cache_fill.hist_push_set_reg[k] == s3_set;
+    end
+  end
+
+  a_early_alloc_match :
+  assert property (disable iff (!rst_n) s3_valid_reg |->
+      (vd_cache_fill.hist_alloc_reg & (vd_cache_fill.s3_alloc_set_reg ^ late_alloc_set)) == 3'd0 &&
+      (vd_cache_fill.hist_alloc_reg & late_alloc_set &
+       (vd_cache_fill.s3_alloc_key_reg ^ late_alloc_key)) == 3'd0)
+  else report("a_early_alloc_match");
+
+  a_early_commit_push_match :
+  assert property (disable iff (!rst_n) s3_valid_reg |->
+      (vd_cache_fill.hist_commit_reg & (vd_cache_fill.s3_commit_set_reg ^ late_commit_set)) ==
+      2'd0 && (vd_cache_fill.hist_push_reg & (vd_cache_fill.s3_push_set_reg ^ late_push_set)) ==
+      2'd0)
+  else report("a_early_commit_push_match");
+
+  a_early_entry_state :
+  assert property (disable iff (!rst_n) s3_valid_reg |->
+      vd_cache_fill.s3_entry_busy_reg == fill_busy_reg[s3_entry_reg] &&
+      vd_cache_fill.s3_entry_due_reg == (fill_commit_reg[s3_entry_reg] ||
+      (vd_cache_fill.cand_valid_reg && vd_cache_fill.cand_index_reg == s3_entry_reg)))
+  else report("a_early_entry_state");
+
+  // SIDE TAG REQUEST COPIES
+  // Each way's copies carry the request that the history and stage 1 imply.
+  for (genvar w = 0; w < 4; w++) begin : g_side_copy
+    a_side_write_copy :
+    assert property (disable iff (!rst_n)
+        vd_cache_fill.side_wr_en_reg[w] ==
+        (vd_cache_fill.alloc_write && vd_cache_fill.hist_way_reg[0] == w) &&
+        (vd_cache_fill.side_wr_en_reg[w] -> vd_cache_fill.side_wr_addr_reg[w] ==
+         vd_cache_fill.hist_set_reg[0] && vd_cache_fill.side_wr_data_reg[w] ==
+         vd_cache_fill.hist_tag_reg[0]))
+    else report("a_side_write_copy");
+
+    a_side_read_copy :
+    assert property (disable iff (!rst_n)
+        vd_cache_fill.side_rd_en_reg[w] ==
+        (vd_cache_fill.s1_valid_reg && vd_cache_fill.s1_beat_reg == 3'd0) &&
+        (vd_cache_fill.side_rd_en_reg[w] -> vd_cache_fill.side_rd_addr_reg[w] ==
+         vd_cache_fill.s1_set))
+    else report("a_side_read_copy");
+  end
 
   // FILL MONITOR
   // A clean first beat of the current epoch with a nonzero mask is eligible for a line. Those
