@@ -216,26 +216,98 @@ module vd_cache_keep (
 
   assign slot_rd_data[SLOTS] = {REC_W{1'b0}};
 
+  // COPY REQUESTS
+  // Each copy has its own request registers, loaded a cycle ahead. The write's copy is chosen
+  // from the slot assignment and resident set as this cycle's updates leave them.
+  wire [SLOT_W-1:0] job_slot = bank_slot_reg[decide_bank_reg];
+  wire walk_start;
+  wire walk_more;
+  wire walk_read_next = walk_start || walk_more;
+  wire [`VD_TBL_W-1:0] walk_index_next;
+  reg [SLOT_W-1:0] bank_slot_next[0:1];
+  reg resident_valid_next;
+  reg [SLOT_W-1:0] resident_slot_next;
+  reg [SLOT_W-1:0] fresh_slot_next;
+  wire [SLOT_W-1:0] write_slot_next;
+
+  always @(*) begin
+    for (k = 0; k < 2; k = k + 1) begin
+      bank_slot_next[k] = bank_slot_reg[k];
+      if (tw_valid_reg && tw_first && (tw_bank_reg == k[0])) begin
+        bank_slot_next[k] = fresh_slot;
+      end
+    end
+    resident_valid_next = resident_valid_reg;
+    resident_slot_next  = resident_slot_reg;
+    if (abort) begin
+      resident_valid_next = 1'b0;
+      resident_slot_next  = 2'd2;
+    end else if (flush) begin
+      resident_valid_next = 1'b1;
+      resident_slot_next  = job_slot;
+    end
+    fresh_slot_next = 2'd2;
+    for (k = SLOTS - 1; k >= 0; k = k - 1) begin
+      if ((k[SLOT_W-1:0] != bank_slot_next[!tbl_wr_bank]) &&
+          !(resident_valid_next && (k[SLOT_W-1:0] == resident_slot_next))) begin
+        fresh_slot_next = k[SLOT_W-1:0];
+      end
+    end
+  end
+
+  assign write_slot_next = (tbl_wr_index == {`VD_TBL_W{1'b0}}) ? fresh_slot_next :
+      bank_slot_next[tbl_wr_bank];
+
+  reg [SLOTS-1:0] copy_wr_en_reg;
+  reg [`VD_TBL_W-1:0] copy_wr_addr_reg[0:SLOTS-1];
+  reg [SLOTS-1:0] copy_rd_en_reg;
+  reg [`VD_TBL_W-1:0] copy_rd_addr_reg[0:SLOTS-1];
+
   genvar slot;
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_copy
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          copy_wr_en_reg[slot] <= 1'b0;
+        end else begin
+          copy_wr_en_reg[slot] <= tbl_wr_valid && (write_slot_next == slot);
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n || abort) begin
+          copy_rd_en_reg[slot] <= 1'b0;
+        end else begin
+          copy_rd_en_reg[slot] <= walk_read_next;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (tbl_wr_valid) begin
+          copy_wr_addr_reg[slot] <= tbl_wr_index;
+        end
+        copy_rd_addr_reg[slot] <= walk_index_next;
+      end
+
       vd_ram_1r1w #(
           .WIDTH(REC_W),
           .DEPTH(TABLES)
       ) u_copy (
           .clk    (clk),
-          .wr_en  (tw_valid_reg && (write_slot == slot)),
-          .wr_addr(tw_index_reg),
+          .wr_en  (copy_wr_en_reg[slot]),
+          .wr_addr(copy_wr_addr_reg[slot]),
           .wr_data(tw_rec_reg),
-          .rd_en  (walk_read),
-          .rd_addr(walk_index_reg),
+          .rd_en  (copy_rd_en_reg[slot]),
+          .rd_addr(copy_rd_addr_reg[slot]),
           .rd_data(slot_rd_data[slot])
       );
     end
   endgenerate
 
   // DECISION
-  wire [SLOT_W-1:0] job_slot = bank_slot_reg[decide_bank_reg];
   wire quick_refuse = !keep_reg[look_bank] || !resident_valid_reg ||
       (slot_line_reg[bank_slot_reg[look_bank]] != slot_line_reg[resident_slot_reg]);
   wire walk_last = (walk_index_reg == TABLES[`VD_TBL_W-1:0] - 1'b1);
@@ -259,6 +331,16 @@ module vd_cache_keep (
        (cj_valid && (cj_bank == decide_bank_reg)) ||
        (tw_valid_reg && tw_first && (tw_bank_reg == decide_bank_reg)));
   assign walk_done = (state_reg == ST_DRAIN) && (drain_reg == 2'd0) && !walk_cancel;
+
+  // WALK STEP
+  // The state machine below moves on the same terms.
+  wire idle_decide = (state_reg == ST_IDLE) && decide_req;
+  wire idle_early = (state_reg == ST_IDLE) && !decide_req && (early_want != 2'b00) && early_line_ok;
+
+  assign walk_start = (idle_decide && !quick_refuse && !early_valid_reg[look_bank]) || idle_early;
+  assign walk_more = (state_reg == ST_WALK) && !walk_last && !walk_cancel;
+  assign walk_index_next = (!rst_n || abort || idle_decide || idle_early) ?
+      {`VD_TBL_W{1'b0}} : (state_reg == ST_WALK) ? walk_index_reg + 1'b1 : walk_index_reg;
 
   reg cmp_valid_reg;
   reg [REC_W-1:0] cmp_job_reg;

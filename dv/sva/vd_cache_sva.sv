@@ -261,6 +261,25 @@ module vd_cache_sva #(
   assert property (disable iff (!rst_n) keep_flush || abort |=> evt_cache_flush)
   else report("a_flush_event");
 
+  // Every table copy's request registers carry the write and walk read that the keep unit's
+  // own state implies.
+  for (genvar c = 0; c < 3; c++) begin : g_keep_copy
+    a_keep_write_copy :
+    assert property (disable iff (!rst_n)
+        vd_cache.u_keep.copy_wr_en_reg[c] ==
+        (vd_cache.u_keep.tw_valid_reg && vd_cache.u_keep.write_slot == c) &&
+        (vd_cache.u_keep.copy_wr_en_reg[c] -> vd_cache.u_keep.copy_wr_addr_reg[c] ==
+         vd_cache.u_keep.tw_index_reg))
+    else report("a_keep_write_copy");
+
+    a_keep_read_copy :
+    assert property (disable iff (!rst_n)
+        vd_cache.u_keep.copy_rd_en_reg[c] == vd_cache.u_keep.walk_read &&
+        (vd_cache.u_keep.copy_rd_en_reg[c] -> vd_cache.u_keep.copy_rd_addr_reg[c] ==
+         vd_cache.u_keep.walk_index_reg))
+    else report("a_keep_read_copy");
+  end
+
   // FIRST-FILL RACE
   // A lookup whose row is valid in its set, unevicted and of the current epoch, misses while a
   // first fill beat of its set is in the fill's stage 3. Such lookups are counted against all
