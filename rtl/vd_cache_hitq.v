@@ -198,7 +198,9 @@ module vd_cache_hitq #(
   // HIT READS
   reg [OUT_COUNT_W-1:0] out_count;
   reg rd_valid_reg;
-  wire out_room = ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, rd_valid_reg}) < OUT_DEPTH;
+  reg data_valid_reg;
+  wire out_room = ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, rd_valid_reg} +
+      {{OUT_COUNT_W{1'b0}}, data_valid_reg}) < OUT_DEPTH;
   wire head_blocked = buf_full[head_way] || (commit_wait && (commit_way == head_way));
 
   assign read_issue = head_valid && out_room && !head_blocked;
@@ -250,20 +252,45 @@ module vd_cache_hitq #(
   end
 
   // DATA BANKS
-  wire [`VD_ROWDATA_W-1:0] bank_rdata[0:WAYS-1];
+  // The port's requests are registered in each way's own copy and reach the bank a cycle after
+  // they are chosen, so the read data follows a read issue by two cycles.
+  wire [`VD_ROWDATA_W-1:0] bank_rdata    [0:WAYS-1];
+  reg  [         WAYS-1:0] bank_en_reg;
+  reg  [         WAYS-1:0] bank_we_reg;
+  reg  [       WORD_W-1:0] bank_addr_reg [0:WAYS-1];
+  reg  [`VD_ROWDATA_W-1:0] bank_wdata_reg[0:WAYS-1];
 
   genvar way;
   generate
     for (way = 0; way < WAYS; way = way + 1) begin : g_bank
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          bank_en_reg[way] <= 1'b0;
+          bank_we_reg[way] <= 1'b0;
+        end else begin
+          bank_en_reg[way] <= buf_write[way] || way_read[way];
+          bank_we_reg[way] <= buf_write[way];
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        bank_addr_reg[way] <= buf_write[way] ? buf_word_reg[way][0] : head_word;
+        if (buf_write[way]) begin
+          bank_wdata_reg[way] <= buf_data_reg[way][0];
+        end
+      end
+
       vd_ram_sp #(
           .WIDTH(`VD_ROWDATA_W),
           .DEPTH(WAY_WORDS)
       ) u_data (
           .clk  (clk),
-          .en   (buf_write[way] || way_read[way]),
-          .we   (buf_write[way]),
-          .addr (buf_write[way] ? buf_word_reg[way][0] : head_word),
-          .wdata(buf_data_reg[way][0]),
+          .en   (bank_en_reg[way]),
+          .we   (bank_we_reg[way]),
+          .addr (bank_addr_reg[way]),
+          .wdata(bank_wdata_reg[way]),
           .rdata(bank_rdata[way])
       );
     end
@@ -277,14 +304,23 @@ module vd_cache_hitq #(
   reg  [ `VD_MODE_W-1:0] rd_mode_reg;
   reg                    rd_last_reg;
   reg  [            1:0] rd_way_reg;
+  reg  [ `VD_SLOT_W-1:0] data_slot_reg;
+  reg  [  `VD_GEN_W-1:0] data_gen_reg;
+  reg  [ `VD_BEAT_W-1:0] data_beat_reg;
+  reg  [  `VD_WGT_W-1:0] data_weight_reg;
+  reg  [ `VD_MODE_W-1:0] data_mode_reg;
+  reg                    data_last_reg;
+  reg  [            1:0] data_way_reg;
   wire [      OUT_W-1:0] out_data;
   wire [OUT_COUNT_W-1:0] out_fifo_count;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
-      rd_valid_reg <= 1'b0;
+      rd_valid_reg   <= 1'b0;
+      data_valid_reg <= 1'b0;
     end else begin
-      rd_valid_reg <= read_issue;
+      rd_valid_reg   <= read_issue;
+      data_valid_reg <= rd_valid_reg;
     end
   end
 
@@ -297,6 +333,15 @@ module vd_cache_hitq #(
       rd_mode_reg <= hit_mode_reg[head_reg];
       rd_last_reg <= head_last;
       rd_way_reg <= head_way;
+    end
+    if (rd_valid_reg) begin
+      data_slot_reg   <= rd_slot_reg;
+      data_gen_reg    <= rd_gen_reg;
+      data_beat_reg   <= rd_beat_reg;
+      data_weight_reg <= rd_weight_reg;
+      data_mode_reg   <= rd_mode_reg;
+      data_last_reg   <= rd_last_reg;
+      data_way_reg    <= rd_way_reg;
     end
   end
 
@@ -312,16 +357,16 @@ module vd_cache_hitq #(
       .clk(clk),
       .rst_n(rst_n),
       .clear(abort),
-      .in_valid(rd_valid_reg),
+      .in_valid(data_valid_reg),
       .in_ready(),
       .in_data({
-        rd_slot_reg,
-        rd_gen_reg,
-        rd_beat_reg,
-        rd_weight_reg,
-        rd_mode_reg,
-        rd_last_reg,
-        bank_rdata[rd_way_reg]
+        data_slot_reg,
+        data_gen_reg,
+        data_beat_reg,
+        data_weight_reg,
+        data_mode_reg,
+        data_last_reg,
+        bank_rdata[data_way_reg]
       }),
       .out_valid(hb_valid),
       .out_ready(hb_ready),
@@ -333,7 +378,7 @@ module vd_cache_hitq #(
   assign {hb_slot, hb_gen, hb_beat, hb_weight, hb_mode, hb_last, hb_data} = out_data;
   assign hb_cause = {`VD_CAUSE_W{1'b0}};
 
-  assign idle = (count_reg == {COUNT_W{1'b0}}) && !rd_valid_reg && !hb_valid &&
+  assign idle = (count_reg == {COUNT_W{1'b0}}) && !rd_valid_reg && !data_valid_reg && !hb_valid &&
       buf_empty[0] && buf_empty[1] && buf_empty[2] && buf_empty[3];
 
 endmodule

@@ -617,7 +617,7 @@ module vd_cache_hitq_sva #(
     input logic               fill_valid,
     input logic [        1:0] fill_way,
     input logic [        2:0] out_count,
-    input logic               rd_valid_reg,
+    input logic               out_push,
     input logic [        1:0] head_way,
     input logic [ WORD_W-1:0] head_word,
     input logic [        1:0] buf_valid    [4],
@@ -668,8 +668,30 @@ module vd_cache_hitq_sva #(
                    buf_word[head_way][1] == head_word))
   else report("a_read_not_buffered");
 
+  // Each way's bank request registers carry the previous cycle's choice.
+  for (genvar w = 0; w < 4; w++) begin : g_bank_copy
+    a_bank_write_copy :
+    assert property (disable iff (!rst_n) buf_write[w] |=> vd_cache_hitq.bank_en_reg[w] &&
+                     vd_cache_hitq.bank_we_reg[w] && vd_cache_hitq.bank_addr_reg[w] == $past(
+        buf_word[w][0]
+    ))
+    else report("a_bank_write_copy");
+
+    a_bank_read_copy :
+    assert property (disable iff (!rst_n) way_read[w] |=> vd_cache_hitq.bank_en_reg[w] &&
+                     !vd_cache_hitq.bank_we_reg[w] && vd_cache_hitq.bank_addr_reg[w] == $past(
+        head_word
+    ))
+    else report("a_bank_read_copy");
+
+    a_bank_idle_copy :
+    assert property (disable iff (!rst_n) !buf_write[w] && !way_read[w] |=>
+                     !vd_cache_hitq.bank_en_reg[w])
+    else report("a_bank_idle_copy");
+  end
+
   a_out_room :
-  assert property (disable iff (!rst_n) rd_valid_reg |-> int'(out_count) < 4)
+  assert property (disable iff (!rst_n) out_push |-> int'(out_count) < 4)
   else report("a_out_room");
 
   // COVER POINTS
@@ -808,7 +830,7 @@ bind vd_cache_hitq vd_cache_hitq_sva #(
     .fill_valid   (fill_valid),
     .fill_way     (fill_way),
     .out_count    (out_count),
-    .rd_valid_reg (rd_valid_reg),
+    .out_push     (data_valid_reg),
     .head_way     (head_way),
     .head_word    (head_word),
     .buf_valid    (buf_valid_reg),
