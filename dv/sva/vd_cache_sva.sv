@@ -669,19 +669,25 @@ module vd_cache_hitq_sva #(
   else report("a_read_not_buffered");
 
   // Each way's bank request registers carry the previous cycle's choice.
+  logic [WORD_W-1:0] last_buf_word  [4];
+  logic [WORD_W-1:0] last_head_word;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < 4; k++) last_buf_word[k] <= buf_word[k][0];
+    last_head_word <= head_word;
+  end
+
   for (genvar w = 0; w < 4; w++) begin : g_bank_copy
     a_bank_write_copy :
     assert property (disable iff (!rst_n) buf_write[w] |=> vd_cache_hitq.bank_en_reg[w] &&
-                     vd_cache_hitq.bank_we_reg[w] && vd_cache_hitq.bank_addr_reg[w] == $past(
-        buf_word[w][0]
-    ))
+                     vd_cache_hitq.bank_we_reg[w] &&
+                     vd_cache_hitq.bank_addr_reg[w] == last_buf_word[w])
     else report("a_bank_write_copy");
 
     a_bank_read_copy :
     assert property (disable iff (!rst_n) way_read[w] |=> vd_cache_hitq.bank_en_reg[w] &&
-                     !vd_cache_hitq.bank_we_reg[w] && vd_cache_hitq.bank_addr_reg[w] == $past(
-        head_word
-    ))
+                     !vd_cache_hitq.bank_we_reg[w] &&
+                     vd_cache_hitq.bank_addr_reg[w] == last_head_word)
     else report("a_bank_read_copy");
 
     a_bank_idle_copy :
