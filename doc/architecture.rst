@@ -888,6 +888,8 @@ Lookup
        writes its tag.
        It leaves only when the hit queue (8) and the miss FIFO (4) have room for
        it and for every lookup ahead of it, and then reads all four tag banks.
+       A waiting lookup reads its set in every cycle, and only the read of
+       the cycle it leaves in is used.
    * - 1
      - Tag data registered, the set's valid bits selected from the 4 x W
        flops, ``set * L`` registered.
@@ -896,9 +898,13 @@ Lookup
        or a request of a table with mask 0, enters the miss FIFO.
 
 The hit queue reads one beat per cycle from the head hit's way. The head's
-way, word and remaining beats sit in registers, so the data bank address
-starts from flops. A hit is unpinned when its last beat is read, and a
-four-beat output buffer holds the beats for the beat arbiter.
+way, word and remaining beats sit in registers. The port request of each
+data bank (read or buffer write) is chosen one cycle and registered into the
+way's own request registers, which drive the bank in the next, so the read
+data follows the read issue by two cycles. A hit is unpinned when the read
+of its last beat is issued, and a four-beat output buffer holds the beats
+for the beat arbiter. The buffer's room counts the beats in both read
+stages.
 
 Fill
 ~~~~
@@ -915,7 +921,9 @@ Fill
        set and the set's pins are read.
    * - 2
      - The fill-side tags are compared with the beat's key. ``set * L`` is
-       registered.
+       registered. The set and key are compared with the allocation, commit
+       and hit push history, and the entry's busy and due bits are read,
+       each as it will stand in stage 3.
    * - 3
      - A clean first beat whose row is neither valid nor being filled in its
        set chooses a victim among its mask's ways that are neither pinned nor
@@ -926,7 +934,8 @@ Fill
        invalid. A first beat with an error allocates nothing.
    * - Tag write
      - In the cycle after the choice the line's tag is written into both tag
-       copies, and the lookup input waits for that cycle.
+       copies, and the lookup input waits for that cycle. Both writes come
+       from request registers loaded at the choice.
    * - Commit
      - One entry due for commit is moved into registers. It sets the line's
        valid bit once none of its beats wait in the write buffer.
@@ -948,6 +957,18 @@ the writes of the three cycles before it. Stage 3 therefore adds the
 allocations of the last three cycles (set, way and key), and the commits and
 hit pushes of the last two.
 
+These compares are made in stage 2 and registered, which keeps the victim
+choice, and the 256-entry table update behind it, free of any set compare.
+Stage 2 compares each history entry with the value that shifts into it in
+the same cycle (the stage 3 beat, the commit candidate or the lookup's hit),
+so the registered match is the one stage 3 would have made, and stage 3 only
+gates it with the entry's valid bit. The entry's busy and due bits are read
+in stage 2 with that cycle's table update applied (commit, last beat,
+expiry, allocation and invalidation, in the order of the update), and the
+commit candidate as it is reloaded. The fill checker compares every
+registered match and bit with the late compare whenever stage 3 holds a
+beat.
+
 Hazards
 ~~~~~~~
 
@@ -967,6 +988,10 @@ Hazards
   ``MAX_FANOUT`` requests or at expiry). Its first beat finds the row's key
   in the side tags and allocates nothing, so a row is held by one way at
   most.
+- A hit is unpinned a cycle before the bank reads its last beat. A fill
+  that takes the line chooses it in stage 3 at least two cycles later, and
+  its first beat passes the write buffer before it reaches the bank, so the
+  read always comes first.
 - Each way's data bank has one port. Hits read first. A two-entry write
   buffer per way writes when its way is not read, when it is full, or when a
   commit waits for it. Fill beats arrive at most one per cycle, so the
@@ -996,6 +1021,45 @@ Hazards
 
 The miss tracker is unchanged by the fill table. It already sends each beat's
 fill context and its miss entry.
+
+Request copies
+~~~~~~~~~~~~~~
+
+Every RAM instance of the cache has its own request registers, kept apart
+in synthesis, so that no flop drives the macros of more than one instance.
+Each instance takes one copy, since no grid of the cache has more than 16
+macros. Where the request was combinational, it is now chosen a cycle
+earlier and registered. Write data shared by the ways reaches at most 16
+macros a bit. The side tags' key would reach 64, so each way registers its
+own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instances
+     - Macros each
+     - Request registered from
+   * - ``u_hitq.g_bank[0..3].u_data``
+     - 8
+     - The hit read or buffer write chosen in the cycle before. Each way
+       also registers its write data.
+   * - ``u_fill.g_side[0..3].u_side_tag``
+     - 16
+     - Reads from ``fb_*`` as the beat enters stage 1, writes and their key
+       from the victim choice.
+   * - ``g_tag[0..3].u_tag``
+     - 1
+     - Writes from the victim choice, reads from the lookup that stage 0
+       will hold in the next cycle.
+   * - ``u_keep.g_copy[0..2].u_copy``
+     - 3
+     - Writes from ``tbl_wr_*``, with the copy chosen from the slot
+       assignment and resident set as that cycle's updates leave them.
+       Walk reads from the walk's next state.
+
+Only the data banks add a cycle, to the hit beats. The other requests keep
+their timing, and the checkers compare every copy with the request it
+replaced.
 
 Keep decision
 ~~~~~~~~~~~~~
@@ -1032,7 +1096,7 @@ Limits
   valid line because a fill of its set is in the compare window still reads
   memory, and its fill then allocates nothing.
 - The side tags are four more 1R1W RAMs of W x 38 bits (19 KB at 256 KB),
-  which the RAM macro plan does not list yet.
+  64 register files at default parameters.
 - The commit candidate is found by a two-level search of the 256 due bits
   and a 256-way read of the entry's set and way, and the stage 1 compare of
   the set against all 256 entries feeds the victim choice. These are the
@@ -1093,6 +1157,15 @@ comparison.
 Filling almost every miss does not raise the hit rate. Each of the 26 tables
 draws from 1M rows, far more than the 2,048 lines of the cache at L = 2, and
 a fill evicts a line that is about as likely to be asked for again.
+
+A lookup that misses because a first fill beat of its set is in fill stage 3
+costs a hit only when its own row is valid in the set. The cache checker
+counts such lookups (row valid and not evicted, current epoch, first beat of
+the set in stage 3) and prints ``MEASURE cache_first_fill_race_misses`` at
+the end of a run. On the Zipf workload at 256 KB (``top_zipf_rate_p20``,
+``make test``) it counted 6 of 41,600 lookups (0.014%), and 7 of 41,600 at
+64 KB (``top_zipf_rate_p20_kb64``). We do not forward the fill into the
+compare, since the loss is far below 1% of lookups.
 
 Lines valid after twice as many distinct rows as lines were filled, with
 each read's beats returned back to back (``cache_lines256``, ``make test``).

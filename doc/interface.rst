@@ -1187,7 +1187,7 @@ Bounds
   oldest bag whose contributions are not all in, a request of the bag leaves
   the hash unit or joins a read, a beat of a read serving the bag is accepted
   on the row port, or a timeout walk of such a read starts. With
-  ``W = 3 * MAX_FANOUT + 3`` and, with the cache, ``H = 11 * R + 5``:
+  ``W = 3 * MAX_FANOUT + 3`` and, with the cache, ``H = 11 * R + 6``:
 
   .. list-table::
      :header-rows: 1
@@ -1200,15 +1200,16 @@ Bounds
        - 262
      * - 64 or 256
        - ``2 * (W + H + max(W, H) + 16) + 207``
-       - 689
+       - 691
 
   W counts the walker's records that can come first: the job it is on, one
   timeout walk it may take before the next beat, the held beat's own
   records and the three records already past its node read. H counts the hit
   beats that can come first: the lookups in the cache's input, its two
-  compare stages and its hit queue of 8 (each a whole row) and the five
-  beats of its output. Older bags still in flight have all their
-  contributions, so these beats are the bag's own or those of younger bags.
+  compare stages and its hit queue of 8 (each a whole row) and the six
+  beats of its output (two data bank read stages and a buffer of four).
+  Older bags still in flight have all their contributions, so these beats
+  are the bag's own or those of younger bags.
   The beat arbiter lets neither side pass more than one beat of the other,
   so the later of the two streams waits behind at most ``max(W, H)`` beats
   of the other, and 16 more may sit in the return FIFO. Complete bags ahead

@@ -158,6 +158,13 @@ where the specification fixes them.
   range.
 - Without a cache every cache counter stays at zero.
 
+The cache checker counts the lookups that miss on a valid line of their own
+row because a first fill beat of their set is in the fill's stage 3, and
+prints them against all lookups as ``MEASURE cache_first_fill_race_misses``.
+The specification allows these misses. On the Zipf workload at 256 KB
+``top_zipf_rate_p20`` measured 0.014% (6 of 41,600). Above 1% the fill
+would be forwarded into the compare.
+
 The directed tests pick rows by the specification's set hash, so they can fill
 chosen sets. Rows are drawn from a Zipf distribution by rejection-inversion,
 and the ``cache_zipf`` case checks the share of rank 1 against the exact

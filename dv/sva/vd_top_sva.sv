@@ -259,7 +259,7 @@ module vd_top_sva #(
   function automatic int unsigned oldest_bound(int unsigned beats);
     int unsigned hits;
     if (CACHE_KB == 0) return 2 * (WALK_RECORDS + 16) + 32;
-    hits = 11 * beats + 5;
+    hits = 11 * beats + 6;
     return 2 * (WALK_RECORDS + hits + ((WALK_RECORDS > hits) ? WALK_RECORDS : hits) + 16) + 32 +
         70 + 105;
   endfunction
