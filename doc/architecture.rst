@@ -1135,6 +1135,12 @@ The fill unit has about 30,800 cells and 5,900 registers of these. The
 commit candidate is searched in two levels of 16 entries, which keeps it off
 the latest paths.
 
+In synthesis of the whole top (``make synth``), the victim choice's set
+compares ended at the fill table's due bits at -99.9 ps before buffering.
+With the compares made in stage 2 and the request copies in place, the
+cache's worst endpoint before buffering is the commit candidate's set at
++145.7 ps, and every copy register is kept.
+
 Fill allocation on the Zipf workload (26 tables, alpha 1.05 over 1M rows,
 128-byte rows, 256 KB, latency 192 +/- 64), counted by the fill checker's
 monitor (``top_cache_zipf_p20_l192`` and ``top_cache_zipf_p32_l192``,
