@@ -8,15 +8,6 @@ module vd_ram_1r1w_mask_sva #(
     input logic [COPIES*LANES-1:0] wr_lanes
 );
 
-  wire  [LANES-1:0] first_wr_lanes = wr_lanes[LANES-1:0];
-
-  // The wrapper has no reset, so checks start once the lanes have been known for a cycle
-  logic             armed;
-  initial armed = 1'b0;
-  always @(posedge clk) begin
-    if (!$isunknown(first_wr_lanes)) armed <= 1'b1;
-  end
-
   // LANE COPIES
   int failures = 0;
 
@@ -25,11 +16,23 @@ module vd_ram_1r1w_mask_sva #(
     if (REPORT) $error("%m: %s failed", name);
   endfunction
 
-  for (genvar copy = 1; copy < COPIES; copy++) begin : g_copy
-    a_wr_lanes_copy :
-    assert property (@(posedge clk) disable iff (!armed)
-        wr_lanes[copy*LANES+:LANES] === first_wr_lanes)
-    else report("a_wr_lanes_copy");
+  if (COPIES > 1) begin : g_copies
+    wire  [LANES-1:0] first_wr_lanes = wr_lanes[LANES-1:0];
+
+    // The wrapper has no reset, so checks start once the lanes have been known for a cycle
+    logic             armed;
+    initial armed = 1'b0;
+    always @(posedge clk) begin
+      if (!$isunknown(first_wr_lanes)) armed <= 1'b1;
+    end
+
+    for (genvar copy = 1; copy < COPIES; copy++) begin : g_copy
+      a_wr_lanes_copy :
+      assert property (@(posedge clk) disable iff (!$sampled(
+          armed
+      )) wr_lanes[copy*LANES+:LANES] === first_wr_lanes)
+      else report("a_wr_lanes_copy");
+    end
   end
 
 endmodule

@@ -48,43 +48,48 @@ module vd_ram_1r1w_sva #(
   // REQUEST COPIES
   // Addresses need no reset, so their copies can differ after a random start. They are compared
   // from the first request of their port on, and the enables in every armed cycle.
-  int   failures = 0;
-  logic wr_seen;
-  logic rd_seen;
+  int failures = 0;
 
   function automatic void report(string name);
     failures++;
     if (REPORT) $error("%m: %s failed", name);
   endfunction
 
-  initial begin
-    wr_seen = 1'b0;
-    rd_seen = 1'b0;
-  end
+  if (COPIES > 1) begin : g_copies
+    logic wr_seen;
+    logic rd_seen;
 
-  always @(posedge clk) begin
-    if (armed && first_wr_en) wr_seen <= 1'b1;
-    if (armed && first_rd_en) rd_seen <= 1'b1;
-  end
+    initial begin
+      wr_seen = 1'b0;
+      rd_seen = 1'b0;
+    end
 
-  for (genvar copy = 1; copy < COPIES; copy++) begin : g_copy
-    a_wr_en_copy :
-    assert property (@(posedge clk) disable iff (!armed) wr_en[copy] === first_wr_en)
-    else report("a_wr_en_copy");
+    always @(posedge clk) begin
+      if (armed && first_wr_en) wr_seen <= 1'b1;
+      if (armed && first_rd_en) rd_seen <= 1'b1;
+    end
 
-    a_wr_addr_copy :
-    assert property (@(posedge clk) disable iff (!armed) (wr_seen || first_wr_en) |->
-        wr_addr[copy*ADDR_W+:ADDR_W] === first_wr_addr)
-    else report("a_wr_addr_copy");
+    for (genvar copy = 1; copy < COPIES; copy++) begin : g_copy
+      a_wr_en_copy :
+      assert property (@(posedge clk) disable iff (!$sampled(armed)) wr_en[copy] === first_wr_en)
+      else report("a_wr_en_copy");
 
-    a_rd_en_copy :
-    assert property (@(posedge clk) disable iff (!armed) rd_en[copy] === first_rd_en)
-    else report("a_rd_en_copy");
+      a_wr_addr_copy :
+      assert property (@(posedge clk) disable iff (!$sampled(
+          armed
+      )) (wr_seen || first_wr_en) |-> wr_addr[copy*ADDR_W+:ADDR_W] === first_wr_addr)
+      else report("a_wr_addr_copy");
 
-    a_rd_addr_copy :
-    assert property (@(posedge clk) disable iff (!armed) (rd_seen || first_rd_en) |->
-        rd_addr[copy*ADDR_W+:ADDR_W] === first_rd_addr)
-    else report("a_rd_addr_copy");
+      a_rd_en_copy :
+      assert property (@(posedge clk) disable iff (!$sampled(armed)) rd_en[copy] === first_rd_en)
+      else report("a_rd_en_copy");
+
+      a_rd_addr_copy :
+      assert property (@(posedge clk) disable iff (!$sampled(
+          armed
+      )) (rd_seen || first_rd_en) |-> rd_addr[copy*ADDR_W+:ADDR_W] === first_rd_addr)
+      else report("a_rd_addr_copy");
+    end
   end
 
   // COVER POINTS

@@ -7,13 +7,15 @@ module vd_ram_sp_sva #(
 ) (
     input logic                     clk,
     input logic [       COPIES-1:0] en,
+    // compared between copies only
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [       COPIES-1:0] we,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [COPIES*ADDR_W-1:0] addr
 );
 
   // FIRST COPY
   wire               first_en = en[0];
-  wire               first_we = we[0];
   wire  [ADDR_W-1:0] first_addr = addr[ADDR_W-1:0];
 
   // The wrapper has no reset, so checks start once the enables have been known for a cycle
@@ -36,33 +38,39 @@ module vd_ram_sp_sva #(
   // REQUEST COPIES
   // The write enable and the address may go without reset, so their copies can differ after a
   // random start. They are compared from the first access on, the enables in every armed cycle.
-  int   failures = 0;
-  logic seen;
+  int failures = 0;
 
   function automatic void report(string name);
     failures++;
     if (REPORT) $error("%m: %s failed", name);
   endfunction
 
-  initial seen = 1'b0;
-  always @(posedge clk) begin
-    if (armed && first_en) seen <= 1'b1;
-  end
+  if (COPIES > 1) begin : g_copies
+    wire  first_we = we[0];
+    logic seen;
 
-  for (genvar copy = 1; copy < COPIES; copy++) begin : g_copy
-    a_en_copy :
-    assert property (@(posedge clk) disable iff (!armed) en[copy] === first_en)
-    else report("a_en_copy");
+    initial seen = 1'b0;
+    always @(posedge clk) begin
+      if (armed && first_en) seen <= 1'b1;
+    end
 
-    a_we_copy :
-    assert property (@(posedge clk) disable iff (!armed) (seen || first_en) |->
-        we[copy] === first_we)
-    else report("a_we_copy");
+    for (genvar copy = 1; copy < COPIES; copy++) begin : g_copy
+      a_en_copy :
+      assert property (@(posedge clk) disable iff (!$sampled(armed)) en[copy] === first_en)
+      else report("a_en_copy");
 
-    a_addr_copy :
-    assert property (@(posedge clk) disable iff (!armed) (seen || first_en) |->
-        addr[copy*ADDR_W+:ADDR_W] === first_addr)
-    else report("a_addr_copy");
+      a_we_copy :
+      assert property (@(posedge clk) disable iff (!$sampled(
+          armed
+      )) (seen || first_en) |-> we[copy] === first_we)
+      else report("a_we_copy");
+
+      a_addr_copy :
+      assert property (@(posedge clk) disable iff (!$sampled(
+          armed
+      )) (seen || first_en) |-> addr[copy*ADDR_W+:ADDR_W] === first_addr)
+      else report("a_addr_copy");
+    end
   end
 
 endmodule
