@@ -199,7 +199,6 @@ module vd_tile_out #(
   // LANE ROTATE
   // Value e of a chunk lands in lane (index + e) mod 8, one word further on when it wraps.
   reg     [       7:0] lane_en_reg;
-  reg     [RING_W-1:0] lane_addr_reg                          [0:7];
   reg     [ ACC_W-1:0] lane_data_reg                          [0:7];
   reg                  lane_last_reg;
   wire    [       2:0] first_lane = sel_index_reg[2:0];
@@ -226,7 +225,6 @@ module vd_tile_out #(
 
   always @(posedge clk) begin
     for (lane = 0; lane < 8; lane = lane + 1) begin
-      lane_addr_reg[lane] <= first_word + {{(RING_W - 1) {1'b0}}, (lane[2:0] < first_lane)};
       lane_data_reg[lane] <= sel_values_reg[ACC_W*lane_offset(lane[2:0], first_lane)+:ACC_W];
     end
   end
@@ -353,20 +351,18 @@ module vd_tile_out #(
   // written in one cycle under a lane mask. Lane 7 always writes the group's first word and
   // lane 0 the next word when the group wraps.
   localparam BANK_WORDS = RING_WORDS / 2;
+  localparam BANK_W = RING_W - 1;
+  localparam RING_COPIES = 4;  // request copies of each bank, 16 macros each at TILE_DIM 16
 
   wire [ RING_W-1:0] ring_read_addr = read_word_reg[RING_W-1:0];
-  wire [ RING_W-1:0] group_first = lane_addr_reg[7];
-  wire [ RING_W-1:0] group_next = lane_addr_reg[0];
   wire [8*ACC_W-1:0] group_data;
   wire [8*ACC_W-1:0] bank_rdata                                 [0:1];
-  wire [        7:0] lane_odd;
   reg                read_odd_reg;
 
   genvar lane_bit;
   generate
     for (lane_bit = 0; lane_bit < 8; lane_bit = lane_bit + 1) begin : g_group
       assign group_data[ACC_W*lane_bit+:ACC_W] = lane_data_reg[lane_bit];
-      assign lane_odd[lane_bit] = lane_addr_reg[lane_bit][0];
     end
   endgenerate
 
@@ -376,22 +372,64 @@ module vd_tile_out #(
     end
   end
 
+  // RING REQUESTS
+  // Each bank's request is worked out a cycle ahead, beside the lane registers, and held in one
+  // copy for each group of its macros. A group writes its first word from lane 7 and the next
+  // word from lane 0, and lane l writes the next word where l is below the first lane.
+  wire write_wraps = (first_lane != 3'd0);
+  wire [RING_W-1:0] write_next_word = first_word + {{(RING_W - 1) {1'b0}}, write_wraps};
+  wire [7:0] write_lanes_next = (!rst_n || abort || !sel_valid_reg) ? 8'd0 : lane_offsets_ok;
+  wire [7:0] write_wrapped = (8'd1 << first_lane) - 8'd1;
+  wire [7:0] write_odd_next = write_wrapped ^ {8{first_word[0]}};
+
+  // The banks read whenever a descriptor is queued or arriving, not only at an issued read,
+  // because the issue decision comes too late to be registered. Only the bank of the next word
+  // reads, and its data is taken only in the cycle after an issue.
+  wire [RING_W-1:0] read_word_next = (!rst_n || abort) ? {RING_W{1'b0}} :
+      ring_read_addr + {{(RING_W - 1) {1'b0}}, read_issue};
+  wire read_busy_next = !rst_n || abort ? 1'b0 : (desc_out_valid || desc_valid);
+
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      wire [RING_W-1:0] write_word = (group_first[0] == bank[0]) ? group_first : group_next;
+      wire [RING_W-1:0] write_word = (first_word[0] == bank[0]) ? first_word : write_next_word;
+      wire [7:0] bank_lanes_next = write_lanes_next & (bank[0] ? write_odd_next : ~write_odd_next);
+      wire bank_read_next = read_busy_next && (read_word_next[0] == bank[0]);
+
+      reg [RING_COPIES*8-1:0] wr_lanes_reg;
+      reg [RING_COPIES*BANK_W-1:0] wr_addr_reg;
+      reg [RING_COPIES-1:0] rd_en_reg;
+      reg [RING_COPIES*BANK_W-1:0] rd_addr_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n || abort) begin
+          wr_lanes_reg <= {(RING_COPIES * 8) {1'b0}};
+          rd_en_reg    <= {RING_COPIES{1'b0}};
+        end else begin
+          wr_lanes_reg <= {RING_COPIES{bank_lanes_next}};
+          rd_en_reg    <= {RING_COPIES{bank_read_next}};
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        wr_addr_reg <= {RING_COPIES{write_word[RING_W-1:1]}};
+        rd_addr_reg <= {RING_COPIES{read_word_next[RING_W-1:1]}};
+      end
 
       vd_ram_1r1w_mask #(
-          .WIDTH(8 * ACC_W),
-          .DEPTH(BANK_WORDS),
-          .LANES(8)
+          .WIDTH (8 * ACC_W),
+          .DEPTH (BANK_WORDS),
+          .LANES (8),
+          .COPIES(RING_COPIES)
       ) u_ring (
           .clk     (clk),
-          .wr_lanes(lane_en_reg & (bank[0] ? lane_odd : ~lane_odd)),
-          .wr_addr (write_word[RING_W-1:1]),
+          .wr_lanes(wr_lanes_reg),
+          .wr_addr (wr_addr_reg),
           .wr_data (group_data),
-          .rd_en   (read_issue && (ring_read_addr[0] == bank[0])),
-          .rd_addr (ring_read_addr[RING_W-1:1]),
+          .rd_en   (rd_en_reg),
+          .rd_addr (rd_addr_reg),
           .rd_data (bank_rdata[bank])
       );
 
@@ -447,10 +485,10 @@ module vd_tile_out #(
   assign read_word      = read_word_reg;
 
   // Reads are issued against credits, so the beat queue's ready flag and the descriptor count
-  // are only watched by the checker.
+  // are only watched by the checker, as is the ring word of an issued read.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_bits = ^{beat_in_ready, desc_count, sel_index_reg[IDX_W-1:RING_W+3],
-                       drain_row_wide[STEP_W-1:ROW_W]};
+                       drain_row_wide[STEP_W-1:ROW_W], ring_read_addr[RING_W-1:1]};
   /* verilator lint_on UNUSEDSIGNAL */
   assign draining  = wait_active_reg || drain_active_reg || sel_valid_reg || (lane_en_reg != 8'd0) ||
       lane_last_reg;

@@ -3,60 +3,66 @@ module vd_tile_sva #(
     parameter int TILE_DIM      = 16,
     parameter int FEATURE_BANKS = 4,
     parameter int RING_W        = $clog2(64 * TILE_DIM),
-    parameter int BANK_W        = $clog2(FEATURE_BANKS)
+    parameter int BANK_W        = $clog2(FEATURE_BANKS),
+    parameter int RING_COPIES   = 4
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        abort,
-    input logic                        idle,
-    input logic                        tj_valid,
-    input logic                        tj_ready,
-    input logic [                 5:0] tj_features,
-    input logic [                 3:0] tj_r0,
-    input logic [                 8:0] tj_cols,
-    input logic [                15:0] tj_samples,
-    input logic                        fe_valid,
-    input logic                        fe_ready,
-    input logic [               255:0] fe_data,
-    input logic                        fe_first,
-    input logic                        fe_last,
-    input logic                        dn_valid,
-    input logic                        dn_release,
-    input logic                        wl_valid,
-    input logic                        wl_ready,
-    input logic                        wt_valid,
-    input logic                        wt_done,
-    input logic                        tr_valid,
-    input logic                        tr_ready,
-    input logic [               255:0] tr_data,
-    input logic [                 3:0] tr_count,
-    input logic                        tr_proj,
-    input logic                        tr_sample_last,
-    input logic [                31:0] tr_status,
-    input logic                        evt_tile_stall,
-    input logic [   FEATURE_BANKS-1:0] bank_full,
-    input logic [          BANK_W-1:0] bank_write_sel,
-    input logic [          BANK_W-1:0] bank_read_sel,
-    input logic                        sample_release,
-    input logic [   FEATURE_BANKS-1:0] dense_full,
-    input logic [          BANK_W-1:0] dense_write_sel,
-    input logic                        bank_read,
-    input logic                        weights_reading,
-    input logic                        weights_ready,
-    input logic                        proj_read,
-    input logic                        cap_valid,
-    input logic                        flush,
-    input logic                        ring_full,
-    input logic                        projection_waits,
-    input logic                        draining,
-    input logic                        drain_start,
-    input logic                        drain_active,
-    input logic [$clog2(TILE_DIM)-1:0] drain_row,
-    input logic                        capture_waiting,
-    input logic [                 7:0] ring_write,
-    input logic [        8*RING_W-1:0] ring_write_addr,
-    input logic                        ring_read,
-    input logic [          RING_W-1:0] ring_read_addr
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              abort,
+    input logic                              idle,
+    input logic                              tj_valid,
+    input logic                              tj_ready,
+    input logic [                       5:0] tj_features,
+    input logic [                       3:0] tj_r0,
+    input logic [                       8:0] tj_cols,
+    input logic [                      15:0] tj_samples,
+    input logic                              fe_valid,
+    input logic                              fe_ready,
+    input logic [                     255:0] fe_data,
+    input logic                              fe_first,
+    input logic                              fe_last,
+    input logic                              dn_valid,
+    input logic                              dn_release,
+    input logic                              wl_valid,
+    input logic                              wl_ready,
+    input logic                              wt_valid,
+    input logic                              wt_done,
+    input logic                              tr_valid,
+    input logic                              tr_ready,
+    input logic [                     255:0] tr_data,
+    input logic [                       3:0] tr_count,
+    input logic                              tr_proj,
+    input logic                              tr_sample_last,
+    input logic [                      31:0] tr_status,
+    input logic                              evt_tile_stall,
+    input logic [         FEATURE_BANKS-1:0] bank_full,
+    input logic [                BANK_W-1:0] bank_write_sel,
+    input logic [                BANK_W-1:0] bank_read_sel,
+    input logic                              sample_release,
+    input logic [         FEATURE_BANKS-1:0] dense_full,
+    input logic [                BANK_W-1:0] dense_write_sel,
+    input logic                              bank_read,
+    input logic                              weights_reading,
+    input logic                              weights_ready,
+    input logic                              proj_read,
+    input logic                              cap_valid,
+    input logic                              flush,
+    input logic                              ring_full,
+    input logic                              projection_waits,
+    input logic                              draining,
+    input logic                              drain_start,
+    input logic                              drain_active,
+    input logic [      $clog2(TILE_DIM)-1:0] drain_row,
+    input logic                              capture_waiting,
+    // copies past the first are compared by the wrappers' checkers
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [         8*RING_COPIES-1:0] ring_even_lanes,
+    input logic [RING_COPIES*(RING_W-1)-1:0] ring_even_word,
+    input logic [         8*RING_COPIES-1:0] ring_odd_lanes,
+    input logic [RING_COPIES*(RING_W-1)-1:0] ring_odd_word,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                              ring_read,
+    input logic [                RING_W-1:0] ring_read_addr
 );
 
   default clocking cb @(posedge clk);
@@ -140,13 +146,17 @@ module vd_tile_sva #(
   a_one_capture_in_flight :
   assert property (cap_valid |=> !cap_valid [* 60]);
 
-  genvar lane;
-  generate
-    for (lane = 0; lane < 8; lane++) begin : g_lane
-      a_ring_no_collision :
-      assert property (ring_write[lane] && ring_read |-> ring_write_addr[RING_W*lane+:RING_W] != ring_read_addr);
-    end
-  endgenerate
+  // The ring banks take their first request copy here, the wrappers' checkers holding the rest
+  wire ring_even_write = ring_even_lanes[7:0] != 8'd0;
+  wire ring_odd_write = ring_odd_lanes[7:0] != 8'd0;
+
+  a_ring_no_collision_even :
+  assert property (ring_even_write && ring_read && !ring_read_addr[0] |->
+      ring_even_word[RING_W-2:0] != ring_read_addr[RING_W-1:1]);
+
+  a_ring_no_collision_odd :
+  assert property (ring_odd_write && ring_read && ring_read_addr[0] |->
+      ring_odd_word[RING_W-2:0] != ring_read_addr[RING_W-1:1]);
 
   // A drain that outlives the next capture must read each shadow row before the new capture
   // token reaches that row, TILE_DIM + 4 + row cycles after the capture leaves the scheduler.
@@ -355,17 +365,10 @@ bind vd_tile vd_tile_sva #(
     .drain_active(u_out.drain_active_reg),
     .drain_row(u_out.drain_row),
     .capture_waiting(u_out.wait_active_reg),
-    .ring_write(u_out.lane_en_reg),
-    .ring_write_addr({
-      u_out.lane_addr_reg[7],
-      u_out.lane_addr_reg[6],
-      u_out.lane_addr_reg[5],
-      u_out.lane_addr_reg[4],
-      u_out.lane_addr_reg[3],
-      u_out.lane_addr_reg[2],
-      u_out.lane_addr_reg[1],
-      u_out.lane_addr_reg[0]
-    }),
+    .ring_even_lanes(u_out.g_bank[0].wr_lanes_reg),
+    .ring_even_word(u_out.g_bank[0].wr_addr_reg),
+    .ring_odd_lanes(u_out.g_bank[1].wr_lanes_reg),
+    .ring_odd_word(u_out.g_bank[1].wr_addr_reg),
     .ring_read(u_out.read_issue),
     .ring_read_addr(u_out.ring_read_addr)
 );
