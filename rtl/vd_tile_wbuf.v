@@ -112,21 +112,63 @@ module vd_tile_wbuf #(
   wire [LIMIT_W-1:0] issue_limit = issue[LIMIT_W-1:0];
   wire [       10:0] issue_word = issue_addr[15:5];
 
+  // BANK REQUESTS
+  // Each bank takes its request from registers of its own. Reads are worked out from the stage
+  // before the issue, so these registers add no cycle. A load beat is written a cycle after it
+  // arrives, which never meets a read, since reads start only after the load is done.
+  wire [       10:0] early_word = pipe_reg[TILE_DIM-2][LIMIT_W+5+:11];
+  wire               early_valid = pipe_valid_reg[TILE_DIM-2];
+  wire [        9:0] even_read_addr = early_word[10:1] + {9'd0, early_word[0]};
+  wire [        9:0] odd_read_addr = early_word[10:1];
+  wire               even_load = load_beat && !wt_addr[0];
+  wire               odd_load = load_beat && wt_addr[0];
+
+  reg                even_en_reg;
+  reg                even_we_reg;
+  reg  [        9:0] even_addr_reg;
+  reg                odd_en_reg;
+  reg                odd_we_reg;
+  reg  [        9:0] odd_addr_reg;
+  reg  [      255:0] load_data_reg;
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      even_en_reg <= 1'b0;
+      even_we_reg <= 1'b0;
+      odd_en_reg  <= 1'b0;
+      odd_we_reg  <= 1'b0;
+    end else begin
+      even_en_reg <= even_load || early_valid;
+      even_we_reg <= even_load;
+      odd_en_reg  <= odd_load || early_valid;
+      odd_we_reg  <= odd_load;
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    even_addr_reg <= load_beat ? wt_addr[10:1] : even_read_addr;
+    odd_addr_reg  <= load_beat ? wt_addr[10:1] : odd_read_addr;
+  end
+
+  always @(posedge clk) begin
+    load_data_reg <= wt_data;
+  end
+
   // BANKS
-  wire [        9:0] even_addr = issue_word[10:1] + {9'd0, issue_word[0]};
-  wire [        9:0] odd_addr = issue_word[10:1];
-  wire [      255:0] even_rdata;
-  wire [      255:0] odd_rdata;
+  wire [255:0] even_rdata;
+  wire [255:0] odd_rdata;
 
   vd_ram_sp #(
       .WIDTH(256),
       .DEPTH(BANK_DEPTH)
   ) u_even (
       .clk  (clk),
-      .en   ((load_beat && !wt_addr[0]) || issue_valid),
-      .we   (load_beat && !wt_addr[0]),
-      .addr (load_beat ? wt_addr[10:1] : even_addr),
-      .wdata(wt_data),
+      .en   (even_en_reg),
+      .we   (even_we_reg),
+      .addr (even_addr_reg),
+      .wdata(load_data_reg),
       .rdata(even_rdata)
   );
 
@@ -135,10 +177,10 @@ module vd_tile_wbuf #(
       .DEPTH(BANK_DEPTH)
   ) u_odd (
       .clk  (clk),
-      .en   ((load_beat && wt_addr[0]) || issue_valid),
-      .we   (load_beat && wt_addr[0]),
-      .addr (load_beat ? wt_addr[10:1] : odd_addr),
-      .wdata(wt_data),
+      .en   (odd_en_reg),
+      .we   (odd_we_reg),
+      .addr (odd_addr_reg),
+      .wdata(load_data_reg),
       .rdata(odd_rdata)
   );
 
@@ -173,6 +215,11 @@ module vd_tile_wbuf #(
           shifted[8*column+:8] : 8'd0;
     end
   end
+
+  // The banks take the word address from the stage before the issue
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_bits = ^issue_word[10:1];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign window  = window_reg;
   assign reading = (pipe_valid_reg != {TILE_DIM{1'b0}}) || read_valid_reg;
