@@ -691,6 +691,12 @@ Weights
   forced to zero. Reads are delayed by ``TILE_DIM`` cycles to meet the row
   operands, and a triangle of registers skews the columns.
 
+  Each bank is driven from request registers of its own. A read is formed
+  from the delay line one stage before its issue, so the window still
+  arrives ``TILE_DIM`` + 2 cycles after the step. A load beat is written one
+  cycle after it arrives. It never meets a read, because reads start only
+  once the load is done.
+
   ``wl_valid`` is raised for the next projecting job once no projection read
   is in flight and the previous job's weights are released, which happens
   with its last projection step. A projection pass is issued only while the
@@ -721,6 +727,15 @@ Result ring
   ring keeps even and odd words in two banks of 8 lanes of 32 bits (1R1W
   with a write enable per lane), so a group that starts at any position is
   one rotate and at most one masked write in each bank.
+
+  Each bank takes its request from four copies of its request registers,
+  one for each group of 16 register files. The write lanes and word are
+  formed beside the lane registers, a cycle ahead, so the drain keeps its
+  timing. The issue decision comes too late to be registered, so a bank
+  reads whenever a descriptor is queued or arriving and the next word lies
+  in it. Its data is taken only in the cycle after an issued read, so reads
+  that were not issued change nothing, and the reader's latency and rate are
+  as before.
 
   Each section (triangle or projection) starts on a fresh 8-value word. When
   the last pass of a block row has drained, the frontier moves to the end of
@@ -1262,6 +1277,25 @@ are ``vd_ram_grid_1r1w`` and ``vd_ram_grid_sp``:
   read indexes beyond the grid.
 - The row select of the one-port grid follows every access, so a write shows
   the written macro's undefined read data as the wrapper does.
+- The request ports take ``COPIES`` equal copies of the request (enables,
+  addresses, write mask), which the caller keeps in registers of its own, one
+  set for each group of at most 16 macros. Group k of the macros, in row-major
+  order with ceil(macros / ``COPIES``) macros each, takes copy k, so a group
+  may hold part of a row or several rows. The row decode is made for each
+  group and each row it holds, so no decode gate drives two groups. Copies
+  past the last group are left unused, which happens where ``COPIES``
+  exceeds the macro count or does not divide it. The grid accepts this
+  rather than stop the elaboration, because a caller chooses ``COPIES`` for
+  the default parameters and its grid is smaller at other corners.
+- The registered read row is kept in one register for every 64 bits of the
+  word, so that no select flop drives more than 64 select cells. Slice s is
+  loaded from the group that holds its column's macro in row s mod
+  ``ROWS``, which spreads these loads over the groups.
+- The request copies and the select registers are written in always blocks
+  with the ``keep`` attribute, so synthesis does not join the equal
+  registers. The wrappers' checkers assert that every copy equals the first
+  in every cycle, addresses from the first request of their port on (they
+  need no reset).
 
 We take the macros' behaviour from their Liberty views: read data registered
 on the rising clock edge, active-high enables, and a write mask whose high
@@ -1272,8 +1306,9 @@ the hold, it must be confirmed for the macros of the layout, or a holding
 register added to each grid (one flop for each bit of the word).
 ``dv/macros/tb.f`` builds the top-level testbench on the models.
 
-At default parameters the plan is as below. Areas are the macros' LEF sizes
-(fakeregfile 64 x 64: 234.1 um2, 32 x 46: 102.1 um2,
+At default parameters the plan is as below. Copies gives the instance's
+``COPIES``, the request copies that drive its groups of macros. Areas are the
+macros' LEF sizes (fakeregfile 64 x 64: 234.1 um2, 32 x 46: 102.1 um2,
 fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
 
 .. list-table::
@@ -1284,144 +1319,168 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      - Macro
      - Grid
      - Macros
+     - Copies
      - Area (um2)
    * - ``u_pool.u_acc``
      - 512 x 2,048
      - fakeregfile_64x64
      - 8 x 32
      - 256
+     - 1
      - 59,924.5
    * - ``u_mshr.u_walk.u_node_ram``
      - 512 x 28
      - fakeregfile_64x64
      - 8 x 1
      - 8
+     - 1
      - 1,872.6
    * - ``u_mshr.u_entry_ram``
      - 256 x 68
      - fakeregfile_64x64
      - 4 x 2
      - 8
+     - 1
      - 1,872.6
    * - ``u_mshr.u_fill_ram``
      - 256 x 56
      - fakeregfile_64x64
      - 4 x 1
      - 4
+     - 1
      - 936.3
    * - ``u_mshr.u_free_nodes.u_ram``
      - 512 x 9
      - fakeregfile_64x64
      - 8 x 1
      - 8
+     - 1
      - 1,872.6
    * - ``u_fetch.u_ids.u_buffer``
      - 256 x 257
      - fakeregfile_64x64
      - 4 x 5
      - 20
+     - 1
      - 4,681.6
    * - ``u_fetch.u_offsets.u_buffer``, ``u_fetch.u_weights.u_buffer``
      - 32 x 257 each
      - fakeregfile_32x46
      - 1 x 6
      - 12
+     - 1
      - 1,225.7
    * - ``u_fetch.u_check.u_features``
      - 128 x 45
      - fakeregfile_64x64
      - 2 x 1
      - 2
+     - 1
      - 468.2
    * - ``u_hash.u_table_ram``
      - 128 x 163
      - fakeregfile_64x64
      - 2 x 3
      - 6
+     - 1
      - 1,404.5
    * - ``u_requant.u_table``
      - 128 x 37
      - fakeregfile_64x64
      - 2 x 1
      - 2
+     - 1
      - 468.2
    * - ``u_seq.u_hdr_ram``
      - 64 x 153
      - fakeregfile_64x64
      - 1 x 3
      - 3
+     - 1
      - 702.2
    * - ``u_writer.u_emb``
      - 32 x 256
      - fakeregfile_32x46
      - 1 x 6
      - 6
+     - 1
      - 612.9
    * - ``u_tile.u_fbuf.u_dense``
      - 64 x 256
      - fakeregfile_64x64
      - 1 x 4
      - 4
+     - 1
      - 936.3
    * - ``u_tile.u_out.g_bank[0..1].u_ring``
      - 512 x 256 each
      - fakeregfile_64x64
      - 8 x 4
      - 64
+     - 4
      - 14,981.1
    * - ``g_cache.u_cache.u_keep.g_copy[0..2].u_copy``
      - 64 x 170 each
      - fakeregfile_64x64
      - 1 x 3
      - 9
+     - 1
      - 2,106.7
    * - ``g_cache.u_cache.u_fill.g_side[0..3].u_side_tag``
      - 1,024 x 38 each
      - fakeregfile_64x64
      - 16 x 1
      - 64
+     - 1
      - 14,981.1
    * - ``g_cache.u_cache.g_tag[0..3].u_tag``
      - 1,024 x 38 each
      - fakeram7_2048x39
      - 1 x 1
      - 4
+     - 1
      - 13,547.9
    * - ``g_cache.u_cache.u_hitq.g_bank[0..3].u_data``
      - 1,024 x 512 each
      - fakeram7_256x256
      - 4 x 2
      - 32
+     - 1
      - 89,376.0
    * - ``u_tile.u_fbuf.g_bank[0..3].u_bank``
      - 512 x 256 each
      - fakeram7_256x256
      - 2 x 1
      - 8
+     - 1
      - 22,344.0
    * - ``u_tile.u_wbuf.u_even``, ``u_tile.u_wbuf.u_odd``
      - 1,024 x 256 each
      - fakeram7_256x256
      - 4 x 1
      - 8
+     - 1
      - 22,344.0
    * - Register files
      -
      -
      -
      - 476
+     -
      - 109,047.2
    * - SRAMs
      -
      -
      -
      - 52
+     -
      - 147,611.9
    * - Total
      -
      -
      -
      - 528
+     -
      - 256,659.1
 
 The free entry and timeout queues (256 x 8) and the feature map summary
