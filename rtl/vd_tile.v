@@ -65,9 +65,9 @@ module vd_tile #(
   wire                     sample_job_last;
   wire                     sample_fetch_err;
   wire                     sample_release;
-  wire                     rd_valid;
-  wire [              4:0] rd_row;
-  wire [              3:0] rd_beat;
+  wire                     rd_ahead_valid;
+  wire [              4:0] rd_ahead_row;
+  wire [              3:0] rd_ahead_beat;
   wire [            255:0] rd_data;
   // Ownership flags, watched by the checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -114,9 +114,9 @@ module vd_tile #(
       .sample_job_last (sample_job_last),
       .sample_fetch_err(sample_fetch_err),
       .sample_release  (sample_release),
-      .rd_valid        (rd_valid),
-      .rd_row          (rd_row),
-      .rd_beat         (rd_beat),
+      .rd_ahead_valid  (rd_ahead_valid),
+      .rd_ahead_row    (rd_ahead_row),
+      .rd_ahead_beat   (rd_ahead_beat),
       .rd_data         (rd_data),
       .bank_full       (bank_full),
       .bank_write_sel  (bank_write_sel),
@@ -213,9 +213,9 @@ module vd_tile #(
       .weights_ready     (weights_ready),
       .weights_err       (weights_err),
       .proj_done         (proj_done),
-      .rd_valid          (rd_valid),
-      .rd_row            (rd_row),
-      .rd_beat           (rd_beat),
+      .rd_ahead_valid    (rd_ahead_valid),
+      .rd_ahead_row      (rd_ahead_row),
+      .rd_ahead_beat     (rd_ahead_beat),
       .load_valid        (load_valid),
       .load_col          (load_col),
       .load_index        (load_index),

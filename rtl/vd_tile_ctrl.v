@@ -27,10 +27,10 @@ module vd_tile_ctrl #(
     input  wire               weights_ready,
     input  wire               weights_err,
     output reg                proj_done,
-    // operand reads, one step per cycle
-    output reg                rd_valid,
-    output reg  [        4:0] rd_row,
-    output reg  [        3:0] rd_beat,
+    // operand reads, one step per cycle, given a cycle ahead of the read
+    output wire               rd_ahead_valid,
+    output wire [        4:0] rd_ahead_row,
+    output wire [        3:0] rd_ahead_beat,
     output reg                load_valid,
     output reg                load_col,
     output reg  [  ROW_W-1:0] load_index,
@@ -337,7 +337,6 @@ module vd_tile_ctrl #(
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
-      rd_valid          <= 1'b0;
       load_pending_reg  <= 1'b0;
       load_valid        <= 1'b0;
       w_valid           <= 1'b0;
@@ -348,7 +347,6 @@ module vd_tile_ctrl #(
       cap_valid         <= 1'b0;
       desc_valid        <= 1'b0;
     end else begin
-      rd_valid <= act_valid_reg && (slot_row || slot_col) && (row_number < 6'd32);
       load_pending_reg <= act_valid_reg && (slot_row || slot_col);
       load_valid <= load_pending_reg;
       w_valid <= act_valid_reg && act_proj_reg;
@@ -363,12 +361,16 @@ module vd_tile_ctrl #(
     end
   end
 
-  assign array_start   = token_start_reg[TOKEN_DELAY-1];
+  // The feature buffer registers the read itself, one cycle later
+  assign rd_ahead_valid = rst_n && !abort && act_valid_reg && (slot_row || slot_col) &&
+      (row_number < 6'd32);
+  assign rd_ahead_row = row_number[4:0];
+  assign rd_ahead_beat = act_step_reg[8:5];
+
+  assign array_start = token_start_reg[TOKEN_DELAY-1];
   assign array_capture = token_capture_reg[TOKEN_DELAY-1];
 
   always @(posedge clk) begin
-    rd_row                 <= row_number[4:0];
-    rd_beat                <= act_step_reg[8:5];
     load_col_pending_reg   <= !slot_row;
     load_index_pending_reg <= slot_index;
     load_col               <= load_col_pending_reg;

@@ -44,10 +44,10 @@ module vd_tile_fbuf #(
     output wire                     sample_job_last,
     output wire                     sample_fetch_err,
     input  wire                     sample_release,
-    // operand reads, data one cycle later
-    input  wire                     rd_valid,
-    input  wire [              4:0] rd_row,
-    input  wire [              3:0] rd_beat,
+    // operand reads given a cycle ahead, data two cycles later
+    input  wire                     rd_ahead_valid,
+    input  wire [              4:0] rd_ahead_row,
+    input  wire [              3:0] rd_ahead_beat,
     output wire [            255:0] rd_data,
     // ownership, for the checker
     output wire [FEATURE_BANKS-1:0] bank_full,
@@ -210,18 +210,47 @@ module vd_tile_fbuf #(
   assign sample_fetch_err = dense_err_reg[read_bank_reg];
 
   // OPERAND READS
-  wire [4:0] rd_feature = rd_row - 5'd1;
-  wire rd_dense = rd_valid && (rd_row == 5'd0);
-  wire       rd_bank = rd_valid && (rd_row != 5'd0) && (rd_row <= sample_features) &&
-      ({1'b0, rd_beat[3:1]} < row_beats_reg[read_bank_reg][rd_feature]);
+  // The scheduler gives each read a cycle ahead, so that the RAM requests come from registers.
+  // The read bank of the next cycle and its row lengths are settled by then, since a bank is
+  // read only once it is full.
+  wire [BANK_W-1:0] read_bank_ahead = (!rst_n || abort) ? {BANK_W{1'b0}} :
+      (sample_release ? read_bank_next : read_bank_reg);
+  wire [4:0] ahead_features = meta_reg[read_bank_ahead][META_W-1-:5];
+  wire [4:0] ahead_feature = rd_ahead_row - 5'd1;
+  wire ahead_valid = rd_ahead_valid && rst_n && !abort;
+  wire ahead_dense = ahead_valid && (rd_ahead_row == 5'd0);
+  wire ahead_bank = ahead_valid && (rd_ahead_row != 5'd0) && (rd_ahead_row <= ahead_features) &&
+      ({1'b0, rd_ahead_beat[3:1]} < row_beats_reg[read_bank_ahead][ahead_feature]);
+
+  reg rd_dense_req_reg;
+  reg rd_bank_req_reg;
   reg rd_dense_reg;
   reg rd_bank_reg;
   reg [BANK_W-1:0] rd_bank_sel_reg;
 
   always @(posedge clk) begin
-    rd_dense_reg    <= rd_dense;
-    rd_bank_reg     <= rd_bank;
+    if (!rst_n || abort) begin
+      rd_dense_req_reg <= 1'b0;
+      rd_bank_req_reg  <= 1'b0;
+    end else begin
+      rd_dense_req_reg <= ahead_dense;
+      rd_bank_req_reg  <= ahead_bank;
+    end
+  end
+
+  always @(posedge clk) begin
+    rd_dense_reg    <= rd_dense_req_reg;
+    rd_bank_reg     <= rd_bank_req_reg;
     rd_bank_sel_reg <= read_bank_reg;
+  end
+
+  // BANK REQUESTS
+  // Each bank takes its request from registers of its own. A feature beat is written a cycle
+  // after it is taken, which never meets a read of its bank, since the bank fills first.
+  reg [255:0] write_data_reg;
+
+  always @(posedge clk) begin
+    write_data_reg <= fe_data;
   end
 
   // RAMS
@@ -233,21 +262,59 @@ module vd_tile_fbuf #(
     for (bank = 0; bank < FEATURE_BANKS; bank = bank + 1) begin : g_bank
       localparam [BANK_W-1:0] INDEX = bank;
       wire write_here = fe_fire && (write_bank_reg == INDEX);
-      wire read_here = rd_bank && (read_bank_reg == INDEX);
+      wire read_here = ahead_bank && (read_bank_ahead == INDEX);
+
+      reg en_reg;
+      reg we_reg;
+      reg [8:0] addr_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n || abort) begin
+          en_reg <= 1'b0;
+          we_reg <= 1'b0;
+        end else begin
+          en_reg <= write_here || read_here;
+          we_reg <= write_here;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        addr_reg <= write_here ? {write_feature_reg, write_beat} : {ahead_feature, rd_ahead_beat};
+      end
 
       vd_ram_sp #(
           .WIDTH(256),
           .DEPTH(BANK_DEPTH)
       ) u_bank (
           .clk  (clk),
-          .en   (write_here || read_here),
-          .we   (write_here),
-          .addr (write_here ? {write_feature_reg, write_beat} : {rd_feature, rd_beat}),
-          .wdata(fe_data),
+          .en   (en_reg),
+          .we   (we_reg),
+          .addr (addr_reg),
+          .wdata(write_data_reg),
           .rdata(bank_rdata[bank])
       );
     end
   endgenerate
+
+  // The dense buffer's write comes from registers already.
+  reg                dense_rd_en_reg;
+  reg [BANK_W+4-1:0] dense_rd_addr_reg;
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      dense_rd_en_reg <= 1'b0;
+    end else begin
+      dense_rd_en_reg <= ahead_dense;
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    dense_rd_addr_reg <= {read_bank_ahead, rd_ahead_beat};
+  end
 
   vd_ram_1r1w #(
       .WIDTH(256),
@@ -257,8 +324,8 @@ module vd_tile_fbuf #(
       .wr_en  (dn_valid),
       .wr_addr({dense_write_reg, dense_beat_reg}),
       .wr_data(dn_data),
-      .rd_en  (rd_dense),
-      .rd_addr({read_bank_reg, rd_beat}),
+      .rd_en  (dense_rd_en_reg),
+      .rd_addr(dense_rd_addr_reg),
       .rd_data(dense_rdata)
   );
 

@@ -22,9 +22,9 @@ module vd_tile_fbuf_check #(
     input wire         dn_err,
     input wire         dn_last,
     input wire         sample_release,
-    input wire         rd_valid,
-    input wire [  4:0] rd_row,
-    input wire [  3:0] rd_beat
+    input wire         rd_ahead_valid,
+    input wire [  4:0] rd_ahead_row,
+    input wire [  3:0] rd_ahead_beat
 );
 
   // DESIGN
@@ -85,9 +85,9 @@ module vd_tile_fbuf_check #(
       .sample_job_last (sample_job_last),
       .sample_fetch_err(sample_fetch_err),
       .sample_release  (sample_release),
-      .rd_valid        (rd_valid),
-      .rd_row          (rd_row),
-      .rd_beat         (rd_beat),
+      .rd_ahead_valid  (rd_ahead_valid),
+      .rd_ahead_row    (rd_ahead_row),
+      .rd_ahead_beat   (rd_ahead_beat),
       .rd_data         (rd_data),
       .bank_full       (bank_full),
       .bank_write_sel  (bank_write_sel),
@@ -105,6 +105,13 @@ module vd_tile_fbuf_check #(
   end
 
   wire checking = reset_seen && rst_n;
+
+  // A read given a cycle ahead takes place in the next cycle
+  reg  rd_valid = 1'b0;
+
+  always @(posedge clk) begin
+    rd_valid <= rst_n && !abort && rd_ahead_valid;
+  end
 
   // SCHEDULER AND DENSE SOURCE
   // The scheduler reads and releases only a sample it was handed, and dense beats come only

@@ -28,9 +28,9 @@ module vd_tile_fbuf_formal (
       wire dn_err;
       wire dn_last;
       wire sample_release;
-      wire rd_valid;
-      wire [4:0] rd_row;
-      wire [3:0] rd_beat;
+      wire rd_ahead_valid;
+      wire [4:0] rd_ahead_row;
+      wire [3:0] rd_ahead_beat;
 
       vd_tile_fbuf_check #(
           .FEATURE_BANKS(BANKS)
@@ -55,9 +55,9 @@ module vd_tile_fbuf_formal (
           .dn_err(dn_err),
           .dn_last(dn_last),
           .sample_release(sample_release),
-          .rd_valid(rd_valid),
-          .rd_row(rd_row),
-          .rd_beat(rd_beat)
+          .rd_ahead_valid(rd_ahead_valid),
+          .rd_ahead_row(rd_ahead_row),
+          .rd_ahead_beat(rd_ahead_beat)
       );
     end
   endgenerate

@@ -107,6 +107,14 @@ module vd_tile_sva #(
   a_banks_apart :
   assert property (fe_valid && fe_ready && bank_read |-> bank_write_sel != bank_read_sel);
 
+  // A feature beat reaches its bank a cycle after it is taken
+  a_bank_late_write_apart :
+  assert property ($past(
+      fe_valid && fe_ready
+  ) && bank_read |-> $past(
+      bank_write_sel
+  ) != bank_read_sel);
+
   // A bank leaves the scheduler only by its release, so retirement never writes a bank in use.
   a_read_bank_kept :
   assert property (bank_full[bank_read_sel] && !sample_release && !abort |=> $stable(
@@ -351,7 +359,7 @@ bind vd_tile vd_tile_sva #(
     .sample_release(sample_release),
     .dense_full(dense_full),
     .dense_write_sel(u_fbuf.dense_write_reg),
-    .bank_read(u_fbuf.rd_bank),
+    .bank_read(u_fbuf.rd_bank_req_reg),
     .weights_reading(weights_reading),
     .weights_ready(weights_ready),
     .proj_read(w_valid),
