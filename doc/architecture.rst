@@ -677,6 +677,13 @@ Operand feed
   which are loaded later in the period. At ``TILE_DIM`` = 16 the bank port is
   busy in every cycle of a pass.
 
+  The scheduler gives each operand read a cycle ahead of the read, and the
+  feature buffer registers the request of each feature bank and of the dense
+  buffer from it, so each bank is driven from registers of its own and the
+  data still arrives in the cycle after the read. A feature beat is written
+  into its bank one cycle after it is taken. It never meets a read of that
+  bank, because a bank is read only once it is full.
+
   Row 0 comes from the dense buffer (an entry of 16 beats per feature bank,
   1R1W) and rows past F read as zeros. A feature with Rf < R0 reads zeros
   from beat 2 Rf on, using the Rf recorded with its first beat, so short rows
