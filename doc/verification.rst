@@ -1556,6 +1556,13 @@ cycles later with its own srdhm and rounding shift. The other units
 (register file and command processor, fetcher and read arbiter, hash unit
 and multiplier, pool, requantizer, writer, FIFO, RAM wrappers and reciprocal
 ROM) have benches of the same kind.
+The macro grids' bench (``tb_ram_grid``) compares every grid shape with the
+wrappers' flop arrays, and again with several request copies driven equal,
+where groups split a row or ``COPIES`` does not divide the macro count
+(``ram_grid_*_c*``). ``tb_ram_copies`` drives the three RAM checkers with
+one copy of one field wrong for a cycle, 32 times, and expects exactly one
+failure each time, after idle ports with differing addresses and 400 cycles
+of equal copies that must give none (``ram_copies_checkers*``).
 The register file's bench takes each read's expected value from its model in
 the cycle after the AR handshake, when the slave samples. It offers AR, AW
 and W in one cycle and expects the value before the write, and offers AR one
