@@ -517,14 +517,45 @@ Fetcher
   8 KB, weights up to 128 bytes into 1 KB. ``vd_fetch_check`` validates
   bags from two offsets at a time, and ``vd_fetch_emit`` emits headers and
   items, building output addresses by running sums. The next job's offset
-  and ID reads start while the current job's last items are emitted. A
-  stream takes its run's base address when it issues a burst, so the
-  request stage holds one add of the beat offset.
+  and ID reads start while the current job's last items are emitted.
+
+  A stream registers the array base of a run's context as the run starts,
+  and the base's upper 27 bits plus one a cycle later, before the run's
+  first burst can issue. A burst's address is then formed in two stages.
+  When the burst issues, the first stage adds the run's next beat to the
+  base in 16-bit sections, the middle section with and without a carry
+  in, from a copy of the next-beat register that keeps the gap subtract's
+  operand lightly loaded. The second stage only selects by the section
+  carries, and the request register is loaded through multiplexers. The
+  run's next beat after a burst is summed for both burst lengths before
+  the length is chosen. The lane offset of the array base is added to a
+  range's first element as the range enters its queue, and the bag length
+  is subtracted in two 16-bit halves, the low half as the offset pair is
+  taken. The job's bag count (samples times features) is multiplied in two
+  partial products while the job waits and added one cycle later. The
+  emitter registers the open job's sample stride when it loads the job's
+  addresses, so the per-bag context select is off the running sum. None of
+  these changes moves a request, an element or a header to another cycle.
+
+  The IDs buffer (256 x 257) is built of 20 register files in the layout.
+  Its request comes from two copies of flops, each driving the 10 macros
+  of two grid rows, and every stream's buffer request comes from flops.
+  These are loaded from next-state values, and the buffer keeps its timing.
+  Because the arrival of a beat is not known a cycle ahead, the buffer is
+  written in every cycle in which a read is outstanding, at the slot the
+  next beat takes. A cycle without a beat writes the response register's
+  old word into that free slot, and the beat overwrites it later. The
+  buffer is read in every cycle in which the unpacker is active, at its
+  head, and only the reads that an emit asked for are used. A stream's
+  requests on the port and its elements keep their cycles.
 
 Read arbiter
   Round robin over the six read streams into a two-word AR register slice,
   so no path runs from ARREADY to a stream and the AR outputs come from
-  flops. R is registered and routed by RID.
+  flops. R enters a slice at the pins, and the response register behind it
+  routes each beat by RID, one cycle later than the port. The slice is never
+  held, so RREADY stays high. The AR handshake is registered before it
+  counts a burst in flight, so ARREADY reaches only flops.
 
 Hash unit
   The fields an item needs after its multiplies (item header, row count,
@@ -552,6 +583,18 @@ Miss tracker
   at once. The watchdog prescaler steps every ``ceil(WDOG_CYCLES / 8)``
   counted cycles and an expiry walk visits one entry per cycle. Beats and
   timeout walks take turns on the walker.
+
+  Some RAM inputs are taken ahead of the CAM's hit decision to keep it off
+  their paths. The node written by an append links to the entry's previous
+  tail, which is read by the index matched in the first CAM stage. The
+  entry and fill RAMs are written only by allocations, which always take
+  the head of the free entry list, and that head is their write address.
+  The fill RAM is written at every allocation, also one without a fill,
+  because its word is read only for entries whose fill flag is set.
+  The walker looks up the entry flags of the waiting beat and of the
+  waiting timeout walk separately and picks between them afterwards, and
+  it keeps a flag for the job's last node beside the node count. No
+  decision moves to another cycle.
 
   The allocating request's fill flag is kept in a flop per entry and its
   fill context in a RAM. Merges leave both alone. The RAM is read when the
@@ -596,6 +639,10 @@ Writer
   take turns. An abort drops the interaction beats of bursts not yet
   committed after the committed ones have gone out. A job's drain report
   also waits for the commit of its last interaction burst.
+  AW, W and B each pass a register slice at the pins. The AW and W registers
+  feed the slices, so the commit and the W select see only the slices'
+  registered ready. B responses reach the accounting one cycle after their
+  handshake.
 
 Interaction path
   ``vd_inter`` keeps up to two interaction jobs in order. Their sizes (T, the
@@ -677,6 +724,13 @@ Operand feed
   which are loaded later in the period. At ``TILE_DIM`` = 16 the bank port is
   busy in every cycle of a pass.
 
+  The scheduler gives each operand read a cycle ahead of the read, and the
+  feature buffer registers the request of each feature bank and of the dense
+  buffer from it, so each bank is driven from registers of its own and the
+  data still arrives in the cycle after the read. A feature beat is written
+  into its bank one cycle after it is taken. It never meets a read of that
+  bank, because a bank is read only once it is full.
+
   Row 0 comes from the dense buffer (an entry of 16 beats per feature bank,
   1R1W) and rows past F read as zeros. A feature with Rf < R0 reads zeros
   from beat 2 Rf on, using the Rf recorded with its first beat, so short rows
@@ -690,6 +744,12 @@ Weights
   a byte rotate give the ``TILE_DIM`` columns, and columns at or past P are
   forced to zero. Reads are delayed by ``TILE_DIM`` cycles to meet the row
   operands, and a triangle of registers skews the columns.
+
+  Each bank is driven from request registers of its own. A read is formed
+  from the delay line one stage before its issue, so the window still
+  arrives ``TILE_DIM`` + 2 cycles after the step. A load beat is written one
+  cycle after it arrives. It never meets a read, because reads start only
+  once the load is done.
 
   ``wl_valid`` is raised for the next projecting job once no projection read
   is in flight and the previous job's weights are released, which happens
@@ -721,6 +781,15 @@ Result ring
   ring keeps even and odd words in two banks of 8 lanes of 32 bits (1R1W
   with a write enable per lane), so a group that starts at any position is
   one rotate and at most one masked write in each bank.
+
+  Each bank takes its request from four copies of its request registers,
+  one for each group of 16 register files. The write lanes and word are
+  formed beside the lane registers, a cycle ahead, so the drain keeps its
+  timing. The issue decision comes too late to be registered, so a bank
+  reads whenever a descriptor is queued or arriving and the next word lies
+  in it. Its data is taken only in the cycle after an issued read, so reads
+  that were not issued change nothing, and the reader's latency and rate are
+  as before.
 
   Each section (triangle or projection) starts on a fresh 8-value word. When
   the last pass of a block row has drained, the frontier moves to the end of
@@ -888,6 +957,8 @@ Lookup
        writes its tag.
        It leaves only when the hit queue (8) and the miss FIFO (4) have room for
        it and for every lookup ahead of it, and then reads all four tag banks.
+       A waiting lookup reads its set in every cycle, and only the read of
+       the cycle it leaves in is used.
    * - 1
      - Tag data registered, the set's valid bits selected from the 4 x W
        flops, ``set * L`` registered.
@@ -896,9 +967,13 @@ Lookup
        or a request of a table with mask 0, enters the miss FIFO.
 
 The hit queue reads one beat per cycle from the head hit's way. The head's
-way, word and remaining beats sit in registers, so the data bank address
-starts from flops. A hit is unpinned when its last beat is read, and a
-four-beat output buffer holds the beats for the beat arbiter.
+way, word and remaining beats sit in registers. The port request of each
+data bank (read or buffer write) is chosen one cycle and registered into the
+way's own request registers, which drive the bank in the next, so the read
+data follows the read issue by two cycles. A hit is unpinned when the read
+of its last beat is issued, and a four-beat output buffer holds the beats
+for the beat arbiter. The buffer's room counts the beats in both read
+stages.
 
 Fill
 ~~~~
@@ -915,7 +990,9 @@ Fill
        set and the set's pins are read.
    * - 2
      - The fill-side tags are compared with the beat's key. ``set * L`` is
-       registered.
+       registered. The set and key are compared with the allocation, commit
+       and hit push history, and the entry's busy and due bits are read,
+       each as it will stand in stage 3.
    * - 3
      - A clean first beat whose row is neither valid nor being filled in its
        set chooses a victim among its mask's ways that are neither pinned nor
@@ -926,7 +1003,8 @@ Fill
        invalid. A first beat with an error allocates nothing.
    * - Tag write
      - In the cycle after the choice the line's tag is written into both tag
-       copies, and the lookup input waits for that cycle.
+       copies, and the lookup input waits for that cycle. Both writes come
+       from request registers loaded at the choice.
    * - Commit
      - One entry due for commit is moved into registers. It sets the line's
        valid bit once none of its beats wait in the write buffer.
@@ -948,6 +1026,18 @@ the writes of the three cycles before it. Stage 3 therefore adds the
 allocations of the last three cycles (set, way and key), and the commits and
 hit pushes of the last two.
 
+These compares are made in stage 2 and registered, which keeps the victim
+choice, and the 256-entry table update behind it, free of any set compare.
+Stage 2 compares each history entry with the value that shifts into it in
+the same cycle (the stage 3 beat, the commit candidate or the lookup's hit),
+so the registered match is the one stage 3 would have made, and stage 3 only
+gates it with the entry's valid bit. The entry's busy and due bits are read
+in stage 2 with that cycle's table update applied (commit, last beat,
+expiry, allocation and invalidation, in the order of the update), and the
+commit candidate as it is reloaded. The fill checker compares every
+registered match and bit with the late compare whenever stage 3 holds a
+beat.
+
 Hazards
 ~~~~~~~
 
@@ -967,6 +1057,10 @@ Hazards
   ``MAX_FANOUT`` requests or at expiry). Its first beat finds the row's key
   in the side tags and allocates nothing, so a row is held by one way at
   most.
+- A hit is unpinned a cycle before the bank reads its last beat. A fill
+  that takes the line chooses it in stage 3 at least two cycles later, and
+  its first beat passes the write buffer before it reaches the bank, so the
+  read always comes first.
 - Each way's data bank has one port. Hits read first. A two-entry write
   buffer per way writes when its way is not read, when it is full, or when a
   commit waits for it. Fill beats arrive at most one per cycle, so the
@@ -996,6 +1090,45 @@ Hazards
 
 The miss tracker is unchanged by the fill table. It already sends each beat's
 fill context and its miss entry.
+
+Request copies
+~~~~~~~~~~~~~~
+
+Every RAM instance of the cache has its own request registers, kept apart
+in synthesis, so that no flop drives the macros of more than one instance.
+Each instance takes one copy, since no grid of the cache has more than 16
+macros. Where the request was combinational, it is now chosen a cycle
+earlier and registered. Write data shared by the ways reaches at most 16
+macros a bit. The side tags' key would reach 64, so each way registers its
+own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instances
+     - Macros each
+     - Request registered from
+   * - ``u_hitq.g_bank[0..3].u_data``
+     - 8
+     - The hit read or buffer write chosen in the cycle before. Each way
+       also registers its write data.
+   * - ``u_fill.g_side[0..3].u_side_tag``
+     - 16
+     - Reads from ``fb_*`` as the beat enters stage 1, writes and their key
+       from the victim choice.
+   * - ``g_tag[0..3].u_tag``
+     - 1
+     - Writes from the victim choice, reads from the lookup that stage 0
+       will hold in the next cycle.
+   * - ``u_keep.g_copy[0..2].u_copy``
+     - 3
+     - Writes from ``tbl_wr_*``, with the copy chosen from the slot
+       assignment and resident set as that cycle's updates leave them.
+       Walk reads from the walk's next state.
+
+Only the data banks add a cycle, to the hit beats. The other requests keep
+their timing, and the checkers compare every copy with the request it
+replaced.
 
 Keep decision
 ~~~~~~~~~~~~~
@@ -1032,7 +1165,7 @@ Limits
   valid line because a fill of its set is in the compare window still reads
   memory, and its fill then allocates nothing.
 - The side tags are four more 1R1W RAMs of W x 38 bits (19 KB at 256 KB),
-  which the RAM macro plan does not list yet.
+  64 register files at default parameters.
 - The commit candidate is found by a two-level search of the 256 due bits
   and a 256-way read of the entry's set and way, and the stage 1 compare of
   the set against all 256 entries feeds the victim choice. These are the
@@ -1064,6 +1197,12 @@ The fill unit has about 30,800 cells and 5,900 registers of these. The
 commit candidate is searched in two levels of 16 entries, which keeps it off
 the latest paths.
 
+In synthesis of the whole top (``make synth``), the victim choice's set
+compares ended at the fill table's due bits at -99.9 ps before buffering.
+With the compares made in stage 2 and the request copies in place, the
+cache's worst endpoint before buffering is the commit candidate's set at
++145.7 ps, and every copy register is kept.
+
 Fill allocation on the Zipf workload (26 tables, alpha 1.05 over 1M rows,
 128-byte rows, 256 KB, latency 192 +/- 64), counted by the fill checker's
 monitor (``top_cache_zipf_p20_l192`` and ``top_cache_zipf_p32_l192``,
@@ -1093,6 +1232,15 @@ comparison.
 Filling almost every miss does not raise the hit rate. Each of the 26 tables
 draws from 1M rows, far more than the 2,048 lines of the cache at L = 2, and
 a fill evicts a line that is about as likely to be asked for again.
+
+A lookup that misses because a first fill beat of its set is in fill stage 3
+costs a hit only when its own row is valid in the set. The cache checker
+counts such lookups (row valid and not evicted, current epoch, first beat of
+the set in stage 3) and prints ``MEASURE cache_first_fill_race_misses`` at
+the end of a run. On the Zipf workload at 256 KB (``top_zipf_rate_p20``,
+``make test``) it counted 6 of 41,600 lookups (0.014%), and 7 of 41,600 at
+64 KB (``top_zipf_rate_p20_kb64``). We do not forward the fill into the
+compare, since the loss is far below 1% of lookups.
 
 Lines valid after twice as many distinct rows as lines were filled, with
 each read's beats returned back to back (``cache_lines256``, ``make test``).
@@ -1262,18 +1410,41 @@ are ``vd_ram_grid_1r1w`` and ``vd_ram_grid_sp``:
   read indexes beyond the grid.
 - The row select of the one-port grid follows every access, so a write shows
   the written macro's undefined read data as the wrapper does.
+- The request ports take ``COPIES`` equal copies of the request (enables,
+  addresses, write mask), which the caller keeps in registers of its own, one
+  set for each group of at most 16 macros. Group k of the macros, in row-major
+  order with ceil(macros / ``COPIES``) macros each, takes copy k, so a group
+  may hold part of a row or several rows. The row decode is made for each
+  group and each row it holds, so no decode gate drives two groups. Copies
+  past the last group are left unused, which happens where ``COPIES``
+  exceeds the macro count or does not divide it. The grid accepts this
+  rather than stop the elaboration, because a caller chooses ``COPIES`` for
+  the default parameters and its grid is smaller at other corners.
+- The registered read row is kept in one register for every 64 bits of the
+  word, so that no select flop drives more than 64 select cells. Slice s is
+  loaded from the group that holds its column's macro in row s mod
+  ``ROWS``, which spreads these loads over the groups.
+- The request copies and the select registers are written in always blocks
+  with the ``keep`` attribute, so synthesis does not join the equal
+  registers. The wrappers' checkers assert that every copy equals the first
+  in every cycle, addresses from the first request of their port on (they
+  need no reset).
 
 We take the macros' behaviour from their Liberty views: read data registered
 on the rising clock edge, active-high enables, and a write mask whose high
 bits are written. The views do not say what the read data does while a macro
-is not read. Our simulation models in ``dv/macros`` hold it, and the grids
-hold their read data only as far as the macros do. Since the units rely on
-the hold, it must be confirmed for the macros of the layout, or a holding
-register added to each grid (one flop for each bit of the word).
-``dv/macros/tb.f`` builds the top-level testbench on the models.
+is not read, and the kit's own SRAM models turn it unknown. The units rely on
+the wrapper's read data holding between reads, so each grid keeps the last
+word it read in a holding register (one flop for each bit of the word, with a
+read flag for every 64 bits) and shows it while no read is made. Our
+simulation models in ``dv/macros`` turn the read data unknown in every cycle
+without a read, so the top-level cases on the models (``dv/macros/tb.f``)
+fail if a unit reads a grid's output that the holding register does not
+cover.
 
-At default parameters the plan is as below. Areas are the macros' LEF sizes
-(fakeregfile 64 x 64: 234.1 um2, 32 x 46: 102.1 um2,
+At default parameters the plan is as below. Copies gives the instance's
+``COPIES``, the request copies that drive its groups of macros. Areas are the
+macros' LEF sizes (fakeregfile 64 x 64: 234.1 um2, 32 x 46: 102.1 um2,
 fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
 
 .. list-table::
@@ -1284,144 +1455,168 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      - Macro
      - Grid
      - Macros
+     - Copies
      - Area (um2)
    * - ``u_pool.u_acc``
      - 512 x 2,048
      - fakeregfile_64x64
      - 8 x 32
      - 256
+     - 1
      - 59,924.5
    * - ``u_mshr.u_walk.u_node_ram``
      - 512 x 28
      - fakeregfile_64x64
      - 8 x 1
      - 8
+     - 1
      - 1,872.6
    * - ``u_mshr.u_entry_ram``
      - 256 x 68
      - fakeregfile_64x64
      - 4 x 2
      - 8
+     - 1
      - 1,872.6
    * - ``u_mshr.u_fill_ram``
      - 256 x 56
      - fakeregfile_64x64
      - 4 x 1
      - 4
+     - 1
      - 936.3
    * - ``u_mshr.u_free_nodes.u_ram``
      - 512 x 9
      - fakeregfile_64x64
      - 8 x 1
      - 8
+     - 1
      - 1,872.6
    * - ``u_fetch.u_ids.u_buffer``
      - 256 x 257
      - fakeregfile_64x64
      - 4 x 5
      - 20
+     - 1
      - 4,681.6
    * - ``u_fetch.u_offsets.u_buffer``, ``u_fetch.u_weights.u_buffer``
      - 32 x 257 each
      - fakeregfile_32x46
      - 1 x 6
      - 12
+     - 1
      - 1,225.7
    * - ``u_fetch.u_check.u_features``
      - 128 x 45
      - fakeregfile_64x64
      - 2 x 1
      - 2
+     - 1
      - 468.2
    * - ``u_hash.u_table_ram``
      - 128 x 163
      - fakeregfile_64x64
      - 2 x 3
      - 6
+     - 1
      - 1,404.5
    * - ``u_requant.u_table``
      - 128 x 37
      - fakeregfile_64x64
      - 2 x 1
      - 2
+     - 1
      - 468.2
    * - ``u_seq.u_hdr_ram``
      - 64 x 153
      - fakeregfile_64x64
      - 1 x 3
      - 3
+     - 1
      - 702.2
    * - ``u_writer.u_emb``
      - 32 x 256
      - fakeregfile_32x46
      - 1 x 6
      - 6
+     - 1
      - 612.9
    * - ``u_tile.u_fbuf.u_dense``
      - 64 x 256
      - fakeregfile_64x64
      - 1 x 4
      - 4
+     - 1
      - 936.3
    * - ``u_tile.u_out.g_bank[0..1].u_ring``
      - 512 x 256 each
      - fakeregfile_64x64
      - 8 x 4
      - 64
+     - 4
      - 14,981.1
    * - ``g_cache.u_cache.u_keep.g_copy[0..2].u_copy``
      - 64 x 170 each
      - fakeregfile_64x64
      - 1 x 3
      - 9
+     - 1
      - 2,106.7
    * - ``g_cache.u_cache.u_fill.g_side[0..3].u_side_tag``
      - 1,024 x 38 each
      - fakeregfile_64x64
      - 16 x 1
      - 64
+     - 1
      - 14,981.1
    * - ``g_cache.u_cache.g_tag[0..3].u_tag``
      - 1,024 x 38 each
      - fakeram7_2048x39
      - 1 x 1
      - 4
+     - 1
      - 13,547.9
    * - ``g_cache.u_cache.u_hitq.g_bank[0..3].u_data``
      - 1,024 x 512 each
      - fakeram7_256x256
      - 4 x 2
      - 32
+     - 1
      - 89,376.0
    * - ``u_tile.u_fbuf.g_bank[0..3].u_bank``
      - 512 x 256 each
      - fakeram7_256x256
      - 2 x 1
      - 8
+     - 1
      - 22,344.0
    * - ``u_tile.u_wbuf.u_even``, ``u_tile.u_wbuf.u_odd``
      - 1,024 x 256 each
      - fakeram7_256x256
      - 4 x 1
      - 8
+     - 1
      - 22,344.0
    * - Register files
      -
      -
      -
      - 476
+     -
      - 109,047.2
    * - SRAMs
      -
      -
      -
      - 52
+     -
      - 147,611.9
    * - Total
      -
      -
      -
      - 528
+     -
      - 256,659.1
 
 The free entry and timeout queues (256 x 8) and the feature map summary
@@ -1544,19 +1739,37 @@ its parameters and its folder in ``build/pnr``, and the run ends with a table
 of both slacks, area, utilization, macros, the clock insertion delay at each
 corner, and the router's DRC and antenna counts (``make pnr-report``). A
 missing report or a line that cannot be read fails the target, and so does a
-missed setup, hold or DRC target.
+missed setup, hold or DRC target, or a clock tree more than 100 ps from the
+insertion delay that the constraints assume.
 
 The layout build reads ``rtl/vd_top_macros.f``, so RAM wrappers over 4,096
 bits are grids of the kit's fakeram7 and fakeregfile macros, which synthesis
 keeps as black boxes from their Liberty files. The macros keep 10 um clear
 around them, and the core is sized for 35% utilization.
 
+Pins are placed by interface, so that each port's slices and the logic they
+feed sit at one edge. ``syn/vd_top_pins.tcl``, which the flow reads at the end
+of the floorplan (``IO_CONSTRAINTS``), constrains the pin placer:
+
+- Row port (``m_axi_row_*``): left edge.
+- 256-bit port (``m_axi_*``): right edge.
+- Register slave, ``clk``, ``rst_n`` and ``irq``: top edge.
+
+A unit laid out alone has none of these ports, and its pins are placed freely.
+
 The port delays follow the budgets of the specification's port timing
 section. The slices around the block are taken to hang on the block's own
-clock tree, so a virtual clock launches and captures the ports with 500 ps of
-source latency, the same figure the ideal clock carries before the tree is
-built. At the fast corner the tree is shorter (300 ps), so every min delay is
-moved 200 ps earlier. Synthesis leaves ``rst_n`` untimed, because it is not
+clock tree, so a virtual clock launches and captures the ports with the
+tree's expected insertion delay as source latency, the same figure the ideal
+clock carries before the tree is built. The figure is set for each layout
+size and corner (specification, Port timing). ``make pnr``
+passes the size to the constraints in ``VD_LAYOUT_SIZE`` (``PNR_SIZE``:
+``min`` when ``PNR_PARAMS`` are the smallest corner's, ``default`` when no
+parameters are given, and otherwise set by hand), and synthesis takes the
+default size. The min delays are moved earlier by the difference between the
+two corners' figures. A unit laid out alone is held to the default size's
+figure, which its shorter tree misses, so its report fails on that line.
+Synthesis leaves ``rst_n`` untimed, because it is not
 buffered there. Layout buffers it and times it as a data input.
 
 We laid out units alone at their default parameters and the whole top at the
@@ -1693,9 +1906,10 @@ The setup misses are the 256-bit port's read data, which reaches its
 register slice with 0.2 of the period left across a core of 1.04 mm2
 (-181.0 ps), and the accumulator's read enable, which fans out to the rows
 of its 256 register files (-157.7 ps). The tree of this size reaches the
-flops later than the 500 ps the port constraints assume, so the port figures
-are off by up to 344 ps at WC. Replicating the accumulator's enables per grid
-row and placing the ports beside their slices are the next steps.
+flops later than the 500 ps the port constraints then assumed, so the port
+figures are off by up to 344 ps at WC. The constraints now take their
+insertion figures from this run and the smallest corner's, and the pins are
+placed by interface, but neither layout has been run again since.
 
 ``make pnr-eq`` proves the routed netlist equal to the RTL, with macros
 compared at their pins. It passed on ``vd_regs``, ``vd_seq`` (2 minutes) and

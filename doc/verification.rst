@@ -209,6 +209,13 @@ where the specification fixes them.
   range.
 - Without a cache every cache counter stays at zero.
 
+The cache checker counts the lookups that miss on a valid line of their own
+row because a first fill beat of their set is in the fill's stage 3, and
+prints them against all lookups as ``MEASURE cache_first_fill_race_misses``.
+The specification allows these misses. On the Zipf workload at 256 KB
+``top_zipf_rate_p20`` measured 0.014% (6 of 41,600). Above 1% the fill
+would be forwarded into the compare.
+
 The directed tests pick rows by the specification's set hash, so they can fill
 chosen sets. Rows are drawn from a Zipf distribution by rejection-inversion,
 and the ``cache_zipf`` case checks the share of rank 1 against the exact
@@ -1625,6 +1632,17 @@ cycles later with its own srdhm and rounding shift. The other units
 (register file and command processor, fetcher and read arbiter, hash unit
 and multiplier, pool, requantizer, writer, FIFO, RAM wrappers and reciprocal
 ROM) have benches of the same kind.
+The macro grids' bench (``tb_ram_grid``) compares every grid shape with the
+wrappers' flop arrays, and again with several request copies driven equal,
+where groups split a row or ``COPIES`` does not divide the macro count
+(``ram_grid_*_c*``). ``tb_ram_copies`` drives the three RAM checkers with
+one copy of one field wrong for a cycle, 32 times, and expects exactly one
+failure each time, after idle ports with differing addresses and 400 cycles
+of equal copies that must give none (``ram_copies_checkers*``).
+The register file's bench takes each read's expected value from its model in
+the cycle after the AR handshake, when the slave samples. It offers AR, AW
+and W in one cycle and expects the value before the write, and offers AR one
+cycle after AW and W and expects the value written (``regs_*``).
 
 The interaction path's bench (``dv/unit/inter``) plays the command processor,
 the requantizer, a loop model of the tile, both read streams and the writer.

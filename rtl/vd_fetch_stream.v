@@ -9,7 +9,8 @@ module vd_fetch_stream #(
     parameter CNT_W       = 11,   // elements per range
     parameter RANGE_DEPTH = 8,
     parameter RANGE_ROOM  = 3,    // free range entries behind range_room
-    parameter QUEUE_DEPTH = 32    // ranges between reader and unpacker
+    parameter QUEUE_DEPTH = 32,   // ranges between reader and unpacker
+    parameter COPIES      = 1     // request copies of the beat buffer
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -44,7 +45,7 @@ module vd_fetch_stream #(
   localparam REL_W = 33 - ELEM_SHIFT;  // beat index inside the array
   localparam LEN_W = 8;
   localparam IDX_W = 33;
-  localparam RANGE_W = 1 + 32 + CNT_W + 1;
+  localparam RANGE_W = 1 + IDX_W + CNT_W + 1;
   localparam QUEUE_W = 1 + ELEM_SHIFT + CNT_W + 1;
   localparam BEAT_W = `VD_BUSDATA_W + 1;
   localparam ELEM_DEPTH = 4;
@@ -87,9 +88,16 @@ module vd_fetch_stream #(
   wire [      RANGE_W-1:0] range_out_data;
   wire [RANGE_COUNT_W-1:0] range_fifo_count;
   wire                     in_ctx;
-  wire [             31:0] in_start;
+  wire [        IDX_W-1:0] in_first;
   wire [        CNT_W-1:0] in_count;
   wire                     in_release;
+  wire [   ELEM_SHIFT-1:0] range_lane_base;
+  wire [        IDX_W-1:0] range_first;
+
+  // The lane offset of the array base is added before the queue, which takes it off the
+  // queue's read path. The context's base is loaded before any range of it is pushed.
+  assign range_lane_base = ctx_addr[range_ctx*`VD_ADDR_W+5-ELEM_SHIFT+:ELEM_SHIFT];
+  assign range_first = {1'b0, range_start} + {{(IDX_W - ELEM_SHIFT) {1'b0}}, range_lane_base};
 
   vd_fifo #(
       .WIDTH(RANGE_W),
@@ -100,7 +108,7 @@ module vd_fetch_stream #(
       .clear    (clear_now),
       .in_valid (range_valid && !halt),
       .in_ready (range_in_ready),
-      .in_data  ({range_ctx, range_start, range_count, range_release}),
+      .in_data  ({range_ctx, range_first, range_count, range_release}),
       .out_valid(range_out_valid),
       .out_ready(range_pop),
       .out_data (range_out_data),
@@ -108,10 +116,9 @@ module vd_fetch_stream #(
   );
 
   assign range_room = !abort_reg && (range_fifo_count <= ROOM_LIMIT);
-  assign {in_ctx, in_start, in_count, in_release} = range_out_data;
+  assign {in_ctx, in_first, in_count, in_release} = range_out_data;
 
   // BEAT BOUNDS
-  // Stage one adds the lane offset of the base, stage two the element count.
   reg                   prep_valid_reg;
   reg                   prep_ctx_reg;
   reg  [     IDX_W-1:0] prep_first_reg;
@@ -128,17 +135,15 @@ module vd_fetch_stream #(
   wire                  absorb;
   wire                  bound_ready;
   wire                  prep_ready;
-  wire [ELEM_SHIFT-1:0] in_lane_base;
   // The lane bits of the last element do not matter.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [     IDX_W-1:0] prep_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign in_lane_base = ctx_addr[in_ctx*`VD_ADDR_W+5-ELEM_SHIFT+:ELEM_SHIFT];
-  assign bound_ready  = !bound_valid_reg || absorb;
-  assign prep_ready   = !prep_valid_reg || bound_ready;
-  assign range_pop    = range_out_valid && prep_ready && !halt;
-  assign prep_last    = prep_first_reg + {{(IDX_W - CNT_W) {1'b0}}, prep_span_reg};
+  assign bound_ready = !bound_valid_reg || absorb;
+  assign prep_ready  = !prep_valid_reg || bound_ready;
+  assign range_pop   = range_out_valid && prep_ready && !halt;
+  assign prep_last   = prep_first_reg + {{(IDX_W - CNT_W) {1'b0}}, prep_span_reg};
 
   always @(posedge clk) begin
     if (ctrl_rst) begin
@@ -157,7 +162,7 @@ module vd_fetch_stream #(
   always @(posedge clk) begin
     if (range_pop) begin
       prep_ctx_reg     <= in_ctx;
-      prep_first_reg   <= {1'b0, in_start} + {{(IDX_W - ELEM_SHIFT) {1'b0}}, in_lane_base};
+      prep_first_reg   <= in_first;
       prep_count_reg   <= in_count;
       prep_span_reg    <= in_count - 1'b1;
       prep_release_reg <= in_release;
@@ -176,8 +181,12 @@ module vd_fetch_stream #(
   // Ranges that share or abut the run's last beat extend it, so one burst serves several bags.
   reg              prev_valid_reg;
   reg              prev_ctx_reg;
-  reg              run_ctx_reg;
   reg  [REL_W-1:0] run_next_reg;  // next beat to request
+  reg  [REL_W-1:0] run_beat_reg;  // copy of run_next_reg for the address sums
+  reg  [     58:0] run_base_reg;  // array base of the run's context, address bits 63:5
+  reg  [     26:0] run_high_up_reg;  // run_base_reg[58:32] + 1
+  wire             run_start;
+  wire [REL_W-1:0] run_next_next;
   reg  [REL_W-1:0] run_end_reg;  // last beat of the run
   reg  [REL_W-1:0] run_after_reg;  // run_end_reg + 1
   wire             queue_in_ready;
@@ -207,7 +216,6 @@ module vd_fetch_stream #(
   reg               absorbed_last_reg;
   reg  [FREE_W-1:0] free_reg;
   reg               req1_valid_reg;
-  reg  [ REL_W-1:0] req1_beat_reg;
   reg  [ LEN_W-1:0] req1_len_reg;
   wire [       6:0] run_boundary_beat;
   wire [ LEN_W-1:0] to_boundary;
@@ -216,9 +224,11 @@ module vd_fetch_stream #(
   wire              issue_short;
   wire              issue;
   wire [ LEN_W-1:0] issue_len;
+  wire [ REL_W-1:0] run_next_full;
+  wire [ REL_W-1:0] run_next_short;
   wire              release_beat;
 
-  assign run_boundary_beat = ctx_addr[run_ctx_reg*`VD_ADDR_W+5+:7] + run_next_reg[6:0];
+  assign run_boundary_beat = run_base_reg[6:0] + run_next_reg[6:0];
   assign to_boundary = BOUNDARY_BEATS[LEN_W-1:0] - {1'b0, run_boundary_beat};
   assign gap_covers_cap = (gap_reg >= {{(REL_W - LEN_W) {1'b0}}, cap_reg});
   assign req1_free = !req1_valid_reg || !req_valid_reg || rd_req_ready;
@@ -231,12 +241,36 @@ module vd_fetch_stream #(
   assign issue = issue_full || issue_short;
   assign issue_len = issue_full ? cap_reg : gap_reg[LEN_W-1:0];
 
+  // Both sums are formed before the burst kind is known, to keep the adder off the issue path.
+  assign run_next_full = run_next_reg + {{(REL_W - LEN_W) {1'b0}}, cap_reg};
+  assign run_next_short = run_next_reg + {{(REL_W - LEN_W) {1'b0}}, gap_reg[LEN_W-1:0]};
+  assign run_start = absorb && !bound_bare && !share && !abut;
+  assign run_next_next = ctrl_rst ? {REL_W{1'b0}} : issue_full ? run_next_full :
+      issue_short ? run_next_short : run_start ? bound_first_reg : run_next_reg;
+
+  always @(posedge clk) begin
+    run_next_reg <= run_next_next;
+  end
+
+  // The address sums read their own copy, which keeps the gap subtract's operand lightly loaded.
+  (* keep *)
+  always @(posedge clk) begin
+    run_beat_reg <= run_next_next;
+  end
+
+  // A run's base is taken as it starts, and its upper half plus one a cycle later. No burst
+  // issues in that cycle, because the gap register still holds the last run's zero gap.
+  always @(posedge clk) begin
+    if (run_start) begin
+      run_base_reg <= ctx_addr[bound_ctx_reg*`VD_ADDR_W+5+:59];
+    end
+    run_high_up_reg <= run_base_reg[58:32] + 1'b1;
+  end
+
   always @(posedge clk) begin
     if (ctrl_rst) begin
       prev_valid_reg    <= 1'b0;
       prev_ctx_reg      <= 1'b0;
-      run_ctx_reg       <= 1'b0;
-      run_next_reg      <= {REL_W{1'b0}};
       run_end_reg       <= {REL_W{1'b0}};
       run_after_reg     <= {REL_W{1'b0}};
       gap_reg           <= {REL_W{1'b0}};
@@ -254,14 +288,7 @@ module vd_fetch_stream #(
         if (!bound_bare) begin
           run_end_reg   <= bound_last_reg;
           run_after_reg <= bound_last_reg + 1'b1;
-          if (!share && !abut) begin
-            run_ctx_reg  <= bound_ctx_reg;
-            run_next_reg <= bound_first_reg;
-          end
         end
-      end
-      if (issue) begin
-        run_next_reg <= run_next_reg + {{(REL_W - LEN_W) {1'b0}}, issue_len};
       end
     end
   end
@@ -277,19 +304,29 @@ module vd_fetch_stream #(
   end
 
   // REQUEST STAGES
-  // The first stage takes the run's base with the burst, so the second stage only adds the beat
-  // offset, with the upper half picked by the lower carry.
+  // The first stage adds the beat to the base in 16-bit sections, the middle one with and
+  // without a carry in, and the second stage only selects by the section carries.
   reg  [`VD_ADDR_W-1:0] req_addr_reg;
   reg  [           7:0] req_len_reg;
-  reg  [          58:0] req1_base_reg;
-  wire [          58:0] req1_base;
-  wire [          32:0] req1_low_sum;
+  reg  [          16:0] req1_low_reg;  // carry and address bits 20:5
+  reg  [          16:0] req1_mid_reg;  // carry and address bits 36:21
+  reg  [          16:0] req1_mid_up_reg;  // req1_mid_reg + 1
+  reg  [          26:0] req1_high_reg;  // address bits 63:37
+  reg  [          26:0] req1_high_up_reg;  // req1_high_reg + 1
+  wire [          16:0] run_low_sum;
+  wire [          16:0] run_mid_sum;
+  wire [          16:0] run_mid_up;
+  wire [          16:0] req1_mid;
   wire [          26:0] req1_high;
   wire                  req_load;
 
-  assign req1_base = req1_base_reg;
-  assign req1_low_sum = {1'b0, req1_base[31:0]} + {{(33 - REL_W) {1'b0}}, req1_beat_reg};
-  assign req1_high = req1_low_sum[32] ? req1_base[58:32] + 1'b1 : req1_base[58:32];
+  assign run_low_sum = {1'b0, run_base_reg[15:0]} + {1'b0, run_beat_reg[15:0]};
+  assign run_mid_sum = {1'b0, run_base_reg[31:16]} +
+      {{(33 - REL_W) {1'b0}}, run_beat_reg[REL_W-1:16]};
+  assign run_mid_up = {1'b0, run_base_reg[31:16]} +
+      {{(33 - REL_W) {1'b0}}, run_beat_reg[REL_W-1:16]} + 17'd1;
+  assign req1_mid = req1_low_reg[16] ? req1_mid_up_reg : req1_mid_reg;
+  assign req1_high = req1_mid[16] ? req1_high_up_reg : req1_high_reg;
   assign req_load = req1_valid_reg && !halt && (!req_valid_reg || rd_req_ready);
 
   always @(posedge clk) begin
@@ -314,12 +351,15 @@ module vd_fetch_stream #(
 
   always @(posedge clk) begin
     if (issue) begin
-      req1_base_reg <= ctx_addr[run_ctx_reg*`VD_ADDR_W+5+:59];
-      req1_beat_reg <= run_next_reg;
-      req1_len_reg  <= issue_len;
+      req1_low_reg     <= run_low_sum;
+      req1_mid_reg     <= run_mid_sum;
+      req1_mid_up_reg  <= run_mid_up;
+      req1_high_reg    <= run_base_reg[58:32];
+      req1_high_up_reg <= run_high_up_reg;
+      req1_len_reg     <= issue_len;
     end
     if (req_load) begin
-      req_addr_reg <= {req1_high, req1_low_sum[31:0], 5'd0};
+      req_addr_reg <= {req1_high, req1_mid[15:0], req1_low_reg[15:0], 5'd0};
       req_len_reg  <= req1_len_reg - 1'b1;
     end
   end
@@ -329,48 +369,81 @@ module vd_fetch_stream #(
   assign rd_req_len   = req_len_reg;
 
   // BEATS IN FLIGHT
-  wire req_done;
+  wire              req_done;
+  wire [FREE_W-1:0] outstanding_next;
 
   assign req_done = rd_req_valid && rd_req_ready;
+  assign outstanding_next = ctrl_rst ? {FREE_W{1'b0}} : outstanding_reg +
+      (req_done ? {{(FREE_W - 8) {1'b0}}, req_len_reg} + 1'b1 : {FREE_W{1'b0}}) -
+      {{(FREE_W - 1) {1'b0}}, rd_resp_valid};
 
   always @(posedge clk) begin
-    if (ctrl_rst) begin
-      outstanding_reg <= {FREE_W{1'b0}};
-    end else begin
-      outstanding_reg <= outstanding_reg +
-          (req_done ? {{(FREE_W - 8) {1'b0}}, req_len_reg} + 1'b1 : {FREE_W{1'b0}}) -
-          {{(FREE_W - 1) {1'b0}}, rd_resp_valid};
-    end
+    outstanding_reg <= outstanding_next;
   end
 
   // BEAT BUFFER
-  reg  [SLOT_W-1:0] write_slot_reg;
-  reg  [FREE_W-1:0] avail_reg;  // beats landed and not yet released
-  reg  [SLOT_W-1:0] head_reg;
-  wire              emit;
-  wire [BEAT_W-1:0] beat_rd_data;
+  // The buffer is written in every cycle with a read outstanding, at the slot the next beat
+  // takes, and read in every cycle the unpacker is active, at its head. Both requests are then
+  // known a cycle ahead and come from flops, one copy for each group of macros. A cycle without
+  // a beat writes the response register's old word into that free slot, and the beat overwrites
+  // it. A read that no emit asked for is never used.
+  reg  [       COPIES-1:0] beat_wr_en_reg;
+  reg  [COPIES*SLOT_W-1:0] beat_wr_slot_reg;
+  reg  [       COPIES-1:0] beat_rd_en_reg;
+  reg  [COPIES*SLOT_W-1:0] beat_rd_slot_reg;
+  reg  [       SLOT_W-1:0] write_slot_reg;
+  reg  [       FREE_W-1:0] avail_reg;  // beats landed and not yet released
+  reg  [       SLOT_W-1:0] head_reg;
+  wire                     emit;
+  wire                     active_next;
+  wire [       SLOT_W-1:0] write_slot_next;
+  wire [       SLOT_W-1:0] head_next;
+  wire [       BEAT_W-1:0] beat_rd_data;
+
+  assign write_slot_next = ctrl_rst ? {SLOT_W{1'b0}} : write_slot_reg + {{(SLOT_W - 1) {1'b0}},
+      rd_resp_valid};
+
+  // BUFFER WRITE COPIES
+  (* keep *)
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_wr_en_reg <= {COPIES{1'b0}};
+    end else begin
+      beat_wr_en_reg <= {COPIES{outstanding_next != {FREE_W{1'b0}}}};
+    end
+    beat_wr_slot_reg <= {COPIES{write_slot_next}};
+  end
+
+  // BUFFER READ COPIES
+  (* keep *)
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_rd_en_reg <= {COPIES{1'b0}};
+    end else begin
+      beat_rd_en_reg <= {COPIES{active_next}};
+    end
+    beat_rd_slot_reg <= {COPIES{head_next}};
+  end
 
   vd_ram_1r1w #(
-      .WIDTH(BEAT_W),
-      .DEPTH(BUF_BEATS)
+      .WIDTH (BEAT_W),
+      .DEPTH (BUF_BEATS),
+      .COPIES(COPIES)
   ) u_buffer (
       .clk    (clk),
-      .wr_en  (rd_resp_valid),
-      .wr_addr(write_slot_reg),
+      .wr_en  (beat_wr_en_reg),
+      .wr_addr(beat_wr_slot_reg),
       .wr_data({rd_resp_err, rd_resp_data}),
-      .rd_en  (emit),
-      .rd_addr(head_reg),
+      .rd_en  (beat_rd_en_reg),
+      .rd_addr(beat_rd_slot_reg),
       .rd_data(beat_rd_data)
   );
 
   always @(posedge clk) begin
+    write_slot_reg <= write_slot_next;
     if (ctrl_rst) begin
-      write_slot_reg <= {SLOT_W{1'b0}};
-      avail_reg      <= {FREE_W{1'b0}};
+      avail_reg <= {FREE_W{1'b0}};
     end else begin
-      if (rd_resp_valid) begin
-        write_slot_reg <= write_slot_reg + 1'b1;
-      end
       avail_reg <= avail_reg + {{(FREE_W - 1) {1'b0}}, rd_resp_valid} -
           {{(FREE_W - 1) {1'b0}}, release_beat};
     end
@@ -430,23 +503,24 @@ module vd_fetch_stream #(
   assign load = queue_out_valid && !halt && (!active_reg || emit_last);
   assign load_release = load && hold_now && (queue_bare || !queue_share);
   assign release_beat = emit_wrap || (emit_last && release_cur_reg) || load_release;
+  assign head_next = ctrl_rst ? {SLOT_W{1'b0}} : head_reg + {{(SLOT_W - 1) {1'b0}}, release_beat};
+  assign active_next = !ctrl_rst && (load ? !queue_bare : active_reg && !emit_last);
+
+  always @(posedge clk) begin
+    head_reg   <= head_next;
+    active_reg <= active_next;
+  end
 
   always @(posedge clk) begin
     if (ctrl_rst) begin
-      active_reg       <= 1'b0;
       holding_reg      <= 1'b0;
-      head_reg         <= {SLOT_W{1'b0}};
       lane_reg         <= {ELEM_SHIFT{1'b0}};
       remaining_reg    <= {CNT_W{1'b0}};
       release_cur_reg  <= 1'b0;
       unpack_valid_reg <= 1'b0;
     end else begin
       unpack_valid_reg <= emit;
-      if (release_beat) begin
-        head_reg <= head_reg + 1'b1;
-      end
       if (load) begin
-        active_reg      <= !queue_bare;
         holding_reg     <= 1'b0;
         lane_reg        <= queue_lane;
         remaining_reg   <= queue_elems;
@@ -455,7 +529,6 @@ module vd_fetch_stream #(
         lane_reg      <= lane_reg + 1'b1;
         remaining_reg <= remaining_reg - 1'b1;
         if (emit_last) begin
-          active_reg  <= 1'b0;
           holding_reg <= !release_cur_reg;
         end
       end
