@@ -604,6 +604,55 @@ line adjust latency, backpressure and the job mix.
        check that 16 bursts of each held ID waited for B at once
      -
 
+The stall cases run ``stall_mix``, or an older case, under stall runs that
+fill the queues behind a channel. A chance of 2% with runs of up to 1,200
+cycles keeps a channel stalled about 90% of the time, in stretches long
+enough for the engine to back up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 38 32
+
+   * - Lines
+     - Stalls
+     - Queues it fills
+   * - ``top_stall_write``, ``top_min_stall_write``, ``cov_stall_write``,
+       ``cmin_stall_write``
+     - AW and W 2% (runs up to 1,200), B 2% (up to 1,500), row AR 2% (up
+       to 300)
+     - writer's command FIFO, interaction output's data and meta FIFOs,
+       tile's beat FIFO and result handshake, miss tracker's AR queue
+   * - ``top_stall_read``, ``top_min_stall_read``, ``cov_stall_read``,
+       ``cmin_stall_read``
+     - 256-bit R latency 600 to 900, R 2% (up to 200), row R 2% (up to 200)
+     - tile's result handshake
+   * - ``top_stall_desc_ar``
+     - 256-bit AR 2% (up to 200)
+     - none; a known failure, see below
+   * - ``cov_stall_ring``, ``cmin_stall_ring``
+     - ``inter_gram`` with F + 1 = ``TILE_DIM`` and P = 256, AW and W 2% (up
+       to 1,200)
+     - tile's result ring, so that passes wait for room
+   * - ``cov_stall_dense``, ``cmin_stall_dense``
+     - ``inter_dense_race`` with 256-bit R latency 1,000 to 1,500
+     - dense reader's queue of four reads
+   * - ``cmin_stall_emb``
+     - ``random`` without errors, W 1% (up to 3,000)
+     - fetcher's bag FIFO at the smallest corner
+   * - ``top_b_hold_*``, ``cov_b_hold_*``, ``cmin_b_hold_*``
+     - B of chosen write IDs held for long stretches
+     - writer's B queues and interaction command FIFO, tile's descriptor
+       FIFO
+
+Every stall case is checked bit-exact against the reference model.
+``top_stall_desc_ar`` fails one check: the record's ``cycles`` field runs up
+to about 100 cycles past the span from the descriptor's AR handshake to the
+record's B response, so the count starts while ARREADY holds the descriptor
+read, before the port accepts it. The specification's section Status record
+counts from the acceptance of the descriptor read. The case is listed in
+``dv/tests/known_issues.txt``, and the other stall cases keep runs of
+ARREADY low off the 256-bit port.
+
 The cache cases take the cache size from ``-GCACHE_KB`` on their list line.
 One case runs ``modes`` with other row data (``+ROW_SALT``), and
 ``top_xstart_smoke`` starts the design from unknown values instead of a
@@ -1043,6 +1092,22 @@ The two-core runs of the Verilator builds took 56 s and 37 s in Verilator
 and 268 s and 236 s of C++ at the default and smallest parameters. The
 SymbiYosys limits are wall-clock times, so a loaded machine can stop a proof
 that passes on an idle one.
+
+The stall cases add five runs to ``make test`` and nine to the coverage
+lists, where 24 more runs now count the covergroup, corner, B-hold, error and
+interaction cases at the corners that missed their points. The four ``top_cover_*`` runs left
+``make test``, since their coverage twins run the same seeds and plusargs.
+We have not timed ``.ci/run`` since. On the shared machine, with a load
+average of 30 to 80 on its eight cores, the five new ``make test`` runs took
+23 to 56 s each and 209 s in all, and the 33 new coverage runs 790 s in all,
+the longest 58 s. In the same ``make coverage`` run, ``vl_smoke``,
+``vl_modes`` and ``vl_random`` took 2.0 to 2.9 times the figures of the
+table above, and ``top_backpressure`` took four times its ``make test``
+figure in a simulator run beside it. Scaled by those factors, the additions
+are about 320 s of Verilator runs and 80 s of simulator runs, less the four
+runs that left ``make test``. That is about one minute more of ``.ci/run`` on
+eight cores (about 24 minutes in all) and about four minutes more on two
+(about 56 minutes), an estimate and not a timed run.
 
 Each case runs from the lists below, with one line per seed and parameter
 point. ``top_long.list`` holds longer seeds, extreme knobs, the bandwidth at
