@@ -1943,41 +1943,110 @@ fill table full, the tile's result ring full, pool forwarding at distances 1,
 for its data, stalls on every AXI channel, interleaved read data and aborts
 with reads, writes or interaction work outstanding.
 
-The last ``make coverage`` (in the eight-core ``.ci/run`` of the section
-Running) gave 98.5% of lines (735 of 746) and 98.7% of branches (1,368 of
-1,386) at the default parameters, and 97.1% (626 of 645) and 96.6% (1,159 of
-1,200) at the smallest corner. Of the user points, 365 of 415 were hit at the
-default parameters and 270 of 402 at the smallest corner. Every point missed
-is listed by name in ``dv/tests/known_issues.txt`` with its reason:
+The last ``make coverage`` ran on a shared machine, before the lines
+``cov_stall_ring``, ``cov_stall_dense``, ``cmin_stall_ring``,
+``cmin_stall_dense``, ``cmin_cover_inter_rows17``, ``cmin_review_inter_sat``
+and ``cmin_fanout_limit`` were added and before the last merge of the main
+line. It gave 98.5% of lines (740 of 751) and 98.9% of branches (1,376 of
+1,392) at the default parameters, and 97.7% (635 of 650) and 97.8% (1,179 of
+1,206) at the smallest corner. Of the user points, 401 of 415 were hit at the
+default parameters and 373 of 402 at the smallest corner. The seven lines
+added after it were run alone in the same builds, and each hit the points
+that the table below names. Every point missed is listed by name in
+``dv/tests/known_issues.txt`` with its reason:
 
-- FIFOs that the cases never fill (the offset stream, the feature map
-  buffer, the requantizer's headers, the tile's result descriptors and result
-  ring), aborts with interaction work in flight, a register read in the cycle
-  a write commits, a lookup racing a change of the kept tables, and the
+- Queues that the cases do not fill: the fetcher's offset queue and offset
+  ranges, the feature map buffer, the requantizer's headers and the writer's
+  queue of status records. The table below gives each reason.
+- Aborts with interaction beats buffered or dense beats still to come, a
+  register read in the cycle a write commits, a lookup racing a change of the
+  kept tables, an embedding burst that waits for its data, and the
   sequencer's check for a stale contribution, which the pool makes
   unreachable.
-- Covergroup bins that the coverage lists do not reach. Most of them,
-  among them the cells of the table cross, are the aim of ``make test``
-  cases (``top_cover_*``, ``top_corner_*``) that run in the simulator only,
-  where the testbench logs every bin it samples (``COVER_BIN`` lines). Over
-  the top-level cases of ``make test`` every bin but one was hit: the abort
-  with every read outstanding, whose case is a known failure.
-  ``top_corner_abort_full_oldest`` hits that bin when run alone, and was not
-  part of that run.
-- At the smallest corner, the points that its 23 cases do not reach. Without
-  the cache the beat merge never sees a hit beat and no lookup has an
-  outcome, so those points are listed for that corner, and the cache's own
-  checker points are not built there.
-- The writer's queue of status records waiting for B, which is unreachable.
-  The command processor sends a record only after the previous record has
-  its B response, so the queue holds one record at most.
+- At the smallest corner, the points of the cache and of the beat merge's
+  second source (``CACHE_KB`` 0), an abort with 200 reads outstanding
+  (``NUM_READS`` 32) and a row wanted by 32 bags in flight (``NUM_SLOTS``
+  16).
+- At the default parameters, a good bag with every lane saturated. Only some
+  drawn table scales give one, and no case of the default lists draws such a
+  table. ``cmin_merge_realloc`` hits the bin at the smallest corner.
 
-The writer's other B-response queues were missed by that run, because the
-testbench then answered every write burst at once. The cases
-``top_b_hold_emb`` and ``top_b_hold_status_inter`` now hold B and check
-from the bus that 16 embedding, 16 status and 16 interaction bursts wait
-for B, which fills those queues. Their coverage twins are in the coverage
-list, but ``make coverage`` has not been run again since.
+.. list-table:: Queue cover points and the cases that fill them
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Cover point
+     - Default parameters
+     - Smallest corner
+   * - ``vd_mshr_sva.c_ar_queue_full``
+     - ``cov_stall_write``, ``cov_corner_abort_full_oldest``
+     - ``cmin_stall_write``, ``cmin_bad_desc``
+   * - ``vd_fetch_sva.c_bag_fifo_full``
+     - ``cov_inter_rows32`` and earlier cases
+     - ``cmin_stall_emb``
+   * - ``vd_fetch_sva.c_offset_queue_full``, ``c_offset_ranges_full``
+     - not hit
+     - not hit
+   * - ``vd_cmd_fmap_sva.c_fmap_buffer_full``
+     - not hit
+     - not hit
+   * - ``vd_requant_sva.c_header_fifo_full``
+     - not hit
+     - not hit
+   * - ``vd_tile_sva.c_descriptor_fifo_full``
+     - ``cov_b_hold_status_inter``
+     - ``cmin_b_hold_status_inter``
+   * - ``vd_tile_sva.c_ring_full``
+     - ``cov_stall_ring``
+     - ``cmin_stall_ring``
+   * - ``vd_tile_sva.c_beat_fifo_full``, ``c_result_stalled``
+     - ``cov_stall_write``, ``cov_inter_rows32``
+     - ``cmin_stall_write``, ``cmin_b_hold_status_inter``
+   * - ``vd_inter_out_sva.c_data_fifo_full``, ``c_meta_fifo_full``
+     - earlier cases
+     - ``cmin_stall_write``
+   * - ``vd_inter_rd_sva.c_sample_beats_full``
+     - ``cov_stall_dense``
+     - ``cmin_stall_dense``
+   * - ``vd_writer_sva.c_command_fifo_full``
+     - ``cov_stall_write``, ``cov_corner_evict_race``
+     - ``cmin_stall_write``
+   * - ``vd_writer_sva.c_inter_command_full``
+     - ``cov_b_hold_status_inter``
+     - ``cmin_b_hold_status_inter``
+   * - ``vd_writer_sva.c_emb_bid_fifo_full``
+     - ``cov_b_hold_emb``
+     - ``cmin_b_hold_emb``
+   * - ``vd_writer_sva.c_status_bid_fifo_full``, ``c_inter_bid_fifo_full``
+     - ``cov_b_hold_status_inter``
+     - ``cmin_b_hold_status_inter``
+   * - ``vd_writer_sva.c_burst_waits_data``
+     - not hit
+     - not hit
+
+The queues that stay empty of a full state do so under the stall runs that
+fill the queues around them:
+
+- The offset stream issues bursts of up to 256 bytes only into space it has
+  reserved in its 1 KB buffer, and a job's offsets are one contiguous array
+  of which the engine holds two jobs. With the bag FIFO full behind it
+  (``cmin_stall_emb``) the stream still held fewer than 8 ranges and 32
+  queue entries.
+- The feature map buffer holds one whole map of 16 beats, so only a job of
+  61 to 64 features can fill it. A probe of four such jobs under write stall
+  runs of up to 3,000 cycles (``+CASE=random +FEATURES_MIN=64
+  +FEATURES_MAX=64 +W_STALL=1 +W_STALL_RUN=3000``, seed 6001, at both
+  corners) filled the bag FIFO but not this buffer. The command processor
+  keeps two job banks, so a map is likely read only into a free bank.
+- Under write stall runs the writer's command FIFO and the bag FIFO fill,
+  but six headers never wait for the requantizer. Retirement reads the
+  headers ahead through the sequencer's four-entry FIFO, so the stall stops
+  retirement first.
+- Requantization sends the beats of a bag back to back, so an embedding
+  burst never waits between beats.
+- The command processor sends a status record only after the previous
+  record has its B response, so the writer's two-entry queue of records
+  holds one at most.
 
 Protocol models
 ---------------
