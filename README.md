@@ -201,14 +201,17 @@ The tile took 2,564 cycles a sample with P = 16 (budget 2,660) and 9,224 on
 the 8x8 tile (budget 9,316), by `make test`.
 
 Coverage under Verilator (`make coverage`, the test-verilator runs and the
-coverage lists, one build at each corner): 98.5% of lines and 98.7% of
-branches at the default parameters, 97.1% and 96.6% at the smallest corner,
-against 90%. Of the user cover points (cover properties of the bound
-checkers and covergroup bins), 365 of 415 were hit at the default parameters
-and 270 of 402 at the smallest corner; each one missed is listed by name in
-`dv/tests/known_issues.txt`. Most of the missed bins are aimed at by
-`make test` cases that run in the simulator only, where the testbench logs
-every bin it samples. The abort with every read outstanding is reached by
+coverage lists, one build at each corner, on a shared machine): 98.5% of
+lines and 98.9% of branches at the default parameters, 97.7% and 97.8% at
+the smallest corner, against 90%. Of the user cover points (cover properties
+of the bound checkers and covergroup bins), 401 of 415 were hit at the
+default parameters and 373 of 402 at the smallest corner; each one missed is
+listed by name in `dv/tests/known_issues.txt` with its reason. That run came
+before seven coverage lines that fill the tile's result ring and the dense
+reader's queue and reach three interaction and fan-out bins at the smallest
+corner; run alone, each hit its points (test plan, Coverage). The stall
+cases and the memory models' stall runs are described in the test plan. The
+abort with every read outstanding is reached by
 `top_corner_abort_full_oldest`, whose first bag asks for more distinct rows
 than there are miss entries; the older `top_corner_abort_full` stops at 248
 outstanding reads and is a known failure.
@@ -321,6 +324,10 @@ points that no top-level run reaches. The rest:
   name in `dv/tests/known_issues.txt`. The writer's queue of two status
   records waiting for B cannot fill, because a record is sent only after the
   previous one's B.
+- With the 256-bit port's ARREADY held low for runs of up to 200 cycles, a
+  record's `cycles` field counts from before the descriptor read's AR
+  handshake, about 100 cycles early, where the specification counts from the
+  read's acceptance (`top_stall_desc_ar`, a known failure).
 - A counter passing 2^32 is not reached in simulation, so counter wrap is
   not tested. Counters are checked exactly above 2^16.
 - The top-level scoreboard checks bags served by randomly failing reads
