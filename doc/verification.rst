@@ -1943,33 +1943,34 @@ fill table full, the tile's result ring full, pool forwarding at distances 1,
 for its data, stalls on every AXI channel, interleaved read data and aborts
 with reads, writes or interaction work outstanding.
 
-The last ``make coverage`` ran on a shared machine, before the lines
-``cov_stall_ring``, ``cov_stall_dense``, ``cmin_stall_ring``,
-``cmin_stall_dense``, ``cmin_cover_inter_rows17``, ``cmin_review_inter_sat``
-and ``cmin_fanout_limit`` were added and before the last merge of the main
-line. It gave 98.5% of lines (740 of 751) and 98.9% of branches (1,376 of
-1,392) at the default parameters, and 97.7% (635 of 650) and 97.8% (1,179 of
-1,206) at the smallest corner. Of the user points, 401 of 415 were hit at the
-default parameters and 373 of 402 at the smallest corner. The seven lines
-added after it were run alone in the same builds, and each hit the points
-that the table below names. Every point missed is listed by name in
+The last ``make coverage`` ran on a shared machine, with every line of the
+coverage lists as they are now but ``cmin_stall_write``, which then ran four
+jobs. It gave 98.6% of lines (771 of 782) and 99.1% of branches (1,481 of
+1,494) at the default parameters, and 97.7% (651 of 666) and 97.8% (1,223 of
+1,250) at the smallest corner. Of the user points, 406 of 416 were hit at the
+default parameters and 377 of 403 at the smallest corner. The report failed
+on five points missed and not listed. After the merge of the main line that
+came before that run, ``cmin_stall_write`` no longer filled the interaction
+output's data and meta FIFOs or the writer's command FIFO in four jobs. With
+the six jobs of its ``make test`` twin it filled all three in the same build,
+run alone, and the line now runs six. The fifth point,
+``vd_regs_sva.c_read_after_write``, came with the register slave's new read
+timing and is listed. ``make coverage`` has not been run again since.
+Every point missed is listed by name in
 ``dv/tests/known_issues.txt`` with its reason:
 
 - Queues that the cases do not fill: the fetcher's offset queue and offset
   ranges, the feature map buffer, the requantizer's headers and the writer's
   queue of status records. The table below gives each reason.
-- Aborts with interaction beats buffered or dense beats still to come, a
-  register read in the cycle a write commits, a lookup racing a change of the
-  kept tables, an embedding burst that waits for its data, and the
-  sequencer's check for a stale contribution, which the pool makes
-  unreachable.
+- Aborts with dense beats still to come (and, at the smallest corner, with
+  interaction beats buffered), a register read in the cycle after a write
+  lands, a lookup racing a change of the kept tables, an embedding burst that
+  waits for its data, and the sequencer's check for a stale contribution,
+  which the pool makes unreachable.
 - At the smallest corner, the points of the cache and of the beat merge's
   second source (``CACHE_KB`` 0), an abort with 200 reads outstanding
   (``NUM_READS`` 32) and a row wanted by 32 bags in flight (``NUM_SLOTS``
   16).
-- At the default parameters, a good bag with every lane saturated. Only some
-  drawn table scales give one, and no case of the default lists draws such a
-  table. ``cmin_merge_realloc`` hits the bin at the smallest corner.
 
 .. list-table:: Queue cover points and the cases that fill them
    :header-rows: 1

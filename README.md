@@ -201,16 +201,16 @@ The tile took 2,564 cycles a sample with P = 16 (budget 2,660) and 9,224 on
 the 8x8 tile (budget 9,316), by `make test`.
 
 Coverage under Verilator (`make coverage`, the test-verilator runs and the
-coverage lists, one build at each corner, on a shared machine): 98.5% of
-lines and 98.9% of branches at the default parameters, 97.7% and 97.8% at
+coverage lists, one build at each corner, on a shared machine): 98.6% of
+lines and 99.1% of branches at the default parameters, 97.7% and 97.8% at
 the smallest corner, against 90%. Of the user cover points (cover properties
-of the bound checkers and covergroup bins), 401 of 415 were hit at the
-default parameters and 373 of 402 at the smallest corner; each one missed is
-listed by name in `dv/tests/known_issues.txt` with its reason. That run came
-before seven coverage lines that fill the tile's result ring and the dense
-reader's queue and reach three interaction and fan-out bins at the smallest
-corner; run alone, each hit its points (test plan, Coverage). The stall
-cases and the memory models' stall runs are described in the test plan. The
+of the bound checkers and covergroup bins), 406 of 416 were hit at the
+default parameters and 377 of 403 at the smallest corner. The report failed
+on five points then missed and not listed. One line has since been
+lengthened to hit three of them and the fifth is listed, but the run has not
+been repeated (test plan, Coverage). Every other point missed is listed by
+name in `dv/tests/known_issues.txt` with its reason. The stall cases and the
+memory models' stall runs are described in the test plan. The
 abort with every read outstanding is reached by
 `top_corner_abort_full_oldest`, whose first bag asks for more distinct rows
 than there are miss entries; the older `top_corner_abort_full` stops at 248
