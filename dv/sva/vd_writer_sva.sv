@@ -134,11 +134,12 @@ module vd_writer_sva (
   assert property (disable iff (!rst_n) b_inter |-> inter_bid_valid);
 
   // INPUTS
+  // The requantizer withdraws its beat in the cycle of an abort, as the other sources do.
   a_wq_held :
-  assert property (disable iff (!rst_n) wq_valid && !wq_ready && !abort |=> wq_valid);
+  assert property (disable iff (!rst_n) wq_valid && !wq_ready && !abort |=> abort || wq_valid);
 
   a_wq_stable :
-  assert property (disable iff (!rst_n) wq_valid && !wq_ready && !abort |=> $stable(
+  assert property (disable iff (!rst_n) wq_valid && !wq_ready && !abort |=> abort || $stable(
       {wq_data, wq_first, wq_last, wq_emb_addr, wq_stat_addr, wq_status}
   ));
 
