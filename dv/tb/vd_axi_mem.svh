@@ -5,7 +5,19 @@ typedef struct {
   int beats;
   int sent;
   longint ready;
+  longint aw_cycle;
+  longint aw_offer;
 } axi_burst_t;
+
+// A write burst as the port saw it, logged once its first data beat meets its AW
+typedef struct {
+  int id;
+  longint unsigned address;
+  int beats;
+  longint aw_cycle;
+  longint aw_offer;
+  longint w_offer;
+} axi_write_log_t;
 
 typedef struct {
   logic [255:0] data;
@@ -46,9 +58,15 @@ class vd_axi_mem;
   int r_err_ppm = 0;
   int r_err_id_mask = 4'b1100;  // random read errors only on the ID and weight streams
   int b_err_ppm = 0;
-  int b_hold_cycles = 0;  // B of the held IDs waits this long in every period
+  longint b_hold_cycles = 0;  // B of the held IDs waits this long in every period, or until this cycle
   int b_hold_period = 0;
   int b_hold_mask = 4'b1111;  // write IDs whose B is held
+  int r_extra_lat = 0;  // added to the latency of the read IDs in r_extra_mask
+  int r_extra_mask = 0;
+  longint aw_hold_until = -1;  // AWREADY low before this cycle
+  longint w_hold_until = -1;  // WREADY low before this cycle
+  bit log_writes;
+  axi_write_log_t write_log[$];
   axi_err_range_t err_ranges[$];
   vd_scoreboard sb;
 
@@ -75,6 +93,7 @@ class vd_axi_mem;
   int b_index;  // response on B
   int b_open[16];  // bursts past their AW and not yet answered, by write ID
   int b_open_max[16];
+  longint last_r_cycle = -1;
 
   function new();
     reset_state();
@@ -189,8 +208,8 @@ class vd_axi_mem;
 
     // NEXT OUTPUTS
     out.arready = ($urandom_range(99) >= ar_stall_pct);
-    out.awready = ($urandom_range(99) >= aw_stall_pct);
-    out.wready  = ($urandom_range(99) >= w_stall_pct);
+    out.awready = ($urandom_range(99) >= aw_stall_pct) && cycle >= aw_hold_until;
+    out.wready  = ($urandom_range(99) >= w_stall_pct) && cycle >= w_hold_until;
     if (!(out.rvalid && !in.rready)) present_r(cycle);
     if (!(out.bvalid && !in.bready)) begin
       out.bvalid = 0;
@@ -259,6 +278,7 @@ class vd_axi_mem;
     burst.beats = in.arlen + 1;
     burst.sent = 0;
     burst.ready = cycle + $urandom_range(r_lat_max, r_lat_min);
+    if (r_extra_mask[in.arid]) burst.ready += r_extra_lat;
     reads[in.arid].push_back(burst);
     vd_log::debug($sformatf("256-bit AR id %0d 0x%0h beats %0d", in.arid, in.araddr, burst.beats));
     read_bursts++;
@@ -307,6 +327,7 @@ class vd_axi_mem;
     int id;
     longint unsigned block;
     id = out.rid;
+    last_r_cycle = cycle;
     block = ((reads[id][0].address & ~64'h1F) >> 5) + reads[id][0].sent;
     if (!read_seen.exists(block)) read_seen[block] = 0;
     read_seen[block] |= (out.rresp == RESP_OKAY) ? 8'd1 : 8'd2;
@@ -329,6 +350,8 @@ class vd_axi_mem;
     burst.beats = in.awlen + 1;
     burst.sent = 0;
     burst.ready = 0;
+    burst.aw_cycle = cycle;
+    burst.aw_offer = aw_offer_cycle;
     writes.push_back(burst);
     vd_log::debug($sformatf("256-bit AW id %0d 0x%0h beats %0d", in.awid, in.awaddr, burst.beats));
     write_bursts++;
@@ -357,6 +380,16 @@ class vd_axi_mem;
         sb.on_write_first_beat(writes[0].id, writes[0].address, beat.cycle);
       if (writes[0].sent == 0) begin
         writes[0].ready = 0;
+        if (log_writes) begin
+          axi_write_log_t entry;
+          entry.id = writes[0].id;
+          entry.address = writes[0].address;
+          entry.beats = writes[0].beats;
+          entry.aw_cycle = writes[0].aw_cycle;
+          entry.aw_offer = writes[0].aw_offer;
+          entry.w_offer = beat.cycle;
+          write_log.push_back(entry);
+        end
       end
       if (range_error(writes[0].address, writes[0].beats, 1) == RESP_OKAY) begin
         bit [255:0] value;

@@ -508,6 +508,8 @@ class vd_env;
 
   function void finish();
     cov.report();
+    foreach (vd_cover_hits::hits[name])
+    $display("COVER_POINT %s %0d", name, vd_cover_hits::hits[name]);
     $display("checks %0d, failures %0d, cycles %0d", vd_log::checks, vd_log::errors, cycle);
     if (vd_log::errors == 0 && vd_log::checks > 0) $display("TEST PASSED");
     else if (vd_log::checks == 0) $error("no check ran");

@@ -183,6 +183,7 @@ package vd_tb_pkg;
   typedef class vd_cover;
 
   `include "vd_log.svh"
+  `include "vd_cover_hits.svh"
   `include "vd_ref.svh"
   `include "vd_cache_gen.svh"
   `include "vd_inter_ref.svh"
@@ -202,5 +203,6 @@ package vd_tb_pkg;
   `include "vd_tests_zipf.svh"
   `include "vd_tests_review.svh"
   `include "vd_tests_corner.svh"
+  `include "vd_tests_abort.svh"
 
 endpackage

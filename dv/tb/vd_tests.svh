@@ -55,12 +55,18 @@ virtual class vd_test;
     vd_log::check(env.irq_rise_cycle >= 0, "abort never completed (no ABORT_DONE interrupt)");
     env.sb.abort_done_at = env.irq_rise_cycle;
     env.cov.on_abort_done();
-    last_response = env.row.last_beat_cycle > txn.accept_cycle ? env.row.last_beat_cycle :
-        txn.accept_cycle;
+    // The bound runs from the last row or 256-bit response, once the write port is open again
+    last_response = txn.accept_cycle;
+    if (env.row.last_beat_cycle > last_response) last_response = env.row.last_beat_cycle;
+    if (env.mem.last_r_cycle > last_response) last_response = env.mem.last_r_cycle;
+    if (env.mem.aw_hold_until > last_response) last_response = env.mem.aw_hold_until;
+    if (env.mem.w_hold_until > last_response) last_response = env.mem.w_hold_until;
+    if (env.mem.b_hold_period == 0 && env.mem.b_hold_cycles > last_response)
+      last_response = env.mem.b_hold_cycles;
     vd_log::info($sformatf("MEASURE abort_to_idle %0d", env.irq_rise_cycle - last_response));
     vd_log::check(
         env.irq_rise_cycle - last_response <= 2000 + 4, $sformatf(
-        "abort done %0d cycles after the last row response", env.irq_rise_cycle - last_response));
+        "abort done %0d cycles after the last response", env.irq_rise_cycle - last_response));
     vd_log::check(env.row.outstanding == 0, "row reads still outstanding after ABORT_DONE");
     vd_log::check(env.mem.writes.size() == 0 && env.mem.bresps.size() == 0,
                   "256-bit writes still outstanding after ABORT_DONE");
@@ -1368,6 +1374,10 @@ function vd_test make_test(string name, vd_env env);
   vd_test_wide_job wide_job;
   vd_test_coal_edges coal_edges;
   vd_test_w1c_race w1c_race;
+  if (name inside {"inter_abort_reads", "inter_abort_tile", "inter_abort_writer",
+                   "inter_abort_ring"}) begin
+    return make_abort_test(name, env);
+  end
   if (name.len() > 6 && name.substr(0, 5) == "cache_") return make_cache_test(name, env);
   if (name.substr(0, 5) == "inter_") return make_inter_test(name, env);
   if (name.substr(0, 4) == "zipf_") return make_zipf_test(name, env);

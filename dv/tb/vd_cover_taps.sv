@@ -1,0 +1,64 @@
+// Taps that mirror checker cover points for the cases that must reach them.
+module vd_cover_tap #(
+    parameter string NAME = ""
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic hit
+);
+  import vd_tb_pkg::*;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && hit === 1'b1) vd_cover_hits::hit(NAME);
+  end
+endmodule
+
+// ABORT WITH INTERACTION WORK
+bind vd_top vd_cover_tap #(
+    .NAME("vd_top_sva.c_abort_interaction")
+) u_tap_abort_interaction (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  (abort && !inter_idle)
+);
+
+bind vd_inter_rd vd_cover_tap #(
+    .NAME("vd_inter_rd_sva.c_beat_dropped")
+) u_tap_beat_dropped (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  (dn_beat && drop_reg)
+);
+
+bind vd_writer vd_cover_tap #(
+    .NAME("vd_writer_sva.c_abort_drops_beats")
+) u_tap_abort_drops_beats (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  (inter_drop)
+);
+
+bind vd_tile vd_cover_tap #(
+    .NAME("vd_tile_sva.c_ring_full")
+) u_tap_ring_full (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  (u_ctrl.next_ready && u_ctrl.passes_left_reg && !u_ctrl.space_ok)
+);
+
+// KEPT TABLES AND REGISTER ORDERING
+bind vd_cache vd_cover_tap #(
+    .NAME("vd_cache_sva.c_race_keep_epoch")
+) u_tap_race_keep_epoch (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  (s2_valid_reg && s2_lookup && s2_epoch_reg != epoch_reg)
+);
+
+bind vd_regs vd_cover_tap #(
+    .NAME("vd_regs_sva.c_read_and_write")
+) u_tap_read_and_write (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  (wr_fire && s_axil_arvalid && s_axil_arready)
+);
