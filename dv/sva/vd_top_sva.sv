@@ -411,14 +411,17 @@ module vd_top_sva #(
       tile_sample_done
   ));
 
-  // A counter clear drops the events of its own cycle, as the register does.
-  always_ff @(posedge clk) begin
+  // A counter clear drops the events of its own cycle, as the register does. A testbench that
+  // preloads CNT_TILE_STALL writes the same value here, so this block is not always_ff.
+  /* verilator lint_off MULTIDRIVEN */
+  always @(posedge clk) begin
     if (!rst_n || clr_counters) begin
       tile_stalls <= '0;
     end else if (tile_stall) begin
       tile_stalls <= tile_stalls + 1'b1;
     end
   end
+  /* verilator lint_on MULTIDRIVEN */
 
   final begin
     $display("vd_top_sva: %0d tile stall cycles since the last counter clear", tile_stalls);

@@ -154,6 +154,23 @@ module tb #(
   end
 `endif
 
+  // COUNTER BACKDOOR
+  // A case preloads the register file's counters between edges, so the next count adds to the
+  // preloaded value. The checker that follows CNT_TILE_STALL gets the same value. A netlist has
+  // no such array, so its build goes without.
+`ifndef VD_NETLIST
+  always @(negedge clk) begin : counter_backdoor
+    if (env != null) begin
+      env.counter_slots = $size(dut.u_regs.count_reg);
+      foreach (env.counter_deposit[slot]) begin
+        dut.u_regs.count_reg[slot] = env.counter_deposit[slot];
+        if (slot == dut.u_regs.C_TILE_STALL) dut.u_top_sva.tile_stalls = env.counter_deposit[slot];
+      end
+      env.counter_deposit.delete();
+    end
+  end
+`endif
+
   // TEST
   initial begin
     string  name;

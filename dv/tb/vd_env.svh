@@ -41,6 +41,12 @@ class vd_env;
   bit irq_trace[longint];  // irq level by cycle while traced
   longint cycle_counter_clear;
 
+  // counters preloaded through the register file's backdoor
+  int counter_slots;  // counters the backdoor reaches, set by the testbench
+  bit [31:0] counter_deposit[int];  // slot to value, deposited at the next falling edge
+  bit [31:0] counter_preload[bit [11:0]];  // register to the value preloaded behind it
+  bit [31:0] counter_raw[bit [11:0]];  // register to the value it last read
+
   function new(virtual vd_clk_if vif, int num_slots, int num_reads, int cache_kb, int tile_dim);
     this.vif = vif;
     this.num_slots = num_slots;
@@ -204,6 +210,8 @@ class vd_env;
     enable_expected = 0;
     abort_done_expected = 0;
     while (reset_left > 0) @(posedge vif.clk);
+    counter_preload.delete();
+    counter_raw.delete();
     wdog_cycles = 100_000;
     coal_count = 1;
     coal_timer = 0;
@@ -224,6 +232,7 @@ class vd_env;
       REG_INT_ENABLE: int_enable = data & 32'hF;
       REG_COAL_COUNT: coal_count = data[15:0];
       REG_COAL_TIMER: coal_timer = data;
+      REG_CONTROL: if (strb[0] && data[CONTROL_CLR_COUNTERS]) counter_preload.delete();
       default: ;
     endcase
   endtask
@@ -233,6 +242,153 @@ class vd_env;
     txn = lite.post(0, address, 0, 0, no_delay);
     while (!txn.done) @(posedge vif.clk);
     data = txn.rdata;
+    if (counter_preload.exists(address)) begin
+      counter_raw[address] = data;
+      data = data - counter_preload[address];
+    end
+  endtask
+
+  // COUNTER PRELOAD
+  // Counter registers read as their count since the preload, so every check of a counter holds
+  // as before while the counter itself passes 2^32.
+  static function void counter_registers(output bit [11:0] list[$]);
+    list.delete();
+    for (bit [11:0] address = REG_CNT_BUSY; address <= 12'h078; address += 4)
+    list.push_back(address);
+    for (bit [11:0] address = REG_ERR_BASE; address <= REG_ERR_INTER_SAT; address += 4)
+    list.push_back(address);
+  endfunction
+
+  static function string counter_name(bit [11:0] address);
+    string names[bit [11:0]] = '{
+        12'h040: "CNT_BUSY",
+        12'h044: "CNT_ROW_AR",
+        12'h048: "CNT_ROW_BEATS",
+        12'h04C: "CNT_MERGES",
+        12'h050: "CNT_BAGS",
+        12'h054: "CNT_JOBS",
+        12'h058: "CNT_ITEMS",
+        12'h05C: "CNT_ROW_HOLD",
+        12'h060: "CNT_CACHE_HIT",
+        12'h064: "CNT_CACHE_MISS",
+        12'h068: "CNT_CACHE_FILL",
+        12'h06C: "CNT_CACHE_EVICT",
+        12'h070: "CNT_CACHE_FLUSH",
+        12'h074: "CNT_TILE_STALL",
+        12'h078: "CNT_SAMPLES",
+        12'h080: "ERR_BAD_LEN",
+        12'h084: "ERR_BAD_OFFSETS",
+        12'h088: "ERR_BAD_TABLE",
+        12'h08C: "ERR_RANGE",
+        12'h090: "ERR_FETCH",
+        12'h094: "ERR_ROW",
+        12'h098: "ERR_TIMEOUT",
+        12'h09C: "ERR_BAD_DESC",
+        12'h0A0: "ERR_DESC_FETCH",
+        12'h0A4: "ERR_WRITE",
+        12'h0A8: "ERR_SAT",
+        12'h0AC: "ERR_RECORD",
+        12'h0B0: "ERR_INTER_SAT"
+    };
+    return names.exists(address) ? names[address] : $sformatf("0x%03h", address);
+  endfunction
+
+  // Each slot of the backdoor gets a marker first, so the register that reads it names the
+  // slot. Slots that no register reads go back to zero. The engine must be idle.
+  task preload_counters(bit [31:0] value);
+    bit [11:0] registers[$];
+    int slot_of[bit [11:0]];
+    bit taken[int];
+    bit [31:0] seen;
+    wait_cycles(2);
+    vd_log::check(counter_slots > 0, "no counter backdoor in this build");
+    if (counter_slots == 0) return;
+    for (int slot = 0; slot < counter_slots; slot++) counter_deposit[slot] = 32'hC0DE_0000 | slot;
+    wait_cycles(2);
+    counter_registers(registers);
+    foreach (registers[r]) begin
+      read_reg(registers[r], seen);
+      if (seen[31:16] == 16'hC0DE && seen[15:0] < counter_slots && !taken.exists(seen[15:0])) begin
+        slot_of[registers[r]] = seen[15:0];
+        taken[seen[15:0]] = 1;
+      end else if (cache_kb == 0 && registers[r] inside {[REG_CNT_CACHE_HIT : 12'h070]} &&
+                   seen == 0) begin
+        vd_log::info($sformatf("%s: no counter at CACHE_KB 0", counter_name(registers[r])));
+      end else begin
+        vd_log::info($sformatf(
+                     "%s reads 0x%08h after the backdoor markers: not preloaded",
+                     counter_name(
+                         registers[r]
+                     ),
+                     seen
+                     ));
+      end
+    end
+    for (int slot = 0; slot < counter_slots; slot++) begin
+      if (!taken.exists(slot)) counter_deposit[slot] = 0;
+    end
+    foreach (slot_of[address]) begin
+      counter_deposit[slot_of[address]] = value;
+      counter_preload[address] = value;
+    end
+    wait_cycles(2);
+    foreach (slot_of[address]) expect_reg(address, 0, '1, {counter_name(address), " preloaded"});
+    vd_log::info($sformatf(
+                 "%0d counters preloaded to 0x%08h, %0d backdoor slots without a register",
+                 slot_of.size(),
+                 value,
+                 counter_slots - slot_of.size()
+                 ));
+  endtask
+
+  task expect_wrapped_list(string names);
+    bit [11:0] registers[$];
+    string name;
+    counter_registers(registers);
+    names = {names, ","};
+    for (int i = 0; i < names.len(); i++) begin
+      bit found;
+      if (names[i] != ",") begin
+        name = $sformatf("%s%c", name, names[i]);
+        continue;
+      end
+      found = 0;
+      foreach (registers[r]) begin
+        if (counter_name(registers[r]) == name) begin
+          expect_wrapped(registers[r]);
+          found = 1;
+        end
+      end
+      vd_log::check(found, {"no counter named ", name});
+      name = "";
+    end
+  endtask
+
+  // A preloaded counter has wrapped once its last read is below the preload
+  task expect_wrapped(bit [11:0] address);
+    bit [31:0] count;
+    read_reg(address, count);
+    vd_log::info($sformatf(
+                 "COUNTER %s preload 0x%08h read 0x%08h count %0d",
+                 counter_name(
+                     address
+                 ),
+                 counter_preload.exists(
+                     address
+                 ) ? counter_preload[address] : 0,
+                 counter_raw.exists(
+                     address
+                 ) ? counter_raw[address] : count,
+                 count
+                 ));
+    if (!counter_preload.exists(address)) begin
+      vd_log::error($sformatf(
+                    "%s was not preloaded, so its wrap is unchecked", counter_name(address)));
+      return;
+    end
+    vd_log::check(
+        counter_raw[address] < counter_preload[address], $sformatf(
+        "%s did not pass 2^32 (%0d counts since the preload)", counter_name(address), count));
   endtask
 
   task expect_reg(bit [11:0] address, bit [31:0] expected, bit [31:0] mask = 32'hFFFF_FFFF,

@@ -204,5 +204,6 @@ package vd_tb_pkg;
   `include "vd_tests_review.svh"
   `include "vd_tests_corner.svh"
   `include "vd_tests_abort.svh"
+  `include "vd_tests_counters.svh"
 
 endpackage

@@ -12,11 +12,16 @@ virtual class vd_test;
 
   pure virtual task body();
 
+  // +PRELOAD_COUNTERS runs a case on counters preloaded to 2^32 - 1, and +WRAP names the
+  // counters that must pass 2^32 in it
   task run();
+    string wrap;
     configure();
     env.apply_plusargs();
     env.reset_dut();
+    if (env.arg("PRELOAD_COUNTERS", 0) != 0) env.preload_counters(32'hFFFF_FFFF);
     body();
+    if ($value$plusargs("WRAP=%s", wrap)) env.expect_wrapped_list(wrap);
     env.finish();
   endtask
 
@@ -1378,6 +1383,7 @@ function vd_test make_test(string name, vd_env env);
                    "inter_abort_ring"}) begin
     return make_abort_test(name, env);
   end
+  if (name.substr(0, 12) == "counter_wrap_") return make_counter_test(name, env);
   if (name.len() > 6 && name.substr(0, 5) == "cache_") return make_cache_test(name, env);
   if (name.substr(0, 5) == "inter_") return make_inter_test(name, env);
   if (name.substr(0, 4) == "zipf_") return make_zipf_test(name, env);

@@ -1,0 +1,221 @@
+// COUNTER WRAP
+// Counters preloaded to 2^32 - 1 through the backdoor, then traffic with an event of each kind.
+// Every check of the counters runs on the count since the preload, and each counter must have
+// passed 2^32.
+class vd_test_counter_wrap extends vd_test_inter;
+  string mix;
+  bit [11:0] required[$];
+
+  function new(vd_env env, string mix);
+    super.new(env, {"wrap_", mix});
+    this.mix = mix;
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    env.row.lat_min = 20;
+    env.row.lat_max = 80;
+    if (mix == "bags") begin
+      env.knobs.samples_min = 5;
+      env.knobs.samples_max = 6;
+      env.knobs.features_min = 4;
+      env.knobs.features_max = 6;
+      env.knobs.tables_min = 3;
+      env.knobs.tables_max = 4;
+      env.knobs.beats_min = 1;
+      env.knobs.beats_max = 2;
+      env.knobs.len_min = 2;
+      env.knobs.len_max = 10;
+      env.knobs.empty_pct = 0;
+      env.knobs.malformed_pm = 150;
+      env.knobs.bad_table_pct = 20;
+      env.knobs.oor_pct = 30;
+      env.knobs.hashed_pct = 30;
+      env.knobs.policy_mask = 1 << POLICY_ERROR;
+      env.knobs.hot_pct = 40;
+      env.knobs.hot_count = 2;
+      env.knobs.cache_mask_pct = 100;
+      env.wdog_target = 1500;
+      env.check_merges = 0;
+    end else begin
+      env.knobs.samples_min = mix == "sat" ? 2 : 6;
+      env.knobs.samples_max = mix == "sat" ? 2 : 6;
+      env.knobs.features_min = 10;
+      env.knobs.features_max = 12;
+      env.knobs.beats_min = 4;
+      env.knobs.beats_max = 4;
+      env.knobs.len_min = 1;
+      env.knobs.len_max = 3;
+      env.knobs.oor_pct = 0;
+      gen.project_pct = 100;
+      gen.cols_min = 48;
+      gen.cols_max = 64;
+      gen.int32 = 0;
+      check_sample_count = 1;
+      env.max_cycles = 1_000_000;
+    end
+  endfunction
+
+  // Rows that the good bags of a job read
+  function void job_rows(vd_job job, ref longint unsigned rows[$]);
+    bit seen[longint unsigned];
+    for (int k = 0; k < job.bags(); k++) begin
+      int f;
+      int table_number;
+      vd_table table_desc;
+      f = k % job.features;
+      table_number = job.fmap_table[f];
+      if (table_number >= job.tables) continue;
+      table_desc = job.tbl[table_number];
+      if (table_desc.bad() || table_desc.beats != job.fmap_beats[f]) continue;
+      if (job.offsets[k+1] < job.offsets[k] || job.offsets[k+1] > job.num_ids) continue;
+      if (job.offsets[k+1] - job.offsets[k] > MAX_BAG) continue;
+      for (int i = job.offsets[k]; i < job.offsets[k+1]; i++) begin
+        longint unsigned address;
+        if (vd_scoreboard::resolve_row(
+                table_desc, job.ids[i], address
+            ) && !seen.exists(
+                address
+            )) begin
+          seen[address] = 1;
+          rows.push_back(address);
+        end
+      end
+    end
+  endfunction
+
+  // An ID beat of the first good bag answered with an error
+  function void fetch_error(vd_job job);
+    for (int k = 0; k < job.bags(); k++) begin
+      int table_number;
+      table_number = job.fmap_table[k%job.features];
+      if (job.offsets[k+1] <= job.offsets[k] || job.offsets[k+1] > job.num_ids) continue;
+      if (job.offsets[k+1] - job.offsets[k] > MAX_BAG || table_number >= job.tables) continue;
+      if (job.tbl[table_number].bad()) continue;
+      if (job.tbl[table_number].beats != job.fmap_beats[k%job.features]) continue;
+      env.mem.add_error_range((job.ids_addr + 8 * job.offsets[k]) & ~64'h1F,
+                              ((job.ids_addr + 8 * job.offsets[k]) & ~64'h1F) + 32, 1, 0);
+      return;
+    end
+    vd_log::error($sformatf("job %0d has no good bag for the ID error", job.index));
+  endfunction
+
+  // The table of feature 0 at the largest scale saturates most lanes, and its IDs out of range
+  // read the zero row, so its bags stay good
+  static function void saturate(vd_job job);
+    int table_number;
+    table_number = job.fmap_table[0];
+    if (table_number >= job.tables) return;
+    job.tbl[table_number].mult   = INT_MAX;
+    job.tbl[table_number].shift  = 0;
+    job.tbl[table_number].policy = POLICY_ZERO;
+  endfunction
+
+  task bags_phase();
+    vd_job jobs[$];
+    longint unsigned rows[$];
+    for (int j = 0; j < 3; j++) begin
+      jobs.push_back(env.make_job());
+      saturate(jobs[j]);
+    end
+    fetch_error(jobs[0]);
+    job_rows(jobs[1], rows);
+    rows.shuffle();
+    vd_log::check(rows.size() >= 4, "too few rows for the row errors and timeouts");
+    for (int b = 0; b < env.row.row_expect[rows[0]]; b++)
+      env.row.poison[rows[0]+64*b] = RESP_SLVERR;
+    env.row.poison[rows[1]] = RESP_DECERR;
+    env.row.slow[rows[2]]   = 6000;
+    env.row.slow[rows[3]]   = 6000;
+    env.mem.add_error_range(jobs[2].record_addr, jobs[2].record_addr + 32, 0, 1);
+    foreach (jobs[j]) env.submit(jobs[j]);
+
+    // a broken descriptor and a descriptor read that fails
+    begin
+      vd_job job;
+      job = env.make_job();
+      void'(job.break_rule(2));
+      env.submit(job);
+      job = env.make_job();
+      env.submit(job);
+      env.mem.add_error_range(env.sb.slot_address(job.index), env.sb.slot_address(job.index) + 128,
+                              1, 0);
+    end
+    env.doorbell();
+    env.wait_done();
+    env.final_checks();
+  endtask
+
+  task inter_phase(int count);
+    for (int j = 0; j < count; j++) begin
+      vd_job job;
+      job = make_job(1, j);
+      // The largest scale puts most Gram values outside INT8
+      job.inter_mult = 32'h7FFF_FFFF;
+      job.inter_shift = 0;
+      saturate(job);
+      submit(job);
+    end
+    env.doorbell();
+    env.wait_done();
+    check_all();
+  endtask
+
+  // A write error leaves the other counters inexact, so it comes after their checks
+  task write_error_phase();
+    vd_job job;
+    job = env.make_job();
+    env.mem.add_error_range(job.emb_addr, job.emb_addr + longint'(job.samples) * job.stride, 0, 1);
+    env.submit(job);
+    env.doorbell();
+    env.wait_done();
+    env.check_jobs();
+    env.expect_reg(REG_ERR_WRITE, env.sb.write_err_jobs, '1, "ERR_WRITE");
+    env.expect_reg(REG_CNT_JOBS, env.sb.jobs_recorded, '1, "CNT_JOBS");
+  endtask
+
+  virtual task body();
+    bit [11:0] registers[$];
+    env.preload_counters(32'hFFFF_FFFF);
+    env.setup_ring(3);
+    env.counter_registers(registers);
+    // The saturation counters have a case of their own, since the backdoor does not reach them
+    case (mix)
+      "bags": begin
+        bags_phase();
+        foreach (registers[r]) begin
+          if (registers[r] inside {REG_CNT_TILE_STALL, REG_CNT_SAMPLES, REG_ERR_SAT,
+                                   REG_ERR_INTER_SAT, REG_ERR_WRITE, REG_CNT_CACHE_EVICT}) begin
+            continue;
+          end
+          if (env.cache_kb == 0 && registers[r] inside {[REG_CNT_CACHE_HIT : 12'h070]}) continue;
+          required.push_back(registers[r]);
+        end
+      end
+      "inter": begin
+        inter_phase(2);
+        required = '{REG_CNT_BUSY, REG_CNT_TILE_STALL, REG_CNT_SAMPLES};
+      end
+      default: begin
+        inter_phase(1);
+        required = '{REG_ERR_SAT, REG_ERR_INTER_SAT};
+      end
+    endcase
+    if (mix != "sat") begin
+      write_error_phase();
+      required.push_back(REG_ERR_WRITE);
+    end
+    foreach (required[r]) env.expect_wrapped(required[r]);
+  endtask
+endclass
+
+function vd_test make_counter_test(string name, vd_env env);
+  vd_test_counter_wrap counter_wrap;
+  case (name)
+    "counter_wrap_bags", "counter_wrap_inter", "counter_wrap_sat": begin
+      counter_wrap = new(env, name.substr(13, name.len() - 1));
+      return counter_wrap;
+    end
+    default: return null;
+  endcase
+endfunction
