@@ -1394,6 +1394,61 @@ class vd_test_cache_one_way extends vd_cache_test;
   endtask
 endclass
 
+// A job that changes the kept tables right behind the previous job's last lookups. The second
+// job is announced once the first is resident, so its compare with the resident set is done
+// before its first lookup, and its bags follow the first job's without a gap.
+class vd_test_cache_keep_race extends vd_cache_test;
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.row.lat_min = env.arg("LAT", 60);
+    env.row.lat_max = env.arg("LAT", 60) + 40;
+  endfunction
+
+  virtual task body();
+    vd_table first[$];
+    vd_table second[$];
+    longint unsigned ids[$][$];
+    longint unsigned tail[$][$];
+    vd_job jobs[2];
+    int rows;
+    rows = env.arg("ROWS", 96);
+    env.setup_ring(3);
+    first.push_back(new_table(2, 4'hF));
+    first.push_back(new_table(2, 4'hF, 1));
+    foreach (first[t]) begin
+      longint unsigned list[$];
+      fresh_ids(first[t], rows / 2, list);
+      ids.push_back(list);
+    end
+
+    // The second job reads the same rows of a table set that moved, and asks to keep the cache
+    clone_set(first, second);
+    second[0].base += 64'd1 << 30;
+    foreach (ids[f]) begin
+      longint unsigned list[$];
+      for (int i = 0; i < 16; i++) list.push_back(ids[f][i]);
+      tail.push_back(list);
+    end
+    jobs[0] = directed_job(first, ids, 8, 0);
+    jobs[1] = directed_job(second, tail, 8, env.arg("KEEP", 1));
+    env.submit(jobs[0]);
+    if (env.arg("LATE", 1) != 0) begin
+      // The second job comes once the first is resident, so its compare is done early
+      env.doorbell();
+      while (env.row.ar_count == 0) @(posedge env.vif.clk);
+    end
+    env.submit(jobs[1]);
+    env.doorbell();
+    env.wait_done();
+    env.final_checks();
+    check_cache_totals();
+    if (cache_on()) vd_cover_hits::require("vd_cache_sva.c_race_keep_epoch");
+  endtask
+endclass
+
 function vd_test make_cache_test(string name, vd_env env);
   vd_test_cache_mix mix;
   vd_test_cache_keep keep;
@@ -1406,7 +1461,12 @@ function vd_test make_cache_test(string name, vd_env env);
   vd_test_cache_reset_traffic reset_traffic;
   vd_test_cache_keep_invalid keep_invalid;
   vd_test_cache_one_way one_way;
+  vd_test_cache_keep_race keep_race;
   case (name)
+    "cache_keep_race": begin
+      keep_race = new(env);
+      return keep_race;
+    end
     "cache_mix": begin
       mix = new(env);
       return mix;
