@@ -102,7 +102,7 @@ and CI then runs `make mutants`, `make formal` and `make test-verilator coverage
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the design with and without its checkers, at the default and smallest parameters; the C header's layout checks; the generated ROM and the interaction vectors against their generators |
+| `make lint` | Verilator `-Wall` and slang on the design with and without its checkers, and slang on the top-level testbench, at the default and smallest parameters; the C header's layout checks; the generated ROM and the interaction vectors against their generators |
 | `make test` | every unit test and the top-level tests in the simulator, with assertions on, many from a random initial state; the bandwidth, skewed-traffic, cache and tile targets are measured here |
 | `make elab` | the synthesis elaboration check of the whole design at both parameter points (no latch, loop, undriven or multiply driven net) |
 | `make test-verilator` | top-level cases of the testbench built once in Verilator with coverage, at the default parameters |
@@ -274,8 +274,10 @@ points that no top-level run reaches. The rest:
   1.04 mm2, to their register slice, and from the accumulator's read enable
   to its 256 register file macros (-157.7 ps). Its clock tree reached the
   flops after 694 to 844 ps at WC and 425 to 521 ps at BC, not the 500 and
-  300 ps that the constraints assume at the ports, so its port figures are
-  off by that much. It was built with the constraints before the fast
+  300 ps that the constraints then assumed at the ports, so its port figures
+  are off by that much. The constraints now take their insertion figures
+  from this run, and the pins are placed by interface; the layout has not
+  been run again. It was built with the constraints before the fast
   corner's 200 ps shift and with the run's GDS merge redone after the disk
   filled. The smallest corner meets every target.
 - The smallest corner's layout was also built before that shift, and its
@@ -321,10 +323,6 @@ points that no top-level run reaches. The rest:
   name in `dv/tests/known_issues.txt`. The writer's queue of two status
   records waiting for B cannot fill, because a record is sent only after the
   previous one's B.
-- slang reports two faults in the testbench, which `make lint` does not
-  read: a variable of the scoreboard used before its declaration and a
-  variable of the pool monitor written from two processes. The simulator
-  and Verilator accept both.
 - A counter passing 2^32 is not reached in simulation, so counter wrap is
   not tested. Counters are checked exactly above 2^16.
 - The top-level scoreboard checks bags served by randomly failing reads
