@@ -13,6 +13,25 @@ module vd_cover_tap #(
   end
 endmodule
 
+// A hit when `second` holds in the cycle after `first`
+module vd_cover_tap_after #(
+    parameter string NAME = ""
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic first,
+    input logic second
+);
+  import vd_tb_pkg::*;
+
+  logic first_q;
+
+  always @(posedge clk) begin
+    first_q <= rst_n === 1'b1 && first === 1'b1;
+    if (rst_n === 1'b1 && first_q && second === 1'b1) vd_cover_hits::hit(NAME);
+  end
+endmodule
+
 // ABORT WITH INTERACTION WORK
 bind vd_top vd_cover_tap #(
     .NAME("vd_top_sva.c_abort_interaction")
@@ -60,5 +79,14 @@ bind vd_regs vd_cover_tap #(
 ) u_tap_read_and_write (
     .clk  (clk),
     .rst_n(rst_n),
-    .hit  (wr_fire && s_axil_arvalid && s_axil_arready)
+    .hit  (wr_fire && rd_sample_reg)
+);
+
+bind vd_regs vd_cover_tap_after #(
+    .NAME("vd_regs_sva.c_read_after_write")
+) u_tap_read_after_write (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .first (wr_fire),
+    .second(rd_sample_reg)
 );

@@ -1383,7 +1383,9 @@ function vd_test make_test(string name, vd_env env);
                    "inter_abort_ring"}) begin
     return make_abort_test(name, env);
   end
-  if (name.substr(0, 12) == "counter_wrap_") return make_counter_test(name, env);
+  if (name.substr(0, 12) == "counter_wrap_" || name == "read_write_race") begin
+    return make_counter_test(name, env);
+  end
   if (name.len() > 6 && name.substr(0, 5) == "cache_") return make_cache_test(name, env);
   if (name.substr(0, 5) == "inter_") return make_inter_test(name, env);
   if (name.substr(0, 4) == "zipf_") return make_zipf_test(name, env);

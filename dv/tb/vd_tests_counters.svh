@@ -209,9 +209,89 @@ class vd_test_counter_wrap extends vd_test_inter;
   endtask
 endclass
 
+// READ AND WRITE IN ONE CYCLE
+// A register read accepted in the same cycle as the later of a write's AW and W samples while the
+// write lands and returns the old value, and one accepted a cycle later returns the new value.
+// The read's AR is placed from two cycles before to three cycles after the write's.
+class vd_test_read_write_race extends vd_test;
+  int seen[int];  // offset of the AR handshake from the write's later handshake
+
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+
+  // One write and one read posted in the same cycle, with chosen channel delays
+  task race(bit [11:0] address, bit [31:0] data, bit [31:0] old_value, bit [31:0] new_value,
+            bit [31:0] mask, int aw_delay, int w_delay, int ar_delay, string what);
+    vd_lite_txn write;
+    vd_lite_txn read;
+    int offset;
+    bit [31:0] expected;
+    write = env.lite.post(1, address, data, 4'hF, 1);
+    write.aw_delay = aw_delay;
+    write.w_delay = w_delay;
+    read = env.lite.post(0, address, 0, 0, 1);
+    read.aw_delay = ar_delay;
+    while (!write.done || !read.done) @(posedge env.vif.clk);
+    offset = int'(read.accept_cycle - write.accept_cycle);
+    if (seen.exists(offset)) seen[offset]++;
+    else seen[offset] = 1;
+    expected = offset <= 0 ? old_value : new_value;
+    vd_log::check((read.rdata & mask) == (expected & mask), $sformatf(
+                  "%s: read accepted %0d cycles after the write's AW and W returns 0x%08h, expected the %s value 0x%08h",
+                  what,
+                  offset,
+                  read.rdata,
+                  offset <= 0 ? "old" : "new",
+                  expected
+                  ));
+  endtask
+
+  virtual task body();
+    bit [31:0] value;
+    bit [31:0] next;
+    value = 0;
+    for (int round = 0; round < 48; round++) begin
+      int aw_delay;
+      int w_delay;
+      int ar_delay;
+      aw_delay = $urandom_range(2);
+      w_delay  = $urandom_range(2);
+      ar_delay = (aw_delay > w_delay ? aw_delay : w_delay) + round % 6 - 2;
+      if (ar_delay < 0) ar_delay = 0;
+      next = $urandom;
+      race(REG_COAL_TIMER, next, value, next, '1, aw_delay, w_delay, ar_delay, "COAL_TIMER");
+      value = next;
+    end
+    env.write_reg(REG_COAL_TIMER, 0);
+
+    // a W1C bit: ABORT_DONE from an abort with no job in flight
+    for (int round = 0; round < 6; round++) begin
+      env.write_reg(REG_CONTROL, 1 << CONTROL_ABORT);
+      env.wait_cycles(20);
+      env.sb.note_abort();
+      race(REG_INT_STATUS, 1 << INT_ABORT_DONE, 1 << INT_ABORT_DONE, 0, 1 << INT_ABORT_DONE,
+           round % 2, 1 - round % 2, round % 3, "INT_STATUS.ABORT_DONE");
+    end
+
+    foreach (seen[offset])
+      vd_log::info($sformatf("AR %0d cycles after the write: %0d reads", offset, seen[offset]));
+    vd_log::check(seen.exists(0) && seen.exists(1),
+                  "no read accepted in the write's cycle and the next");
+    vd_cover_hits::require("vd_regs_sva.c_read_and_write");
+    vd_cover_hits::require("vd_regs_sva.c_read_after_write");
+    env.final_checks();
+  endtask
+endclass
+
 function vd_test make_counter_test(string name, vd_env env);
   vd_test_counter_wrap counter_wrap;
+  vd_test_read_write_race read_write_race;
   case (name)
+    "read_write_race": begin
+      read_write_race = new(env);
+      return read_write_race;
+    end
     "counter_wrap_bags", "counter_wrap_inter", "counter_wrap_sat": begin
       counter_wrap = new(env, name.substr(13, name.len() - 1));
       return counter_wrap;
