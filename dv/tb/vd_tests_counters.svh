@@ -118,6 +118,8 @@ class vd_test_counter_wrap extends vd_test_inter;
       jobs.push_back(env.make_job());
       saturate(jobs[j]);
     end
+    // the last feature of the first job names a table beyond the job's tables
+    jobs[0].fmap_table[jobs[0].features-1] = 8'(jobs[0].tables + 1);
     fetch_error(jobs[0]);
     job_rows(jobs[1], rows);
     rows.shuffle();
