@@ -539,6 +539,70 @@ line adjust latency, backpressure and the job mix.
        ``+B_HOLD_MASK``) are held for 30,000 of every 36,000 cycles, and a
        check that 16 bursts of each held ID waited for B at once
      -
+   * - ``inter_abort_reads``
+     - two projection jobs with dense and weight data 400 cycles late, and
+       an abort while both reads still have beats to come
+     -
+   * - ``inter_abort_tile``
+     - an abort up to one pass after the first interaction write, while the
+       tile runs the sample's projection passes
+     -
+   * - ``inter_abort_writer``
+     - AW and W held for 600 cycles from the first interaction write, and an
+       abort while interaction beats wait in the writer
+     -
+   * - ``inter_abort_ring``
+     - B of the interaction bursts held until the tile has a pass ready and
+       no room in its result ring, then an abort (two row blocks a sample)
+     -
+   * - ``counter_wrap_bags``
+     - counters preloaded to 2^32 - 1, then jobs with every bag cause, a bad
+       descriptor, a failed descriptor read, a record write error, merges,
+       row holds and cache traffic, and last a write error
+     -
+   * - ``counter_wrap_inter``
+     - the same with two tile-bound projection jobs (samples, tile stall)
+     -
+   * - ``counter_wrap_sat``
+     - the same with saturating pooling and INT8 interaction, for
+       ``ERR_SAT`` and ``ERR_INTER_SAT``
+     -
+   * - ``cache_keep_race``
+     - a job on a moved table set that asks to keep the cache, announced
+       once the previous job is resident, so its first lookup follows the
+       previous job's last without a gap
+     -
+   * - ``read_write_race``
+     - a register read whose AR comes from two cycles before to three
+       cycles after the later of a write's AW and W, on ``COAL_TIMER`` and
+       on the W1C bit ``ABORT_DONE``, against the old or the new value
+     -
+
+The ``inter_abort_*`` cases run two projection jobs, abort at their point
+and then run one more projection job, at the default parameters and at the
+smallest corner. Each checks that ``ABORT_DONE`` comes within 2,000 cycles
+of the last row or 256-bit response or of the release of the held channel,
+whichever is latest, and that the engine is then idle. After the abort the
+only writes allowed are the status records, written before ``ABORT_DONE``,
+and bursts whose AW or first W beat was offered before the abort took
+effect. Nothing is written between ``ABORT_DONE`` and the next descriptor
+read. The first job's record must say ABORTED, and the last job must be
+exact. Each case also requires its cover point, counted by a tap bound
+beside the checker (``dv/tb/vd_cover_taps.sv``), and logs it as a
+``COVER_POINT`` line.
+
+The ``counter_wrap_*`` cases preload the counters through a testbench
+backdoor on the register file's counter array (``u_regs.count_reg``). A
+marker in each slot first shows which register reads it. From then on a
+counter register reads as its count since the preload, so every counter
+check of the testbench still holds while the counter passes 2^32. At the end
+each counter that saw an event must read below the preload. Any case can run
+this way with ``+PRELOAD_COUNTERS=1``, and ``+WRAP`` names the counters that
+must wrap (``top_counter_wrap_cache`` does this for the cache counters with
+``cache_race``). ``ERR_SAT`` and ``ERR_INTER_SAT`` are not in that array, so
+``counter_wrap_sat`` fails until the backdoor reaches them. The internal
+count of completions toward ``COAL_COUNT`` and the coalescing timer have no
+register and are not preloaded.
 
 The cache cases take the cache size from ``-GCACHE_KB`` on their list line.
 One case runs ``modes`` with other row data (``+ROW_SALT``), and
@@ -984,7 +1048,11 @@ point. ``top_long.list`` holds longer seeds, extreme knobs, the bandwidth at
 other corners and ``big_job`` at the smallest corner. A case whose run
 passes about a minute moves there. The Verilator lists run the same cases
 under Verilator, and the last column gives the longest run of each case in
-``make test``.
+``make test``. The rows of the ``inter_abort_*``, ``counter_wrap_*``,
+``cache_keep_race`` and ``read_write_race`` cases were timed alone on a
+machine loaded by other runs, where ``top_inter_abort`` took 75 s and
+``top_counter_wrap_cache`` (``cache_race`` on preloaded counters) 42 s, so
+they overstate an idle machine's times.
 The cases of the covergroups, the corner cases, the skewed-traffic
 comparison, the review and the cache's one-way and keep rules
 (``top_cover_*``, ``top_corner_*``, ``top_zipf_rate_*``, ``top_review_*``,
@@ -1307,6 +1375,46 @@ runs under Verilator.
      - 1
      - coverage 1, smallest corner 1
      - 30 s
+   * - ``inter_abort_reads``
+     - 2
+     - 0
+     - coverage 1, smallest corner 1
+     - 32 s
+   * - ``inter_abort_tile``
+     - 2
+     - 0
+     - 0
+     - 32 s
+   * - ``inter_abort_writer``
+     - 2
+     - 0
+     - coverage 1, smallest corner 1
+     - 44 s
+   * - ``inter_abort_ring``
+     - 2
+     - 0
+     - coverage 1, smallest corner 1
+     - 61 s
+   * - ``counter_wrap_bags``
+     - 2
+     - 0
+     - 0
+     - 56 s
+   * - ``counter_wrap_inter``
+     - 2
+     - 0
+     - 0
+     - 71 s
+   * - ``counter_wrap_sat``
+     - 1
+     - 0
+     - 0
+     - 34 s
+   * - ``read_write_race``
+     - 2
+     - 0
+     - coverage 1, smallest corner 1
+     - 20 s
    * - ``inter_reset``
      - 1
      - 0
@@ -1357,6 +1465,11 @@ runs under Verilator.
      - 1
      - coverage 1
      - 17 s
+   * - ``cache_keep_race``
+     - 1
+     - 0
+     - 0
+     - 30 s
    * - ``cache_lines``
      - 1
      - 1
@@ -1383,7 +1496,7 @@ runs under Verilator.
      - coverage 1
      - 18 s
    * - ``cache_race``
-     - 8
+     - 9
      - 2
      - test-verilator 1, coverage 2
      - 12 s
