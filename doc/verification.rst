@@ -548,8 +548,9 @@ line adjust latency, backpressure and the job mix.
        tile runs the sample's projection passes
      -
    * - ``inter_abort_writer``
-     - AW and W held for 600 cycles from the first interaction write, and an
-       abort while interaction beats wait in the writer
+     - AW and W held from the first interaction write, and an abort once
+       beats of a burst whose last beat is not in have waited 32 cycles in
+       the writer
      -
    * - ``inter_abort_ring``
      - B of the interaction bursts held until the tile has a pass ready and

@@ -3,10 +3,15 @@
 // so a case can require the point it aims at.
 class vd_cover_hits;
   static longint unsigned hits[string];
+  static bit levels[string];  // states that cases wait for, as of the last edge
 
   static function void hit(string name);
     if (hits.exists(name)) hits[name]++;
     else hits[name] = 1;
+  endfunction
+
+  static function bit level(string name);
+    return levels.exists(name) ? levels[name] : 1'b0;
   endfunction
 
   static function longint unsigned count(string name);

@@ -32,6 +32,18 @@ module vd_cover_tap_after #(
   end
 endmodule
 
+// A state a case waits for before it acts
+module vd_level_tap #(
+    parameter string NAME = ""
+) (
+    input logic clk,
+    input logic level
+);
+  import vd_tb_pkg::*;
+
+  always @(posedge clk) vd_cover_hits::levels[NAME] = level === 1'b1;
+endmodule
+
 // ABORT WITH INTERACTION WORK
 bind vd_top vd_cover_tap #(
     .NAME("vd_top_sva.c_abort_interaction")
@@ -55,6 +67,13 @@ bind vd_writer vd_cover_tap #(
     .clk  (clk),
     .rst_n(rst_n),
     .hit  (inter_drop)
+);
+
+bind vd_writer vd_level_tap #(
+    .NAME("writer_uncommitted_beats")
+) u_tap_uncommitted (
+    .clk  (clk),
+    .level(inter_pending_reg != 0)
 );
 
 bind vd_tile vd_cover_tap #(

@@ -26,12 +26,12 @@ class vd_test_inter_abort_at extends vd_test_inter;
 
     // Two row blocks and many projection passes a sample, so one sample's results fill the ring
     if (point == "ring") begin
-      env.knobs.samples_min = 4;
-      env.knobs.samples_max = 4;
+      env.knobs.samples_min = 3;
+      env.knobs.samples_max = 3;
       env.knobs.features_min = 17;
       env.knobs.features_max = 20;
-      env.knobs.beats_min = 2;
-      env.knobs.beats_max = 2;
+      env.knobs.beats_min = 1;
+      env.knobs.beats_max = 1;
       gen.cols_min = 48;
       gen.cols_max = 64;
     end
@@ -133,19 +133,30 @@ class vd_test_inter_abort_at extends vd_test_inter;
     env.wait_cycles(delay);
   endtask
 
-  // AW and W held from the first interaction write, so interaction beats wait in the writer
+  // AW and W held from the first interaction write, so interaction beats pile up in the writer.
+  // The abort comes once beats of a burst whose last beat is not in have waited 32 cycles.
   task wait_writer();
     longint start;
-    int hold;
+    int waited;
     start = env.cycle;
     while (env.sb.inter.first_write_cycle < 0 && env.cycle - start < 100_000)
       @(posedge env.vif.clk);
     vd_log::check(env.sb.inter.first_write_cycle >= 0, "no interaction write before the hold");
-    hold = env.arg("HOLD", 600);
     env.mem.aw_hold_until = 64'h7FFF_FFFF_FFFF_FFFF;
     env.mem.w_hold_until = 64'h7FFF_FFFF_FFFF_FFFF;
-    env.wait_cycles(hold);
-    vd_log::info($sformatf("abort point: write port held for %0d cycles", hold));
+    start = env.cycle;
+    waited = 0;
+    while (waited < 32 && env.cycle - start < env.arg(
+        "HOLD", 6000
+    )) begin
+      @(posedge env.vif.clk);
+      waited = vd_cover_hits::level("writer_uncommitted_beats") ? waited + 1 : 0;
+    end
+    vd_log::info($sformatf(
+                 "abort point: write port held for %0d cycles, beats of an open burst waiting %0d",
+                 env.cycle - start,
+                 waited
+                 ));
   endtask
 
   // B of the interaction bursts held, so the interaction output backs up into the tile while the
