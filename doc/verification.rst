@@ -1945,6 +1945,23 @@ from the bus that 16 embedding, 16 status and 16 interaction bursts wait
 for B, which fills those queues. Their coverage twins are in the coverage
 list, but ``make coverage`` has not been run again since.
 
+Cases now aim at six more of the points that run missed. ``top_inter_abort``
+did abort while the interaction path was busy: its Verilator run (seed 1117)
+counts ``vd_top_sva.c_abort_interaction`` once. Its 256-bit port answers
+within 30 cycles and its write port is always ready, so at its abort no dense
+or weight beat was still to come and no interaction beat waited in the
+writer, and it could not reach ``vd_inter_rd_sva.c_beat_dropped`` or
+``vd_writer_sva.c_abort_drops_beats``. Run alone in Verilator builds of the
+current design, ``cov_inter_abort_reads`` reaches ``c_beat_dropped`` (24
+times) and ``c_abort_interaction``, ``cov_inter_abort_ring`` reaches
+``c_abort_drops_beats`` (16 times), and their ``cmin_*`` twins do the same at
+the smallest corner, where ``cmin_inter_abort_ring`` also reaches
+``vd_tile_sva.c_ring_full``. ``cov_read_write_race`` and
+``cmin_read_write_race`` reach ``vd_regs_sva.c_read_and_write`` and
+``c_read_after_write``. The ``inter_abort_writer`` lines of the coverage lists
+fail under Verilator and are known issues. ``vd_cache_sva.c_race_keep_epoch``
+stays missed. ``make coverage`` as a whole has not been run since.
+
 Protocol models
 ---------------
 
