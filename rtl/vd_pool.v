@@ -52,6 +52,7 @@ module vd_pool #(
     output wire [  `VD_BEATS_W-1:0] ro_beats,
     output wire [  `VD_CAUSE_W-1:0] ro_cause,
     output wire [    `VD_LEN_W-1:0] ro_count,
+    output wire [              9:0] ro_recip_addr,
     output wire [   `VD_ADDR_W-1:0] ro_emb_addr,
     output wire [   `VD_ADDR_W-1:0] ro_stat_addr,
     output wire                     ro_job_last
@@ -70,6 +71,8 @@ module vd_pool #(
   localparam ACC_DEPTH = NUM_SLOTS * BEATS_PER_SLOT;
   localparam RET_DEPTH = `VD_RET_FIFO_DEPTH;
   localparam RET_CNT_W = $clog2(RET_DEPTH + 1);
+  localparam ACC_COPIES = 16;  // 256 macros of the layout grid, 16 on each copy
+  localparam RECIP_W = 10;
 
   // RETURN FIFO FIELDS
   localparam RET_DATA = 0;
@@ -158,6 +161,10 @@ module vd_pool #(
   end
 
   // CONTRIBUTION STAGE
+  // The stage reads the accumulator in the cycle it holds a beat. Its request is registered
+  // as the beat leaves the head, which yields to a readout read chosen for the same cycle.
+  wire                     head_flag = (head_cause != {`VD_CAUSE_W{1'b0}});
+  wire [       ACC_AW-1:0] head_addr = {head_slot[SLOT_AW-1:0], head_beat};
   reg                      mul_valid_reg;
   reg                      mul_flag_reg;  // carries a cause, touches no word
   reg  [  `VD_CAUSE_W-1:0] mul_cause_reg;
@@ -167,33 +174,27 @@ module vd_pool #(
   reg  [       ACC_AW-1:0] mul_addr_reg;
   reg                      mul_max_reg;
   reg  [CONTRIB_ALL_W-1:0] mul_contrib_reg;
-  wire                     mul_go;
-  wire                     mul_free;
-  wire                     read_out;  // readout owns the read port this cycle
+  wire                     read_issue;  // readout takes the read port next cycle
 
-  assign mul_go   = mul_valid_reg && (mul_flag_reg || !read_out);
-  assign mul_free = !mul_valid_reg || mul_go;
-  assign head_pop = head_valid_reg && (head_stale || mul_free) && !abort;
+  assign head_pop = head_valid_reg && (head_stale || head_flag || !read_issue) && !abort;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       mul_valid_reg <= 1'b0;
-    end else if (mul_free) begin
+    end else begin
       mul_valid_reg <= head_pop && !head_stale;
     end
   end
 
   always @(posedge clk) begin
-    if (mul_free) begin
-      mul_flag_reg    <= (head_cause != {`VD_CAUSE_W{1'b0}});
-      mul_cause_reg   <= head_cause;
-      mul_last_reg    <= head_last;
-      mul_slot_reg    <= head_slot;
-      mul_gen_reg     <= head_gen;
-      mul_addr_reg    <= {head_slot[SLOT_AW-1:0], head_beat};
-      mul_max_reg     <= (head_mode == `VD_MODE_MAX);
-      mul_contrib_reg <= head_contrib;
-    end
+    mul_flag_reg    <= head_flag;
+    mul_cause_reg   <= head_cause;
+    mul_last_reg    <= head_last;
+    mul_slot_reg    <= head_slot;
+    mul_gen_reg     <= head_gen;
+    mul_addr_reg    <= head_addr;
+    mul_max_reg     <= (head_mode == `VD_MODE_MAX);
+    mul_contrib_reg <= head_contrib;
   end
 
   // FIRST-WRITE BITS
@@ -204,7 +205,7 @@ module vd_pool #(
   reg     [    `VD_BEAT_W-1:0] read_beat_reg;
   integer                      slot;
 
-  assign rmw_read = mul_go && !mul_flag_reg;
+  assign rmw_read = mul_valid_reg && !mul_flag_reg;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -221,32 +222,64 @@ module vd_pool #(
     end
   end
 
-  // ACCUMULATOR
-  wire                 acc_rd_en;
-  wire [   ACC_AW-1:0] acc_rd_addr;
-  wire [   ACC_AW-1:0] read_addr;
-  wire [`VD_ACC_W-1:0] acc_rd_data;
-  wire                 acc_wr_en;
-  reg  [   ACC_AW-1:0] sum_addr_reg;
-  reg  [`VD_ACC_W-1:0] sum_data_reg;  // lanes with their lower-half carries not yet added
-  reg  [    LANES-1:0] sum_carry_reg;
-  reg  [`VD_ACC_W-1:0] sum_word;  // the same lanes with the carries added
+  // ACCUMULATOR REQUESTS
+  reg  [       ACC_COPIES-1:0] acc_rd_en_reg;
+  reg  [ACC_COPIES*ACC_AW-1:0] acc_rd_addr_reg;
+  reg  [       ACC_COPIES-1:0] acc_wr_en_reg;
+  reg  [ACC_COPIES*ACC_AW-1:0] acc_wr_addr_reg;
+  wire                         acc_rd_en_next;
+  wire [           ACC_AW-1:0] acc_rd_addr_next;
+  wire                         acc_wr_en_next;
+  wire [           ACC_AW-1:0] read_addr;
+  wire [        `VD_ACC_W-1:0] acc_rd_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the write enable as the RAM sees it, read by the bound assertions only
+  wire                         acc_wr_en;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [           ACC_AW-1:0] sum_addr_reg;
+  reg  [        `VD_ACC_W-1:0] sum_data_reg;  // lanes with their lower-half carries not yet added
+  reg  [            LANES-1:0] sum_carry_reg;
+  reg  [        `VD_ACC_W-1:0] sum_word;  // the same lanes with the carries added
+  reg                          add_valid_reg;
+  reg                          add_flag_reg;
+  reg  [           ACC_AW-1:0] add_addr_reg;
 
-  assign read_addr   = {read_slot_reg[SLOT_AW-1:0], read_beat_reg};
-  // Both enables are held low in reset so that the RAM sees no X access.
-  assign acc_rd_en   = rst_n && (read_out || rmw_read);
-  assign acc_rd_addr = read_out ? read_addr : mul_addr_reg;
+  assign read_addr        = {read_slot_reg[SLOT_AW-1:0], read_beat_reg};
+  assign acc_rd_en_next   = read_issue || (head_pop && !head_stale && !head_flag);
+  assign acc_rd_addr_next = read_issue ? read_addr : head_addr;
+  assign acc_wr_en_next   = add_valid_reg && !add_flag_reg;
+  assign acc_wr_en        = acc_wr_en_reg[0];
+
+  // Each copy drives its own 16 macros of the layout grid, so synthesis must keep the copies
+  // apart. Enables are reset, which keeps the RAM free of X accesses in reset.
+  (* keep *)
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      acc_rd_en_reg <= {ACC_COPIES{1'b0}};
+      acc_wr_en_reg <= {ACC_COPIES{1'b0}};
+    end else begin
+      acc_rd_en_reg <= {ACC_COPIES{acc_rd_en_next}};
+      acc_wr_en_reg <= {ACC_COPIES{acc_wr_en_next}};
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    acc_rd_addr_reg <= {ACC_COPIES{acc_rd_addr_next}};
+    acc_wr_addr_reg <= {ACC_COPIES{add_addr_reg}};
+  end
 
   vd_ram_1r1w #(
-      .WIDTH(`VD_ACC_W),
-      .DEPTH(ACC_DEPTH)
+      .WIDTH (`VD_ACC_W),
+      .DEPTH (ACC_DEPTH),
+      .COPIES(ACC_COPIES)
   ) u_acc (
       .clk    (clk),
-      .wr_en  (acc_wr_en),
-      .wr_addr(sum_addr_reg),
+      .wr_en  (acc_wr_en_reg),
+      .wr_addr(acc_wr_addr_reg),
       .wr_data(sum_word),
-      .rd_en  (acc_rd_en),
-      .rd_addr(acc_rd_addr),
+      .rd_en  (acc_rd_en_reg),
+      .rd_addr(acc_rd_addr_reg),
       .rd_data(acc_rd_data)
   );
 
@@ -267,13 +300,10 @@ module vd_pool #(
   reg                      old_match_sum_reg;  // sum stage writes this word
   reg                      old_match_done_reg;  // done stage wrote this word
 
-  reg                      add_valid_reg;
-  reg                      add_flag_reg;
   reg  [  `VD_CAUSE_W-1:0] add_cause_reg;
   reg                      add_last_reg;
   reg  [   `VD_SLOT_W-1:0] add_slot_reg;
   reg  [    `VD_GEN_W-1:0] add_gen_reg;
-  reg  [       ACC_AW-1:0] add_addr_reg;
   reg                      add_max_reg;
   reg  [CONTRIB_ALL_W-1:0] add_contrib_reg;
   reg  [    `VD_ACC_W-1:0] add_old_reg;
@@ -306,7 +336,6 @@ module vd_pool #(
   // stages behind, so their 2,048-bit selects start from flops. A word that the add stage is
   // forming for the same address is taken from its result as the old value is registered,
   // so the add stage starts from add_old_reg alone.
-  assign acc_wr_en = rst_n && sum_valid_reg && !sum_flag_reg;
   assign mul_match_add = add_valid_reg && !add_flag_reg && (add_addr_reg == mul_addr_reg);
   assign mul_match_sum = sum_valid_reg && !sum_flag_reg && (sum_addr_reg == mul_addr_reg);
   assign old_match_add = add_valid_reg && !add_flag_reg && (add_addr_reg == old_addr_reg);
@@ -377,7 +406,7 @@ module vd_pool #(
       sum_valid_reg  <= 1'b0;
       done_valid_reg <= 1'b0;
     end else begin
-      old_valid_reg  <= mul_go;
+      old_valid_reg  <= mul_valid_reg;
       add_valid_reg  <= old_valid_reg;
       sum_valid_reg  <= add_valid_reg;
       done_valid_reg <= sum_valid_reg;
@@ -444,35 +473,63 @@ module vd_pool #(
   assign pc_cause = done_cause_reg;
 
   // READOUT CONTEXT
+  localparam TAG_JOB_LAST = 0;
+  localparam TAG_STAT = TAG_JOB_LAST + 1;
+  localparam TAG_EMB = TAG_STAT + `VD_ADDR_W;
+  localparam TAG_RECIP = TAG_EMB + `VD_ADDR_W;
+  localparam TAG_COUNT = TAG_RECIP + RECIP_W;
+  localparam TAG_CAUSE = TAG_COUNT + `VD_LEN_W;
+  localparam TAG_BEATS = TAG_CAUSE + `VD_CAUSE_W;
+  localparam TAG_MODE = TAG_BEATS + `VD_BEATS_W;
+  localparam TAG_TABLE = TAG_MODE + `VD_MODE_W;
+  localparam TAG_BANK = TAG_TABLE + `VD_TBL_W;
+  localparam TAG_ZERO = TAG_BANK + 1;  // max bag that saw a zero row
+  localparam TAG_WRITTEN = TAG_ZERO + 1;
+  localparam TAG_LAST = TAG_WRITTEN + 1;
+  localparam TAG_BEAT = TAG_LAST + 1;
+  localparam TAG_W = TAG_BEAT + `VD_BEAT_W;
+
   reg                    read_active_reg;
   reg  [`VD_BEATS_W-1:0] read_beats_reg;
-  reg                    read_zero_reg;  // max bag that saw a zero row
+  reg                    read_zero_reg;
   reg                    read_bank_reg;
   reg  [  `VD_TBL_W-1:0] read_table_reg;
   reg  [ `VD_MODE_W-1:0] read_mode_reg;
   reg  [`VD_CAUSE_W-1:0] read_cause_reg;
   reg  [  `VD_LEN_W-1:0] read_count_reg;
+  reg  [    RECIP_W-1:0] read_recip_reg;  // reciprocal table address, count less one
   reg  [ `VD_ADDR_W-1:0] read_emb_addr_reg;
   reg  [ `VD_ADDR_W-1:0] read_stat_addr_reg;
   reg                    read_job_last_reg;
-  reg                    fetch_valid_reg;  // readout word on the RAM output
-  reg  [ `VD_BEAT_W-1:0] fetch_beat_reg;
-  reg                    fetch_last_reg;
-  reg                    fetch_written_reg;
   reg                    free_valid_reg;
   reg  [ `VD_SLOT_W-1:0] free_slot_reg;
-  reg                    out_valid_reg;
+  wire [      TAG_W-1:0] read_tag;
   wire                   rt_fire;
 
-  assign rt_ready  = !read_active_reg;
-  assign rt_fire   = rt_valid && rt_ready && !abort;
-  assign read_out  = read_active_reg && !fetch_valid_reg && (!out_valid_reg || ro_ready);
-  assign read_last = read_out && ({1'b0, read_beat_reg} == read_beats_reg - 1'b1);
+  assign rt_ready = !read_active_reg;
+  assign rt_fire = rt_valid && rt_ready && !abort;
+  assign read_last = read_issue && ({1'b0, read_beat_reg} == read_beats_reg - 1'b1);
+
+  assign read_tag = {
+    read_beat_reg,
+    read_last,
+    written_reg[read_slot_reg[SLOT_AW-1:0]][read_beat_reg],
+    read_zero_reg,
+    read_bank_reg,
+    read_table_reg,
+    read_mode_reg,
+    read_beats_reg,
+    read_cause_reg,
+    read_count_reg,
+    read_recip_reg,
+    read_emb_addr_reg,
+    read_stat_addr_reg,
+    read_job_last_reg
+  };
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       read_active_reg <= 1'b0;
-      fetch_valid_reg <= 1'b0;
       free_valid_reg  <= 1'b0;
     end else begin
       if (rt_fire) begin
@@ -480,8 +537,7 @@ module vd_pool #(
       end else if (read_last) begin
         read_active_reg <= 1'b0;
       end
-      fetch_valid_reg <= read_out;
-      free_valid_reg  <= read_last;
+      free_valid_reg <= read_last;
     end
   end
 
@@ -496,16 +552,12 @@ module vd_pool #(
       read_mode_reg      <= rt_mode;
       read_cause_reg     <= rt_cause;
       read_count_reg     <= rt_count;
+      read_recip_reg     <= rt_count[RECIP_W-1:0] - 1'b1;
       read_emb_addr_reg  <= rt_emb_addr;
       read_stat_addr_reg <= rt_stat_addr;
       read_job_last_reg  <= rt_job_last;
-    end else if (read_out) begin
+    end else if (read_issue) begin
       read_beat_reg <= read_beat_reg + 1'b1;
-    end
-    if (read_out) begin
-      fetch_beat_reg    <= read_beat_reg;
-      fetch_last_reg    <= read_last;
-      fetch_written_reg <= written_reg[read_slot_reg[SLOT_AW-1:0]][read_beat_reg];
     end
     if (read_last) begin
       free_slot_reg <= read_slot_reg;
@@ -515,26 +567,57 @@ module vd_pool #(
   assign rt_free_valid = free_valid_reg;
   assign rt_free_slot  = free_slot_reg;
 
+  // READOUT ISSUE
+  // A read is chosen a cycle before it reaches the port, so it goes only when the output word
+  // and the spare word behind it can hold every word in flight whatever ro_ready does next.
+  // Reads never go in two cycles running, which leaves every other cycle to the RMW reads.
+  reg              read_req_reg;  // readout read on the port this cycle
+  reg  [TAG_W-1:0] read_req_tag_reg;
+  reg              fetch_valid_reg;  // readout word on the RAM output
+  reg  [TAG_W-1:0] fetch_tag_reg;
+  reg              out_valid_reg;
+  reg              skid_valid_reg;
+  wire [      1:0] read_pending;
+  wire             out_pop;
+  wire             out_take;
+  wire             skid_load;
+
+  assign read_pending = {1'b0, out_valid_reg} + {1'b0, skid_valid_reg} + {1'b0, fetch_valid_reg};
+  assign out_pop = out_valid_reg && ro_ready;
+  assign out_take = !out_valid_reg || ro_ready;
+  assign skid_load = fetch_valid_reg && (skid_valid_reg || !out_take);
+  assign read_issue = read_active_reg && !read_req_reg &&
+                      ((read_pending < 2'd2) || (out_pop && (read_pending == 2'd2)));
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      read_req_reg    <= 1'b0;
+      fetch_valid_reg <= 1'b0;
+    end else begin
+      read_req_reg    <= read_issue;
+      fetch_valid_reg <= read_req_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    read_req_tag_reg <= read_tag;
+    fetch_tag_reg    <= read_req_tag_reg;
+  end
+
   // READOUT WORD
-  reg [  `VD_ACC_W-1:0] out_data_reg;
-  reg [ `VD_BEAT_W-1:0] out_beat_reg;
-  reg                   out_last_reg;
-  reg                   out_bank_reg;
-  reg [  `VD_TBL_W-1:0] out_table_reg;
-  reg [ `VD_MODE_W-1:0] out_mode_reg;
-  reg [`VD_BEATS_W-1:0] out_beats_reg;
-  reg [`VD_CAUSE_W-1:0] out_cause_reg;
-  reg [  `VD_LEN_W-1:0] out_count_reg;
-  reg [ `VD_ADDR_W-1:0] out_emb_addr_reg;
-  reg [ `VD_ADDR_W-1:0] out_stat_addr_reg;
-  reg                   out_job_last_reg;
-  reg [  `VD_ACC_W-1:0] fetch_word;
+  reg  [`VD_ACC_W-1:0] fetch_word;
+  reg  [`VD_ACC_W-1:0] out_data_reg;
+  reg  [    TAG_W-1:0] out_tag_reg;
+  reg  [`VD_ACC_W-1:0] skid_data_reg;
+  reg  [    TAG_W-1:0] skid_tag_reg;
+  wire                 fetch_written = fetch_tag_reg[TAG_WRITTEN];
+  wire                 fetch_zero = fetch_tag_reg[TAG_ZERO];
 
   // An unwritten word reads as zero, and a max bag that saw a zero row takes
   // part as zeros, so its negative lanes read as zero.
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      if (!fetch_written_reg || (read_zero_reg && acc_rd_data[lane*LANE_W+LANE_W-1])) begin
+      if (!fetch_written || (fetch_zero && acc_rd_data[lane*LANE_W+LANE_W-1])) begin
         fetch_word[lane*LANE_W+:LANE_W] = {LANE_W{1'b0}};
       end else begin
         fetch_word[lane*LANE_W+:LANE_W] = acc_rd_data[lane*LANE_W+:LANE_W];
@@ -544,48 +627,50 @@ module vd_pool #(
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
-      out_valid_reg <= 1'b0;
-    end else if (fetch_valid_reg) begin
-      out_valid_reg <= 1'b1;
-    end else if (ro_ready) begin
-      out_valid_reg <= 1'b0;
+      out_valid_reg  <= 1'b0;
+      skid_valid_reg <= 1'b0;
+    end else begin
+      if (out_take) begin
+        out_valid_reg <= skid_valid_reg || fetch_valid_reg;
+      end
+      if (out_take) begin
+        skid_valid_reg <= skid_valid_reg && fetch_valid_reg;
+      end else if (fetch_valid_reg) begin
+        skid_valid_reg <= 1'b1;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (fetch_valid_reg) begin
-      out_data_reg      <= fetch_word;
-      out_beat_reg      <= fetch_beat_reg;
-      out_last_reg      <= fetch_last_reg;
-      out_bank_reg      <= read_bank_reg;
-      out_table_reg     <= read_table_reg;
-      out_mode_reg      <= read_mode_reg;
-      out_beats_reg     <= read_beats_reg;
-      out_cause_reg     <= read_cause_reg;
-      out_count_reg     <= read_count_reg;
-      out_emb_addr_reg  <= read_emb_addr_reg;
-      out_stat_addr_reg <= read_stat_addr_reg;
-      out_job_last_reg  <= read_job_last_reg;
+    if (out_take) begin
+      out_data_reg <= skid_valid_reg ? skid_data_reg : fetch_word;
+      out_tag_reg  <= skid_valid_reg ? skid_tag_reg : fetch_tag_reg;
+    end
+    if (skid_load) begin
+      skid_data_reg <= fetch_word;
+      skid_tag_reg  <= fetch_tag_reg;
     end
   end
 
   // OUTPUTS
   assign ro_valid = out_valid_reg;
   assign ro_data = out_data_reg;
-  assign ro_beat = out_beat_reg;
-  assign ro_last = out_last_reg;
-  assign ro_bank = out_bank_reg;
-  assign ro_table = out_table_reg;
-  assign ro_mode = out_mode_reg;
-  assign ro_beats = out_beats_reg;
-  assign ro_cause = out_cause_reg;
-  assign ro_count = out_count_reg;
-  assign ro_emb_addr = out_emb_addr_reg;
-  assign ro_stat_addr = out_stat_addr_reg;
-  assign ro_job_last = out_job_last_reg;
+  assign ro_beat = out_tag_reg[TAG_BEAT+:`VD_BEAT_W];
+  assign ro_last = out_tag_reg[TAG_LAST];
+  assign ro_bank = out_tag_reg[TAG_BANK];
+  assign ro_table = out_tag_reg[TAG_TABLE+:`VD_TBL_W];
+  assign ro_mode = out_tag_reg[TAG_MODE+:`VD_MODE_W];
+  assign ro_beats = out_tag_reg[TAG_BEATS+:`VD_BEATS_W];
+  assign ro_cause = out_tag_reg[TAG_CAUSE+:`VD_CAUSE_W];
+  assign ro_count = out_tag_reg[TAG_COUNT+:`VD_LEN_W];
+  assign ro_recip_addr = out_tag_reg[TAG_RECIP+:RECIP_W];
+  assign ro_emb_addr = out_tag_reg[TAG_EMB+:`VD_ADDR_W];
+  assign ro_stat_addr = out_tag_reg[TAG_STAT+:`VD_ADDR_W];
+  assign ro_job_last = out_tag_reg[TAG_JOB_LAST];
 
-  assign idle = !ret_out_valid && !head_valid_reg && !mul_valid_reg && !old_valid_reg && !add_valid_reg &&
-                !sum_valid_reg && !done_valid_reg && !read_active_reg && !fetch_valid_reg &&
-                !out_valid_reg && !free_valid_reg;
+  assign idle = !ret_out_valid && !head_valid_reg && !mul_valid_reg && !old_valid_reg &&
+                !add_valid_reg && !sum_valid_reg && !done_valid_reg && !read_active_reg &&
+                !read_req_reg && !fetch_valid_reg && !out_valid_reg && !skid_valid_reg &&
+                !free_valid_reg;
 
 endmodule

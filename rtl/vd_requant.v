@@ -27,6 +27,7 @@ module vd_requant (
     input  wire [  `VD_BEATS_W-1:0] ro_beats,
     input  wire [  `VD_CAUSE_W-1:0] ro_cause,
     input  wire [    `VD_LEN_W-1:0] ro_count,
+    input  wire [              9:0] ro_recip_addr,
     input  wire [   `VD_ADDR_W-1:0] ro_emb_addr,
     input  wire [   `VD_ADDR_W-1:0] ro_stat_addr,
     input  wire                     ro_job_last,
@@ -53,7 +54,6 @@ module vd_requant (
   localparam LAT = `VD_RQL_LAT;
   localparam TABLE_W = MULT_W + SHIFT_W;
   localparam TABLE_DEPTH = 2 * `VD_MAX_TABLES;
-  localparam RECIP_AW = 10;
   localparam OUT_DEPTH = 8;  // beats in the pipeline and the output FIFO together
   localparam OUT_CNT_W = 4;
   localparam OUT_W = 1 + 1 + `VD_SAT_W + `VD_BUSDATA_W;
@@ -93,15 +93,14 @@ module vd_requant (
   assign table_shift = table_rd_data[TABLE_W-1:MULT_W];
 
   // RECIPROCAL ROM
-  wire [        31:0] recip_data;
-  wire [RECIP_AW-1:0] recip_addr;
-
-  assign recip_addr = ro_count[RECIP_AW-1:0] - 1'b1;
+  // The pool registers the address (the count less one) beside the count, so the ROM's decode
+  // starts from a flop of its own.
+  wire [31:0] recip_data;
 
   vd_rom_recip u_recip (
       .clk (clk),
       .en  (table_rd_en),
-      .addr(recip_addr),
+      .addr(ro_recip_addr),
       .data(recip_data)
   );
 

@@ -323,6 +323,7 @@ module vd_top #(
   wire [      `VD_BEATS_W-1:0] ro_beats;
   wire [      `VD_CAUSE_W-1:0] ro_cause;
   wire [        `VD_LEN_W-1:0] ro_count;
+  wire [                  9:0] ro_recip_addr;
   wire [       `VD_ADDR_W-1:0] ro_emb_addr;
   wire [       `VD_ADDR_W-1:0] ro_stat_addr;
   wire                         ro_job_last;
@@ -1004,6 +1005,7 @@ module vd_top #(
       .ro_beats     (ro_beats),
       .ro_cause     (ro_cause),
       .ro_count     (ro_count),
+      .ro_recip_addr(ro_recip_addr),
       .ro_emb_addr  (ro_emb_addr),
       .ro_stat_addr (ro_stat_addr),
       .ro_job_last  (ro_job_last)
@@ -1011,39 +1013,40 @@ module vd_top #(
 
   // REQUANTIZER
   vd_requant u_requant (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .abort       (abort),
-      .idle        (requant_idle),
-      .tbl_wr_valid(tbl_wr_valid),
-      .tbl_wr_bank (tbl_wr_bank),
-      .tbl_wr_index(tbl_wr_index),
-      .tbl_wr_data (tbl_wr_data),
-      .ro_valid    (ro_valid),
-      .ro_ready    (ro_ready),
-      .ro_data     (ro_data),
-      .ro_beat     (ro_beat),
-      .ro_last     (ro_last),
-      .ro_bank     (ro_bank),
-      .ro_table    (ro_table),
-      .ro_mode     (ro_mode),
-      .ro_beats    (ro_beats),
-      .ro_cause    (ro_cause),
-      .ro_count    (ro_count),
-      .ro_emb_addr (ro_emb_addr),
-      .ro_stat_addr(ro_stat_addr),
-      .ro_job_last (ro_job_last),
-      .wq_valid    (wq_valid),
-      .wq_ready    (wq_ready),
-      .wq_data     (wq_data),
-      .wq_first    (wq_first),
-      .wq_last     (wq_last),
-      .wq_bank     (wq_bank),
-      .wq_beats    (wq_beats),
-      .wq_emb_addr (wq_emb_addr),
-      .wq_stat_addr(wq_stat_addr),
-      .wq_status   (wq_status),
-      .wq_job_last (wq_job_last)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort        (abort),
+      .idle         (requant_idle),
+      .tbl_wr_valid (tbl_wr_valid),
+      .tbl_wr_bank  (tbl_wr_bank),
+      .tbl_wr_index (tbl_wr_index),
+      .tbl_wr_data  (tbl_wr_data),
+      .ro_valid     (ro_valid),
+      .ro_ready     (ro_ready),
+      .ro_data      (ro_data),
+      .ro_beat      (ro_beat),
+      .ro_last      (ro_last),
+      .ro_bank      (ro_bank),
+      .ro_table     (ro_table),
+      .ro_mode      (ro_mode),
+      .ro_beats     (ro_beats),
+      .ro_cause     (ro_cause),
+      .ro_count     (ro_count),
+      .ro_recip_addr(ro_recip_addr),
+      .ro_emb_addr  (ro_emb_addr),
+      .ro_stat_addr (ro_stat_addr),
+      .ro_job_last  (ro_job_last),
+      .wq_valid     (wq_valid),
+      .wq_ready     (wq_ready),
+      .wq_data      (wq_data),
+      .wq_first     (wq_first),
+      .wq_last      (wq_last),
+      .wq_bank      (wq_bank),
+      .wq_beats     (wq_beats),
+      .wq_emb_addr  (wq_emb_addr),
+      .wq_stat_addr (wq_stat_addr),
+      .wq_status    (wq_status),
+      .wq_job_last  (wq_job_last)
   );
 
   // RESULT WRITER

@@ -6,69 +6,77 @@ module vd_pool_sva #(
     parameter int NUM_SLOTS = 64,
     /* verilator lint_on UNUSEDPARAM */
     parameter int SLOT_AW   = 6,
-    parameter int ACC_AW    = 9
+    parameter int ACC_AW    = 9,
+    parameter int ACC_COPIES = 16
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 abort,
-    input logic                 idle,
-    input logic [          2:0] cur_gen,
-    input logic                 pb_valid,
-    input logic                 pb_ready,
-    input logic [          5:0] pb_slot,
-    input logic [          2:0] pb_gen,
-    input logic [          2:0] pb_beat,
-    input logic [        511:0] pb_data,
-    input logic [          7:0] pb_weight,
-    input logic [          7:0] pb_cause,
-    input logic                 pb_last,
-    input logic                 pc_valid,
-    input logic [          2:0] pc_gen,
-    input logic                 rt_valid,
-    input logic                 rt_ready,
-    input logic [          5:0] rt_slot,
-    input logic [          3:0] rt_beats,
-    input logic                 rt_free_valid,
-    input logic                 ro_valid,
-    input logic                 ro_ready,
-    input logic [       2047:0] ro_data,
-    input logic [          2:0] ro_beat,
-    input logic                 ro_last,
-    input logic [          3:0] ro_beats,
-    input logic [          7:0] ro_cause,
-    input logic [         63:0] ro_emb_addr,
-    input logic [         63:0] ro_stat_addr,
-    input logic [          4:0] ret_count,
-    input logic                 ret_pop,
-    input logic                 ret_out_valid,
-    input logic                 read_out,
-    input logic                 read_active_reg,
-    input logic [          5:0] read_slot_reg,
-    input logic [   ACC_AW-1:0] read_addr,
-    input logic                 fetch_valid_reg,
-    input logic                 out_valid_reg,
-    input logic                 acc_wr_en,
-    input logic [   ACC_AW-1:0] sum_addr_reg,
-    input logic                 mul_valid_reg,
-    input logic                 mul_flag_reg,
-    input logic [   ACC_AW-1:0] mul_addr_reg,
-    input logic                 old_valid_reg,
-    input logic                 old_flag_reg,
-    input logic [   ACC_AW-1:0] old_addr_reg,
-    input logic                 add_valid_reg,
-    input logic                 add_flag_reg,
-    input logic [   ACC_AW-1:0] add_addr_reg,
-    input logic                 sum_valid_reg,
-    input logic                 sum_flag_reg,
-    input logic                 old_match_sum_reg,
-    input logic [`VD_ACC_W-1:0] add_old_reg,
-    input logic [`VD_LANES-1:0] add_old_carry_reg,
-    input logic                 add_max_reg,
-    input logic                 add_has_old_reg,
-    input logic [`VD_ACC_W-1:0] sum_data_reg,
-    input logic [`VD_LANES-1:0] sum_carry_reg,
-    input logic                 head_valid_reg,
-    input logic                 head_pop
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         abort,
+    input logic                         idle,
+    input logic [                  2:0] cur_gen,
+    input logic                         pb_valid,
+    input logic                         pb_ready,
+    input logic [                  5:0] pb_slot,
+    input logic [                  2:0] pb_gen,
+    input logic [                  2:0] pb_beat,
+    input logic [                511:0] pb_data,
+    input logic [                  7:0] pb_weight,
+    input logic [                  7:0] pb_cause,
+    input logic                         pb_last,
+    input logic                         pc_valid,
+    input logic [                  2:0] pc_gen,
+    input logic                         rt_valid,
+    input logic                         rt_ready,
+    input logic [                  5:0] rt_slot,
+    input logic [                  3:0] rt_beats,
+    input logic                         rt_free_valid,
+    input logic                         ro_valid,
+    input logic                         ro_ready,
+    input logic [               2047:0] ro_data,
+    input logic [                  2:0] ro_beat,
+    input logic                         ro_last,
+    input logic [                  3:0] ro_beats,
+    input logic [                  7:0] ro_cause,
+    input logic [                 63:0] ro_emb_addr,
+    input logic [                 63:0] ro_stat_addr,
+    input logic [                  4:0] ret_count,
+    input logic                         ret_pop,
+    input logic                         ret_out_valid,
+    input logic                         read_issue,
+    input logic                         read_req_reg,
+    input logic                         rmw_read,
+    input logic                         read_active_reg,
+    input logic [                  5:0] read_slot_reg,
+    input logic [           ACC_AW-1:0] read_addr,
+    input logic                         fetch_valid_reg,
+    input logic                         out_valid_reg,
+    input logic                         skid_valid_reg,
+    input logic                         acc_wr_en,
+    input logic [       ACC_COPIES-1:0] acc_rd_en_reg,
+    input logic [ACC_COPIES*ACC_AW-1:0] acc_rd_addr_reg,
+    input logic [       ACC_COPIES-1:0] acc_wr_en_reg,
+    input logic [ACC_COPIES*ACC_AW-1:0] acc_wr_addr_reg,
+    input logic [           ACC_AW-1:0] sum_addr_reg,
+    input logic                         mul_valid_reg,
+    input logic                         mul_flag_reg,
+    input logic [           ACC_AW-1:0] mul_addr_reg,
+    input logic                         old_valid_reg,
+    input logic                         old_flag_reg,
+    input logic [           ACC_AW-1:0] old_addr_reg,
+    input logic                         add_valid_reg,
+    input logic                         add_flag_reg,
+    input logic [           ACC_AW-1:0] add_addr_reg,
+    input logic                         sum_valid_reg,
+    input logic                         sum_flag_reg,
+    input logic                         old_match_sum_reg,
+    input logic [        `VD_ACC_W-1:0] add_old_reg,
+    input logic [        `VD_LANES-1:0] add_old_carry_reg,
+    input logic                         add_max_reg,
+    input logic                         add_has_old_reg,
+    input logic [        `VD_ACC_W-1:0] sum_data_reg,
+    input logic [        `VD_LANES-1:0] sum_carry_reg,
+    input logic                         head_valid_reg,
+    input logic                         head_pop
 );
 
   default clocking cb @(posedge clk);
@@ -102,7 +110,7 @@ module vd_pool_sva #(
 
   // one beat per cycle whenever the readout leaves the read port alone
   a_full_rate :
-  assert property (disable iff (!rst_n) ret_out_valid && !read_out && !abort |-> ret_pop);
+  assert property (disable iff (!rst_n) ret_out_valid && !read_issue && !abort |-> ret_pop);
 
   // the registered head waits for the multiply stage and is never lost
   a_head_held :
@@ -138,8 +146,15 @@ module vd_pool_sva #(
   assert property (disable iff (!rst_n)
       ro_valid |-> ({1'b0, ro_beat} < ro_beats) && (ro_last == ({1'b0, ro_beat} == ro_beats - 1)));
 
+  // a fetched word always finds the output word or the spare word free
   a_ro_no_overwrite :
-  assert property (disable iff (!rst_n) fetch_valid_reg |-> !out_valid_reg || ro_ready);
+  assert property (disable iff (!rst_n)
+      fetch_valid_reg |-> !out_valid_reg || !skid_valid_reg || ro_ready);
+  a_skid_behind_out :
+  assert property (disable iff (!rst_n) skid_valid_reg |-> out_valid_reg);
+  // readout reads never take two cycles of the port running
+  a_readout_spaced :
+  assert property (disable iff (!rst_n) read_req_reg |-> !read_issue);
 
   a_free_single :
   assert property (disable iff (!rst_n) rt_free_valid |=> !rt_free_valid);
@@ -147,7 +162,7 @@ module vd_pool_sva #(
   // ACCUMULATOR HAZARDS
   // Every contribution of a retiring slot has landed, so no RMW of it is left.
   a_readout_after_writes :
-  assert property (disable iff (!rst_n) read_out |-> !same_slot(
+  assert property (disable iff (!rst_n) read_issue |-> !same_slot(
       mul_valid_reg, mul_flag_reg, mul_addr_reg, read_slot_reg
   ) && !same_slot(
       old_valid_reg, old_flag_reg, old_addr_reg, read_slot_reg
@@ -158,7 +173,27 @@ module vd_pool_sva #(
   ));
 
   a_readout_not_written :
-  assert property (disable iff (!rst_n) read_out && acc_wr_en |-> sum_addr_reg != read_addr);
+  assert property (disable iff (!rst_n)
+      read_req_reg && acc_wr_en |-> acc_wr_addr_reg[ACC_AW-1:0] != acc_rd_addr_reg[ACC_AW-1:0]);
+  // REQUEST COPIES
+  // The registered requests are the port's reads and writes, which the forwarding matches
+  // take from the stage registers.
+  a_rd_copies_equal :
+  assert property (disable iff (!rst_n)
+      acc_rd_en_reg == {ACC_COPIES{acc_rd_en_reg[0]}} &&
+      (acc_rd_en_reg[0] -> acc_rd_addr_reg == {ACC_COPIES{acc_rd_addr_reg[ACC_AW-1:0]}}));
+  a_wr_copies_equal :
+  assert property (disable iff (!rst_n)
+      acc_wr_en_reg == {ACC_COPIES{acc_wr_en_reg[0]}} &&
+      (acc_wr_en_reg[0] -> acc_wr_addr_reg == {ACC_COPIES{acc_wr_addr_reg[ACC_AW-1:0]}}));
+  a_rd_request :
+  assert property (disable iff (!rst_n)
+      acc_rd_en_reg[0] == (rmw_read || read_req_reg) && !(rmw_read && read_req_reg) &&
+      (rmw_read -> acc_rd_addr_reg[ACC_AW-1:0] == mul_addr_reg));
+  a_wr_request :
+  assert property (disable iff (!rst_n)
+      acc_wr_en == (sum_valid_reg && !sum_flag_reg) &&
+      (acc_wr_en -> acc_wr_addr_reg[ACC_AW-1:0] == sum_addr_reg));
 
   // the matches taken a stage early agree with the addresses they stand for
   a_old_match_early :
@@ -177,7 +212,7 @@ module vd_pool_sva #(
       add_valid_reg && !add_flag_reg && add_max_reg && add_has_old_reg |-> add_old_carry_reg == '0);
 
   a_readout_active :
-  assert property (disable iff (!rst_n) read_out |-> read_active_reg);
+  assert property (disable iff (!rst_n) read_issue |-> read_active_reg);
 
   // CONTRIBUTIONS
   a_count_current_gen :
@@ -207,6 +242,8 @@ module vd_pool_sva #(
   c_return_fifo_full :
   cover property (@(posedge clk) disable iff (!rst_n) !pb_ready);
 
+  c_readout_spare_word :
+  cover property (@(posedge clk) disable iff (!rst_n) skid_valid_reg);
   c_readout_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) ro_valid && !ro_ready);
 
@@ -215,5 +252,6 @@ endmodule
 bind vd_pool vd_pool_sva #(
     .NUM_SLOTS(NUM_SLOTS),
     .SLOT_AW  (SLOT_AW),
-    .ACC_AW   (ACC_AW)
+    .ACC_AW   (ACC_AW),
+    .ACC_COPIES(ACC_COPIES)
 ) u_sva (.*);

@@ -14,6 +14,7 @@ module vd_requant_sva (
     input logic         ro_bank,
     input logic [  5:0] ro_table,
     input logic [ 10:0] ro_count,
+    input logic [  9:0] ro_recip_addr,
     input logic [  7:0] ro_cause,
     input logic         wq_valid,
     input logic         wq_ready,
@@ -62,8 +63,12 @@ module vd_requant_sva (
 
   a_ro_stable :
   assert property (disable iff (!rst_n) ro_valid && !ro_ready && !abort |=> $stable(
-      {ro_beat, ro_last, ro_bank, ro_table, ro_count, ro_cause}
+      {ro_beat, ro_last, ro_bank, ro_table, ro_count, ro_recip_addr, ro_cause}
   ));
+
+  // the ROM address comes registered with the count and addresses the count's reciprocal
+  a_recip_addr :
+  assert property (disable iff (!rst_n) ro_valid |-> ro_recip_addr == 10'(ro_count - 11'd1));
 
   // QUEUES
   a_out_no_overflow :

@@ -56,6 +56,7 @@ module tb_pool #(
   wire  [  `VD_BEATS_W-1:0] ro_beats;
   wire  [  `VD_CAUSE_W-1:0] ro_cause;
   wire  [    `VD_LEN_W-1:0] ro_count;
+  wire  [              9:0] ro_recip_addr;
   wire  [   `VD_ADDR_W-1:0] ro_emb_addr;
   wire  [   `VD_ADDR_W-1:0] ro_stat_addr;
   wire                      ro_job_last;
@@ -108,6 +109,7 @@ module tb_pool #(
       .ro_beats     (ro_beats),
       .ro_cause     (ro_cause),
       .ro_count     (ro_count),
+      .ro_recip_addr(ro_recip_addr),
       .ro_emb_addr  (ro_emb_addr),
       .ro_stat_addr (ro_stat_addr),
       .ro_job_last  (ro_job_last)
@@ -440,7 +442,7 @@ module tb_pool #(
         if (ro_beat !== 3'(word.beat) || ro_last !== word.last || ro_bank !== word.bag.bank ||
             ro_table !== word.bag.table_index || ro_mode !== word.bag.mode ||
             ro_beats !== 4'(word.bag.beats) || ro_cause !== word.bag.cause ||
-            ro_count !== 11'(word.bag.length) || ro_emb_addr !== word.bag.emb_addr ||
+            ro_count !== 11'(word.bag.length) || ro_recip_addr !== 10'(word.bag.length - 1) || ro_emb_addr !== word.bag.emb_addr ||
             ro_stat_addr !== word.bag.stat_addr || ro_job_last !== word.bag.job_last) begin
           $error("slot %0d beat %0d fields differ", word.bag.slot, word.beat);
           errors++;

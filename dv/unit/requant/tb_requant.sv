@@ -32,6 +32,7 @@ module tb_requant;
   logic [  `VD_BEATS_W-1:0] ro_beats;
   logic [  `VD_CAUSE_W-1:0] ro_cause;
   logic [    `VD_LEN_W-1:0] ro_count;
+  logic [              9:0] ro_recip_addr;
   logic [   `VD_ADDR_W-1:0] ro_emb_addr;
   logic [   `VD_ADDR_W-1:0] ro_stat_addr;
   logic                     ro_job_last;
@@ -48,39 +49,40 @@ module tb_requant;
   wire                      wq_job_last;
 
   vd_requant dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .abort       (abort),
-      .idle        (idle),
-      .tbl_wr_valid(tbl_wr_valid),
-      .tbl_wr_bank (tbl_wr_bank),
-      .tbl_wr_index(tbl_wr_index),
-      .tbl_wr_data (tbl_wr_data),
-      .ro_valid    (ro_valid),
-      .ro_ready    (ro_ready),
-      .ro_data     (ro_data),
-      .ro_beat     (ro_beat),
-      .ro_last     (ro_last),
-      .ro_bank     (ro_bank),
-      .ro_table    (ro_table),
-      .ro_mode     (ro_mode),
-      .ro_beats    (ro_beats),
-      .ro_cause    (ro_cause),
-      .ro_count    (ro_count),
-      .ro_emb_addr (ro_emb_addr),
-      .ro_stat_addr(ro_stat_addr),
-      .ro_job_last (ro_job_last),
-      .wq_valid    (wq_valid),
-      .wq_ready    (wq_ready),
-      .wq_data     (wq_data),
-      .wq_first    (wq_first),
-      .wq_last     (wq_last),
-      .wq_bank     (wq_bank),
-      .wq_beats    (wq_beats),
-      .wq_emb_addr (wq_emb_addr),
-      .wq_stat_addr(wq_stat_addr),
-      .wq_status   (wq_status),
-      .wq_job_last (wq_job_last)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort        (abort),
+      .idle         (idle),
+      .tbl_wr_valid (tbl_wr_valid),
+      .tbl_wr_bank  (tbl_wr_bank),
+      .tbl_wr_index (tbl_wr_index),
+      .tbl_wr_data  (tbl_wr_data),
+      .ro_valid     (ro_valid),
+      .ro_ready     (ro_ready),
+      .ro_data      (ro_data),
+      .ro_beat      (ro_beat),
+      .ro_last      (ro_last),
+      .ro_bank      (ro_bank),
+      .ro_table     (ro_table),
+      .ro_mode      (ro_mode),
+      .ro_beats     (ro_beats),
+      .ro_cause     (ro_cause),
+      .ro_count     (ro_count),
+      .ro_recip_addr(ro_recip_addr),
+      .ro_emb_addr  (ro_emb_addr),
+      .ro_stat_addr (ro_stat_addr),
+      .ro_job_last  (ro_job_last),
+      .wq_valid     (wq_valid),
+      .wq_ready     (wq_ready),
+      .wq_data      (wq_data),
+      .wq_first     (wq_first),
+      .wq_last      (wq_last),
+      .wq_bank      (wq_bank),
+      .wq_beats     (wq_beats),
+      .wq_emb_addr  (wq_emb_addr),
+      .wq_stat_addr (wq_stat_addr),
+      .wq_status    (wq_status),
+      .wq_job_last  (wq_job_last)
   );
 
   // REFERENCE ARITHMETIC
@@ -352,19 +354,20 @@ module tb_requant;
         @(negedge clk);
         if (drop_input) return;
       end
-      ro_valid     = 1'b1;
-      ro_data      = bag.words[w];
-      ro_beat      = w[2:0];
-      ro_last      = (w == bag.beats - 1);
-      ro_bank      = bag.bank;
-      ro_table     = bag.table_index;
-      ro_mode      = bag.mode;
-      ro_beats     = bag.beats;
-      ro_cause     = bag.cause;
-      ro_count     = bag.count;
-      ro_emb_addr  = {bag.emb_line, 6'd0};
-      ro_stat_addr = {bag.stat_word, 2'd0};
-      ro_job_last  = bag.job_last;
+      ro_valid      = 1'b1;
+      ro_data       = bag.words[w];
+      ro_beat       = w[2:0];
+      ro_last       = (w == bag.beats - 1);
+      ro_bank       = bag.bank;
+      ro_table      = bag.table_index;
+      ro_mode       = bag.mode;
+      ro_beats      = bag.beats;
+      ro_cause      = bag.cause;
+      ro_count      = bag.count;
+      ro_recip_addr = 10'(bag.count - 1);
+      ro_emb_addr   = {bag.emb_line, 6'd0};
+      ro_stat_addr  = {bag.stat_word, 2'd0};
+      ro_job_last   = bag.job_last;
       do begin
         @(posedge clk);
         if (ro_valid && !ro_ready) stall_cycles++;
@@ -548,6 +551,7 @@ module tb_requant;
     ro_beats = '0;
     ro_cause = '0;
     ro_count = '0;
+    ro_recip_addr = '0;
     ro_emb_addr = '0;
     ro_stat_addr = '0;
     ro_job_last = 1'b0;
