@@ -47,15 +47,16 @@ module vd_pool_sva #(
     input logic                         rmw_read,
     input logic                         read_active_reg,
     input logic [                  5:0] read_slot_reg,
-    input logic [           ACC_AW-1:0] read_addr,
     input logic                         fetch_valid_reg,
     input logic                         out_valid_reg,
     input logic                         skid_valid_reg,
     input logic                         acc_wr_en,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // copy 0 stands for all, which the wrapper's checker compares
     input logic [       ACC_COPIES-1:0] acc_rd_en_reg,
     input logic [ACC_COPIES*ACC_AW-1:0] acc_rd_addr_reg,
-    input logic [       ACC_COPIES-1:0] acc_wr_en_reg,
     input logic [ACC_COPIES*ACC_AW-1:0] acc_wr_addr_reg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [           ACC_AW-1:0] sum_addr_reg,
     input logic                         mul_valid_reg,
     input logic                         mul_flag_reg,
@@ -178,14 +179,6 @@ module vd_pool_sva #(
   // REQUEST COPIES
   // The registered requests are the port's reads and writes, which the forwarding matches
   // take from the stage registers.
-  a_rd_copies_equal :
-  assert property (disable iff (!rst_n)
-      acc_rd_en_reg == {ACC_COPIES{acc_rd_en_reg[0]}} &&
-      (acc_rd_en_reg[0] -> acc_rd_addr_reg == {ACC_COPIES{acc_rd_addr_reg[ACC_AW-1:0]}}));
-  a_wr_copies_equal :
-  assert property (disable iff (!rst_n)
-      acc_wr_en_reg == {ACC_COPIES{acc_wr_en_reg[0]}} &&
-      (acc_wr_en_reg[0] -> acc_wr_addr_reg == {ACC_COPIES{acc_wr_addr_reg[ACC_AW-1:0]}}));
   a_rd_request :
   assert property (disable iff (!rst_n)
       acc_rd_en_reg[0] == (rmw_read || read_req_reg) && !(rmw_read && read_req_reg) &&

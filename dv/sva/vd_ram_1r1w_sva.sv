@@ -1,13 +1,14 @@
 // Checker for the two-port RAM wrapper.
 module vd_ram_1r1w_sva #(
     parameter int DEPTH  = 256,
-    parameter int ADDR_W = 8
+    parameter int ADDR_W = 8,
+    parameter int COPIES = 1
 ) (
-    input logic              clk,
-    input logic              wr_en,
-    input logic [ADDR_W-1:0] wr_addr,
-    input logic              rd_en,
-    input logic [ADDR_W-1:0] rd_addr
+    input logic                     clk,
+    input logic [       COPIES-1:0] wr_en,
+    input logic [COPIES*ADDR_W-1:0] wr_addr,
+    input logic [       COPIES-1:0] rd_en,
+    input logic [COPIES*ADDR_W-1:0] rd_addr
 );
 
   // The wrapper has no reset, so checks start once the enables have been known for a cycle
@@ -20,32 +21,43 @@ module vd_ram_1r1w_sva #(
   a_wr_known :
   assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       wr_en
-  ) && (wr_en -> !$isunknown(
+  ) && (wr_en[0] -> !$isunknown(
       wr_addr
   )));
 
   a_rd_known :
   assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       rd_en
-  ) && (rd_en -> !$isunknown(
+  ) && (rd_en[0] -> !$isunknown(
       rd_addr
   )));
 
   a_wr_range :
-  assert property (@(posedge clk) disable iff (!armed) wr_en |-> 32'(wr_addr) < DEPTH);
+  assert property (@(posedge clk) disable iff (!armed) wr_en[0] |-> 32'(wr_addr[ADDR_W-1:0]) < DEPTH);
 
   a_rd_range :
-  assert property (@(posedge clk) disable iff (!armed) rd_en |-> 32'(rd_addr) < DEPTH);
+  assert property (@(posedge clk) disable iff (!armed) rd_en[0] |-> 32'(rd_addr[ADDR_W-1:0]) < DEPTH);
+
+  // every group of macros sees the same request
+  a_wr_copies :
+  assert property (@(posedge clk) disable iff (!armed)
+      wr_en == {COPIES{wr_en[0]}} && (wr_en[0] -> wr_addr == {COPIES{wr_addr[ADDR_W-1:0]}}));
+
+  a_rd_copies :
+  assert property (@(posedge clk) disable iff (!armed)
+      rd_en == {COPIES{rd_en[0]}} && (rd_en[0] -> rd_addr == {COPIES{rd_addr[ADDR_W-1:0]}}));
 
   // COVER POINTS
   c_read_during_write :
-  cover property (@(posedge clk) disable iff (!armed) rd_en && wr_en && rd_addr == wr_addr);
+  cover property (@(posedge clk) disable iff (!armed)
+      rd_en[0] && wr_en[0] && rd_addr[ADDR_W-1:0] == wr_addr[ADDR_W-1:0]);
 
 endmodule
 
 bind vd_ram_1r1w vd_ram_1r1w_sva #(
     .DEPTH (DEPTH),
-    .ADDR_W(ADDR_W)
+    .ADDR_W(ADDR_W),
+    .COPIES(COPIES)
 ) u_ram_sva (
     .clk    (clk),
     .wr_en  (wr_en),
