@@ -196,9 +196,11 @@ Retirement (``rt_*``) and readout (``ro_*``)
   on ``rt_*`` with the bag's header fields, the number of contributions
   (``rt_count``, the divisor for mean) and whether a zero row was seen. The
   pool reads out the slot's output beats in order on ``ro_*``, one 2,048-bit
-  word per cycle at most, applying the first-write bits (an unwritten word
-  reads as zero) and the zero-row rule of max, and then frees the slot on
-  ``rt_free_*``. The requantizer turns each word into two 256-bit beats on
+  word every two cycles at most, applying the first-write bits (an unwritten
+  word reads as zero) and the zero-row rule of max, and then frees the slot on
+  ``rt_free_*``. Each word carries the count and ``ro_recip_addr``, the
+  reciprocal table's address for it (the count less one), which the pool
+  registers when it takes the retirement. The requantizer turns each word into two 256-bit beats on
   ``wq_*`` (``wq_first`` and ``wq_last`` frame the bag); the status word rides on
   the bag's last beat.
 
@@ -289,12 +291,31 @@ Pipelines and budgets
        stage is longer than 16 bits. Max results and words read from the RAM
        carry nothing. ``pc_*`` is sent one cycle after the write, so a retirement
        never reads a word still being written.
+
+       The read and write requests reach the RAM from registers, 16 kept
+       copies of each enable and address, one for each 16 macros of the
+       layout grid. The read is chosen as the beat leaves the head register
+       and registered as the beat enters the multiply stage, which always
+       advances and reads in that cycle. The write copies are registered from
+       the add stage. A beat therefore still reads three cycles before its
+       write, and the forwarding covers the same distances of one, two and
+       three beats as the matches above.
    * - Readout
      - One accumulator word every two cycles, the requantizer's rate, with
-       priority over RMW reads on the read port.
+       priority over RMW reads on the read port. A readout read is chosen a
+       cycle before it reaches the port, and a head beat that needs the port
+       in that cycle waits one cycle. The read goes only if the output word
+       and a spare word behind it can hold every word in flight, so
+       ``ro_ready`` never reaches the RAM's request. The first word of a bag
+       is on ``ro_*`` four cycles after the ``rt_*`` handshake, one cycle
+       later than with a combinational request. ``rt_free_*`` is raised in
+       the cycle the bag's last read is on the port, at the same distance from
+       the ``rt_*`` handshake as before.
    * - Requantize
      - Per-bag multiplier lookup while the previous word drains (mean adds
-       the recip ROM and one doubling multiply, about 4 cycles). The word
+       the recip ROM and one doubling multiply, about 4 cycles). The ROM
+       takes its address straight from the pool's register, so its decode
+       starts from a flop that feeds nothing else. The word
        is split into halves when it is accepted. Each lane registers its
        half of the word, the multiplier and the shift, so the half select
        and the multiplier choice sit ahead of the lane. Then the lanes at
