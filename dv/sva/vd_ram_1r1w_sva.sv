@@ -18,6 +18,13 @@ module vd_ram_1r1w_sva #(
     if (!$isunknown({wr_en, rd_en})) armed <= 1'b1;
   end
 
+  // Copies may differ in any start state, so their comparison waits until every enable is low.
+  logic copies_armed;
+  initial copies_armed = 1'b0;
+  always @(posedge clk) begin
+    if ({wr_en, rd_en} == '0) copies_armed <= 1'b1;
+  end
+
   a_wr_known :
   assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       wr_en
@@ -40,11 +47,11 @@ module vd_ram_1r1w_sva #(
 
   // every group of macros sees the same request
   a_wr_copies :
-  assert property (@(posedge clk) disable iff (!armed)
+  assert property (@(posedge clk) disable iff (!copies_armed)
       wr_en == {COPIES{wr_en[0]}} && (wr_en[0] -> wr_addr == {COPIES{wr_addr[ADDR_W-1:0]}}));
 
   a_rd_copies :
-  assert property (@(posedge clk) disable iff (!armed)
+  assert property (@(posedge clk) disable iff (!copies_armed)
       rd_en == {COPIES{rd_en[0]}} && (rd_en[0] -> rd_addr == {COPIES{rd_addr[ADDR_W-1:0]}}));
 
   // COVER POINTS
