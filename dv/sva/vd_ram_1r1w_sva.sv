@@ -67,22 +67,30 @@ module vd_ram_1r1w_sva #(
     if (armed && first_rd_en) rd_seen <= 1'b1;
   end
 
+  // A random start state can hold unequal enable copies until the user's reset clears them, so
+  // the copies are compared from the first cycle in which every enable is low.
+  logic copies_armed;
+  initial copies_armed = 1'b0;
+  always @(posedge clk) begin
+    if ({wr_en, rd_en} == '0) copies_armed <= 1'b1;
+  end
+
   for (genvar copy = 1; copy < COPIES; copy++) begin : g_copy
     a_wr_en_copy :
-    assert property (@(posedge clk) disable iff (!armed) wr_en[copy] === first_wr_en)
+    assert property (@(posedge clk) disable iff (!copies_armed) wr_en[copy] === first_wr_en)
     else report("a_wr_en_copy");
 
     a_wr_addr_copy :
-    assert property (@(posedge clk) disable iff (!armed) (wr_seen || first_wr_en) |->
+    assert property (@(posedge clk) disable iff (!copies_armed) (wr_seen || first_wr_en) |->
         wr_addr[copy*ADDR_W+:ADDR_W] === first_wr_addr)
     else report("a_wr_addr_copy");
 
     a_rd_en_copy :
-    assert property (@(posedge clk) disable iff (!armed) rd_en[copy] === first_rd_en)
+    assert property (@(posedge clk) disable iff (!copies_armed) rd_en[copy] === first_rd_en)
     else report("a_rd_en_copy");
 
     a_rd_addr_copy :
-    assert property (@(posedge clk) disable iff (!armed) (rd_seen || first_rd_en) |->
+    assert property (@(posedge clk) disable iff (!copies_armed) (rd_seen || first_rd_en) |->
         rd_addr[copy*ADDR_W+:ADDR_W] === first_rd_addr)
     else report("a_rd_addr_copy");
   end
