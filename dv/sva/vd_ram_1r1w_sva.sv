@@ -57,22 +57,20 @@ module vd_ram_1r1w_sva #(
     if (REPORT) $error("%m: %s failed", name);
   endfunction
 
+  // Copy registers start from arbitrary values after a random start, and they agree from their
+  // first load on, one edge after the enables are known.
+  logic copies_armed;
+
   initial begin
     wr_seen = 1'b0;
     rd_seen = 1'b0;
+    copies_armed = 1'b0;
   end
 
   always @(posedge clk) begin
-    if (armed && first_wr_en) wr_seen <= 1'b1;
-    if (armed && first_rd_en) rd_seen <= 1'b1;
-  end
-
-  // A random start state can hold unequal enable copies until the user's reset clears them, so
-  // the copies are compared from the first cycle in which every enable is low.
-  logic copies_armed;
-  initial copies_armed = 1'b0;
-  always @(posedge clk) begin
-    if ({wr_en, rd_en} == '0) copies_armed <= 1'b1;
+    copies_armed <= armed;
+    if (copies_armed && first_wr_en) wr_seen <= 1'b1;
+    if (copies_armed && first_rd_en) rd_seen <= 1'b1;
   end
 
   for (genvar copy = 1; copy < COPIES; copy++) begin : g_copy
