@@ -6,16 +6,11 @@ module vd_ram_1r1w #(
     parameter COPIES = 1  // equal copies of the request, one for each group of macros
 ) (
     input  wire                     clk,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // the flop array reads the first copy only
     input  wire [       COPIES-1:0] wr_en,
     input  wire [COPIES*ADDR_W-1:0] wr_addr,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [        WIDTH-1:0] wr_data,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [       COPIES-1:0] rd_en,
     input  wire [COPIES*ADDR_W-1:0] rd_addr,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire [        WIDTH-1:0] rd_data
 );
 
