@@ -224,10 +224,10 @@ summary):
 
 | Measure | Value |
 | --- | --- |
-| Cells | about 704,900 (160,400 registers) |
-| Standard-cell area | about 105,300 um2, RAMs not counted |
-| Worst setup slack, layout estimate | +21.8 ps (target +100 ps), `m_axi_wready` to the writer's W slice |
-| Worst setup slack, netlist before buffering | -31.9 ps (fetcher's bag check, offset pair to the length cause, 35 levels) |
+| Cells | about 695,400 (156,500 registers) |
+| Standard-cell area | about 103,300 um2, RAMs not counted |
+| Worst setup slack, layout estimate | +7.0 ps (target +100 ps), miss tracker tag to node RAM write data |
+| Worst setup slack, netlist before buffering | -127.2 ps (pool's output count to the requantizer's reciprocal table, 21 levels) |
 | Latches, combinational loops | none |
 
 With the macros (`make synth TOP_F=rtl/vd_top_macros.f`, before the cache's
@@ -284,11 +284,14 @@ points that no top-level run reaches. The rest:
   outputs then missed hold at BC by 82.6 ps. Its hold figure comes from the
   final report run again on the routed design with the shifted min delays.
 - Timing after two attempts: the synthesis estimate of the whole design
-  meets 480 MHz by 21.8 ps against the 100 ps we aim at, and the netlist
-  before buffering misses by 31.9 ps, in the fetcher's bag check
-  (`make synth`). The requantizer's reciprocal table now reads from the
-  pool's registered address, with 218 ps to spare before buffering. The
-  re-pipelining of the hash unit's set scaling and the pool's forwarding add cleared those two
+  meets 480 MHz by 7.0 ps against the 100 ps we aim at, and the netlist
+  before buffering misses by 127.2 ps, on the pool's output count into the
+  requantizer's reciprocal table (`make synth`). That path now starts from
+  an address register in the pool, and a later run with that change (before
+  the fetcher's and cache's latest timing changes) left it 218 ps to spare
+  before buffering, with the whole netlist at -31.9 ps in the fetcher's bag
+  check and the layout estimate at +21.8 ps. The re-pipelining of the
+  hash unit's set scaling and the pool's forwarding add cleared those two
   paths (+324 ps and +287 ps), and each later run found the worst path in
   another unit.
 - The 8x8 tile cannot meet the stall target at pooling 20: its Gram matrix
