@@ -140,7 +140,10 @@ on the bus over jobs 2 to 5 of five back-to-back jobs of 208 bags (26 tables,
 | pooling 32, latency 480 +/- 64 | 80% | 96.9% | not re-run |
 
 Every case is at the accumulator port's bound of L/(L+1) of the beats (95.2%
-and 97.0%). The parameter corners were measured by `make test-long` before
+and 97.0%). With the pool's registered accumulator requests, `top_bw_p20_l192`
+measured 95.3% against the fetcher and cache of that time, but 94.9% after
+their latest timing changes were merged, where the design without the pool's
+change measures 95.3%. The cause of that drop has not been found. The parameter corners were measured by `make test-long` before
 the row port's register slices and the cache's fill records went in, and
 have not been re-run. A read holds its ID for at least its latency and its
 two beats, so by Little's law `NUM_READS` IDs carry at most
