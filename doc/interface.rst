@@ -279,6 +279,9 @@ Every input except ``rst_n`` reaches its first flop directly or through a
 few gates into the flop's data or load enable, and no input meets a decode, a
 compare or an adder before its first flop. Data inputs of a slice
 reach its output register through the 2:1 select of the skid register.
+The handshake inputs are the load enables of a slice's output and skid
+registers (up to 522 bits on the row port's R channel and 289 on the W
+channel), so they need a buffer tree and keep a larger share of the period.
 ``rst_n`` is the synchronous reset of every control flop and the RAM enables.
 
 The block is constrained on the assumption that the AXI slices around it are
@@ -315,10 +318,19 @@ fast-corner figure, since the tree is shorter there.
      - Latest input change, or output required
      - Earliest input change
      - Left to the block
-   * - every input but ``rst_n``
+   * - data inputs (every input but ``rst_n`` and the handshake inputs
+       below)
      - 80% after the edge
      - 5% after the edge
      - 20%
+   * - handshake inputs (``s_axil_awvalid``, ``s_axil_wvalid``,
+       ``s_axil_arvalid``, ``s_axil_bready``, ``s_axil_rready``,
+       ``m_axi_row_arready``, ``m_axi_row_rvalid``, ``m_axi_arready``,
+       ``m_axi_rvalid``, ``m_axi_awready``, ``m_axi_wready``,
+       ``m_axi_bvalid``)
+     - 60% after the edge
+     - 5% after the edge
+     - 40%
    * - ``rst_n``
      - 60% after the edge
      - 5% after the edge

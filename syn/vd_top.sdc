@@ -31,16 +31,31 @@ set_clock_uncertainty -hold 20 [get_clocks io_clk]
 
 # PORT DELAYS
 # Every input but the reset reaches its first flop through at most a gate and a load
-# enable, so all of them leave the block a fifth of the period. The earliest change is 5%
-# of the period after the slice's clock edge. Every output is driven from a flop and leaves
-# the slice behind it 60% of the period, with no hold time asked of it. At the fast corner
-# the tree is shorter, so the slices launch and capture earlier than the WC figure, and the
-# min delays are moved earlier by the difference.
-set data_inputs [delete_from_list [all_inputs] [list [get_ports clk] [get_ports rst_n]]]
+# enable. Data inputs leave the block a fifth of the period. The valid and ready inputs
+# of the slices load up to 522 flops of a slice's output and skid registers, so they keep
+# two fifths for the buffer tree. The earliest change is 5% of the period after the
+# slice's clock edge. Every output is driven from a flop and leaves the slice behind it
+# 60% of the period, with no hold time asked of it. At the fast corner the tree is
+# shorter, so the slices launch and capture earlier than the WC figure, and the min
+# delays are moved earlier by the difference.
+set handshake_inputs {}
+foreach name {
+  s_axil_awvalid s_axil_wvalid s_axil_arvalid s_axil_bready s_axil_rready
+  m_axi_row_arready m_axi_row_rvalid m_axi_arready m_axi_rvalid m_axi_awready m_axi_wready
+  m_axi_bvalid
+} {
+  foreach port [get_ports -quiet $name] {
+    lappend handshake_inputs $port
+  }
+}
+set data_inputs [delete_from_list [all_inputs] \
+  [concat [get_ports clk] [get_ports rst_n] $handshake_inputs]]
 set input_min 0.05
 set early_shift [expr {$clk_insertion - $clk_insertion_fast}]
 set_input_delay -max [expr {0.80 * $clk_period}] -clock io_clk $data_inputs
-set_input_delay -min [expr {$input_min * $clk_period - $early_shift}] -clock io_clk $data_inputs
+set_input_delay -max [expr {0.60 * $clk_period}] -clock io_clk $handshake_inputs
+set_input_delay -min [expr {$input_min * $clk_period - $early_shift}] -clock io_clk \
+  [concat $data_inputs $handshake_inputs]
 set_output_delay -max [expr {0.60 * $clk_period}] -clock io_clk [all_outputs]
 set_output_delay -min $early_shift -clock io_clk [all_outputs]
 
