@@ -279,6 +279,9 @@ Every input except ``rst_n`` reaches its first flop directly or through a
 few gates into the flop's data or load enable, and no input meets a decode, a
 compare or an adder before its first flop. Data inputs of a slice
 reach its output register through the 2:1 select of the skid register.
+The handshake inputs are the load enables of a slice's output and skid
+registers (up to 522 bits on the row port's R channel and 289 on the W
+channel), so they need a buffer tree and keep a larger share of the period.
 ``rst_n`` is the synchronous reset of every control flop and the RAM enables.
 
 The block is constrained on the assumption that the AXI slices around it are
@@ -315,10 +318,19 @@ fast-corner figure, since the tree is shorter there.
      - Latest input change, or output required
      - Earliest input change
      - Left to the block
-   * - every input but ``rst_n``
+   * - data inputs (every input but ``rst_n`` and the handshake inputs
+       below)
      - 80% after the edge
      - 5% after the edge
      - 20%
+   * - handshake inputs (``s_axil_awvalid``, ``s_axil_wvalid``,
+       ``s_axil_arvalid``, ``s_axil_bready``, ``s_axil_rready``,
+       ``m_axi_row_arready``, ``m_axi_row_rvalid``, ``m_axi_arready``,
+       ``m_axi_rvalid``, ``m_axi_awready``, ``m_axi_wready``,
+       ``m_axi_bvalid``)
+     - 60% after the edge
+     - 5% after the edge
+     - 40%
    * - ``rst_n``
      - 60% after the edge
      - 5% after the edge
@@ -1183,7 +1195,7 @@ Bounds
   oldest bag whose contributions are not all in, a request of the bag leaves
   the hash unit or joins a read, a beat of a read serving the bag is accepted
   on the row port, or a timeout walk of such a read starts. With
-  ``W = 3 * MAX_FANOUT + 3`` and, with the cache, ``H = 11 * R + 5``:
+  ``W = 3 * MAX_FANOUT + 3`` and, with the cache, ``H = 11 * R + 6``:
 
   .. list-table::
      :header-rows: 1
@@ -1196,15 +1208,16 @@ Bounds
        - 262
      * - 64 or 256
        - ``2 * (W + H + max(W, H) + 16) + 207``
-       - 689
+       - 691
 
   W counts the walker's records that can come first: the job it is on, one
   timeout walk it may take before the next beat, the held beat's own
   records and the three records already past its node read. H counts the hit
   beats that can come first: the lookups in the cache's input, its two
-  compare stages and its hit queue of 8 (each a whole row) and the five
-  beats of its output. Older bags still in flight have all their
-  contributions, so these beats are the bag's own or those of younger bags.
+  compare stages and its hit queue of 8 (each a whole row) and the six
+  beats of its output (two data bank read stages and a buffer of four).
+  Older bags still in flight have all their contributions, so these beats
+  are the bag's own or those of younger bags.
   The beat arbiter lets neither side pass more than one beat of the other,
   so the later of the two streams waits behind at most ``max(W, H)`` beats
   of the other, and 16 more may sit in the return FIFO. Complete bags ahead
