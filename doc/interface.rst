@@ -592,7 +592,11 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
        (the sum of their ``sat`` fields)
 
 A bag with several cause bits counts once in each matching counter. Every
-completion counts toward ``COAL_COUNT``, error results included. An event that
+completion counts toward ``COAL_COUNT``, error results included. The
+completion count and the coalescing timer never wrap, because both are
+cleared when they set ``JOB_DONE``, at the latest when the count reaches
+``COAL_COUNT`` (up to 65,535) or the timer reaches ``COAL_TIMER`` (up to
+2^32 - 1 cycles). An event that
 sets an ``INT_STATUS`` bit in the cycle a W1C write clears it leaves the bit
 set. Register writes take effect in the cycle after both AW and W have been
 accepted. When the abort's clearing of ``CONTROL.ENABLE`` meets a host write
@@ -1140,7 +1144,10 @@ new descriptor, stream read or row read is requested (256-bit reads already
 queued inside the engine, at most six, may still be issued and their data is
 dropped, and so may row reads already handed to the row port's address
 slice), every outstanding row read is marked stale, and all bags in flight are dropped without status words.
-Write bursts already issued complete. The engine then waits for every
+Write bursts already issued complete. A burst counts as issued once the
+writer has committed it to its AW register, so up to two bursts that the AW
+slice and the register behind it hold while AWREADY is low may first be
+offered on AW after the abort, and complete with their data. The engine then waits for every
 outstanding transfer on both masters; stale row responses are accepted and
 dropped. It then writes a status record with result ABORTED for every job in
 flight (in ring order), advances ``CONSUMER`` past them, clears

@@ -155,8 +155,8 @@ module tb #(
 `endif
 
   // COUNTER BACKDOOR
-  // A case preloads the register file's counters between edges, so the next count adds to the
-  // preloaded value. The checker that follows CNT_TILE_STALL gets the same value. A netlist has
+  // A case preloads the register file's counters, and the two saturation counters kept apart
+  // from them, between edges, so the next count adds to the preloaded value. The checker that follows CNT_TILE_STALL gets the same value. A netlist has
   // no such array, so its build goes without.
 `ifndef VD_NETLIST
   always @(negedge clk) begin : counter_backdoor
@@ -167,6 +167,13 @@ module tb #(
         if (slot == dut.u_regs.C_TILE_STALL) dut.u_top_sva.tile_stalls = env.counter_deposit[slot];
       end
       env.counter_deposit.delete();
+      if (env.sat_deposit.exists(REG_ERR_SAT)) dut.u_regs.sat_reg = env.sat_deposit[REG_ERR_SAT];
+      if (env.sat_deposit.exists(REG_ERR_INTER_SAT)) begin
+        {dut.u_regs.inter_sat_high_reg, dut.u_regs.inter_sat_low_reg} =
+            env.sat_deposit[REG_ERR_INTER_SAT];
+        dut.u_regs.inter_sat_carry_reg = 1'b0;
+      end
+      env.sat_deposit.delete();
     end
   end
 `endif

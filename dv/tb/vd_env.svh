@@ -45,6 +45,7 @@ class vd_env;
   int counter_slots;  // counters the backdoor reaches, set by the testbench
   bit [31:0] counter_deposit[int];  // slot to value, deposited at the next falling edge
   bit [31:0] counter_preload[bit [11:0]];  // register to the value preloaded behind it
+  bit [31:0] sat_deposit[bit [11:0]];  // ERR_SAT and ERR_INTER_SAT, held apart from the array
   bit [31:0] counter_raw[bit [11:0]];  // register to the value it last read
 
   function new(virtual vd_clk_if vif, int num_slots, int num_reads, int cache_kb, int tile_dim);
@@ -331,8 +332,15 @@ class vd_env;
       counter_deposit[slot_of[address]] = value;
       counter_preload[address] = value;
     end
+    foreach (sat_deposit[address]) sat_deposit.delete(address);
+    sat_deposit[REG_ERR_SAT] = value;
+    sat_deposit[REG_ERR_INTER_SAT] = value;
+    counter_preload[REG_ERR_SAT] = value;
+    counter_preload[REG_ERR_INTER_SAT] = value;
     wait_cycles(2);
     foreach (slot_of[address]) expect_reg(address, 0, '1, {counter_name(address), " preloaded"});
+    expect_reg(REG_ERR_SAT, 0, '1, "ERR_SAT preloaded");
+    expect_reg(REG_ERR_INTER_SAT, 0, '1, "ERR_INTER_SAT preloaded");
     vd_log::info($sformatf(
                  "%0d counters preloaded to 0x%08h, %0d backdoor slots without a register",
                  slot_of.size(),

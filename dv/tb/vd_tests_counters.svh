@@ -181,7 +181,7 @@ class vd_test_counter_wrap extends vd_test_inter;
     env.preload_counters(32'hFFFF_FFFF);
     env.setup_ring(3);
     env.counter_registers(registers);
-    // The saturation counters have a case of their own, since the backdoor does not reach them
+    // The saturation counters have a case of their own
     case (mix)
       "bags": begin
         bags_phase();
