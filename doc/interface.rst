@@ -1199,8 +1199,8 @@ Bounds
        - ``2 * (W + 16) + 32``
        - 262
      * - 64 or 256
-       - ``2 * (W + H + max(W, H) + 16) + 207``
-       - 689
+       - ``2 * (W + H + max(W, H) + 16) + 108``
+       - 590
 
   W counts the walker's records that can come first: the job it is on, one
   timeout walk it may take before the next beat, the held beat's own
@@ -1209,15 +1209,43 @@ Bounds
   compare stages and its hit queue of 8 (each a whole row) and the five
   beats of its output. Older bags still in flight have all their
   contributions, so these beats are the bag's own or those of younger bags.
-  The beat arbiter lets neither side pass more than one beat of the other,
+  Where bags in flight read rows of several lengths, R is the longest. The
+  beat arbiter lets neither side pass more than one beat of the other,
   so the later of the two streams waits behind at most ``max(W, H)`` beats
   of the other, and 16 more may sit in the return FIFO. Complete bags ahead
   of the bag retire meanwhile, and their readout takes every other cycle of
-  the accumulator port, so every beat is counted twice. The constant covers
-  the pool's stages (32) and, with the cache, a keep decision at the job's
-  first lookup (70) and the tag commits that hold the cache's input (35
-  commits of up to 3 cycles: the 32 fills in progress and three more
-  completed inside the interval).
+  the accumulator port, so every beat is counted twice.
+
+  The constant covers the pool's stages (32) and, with the cache, the cycles
+  in which the cache's input stage holds the bag's last lookup: a keep
+  decision at the job's first lookup (70) and the tag writes of allocations
+  (6). The keep decision is longest when an early compare for the other
+  bank is running as the lookup arrives:
+
+  - 1 cycle in which the lookup cancels the early compare,
+  - 1 cycle in which the decision starts from idle,
+  - 64 cycles of the walk over the table copies, one table a cycle,
+  - 3 cycles in which the last tables' reads and compares drain,
+  - 1 cycle of the result, which also invalidates the cache if the job is
+    refused.
+
+  The lookup leaves the input in the next cycle. An early compare for the
+  lookup's own bank is not cancelled and gives its answer a cycle sooner.
+
+  An allocation writes its tag in the cycle after its victim choice, and the
+  input waits for that cycle alone, because a commit only sets a valid bit.
+  Requests leave the hash unit in bag order, so while the bag's last lookup
+  waits in the input, every request past it belongs to the bag or to an
+  older bag, and older bags have all their contributions. Every read whose
+  beats fill the cache then serves the bag, and each beat of it accepted on
+  the row port restarts the interval. Only first beats accepted by the
+  interval's start can allocate within it:
+
+  - 2 in the row port's register slice, counting one accepted in that
+    cycle,
+  - 1 in the read master's beat register,
+  - 3 in the fill's stages 1 to 3.
+
 - Abort: the engine reaches idle within 2,000 cycles of the last of the last
   row response, the last watchdog expiry and the last 256-bit response, with
   both masters' write and read channels ready. Once ``STATUS.ABORTING`` is

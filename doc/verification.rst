@@ -1593,14 +1593,45 @@ counts the samples the tile takes exactly as the tile does.
 It checks the specification's oldest-bag bound on every bag that completes
 as the oldest, from the last of its events (becoming the oldest, a request
 leaving the hash unit or joining a read, a beat of a read serving it on the
-row port, a timeout walk of such a read) to its last contribution, and
-prints the largest interval of the run. It counts the 256-bit reads issued
+row port, a timeout walk of such a read) to its last contribution. The
+bound is taken at the longest row of the bags in flight when the bag
+completes, and a longer interval fails the run. Each run prints its largest
+interval and its smallest margin to the bound. It counts the 256-bit reads issued
 while an abort runs against the six the specification allows. It keeps its
 own count of tile stall cycles from the tile's job, feature and dense
 release handshakes and compares it with ``CNT_TILE_STALL`` in every cycle,
 clearing it with ``CLR_COUNTERS`` as the register does.
 The miss tracker's checker bounds the walker term of the specification's
 oldest-bag bound. The checkers run in every unit and top-level test.
+
+We ran 63 top-level cases with the bound checked: ``top_smoke``,
+``top_random_1``, ``top_random_2``, ``top_random_stalls``, ``top_min_random``,
+``top_sweep_min_random``, ``top_sweep_s32_r64``, every ``top_cache_*`` case of
+``top.list``, the three ``top_zipf_rate_p20*`` cases and the seven
+``top_corner_*`` cases. All passed but ``top_corner_abort_full``, whose listed
+known issue is unrelated to the bound. The closest approach at each corner
+was:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cache
+     - Case
+     - Longest interval
+     - Bound
+     - Margin
+   * - 0 KB
+     - ``top_corner_abort_full_oldest_min``
+     - 71
+     - 262
+     - 191
+   * - 256 KB
+     - ``top_cache_merge_expiry``
+     - 286
+     - 634
+     - 348
+
+The bound of the second row is taken at R = 4, the longest row in flight.
 
 Formal proofs
 -------------

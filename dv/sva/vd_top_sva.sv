@@ -253,15 +253,19 @@ module vd_top_sva #(
   // the bag is accepted on the row port, and a timeout walk of such a read starts. It ends
   // when the bag's last outcome is counted.
   localparam int WALK_RECORDS = 3 * MAX_FANOUT + 3;
+  localparam int POOL_STAGES = 32;
+  localparam int KEEP_DECISION = 70;  // cancelled early walk, then a full walk of 64 tables
+  localparam int TAG_WRITES = 6;  // first beats between the row port and fill stage 3
 
   // Readout takes every other cycle of the accumulator port while bags ahead of the oldest
-  // retire, so the beats to deliver are counted twice.
+  // retire, so the beats to deliver are counted twice. R is the longest row of the bags in
+  // flight, because hit rows of younger bags can be ahead of the bag's own.
   function automatic int unsigned oldest_bound(int unsigned beats);
     int unsigned hits;
-    if (CACHE_KB == 0) return 2 * (WALK_RECORDS + 16) + 32;
+    if (CACHE_KB == 0) return 2 * (WALK_RECORDS + 16) + POOL_STAGES;
     hits = 11 * beats + 5;
-    return 2 * (WALK_RECORDS + hits + ((WALK_RECORDS > hits) ? WALK_RECORDS : hits) + 16) + 32 +
-        70 + 105;
+    return 2 * (WALK_RECORDS + hits + ((WALK_RECORDS > hits) ? WALK_RECORDS : hits) + 16) +
+        POOL_STAGES + KEEP_DECISION + TAG_WRITES;
   endfunction
 
   logic [63:0] entry_slots[2**INDEX_W];  // slots each miss entry serves in the current generation
@@ -270,6 +274,8 @@ module vd_top_sva #(
   int prev_oldest;
   int unsigned prev_beats;
   int unsigned worst_oldest;
+  int unsigned worst_bound;
+  int smallest_margin;
 
   function automatic bit bag_complete(bag_t bag);
     return reads_done[bag.slot] == reads_issued[bag.slot] &&
@@ -279,7 +285,11 @@ module vd_top_sva #(
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
       foreach (entry_slots[e]) entry_slots[e] <= '0;
-      if (!rst_n) worst_oldest <= 0;
+      if (!rst_n) begin
+        worst_oldest <= 0;
+        worst_bound <= 0;
+        smallest_margin <= 1 << 30;
+      end
       foreach (last_event[s]) begin
         last_event[s]   <= 0;
         oldest_since[s] <= 0;
@@ -321,17 +331,23 @@ module vd_top_sva #(
           start = oldest_since[prev_oldest] > last_event[prev_oldest] ?
               oldest_since[prev_oldest] : last_event[prev_oldest];
           automatic int unsigned age = cycle - start;
+          automatic int unsigned longest = prev_beats;
+          automatic int unsigned bound;
+          foreach (bags_q[i]) if (bags_q[i].beats > longest) longest = bags_q[i].beats;
+          bound = oldest_bound(longest);
           if (age > worst_oldest) worst_oldest <= age;
+          if (int'(bound) - int'(age) < smallest_margin) begin
+            smallest_margin <= int'(bound) - int'(age);
+            worst_bound <= bound;
+          end
           a_oldest_bound :
-          assert (age <= oldest_bound(prev_beats))
+          assert (age <= bound)
           else
             $error(
                 "vd_top_sva: oldest bag of slot %0d completed %0d cycles after its last event, bound %0d",
                 prev_oldest,
                 age,
-                oldest_bound(
-                    prev_beats
-                )
+                bound
             );
         end
       end
@@ -343,6 +359,10 @@ module vd_top_sva #(
   final begin
     $display("vd_top_sva: oldest bags completed at most %0d cycles after their last event",
              worst_oldest);
+    if (worst_bound != 0) begin
+      $display("vd_top_sva: smallest oldest-bag margin %0d cycles, bound %0d", smallest_margin,
+               worst_bound);
+    end
   end
 
   // READS AFTER AN ABORT
