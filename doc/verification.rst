@@ -887,7 +887,7 @@ Running
      - the deliberate test bugs of ``dv/mutants/table.tsv``, each against
        its catching test (CI)
    * - ``make formal``
-     - the three SymbiYosys jobs of ``dv/formal`` (CI)
+     - the six SymbiYosys jobs of ``dv/formal`` (CI)
    * - ``make model``
      - the two Murphi protocol models (outside CI)
 
@@ -1663,6 +1663,16 @@ the unit's outputs against that book.
      - bmc (smtbmc, yices)
      - bounded, 16 cycles from reset
      - 71 to 252 s
+   * - ``vd_mshr_wdog``
+     - ``NUM_READS`` = 2, two rows of two beats, two requesters
+     - bmc (abc bmc3)
+     - bounded, 21 cycles from reset
+     - 365 s
+   * - ``vd_mshr_cover``, ``vd_mshr_wdog_cover``
+     - as ``vd_mshr`` and ``vd_mshr_wdog``
+     - cover (smtbmc, yices)
+     - every cover reached
+     - 46 and 139 s
    * - ``vd_tile_fbuf``
      - 2, 3, 4 and 6 feature banks
      - k-induction (smtbmc, yices)
@@ -1672,7 +1682,11 @@ the unit's outputs against that book.
 The times are wall-clock times of ``make formal`` and of single runs of
 each job on the shared eight-core machine while other work kept its load
 above 100. The solvers themselves used 21 s for the sequencer and 72 s for
-the miss tracker in the ``make formal`` run.
+the miss tracker in the ``make formal`` run. The watchdog and cover jobs
+were timed in one run of the four miss tracker jobs at a load between 50
+and 80, where ``vd_mshr`` took 496 s. SymbiYosys counted 122 s of process
+time for ``vd_mshr``, 71 s for ``vd_mshr_wdog`` and 7 and 22 s for the
+cover jobs.
 
 The sequencer's wrapper drives the unit from a legal fetcher and pool and
 keeps a shadow record of every slot: expected and received contributions,
@@ -1730,8 +1744,9 @@ two rows of two beats and four requesters, bounded from reset at depth 16.
 The environment loads each issued read's beats in order under its own ID,
 interleaved freely, into a beat register that holds a beat until the walker
 takes it and pulses ``rb_load`` as it loads. It adds error responses, a
-watchdog of one to seven cycles, up to three aborts, and a fill flag, a
-context and an epoch bit on every request. The job proves that every
+watchdog that is either off or set to the wrapper's ``WDOG_CYCLES`` of 8
+(one step a cycle, the shortest the tracker allows), up to four aborts, and
+a fill flag, a context and an epoch bit on every request. The job proves that every
 current-generation record goes to a requester that is waiting, that a data
 record carries the requested row's beat in order (each beat once, the last
 flagged exactly on the row's last beat), that a flagged record is the
@@ -1744,10 +1759,42 @@ exactly for the beats the walker takes of a read that is neither stale,
 expired nor finished and whose allocating request asked for a fill with no
 epoch change since its handshake, that ``fb_fctx`` is that request's
 context and the other ``fb_*`` fields are the beat's, and that ``fx_valid``
-is asserted exactly for the expiries of such reads. A fill beat is first
-reached at cycle 12, but the first expiry comes at cycle 22, so the expiry
-part of the fill tap is not exercised within the bound. A bound of 24 was
-tried and had not finished cycle 17 after 16 minutes, far beyond CI time.
+is asserted exactly for the expiries of such reads.
+
+A read expires nine watchdog steps after its AR, so the first expiry comes
+at cycle 20 from reset and lies beyond depth 16. A second job,
+``vd_mshr_wdog``, runs the same wrapper at two entries and two requesters,
+without aborts, error beats, the reserve or output stalls
+(``WDOG_FOCUS``), to depth 21, where the same assertions hold through the
+first expiries. Two cover jobs use the two jobs' sizes and depths, and
+SymbiYosys must reach every cover statement within the depth:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover
+     - Job
+     - First cycle
+   * - return of a read made stale by an abort
+     - ``vd_mshr_cover`` (depth 16)
+     - 11
+   * - an expiry
+     - ``vd_mshr_wdog_cover`` (depth 21)
+     - 20
+   * - an expiry of a read that a merge joined
+     - ``vd_mshr_wdog_cover``
+     - 20
+   * - a merge into a read in the cycle it expires
+     - ``vd_mshr_wdog_cover``
+     - 20
+
+The first return of an expired read comes at cycle 21, the first timeout
+walk at 23 and its first record at 26 (measured with cover statements at
+two entries, with aborts and error beats allowed). A bound of 24 at four
+entries had not finished cycle 17 after 16 minutes. At two entries the
+solver time grew about threefold with each cycle past 18, so depth 22 would
+have doubled the job's time at least, and these later cases are left to the
+unit tests and the top-level cases.
 Removing the first-beat close of the CAM's second stage breaks the
 beat-order assertion at cycle 15, and removing its open re-check broke the
 earlier form of the proof, before the beat register was modelled. The

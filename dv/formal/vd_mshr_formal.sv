@@ -1,9 +1,12 @@
 `include "vd_defines.vh"
 
 module vd_mshr_formal #(
-    parameter NUM_READS  = 4,
-    parameter REQUESTERS = 4,
-    parameter ROW_BEATS  = 2
+    parameter NUM_READS   = 4,
+    parameter REQUESTERS  = 4,
+    parameter ROW_BEATS   = 2,
+    parameter WDOG_CYCLES = 8,  // one watchdog step a cycle, the shortest the tracker allows
+    parameter ABORTS      = 4,
+    parameter WDOG_FOCUS  = 0   // no error beats, reserve or output stalls, for the deeper run
 ) (
     input wire clk,
     input wire rst_n,
@@ -22,7 +25,7 @@ module vd_mshr_formal #(
     input wire                   pb_ready,
     input wire                   oldest_valid,
     input wire [ `VD_SLOT_W-1:0] oldest_slot,
-    input wire [            2:0] wdog_pick
+    input wire                   wdog_on
 );
 
   localparam [`VD_BEATS_W-1:0] BEATS = ROW_BEATS;
@@ -36,7 +39,7 @@ module vd_mshr_formal #(
   reg  [    `VD_GEN_W-1:0] rq_gen;
   wire [    `VD_WGT_W-1:0] rq_weight = {2'b00, rq_slot};
   wire [   `VD_MODE_W-1:0] rq_mode = `VD_MODE_SUM;
-  wire [             31:0] cfg_wdog_cycles = {29'd0, wdog_pick};
+  wire [             31:0] cfg_wdog_cycles = wdog_on ? WDOG_CYCLES : 32'd0;
   wire [   `VD_FCTX_W-1:0] rq_fctx = {{(`VD_FCTX_W - 2) {1'b0}}, rq_fctx_pick};
 
   // DESIGN
@@ -335,7 +338,7 @@ module vd_mshr_formal #(
   reg rq_fill_last;
   reg rq_epoch_last;
   reg [1:0] rq_fctx_last;
-  reg [2:0] wdog_first;
+  reg wdog_first;
   reg wdog_set = 1'b0;
 
   always @(posedge clk) begin
@@ -346,15 +349,15 @@ module vd_mshr_formal #(
     rq_epoch_last <= rq_epoch;
     rq_fctx_last  <= rq_fctx_pick;
     if (!wdog_set) begin
-      wdog_first <= wdog_pick;
+      wdog_first <= wdog_on;
       wdog_set   <= 1'b1;
     end
   end
 
   always @* begin
     assume (rq_slot < REQUESTERS);
-    assume (!abort || (aborts < 3'd4));
-    assume (!wdog_set || (wdog_pick == wdog_first));
+    assume (!abort || (aborts < ABORTS));
+    assume (!wdog_set || (wdog_on == wdog_first));
     if (rq_valid) begin
       assume (!waiting[rq_who] || !rst_n);
     end
@@ -365,6 +368,9 @@ module vd_mshr_formal #(
     end
     if (beat_load) begin
       assume ((beat_load_entry < entry_limit) && read_busy[load_index]);
+    end
+    if (WDOG_FOCUS != 0) begin
+      assume (!beat_load_err && !oldest_valid && pb_ready);
     end
   end
 
@@ -430,5 +436,41 @@ module vd_mshr_formal #(
       assert (!(beat_valid && (beat_entry == ar_entry)));
     end
   end
+
+  // COVERS
+  // The deeper run must reach each watchdog case, and the shallow one a return of a stale read.
+  wire [$clog2(NUM_READS)-1:0] expire_index = dut.expire_entry;
+  reg [NUM_READS-1:0] merged;  // a merge joined the entry since its allocation
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      merged <= {NUM_READS{1'b0}};
+    end else begin
+      if (dut.append) begin
+        merged[alloc_index] <= 1'b1;
+      end
+      if (dut.alloc) begin
+        merged[alloc_index] <= 1'b0;
+      end
+    end
+  end
+
+  generate
+    if (WDOG_FOCUS != 0) begin : g_wdog_covers
+      always @(posedge clk) begin
+        if (checking) begin
+          cover (evt_expire);
+          cover (evt_expire && merged[expire_index]);
+          cover (evt_merge && evt_expire && (alloc_index == expire_index));
+        end
+      end
+    end else begin : g_stale_covers
+      always @(posedge clk) begin
+        if (checking) begin
+          cover (rb_taken && dut.entry_stale[rb_index]);
+        end
+      end
+    end
+  endgenerate
 
 endmodule
