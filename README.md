@@ -303,22 +303,25 @@ points that no top-level run reaches. The rest:
   architecture note's Hazards section). How many hits this costs has not
   been measured. The cache cut cases hold their reads until every lookup is
   done, so that their exact hit counts do not depend on it.
-- The oldest-bag bound's keep-decision and tag-commit terms are estimates,
-  not derived cycle by cycle.
-- The miss tracker's proof is bounded at depth 16 (four entries) after two
-  unbounded attempts (abc pdr proved 8 of its 20 assertions); no watchdog
-  expiry is reached within that depth. The sequencer's proof is unbounded.
+- The oldest-bag bound's terms for the cache's input (a keep decision of
+  70 cycles and 6 tag writes) are derived from the source in the
+  specification's Bounds section, not proved. Its hit and walker terms were
+  not re-derived.
+- The miss tracker's proofs are bounded: depth 16 at four entries, and
+  depth 21 at two entries without aborts or error beats, which reaches the
+  first watchdog expiries (cycle 20) but not a timeout walk (cycle 23). Two
+  unbounded attempts failed (abc pdr proved 8 of its 20 assertions). The
+  sequencer's proof is unbounded.
 - Mutants: rows 27 and 33 are waived with their reasons. Row 52 survives
   its tests and has neither a test that observes it nor a proof (an
-  assertion in the fetcher's checker now watches the condition it rests
-  on). Rows 81 and 85 are proved equivalent, each with a part of its
-  argument read from the source rather than proved. Row 36's equivalence
-  proof is undecided on the rewritten fill unit (a second run ran out of
-  memory), so it is listed as a survivor. Of the 89 rows (numbered to 94), 66 are killed by
-  the top-level CI list alone (`make mutants-top`) and the 10 equivalent
-  rows by none; rows 53, 55 and 80 survived the top-level cases
-  tried so far, and rows 27, 33, 40, 52 and 89 to 94 have no top-level
-  figure yet; see `dv/mutants/README.rst`.
+  assertion in the fetcher's checker watches the condition it rests on).
+  Rows 81 and 85 are proved equivalent, each with a part of its argument
+  read from the source rather than proved, and row 36 is proved equivalent.
+  Of the 89 rows (numbered to 94), 73 are killed by the top-level CI list
+  alone (`make mutants-top`) and the 10 equivalent rows by none. Rows 27,
+  33, 40, 52, 53 and 55 have a reason why no top-level case kills them,
+  read from the source, and have not been run against the whole list; see
+  `dv/mutants/README.rst`.
 - Coverage: the cover points that no top-level run reaches are listed by
   name in `dv/tests/known_issues.txt`. The writer's queue of two status
   records waiting for B cannot fill, because a record is sent only after the
