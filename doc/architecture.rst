@@ -517,9 +517,37 @@ Fetcher
   8 KB, weights up to 128 bytes into 1 KB. ``vd_fetch_check`` validates
   bags from two offsets at a time, and ``vd_fetch_emit`` emits headers and
   items, building output addresses by running sums. The next job's offset
-  and ID reads start while the current job's last items are emitted. A
-  stream takes its run's base address when it issues a burst, so the
-  request stage holds one add of the beat offset.
+  and ID reads start while the current job's last items are emitted.
+
+  A stream registers the array base of a run's context as the run starts,
+  and the base's upper 27 bits plus one a cycle later, before the run's
+  first burst can issue. A burst's address is then formed in two stages.
+  When the burst issues, the first stage adds the run's next beat to the
+  base in 16-bit sections, the middle section with and without a carry
+  in, from a copy of the next-beat register that keeps the gap subtract's
+  operand lightly loaded. The second stage only selects by the section
+  carries, and the request register is loaded through multiplexers. The
+  run's next beat after a burst is summed for both burst lengths before
+  the length is chosen. The lane offset of the array base is added to a
+  range's first element as the range enters its queue, and the bag length
+  is subtracted in two 16-bit halves, the low half as the offset pair is
+  taken. The job's bag count (samples times features) is multiplied in two
+  partial products while the job waits and added one cycle later. The
+  emitter registers the open job's sample stride when it loads the job's
+  addresses, so the per-bag context select is off the running sum. None of
+  these changes moves a request, an element or a header to another cycle.
+
+  The IDs buffer (256 x 257) is built of 20 register files in the layout.
+  Its request comes from two copies of flops, each driving the 10 macros
+  of two grid rows, and every stream's buffer request comes from flops.
+  These are loaded from next-state values, and the buffer keeps its timing.
+  Because the arrival of a beat is not known a cycle ahead, the buffer is
+  written in every cycle in which a read is outstanding, at the slot the
+  next beat takes. A cycle without a beat writes the response register's
+  old word into that free slot, and the beat overwrites it later. The
+  buffer is read in every cycle in which the unpacker is active, at its
+  head, and only the reads that an emit asked for are used. A stream's
+  requests on the port and its elements keep their cycles.
 
 Read arbiter
   Round robin over the six read streams into a two-word AR register slice,
@@ -555,6 +583,18 @@ Miss tracker
   at once. The watchdog prescaler steps every ``ceil(WDOG_CYCLES / 8)``
   counted cycles and an expiry walk visits one entry per cycle. Beats and
   timeout walks take turns on the walker.
+
+  Some RAM inputs are taken ahead of the CAM's hit decision to keep it off
+  their paths. The node written by an append links to the entry's previous
+  tail, which is read by the index matched in the first CAM stage. The
+  entry and fill RAMs are written only by allocations, which always take
+  the head of the free entry list, and that head is their write address.
+  The fill RAM is written at every allocation, also one without a fill,
+  because its word is read only for entries whose fill flag is set.
+  The walker looks up the entry flags of the waiting beat and of the
+  waiting timeout walk separately and picks between them afterwards, and
+  it keeps a flag for the job's last node beside the node count. No
+  decision moves to another cycle.
 
   The allocating request's fill flag is kept in a flop per entry and its
   fill context in a RAM. Merges leave both alone. The RAM is read when the
@@ -895,6 +935,8 @@ Lookup
        writes its tag.
        It leaves only when the hit queue (8) and the miss FIFO (4) have room for
        it and for every lookup ahead of it, and then reads all four tag banks.
+       A waiting lookup reads its set in every cycle, and only the read of
+       the cycle it leaves in is used.
    * - 1
      - Tag data registered, the set's valid bits selected from the 4 x W
        flops, ``set * L`` registered.
@@ -903,9 +945,13 @@ Lookup
        or a request of a table with mask 0, enters the miss FIFO.
 
 The hit queue reads one beat per cycle from the head hit's way. The head's
-way, word and remaining beats sit in registers, so the data bank address
-starts from flops. A hit is unpinned when its last beat is read, and a
-four-beat output buffer holds the beats for the beat arbiter.
+way, word and remaining beats sit in registers. The port request of each
+data bank (read or buffer write) is chosen one cycle and registered into the
+way's own request registers, which drive the bank in the next, so the read
+data follows the read issue by two cycles. A hit is unpinned when the read
+of its last beat is issued, and a four-beat output buffer holds the beats
+for the beat arbiter. The buffer's room counts the beats in both read
+stages.
 
 Fill
 ~~~~
@@ -922,7 +968,9 @@ Fill
        set and the set's pins are read.
    * - 2
      - The fill-side tags are compared with the beat's key. ``set * L`` is
-       registered.
+       registered. The set and key are compared with the allocation, commit
+       and hit push history, and the entry's busy and due bits are read,
+       each as it will stand in stage 3.
    * - 3
      - A clean first beat whose row is neither valid nor being filled in its
        set chooses a victim among its mask's ways that are neither pinned nor
@@ -933,7 +981,8 @@ Fill
        invalid. A first beat with an error allocates nothing.
    * - Tag write
      - In the cycle after the choice the line's tag is written into both tag
-       copies, and the lookup input waits for that cycle.
+       copies, and the lookup input waits for that cycle. Both writes come
+       from request registers loaded at the choice.
    * - Commit
      - One entry due for commit is moved into registers. It sets the line's
        valid bit once none of its beats wait in the write buffer.
@@ -955,6 +1004,18 @@ the writes of the three cycles before it. Stage 3 therefore adds the
 allocations of the last three cycles (set, way and key), and the commits and
 hit pushes of the last two.
 
+These compares are made in stage 2 and registered, which keeps the victim
+choice, and the 256-entry table update behind it, free of any set compare.
+Stage 2 compares each history entry with the value that shifts into it in
+the same cycle (the stage 3 beat, the commit candidate or the lookup's hit),
+so the registered match is the one stage 3 would have made, and stage 3 only
+gates it with the entry's valid bit. The entry's busy and due bits are read
+in stage 2 with that cycle's table update applied (commit, last beat,
+expiry, allocation and invalidation, in the order of the update), and the
+commit candidate as it is reloaded. The fill checker compares every
+registered match and bit with the late compare whenever stage 3 holds a
+beat.
+
 Hazards
 ~~~~~~~
 
@@ -974,6 +1035,10 @@ Hazards
   ``MAX_FANOUT`` requests or at expiry). Its first beat finds the row's key
   in the side tags and allocates nothing, so a row is held by one way at
   most.
+- A hit is unpinned a cycle before the bank reads its last beat. A fill
+  that takes the line chooses it in stage 3 at least two cycles later, and
+  its first beat passes the write buffer before it reaches the bank, so the
+  read always comes first.
 - Each way's data bank has one port. Hits read first. A two-entry write
   buffer per way writes when its way is not read, when it is full, or when a
   commit waits for it. Fill beats arrive at most one per cycle, so the
@@ -1003,6 +1068,45 @@ Hazards
 
 The miss tracker is unchanged by the fill table. It already sends each beat's
 fill context and its miss entry.
+
+Request copies
+~~~~~~~~~~~~~~
+
+Every RAM instance of the cache has its own request registers, kept apart
+in synthesis, so that no flop drives the macros of more than one instance.
+Each instance takes one copy, since no grid of the cache has more than 16
+macros. Where the request was combinational, it is now chosen a cycle
+earlier and registered. Write data shared by the ways reaches at most 16
+macros a bit. The side tags' key would reach 64, so each way registers its
+own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instances
+     - Macros each
+     - Request registered from
+   * - ``u_hitq.g_bank[0..3].u_data``
+     - 8
+     - The hit read or buffer write chosen in the cycle before. Each way
+       also registers its write data.
+   * - ``u_fill.g_side[0..3].u_side_tag``
+     - 16
+     - Reads from ``fb_*`` as the beat enters stage 1, writes and their key
+       from the victim choice.
+   * - ``g_tag[0..3].u_tag``
+     - 1
+     - Writes from the victim choice, reads from the lookup that stage 0
+       will hold in the next cycle.
+   * - ``u_keep.g_copy[0..2].u_copy``
+     - 3
+     - Writes from ``tbl_wr_*``, with the copy chosen from the slot
+       assignment and resident set as that cycle's updates leave them.
+       Walk reads from the walk's next state.
+
+Only the data banks add a cycle, to the hit beats. The other requests keep
+their timing, and the checkers compare every copy with the request it
+replaced.
 
 Keep decision
 ~~~~~~~~~~~~~
@@ -1039,7 +1143,7 @@ Limits
   valid line because a fill of its set is in the compare window still reads
   memory, and its fill then allocates nothing.
 - The side tags are four more 1R1W RAMs of W x 38 bits (19 KB at 256 KB),
-  which the RAM macro plan does not list yet.
+  64 register files at default parameters.
 - The commit candidate is found by a two-level search of the 256 due bits
   and a 256-way read of the entry's set and way, and the stage 1 compare of
   the set against all 256 entries feeds the victim choice. These are the
@@ -1071,6 +1175,12 @@ The fill unit has about 30,800 cells and 5,900 registers of these. The
 commit candidate is searched in two levels of 16 entries, which keeps it off
 the latest paths.
 
+In synthesis of the whole top (``make synth``), the victim choice's set
+compares ended at the fill table's due bits at -99.9 ps before buffering.
+With the compares made in stage 2 and the request copies in place, the
+cache's worst endpoint before buffering is the commit candidate's set at
++145.7 ps, and every copy register is kept.
+
 Fill allocation on the Zipf workload (26 tables, alpha 1.05 over 1M rows,
 128-byte rows, 256 KB, latency 192 +/- 64), counted by the fill checker's
 monitor (``top_cache_zipf_p20_l192`` and ``top_cache_zipf_p32_l192``,
@@ -1100,6 +1210,15 @@ comparison.
 Filling almost every miss does not raise the hit rate. Each of the 26 tables
 draws from 1M rows, far more than the 2,048 lines of the cache at L = 2, and
 a fill evicts a line that is about as likely to be asked for again.
+
+A lookup that misses because a first fill beat of its set is in fill stage 3
+costs a hit only when its own row is valid in the set. The cache checker
+counts such lookups (row valid and not evicted, current epoch, first beat of
+the set in stage 3) and prints ``MEASURE cache_first_fill_race_misses`` at
+the end of a run. On the Zipf workload at 256 KB (``top_zipf_rate_p20``,
+``make test``) it counted 6 of 41,600 lookups (0.014%), and 7 of 41,600 at
+64 KB (``top_zipf_rate_p20_kb64``). We do not forward the fill into the
+compare, since the loss is far below 1% of lookups.
 
 Lines valid after twice as many distinct rows as lines were filled, with
 each read's beats returned back to back (``cache_lines256``, ``make test``).
@@ -1273,11 +1392,14 @@ are ``vd_ram_grid_1r1w`` and ``vd_ram_grid_sp``:
 We take the macros' behaviour from their Liberty views: read data registered
 on the rising clock edge, active-high enables, and a write mask whose high
 bits are written. The views do not say what the read data does while a macro
-is not read. Our simulation models in ``dv/macros`` hold it, and the grids
-hold their read data only as far as the macros do. Since the units rely on
-the hold, it must be confirmed for the macros of the layout, or a holding
-register added to each grid (one flop for each bit of the word).
-``dv/macros/tb.f`` builds the top-level testbench on the models.
+is not read, and the kit's own SRAM models turn it unknown. The units rely on
+the wrapper's read data holding between reads, so each grid keeps the last
+word it read in a holding register (one flop for each bit of the word, with a
+read flag for every 64 bits) and shows it while no read is made. Our
+simulation models in ``dv/macros`` turn the read data unknown in every cycle
+without a read, so the top-level cases on the models (``dv/macros/tb.f``)
+fail if a unit reads a grid's output that the holding register does not
+cover.
 
 At default parameters the plan is as below. Areas are the macros' LEF sizes
 (fakeregfile 64 x 64: 234.1 um2, 32 x 46: 102.1 um2,
