@@ -1674,12 +1674,12 @@ the unit's outputs against that book.
      - ``NUM_READS`` = 2, two rows of two beats, two requesters
      - bmc (abc bmc3)
      - bounded, 21 cycles from reset
-     - 365 s
+     - 105 to 365 s
    * - ``vd_mshr_cover``, ``vd_mshr_wdog_cover``
      - as ``vd_mshr`` and ``vd_mshr_wdog``
      - cover (smtbmc, yices)
      - every cover reached
-     - 46 and 139 s
+     - 14 to 46 s and 24 to 139 s
    * - ``vd_tile_fbuf``
      - 2, 3, 4 and 6 feature banks
      - k-induction (smtbmc, yices)
@@ -1690,10 +1690,10 @@ The times are wall-clock times of ``make formal`` and of single runs of
 each job on the shared eight-core machine while other work kept its load
 above 100. The solvers themselves used 21 s for the sequencer and 72 s for
 the miss tracker in the ``make formal`` run. The watchdog and cover jobs
-were timed in one run of the four miss tracker jobs at a load between 50
-and 80, where ``vd_mshr`` took 496 s. SymbiYosys counted 122 s of process
-time for ``vd_mshr``, 71 s for ``vd_mshr_wdog`` and 7 and 22 s for the
-cover jobs.
+were timed in two runs of the four miss tracker jobs side by side, at loads
+of 50 to 80 and of about 40, where ``vd_mshr`` took 496 and 224 s.
+SymbiYosys counted 122 and 142 s of process time for ``vd_mshr``, 71 and
+65 s for ``vd_mshr_wdog`` and at most 22 s for a cover job.
 
 The sequencer's wrapper drives the unit from a legal fetcher and pool and
 keeps a shadow record of every slot: expected and received contributions,
