@@ -1620,29 +1620,36 @@ We ran 63 top-level cases with the bound checked: ``top_smoke``,
 ``top_sweep_min_random``, ``top_sweep_s32_r64``, every ``top_cache_*`` case of
 ``top.list``, the three ``top_zipf_rate_p20*`` cases and the seven
 ``top_corner_*`` cases. All passed but ``top_corner_abort_full``, whose listed
-known issue is unrelated to the bound. The closest approach at each corner
-was:
+known issue is unrelated to the bound. The closest approach at each corner,
+and the longest interval with the cache, were:
 
 .. list-table::
    :header-rows: 1
 
    * - Cache
      - Case
-     - Longest interval
+     - Interval
      - Bound
      - Margin
    * - 0 KB
-     - ``top_corner_abort_full_oldest_min``
-     - 71
+     - ``top_cache_off_repeat``
+     - 151
      - 262
-     - 191
+     - 111
+   * - 256 KB
+     - ``top_cache_cx_victim_pinned``
+     - 139
+     - 592
+     - 453
    * - 256 KB
      - ``top_cache_merge_expiry``
-     - 286
-     - 634
-     - 348
+     - 176
+     - 680
+     - 504
 
-The bound of the second row is taken at R = 4, the longest row in flight.
+The bound of the last row is taken at R = 6, the longest row in flight. An
+earlier run of the same cases, before the cache's output grew to six beats,
+came no closer than 191 cycles without the cache and 348 with it.
 
 Formal proofs
 -------------
