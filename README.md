@@ -316,10 +316,10 @@ points that no top-level run reaches. The rest:
   Rows 81 and 85 are proved equivalent, each with a part of its argument
   read from the source rather than proved, and row 36 is proved equivalent.
   Of the 89 rows (numbered to 94), 73 are killed by the top-level CI list
-  alone (`make mutants-top`) and the 10 equivalent rows by none. Rows 27,
-  33, 40, 52, 53 and 55 have a reason why no top-level case kills them,
-  read from the source, and have not been run against the whole list; see
-  `dv/mutants/README.rst`.
+  alone (`make mutants-top`) and the 10 equivalent rows by none. Rows 53
+  and 55 survive the whole top-level list, and rows 27 and 33 (waived), 40
+  (proved) and 52 were not run against all of it. Each of the six has a
+  reason why no top-level case kills it; see `dv/mutants/README.rst`.
 - Coverage: the cover points that no top-level run reaches are listed by
   name in `dv/tests/known_issues.txt`. The writer's queue of two status
   records waiting for B cannot fill, because a record is sent only after the
