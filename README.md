@@ -140,7 +140,10 @@ on the bus over jobs 2 to 5 of five back-to-back jobs of 208 bags (26 tables,
 | pooling 32, latency 480 +/- 64 | 80% | 96.9% | not re-run |
 
 Every case is at the accumulator port's bound of L/(L+1) of the beats (95.2%
-and 97.0%). The parameter corners were measured by `make test-long` before
+and 97.0%). With the pool's registered accumulator requests, `top_bw_p20_l192`
+measured 95.3% against the fetcher and cache of that time, but 94.9% after
+their latest timing changes were merged, where the design without the pool's
+change measures 95.3%. The cause of that drop has not been found. The parameter corners were measured by `make test-long` before
 the row port's register slices and the cache's fill records went in, and
 have not been re-run. A read holds its ID for at least its latency and its
 two beats, so by Little's law `NUM_READS` IDs carry at most
@@ -286,7 +289,11 @@ points that no top-level run reaches. The rest:
 - Timing after two attempts: the synthesis estimate of the whole design
   meets 480 MHz by 7.0 ps against the 100 ps we aim at, and the netlist
   before buffering misses by 127.2 ps, on the pool's output count into the
-  requantizer's reciprocal table (`make synth`). The re-pipelining of the
+  requantizer's reciprocal table (`make synth`). That path now starts from
+  an address register in the pool, and a later run with that change (before
+  the fetcher's and cache's latest timing changes) left it 218 ps to spare
+  before buffering, with the whole netlist at -31.9 ps in the fetcher's bag
+  check and the layout estimate at +21.8 ps. The re-pipelining of the
   hash unit's set scaling and the pool's forwarding add cleared those two
   paths (+324 ps and +287 ps), and each later run found the worst path in
   another unit.
