@@ -959,7 +959,7 @@ Running
      - the deliberate test bugs of ``dv/mutants/table.tsv``, each against
        its catching test (CI)
    * - ``make formal``
-     - the three SymbiYosys jobs of ``dv/formal`` (CI)
+     - the six SymbiYosys jobs of ``dv/formal`` (CI)
    * - ``make model``
      - the two Murphi protocol models (outside CI)
 
@@ -1725,14 +1725,52 @@ counts the samples the tile takes exactly as the tile does.
 It checks the specification's oldest-bag bound on every bag that completes
 as the oldest, from the last of its events (becoming the oldest, a request
 leaving the hash unit or joining a read, a beat of a read serving it on the
-row port, a timeout walk of such a read) to its last contribution, and
-prints the largest interval of the run. It counts the 256-bit reads issued
+row port, a timeout walk of such a read) to its last contribution. The
+bound is taken at the longest row of the bags in flight when the bag
+completes, and a longer interval fails the run. Each run prints its largest
+interval and its smallest margin to the bound. It counts the 256-bit reads issued
 while an abort runs against the six the specification allows. It keeps its
 own count of tile stall cycles from the tile's job, feature and dense
 release handshakes and compares it with ``CNT_TILE_STALL`` in every cycle,
 clearing it with ``CLR_COUNTERS`` as the register does.
 The miss tracker's checker bounds the walker term of the specification's
 oldest-bag bound. The checkers run in every unit and top-level test.
+
+We ran 63 top-level cases with the bound checked: ``top_smoke``,
+``top_random_1``, ``top_random_2``, ``top_random_stalls``, ``top_min_random``,
+``top_sweep_min_random``, ``top_sweep_s32_r64``, every ``top_cache_*`` case of
+``top.list``, the three ``top_zipf_rate_p20*`` cases and the seven
+``top_corner_*`` cases. All passed but ``top_corner_abort_full``, whose listed
+known issue is unrelated to the bound. The closest approach at each corner,
+and the longest interval with the cache, were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cache
+     - Case
+     - Interval
+     - Bound
+     - Margin
+   * - 0 KB
+     - ``top_cache_off_repeat``
+     - 151
+     - 262
+     - 111
+   * - 256 KB
+     - ``top_cache_cx_victim_pinned``
+     - 139
+     - 592
+     - 453
+   * - 256 KB
+     - ``top_cache_merge_expiry``
+     - 176
+     - 680
+     - 504
+
+The bound of the last row is taken at R = 6, the longest row in flight. An
+earlier run of the same cases, before the cache's output grew to six beats,
+came no closer than 191 cycles without the cache and 348 with it.
 
 Formal proofs
 -------------
@@ -1760,6 +1798,16 @@ the unit's outputs against that book.
      - bmc (smtbmc, yices)
      - bounded, 16 cycles from reset
      - 71 to 252 s
+   * - ``vd_mshr_wdog``
+     - ``NUM_READS`` = 2, two rows of two beats, two requesters
+     - bmc (abc bmc3)
+     - bounded, 21 cycles from reset
+     - 105 to 365 s
+   * - ``vd_mshr_cover``, ``vd_mshr_wdog_cover``
+     - as ``vd_mshr`` and ``vd_mshr_wdog``
+     - cover (smtbmc, yices)
+     - every cover reached
+     - 14 to 46 s and 24 to 139 s
    * - ``vd_tile_fbuf``
      - 2, 3, 4 and 6 feature banks
      - k-induction (smtbmc, yices)
@@ -1769,7 +1817,11 @@ the unit's outputs against that book.
 The times are wall-clock times of ``make formal`` and of single runs of
 each job on the shared eight-core machine while other work kept its load
 above 100. The solvers themselves used 21 s for the sequencer and 72 s for
-the miss tracker in the ``make formal`` run.
+the miss tracker in the ``make formal`` run. The watchdog and cover jobs
+were timed in two runs of the four miss tracker jobs side by side, at loads
+of 50 to 80 and of about 40, where ``vd_mshr`` took 496 and 224 s.
+SymbiYosys counted 122 and 142 s of process time for ``vd_mshr``, 71 and
+65 s for ``vd_mshr_wdog`` and at most 22 s for a cover job.
 
 The sequencer's wrapper drives the unit from a legal fetcher and pool and
 keeps a shadow record of every slot: expected and received contributions,
@@ -1827,8 +1879,9 @@ two rows of two beats and four requesters, bounded from reset at depth 16.
 The environment loads each issued read's beats in order under its own ID,
 interleaved freely, into a beat register that holds a beat until the walker
 takes it and pulses ``rb_load`` as it loads. It adds error responses, a
-watchdog of one to seven cycles, up to three aborts, and a fill flag, a
-context and an epoch bit on every request. The job proves that every
+watchdog that is either off or set to the wrapper's ``WDOG_CYCLES`` of 8
+(one step a cycle, the shortest the tracker allows), up to four aborts, and
+a fill flag, a context and an epoch bit on every request. The job proves that every
 current-generation record goes to a requester that is waiting, that a data
 record carries the requested row's beat in order (each beat once, the last
 flagged exactly on the row's last beat), that a flagged record is the
@@ -1841,10 +1894,42 @@ exactly for the beats the walker takes of a read that is neither stale,
 expired nor finished and whose allocating request asked for a fill with no
 epoch change since its handshake, that ``fb_fctx`` is that request's
 context and the other ``fb_*`` fields are the beat's, and that ``fx_valid``
-is asserted exactly for the expiries of such reads. A fill beat is first
-reached at cycle 12, but the first expiry comes at cycle 22, so the expiry
-part of the fill tap is not exercised within the bound. A bound of 24 was
-tried and had not finished cycle 17 after 16 minutes, far beyond CI time.
+is asserted exactly for the expiries of such reads.
+
+A read expires nine watchdog steps after its AR, so the first expiry comes
+at cycle 20 from reset and lies beyond depth 16. A second job,
+``vd_mshr_wdog``, runs the same wrapper at two entries and two requesters,
+without aborts, error beats, the reserve or output stalls
+(``WDOG_FOCUS``), to depth 21, where the same assertions hold through the
+first expiries. Two cover jobs use the two jobs' sizes and depths, and
+SymbiYosys must reach every cover statement within the depth:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover
+     - Job
+     - First cycle
+   * - return of a read made stale by an abort
+     - ``vd_mshr_cover`` (depth 16)
+     - 11
+   * - an expiry
+     - ``vd_mshr_wdog_cover`` (depth 21)
+     - 20
+   * - an expiry of a read that a merge joined
+     - ``vd_mshr_wdog_cover``
+     - 20
+   * - a merge into a read in the cycle it expires
+     - ``vd_mshr_wdog_cover``
+     - 20
+
+The first return of an expired read comes at cycle 21, the first timeout
+walk at 23 and its first record at 26 (measured with cover statements at
+two entries, with aborts and error beats allowed). A bound of 24 at four
+entries had not finished cycle 17 after 16 minutes. At two entries the
+solver time grew about threefold with each cycle past 18, so depth 22 would
+have doubled the job's time at least, and these later cases are left to the
+unit tests and the top-level cases.
 Removing the first-beat close of the CAM's second stage breaks the
 beat-order assertion at cycle 15, and removing its open re-check broke the
 earlier form of the proof, before the beat register was modelled. The
