@@ -279,6 +279,9 @@ Every input except ``rst_n`` reaches its first flop directly or through a
 few gates into the flop's data or load enable, and no input meets a decode, a
 compare or an adder before its first flop. Data inputs of a slice
 reach its output register through the 2:1 select of the skid register.
+The handshake inputs are the load enables of a slice's output and skid
+registers (up to 522 bits on the row port's R channel and 289 on the W
+channel), so they need a buffer tree and keep a larger share of the period.
 ``rst_n`` is the synchronous reset of every control flop and the RAM enables.
 
 The block is constrained on the assumption that the AXI slices around it are
@@ -315,10 +318,19 @@ fast-corner figure, since the tree is shorter there.
      - Latest input change, or output required
      - Earliest input change
      - Left to the block
-   * - every input but ``rst_n``
+   * - data inputs (every input but ``rst_n`` and the handshake inputs
+       below)
      - 80% after the edge
      - 5% after the edge
      - 20%
+   * - handshake inputs (``s_axil_awvalid``, ``s_axil_wvalid``,
+       ``s_axil_arvalid``, ``s_axil_bready``, ``s_axil_rready``,
+       ``m_axi_row_arready``, ``m_axi_row_rvalid``, ``m_axi_arready``,
+       ``m_axi_rvalid``, ``m_axi_awready``, ``m_axi_wready``,
+       ``m_axi_bvalid``)
+     - 60% after the edge
+     - 5% after the edge
+     - 40%
    * - ``rst_n``
      - 60% after the edge
      - 5% after the edge
@@ -580,7 +592,11 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
        (the sum of their ``sat`` fields)
 
 A bag with several cause bits counts once in each matching counter. Every
-completion counts toward ``COAL_COUNT``, error results included. An event that
+completion counts toward ``COAL_COUNT``, error results included. The
+completion count and the coalescing timer never wrap, because both are
+cleared when they set ``JOB_DONE``, at the latest when the count reaches
+``COAL_COUNT`` (up to 65,535) or the timer reaches ``COAL_TIMER`` (up to
+2^32 - 1 cycles). An event that
 sets an ``INT_STATUS`` bit in the cycle a W1C write clears it leaves the bit
 set. Register writes take effect in the cycle after both AW and W have been
 accepted. When the abort's clearing of ``CONTROL.ENABLE`` meets a host write
@@ -1128,7 +1144,10 @@ new descriptor, stream read or row read is requested (256-bit reads already
 queued inside the engine, at most six, may still be issued and their data is
 dropped, and so may row reads already handed to the row port's address
 slice), every outstanding row read is marked stale, and all bags in flight are dropped without status words.
-Write bursts already issued complete. The engine then waits for every
+Write bursts already issued complete. A burst counts as issued once the
+writer has committed it to its AW register, so up to two bursts that the AW
+slice and the register behind it hold while AWREADY is low may first be
+offered on AW after the abort, and complete with their data. The engine then waits for every
 outstanding transfer on both masters; stale row responses are accepted and
 dropped. It then writes a status record with result ABORTED for every job in
 flight (in ring order), advances ``CONSUMER`` past them, clears
@@ -1195,8 +1214,8 @@ Bounds
        - ``2 * (W + 16) + 32``
        - 262
      * - 64 or 256
-       - ``2 * (W + H + max(W, H) + 16) + 207``
-       - 691
+       - ``2 * (W + H + max(W, H) + 16) + 108``
+       - 592
 
   W counts the walker's records that can come first: the job it is on, one
   timeout walk it may take before the next beat, the held beat's own
@@ -1205,16 +1224,44 @@ Bounds
   compare stages and its hit queue of 8 (each a whole row) and the six
   beats of its output (two data bank read stages and a buffer of four).
   Older bags still in flight have all their contributions, so these beats
-  are the bag's own or those of younger bags.
-  The beat arbiter lets neither side pass more than one beat of the other,
+  are the bag's own or those of younger bags. Where bags in flight read rows
+  of several lengths, R is the longest. The beat arbiter lets neither side
+  pass more than one beat of the other,
   so the later of the two streams waits behind at most ``max(W, H)`` beats
   of the other, and 16 more may sit in the return FIFO. Complete bags ahead
   of the bag retire meanwhile, and their readout takes every other cycle of
-  the accumulator port, so every beat is counted twice. The constant covers
-  the pool's stages (32) and, with the cache, a keep decision at the job's
-  first lookup (70) and the tag commits that hold the cache's input (35
-  commits of up to 3 cycles: the 32 fills in progress and three more
-  completed inside the interval).
+  the accumulator port, so every beat is counted twice.
+
+  The constant covers the pool's stages (32) and, with the cache, the cycles
+  in which the cache's input stage holds the bag's last lookup: a keep
+  decision at the job's first lookup (70) and the tag writes of allocations
+  (6). The keep decision is longest when an early compare for the other
+  bank is running as the lookup arrives:
+
+  - 1 cycle in which the lookup cancels the early compare,
+  - 1 cycle in which the decision starts from idle,
+  - 64 cycles of the walk over the table copies, one table a cycle,
+  - 3 cycles in which the last tables' reads and compares drain,
+  - 1 cycle of the result, which also invalidates the cache if the job is
+    refused.
+
+  The lookup leaves the input in the next cycle. An early compare for the
+  lookup's own bank is not cancelled and gives its answer a cycle sooner.
+
+  An allocation writes its tag in the cycle after its victim choice, and the
+  input waits for that cycle alone, because a commit only sets a valid bit.
+  Requests leave the hash unit in bag order, so while the bag's last lookup
+  waits in the input, every request past it belongs to the bag or to an
+  older bag, and older bags have all their contributions. Every read whose
+  beats fill the cache then serves the bag, and each beat of it accepted on
+  the row port restarts the interval. Only first beats accepted by the
+  interval's start can allocate within it:
+
+  - 2 in the row port's register slice, counting one accepted in that
+    cycle,
+  - 1 in the read master's beat register,
+  - 3 in the fill's stages 1 to 3.
+
 - Abort: the engine reaches idle within 2,000 cycles of the last of the last
   row response, the last watchdog expiry and the last 256-bit response, with
   both masters' write and read channels ready. Once ``STATUS.ABORTING`` is

@@ -603,6 +603,71 @@ line adjust latency, backpressure and the job mix.
        ``+B_HOLD_MASK``) are held for 30,000 of every 36,000 cycles, and a
        check that 16 bursts of each held ID waited for B at once
      -
+   * - ``inter_abort_reads``
+     - two projection jobs with dense and weight data 400 cycles late, and
+       an abort while both reads still have beats to come
+     -
+   * - ``inter_abort_tile``
+     - an abort up to one pass after the first interaction write, while the
+       tile runs the sample's projection passes
+     -
+   * - ``inter_abort_writer``
+     - AW and W held from the first interaction write, and an abort once
+       beats of a burst whose last beat is not in have waited 32 cycles in
+       the writer
+     -
+   * - ``inter_abort_ring``
+     - B of the interaction bursts held until the tile has a pass ready and
+       no room in its result ring, then an abort (two row blocks a sample)
+     -
+   * - ``counter_wrap_bags``
+     - counters preloaded to 2^32 - 1, then jobs with every bag cause, a bad
+       descriptor, a failed descriptor read, a record write error, merges,
+       row holds and cache traffic, and last a write error
+     -
+   * - ``counter_wrap_inter``
+     - the same with two tile-bound projection jobs (samples, tile stall)
+     -
+   * - ``counter_wrap_sat``
+     - the same with saturating pooling and INT8 interaction, for
+       ``ERR_SAT`` and ``ERR_INTER_SAT``
+     -
+   * - ``cache_keep_race``
+     - a job on a moved table set that asks to keep the cache, announced
+       once the previous job is resident, so its first lookup follows the
+       previous job's last without a gap
+     -
+   * - ``read_write_race``
+     - a register read whose AR comes from two cycles before to three
+       cycles after the later of a write's AW and W, on ``COAL_TIMER`` and
+       on the W1C bit ``ABORT_DONE``, against the old or the new value
+     -
+
+The ``inter_abort_*`` cases run two projection jobs, abort at their point
+and then run one more projection job, at the default parameters and at the
+smallest corner. Each checks that ``ABORT_DONE`` comes within 2,000 cycles
+of the last row or 256-bit response or of the release of the held channel,
+whichever is latest, and that the engine is then idle. After the abort the
+only writes allowed are the status records, written before ``ABORT_DONE``,
+and bursts whose AW or first W beat was offered before the abort took
+effect. Nothing is written between ``ABORT_DONE`` and the next descriptor
+read. The first job's record must say ABORTED, and the last job must be
+exact. Each case also requires its cover point, counted by a tap bound
+beside the checker (``dv/tb/vd_cover_taps.sv``), and logs it as a
+``COVER_POINT`` line.
+
+The ``counter_wrap_*`` cases preload the counters through a testbench
+backdoor on the register file's counter array (``u_regs.count_reg``). A
+marker in each slot first shows which register reads it. From then on a
+counter register reads as its count since the preload, so every counter
+check of the testbench still holds while the counter passes 2^32. At the end
+each counter that saw an event must read below the preload. Any case can run
+this way with ``+PRELOAD_COUNTERS=1``, and ``+WRAP`` names the counters that
+must wrap (``top_counter_wrap_cache`` does this for the cache counters with
+``cache_race``). ``ERR_SAT`` and ``ERR_INTER_SAT`` are not in that array, so
+``counter_wrap_sat`` fails until the backdoor reaches them. The internal
+count of completions toward ``COAL_COUNT`` and the coalescing timer have no
+register and are not preloaded.
 
 The stall cases run ``stall_mix``, or an older case, under stall runs that
 fill the queues behind a channel. A chance of 2% with runs of up to 1,200
@@ -1001,7 +1066,7 @@ Running
      - the deliberate test bugs of ``dv/mutants/table.tsv``, each against
        its catching test (CI)
    * - ``make formal``
-     - the three SymbiYosys jobs of ``dv/formal`` (CI)
+     - the six SymbiYosys jobs of ``dv/formal`` (CI)
    * - ``make model``
      - the two Murphi protocol models (outside CI)
 
@@ -1114,7 +1179,11 @@ point. ``top_long.list`` holds longer seeds, extreme knobs, the bandwidth at
 other corners and ``big_job`` at the smallest corner. A case whose run
 passes about a minute moves there. The Verilator lists run the same cases
 under Verilator, and the last column gives the longest run of each case in
-``make test``.
+``make test``. The rows of the ``inter_abort_*``, ``counter_wrap_*``,
+``cache_keep_race`` and ``read_write_race`` cases were timed alone on a
+machine loaded by other runs, where ``top_inter_abort`` took 75 s and
+``top_counter_wrap_cache`` (``cache_race`` on preloaded counters) 42 s, so
+they overstate an idle machine's times.
 The cases of the covergroups, the corner cases, the skewed-traffic
 comparison, the review and the cache's one-way and keep rules
 (``top_cover_*``, ``top_corner_*``, ``top_zipf_rate_*``, ``top_review_*``,
@@ -1443,6 +1512,46 @@ seed of its ``make test`` line. The cases on the RAM macro models
      - 1
      - coverage 1, smallest corner 1
      - 30 s
+   * - ``inter_abort_reads``
+     - 2
+     - 0
+     - coverage 1, smallest corner 1
+     - 32 s
+   * - ``inter_abort_tile``
+     - 2
+     - 0
+     - 0
+     - 32 s
+   * - ``inter_abort_writer``
+     - 2
+     - 0
+     - coverage 1, smallest corner 1
+     - 44 s
+   * - ``inter_abort_ring``
+     - 2
+     - 0
+     - coverage 1, smallest corner 1
+     - 61 s
+   * - ``counter_wrap_bags``
+     - 2
+     - 0
+     - 0
+     - 56 s
+   * - ``counter_wrap_inter``
+     - 2
+     - 0
+     - 0
+     - 71 s
+   * - ``counter_wrap_sat``
+     - 1
+     - 0
+     - 0
+     - 34 s
+   * - ``read_write_race``
+     - 2
+     - 0
+     - coverage 1, smallest corner 1
+     - 20 s
    * - ``inter_reset``
      - 1
      - 0
@@ -1493,6 +1602,11 @@ seed of its ``make test`` line. The cases on the RAM macro models
      - 1
      - coverage 1
      - 17 s
+   * - ``cache_keep_race``
+     - 1
+     - 0
+     - 0
+     - 30 s
    * - ``cache_lines``
      - 1
      - 1
@@ -1519,7 +1633,7 @@ seed of its ``make test`` line. The cases on the RAM macro models
      - coverage 1
      - 18 s
    * - ``cache_race``
-     - 8
+     - 9
      - 2
      - test-verilator 1, coverage 2
      - 12 s
@@ -1745,14 +1859,52 @@ counts the samples the tile takes exactly as the tile does.
 It checks the specification's oldest-bag bound on every bag that completes
 as the oldest, from the last of its events (becoming the oldest, a request
 leaving the hash unit or joining a read, a beat of a read serving it on the
-row port, a timeout walk of such a read) to its last contribution, and
-prints the largest interval of the run. It counts the 256-bit reads issued
+row port, a timeout walk of such a read) to its last contribution. The
+bound is taken at the longest row of the bags in flight when the bag
+completes, and a longer interval fails the run. Each run prints its largest
+interval and its smallest margin to the bound. It counts the 256-bit reads issued
 while an abort runs against the six the specification allows. It keeps its
 own count of tile stall cycles from the tile's job, feature and dense
 release handshakes and compares it with ``CNT_TILE_STALL`` in every cycle,
 clearing it with ``CLR_COUNTERS`` as the register does.
 The miss tracker's checker bounds the walker term of the specification's
 oldest-bag bound. The checkers run in every unit and top-level test.
+
+We ran 63 top-level cases with the bound checked: ``top_smoke``,
+``top_random_1``, ``top_random_2``, ``top_random_stalls``, ``top_min_random``,
+``top_sweep_min_random``, ``top_sweep_s32_r64``, every ``top_cache_*`` case of
+``top.list``, the three ``top_zipf_rate_p20*`` cases and the seven
+``top_corner_*`` cases. All passed but ``top_corner_abort_full``, whose listed
+known issue is unrelated to the bound. The closest approach at each corner,
+and the longest interval with the cache, were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cache
+     - Case
+     - Interval
+     - Bound
+     - Margin
+   * - 0 KB
+     - ``top_cache_off_repeat``
+     - 151
+     - 262
+     - 111
+   * - 256 KB
+     - ``top_cache_cx_victim_pinned``
+     - 139
+     - 592
+     - 453
+   * - 256 KB
+     - ``top_cache_merge_expiry``
+     - 176
+     - 680
+     - 504
+
+The bound of the last row is taken at R = 6, the longest row in flight. An
+earlier run of the same cases, before the cache's output grew to six beats,
+came no closer than 191 cycles without the cache and 348 with it.
 
 Formal proofs
 -------------
@@ -1780,6 +1932,16 @@ the unit's outputs against that book.
      - bmc (smtbmc, yices)
      - bounded, 16 cycles from reset
      - 71 to 252 s
+   * - ``vd_mshr_wdog``
+     - ``NUM_READS`` = 2, two rows of two beats, two requesters
+     - bmc (abc bmc3)
+     - bounded, 21 cycles from reset
+     - 105 to 365 s
+   * - ``vd_mshr_cover``, ``vd_mshr_wdog_cover``
+     - as ``vd_mshr`` and ``vd_mshr_wdog``
+     - cover (smtbmc, yices)
+     - every cover reached
+     - 14 to 46 s and 24 to 139 s
    * - ``vd_tile_fbuf``
      - 2, 3, 4 and 6 feature banks
      - k-induction (smtbmc, yices)
@@ -1789,7 +1951,11 @@ the unit's outputs against that book.
 The times are wall-clock times of ``make formal`` and of single runs of
 each job on the shared eight-core machine while other work kept its load
 above 100. The solvers themselves used 21 s for the sequencer and 72 s for
-the miss tracker in the ``make formal`` run.
+the miss tracker in the ``make formal`` run. The watchdog and cover jobs
+were timed in two runs of the four miss tracker jobs side by side, at loads
+of 50 to 80 and of about 40, where ``vd_mshr`` took 496 and 224 s.
+SymbiYosys counted 122 and 142 s of process time for ``vd_mshr``, 71 and
+65 s for ``vd_mshr_wdog`` and at most 22 s for a cover job.
 
 The sequencer's wrapper drives the unit from a legal fetcher and pool and
 keeps a shadow record of every slot: expected and received contributions,
@@ -1847,8 +2013,9 @@ two rows of two beats and four requesters, bounded from reset at depth 16.
 The environment loads each issued read's beats in order under its own ID,
 interleaved freely, into a beat register that holds a beat until the walker
 takes it and pulses ``rb_load`` as it loads. It adds error responses, a
-watchdog of one to seven cycles, up to three aborts, and a fill flag, a
-context and an epoch bit on every request. The job proves that every
+watchdog that is either off or set to the wrapper's ``WDOG_CYCLES`` of 8
+(one step a cycle, the shortest the tracker allows), up to four aborts, and
+a fill flag, a context and an epoch bit on every request. The job proves that every
 current-generation record goes to a requester that is waiting, that a data
 record carries the requested row's beat in order (each beat once, the last
 flagged exactly on the row's last beat), that a flagged record is the
@@ -1861,10 +2028,42 @@ exactly for the beats the walker takes of a read that is neither stale,
 expired nor finished and whose allocating request asked for a fill with no
 epoch change since its handshake, that ``fb_fctx`` is that request's
 context and the other ``fb_*`` fields are the beat's, and that ``fx_valid``
-is asserted exactly for the expiries of such reads. A fill beat is first
-reached at cycle 12, but the first expiry comes at cycle 22, so the expiry
-part of the fill tap is not exercised within the bound. A bound of 24 was
-tried and had not finished cycle 17 after 16 minutes, far beyond CI time.
+is asserted exactly for the expiries of such reads.
+
+A read expires nine watchdog steps after its AR, so the first expiry comes
+at cycle 20 from reset and lies beyond depth 16. A second job,
+``vd_mshr_wdog``, runs the same wrapper at two entries and two requesters,
+without aborts, error beats, the reserve or output stalls
+(``WDOG_FOCUS``), to depth 21, where the same assertions hold through the
+first expiries. Two cover jobs use the two jobs' sizes and depths, and
+SymbiYosys must reach every cover statement within the depth:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover
+     - Job
+     - First cycle
+   * - return of a read made stale by an abort
+     - ``vd_mshr_cover`` (depth 16)
+     - 11
+   * - an expiry
+     - ``vd_mshr_wdog_cover`` (depth 21)
+     - 20
+   * - an expiry of a read that a merge joined
+     - ``vd_mshr_wdog_cover``
+     - 20
+   * - a merge into a read in the cycle it expires
+     - ``vd_mshr_wdog_cover``
+     - 20
+
+The first return of an expired read comes at cycle 21, the first timeout
+walk at 23 and its first record at 26 (measured with cover statements at
+two entries, with aborts and error beats allowed). A bound of 24 at four
+entries had not finished cycle 17 after 16 minutes. At two entries the
+solver time grew about threefold with each cycle past 18, so depth 22 would
+have doubled the job's time at least, and these later cases are left to the
+unit tests and the top-level cases.
 Removing the first-beat close of the CAM's second stage breaks the
 beat-order assertion at cycle 15, and removing its open re-check broke the
 earlier form of the proof, before the beat register was modelled. The
@@ -2048,6 +2247,23 @@ fill the queues around them:
 - The command processor sends a status record only after the previous
   record has its B response, so the writer's two-entry queue of records
   holds one at most.
+
+Cases now aim at six more of the points that run missed. ``top_inter_abort``
+did abort while the interaction path was busy: its Verilator run (seed 1117)
+counts ``vd_top_sva.c_abort_interaction`` once. Its 256-bit port answers
+within 30 cycles and its write port is always ready, so at its abort no dense
+or weight beat was still to come and no interaction beat waited in the
+writer, and it could not reach ``vd_inter_rd_sva.c_beat_dropped`` or
+``vd_writer_sva.c_abort_drops_beats``. Run alone in Verilator builds of the
+current design, ``cov_inter_abort_reads`` reaches ``c_beat_dropped`` (24
+times) and ``c_abort_interaction``, ``cov_inter_abort_ring`` reaches
+``c_abort_drops_beats`` (16 times), and their ``cmin_*`` twins do the same at
+the smallest corner, where ``cmin_inter_abort_ring`` also reaches
+``vd_tile_sva.c_ring_full``. ``cov_read_write_race`` and
+``cmin_read_write_race`` reach ``vd_regs_sva.c_read_and_write`` and
+``c_read_after_write``. The ``inter_abort_writer`` lines of the coverage lists
+fail under Verilator and are known issues. ``vd_cache_sva.c_race_keep_epoch``
+stays missed. ``make coverage`` as a whole has not been run since.
 
 Protocol models
 ---------------

@@ -183,6 +183,7 @@ package vd_tb_pkg;
   typedef class vd_cover;
 
   `include "vd_log.svh"
+  `include "vd_cover_hits.svh"
   `include "vd_ref.svh"
   `include "vd_cache_gen.svh"
   `include "vd_inter_ref.svh"
@@ -203,5 +204,7 @@ package vd_tb_pkg;
   `include "vd_tests_review.svh"
   `include "vd_tests_corner.svh"
   `include "vd_tests_stall.svh"
+  `include "vd_tests_abort.svh"
+  `include "vd_tests_counters.svh"
 
 endpackage

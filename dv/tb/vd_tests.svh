@@ -12,11 +12,16 @@ virtual class vd_test;
 
   pure virtual task body();
 
+  // +PRELOAD_COUNTERS runs a case on counters preloaded to 2^32 - 1, and +WRAP names the
+  // counters that must pass 2^32 in it
   task run();
+    string wrap;
     configure();
     env.apply_plusargs();
     env.reset_dut();
+    if (env.arg("PRELOAD_COUNTERS", 0) != 0) env.preload_counters(32'hFFFF_FFFF);
     body();
+    if ($value$plusargs("WRAP=%s", wrap)) env.expect_wrapped_list(wrap);
     env.finish();
   endtask
 
@@ -55,12 +60,18 @@ virtual class vd_test;
     vd_log::check(env.irq_rise_cycle >= 0, "abort never completed (no ABORT_DONE interrupt)");
     env.sb.abort_done_at = env.irq_rise_cycle;
     env.cov.on_abort_done();
-    last_response = env.row.last_beat_cycle > txn.accept_cycle ? env.row.last_beat_cycle :
-        txn.accept_cycle;
+    // The bound runs from the last row or 256-bit response, once the write port is open again
+    last_response = txn.accept_cycle;
+    if (env.row.last_beat_cycle > last_response) last_response = env.row.last_beat_cycle;
+    if (env.mem.last_r_cycle > last_response) last_response = env.mem.last_r_cycle;
+    if (env.mem.aw_hold_until > last_response) last_response = env.mem.aw_hold_until;
+    if (env.mem.w_hold_until > last_response) last_response = env.mem.w_hold_until;
+    if (env.mem.b_hold_period == 0 && env.mem.b_hold_cycles > last_response)
+      last_response = env.mem.b_hold_cycles;
     vd_log::info($sformatf("MEASURE abort_to_idle %0d", env.irq_rise_cycle - last_response));
     vd_log::check(
         env.irq_rise_cycle - last_response <= 2000 + 4, $sformatf(
-        "abort done %0d cycles after the last row response", env.irq_rise_cycle - last_response));
+        "abort done %0d cycles after the last response", env.irq_rise_cycle - last_response));
     vd_log::check(env.row.outstanding == 0, "row reads still outstanding after ABORT_DONE");
     vd_log::check(env.mem.writes.size() == 0 && env.mem.bresps.size() == 0,
                   "256-bit writes still outstanding after ABORT_DONE");
@@ -1368,6 +1379,13 @@ function vd_test make_test(string name, vd_env env);
   vd_test_wide_job wide_job;
   vd_test_coal_edges coal_edges;
   vd_test_w1c_race w1c_race;
+  if (name inside {"inter_abort_reads", "inter_abort_tile", "inter_abort_writer",
+                   "inter_abort_ring"}) begin
+    return make_abort_test(name, env);
+  end
+  if (name.substr(0, 12) == "counter_wrap_" || name == "read_write_race") begin
+    return make_counter_test(name, env);
+  end
   if (name.len() > 6 && name.substr(0, 5) == "cache_") return make_cache_test(name, env);
   if (name.substr(0, 5) == "inter_") return make_inter_test(name, env);
   if (name.substr(0, 4) == "zipf_") return make_zipf_test(name, env);

@@ -140,7 +140,10 @@ on the bus over jobs 2 to 5 of five back-to-back jobs of 208 bags (26 tables,
 | pooling 32, latency 480 +/- 64 | 80% | 96.9% | not re-run |
 
 Every case is at the accumulator port's bound of L/(L+1) of the beats (95.2%
-and 97.0%). The parameter corners were measured by `make test-long` before
+and 97.0%). With the pool's registered accumulator requests, `top_bw_p20_l192`
+measured 95.3% against the fetcher and cache of that time, but 94.9% after
+their latest timing changes were merged, where the design without the pool's
+change measures 95.3%. The cause of that drop has not been found. The parameter corners were measured by `make test-long` before
 the row port's register slices and the cache's fill records went in, and
 have not been re-run. A read holds its ID for at least its latency and its
 two beats, so by Little's law `NUM_READS` IDs carry at most
@@ -289,7 +292,11 @@ points that no top-level run reaches. The rest:
 - Timing after two attempts: the synthesis estimate of the whole design
   meets 480 MHz by 7.0 ps against the 100 ps we aim at, and the netlist
   before buffering misses by 127.2 ps, on the pool's output count into the
-  requantizer's reciprocal table (`make synth`). The re-pipelining of the
+  requantizer's reciprocal table (`make synth`). That path now starts from
+  an address register in the pool, and a later run with that change (before
+  the fetcher's and cache's latest timing changes) left it 218 ps to spare
+  before buffering, with the whole netlist at -31.9 ps in the fetcher's bag
+  check and the layout estimate at +21.8 ps. The re-pipelining of the
   hash unit's set scaling and the pool's forwarding add cleared those two
   paths (+324 ps and +287 ps), and each later run found the worst path in
   another unit.
@@ -304,22 +311,25 @@ points that no top-level run reaches. The rest:
   architecture note's Hazards section). How many hits this costs has not
   been measured. The cache cut cases hold their reads until every lookup is
   done, so that their exact hit counts do not depend on it.
-- The oldest-bag bound's keep-decision and tag-commit terms are estimates,
-  not derived cycle by cycle.
-- The miss tracker's proof is bounded at depth 16 (four entries) after two
-  unbounded attempts (abc pdr proved 8 of its 20 assertions); no watchdog
-  expiry is reached within that depth. The sequencer's proof is unbounded.
+- The oldest-bag bound's terms for the cache's input (a keep decision of
+  70 cycles and 6 tag writes) are derived from the source in the
+  specification's Bounds section, not proved. Its hit and walker terms were
+  not re-derived.
+- The miss tracker's proofs are bounded: depth 16 at four entries, and
+  depth 21 at two entries without aborts or error beats, which reaches the
+  first watchdog expiries (cycle 20) but not a timeout walk (cycle 23). Two
+  unbounded attempts failed (abc pdr proved 8 of its 20 assertions). The
+  sequencer's proof is unbounded.
 - Mutants: rows 27 and 33 are waived with their reasons. Row 52 survives
   its tests and has neither a test that observes it nor a proof (an
-  assertion in the fetcher's checker now watches the condition it rests
-  on). Rows 81 and 85 are proved equivalent, each with a part of its
-  argument read from the source rather than proved. Row 36's equivalence
-  proof is undecided on the rewritten fill unit (a second run ran out of
-  memory), so it is listed as a survivor. Of the 89 rows (numbered to 94), 66 are killed by
-  the top-level CI list alone (`make mutants-top`) and the 10 equivalent
-  rows by none; rows 53, 55 and 80 survived the top-level cases
-  tried so far, and rows 27, 33, 40, 52 and 89 to 94 have no top-level
-  figure yet; see `dv/mutants/README.rst`.
+  assertion in the fetcher's checker watches the condition it rests on).
+  Rows 81 and 85 are proved equivalent, each with a part of its argument
+  read from the source rather than proved, and row 36 is proved equivalent.
+  Of the 89 rows (numbered to 94), 73 are killed by the top-level CI list
+  alone (`make mutants-top`) and the 10 equivalent rows by none. Rows 53
+  and 55 survive the whole top-level list, and rows 27 and 33 (waived), 40
+  (proved) and 52 were not run against all of it. Each of the six has a
+  reason why no top-level case kills it; see `dv/mutants/README.rst`.
 - Coverage: the cover points that no top-level run reaches are listed by
   name in `dv/tests/known_issues.txt`. The writer's queue of two status
   records waiting for B cannot fill, because a record is sent only after the
