@@ -1163,14 +1163,13 @@ lists, where 24 more runs now count the covergroup, corner, B-hold, error and
 interaction cases at the corners that missed their points. The four ``top_cover_*`` runs left
 ``make test``, since their coverage twins run the same seeds and plusargs.
 We have not timed ``.ci/run`` since. On the shared machine, with a load
-average of 30 to 80 on its eight cores, the five new ``make test`` runs took
-23 to 56 s each and 209 s in all, and the 33 new coverage runs 790 s in all,
-the longest 58 s. In the same ``make coverage`` run, ``vl_smoke``,
+average of about 20 on its eight cores, the five new ``make test`` runs took
+10 to 16 s each and 66 s in all. At a load of 30 to 80 the 33 new coverage
+runs took 790 s in all, the longest 58 s. In the same ``make coverage`` run, ``vl_smoke``,
 ``vl_modes`` and ``vl_random`` took 2.0 to 2.9 times the figures of the
-table above, and ``top_backpressure`` took four times its ``make test``
-figure in a simulator run beside it. Scaled by those factors, the additions
-are about 320 s of Verilator runs and 80 s of simulator runs, less the four
-runs that left ``make test``. That is about one minute more of ``.ci/run`` on
+table above. Scaled by that factor, the additions are about 320 s of
+Verilator runs and at most 66 s of simulator runs, less the four runs that
+left ``make test``. That is about one minute more of ``.ci/run`` on
 eight cores (about 24 minutes in all) and about four minutes more on two
 (about 56 minutes), an estimate and not a timed run.
 
