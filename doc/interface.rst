@@ -965,9 +965,10 @@ Status record
      - saturated lanes over the job
    * - 0x14
      - ``cycles``
-     - cycles from the acceptance of the descriptor read to the cycle the
-       record is ready to write; the record may then wait behind other
-       writes
+     - cycles from the job's launch, the cycle the engine requests its
+       descriptor read, to the cycle the record is ready to write. The
+       descriptor read may wait for the port after its launch, and the
+       record may wait behind other writes
    * - 0x18
      - ``ring_index``
      - [15:0] ring index of the job

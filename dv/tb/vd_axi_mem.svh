@@ -100,6 +100,7 @@ class vd_axi_mem extends vd_stall_model;
   longint write_bursts;
   longint read_bursts;
   longint aw_offer_cycle = -1;  // first cycle of the AW waiting for its handshake
+  longint ar_run_start = 0;  // first cycle of the AR offers that run without a gap
   longint w_offer_cycle = -1;
   int max_early_beats;
   int b_index;  // response on B
@@ -199,6 +200,7 @@ class vd_axi_mem extends vd_stall_model;
     // OFFERS STILL WAITING
     if (in.awvalid && aw_offer_cycle < 0) aw_offer_cycle = cycle;
     if (in.wvalid && w_offer_cycle < 0) w_offer_cycle = cycle;
+    if (!in.arvalid) ar_run_start = cycle + 1;
 
     // HANDSHAKES OF THE CYCLE THAT ENDED
     if (out.rvalid && in.rready) accept_r(cycle);
@@ -297,7 +299,10 @@ class vd_axi_mem extends vd_stall_model;
     reads[in.arid].push_back(burst);
     vd_log::debug($sformatf("256-bit AR id %0d 0x%0h beats %0d", in.arid, in.araddr, burst.beats));
     read_bursts++;
-    if (sb != null) sb.on_stream_read(burst.id, burst.address, burst.beats, cycle);
+    if (sb != null) begin
+      sb.ar_run_start = ar_run_start;
+      sb.on_stream_read(burst.id, burst.address, burst.beats, cycle);
+    end
   endfunction
 
   function void present_r(longint cycle);

@@ -132,7 +132,8 @@ class vd_table;
       if ($urandom_range(3) != 0) mult = mult / 64;
     end
     mask = 0;
-    if (cache_mask_pct != 0 && $urandom_range(99) < cache_mask_pct) mask = 4'($urandom_range(15, 1));
+    if (cache_mask_pct != 0 && $urandom_range(99) < cache_mask_pct)
+      mask = 4'($urandom_range(15, 1));
     reserved29 = 0;
     reserved30 = 0;
     reserved31 = 0;
@@ -236,6 +237,7 @@ class vd_job;
   // run state, filled by the scoreboard
   bit fetched;
   longint desc_ar_cycle = -1;
+  longint desc_ar_run_cycle = -1;
   longint desc_r_cycle = -1;
   longint record_aw_cycle = -1;
   longint record_offer_cycle = -1;
@@ -397,7 +399,7 @@ class vd_job;
     // IDs and weights
     if (reused) hot_ids = alloc.last_hot_ids;
     for (int i = hot_ids.size(); i < knobs.hot_count; i++) hot_ids.push_back({$urandom, $urandom});
-    alloc.last_tables = tbl;
+    alloc.last_tables  = tbl;
     alloc.last_hot_ids = hot_ids;
     ids.delete();
     weights.delete();

@@ -275,6 +275,7 @@ class vd_scoreboard;
   int ring_log2;
   longint abort_lo = -1;
   longint abort_hi = -1;
+  longint ar_run_start = -1;  // first cycle of the gapless AR offers behind the read just taken
   int reads_in_abort;
   bit stream_reads_checked = 1;
 
@@ -435,6 +436,7 @@ class vd_scoreboard;
       )) begin
         jobs[next_fetch].fetched = 1;
         jobs[next_fetch].desc_ar_cycle = cycle;
+        jobs[next_fetch].desc_ar_run_cycle = ar_run_start;
         next_fetch++;
       end
     end
@@ -962,8 +964,11 @@ class vd_scoreboard;
     if (job.last_b_cycle >= 0 && job.last_b_cycle < write_start) write_start = job.last_b_cycle;
     if (job.record_w_cycle >= 0 && job.record_w_cycle < write_start)
       write_start = job.record_w_cycle;
-    low  = write_start - (job.desc_r_cycle >= 0 ? job.desc_r_cycle : job.desc_ar_cycle) - 16;
-    high = job.record_b_cycle - job.desc_ar_cycle + 16;
+    low = write_start - (job.desc_r_cycle >= 0 ? job.desc_r_cycle : job.desc_ar_cycle) - 16;
+    // The job is launched when its descriptor read is requested, which can be before the
+    // read arbiter offers it: while reads ahead of it wait, AR is offered without a gap.
+    high = job.record_b_cycle - (job.desc_ar_run_cycle >= 0 ? job.desc_ar_run_cycle :
+                                 job.desc_ar_cycle) + 16;
     vd_log::check(longint'(cycles) >= low && longint'(cycles) <= high, $sformatf(
                   "job %0d: record cycles %0d outside %0d to %0d (descriptor AR %0d R %0d, record offered %0d AW %0d W %0d B %0d)",
                   job.index,
