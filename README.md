@@ -143,24 +143,23 @@ Every case is at the accumulator port's bound of L/(L+1) of the beats (95.2%
 and 97.0%). With the pool's registered accumulator requests, `top_bw_p20_l192`
 measured 95.3% against the fetcher and cache of that time, but 94.9% after
 their latest timing changes were merged, where the design without the pool's
-change measures 95.3%. The cause of that drop has not been found. The parameter corners were measured by `make test-long` before
-the row port's register slices and the cache's fill records went in, and
-have not been re-run. A read holds its ID for at least its latency and its
+change measures 95.3%. The cause of that drop has not been found. The parameter corners below were measured by the `top_long_bw_s*` runs of
+`make test-long` on the current design. A read holds its ID for at least its latency and its
 two beats, so by Little's law `NUM_READS` IDs carry at most
 `NUM_READS * 2 / (L + 2)` beats a cycle at mean latency L (the bound column).
 
 | `NUM_SLOTS` | `NUM_READS` | Latency | Bound | Pooling 20 | Pooling 32 |
 | --- | --- | --- | --- | --- | --- |
-| 16 | 32 | 192 +/- 64 | 33% | 24.2% | 24.9% |
-| 16 | 32 | 480 +/- 64 | 13% | 9.9% | 11.6% |
-| 32 | 64 | 192 +/- 64 | 66% | 56.2% | 56.2% |
-| 32 | 64 | 480 +/- 64 | 27% | 23.0% | 23.0% |
+| 16 | 32 | 192 +/- 64 | 33% | 23.9% | 24.6% |
+| 16 | 32 | 480 +/- 64 | 13% | 9.8% | 11.5% |
+| 32 | 64 | 192 +/- 64 | 66% | 55.6% | 55.6% |
+| 32 | 64 | 480 +/- 64 | 27% | 23.0% | 22.9% |
 | 32 | 128 | 192 +/- 64 | 100% | 95.2% | 97.0% |
-| 32 | 128 | 480 +/- 64 | 53% | 49.3% | 49.2% |
+| 32 | 128 | 480 +/- 64 | 53% | 49.0% | 49.1% |
 | 64 | 128 | 192 +/- 64 | 100% | 95.2% | 97.0% |
-| 64 | 128 | 480 +/- 64 | 53% | 49.2% | 49.2% |
-| 16 | 256 | 192 +/- 64 | 100% | 83.3% | 90.3% |
-| 16 | 256 | 480 +/- 64 | 100% | 71.7% | 96.9% |
+| 64 | 128 | 480 +/- 64 | 53% | 49.1% | 49.0% |
+| 16 | 256 | 192 +/- 64 | 100% | 84.0% | 90.6% |
+| 16 | 256 | 480 +/- 64 | 100% | 73.3% | 97.0% |
 
 Skewed traffic: five uniform jobs and then five Zipf jobs (alpha 1.05 over
 1M rows) of the same shape in one run (26 tables, pooling 20, 128-byte rows,
