@@ -355,18 +355,15 @@ sums add their low word and take the upper word or its increment by the
 carry, starting from registers.
 
 ``make synth`` synthesizes the whole design at the slow corner with the RAMs
-as black boxes. Its layout estimate meets 2.08 ns by 17 ps, on the request
-address of the fetcher's weight stream. Timed before buffering, with ideal
-clocks, the netlist misses by up to 125 ps on the request addresses of the
-fetcher's offset stream and by under a picosecond on the writer's AW queue
-from ``m_axi_awready``. The hash unit has 324 ps to spare there and the
-pool 287 ps, where the set scaling and the accumulate missed by 46 ps and
-8 ps before they were split into sections. The row port's and the register
-slave's outputs leave their flops with about 1 ns to spare against an
-output delay of 0.4 of the period. The ``ERR_INTER_SAT`` counter missed by
-34 ps in that run and was then split into halves, which was not
-synthesized again. An edit elsewhere in the design moves these figures by
-up to about 80 ps, because synthesis draws its cells anew.
+as black boxes. On the current design its layout estimate meets 2.08 ns by
+0.5 ps, on the cache fill's commit candidate. Timed before buffering, with
+ideal clocks, the netlist misses by up to 18.2 ps on the fetcher's emitter
+(the sample base from the next sample end, 30 levels with 15 adders) and by
+13.1 ps in the writer. The paths that missed by 127.2 ps (the pool's count
+into the reciprocal table), 99.9 ps (the cache fill's set compares into its
+commit record) and 89.8 ps (the fetcher's request addresses) in the run
+before now have 432.8, 434.2 and 385.7 ps to spare. An edit elsewhere in the design moves these
+figures by up to about 80 ps, because synthesis draws its cells anew.
 
 Synthesis trades all spare time for area, so splitting a
 path moves the worst slack to another path that ends near the clock rather
@@ -1644,12 +1641,11 @@ The free entry and timeout queues (256 x 8) and the feature map summary
 (64 x 7) stay in flops.
 
 ``make synth TOP_F=rtl/vd_top_macros.f`` builds the netlist with these
-macros. The figures below were taken before the cache's side tags were added,
-with 277 macros. Their Liberty areas add up to 202,246 um2 (the Liberty gives each
-macro a little less than its LEF size). Against the build with black boxes
-(``make synth``) the standard cells grow from 100,425 to 104,034 um2 and the
-registers from 151,297 to 155,888, for the arrays kept in flops and the grids'
-row selects, and the layout estimate meets the clock with 31.9 ps to spare.
+macros. On the current design it holds 528 macros and 781,232 cells
+(177,893 registers) of 367,777 um2 with the macros, against 164,130
+registers with black boxes: the difference is the arrays kept in flops, the
+request copies, the grids' row selects and their holding registers. The
+layout estimate meets the clock with 8.7 ps to spare.
 
 At the smallest parameters (NUM_SLOTS 16, NUM_READS 32, CACHE_KB 0,
 TILE_DIM 8) the accumulator is 128 x 2,048 (2 x 32 register files), the

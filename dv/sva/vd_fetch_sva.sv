@@ -35,6 +35,7 @@ module vd_fetch_sva (
     input wire                    job_open_reg,
     input wire [             1:0] ctx_loaded,
     input wire [             1:0] ctx_validated,
+    input wire [             1:0] ctx_taken,
     input wire [             1:0] ctx_bank,
     input wire                    check_done_ctx,  // the context the checker is on
     input wire                    off_valid,
@@ -60,6 +61,11 @@ module vd_fetch_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       fm_wr_valid |-> !(ctx_loaded[0] && ctx_bank[0] == fm_wr_bank) &&
       !(ctx_loaded[1] && ctx_bank[1] == fm_wr_bank));
+
+  // A context is handed to the emitter only while it holds a loaded job, and all three flags
+  // clear together when its last bag is sent.
+  context_taken_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) (ctx_taken & ~ctx_loaded) == 2'b00);
 
   bag_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) bag_push |-> bag_in_ready);

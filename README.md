@@ -43,9 +43,10 @@ class-based SystemVerilog.
 - AXI4-Lite register file: ring, doorbell, consumer index, abort, interrupt
   with coalescing by count and timer, watchdog, performance, cache, tile and
   error counters. The C register header is `include/vd_regs.h`.
-- Every output port driven from a flop. The row port and the 256-bit port's
-  read addresses leave through full-rate register slices with skid
-  registers, and the register slave's handshakes are registered.
+- Every output port driven from a flop. Every channel of the row port and
+  the 256-bit port passes a full-rate register slice with a skid register at
+  the pins, and the register slave's handshakes and read address are
+  registered.
 - Two jobs in flight with double-banked table copies, so the row port does
   not idle between jobs.
 - Offset validation (monotone, length up to 1,024, inside the ID array,
@@ -75,7 +76,9 @@ class-based SystemVerilog.
   records, and write bursts issued only with their data buffered.
 - RAM wrappers that build every array over 4,096 bits from a grid of the
   ASAP7 kit's fakeram7 and fakeregfile macros for layout, with our own
-  simulation models of the macros.
+  simulation models of the macros. Each group of up to 16 macros takes its
+  request from its own copy of the request flops, and each grid holds its
+  last read word, so no unit relies on a macro keeping its read data.
 
 ## Documents
 
@@ -223,22 +226,22 @@ the 2,000-cycle bound; with 256 reads outstanding
 (`top_corner_abort_full_oldest`) idle came 41 cycles after the last row
 response, and 46 with 32 at the smallest corner.
 
-Synthesis of the whole design at the ASAP7 slow corner, 480 MHz, RAMs as
-black boxes (`make synth`, see `tools/README.rst`; per-unit figures are in its
-summary):
+Synthesis of the whole design at the ASAP7 slow corner, 480 MHz (see
+`tools/README.rst`; per-unit figures are in its summary), with the RAMs as
+black boxes (`make synth`) and with the RAM macros
+(`make synth TOP_F=rtl/vd_top_macros.f`):
 
-| Measure | Value |
-| --- | --- |
-| Cells | about 695,400 (156,500 registers) |
-| Standard-cell area | about 103,300 um2, RAMs not counted |
-| Worst setup slack, layout estimate | +7.0 ps (target +100 ps), miss tracker tag to node RAM write data |
-| Worst setup slack, netlist before buffering | -127.2 ps (pool's output count to the requantizer's reciprocal table, 21 levels) |
-| Latches, combinational loops | none |
+| Measure | RAMs as black boxes | With the RAM macros |
+| --- | --- | --- |
+| Cells | 714,732 (164,130 registers) | 781,232 (177,893 registers), 528 macros |
+| Area | 106,577 um2 of cells | 367,777 um2 of cells and macros |
+| Worst setup slack, layout estimate (aim +100 ps) | +0.5 ps (cache fill's candidate way to its set) | +8.7 ps (command processor's consumer index to the record data) |
+| Worst setup slack, netlist before buffering (aim 0 ps) | -18.2 ps (fetcher's emitter, next sample end to the sample base, 30 levels) | -340.2 ps (the result ring's lane mask flops to the mask pins of their register files, one level, fan-out 64 macro pins) |
+| Latches, combinational loops | none | none |
 
-With the macros (`make synth TOP_F=rtl/vd_top_macros.f`, before the cache's
-side tags were added) the design holds 277 macros and the estimate met the
-clock by 31.9 ps. The macro plan now counts 528 macros of about 256,700 um2
-(architecture note, Macro plan).
+The netlist before buffering with the macros has every macro pin's load on
+an unbuffered net, which layout buffers. The misses against both aims are
+listed as known issues.
 
 Layout (`make pnr`, outside CI) of the whole top at the smallest corner
 (`NUM_SLOTS` 16, `NUM_READS` 32, `CACHE_KB` 0, `TILE_DIM` 8) at 480 MHz:
