@@ -1872,27 +1872,41 @@ The top at the smallest corner took four attempts:
   routed design with the shifted min delays, which gives the hold figure
   below. Nothing else of the layout changed.
 
-.. list-table:: The top at the smallest corner (``make pnr``), on a machine shared with other runs
+The current design was laid out again at the smallest corner from the
+shipped settings, with the pins placed by interface and the insertion
+figures that the constraints take from the fourth layout (542 ps at WC,
+332 ps at BC). Its tree came out at 428 to 511 ps at WC and 260 to 317 ps at
+BC, so the ports were timed against a neighbour clock up to 114 ps late at
+WC and 72 ps late at BC. Setup then misses by 51.5 ps on the 256-bit port's
+read data into its R slice, where hold repair had put four buffers on each
+input against the late earliest change, and hold misses by 9.2 ps on
+``m_axi_rready``. Flop to flop the layout has +126.9 ps. The report fails the
+run on the tree's distance from the assumed figure as well. Taking this
+tree's middle figures (about 469 and 289 ps) into the constraints gives the
+two port paths +21 and +34 ps by their own timing, but that needs another
+layout, which was not run.
+
+.. list-table:: The current top at the smallest corner (``make pnr``), on a machine shared with other runs
    :header-rows: 1
 
    * - Measure
      - Value
    * - Cells after synthesis
-     - 449,778 (99,606 registers), estimate +38 ps
+     - 480,870 (110,500 registers), estimate +46 ps
    * - Macros
      - 164
    * - Setup at WC
-     - +45.5 ps (flop to flop +191.4 ps)
+     - -51.5 ps (flop to flop +126.9 ps)
    * - Hold at BC
-     - +10.3 ps
+     - -9.2 ps
    * - Routing DRC, antenna
      - 0, 0
    * - Standard-cell area, core, utilization
-     - 76,993 um2, 413,074 um2, 37.3%
+     - 82,321 um2, 426,967 um2, 37.3%
    * - Clock insertion at WC, at BC
-     - 496 to 588 ps, 300 to 364 ps
+     - 428 to 511 ps, 260 to 317 ps
    * - Time, peak memory
-     - synthesis 2 min, layout 31 min, 6.4 GB
+     - synthesis 9 min, layout 43 min, 6.8 GB
 
 The whole top at default parameters was placed and routed once, with the
 same settings and the constraints before the fast-corner shift:

@@ -137,16 +137,13 @@ on the bus over jobs 2 to 5 of five back-to-back jobs of 208 bags (26 tables,
 
 | Workload | Target | Cache off | Cache on (256 KB, masks 0xF) |
 | --- | --- | --- | --- |
-| pooling 20, latency 192 +/- 64 | 88% | 95.2% | 95.2% |
-| pooling 32, latency 192 +/- 64 | 88% | 97.0% | not re-run |
-| pooling 20, latency 480 +/- 64 | 80% | 95.2% | not re-run |
-| pooling 32, latency 480 +/- 64 | 80% | 96.9% | not re-run |
+| pooling 20, latency 192 +/- 64 | 88% | 95.2% | 95.1% |
+| pooling 32, latency 192 +/- 64 | 88% | 96.9% | not run |
+| pooling 20, latency 480 +/- 64 | 80% | 95.2% | not run |
+| pooling 32, latency 480 +/- 64 | 80% | 96.9% | not run |
 
 Every case is at the accumulator port's bound of L/(L+1) of the beats (95.2%
-and 97.0%). With the pool's registered accumulator requests, `top_bw_p20_l192`
-measured 95.3% against the fetcher and cache of that time, but 94.9% after
-their latest timing changes were merged, where the design without the pool's
-change measures 95.3%. The cause of that drop has not been found. The parameter corners below were measured by the `top_long_bw_s*` runs of
+and 97.0%) within 0.1%. The parameter corners below were measured by the `top_long_bw_s*` runs of
 `make test-long` on the current design. A read holds its ID for at least its latency and its
 two beats, so by Little's law `NUM_READS` IDs carry at most
 `NUM_READS * 2 / (L + 2)` beats a cycle at mean latency L (the bound column).
@@ -174,24 +171,25 @@ the cycle breakdown).
 
 | Cache | Uniform cycles a job | Zipf cycles a job | Zipf pool busy | Zipf row port busy |
 | --- | --- | --- | --- | --- |
-| off | 8,852 | 8,837 | 95.1% | 86.2% |
-| 64 KB | 8,813 | 8,868 | 95.1% | 80.8% |
-| 256 KB | 8,842 | 8,871 | 94.9% | 72.3% |
+| off | 8,821 | 8,866 | 94.7% | 85.8% |
+| 64 KB | 8,832 | 8,900 | 94.9% | 80.3% |
+| 256 KB | 8,823 | 8,892 | 94.9% | 71.3% |
 
 The targets are a pool busy in at least 88% of cycles and Zipf jobs within
-3% of the uniform ones. At pooling 32 the same comparison, by
-`make test-long`, gave 13,807, 13,866 and 13,850 Zipf cycles a job against
-13,796, 13,790 and 13,802 uniform at 0, 64 and 256 KB, with the pool 96.9 to
-97.0% busy.
+3% of the uniform ones. The pooling 32 comparison of `make test-long` was
+not run on the current design.
 
 One hot row in every bag of a 256-bag job (pooling 20, the row twice in every
-fourth bag, `top_corner_hot_row`, `make test`): 10,702 cycles at 256 KB, the pool 95.7% busy and the row port 89.7%, with 283 cache hits. With the cache off
-(`make test-long`) the job took 10,668 cycles with the pool 96.0% busy.
+fourth bag, `top_corner_hot_row`, `make test`): 10,719 cycles at 256 KB, the
+pool 95.5% busy and the row port 89.5%, with 298 cache hits. The cache-off run
+of `make test-long` was not run on the current design.
 
-At 256 KB the Zipf workload hits 20.6% of lookups at pooling 20 and 20.5% at
-pooling 32 (`top_cache_zipf_*`, `make test`), and leaves 0.26% and 0.14% of the
-misses that could be filled without a line (a row already held in its set);
-before the fill record per miss entry the share was 19.7% and 27.2%.
+At 256 KB the Zipf workload hits 21.0% of lookups at pooling 20 and 19.8% at
+pooling 32 (`top_cache_zipf_*`, `make test`), and leaves 0.34% and 0.16% of the
+misses that could be filled without a line (a row already held in its set).
+A lookup that misses on a valid row because the first beat of a fill of its
+set is in the fill's compare stage cost 4 of 41,600 lookups (0.01%) in
+`top_zipf_rate_p20`, so the fill is not forwarded into the compare.
 
 Interaction tile, Zipf workload as above:
 
@@ -199,11 +197,13 @@ Interaction tile, Zipf workload as above:
 | --- | --- | --- | --- |
 | tile stalls the embedding path, Gram alone, 16x16 | 0.00% | 0.00% | under 2% |
 | the same with a projection of P = 16 | 0.00% | 0.00% | under 2% |
-| 8x8 tile, Gram alone (reported) | 54.0% | 0.00% (`make test-long`) | |
-| 8x8 tile, P = 16 (reported) | 78.3% | 66.7% (`make test-long`) | |
+| 8x8 tile, Gram alone (reported) | 51.5% | not run | |
+| 8x8 tile, P = 16 (reported) | 78.9% | not run | |
 
-The tile took 2,564 cycles a sample with P = 16 (budget 2,660) and 9,224 on
-the 8x8 tile (budget 9,316), by `make test`.
+The tile took 2,563 cycles a sample with P = 16 (budget 2,660) and 9,221 on
+the 8x8 tile (budget 9,316), by `make test`. The pooling 32 runs of the 8x8
+tile are in `make test-long`, which was not run on the current design but
+for its parameter corners.
 
 Coverage under Verilator (`make coverage`, the test-verilator runs and the
 coverage lists, one build at each corner, on a shared machine): 98.6% of
@@ -221,10 +221,10 @@ abort with every read outstanding is reached by
 than there are miss entries; the older `top_corner_abort_full` stops at 248
 outstanding reads and is a known failure.
 
-Abort to idle took 29 to 192 cycles in the abort tests (`make test`), against
-the 2,000-cycle bound; with 256 reads outstanding
-(`top_corner_abort_full_oldest`) idle came 41 cycles after the last row
-response, and 46 with 32 at the smallest corner.
+Abort to idle took 21 to 187 cycles in the 42 abort runs of `make test`,
+against the 2,000-cycle bound; with every read outstanding
+(`top_corner_abort_full_oldest`) idle came 45 cycles after the last row
+response, and 46 at the smallest corner.
 
 Synthesis of the whole design at the ASAP7 slow corner, 480 MHz (see
 `tools/README.rst`; per-unit figures are in its summary), with the RAMs as
@@ -243,113 +243,42 @@ The netlist before buffering with the macros has every macro pin's load on
 an unbuffered net, which layout buffers. The misses against both aims are
 listed as known issues.
 
-Layout (`make pnr`, outside CI) of the whole top at the smallest corner
-(`NUM_SLOTS` 16, `NUM_READS` 32, `CACHE_KB` 0, `TILE_DIM` 8) at 480 MHz:
+Layout (`make pnr`, outside CI) of the whole top at 480 MHz, at the smallest
+corner (`NUM_SLOTS` 16, `NUM_READS` 32, `CACHE_KB` 0, `TILE_DIM` 8) and at
+default parameters, from the shipped `syn/config.mk` and `syn/vd_top.sdc`,
+on a machine shared with other runs:
 
-| Measure | Value |
-| --- | --- |
-| Setup slack at WC | +45.5 ps (flop to flop +191.4 ps) |
-| Hold slack at BC | +10.3 ps (final report run again with the fast corner's min delays, see Known issues) |
-| Routing DRC, antenna violations | 0, 0 |
-| Cells, macros | 449,778 after synthesis (99,606 registers), 164 macros |
-| Standard-cell area, core, utilization | 76,993 um2, 413,074 um2, 37.3% |
-| Layout time, peak memory | 31 min, 6.4 GB on a shared machine |
+| Measure | Smallest corner | Default parameters |
+| --- | --- | --- |
+| Setup slack at WC | -51.5 ps (flop to flop +126.9 ps) | DEFAULT_SETUP |
+| Hold slack at BC | -9.2 ps | DEFAULT_HOLD |
+| Routing DRC, antenna violations | 0, 0 | DEFAULT_DRC |
+| Cells after synthesis, macros | 480,870 (110,500 registers), 164 | DEFAULT_CELLS |
+| Standard-cell area, core, utilization | 82,321 um2, 426,967 um2, 37.3% | DEFAULT_AREA |
+| Clock insertion at WC, at BC (constraints) | 428 to 511 ps, 260 to 317 ps (542, 332) | DEFAULT_TREE |
+| Synthesis, layout, peak memory | 9 min, 43 min, 6.8 GB | DEFAULT_TIME |
 
-`make pnr-sim` ran the reset test and four testbench cases on the routed
-netlist from unknown values, and all five passed.
-`make pnr-eq` proved the routed netlist equal to the RTL, with its 164
-macros compared at their pins (15 minutes, 12.5 GB). Units routed alone
-at default parameters: `vd_regs` (+39.8 ps setup at WC, +17.8 ps hold at
-BC), `vd_seq` (+232.2 ps, +19.1 ps, 3 macros) and `vd_tile_array`
-(-119.4 ps at its ports, +299.1 ps flop to flop, +12.5 ps hold), each with
-no routing DRC or antenna violation and proved equal to its RTL by
-`make pnr-eq`. The whole top at default parameters (528 macros, 1,088,546 cells placed on
-a core of 1.04 mm2) routed with no DRC or antenna violation and met hold at
-BC (+5.3 ps), but missed setup at WC by 181.0 ps (flop to flop +89.9 ps),
-on the 256-bit port's read data into its register slice and on the
-accumulator macros' read enables; its layout took 50 minutes and 11.5 GB.
-The architecture note's Layout section has the
-details.
+At the smallest corner `make pnr-sim` ran the reset test (224 cycles with
+every control output known) and four testbench cases on the routed netlist
+from unknown values, and all five passed (120 s). MIN_EQ
+DEFAULT_EQ The architecture note's Layout section has the details.
 
 ## Known issues
 
-Failing tests are listed in `dv/tests/known_issues.txt`, with the cover
-points that no top-level run reaches. The rest:
+Every known issue stands in one list, `dv/tests/known_issues.txt`, a line
+and a reason each: failing tests, cover points that are unreachable or not
+reached with their reasons, missed targets with their best figures, waived
+and surviving mutants, bounded proofs with their depths, and weaknesses
+found by reasoning. The test runner and the coverage report read it by name.
 
-- Layout of the whole top at default parameters misses setup at WC by
-  181.0 ps after one complete run (`make pnr`). The worst paths run from the
-  256-bit port's read data inputs, which have 0.2 of the period on a core of
-  1.04 mm2, to their register slice, and from the accumulator's read enable
-  to its 256 register file macros (-157.7 ps). Its clock tree reached the
-  flops after 694 to 844 ps at WC and 425 to 521 ps at BC, not the 500 and
-  300 ps that the constraints then assumed at the ports, so its port figures
-  are off by that much. The constraints now take their insertion figures
-  from this run, and the pins are placed by interface; the layout has not
-  been run again. It was built with the constraints before the fast
-  corner's 200 ps shift and with the run's GDS merge redone after the disk
-  filled. The smallest corner meets every target.
-- The smallest corner's layout was also built before that shift, and its
-  outputs then missed hold at BC by 82.6 ps. Its hold figure comes from the
-  final report run again on the routed design with the shifted min delays.
-- Timing after two attempts: the synthesis estimate of the whole design
-  meets 480 MHz by 7.0 ps against the 100 ps we aim at, and the netlist
-  before buffering misses by 127.2 ps, on the pool's output count into the
-  requantizer's reciprocal table (`make synth`). That path now starts from
-  an address register in the pool, and a later run with that change (before
-  the fetcher's and cache's latest timing changes) left it 218 ps to spare
-  before buffering, with the whole netlist at -31.9 ps in the fetcher's bag
-  check and the layout estimate at +21.8 ps. The re-pipelining of the
-  hash unit's set scaling and the pool's forwarding add cleared those two
-  paths (+324 ps and +287 ps), and each later run found the worst path in
-  another unit.
-- The 8x8 tile cannot meet the stall target at pooling 20: its Gram matrix
-  alone takes ten passes of 128 cycles per sample, more than the embedding
-  path's roughly 1,090 cycles. The target is met on the default 16x16 tile.
-- At `NUM_SLOTS` 16 with pooling 20 the row port stays below both targets
-  (83.3% and 71.7%): sixteen bags of 20 rows in flight cannot cover the
-  latency. The two runs are listed as known failing tests.
-- A lookup of a valid row misses while the first beat of a fill of the same
-  set is in the fill's compare stage, whichever way the fill takes (the
-  architecture note's Hazards section). How many hits this costs has not
-  been measured. The cache cut cases hold their reads until every lookup is
-  done, so that their exact hit counts do not depend on it.
-- The oldest-bag bound's terms for the cache's input (a keep decision of
-  70 cycles and 6 tag writes) are derived from the source in the
-  specification's Bounds section, not proved. Its hit and walker terms were
-  not re-derived.
-- The miss tracker's proofs are bounded: depth 16 at four entries, and
-  depth 21 at two entries without aborts or error beats, which reaches the
-  first watchdog expiries (cycle 20) but not a timeout walk (cycle 23). Two
-  unbounded attempts failed (abc pdr proved 8 of its 20 assertions). The
-  sequencer's proof is unbounded.
-- Mutants: rows 27 and 33 are waived with their reasons. Row 52 survives
-  its tests and has neither a test that observes it nor a proof (an
-  assertion in the fetcher's checker watches the condition it rests on).
-  Rows 81 and 85 are proved equivalent, each with a part of its argument
-  read from the source rather than proved, and row 36 is proved equivalent.
-  Of the 89 rows (numbered to 94), 73 are killed by the top-level CI list
-  alone (`make mutants-top`) and the 10 equivalent rows by none. Rows 53
-  and 55 survive the whole top-level list, and rows 27 and 33 (waived), 40
-  (proved) and 52 were not run against all of it. Each of the six has a
-  reason why no top-level case kills it; see `dv/mutants/README.rst`.
-- Coverage: the cover points that no top-level run reaches are listed by
-  name in `dv/tests/known_issues.txt`. The writer's queue of two status
-  records waiting for B cannot fill, because a record is sent only after the
-  previous one's B.
-- With the 256-bit port's ARREADY held low for runs of up to 200 cycles, a
-  record's `cycles` field counts from before the descriptor read's AR
-  handshake, about 100 cycles early, where the specification counts from the
-  read's acceptance (`top_stall_desc_ar`, a known failure).
-- A counter passing 2^32 is not reached in simulation, so counter wrap is
-  not tested. Counters are checked exactly above 2^16.
-- The top-level scoreboard checks bags served by randomly failing reads
-  against a set of allowed outcomes, which is looser than an exact check;
-  poisoned addresses give exact checks. Cache fill and eviction counts are
-  exact only in cases with one resident table set and all-way masks, and
-  bounded otherwise.
-- `ERR_INTER_SAT` counts a status word when it is handed to the writer, so
-  after an abort it may include words the writer then drops.
-- A mean bag of one or two output words waits 3 to 4 cycles for its
-  multiplier, which costs write-port cycles on such bags. With bags much
-  shorter than 20 IDs and latency near 544 cycles, the fetcher's queues limit
-  how far it runs ahead.
+No known issue corrupts data or hangs the engine in simulation. The main
+misses are in timing:
+
+- The layout of the top at the smallest corner (`make pnr`) misses setup at
+  WC by 51.5 ps and hold at BC by 9.2 ps, both at the 256-bit port's R
+  channel pins, because its clock tree came out 30 to 110 ps earlier than the
+  insertion figures that the constraints take from the layout before. Flop
+  to flop it has +126.9 ps.
+- The top at default parameters: see Measured results.
+- Synthesis meets the clock by 0.5 ps in the layout estimate against the
+  100 ps we aim at, and misses by 18.2 ps before buffering (`make synth`).
