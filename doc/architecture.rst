@@ -1908,10 +1908,11 @@ layout, which was not run.
    * - Time, peak memory
      - synthesis 9 min, layout 43 min, 6.8 GB
 
-The whole top at default parameters was placed and routed once, with the
-same settings and the constraints before the fast-corner shift:
+The whole top at default parameters was placed and routed once before the
+request copies, the port slices and the pin placement, with the constraints
+before the fast-corner shift:
 
-.. list-table:: The top at default parameters (``make pnr``), on a machine shared with other runs
+.. list-table:: The earlier top at default parameters (``make pnr``), on a machine shared with other runs
    :header-rows: 1
 
    * - Measure
@@ -1933,22 +1934,36 @@ same settings and the constraints before the fast-corner shift:
    * - Time, peak memory
      - synthesis 12 min, layout 50 min, 11.5 GB
 
-The setup misses are the 256-bit port's read data, which reaches its
+Its setup misses were the 256-bit port's read data, which reached its
 register slice with 0.2 of the period left across a core of 1.04 mm2
-(-181.0 ps), and the accumulator's read enable, which fans out to the rows
-of its 256 register files (-157.7 ps). The tree of this size reaches the
-flops later than the 500 ps the port constraints then assumed, so the port
-figures are off by up to 344 ps at WC. The constraints now take their
-insertion figures from this run and the smallest corner's, and the pins are
-placed by interface, but neither layout has been run again since.
+(-181.0 ps), and the accumulator's read enable, which fanned out to the rows
+of its 256 register files (-157.7 ps). Both are now built differently: the
+read data enters a slice at the pins of the right edge, and every group of
+16 accumulator macros has its own request flops.
+
+The current design at default parameters (781,232 cells, 177,893 registers,
+528 macros, a core of 1.06 mm2) was laid out a second time from the shipped
+settings, but the run was still in global routing when the session's time
+ran out. After the clock tree its worst setup path ran from ``rst_n`` to the
+accumulator's request copy flops (-267.3 ps). The reset reaches every
+control flop through one buffer tree from its pin, and the request copies
+put 32 enable flops with a reset beside the accumulator's macros, so a
+registered reset tree
+inside the block (a few reset flops per unit, with the reset's timing in the
+specification) is the next step. The tree reached the flops after 878 to
+903 ps at WC, 109 to 134 ps past the 769 ps that the constraints take from
+the first run, so that figure must follow this tree too. Hold repair put in
+28,479 buffers, some of them on ports alone.
 
 ``make pnr-eq`` proves the routed netlist equal to the RTL, with macros
 compared at their pins. It passed on ``vd_regs``, ``vd_seq`` (2 minutes) and
 ``vd_tile_array`` (12 minutes, 1.7 GB), and on the routed top at the
-smallest corner (15 minutes, 12.5 GB, 164 macros). It was not run on the
-top at default parameters.
+smallest corner (15 minutes, 12.5 GB, 164 macros), and on the current top
+at the smallest corner (20 minutes, 12.2 GB, 164 macros). It was not run on
+the top at default parameters.
 ``make pnr-sim`` runs a reset test and four cases of the top-level testbench
 (embedding jobs of every pooling mode, interaction jobs, the registers and an
 abort) on the top netlist with the kit's cell models and the macro models,
 from unknown values (Valdivia-EMB verification plan, Netlist runs). All five
-passed on the routed top at the smallest corner, in 139 s.
+passed on the routed top at the smallest corner, in 139 s, and again on the
+current top at the smallest corner, in 120 s.

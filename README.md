@@ -250,18 +250,18 @@ on a machine shared with other runs:
 
 | Measure | Smallest corner | Default parameters |
 | --- | --- | --- |
-| Setup slack at WC | -51.5 ps (flop to flop +126.9 ps) | DEFAULT_SETUP |
-| Hold slack at BC | -9.2 ps | DEFAULT_HOLD |
-| Routing DRC, antenna violations | 0, 0 | DEFAULT_DRC |
-| Cells after synthesis, macros | 480,870 (110,500 registers), 164 | DEFAULT_CELLS |
-| Standard-cell area, core, utilization | 82,321 um2, 426,967 um2, 37.3% | DEFAULT_AREA |
-| Clock insertion at WC, at BC (constraints) | 428 to 511 ps, 260 to 317 ps (542, 332) | DEFAULT_TREE |
-| Synthesis, layout, peak memory | 9 min, 43 min, 6.8 GB | DEFAULT_TIME |
+| Setup slack at WC | -51.5 ps (flop to flop +126.9 ps) | -267.3 ps after the clock tree (the run had not finished routing) |
+| Hold slack at BC | -9.2 ps | not reached |
+| Routing DRC, antenna violations | 0, 0 | not reached |
+| Cells after synthesis, macros | 480,870 (110,500 registers), 164 | 781,232 (177,893 registers), 528 |
+| Standard-cell area, core, utilization | 82,321 um2, 426,967 um2, 37.3% | core 1,063,842 um2 at 35% |
+| Clock insertion at WC, at BC (constraints) | 428 to 511 ps, 260 to 317 ps (542, 332) | 878 to 903 ps at WC after the tree (769, 473) |
+| Synthesis, layout, peak memory | 9 min, 43 min, 6.8 GB | 10 min, over 70 min without finishing, 7.4 GB so far |
 
 At the smallest corner `make pnr-sim` ran the reset test (224 cycles with
 every control output known) and four testbench cases on the routed netlist
-from unknown values, and all five passed (120 s). MIN_EQ
-DEFAULT_EQ The architecture note's Layout section has the details.
+from unknown values, and all five passed (120 s). `make pnr-eq` proved its routed netlist equal to the RTL, with the 164 macros compared at their pins (20 min, 12.2 GB).
+At default parameters the layout was still in global routing when this was written. After the clock tree its worst setup path ran from `rst_n` to the accumulator's request copy flops (-267.3 ps), and its tree reached the flops after 878 to 903 ps at WC, 109 to 134 ps past the figure that the constraints assume for that size. `make pnr-eq` and `make pnr-sim` were not run on it. The architecture note's Layout section has the details.
 
 ## Known issues
 
@@ -279,6 +279,10 @@ misses are in timing:
   channel pins, because its clock tree came out 30 to 110 ps earlier than the
   insertion figures that the constraints take from the layout before. Flop
   to flop it has +126.9 ps.
-- The top at default parameters: see Measured results.
+- The top at default parameters did not finish its second layout in time.
+  After the clock tree it missed setup by 267.3 ps from `rst_n` to the
+  accumulator's request copy flops, which a registered reset tree inside
+  the block would shorten, and its tree came out 109 to 134 ps later than
+  the constraints' figure for that size.
 - Synthesis meets the clock by 0.5 ps in the layout estimate against the
   100 ps we aim at, and misses by 18.2 ps before buffering (`make synth`).
