@@ -1943,8 +1943,8 @@ read data enters a slice at the pins of the right edge, and every group of
 
 The current design at default parameters (781,232 cells, 177,893 registers,
 528 macros, a core of 1.06 mm2) was laid out a second time from the shipped
-settings, but the run was still in global routing when the session's time
-ran out. After the clock tree its worst setup path ran from ``rst_n`` to the
+settings, but the run was still in global routing after 70 minutes, when
+these figures were taken. After the clock tree its worst setup path ran from ``rst_n`` to the
 accumulator's request copy flops (-267.3 ps). The reset reaches every
 control flop through one buffer tree from its pin, and the request copies
 put 32 enable flops with a reset beside the accumulator's macros, so a
