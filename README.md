@@ -111,22 +111,20 @@ and CI then runs `make mutants`, `make formal` and `make test-verilator coverage
 | `make test-verilator` | top-level cases of the testbench built once in Verilator with coverage, at the default parameters |
 | `make coverage` | line, branch, cover property and covergroup coverage under Verilator at the default and smallest parameters, reusing the same builds |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` against their catching tests |
-| `make formal` | the SymbiYosys proofs of the sequencer, the miss tracker and the tile's feature banks |
+| `make formal` | the SymbiYosys proofs of the sequencer, the miss tracker (with a short watchdog in a job of its own) and the tile's feature banks, and the cover jobs that show the miss tracker's expiries and stale returns within the proofs' depths |
 | `make test-long` | longer seeds, extreme knobs and the parameter-corner bandwidth runs (not in CI) |
 | `make mutants-find`, `make mutants-top` | the search for a new row's catching test, and whether the top-level list alone kills each row (not in CI) |
 | `make model` | the Murphi protocol models (needs the `rumur` package; not in CI) |
 | `make synth` | synthesis of the whole design at the slow corner with a timing summary and the cells, registers and area of each unit; `TOP_F=rtl/vd_top_macros.f` builds it with the RAM macros (not in CI) |
 | `make pnr`, `make pnr-eq`, `make pnr-sim` | layout of one block with the stock OpenROAD flow on ASAP7, the equivalence check of its routed netlist, and a gate-level reset test and four testbench cases (`dv/gate/netlist.list`) on the top netlist from unknown values (not in CI) |
 
-On a clean clone with an empty `HOME`, `.ci/run` took 22.8 minutes (1,370 s)
-on eight cores. On two cores its steps added up to about 52 minutes, each
-step run under `taskset` on two cores of its own, measured before the latest
-cases were added (the eight-core run then took 22.5 minutes). The budgets are
-25 and 90 minutes. The
-test plan's section Running gives each step's time. No test left CI. The
-runs that `dv/tests/coverage.list` repeated from
-`dv/tests/tests_verilator.list` were dropped from it, because
-`make coverage` now counts the `make test-verilator` runs.
+The last `.ci/run`, on a clean clone with an empty `HOME`, passed in 31.8
+minutes on eight cores of a machine shared with two layouts and an
+equivalence check (load average 8 to 40). The budgets are 25 minutes on
+eight cores and 90 on two. The run before the latest cases, on an idle
+machine, took 22.5 minutes on eight cores and about 52 minutes on two (the
+test plan's section Running gives each step's time); neither figure was
+measured again on an idle machine for the current design. No test left CI.
 
 ## Measured results
 
@@ -206,20 +204,20 @@ tile are in `make test-long`, which was not run on the current design but
 for its parameter corners.
 
 Coverage under Verilator (`make coverage`, the test-verilator runs and the
-coverage lists, one build at each corner, on a shared machine): 98.6% of
-lines and 99.1% of branches at the default parameters, 97.7% and 97.8% at
+coverage lists, one build at each corner, in the last `.ci/run`): 98.6% of
+lines and 99.1% of branches at the default parameters, 97.8% and 97.9% at
 the smallest corner, against 90%. Of the user cover points (cover properties
-of the bound checkers and covergroup bins), 406 of 416 were hit at the
-default parameters and 377 of 403 at the smallest corner. The report failed
-on five points then missed and not listed. One line has since been
-lengthened to hit three of them and the fifth is listed, but the run has not
-been repeated (test plan, Coverage). Every other point missed is listed by
-name in `dv/tests/known_issues.txt` with its reason. The stall cases and the
-memory models' stall runs are described in the test plan. The
-abort with every read outstanding is reached by
-`top_corner_abort_full_oldest`, whose first bag asks for more distinct rows
-than there are miss entries; the older `top_corner_abort_full` stops at 248
-outstanding reads and is a known failure.
+of the bound checkers and covergroup bins), 409 of 417 were hit at the
+default parameters and 384 of 404 at the smallest corner. Every point missed
+is listed by name in `dv/tests/known_issues.txt` with its reason drawn from
+the design. The stall cases and the memory models' stall runs are described
+in the test plan. The abort with every read outstanding is reached by
+`top_corner_abort_full_oldest` and `top_corner_abort_full`.
+
+In the last `.ci/run`, `make mutants` killed all 75 enabled rows of the
+deliberate test bugs with their catching tests, and the six jobs of
+`make formal` passed (the miss tracker's proofs are bounded, see the known
+issues).
 
 Abort to idle took 21 to 187 cycles in the 42 abort runs of `make test`,
 against the 2,000-cycle bound; with every read outstanding
