@@ -1943,17 +1943,20 @@ read data enters a slice at the pins of the right edge, and every group of
 
 The current design at default parameters (781,232 cells, 177,893 registers,
 528 macros, a core of 1.06 mm2) was laid out a second time from the shipped
-settings, but the run was still in global routing after 70 minutes, when
-these figures were taken. After the clock tree its worst setup path ran from ``rst_n`` to the
-accumulator's request copy flops (-267.3 ps). The reset reaches every
-control flop through one buffer tree from its pin, and the request copies
-put 32 enable flops with a reset beside the accumulator's macros, so a
-registered reset tree
-inside the block (a few reset flops per unit, with the reset's timing in the
-specification) is the next step. The tree reached the flops after 878 to
-903 ps at WC, 109 to 134 ps past the 769 ps that the constraints take from
-the first run, so that figure must follow this tree too. Hold repair put in
-28,479 buffers, some of them on ports alone.
+settings, but the run had not finished detailed routing after 75 minutes,
+when these figures were taken. After the clock tree its worst setup path ran
+from ``rst_n`` to the accumulator's request copy flops (-267.3 ps), which
+repair then recovered: after global routing the worst setup path (-43.6 ps,
+at BC) and the worst hold path (-66.7 ps, at WC) both ran from the row port's
+read data pins into their slice, and flop to flop the clock was met with a
+minimum period of 2,082.5 ps. The tree reached the flops after 865 to 948 ps,
+96 to 179 ps past the 769 ps that the constraints take from the first run,
+so the port paths were timed against a neighbour clock that is too early, and
+that figure must follow this tree. Hold repair put in 28,479 buffers, some
+of them on ports alone. ``rst_n`` reaches every control flop through one
+buffer tree from its pin, so a registered reset tree inside the block (a few
+reset flops per unit, with the reset's timing in the specification) would
+take it off the latest paths.
 
 ``make pnr-eq`` proves the routed netlist equal to the RTL, with macros
 compared at their pins. It passed on ``vd_regs``, ``vd_seq`` (2 minutes) and
