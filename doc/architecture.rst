@@ -1949,8 +1949,8 @@ from ``rst_n`` to the accumulator's request copy flops (-267.3 ps), which
 repair then recovered: after global routing the worst setup path (-43.6 ps,
 at BC) and the worst hold path (-66.7 ps, at WC) both ran from the row port's
 read data pins into their slice, and flop to flop the clock was met with a
-minimum period of 2,082.5 ps. The tree reached the flops after 865 to 948 ps,
-96 to 179 ps past the 769 ps that the constraints take from the first run,
+minimum period of 2,082.5 ps. The tree reached the flops after 878 to 903 ps,
+109 to 134 ps past the 769 ps that the constraints take from the first run,
 so the port paths were timed against a neighbour clock that is too early, and
 that figure must follow this tree. Hold repair put in 28,479 buffers, some
 of them on ports alone. ``rst_n`` reaches every control flop through one

@@ -253,13 +253,13 @@ on a machine shared with other runs:
 | Routing DRC, antenna violations | 0, 0 | not reached |
 | Cells after synthesis, macros | 480,870 (110,500 registers), 164 | 781,232 (177,893 registers), 528 |
 | Standard-cell area, core, utilization | 82,321 um2, 426,967 um2, 37.3% | core 1,063,842 um2 at 35% |
-| Clock insertion at WC, at BC (constraints) | 428 to 511 ps, 260 to 317 ps (542, 332) | 865 to 948 ps at WC (769, 473) |
+| Clock insertion at WC, at BC (constraints) | 428 to 511 ps, 260 to 317 ps (542, 332) | 878 to 903 ps at WC after the tree (769, 473) |
 | Synthesis, layout, peak memory | 9 min, 43 min, 6.8 GB | 10 min, over 75 min without finishing |
 
 At the smallest corner `make pnr-sim` ran the reset test (224 cycles with
 every control output known) and four testbench cases on the routed netlist
 from unknown values, and all five passed (120 s). `make pnr-eq` proved its routed netlist equal to the RTL, with the 164 macros compared at their pins (20 min, 12.2 GB).
-At default parameters the layout had not finished detailed routing when these figures were taken. After global routing its worst setup path (-43.6 ps) and worst hold path (-66.7 ps) both ran from the row port's read data pins into their slice, timed against a neighbour clock that the constraints put at 769 ps while the tree reached the flops after 865 to 948 ps. Flop to flop it met the clock. `make pnr-eq` and `make pnr-sim` were not run on it. The architecture note's Layout section has the details.
+At default parameters the layout had not finished detailed routing when these figures were taken. After global routing its worst setup path (-43.6 ps) and worst hold path (-66.7 ps) both ran from the row port's read data pins into their slice, timed against a neighbour clock that the constraints put at 769 ps while the tree reached the flops after 878 to 903 ps. Flop to flop it met the clock. `make pnr-eq` and `make pnr-sim` were not run on it. The architecture note's Layout section has the details.
 
 ## Known issues
 
@@ -280,7 +280,7 @@ misses are in timing:
 - The top at default parameters had not finished its second layout when
   these figures were taken. After global routing it missed setup by 43.6 ps
   and hold by 66.7 ps at the row port's read data pins, against a neighbour
-  clock that the constraints put 96 to 179 ps earlier than its tree. Flop to
+  clock that the constraints put 109 to 134 ps earlier than its tree. Flop to
   flop it met the clock.
 - Synthesis meets the clock by 0.5 ps in the layout estimate against the
   100 ps we aim at, and misses by 18.2 ps before buffering (`make synth`).
