@@ -693,7 +693,8 @@ enough for the engine to back up.
      - tile's result handshake
    * - ``top_stall_desc_ar``
      - 256-bit AR 2% (up to 200)
-     - none; a known failure, see below
+     - the record's ``cycles`` count while the descriptor read waits for
+       ARREADY
    * - ``cov_stall_ring``, ``cmin_stall_ring``
      - ``inter_gram`` with F + 1 = ``TILE_DIM`` and P = 256, AW and W 2% (up
        to 1,200)
@@ -709,14 +710,12 @@ enough for the engine to back up.
      - writer's B queues and interaction command FIFO, tile's descriptor
        FIFO
 
-Every stall case is checked bit-exact against the reference model.
-``top_stall_desc_ar`` fails one check: the record's ``cycles`` field runs up
-to about 100 cycles past the span from the descriptor's AR handshake to the
-record's B response, so the count starts while ARREADY holds the descriptor
-read, before the port accepts it. The specification's section Status record
-counts from the acceptance of the descriptor read. The case is listed in
-``dv/tests/known_issues.txt``, and the other stall cases keep runs of
-ARREADY low off the 256-bit port.
+Every stall case is checked bit-exact against the reference model. A
+record's ``cycles`` field counts from the job's launch, when the engine
+requests its descriptor read (specification, Status record). Under long
+ARREADY stalls the read waits behind the reads ahead of it, so the testbench
+bounds the launch by the first cycle of the gapless run of AR offers that
+ends with the descriptor's handshake (``top_stall_desc_ar``).
 
 The cache cases take the cache size from ``-GCACHE_KB`` on their list line.
 One case runs ``modes`` with other row data (``+ROW_SALT``), and
@@ -1010,8 +1009,9 @@ and only an oldest bag with requests still to issue takes the last eight.
 The case draws that bag's table at random, and at its seed the table has 38
 rows. The 1,024 requests then share 38 reads and hold all 512 fan-out nodes
 until rows return, so by the time younger bags take the entries the oldest
-bag has no request left and the reads stop at 248. The case fails and is
-listed as a known issue.
+bag has no request left and the reads stopped at 248 on the design before
+the port slices. On the current design the case reaches all 256 reads and
+passes.
 ``top_corner_abort_full_oldest`` (and ``top_corner_abort_full_oldest_min``
 at the smallest corner) runs the same abort with the first bag on one table
 of 2^20 rows without repeated IDs. It fails unless that bag asks for at
@@ -1873,8 +1873,9 @@ We ran 63 top-level cases with the bound checked: ``top_smoke``,
 ``top_random_1``, ``top_random_2``, ``top_random_stalls``, ``top_min_random``,
 ``top_sweep_min_random``, ``top_sweep_s32_r64``, every ``top_cache_*`` case of
 ``top.list``, the three ``top_zipf_rate_p20*`` cases and the seven
-``top_corner_*`` cases. All passed but ``top_corner_abort_full``, whose listed
-known issue is unrelated to the bound. The closest approach at each corner,
+``top_corner_*`` cases. All passed but ``top_corner_abort_full``, which then
+failed on its read count, unrelated to the bound, and passes on the current
+design. The closest approach at each corner,
 and the longest interval with the cache, were:
 
 .. list-table::
@@ -2261,8 +2262,14 @@ the smallest corner, where ``cmin_inter_abort_ring`` also reaches
 ``vd_tile_sva.c_ring_full``. ``cov_read_write_race`` and
 ``cmin_read_write_race`` reach ``vd_regs_sva.c_read_and_write`` and
 ``c_read_after_write``. The ``inter_abort_writer`` lines of the coverage lists
-fail under Verilator and are known issues. ``vd_cache_sva.c_race_keep_epoch``
-stays missed. ``make coverage`` as a whole has not been run since.
+fail under Verilator and are known issues: their random stream leaves no
+open interaction burst in the writer during the hold. Up to two bursts that
+the writer committed before the abort may reach AW after it (specification,
+Abort), which the abort cases allow. ``vd_cache_sva.c_race_keep_epoch`` is
+unreachable, because the cache's stages 1 and 2 never hold a lookup and the
+epoch changes two cycles after the keep decision starts; ``cache_keep_race``
+runs the race and checks both jobs and the counters. The last ``.ci/run``
+ran ``make coverage`` in full (see Coverage).
 
 Protocol models
 ---------------
