@@ -2142,19 +2142,12 @@ fill table full, the tile's result ring full, pool forwarding at distances 1,
 for its data, stalls on every AXI channel, interleaved read data and aborts
 with reads, writes or interaction work outstanding.
 
-The last ``make coverage`` ran on a shared machine, with every line of the
-coverage lists as they are now but ``cmin_stall_write``, which then ran four
-jobs. It gave 98.6% of lines (771 of 782) and 99.1% of branches (1,481 of
-1,494) at the default parameters, and 97.7% (651 of 666) and 97.8% (1,223 of
-1,250) at the smallest corner. Of the user points, 406 of 416 were hit at the
-default parameters and 377 of 403 at the smallest corner. The report failed
-on five points missed and not listed. After the merge of the main line that
-came before that run, ``cmin_stall_write`` no longer filled the interaction
-output's data and meta FIFOs or the writer's command FIFO in four jobs. With
-the six jobs of its ``make test`` twin it filled all three in the same build,
-run alone, and the line now runs six. The fifth point,
-``vd_regs_sva.c_read_after_write``, came with the register slave's new read
-timing and is listed. ``make coverage`` has not been run again since.
+The last ``make coverage``, in the last ``.ci/run`` on a clean clone, gave
+98.6% of lines (773 of 784) and 99.1% of branches (1,491 of 1,504) at the
+default parameters, and 97.8% (653 of 668) and 97.9% (1,234 of 1,260) at the
+smallest corner. Of the user points, 409 of 417 were hit at the default
+parameters and 384 of 404 at the smallest corner. ``cov_counter_wrap_bags``
+joined the default list for the bin of a bag with every lane saturated.
 Every point missed is listed by name in
 ``dv/tests/known_issues.txt`` with its reason:
 
