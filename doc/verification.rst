@@ -2154,11 +2154,10 @@ Every point missed is listed by name in
 - Queues that the cases do not fill: the fetcher's offset queue and offset
   ranges, the feature map buffer, the requantizer's headers and the writer's
   queue of status records. The table below gives each reason.
-- Aborts with dense beats still to come (and, at the smallest corner, with
-  interaction beats buffered), a register read in the cycle after a write
-  lands, a lookup racing a change of the kept tables, an embedding burst that
-  waits for its data, and the sequencer's check for a stale contribution,
-  which the pool makes unreachable.
+- A lookup racing a change of the kept tables, which the cache's fixed
+  stages make unreachable, an embedding burst that waits for its data, and
+  the sequencer's check for a stale contribution, which the pool makes
+  unreachable.
 - At the smallest corner, the points of the cache and of the beat merge's
   second source (``CACHE_KB`` 0), an abort with 200 reads outstanding
   (``NUM_READS`` 32) and a row wanted by 32 bags in flight (``NUM_SLOTS``
