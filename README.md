@@ -248,8 +248,8 @@ on a machine shared with other runs:
 
 | Measure | Smallest corner | Default parameters |
 | --- | --- | --- |
-| Setup slack at WC | -51.5 ps (flop to flop +126.9 ps) | -43.6 ps after global routing (the run had not finished detailed routing), clock period met flop to flop (2,082.5 ps) |
-| Hold slack at BC | -9.2 ps | -66.7 ps after global routing |
+| Setup slack at WC | -51.5 ps (flop to flop +126.9 ps) | -43.6 ps after global routing, the worst of both corners (BC), with the clock period met flop to flop (2,082.5 ps); the run had not finished detailed routing |
+| Hold slack at BC | -9.2 ps | -66.7 ps after global routing, the worst of both corners (WC) |
 | Routing DRC, antenna violations | 0, 0 | not reached |
 | Cells after synthesis, macros | 480,870 (110,500 registers), 164 | 781,232 (177,893 registers), 528 |
 | Standard-cell area, core, utilization | 82,321 um2, 426,967 um2, 37.3% | core 1,063,842 um2 at 35% |
