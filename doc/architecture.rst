@@ -1943,20 +1943,17 @@ read data enters a slice at the pins of the right edge, and every group of
 
 The current design at default parameters (781,232 cells, 177,893 registers,
 528 macros, a core of 1.06 mm2) was laid out a second time from the shipped
-settings, but the run had not finished detailed routing after 75 minutes,
-when these figures were taken. After the clock tree its worst setup path ran
-from ``rst_n`` to the accumulator's request copy flops (-267.3 ps), which
-repair then recovered: after global routing the worst setup path (-43.6 ps,
-at BC) and the worst hold path (-66.7 ps, at WC) both ran from the row port's
-read data pins into their slice, and flop to flop the clock was met with a
-minimum period of 2,082.5 ps. The tree reached the flops after 878 to 903 ps,
-109 to 134 ps past the 769 ps that the constraints take from the first run,
-so the port paths were timed against a neighbour clock that is too early, and
-that figure must follow this tree. Hold repair put in 28,479 buffers, some
-of them on ports alone. ``rst_n`` reaches every control flop through one
-buffer tree from its pin, so a registered reset tree inside the block (a few
-reset flops per unit, with the reset's timing in the specification) would
-take it off the latest paths.
+settings, in about 90 minutes. It routed with no DRC or antenna violation
+and meets the clock flop to flop with 41.1 ps to spare, but misses setup by
+133.1 ps at WC and 153.4 ps at BC from the row port's read data pins into
+their slice, and hold by 1.6 ps at BC at a result ring macro's address pin.
+Its tree reached the flops after 711 to 840 ps at WC and 436 to 532 ps at
+BC, within 100 ps of the constraints' figures. After the clock tree the
+worst path had run from ``rst_n`` to the accumulator's request copy flops
+(-267.3 ps), which repair then recovered, and hold repair put in 28,479
+buffers, some of them on ports alone. The row port's read data is the next
+path to take: its slice must sit at the left edge's pins, as the 256-bit
+port's now does at the right.
 
 ``make pnr-eq`` proves the routed netlist equal to the RTL, with macros
 compared at their pins. It passed on ``vd_regs``, ``vd_seq`` (2 minutes) and

@@ -248,18 +248,18 @@ on a machine shared with other runs:
 
 | Measure | Smallest corner | Default parameters |
 | --- | --- | --- |
-| Setup slack at WC | -51.5 ps (flop to flop +126.9 ps) | -43.6 ps after global routing, the worst of both corners (BC), with the clock period met flop to flop (2,082.5 ps); the run had not finished detailed routing |
-| Hold slack at BC | -9.2 ps | -66.7 ps after global routing, the worst of both corners (WC) |
-| Routing DRC, antenna violations | 0, 0 | not reached |
+| Setup slack at WC | -51.5 ps (flop to flop +126.9 ps) | -133.1 ps (-153.4 ps at BC; flop to flop +41.1 ps) |
+| Hold slack at BC | -9.2 ps | -1.6 ps |
+| Routing DRC, antenna violations | 0, 0 | 0, 0 |
 | Cells after synthesis, macros | 480,870 (110,500 registers), 164 | 781,232 (177,893 registers), 528 |
-| Standard-cell area, core, utilization | 82,321 um2, 426,967 um2, 37.3% | core 1,063,842 um2 at 35% |
-| Clock insertion at WC, at BC (constraints) | 428 to 511 ps, 260 to 317 ps (542, 332) | 878 to 903 ps at WC after the tree (769, 473) |
-| Synthesis, layout, peak memory | 9 min, 43 min, 6.8 GB | 10 min, over 75 min without finishing |
+| Standard-cell area, core, utilization | 82,321 um2, 426,967 um2, 37.3% | 137,828 um2, 1,063,840 um2, 37.1% |
+| Clock insertion at WC, at BC (constraints) | 428 to 511 ps, 260 to 317 ps (542, 332) | 711 to 840 ps, 436 to 532 ps (769, 473) |
+| Synthesis, layout, peak memory | 9 min, 43 min, 6.8 GB | 10 min, about 90 min |
 
 At the smallest corner `make pnr-sim` ran the reset test (224 cycles with
 every control output known) and four testbench cases on the routed netlist
 from unknown values, and all five passed (120 s). `make pnr-eq` proved its routed netlist equal to the RTL, with the 164 macros compared at their pins (20 min, 12.2 GB).
-At default parameters the layout had not finished detailed routing when these figures were taken. After global routing its worst setup path (-43.6 ps) and worst hold path (-66.7 ps) both ran from the row port's read data pins into their slice, timed against a neighbour clock that the constraints put at 769 ps while the tree reached the flops after 878 to 903 ps. Flop to flop it met the clock. `make pnr-eq` and `make pnr-sim` were not run on it. The architecture note's Layout section has the details.
+At default parameters the worst setup paths run from the row port's read data pins into their slice, and the worst hold path to a result ring macro's address pin at BC. Flop to flop the layout meets the clock with 41.1 ps to spare. `make pnr-eq` and `make pnr-sim` were not run on it. The architecture note's Layout section has the details.
 
 ## Known issues
 
@@ -277,10 +277,9 @@ misses are in timing:
   channel pins, because its clock tree came out 30 to 110 ps earlier than the
   insertion figures that the constraints take from the layout before. Flop
   to flop it has +126.9 ps.
-- The top at default parameters had not finished its second layout when
-  these figures were taken. After global routing it missed setup by 43.6 ps
-  and hold by 66.7 ps at the row port's read data pins, against a neighbour
-  clock that the constraints put 109 to 134 ps earlier than its tree. Flop to
-  flop it met the clock.
+- The second layout of the top at default parameters misses setup by
+  133.1 ps at WC (153.4 ps at BC) from the row port's read data pins into
+  their slice, and hold by 1.6 ps at a result ring macro. Flop to flop it
+  meets the clock with 41.1 ps to spare, with 0 DRC and antenna violations.
 - Synthesis meets the clock by 0.5 ps in the layout estimate against the
   100 ps we aim at, and misses by 18.2 ps before buffering (`make synth`).
