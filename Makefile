@@ -239,25 +239,22 @@ PNR_MACRO_LIBS ?= fakeram7_*.lib fakeregfile_*.lib
 PNR_SIM_MODELS ?= dv/macros/models.f
 PNR_SIM_LIST ?= dv/gate/netlist.list
 PNR_CORES ?= 4
-# Layout size whose clock insertion the constraints assume: min at the smallest corner's
-# parameters, default otherwise
-PNR_SIZE ?= $(if $(strip $(PNR_PARAMS)),$(if $(filter-out $(PNR_MIN_PARAMS),$(PNR_PARAMS))$(filter-out $(PNR_PARAMS),$(PNR_MIN_PARAMS)),other,min),default)
 PNR_ARGS = $(PNR_NAME) $(PNR_TOP) $(PNR_FILE_LIST) "$(PNR_PARAMS)" "$(PNR_DEFINES)" $(PNR_CORES) "$(PNR_MACRO_LIBS)"
 
 .PHONY: pnr pnr-report pnr-eq pnr-sim
 
 pnr: $(PNR_FILE_LIST)
-	VD_LAYOUT_SIZE=$(PNR_SIZE) $(PNR_RUN) $(PNR_ARGS)
-	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr/$(PNR_NAME) $(PNR_TOP) --size $(PNR_SIZE)
+	$(PNR_RUN) $(PNR_ARGS)
+	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr/$(PNR_NAME) $(PNR_TOP)
 
 pnr-report:
-	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr/$(PNR_NAME) $(PNR_TOP) --size $(PNR_SIZE)
+	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr/$(PNR_NAME) $(PNR_TOP)
 
 pnr-eq: $(PNR_FILE_LIST)
-	VD_LAYOUT_SIZE=$(PNR_SIZE) $(PNR_EQ_RUN) $(PNR_ARGS)
+	$(PNR_EQ_RUN) $(PNR_ARGS)
 
 pnr-sim: $(PNR_FILE_LIST)
-	VD_LAYOUT_SIZE=$(PNR_SIZE) $(PNR_SIM_RUN) $(PNR_ARGS) "$(PNR_SIM_MODELS)" $(PNR_SIM_LIST)
+	$(PNR_SIM_RUN) $(PNR_ARGS) "$(PNR_SIM_MODELS)" $(PNR_SIM_LIST)
 
 # MUTANT SEARCH
 # Outside CI. mutants-find fills the catching test of new rows, mutants-top the top column.

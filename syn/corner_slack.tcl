@@ -7,7 +7,7 @@ foreach corner {WC BC} {
 close $channel
 
 # CLOCK INSERTION
-# Compared by the report with the insertion delay that the constraints assume at the ports
+# Insertion delay of the built tree at each corner
 set latency_report $::env(REPORTS_DIR)/6_clock_latency.rpt
 set channel [open $latency_report w]
 foreach corner {WC BC} {

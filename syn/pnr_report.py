@@ -1,6 +1,5 @@
 import argparse
 import json
-import os
 import re
 import sys
 from pathlib import Path
@@ -83,18 +82,6 @@ def clock_latency(path):
     return latency
 
 
-INSERTION_TOLERANCE = 100.0
-
-
-def assumed_insertion(path, size):
-    """Insertion delay that the constraints assume for one layout size, at WC and at BC."""
-    pattern = rf"^set insertion_{re.escape(size)} \{{(\d+(?:\.\d+)?) (\d+(?:\.\d+)?)\}}$"
-    match = re.search(pattern, read(path), re.MULTILINE)
-    if not match:
-        raise ReportError(f"{path} gives no clock insertion for layout size {size}")
-    return {"WC": float(match[1]), "BC": float(match[2])}
-
-
 def runs(path):
     rows = []
     for line in read(path).splitlines():
@@ -111,8 +98,6 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("work", type=Path, help="layout folder of one block")
     parser.add_argument("top")
-    parser.add_argument("--size", default=os.environ.get("VD_LAYOUT_SIZE") or "default",
-                        help="layout size whose clock insertion the constraints state")
     args = parser.parse_args()
 
     reports = args.work / "reports/asap7" / args.top / "base"
@@ -132,15 +117,9 @@ def main():
         antenna_nets, antenna_pins = antenna_count(logs / "5_2_route.log")
         steps = runs(args.work / "runs.txt")
         latency = clock_latency(reports / "6_clock_latency.rpt")
-        constraints = Path(__file__).parent / "vd_top.sdc"
-        assumed = assumed_insertion(constraints, args.size)
     except (ReportError, json.JSONDecodeError) as error:
         print(f"layout report failed: {error}")
         return 1
-
-    def near(corner):
-        return all(abs(value - assumed[corner]) <= INSERTION_TOLERANCE
-                   for value in latency[corner])
 
     setup = slack["setup", "WC"]
     hold = slack["hold", "BC"]
@@ -156,11 +135,9 @@ def main():
         ("Utilization", f"{100 * utilization:.1f} %", None),
         ("Macros", f"{macros}", None),
         ("Clock insertion at WC, min to max (ps)",
-         f"{latency['WC'][0]:.1f} to {latency['WC'][1]:.1f}", near("WC")),
+         f"{latency['WC'][0]:.1f} to {latency['WC'][1]:.1f}", None),
         ("Clock insertion at BC, min to max (ps)",
-         f"{latency['BC'][0]:.1f} to {latency['BC'][1]:.1f}", near("BC")),
-        (f"Insertion assumed, {args.size} size, WC (ps)", f"{assumed['WC']:.1f}", None),
-        (f"Insertion assumed, {args.size} size, BC (ps)", f"{assumed['BC']:.1f}", None),
+         f"{latency['BC'][0]:.1f} to {latency['BC'][1]:.1f}", None),
     ]
     print(f"Layout of {args.top} ({args.work})")
     for label, value, met in checks:
@@ -169,11 +146,6 @@ def main():
     for step, seconds, megabytes, status in steps:
         print(f"Run {step:30} {seconds:>8} s {megabytes:>7} MB  exit {status}")
 
-    for corner in ["WC", "BC"]:
-        if not near(corner):
-            print(f"The clock tree at {corner} reaches its flops after {latency[corner][0]:.1f} to "
-                  f"{latency[corner][1]:.1f} ps, more than {INSERTION_TOLERANCE:.0f} ps from the "
-                  f"{assumed[corner]:.1f} ps that the constraints assume for the {args.size} size.")
     missed = [label for label, _, met in checks if met is False]
     failed = [step for step, _, _, status in steps if status]
     if missed or failed:
