@@ -231,7 +231,6 @@ clean:
 include tools/pnr.mk
 PNR_TOP ?= vd_top
 PNR_NAME ?= $(PNR_TOP)
-PNR_MIN_PARAMS := NUM_SLOTS=16 NUM_READS=32 CACHE_KB=0 TILE_DIM=8
 PNR_FILE_LIST ?= rtl/vd_top_macros.f
 PNR_PARAMS ?=
 PNR_DEFINES ?=
