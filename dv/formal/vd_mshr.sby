@@ -1,6 +1,6 @@
-# Bounded from reset at four entries, two rows and four requesters. abc pdr did not converge
-# within CI time at this size or at two entries and two requesters.
 [options]
+# Bounded from reset, because abc pdr did not converge within CI time at the harness's four
+# entries and four requesters, nor at two of each.
 mode bmc
 depth 16
 timeout 900

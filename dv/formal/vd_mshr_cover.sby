@@ -1,6 +1,6 @@
-# The shallow run's size and depth reach the return of a read made stale by an abort.
 [options]
 mode cover
+# deep enough to return a read made stale by an abort
 depth 16
 timeout 900
 

@@ -1,3 +1,4 @@
+// Formal harness of the miss tracker with free requesters and a modelled row memory.
 `include "vd_defines.vh"
 
 module vd_mshr_formal #(

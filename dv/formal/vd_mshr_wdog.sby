@@ -1,7 +1,6 @@
-# Bounded from reset at two entries and two requesters, without aborts, error beats, the reserve
-# or output stalls, deep enough for the first expiry (cycle 20).
 [options]
 mode bmc
+# deep enough for the first expiry at cycle 20
 depth 21
 timeout 1800
 

@@ -1,6 +1,6 @@
-# The watchdog run's size and depth reach each watchdog case.
 [options]
 mode cover
+# deep enough for each watchdog case
 depth 21
 timeout 900
 

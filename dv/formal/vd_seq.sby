@@ -1,4 +1,3 @@
-# Unbounded by k-induction over the invariants that tie the unit's state to the shadow book.
 [options]
 mode prove
 depth 1

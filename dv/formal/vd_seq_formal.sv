@@ -1,3 +1,4 @@
+// Formal harness of the sequencer against a shadow slot book.
 `include "vd_defines.vh"
 
 module vd_seq_formal #(

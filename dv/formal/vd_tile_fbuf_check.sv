@@ -1,3 +1,4 @@
+// Feature-bank ownership check around one copy of the tile feature buffer.
 module vd_tile_fbuf_check #(
     parameter FEATURE_BANKS = 4,
     parameter BANK_W        = $clog2(FEATURE_BANKS)

@@ -1,3 +1,4 @@
+// Formal top with one feature-buffer check for each bank count.
 module vd_tile_fbuf_formal (
     input wire clk,
     input wire rst_n

@@ -1,18 +1,4 @@
-module vd_ram_sp #(
-    parameter WIDTH  = 32,
-    parameter DEPTH  = 256,
-    parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
-) (
-    input  wire              clk,
-    input  wire              en,
-    input  wire              we,
-    input  wire [ADDR_W-1:0] addr,
-    input  wire [ WIDTH-1:0] wdata,
-    output wire [ WIDTH-1:0] rdata
-);
-  assign rdata = {WIDTH{1'b0}};
-endmodule
-
+// Two-port RAM wrapper without data, so proofs leave RAM contents out.
 module vd_ram_1r1w #(
     parameter WIDTH  = 32,
     parameter DEPTH  = 256,
