@@ -1,14 +1,3 @@
-# Mutant 36 against the unchanged fill unit, run from the repository root (44 s of CPU time for
-# both sizes):
-#   mkdir -p build/m36 && cp -r rtl build/m36/
-#   python3 scripts/mutants/mutate.py apply --table dv/mutants/table.tsv --root build/m36 36
-#   TMPDIR=/tmp yosys -q dv/mutants/eqy/m36.ys
-# The two loops differ only in a candidate index that repeats the first one of the window, so
-# every register and output is proved equal one step ahead from equal registers, without
-# induction. The memories are not mapped, because the whole fill table as flops ran the SAT
-# solver out of memory, and equiv_struct merges each pair once its inputs are proved equal.
-# Both set widths of the top level are proved (64 and 256 KB). The script fails on mutants 89
-# and 92, which the tests kill.
 read_slang -I rtl rtl/vd_ram_1r1w.v rtl/vd_cache_fill.v --top vd_cache_fill -G WORD_W=8
 prep -top vd_cache_fill
 flatten
@@ -24,6 +13,8 @@ design -copy-from gate -as gate gate
 opt_clean
 equiv_make gold gate equiv
 hierarchy -top equiv
+# Memories stay unmapped, because the fill table as flops ran the SAT solver out of memory.
+# equiv_struct merges each pair once its inputs are proved equal.
 equiv_struct
 equiv_simple
 equiv_status -assert

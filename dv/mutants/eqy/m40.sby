@@ -1,6 +1,3 @@
-# The run end of mutant 40 against that of the unchanged fetcher stream, at the fetcher's three
-# settings, run from the repository root (about a minute):
-#   TMPDIR=/tmp sby -f --prefix build/m40 dv/mutants/eqy/m40.sby
 [tasks]
 offsets
 keys

@@ -1,3 +1,4 @@
+// Run end of mutant 40 against the unchanged fetcher stream.
 `include "vd_defines.vh"
 
 module m40_check #(

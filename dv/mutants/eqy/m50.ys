@@ -1,10 +1,3 @@
-# Mutant 50 against the unchanged read arbiter, run from the repository root:
-#   mkdir -p build/m50 && cp -r rtl build/m50/
-#   python3 scripts/mutants/mutate.py apply --table dv/mutants/table.tsv --root build/m50 50
-#   TMPDIR=/tmp yosys -q dv/mutants/eqy/m50.ys
-# The default port number is read only when no port at or above the pointer requests.
-# The arbiter is proved with the port count of the top level. The mutated default is
-# renamed so that it is not matched by name, and only the outputs must agree.
 read_verilog -I rtl rtl/vd_axi_slice.v rtl/vd_axi_mux.v
 chparam -set NUM_PORTS 6 vd_axi_mux
 prep -top vd_axi_mux
@@ -15,6 +8,7 @@ read_verilog -I rtl rtl/vd_axi_slice.v build/m50/rtl/vd_axi_mux.v
 chparam -set NUM_PORTS 6 vd_axi_mux
 prep -top vd_axi_mux
 flatten
+# the mutated default is left unpaired, so only the outputs must agree
 cd vd_axi_mux
 rename upper_port upper_port_mutant
 cd ..

@@ -1,8 +1,3 @@
-# Mutant 61 against the unchanged interaction reader, run from the repository root:
-#   mkdir -p build/m61 && cp -r rtl build/m61/
-#   python3 scripts/mutants/mutate.py apply --table dv/mutants/table.tsv --root build/m61 61
-#   TMPDIR=/tmp yosys -q dv/mutants/eqy/m61.ys
-# The compare picks the smaller of two burst sizes, and at equality both arms are the same.
 read_verilog -I rtl rtl/vd_fifo.v rtl/vd_inter_rd.v
 prep -top vd_inter_rd
 flatten

@@ -1,3 +1,4 @@
+// Miter of the unchanged and the mutated miss-tracker watchdog.
 module m81_miter #(
     parameter NUM_READS = 256,
     parameter INDEX_W   = $clog2(NUM_READS)

@@ -1,3 +1,4 @@
+// Miss tracker with its live watchdog enable brought out for mutant 81.
 `include "vd_defines.vh"
 
 module m81_seen #(

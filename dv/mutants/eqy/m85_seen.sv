@@ -1,3 +1,4 @@
+// Weight scratchpad and scheduler with the live error flag brought out for mutant 85.
 module m85_seen #(
     parameter TILE_DIM = 16
 ) (

@@ -1,10 +1,6 @@
-# Mutants 86, 87 and 88 against the unchanged top level without the cache, run from the
-# repository root:
-#   TMPDIR=/tmp yosys -q dv/mutants/eqy/m86.ys
-# Without the cache the top level ties the hit port of the beat arbiter and connects
-# hb_weight, hb_mode and hb_last to nothing else. The wrapper below ties the port as the
-# top level does, with the mutated value of the row given by MUTANT (0 for none).
 read_verilog -I rtl rtl/vd_beat_arb.v
+# The top level without the cache ties the hit port as this wrapper does, with the row's
+# mutated value chosen by MUTANT (0 for none).
 read_verilog -I rtl <<EOT
 `include "vd_defines.vh"
 module tied_arb #(
