@@ -1,3 +1,4 @@
+// Checker for the hash unit's read handshake, output FIFO and table copies.
 `include "vd_defines.vh"
 
 module vd_hash_sva #(

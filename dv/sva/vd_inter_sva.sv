@@ -87,8 +87,7 @@ module vd_inter_sva (
   assert property (disable iff (!rst_n)
       tj_valid |-> tj_features >= 6'd1 && tj_features <= 6'd31 && tj_r0 >= 4'd1 && tj_r0 <= 4'd8);
 
-  // what the tile must keep: a result offered stays offered and unchanged, and so does a
-  // weight load request
+  // an offered result or weight load request stays offered and unchanged
   a_tr_held :
   assert property (disable iff (!rst_n) tr_valid && !tr_ready && !abort |=> tr_valid && $stable(
       {tr_data, tr_count, tr_proj, tr_sample_last, tr_status[8], tr_status[4]}
@@ -100,7 +99,7 @@ module vd_inter_sva (
   a_wl_held :
   assert property (disable iff (!rst_n) wl_valid && !wl_ready && !abort |=> wl_valid);
 
-  // Results are packed: only the last beat of the triangle or of the projection is short.
+  // Results are packed, so only the last beat of the triangle or of the projection is short.
   logic short_pending;
   logic short_proj;
 

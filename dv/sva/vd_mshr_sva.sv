@@ -289,11 +289,11 @@ module vd_mshr_sva #(
   else report("a_fill_set_by_alloc");
 
   // REQUESTER BOOK
-  // The book counts, per slot, the requests of the current generation (one more per abort)
-  // and their records. A slot can have several requests waiting, all of one row length, so a
-  // data record of beat b needs a request that has had one more record of beat b - 1 than of
-  // beat b. Where waiting requests differ in row length, the longest one bounds the beat and
-  // the last flag is left to the scoreboard. Records of older generations are dropped by the pool and are not counted.
+  // The book counts the requests of the current generation in each slot and their records.
+  // Waiting requests of one slot share a row length, so a data record of beat b needs a request
+  // with one more record of beat b - 1 than of beat b. Where the row lengths differ, the longest
+  // bounds the beat and the last flag is left to the scoreboard. Records of older generations
+  // are dropped by the pool and are not counted.
   localparam int SLOTS = 64;
   localparam int BEATS = 8;
 

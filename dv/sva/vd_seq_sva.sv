@@ -1,3 +1,4 @@
+// Checker for the sequencer's slot ring, bag framing and retirement order.
 `include "vd_defines.vh"
 
 module vd_seq_sva #(

@@ -212,7 +212,7 @@ module vd_tile_sva #(
   assert property (tr_valid |-> (tr_status & ~32'h0000_0110) == 32'd0);
 
   // RESULT ORDER
-  // A sample is its triangle, then its projection; only a section's last beat is partial.
+  // A sample is its triangle and then its projection, and only a section's last beat is partial.
   logic prev_valid;
   logic prev_proj;
   logic prev_last;

@@ -229,7 +229,7 @@ module vd_top_sva #(
   end
 
   // RETIREMENT OFFER
-  // Once the oldest bag has every outcome in, it is offered for retirement within RET_BOUND cycles.
+  // The oldest bag is offered for retirement within RET_BOUND cycles of its last outcome.
   logic [15:0] complete_age;
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin

@@ -155,9 +155,9 @@ module tb #(
 `endif
 
   // COUNTER BACKDOOR
-  // A case preloads the register file's counters, and the two saturation counters kept apart
-  // from them, between edges, so the next count adds to the preloaded value. The checker that follows CNT_TILE_STALL gets the same value. A netlist has
-  // no such array, so its build goes without.
+  // The counters are preloaded between edges so that the next count adds to the preloaded
+  // value. The two saturation counters kept outside the register file and the checker's copy of
+  // CNT_TILE_STALL take the same value. A netlist build has no such arrays and skips this.
 `ifndef VD_NETLIST
   always @(negedge clk) begin : counter_backdoor
     if (env != null) begin

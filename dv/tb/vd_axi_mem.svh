@@ -70,7 +70,7 @@ class vd_axi_mem extends vd_stall_model;
   int r_err_ppm = 0;
   int r_err_id_mask = 4'b1100;  // random read errors only on the ID and weight streams
   int b_err_ppm = 0;
-  longint b_hold_cycles = 0;  // B of the held IDs waits this long in every period, or until this cycle
+  longint b_hold_cycles = 0;  // B hold in each period, or the cycle the hold ends
   int b_hold_period = 0;
   int b_hold_mask = 4'b1111;  // write IDs whose B is held
   int r_extra_lat = 0;  // added to the latency of the read IDs in r_extra_mask

@@ -117,7 +117,8 @@ class vd_cover;
   endgroup
 
   // CACHE
-  // 1 to 3 hit, 4 to 6 miss, by one way, some ways and all ways; 7 a table without a mask
+  // Bins 1 to 3 hit and 4 to 6 miss, by one way, some ways and all ways. Bin 7 is a table
+  // without a mask.
   int cache_code;
 
   covergroup cg_cache;
@@ -591,8 +592,8 @@ class vd_cover;
   endfunction
 
   // END OF A TEST
-  // A read serves at most MAX_FANOUT requests, so ceil(requests / reads) bounds the busiest
-  // read of a row from below and may never pass the limit
+  // A read serves at most MAX_FANOUT requests, and ceil(requests / reads) is a lower bound on
+  // the busiest read of a row, so it must never pass that limit.
   function void finish_rows();
     foreach (good_requests[address]) begin
       int reads;
@@ -614,8 +615,8 @@ class vd_cover;
     good_requests.delete();
   endfunction
 
-  // Hits are known from CNT_CACHE_HIT only, so they are attributed when every table
-  // with a lookup has one mask kind; misses come from the row reads themselves
+  // Hits are known from CNT_CACHE_HIT only and are attributed when every table with a lookup
+  // has one mask kind. Misses come from the row reads themselves.
   function void on_cache_counts(longint hits, longint misses);
     int kinds[int];
     foreach (looked_up[region]) begin

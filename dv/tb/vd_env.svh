@@ -480,7 +480,7 @@ class vd_env;
     if (job.proj_weights.size() != 0) mem.host_write(job.proj_addr, job.proj_weights);
   endfunction
 
-  // Place a job in the ring once it has room; the doorbell is separate
+  // Ring placement without the doorbell
   task submit(vd_job job);
     while (sb.jobs.size() - sb.finished_count() >= (1 << ring_log2) - 1) @(posedge vif.clk);
     job.index = producer;

@@ -44,7 +44,7 @@ class vd_lite;
     return txn;
   endfunction
 
-  // A reset drops the transfer on the bus; queued transfers wait for the reset to end
+  // A reset drops the transfer on the bus, and queued transfers wait for the reset to end
   function void drop_current();
     write_current = null;
     read_current = null;

@@ -69,7 +69,7 @@ class vd_ref;
     out = byte'(value);
   endfunction
 
-  // Add one contribution to the lanes; first marks the bag's first contribution
+  // Lane accumulation of one contribution
   static function void accumulate(input int mode, input byte row[], input byte weight,
                                   input bit first, inout int acc[]);
     foreach (acc[lane]) begin

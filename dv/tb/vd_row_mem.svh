@@ -18,7 +18,7 @@ endclass
 
 // STALL RUNS
 // A run of 1 to run_max stall cycles starts with the chance pct. Outside a run the pattern draws
-// once a cycle, as the single-cycle knobs always did, so a run of one keeps every seed's traffic.
+// once a cycle, so a run of one gives the same traffic as a single-cycle stall for every seed.
 // The state sits in the models themselves because a new object would take a seed from the
 // process and shift the traffic of every case.
 virtual class vd_stall_model;

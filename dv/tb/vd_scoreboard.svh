@@ -1,10 +1,10 @@
 // CACHE COUNTER MODEL
 // Expected cache counters from the checked jobs in ring order. Hits plus misses are every row
 // read of a table with a nonzero mask that was handed on, and flushes follow the keep rule and
-// the aborts. Which lookups hit, and so fills and evictions, depend on timing. Fills are
-// exact only while one resident set lasts the whole run, every cached table has mask 0xF, no
-// set is asked for more than four rows and every such row read returns OKAY: then every row
-// fills once and nothing is evicted. Otherwise fills and evictions are checked by bounds.
+// the aborts. Which lookups hit, and so fills and evictions, depend on timing. Every row fills
+// once and nothing is evicted, so fills are exact, only while one resident set lasts the whole
+// run, every cached table has mask 0xF, no set is asked for more than four rows and every such
+// row read returns OKAY. Otherwise fills and evictions are checked by bounds.
 typedef class vd_scoreboard;
 
 class vd_cache_expect;
@@ -362,7 +362,7 @@ class vd_scoreboard;
     end
   endfunction
 
-  // Row address of an ID; 0 when the ID reads nothing
+  // Row address of an ID, 0 when the ID reads nothing
   static function bit resolve_row(vd_table table_desc, longint unsigned id,
                                   output longint unsigned address);
     longint unsigned row_index;
@@ -669,7 +669,7 @@ class vd_scoreboard;
     if (hi < lo || hi > job.num_ids) result.must[CAUSE_BAD_OFFSETS] = 1;
     else if (hi - lo > MAX_BAG) result.must[CAUSE_BAD_LEN] = 1;
     if (offset_state == 3) begin
-      // An offset beat answered both ways: FETCH or the normal outcome
+      // An offset beat answered both ways allows FETCH or the normal outcome
       result.may = result.must | (1 << CAUSE_FETCH);
       if (result.must != 0) begin
         result.must = 0;
@@ -682,9 +682,7 @@ class vd_scoreboard;
       result.good_possible = 0;
       return result;
     end
-    if (result.may != 0) begin
-      // fall through with FETCH possible: IDs below decide the rest
-    end
+    // with FETCH possible, the IDs below decide the rest
 
     // contributions
     count = hi - lo;
@@ -847,7 +845,7 @@ class vd_scoreboard;
       check_cycles(job, record[5]);
     end
 
-    // abort window: only jobs fetched before the abort completed can be aborted
+    // abort window, in which only jobs fetched before the abort completed can be aborted
     aborted = 0;
     abort_possible = 0;
     if (abort_lo >= 0 && job.desc_ar_cycle < abort_done_cycle() &&
@@ -965,8 +963,8 @@ class vd_scoreboard;
     if (job.record_w_cycle >= 0 && job.record_w_cycle < write_start)
       write_start = job.record_w_cycle;
     low = write_start - (job.desc_r_cycle >= 0 ? job.desc_r_cycle : job.desc_ar_cycle) - 16;
-    // The job is launched when its descriptor read is requested, which can be before the
-    // read arbiter offers it: while reads ahead of it wait, AR is offered without a gap.
+    // The job is launched when its descriptor read is requested, which can be before the read
+    // arbiter offers it, so the bound starts with the gapless AR offers that end in that read.
     high = job.record_b_cycle - (job.desc_ar_run_cycle >= 0 ? job.desc_ar_run_cycle :
                                  job.desc_ar_cycle) + 16;
     vd_log::check(longint'(cycles) >= low && longint'(cycles) <= high, $sformatf(

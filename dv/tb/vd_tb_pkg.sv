@@ -1,3 +1,4 @@
+// Constants, reference model and classes of the top-level testbench.
 package vd_tb_pkg;
 
   // ARITHMETIC LIMITS

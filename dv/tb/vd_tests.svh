@@ -252,7 +252,7 @@ class vd_test_cross4k extends vd_test;
   endtask
 endclass
 
-// Two jobs back to back on different table sets; the second starts while the first drains
+// Two jobs back to back on different table sets, the second starting while the first drains
 class vd_test_two_jobs extends vd_test;
   function new(vd_env env);
     super.new(env);
@@ -548,7 +548,7 @@ class vd_test_reset_traffic extends vd_test;
   endtask
 endclass
 
-// Doorbell in the first cycle after reset; the job starts after the sweep and ENABLE
+// Doorbell in the first cycle after reset, with the job starting after the sweep and ENABLE
 class vd_test_doorbell_first extends vd_test;
   function new(vd_env env);
     super.new(env);
@@ -780,7 +780,7 @@ class vd_test_bandwidth extends vd_test;
     target = (env.arg("LAT", 192) >= 400) ? 0.80 : 0.88;
     name   = $sformatf("row_busy_p%0d_l%0d", env.knobs.len_min, env.arg("LAT", 192));
     $display("MEASURE %s %.4f", name, busy);
-    // The targets are stated for the default configuration; smaller ones only report
+    // Smaller configurations only report, because the targets are stated for the default one
     if (env.num_reads == 256 && env.num_slots == 64) begin
       vd_log::check(busy >= target, $sformatf("%s %.4f below the target %.2f", name, busy, target));
     end else vd_log::check(busy > 0.0, $sformatf("%s: no row beats in the window", name));
@@ -1008,7 +1008,7 @@ class vd_test_regs extends vd_test;
   endtask
 endclass
 
-// Sweep flag, ignored address bits, byte strobes on W1S and W1C bits, an idle ring and a second abort
+// Sweep flag, ignored address bits, strobes on W1S and W1C bits, idle ring and a second abort
 class vd_test_reg_edges extends vd_test;
   function new(vd_env env);
     super.new(env);
@@ -1139,7 +1139,7 @@ class vd_test_ring_edges extends vd_test;
     env.wait_done();
     env.expect_reg(REG_CONSUMER, 5, 32'hFFFF, "CONSUMER after five jobs in a ring of two");
 
-    // move the ring while idle; indices carry on
+    // ring moved while idle, indices carrying on
     env.setup_ring(15, 0);
     env.submit(env.make_job());
     env.submit(env.make_job());
@@ -1244,7 +1244,7 @@ class vd_test_coal_edges extends vd_test;
     timer_delay(37);
     timer_delay(300);
 
-    // the count sets JOB_DONE first; no completion is left for the timer
+    // the count sets JOB_DONE first and leaves no completion for the timer
     env.write_reg(REG_COAL_COUNT, 2);
     env.write_reg(REG_COAL_TIMER, 3000);
     env.submit(env.make_job());

@@ -83,7 +83,7 @@ virtual class vd_cache_test extends vd_test;
     return table_desc;
   endfunction
 
-  // Row index an ID reads in a table; the IDs the tests draw are always in range
+  // Row index an ID reads in a table, for IDs that are always in range
   static function longint unsigned row_of(vd_table table_desc, longint unsigned id);
     if (table_desc.hashed) return vd_ref::hash_row(id, table_desc.seed, table_desc.rows);
     return id;
@@ -410,7 +410,7 @@ virtual class vd_cache_test extends vd_test;
     end
   endfunction
 
-  // Run a keep-cache job on `ids` until every lookup hits; proves the rows are all resident
+  // Keep-cache jobs on `ids` until every lookup hits, which proves every row resident
   task make_resident_rows(vd_table tables[$], longint unsigned ids[$][$], int bag_len, string what);
     vd_cache_counts earlier;
     vd_cache_counts after;
@@ -428,7 +428,8 @@ virtual class vd_cache_test extends vd_test;
   endtask
 endclass
 
-// Random jobs with masks, keep flags and shared table sets; outputs do not depend on the cache
+// Random jobs with masks, keep flags and shared table sets, whose outputs must not depend on the
+// cache
 class vd_test_cache_mix extends vd_cache_test;
   function new(vd_env env);
     super.new(env);
@@ -537,7 +538,7 @@ class vd_test_cache_keep extends vd_cache_test;
     check_cache_totals("after the first job");
     step("identical tables", tables, ids, 1);
 
-    // One cache-relevant field at a time; the IDs stay, so a wrong keep would hit old tags
+    // One cache-relevant field at a time with the same IDs, so a wrong keep would hit old tags
     names = '{"base", "rows", "R", "hashed", "seed", "mask", "L", "enabled table"};
     foreach (names[change]) begin
       clone_set(tables, changed);
@@ -950,7 +951,7 @@ class vd_test_cache_cut extends vd_cache_test;
       env.row.beat_gap.delete(address);
     end
 
-    // Resident rows first, then the cut rows; each victim must miss
+    // Resident rows first, then the cut rows, and each victim must miss
     list.delete();
     for (int way = 0; way < CACHE_WAYS; way++) foreach (rows[s]) list.push_back(rows[s][way]);
     foreach (rows[s]) list.push_back(rows[s][CACHE_WAYS]);
@@ -1006,7 +1007,7 @@ class vd_test_cache_cut extends vd_cache_test;
   endtask
 endclass
 
-// Rows colliding in a few sets: hits on resident rows race fills that look for victims
+// Rows colliding in a few sets, so hits on resident rows race fills that look for victims
 class vd_test_cache_race extends vd_cache_test;
   function new(vd_env env);
     super.new(env);
@@ -1268,8 +1269,8 @@ class vd_test_cache_reset_traffic extends vd_cache_test;
   endtask
 endclass
 
-// Keep cache with an invalid table that has a nonzero mask: such a table never takes part in
-// the keep rule, neither in the job nor in the resident set
+// Keep cache with an invalid table that has a nonzero mask. Such a table never takes part in
+// the keep rule, neither in the job nor in the resident set.
 class vd_test_cache_keep_invalid extends vd_test_cache_keep;
   function new(vd_env env);
     super.new(env);
@@ -1321,8 +1322,8 @@ class vd_test_cache_keep_invalid extends vd_test_cache_keep;
   endtask
 endclass
 
-// One row, one way: a row misses again while its first fill is in flight, after its first
-// read closed for merging at its first beat or at MAX_FANOUT requests
+// A row that misses again while its first fill is in flight, after its first read closed for
+// merging at its first beat or at MAX_FANOUT requests
 class vd_test_cache_one_way extends vd_cache_test;
   function new(vd_env env);
     super.new(env);

@@ -97,7 +97,7 @@ class vd_test_bandwidth_corner extends vd_test_bandwidth;
   endtask
 endclass
 
-// Ring indices through 2^16: a bulk of descriptors answered with errors, then real jobs across it
+// Ring indices through 2^16, with failed descriptors up to the wrap and real jobs across it
 class vd_test_ring_wrap extends vd_test;
   function new(vd_env env);
     super.new(env);
@@ -289,7 +289,8 @@ class vd_test_clear_live extends vd_test;
                  env.row.hold_count - at(hold_at, early), "CNT_ROW_HOLD after a live clear");
 
     // JOB AND BAG COUNTERS WITHIN BOUNDS
-    // The lower bound holds the jobs fetched after the clear, the upper one every job recorded after it
+    // The lower bound holds the jobs fetched after the clear, and the upper one every job
+    // recorded after it
     most  = new();
     least = new();
     foreach (later[j]) begin

@@ -326,7 +326,7 @@ class vd_test_inter_errors extends vd_test_inter;
           env.mem.add_error_range(beat, beat + 32, 0, 1);
         end
       end else if (j == 1 || j == 3) begin
-        // one weight beat of jobs 1 and 3; jobs 0 and 2 stay clean
+        // one weight beat of jobs 1 and 3, with jobs 0 and 2 clean
         longint unsigned beat;
         beat = job.proj_addr + 32 * $urandom_range((shape.weight_bytes() - 1) / 32);
         env.mem.add_error_range(beat, beat + 32, 1, 0);
@@ -597,7 +597,7 @@ class vd_test_inter_dense_race extends vd_test_inter;
   endtask
 endclass
 
-// Tile cycles per sample against the budget of the specification's section Bounds
+// Tile cycles per sample against the tile budget
 class vd_test_inter_budget extends vd_test_inter;
   localparam int FEATURE_BANKS = 4;
 
@@ -640,7 +640,7 @@ class vd_test_inter_budget extends vd_test_inter;
     env.wait_done();
     check_all();
 
-    // steady state: from the first sample's last write to the last sample's
+    // steady state from the first sample's last write to the last sample's
     shape  = job.inter_shape();
     blocks = (shape.rows() + env.tile_dim - 1) / env.tile_dim;
     passes = blocks * (blocks + 1) / 2;
@@ -653,8 +653,8 @@ class vd_test_inter_budget extends vd_test_inter;
     vd_log::check(measured <= budget * 1.1, $sformatf(
                   "%s: %.1f cycles per sample, budget %.0f", name, measured, budget));
 
-    // Retirement brings a sample in far less than a pass time, so every sample after the four
-    // feature banks of the specification's section Bounds must hold it for a while
+    // Retirement brings a sample in far less than a pass time, so every sample after the first
+    // four fills the feature banks and must be held for a while
     $display("MEASURE tile_stall_cycles_p%0d_td%0d %0d", shape.project ? shape.cols : 0,
              env.tile_dim, stall_count);
     vd_log::check(stall_count >= longint'(job.samples - FEATURE_BANKS) * passes * shape.depth() / 4,
@@ -667,7 +667,7 @@ class vd_test_inter_budget extends vd_test_inter;
   endtask
 endclass
 
-// The stall target: Zipf rows, 26 tables, Gram alone or with P = 16
+// Tile stall target with Zipf rows on 26 tables, Gram alone or with P = 16
 class vd_test_inter_stall extends vd_test_inter;
   vd_zipf zipf;
 
@@ -750,7 +750,7 @@ class vd_test_inter_stall extends vd_test_inter;
     $display("MEASURE row_busy_zipf_p%0d_pool%0d_td%0d %.4f", cols, env.knobs.len_min,
              env.tile_dim, busy);
     vd_log::check(busy_count > 0, "CNT_BUSY is zero");
-    // The target is stated for the 16 x 16 tile; the 8 x 8 tile only reports its figure
+    // The 8 x 8 tile only reports its figure, because the target is stated for the 16 x 16 tile
     if (env.tile_dim == 16) begin
       vd_log::check(stall < 0.02, $sformatf("%s %.4f not under the target 0.02", name, stall));
     end

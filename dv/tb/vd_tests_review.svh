@@ -118,8 +118,8 @@ class vd_test_review_abort_slice extends vd_test;
   endtask
 endclass
 
-// The tile budget of the specification's section Bounds on a one-pass sample, with dense vectors
-// that take longer to arrive than the pass
+// The tile budget on a one-pass sample, with dense vectors that take longer to arrive than the
+// pass
 class vd_test_review_tile_dense extends vd_test_inter_budget;
   function new(vd_env env);
     super.new(env);
@@ -222,7 +222,7 @@ class vd_test_review_inter_sat extends vd_test_inter;
 endclass
 
 // A job that refuses the keep while the previous job's reads of its rows are still open, so its
-// requests merge into reads of the older epoch; every row it missed must still get a line
+// requests merge into reads of the older epoch. Every row it missed must still get a line.
 class vd_test_review_merge_epoch extends vd_cache_test;
   function new(vd_env env);
     super.new(env);

@@ -1,3 +1,4 @@
+// Unit testbench for the beat arbiter.
 `include "vd_defines.vh"
 
 module tb_beat_arb;

@@ -1,3 +1,4 @@
+// Unit testbench for the hot-row cache.
 `include "vd_defines.vh"
 
 module tb_cache #(
@@ -337,7 +338,7 @@ module tb_cache #(
     return data;
   endfunction
 
-  // Set index by the specification's cache set hash.
+  // Cache set hash
   function automatic int set_of(int table_id, bit [31:0] row, int line);
     bit     [ 63:0] key;
     bit     [ 63:0] h;
@@ -389,7 +390,7 @@ module tb_cache #(
   endfunction
 
   // Called when a job's first lookup is queued. A kept job reads the resident rows, so its
-  // tables keep their versions; any other job may see rewritten memory.
+  // tables keep their versions. Any other job may see rewritten memory.
   function automatic void decide(job_c job);
     if (job.decided) return;
     job.decided = 1;

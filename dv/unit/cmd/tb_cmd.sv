@@ -1,3 +1,4 @@
+// Unit testbench for the command processor.
 `include "vd_defines.vh"
 
 // The models mix int arithmetic with vectors of the design on purpose.
@@ -364,7 +365,7 @@ module tb_cmd #(
       return largest;
     endfunction
 
-    // rules of the job descriptor, in the order of the specification
+    // descriptor rules in their specified order
     function bit desc_ok();
       bit [31:0] ctl = control();
       if ((ctl & ~32'h1F) != 0) return 0;
@@ -435,7 +436,7 @@ module tb_cmd #(
       endcase
     endfunction
 
-    // parsed table record, built from the byte layout of the specification
+    // parsed table record from the descriptor bytes
     static function bit [`VD_TD_W-1:0] table_record(bit [255:0] raw);
       bit [`VD_TD_W-1:0] record = 0;
       bit [63:0] rows = raw[127:64];
@@ -469,7 +470,7 @@ module tb_cmd #(
       return record;
     endfunction
 
-    // interaction job record, from the descriptor layout of the specification
+    // interaction job record from the descriptor bytes
     function bit [`VD_IJ_W-1:0] ij_record();
       bit [`VD_IJ_W-1:0] record = 0;
       record[`VD_IJ_PROJECT] = project();
@@ -520,7 +521,7 @@ module tb_cmd #(
     return limit;
   endfunction
 
-  // A job that breaks no rule; bad tables and unknown table numbers are allowed at low rates.
+  // A job that breaks no rule, with bad tables and unknown table numbers at low rates.
   function automatic job_t make_job(int index, bit force_inter = 0);
     job_t job = new(index);
     bit inter = force_inter || chance(30);

@@ -1,3 +1,4 @@
+// Unit testbench for the flop FIFO.
 module tb_vd_fifo #(
     parameter DEPTH = 4
 );

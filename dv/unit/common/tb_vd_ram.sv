@@ -1,3 +1,4 @@
+// Unit testbench for the single-port and two-port RAM wrappers.
 module tb_vd_ram #(
     parameter WIDTH = 8,
     parameter DEPTH = 16

@@ -1,3 +1,4 @@
+// Reciprocal ROM against the Q31 reciprocals computed here.
 module tb_vd_rom_recip;
 
   localparam ENTRIES = 1024;

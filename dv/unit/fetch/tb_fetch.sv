@@ -1,3 +1,4 @@
+// Unit testbench for the descriptor and index fetcher.
 `include "vd_defines.vh"
 
 module tb_fetch;

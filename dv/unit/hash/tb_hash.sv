@@ -1,3 +1,4 @@
+// Unit testbench for the hash unit.
 `include "vd_defines.vh"
 
 module tb_hash #(
@@ -149,7 +150,7 @@ module tb_hash #(
   endfunction
 
   // REFERENCE MODEL
-  // The arithmetic of the specification, section Arithmetic, in 64-bit and 128-bit math.
+  // Hash arithmetic in 64-bit and 128-bit math
   function automatic bit [63:0] splitmix(bit [63:0] key, bit [63:0] seed);
     bit [63:0] z;
     z = key ^ seed;

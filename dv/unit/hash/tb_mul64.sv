@@ -1,3 +1,4 @@
+// Unit testbench for the 64 x 64 multiplier.
 module tb_mul64;
 
   localparam LATENCY = 4;

@@ -1,3 +1,4 @@
+// Unit testbench for the interaction path around the tile.
 `include "vd_defines.vh"
 
 // The models mix int arithmetic with vectors of the design on purpose.
@@ -172,7 +173,7 @@ module tb_inter;
   endfunction
 
   // MEMORY
-  // Read data is a fixed function of the address; error beats are listed by beat address.
+  // Read data is a fixed function of the address, and error beats are listed by beat address.
   bit read_err[longint];
 
   function automatic bit [7:0] mem_byte(longint addr);
@@ -186,7 +187,7 @@ module tb_inter;
     return data;
   endfunction
 
-  // REQUANTIZATION, FROM THE SPECIFICATION
+  // REQUANTIZATION
   function automatic int requant(int acc, int mult, int shift, output bit sat);
     longint p;
     longint nudge;

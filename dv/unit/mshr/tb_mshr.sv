@@ -1,3 +1,4 @@
+// Unit testbench for the miss tracker.
 `include "vd_defines.vh"
 
 module tb_mshr #(

@@ -1,3 +1,4 @@
+// Unit testbench for the pooling unit.
 `include "vd_defines.vh"
 
 module tb_pool #(
@@ -255,8 +256,8 @@ module tb_pool #(
   end
 
   // RECORD GENERATION
-  // A row read fans out to one or more bags of the same row size; a bag may
-  // appear several times, which sends back-to-back beats to one word.
+  // A row read fans out to one or more bags of the same row size. A bag may appear several
+  // times, which sends back-to-back beats to one word.
   function automatic void make_row();
     bag_model candidates[$];
     bag_model nodes[$];
@@ -570,7 +571,7 @@ module tb_pool #(
     aborts++;
     @(negedge clk);
     abort = 1'b0;
-    // everything of the old generation is gone; a few of its beats still arrive
+    // the old generation is gone, though a few of its beats still arrive
     foreach (records[i]) records[i].stale = 1'b1;
     if (current_valid) current.stale = 1'b1;
     expected_words.delete();

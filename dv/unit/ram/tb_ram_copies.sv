@@ -1,3 +1,4 @@
+// RAM wrapper checkers against copies that disagree for one cycle.
 module tb_ram_copies #(
     parameter COPIES = 3
 );

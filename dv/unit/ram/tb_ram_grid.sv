@@ -1,3 +1,4 @@
+// SRAM macro grids against the behavioural RAM wrappers.
 module tb_ram_grid #(
     parameter WIDTH  = 256,
     parameter DEPTH  = 512,

@@ -1,3 +1,4 @@
+// Unit testbench for the register file and its AXI4-Lite slave.
 `include "vd_defines.vh"
 
 // The models mix int arithmetic with vectors of the design on purpose.

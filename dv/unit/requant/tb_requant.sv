@@ -1,3 +1,4 @@
+// Unit testbench for the requantizer.
 `include "vd_defines.vh"
 
 module tb_requant;
@@ -92,7 +93,7 @@ module tb_requant;
     if (a == INT32_MIN && b == INT32_MIN) return INT32_MAX;
     product = longint'(a) * longint'(b);
     nudge   = (product >= 0) ? (64'sd1 <<< 30) : (64'sd1 - (64'sd1 <<< 30));
-    // SystemVerilog division truncates toward zero, as the specification asks
+    // SystemVerilog division truncates toward zero, which is the rounding required here
     return int'((product + nudge) / Q31_ONE);
   endfunction
 
@@ -303,7 +304,7 @@ module tb_requant;
     endcase
   endfunction
 
-  // Caller is at a negative edge; the write is taken at the next rising edge.
+  // Called at a falling edge, so the write is taken at the next rising edge.
   task automatic drive_table_write(bit bank, int index);
     int mult;
     int shift;
@@ -511,7 +512,7 @@ module tb_requant;
     checks++;
   endtask
 
-  // Abort at a random point of a stream; nothing of the old bags may come out.
+  // Abort at a random point of a stream, after which nothing of the old bags may come out.
   task automatic run_abort();
     stop_traffic = 1'b0;
     fork

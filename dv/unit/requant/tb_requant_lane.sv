@@ -1,3 +1,4 @@
+// Unit testbench for one requantizer lane.
 `include "vd_defines.vh"
 
 module tb_requant_lane;

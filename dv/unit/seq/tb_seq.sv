@@ -1,3 +1,4 @@
+// Unit testbench for the sequencer.
 `include "vd_defines.vh"
 
 module tb_seq #(

@@ -1,3 +1,4 @@
+// Unit testbench for the interaction tile.
 `include "vd_defines.vh"
 
 module tb_tile #(
@@ -176,7 +177,7 @@ module tb_tile #(
   endclass
 
   // REFERENCE MODEL
-  // Plain loops over X and W, written from the interface rules.
+  // Plain loops over X and W
   function automatic void expect_sample(tile_job job, int s, ref beat_t beats[$]);
     int rows;
     int values[$];

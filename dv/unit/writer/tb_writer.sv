@@ -1,3 +1,4 @@
+// Unit testbench for the result writer.
 `include "vd_defines.vh"
 
 module tb_writer;
@@ -670,8 +671,8 @@ module tb_writer;
     end
   end
 
-  // Every byte of a finished job written once with its value; an aborted
-  // job may have bytes missing but none wrong.
+  // Every byte of a finished job is written once with its value. An aborted job may have bytes
+  // missing but none wrong.
   function automatic void check_job_bytes(job_item job, bit complete);
     int missing;
     int wrong;
@@ -802,7 +803,7 @@ module tb_writer;
         aborts++;
       end
     join
-    // the job in flight is abandoned; its writes may be partial but never wrong
+    // the abandoned job's writes may be partial but never wrong
     drain_order.delete();
     job.aborted = 1'b1;
     jobs[job.index].aborted = 1'b1;
