@@ -54,7 +54,7 @@ def user_point_name(fields, path):
 
 
 def read_exclusions(path):
-    """Lines 'file:line kind reason' (line * for the whole file); each carries a reason."""
+    """Lines 'file:line kind reason', with line * for the whole file."""
     excluded = {}
     if not path or not os.path.exists(path):
         return excluded
@@ -71,7 +71,7 @@ def read_exclusions(path):
 
 
 def read_known_issues(path):
-    """Name and reason of each line; a cover point waives at every corner, NAME@CORNER at one."""
+    """Name and reason of each line, waiving a point at every corner or NAME@CORNER at one."""
     known = {}
     if not path:
         return known
@@ -208,7 +208,7 @@ def main():
                 print(f"  not hit: {name} (known issue: {reason})")
         if unexplained:
             failures.append(f"{unexplained} cover points not hit at {corner} and not known issues")
-        # A listed point that is hit should leave the list; this is printed, not failed
+        # A listed point that is hit should leave the list, which is printed but not failed
         for name in sorted(name for name, count in points.items() if count):
             if f"{name}@{corner}" in known or name in known:
                 print(f"  hit but listed as a known issue: {name}")

@@ -95,7 +95,7 @@ def split_words(words):
 
 
 def run_command(words, cwd, log_handle, timeout):
-    """Run one command into an open log; return its exit code or None on a time-out."""
+    """Run one command into an open log and return its exit code, or None on a time-out."""
     log_handle.write("$ " + " ".join(shlex.quote(word) for word in words) + "\n")
     log_handle.flush()
     try:

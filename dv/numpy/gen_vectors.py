@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Write pooling and requantization vectors with NumPy expectations.
-
-The SystemVerilog reference model is checked against these vectors by the
-model_vectors test. The arithmetic here is written from the interface
-specification (section Arithmetic) and shares no code with the testbench.
-"""
+"""Write pooling and requantization vectors with NumPy expectations."""
 
 import argparse
 
@@ -15,6 +10,8 @@ INT_MAX = 2**31 - 1
 MODES = {"sum": 0, "weighted": 1, "mean": 2, "max": 3}
 
 
+# ARITHMETIC
+# Kept apart from the testbench's reference model, which these vectors check.
 def trunc_div(numerator, denominator):
     numerator = np.asarray(numerator, dtype=np.int64)
     quotient = np.abs(numerator) // denominator
@@ -43,7 +40,7 @@ def recip(count):
 
 
 def hash_row(ids, seed, rows):
-    """Row index of hashed IDs; uint64 arithmetic wraps modulo 2^64."""
+    """Row index of hashed IDs, in uint64 arithmetic that wraps modulo 2^64."""
     z = np.asarray(ids, dtype=np.uint64) ^ np.uint64(seed)
     z = z ^ (z >> np.uint64(30))
     z = z * np.uint64(0xBF58476D1CE4E5B9)

@@ -12,8 +12,8 @@ MODELS := miss_merge cache_fill
 # Each rule below is a constant of its model. Switched off, the model must fail.
 miss_merge_RULES := RECHECK_OPEN CHECK_TAG BYPASS_ALLOCATE CLOSE_ON_FIRST_BEAT \
   HOLD_EXPIRED_ENTRY FREE_AFTER_TIMEOUT_WALK STALE_EVERY_ENTRY STALE_BIT
-# TAG_WRITE_BLOCKS_READ stays in the cache model but has no counterexample: only a commit
-# writes a tag, and a lookup that reads the old tag in that cycle finds it invalid.
+# TAG_WRITE_BLOCKS_READ stays in the cache model but has no counterexample, because only a
+# commit writes a tag and a lookup that reads the old tag in that cycle finds it invalid.
 cache_fill_RULES := FIP_MISSES VICTIM_BYPASS VICTIM_SKIPS_PINNED COMMIT_ONLY_CLEAN \
   ABANDON_INVALIDATES RELEASE_WITH_TAG_WRITE ONE_WAY_PER_ROW
 

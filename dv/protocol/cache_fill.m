@@ -6,7 +6,7 @@
 -- reads of one row can be in flight. The tracker sends at most one event a
 -- cycle: a beat of a read, an expiry or an abort. The FIP table has one entry
 -- per read, as in the design. The design compares two cycles after the tag
--- read and keeps the victims of those cycles; here the compare follows the tag
+-- read and keeps the victims of those cycles. Here the compare follows the tag
 -- read by one cycle and the FIP check stands for that history. The design
 -- writes a line's tag at its victim choice and sets its valid bit at the
 -- commit, and its victim choice reads a copy of the tags. Here tag and valid

@@ -66,7 +66,7 @@ class Runner:
         os.makedirs(args.out, exist_ok=True)
 
     def run_one(self, name, root, log_dir, reuse=False):
-        """Run one test under root; return status and seconds."""
+        """Run one test under root and return its status and seconds."""
         results = os.path.join(log_dir, f"{name}.result")
         os.makedirs(log_dir, exist_ok=True)
         if reuse and os.path.exists(results):

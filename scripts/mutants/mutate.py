@@ -203,7 +203,7 @@ def read_candidates(path):
 
 
 def choose(pairs, used, key):
-    """Take the operator least used so far; a hash of the line breaks ties."""
+    """Take the operator least used so far, with a hash of the line breaking ties."""
     digest = int(hashlib.sha1(key.encode()).hexdigest(), 16)
     least = min(used[operator] for operator, _ in pairs)
     fewest = [pair for pair in pairs if used[pair[0]] == least]
@@ -265,7 +265,7 @@ def command_append(args):
 
 
 def command_apply(args):
-    """Write the mutated line into a copy; exit 3 if the line is gone."""
+    """Write the mutated line into a copy, or exit 3 if the line is gone."""
     row = next((row for row in read_table(args.table) if row["id"] == args.id), None)
     if row is None:
         sys.exit(f"no row {args.id} in {args.table}")
