@@ -266,7 +266,7 @@ class vd_env;
   // as before while the counter itself passes 2^32.
   static function void counter_registers(output bit [11:0] list[$]);
     list.delete();
-    for (bit [11:0] address = REG_CNT_BUSY; address <= 12'h078; address += 4)
+    for (bit [11:0] address = REG_CNT_BUSY; address <= REG_CNT_SAMPLES; address += 4)
     list.push_back(address);
     for (bit [11:0] address = REG_ERR_BASE; address <= REG_ERR_INTER_SAT; address += 4)
     list.push_back(address);
@@ -324,7 +324,7 @@ class vd_env;
       if (seen[31:16] == 16'hC0DE && seen[15:0] < counter_slots && !taken.exists(seen[15:0])) begin
         slot_of[registers[r]] = seen[15:0];
         taken[seen[15:0]] = 1;
-      end else if (cache_kb == 0 && registers[r] inside {[REG_CNT_CACHE_HIT : 12'h070]} &&
+      end else if (cache_kb == 0 && registers[r] inside {[REG_CNT_CACHE_HIT : REG_CNT_CACHE_FLUSH]} &&
                    seen == 0) begin
         vd_log::info($sformatf("%s: no counter at CACHE_KB 0", counter_name(registers[r])));
       end else begin

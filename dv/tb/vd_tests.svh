@@ -957,7 +957,7 @@ class vd_test_regs extends vd_test;
     // unmapped addresses
     begin
       bit [11:0] unmapped[$];
-      unmapped = '{12'h07C, 12'h0B4, 12'h0B8, 12'h100, 12'h800, 12'hFFC};
+      unmapped = '{REG_UNMAPPED_GAP, 12'h0B4, 12'h0B8, 12'h100, 12'h800, 12'hFFC};
       foreach (unmapped[i]) begin
         env.write_reg(unmapped[i], 32'hFFFF_FFFF);
         env.expect_reg(unmapped[i], 0, '1, "unmapped");

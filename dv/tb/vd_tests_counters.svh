@@ -190,7 +190,8 @@ class vd_test_counter_wrap extends vd_test_inter;
                                    REG_ERR_INTER_SAT, REG_ERR_WRITE, REG_CNT_CACHE_EVICT}) begin
             continue;
           end
-          if (env.cache_kb == 0 && registers[r] inside {[REG_CNT_CACHE_HIT : 12'h070]}) continue;
+          if (env.cache_kb == 0 && registers[r] inside {[REG_CNT_CACHE_HIT : REG_CNT_CACHE_FLUSH]})
+            continue;
           required.push_back(registers[r]);
         end
       end

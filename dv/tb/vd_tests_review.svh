@@ -143,8 +143,6 @@ endclass
 
 // ERR_INTER_SAT polled back to back while it passes 0xFFFF, where its upper half takes the carry
 class vd_test_review_inter_sat extends vd_test_inter;
-  localparam bit [11:0] REG_ERR_INTER_SAT = 12'h0B0;
-
   function new(vd_env env);
     super.new(env, "sat");
   endfunction

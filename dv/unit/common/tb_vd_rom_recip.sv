@@ -2,15 +2,16 @@
 module tb_vd_rom_recip;
 
   localparam ENTRIES = 1024;
+  localparam ADDR_W = $clog2(ENTRIES);
   localparam RANDOM_READS = 4000;
   localparam WATCHDOG_CYCLES = ENTRIES + RANDOM_READS + 100;
   localparam longint Q31_ONE = 64'd1 << 31;
   localparam longint Q31_MAX = Q31_ONE - 1;
 
-  reg         clk;
-  reg         en;
-  reg  [ 9:0] addr;
-  wire [31:0] data;
+  reg               clk;
+  reg               en;
+  reg  [ADDR_W-1:0] addr;
+  wire [      31:0] data;
 
   vd_rom_recip dut (
       .clk (clk),
@@ -72,7 +73,7 @@ module tb_vd_rom_recip;
     // every entry in order
     for (int address = 0; address < ENTRIES; address++) begin
       en   = 1'b1;
-      addr = 10'(address);
+      addr = ADDR_W'(address);
       @(negedge clk);
       n = longint'(address) + 1;
       expected = 32'(reciprocal(n));
@@ -83,7 +84,7 @@ module tb_vd_rom_recip;
     n = ENTRIES;
     for (int read = 0; read < RANDOM_READS; read++) begin
       en   = ($urandom_range(3) != 0);
-      addr = 10'($urandom);
+      addr = ADDR_W'($urandom);
       if (en) n = longint'(addr) + 1;
       else holds++;
       @(negedge clk);
