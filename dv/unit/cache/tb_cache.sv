@@ -18,68 +18,68 @@ module tb_cache #(
   localparam REQ_DROPPED = 4;
 
   // DUT SIGNALS
-  reg          clk;
-  reg          rst_n;
-  reg          abort;
-  wire         idle;
-  reg          tbl_wr_valid;
-  reg          tbl_wr_bank;
-  reg  [  5:0] tbl_wr_index;
-  reg  [211:0] tbl_wr_data;
-  reg          cj_valid;
-  reg          cj_bank;
-  reg          cj_keep;
-  reg          rq_valid;
-  wire         rq_ready;
-  reg  [  5:0] rq_slot;
-  reg  [  2:0] rq_gen;
-  reg          rq_bank;
-  reg  [  5:0] rq_table;
-  reg  [ 31:0] rq_row;
-  reg  [ 63:0] rq_addr;
-  reg  [  3:0] rq_beats;
-  reg  [  7:0] rq_weight;
-  reg  [  1:0] rq_mode;
-  reg  [  9:0] rq_set;
-  wire         mq_valid;
-  reg          mq_ready;
-  wire [  5:0] mq_slot;
-  wire [  2:0] mq_gen;
-  wire         mq_bank;
-  wire [  5:0] mq_table;
-  wire [ 31:0] mq_row;
-  wire [ 63:0] mq_addr;
-  wire [  3:0] mq_beats;
-  wire [  7:0] mq_weight;
-  wire [  1:0] mq_mode;
-  wire [  9:0] mq_set;
-  wire         mq_fill;
-  wire [ 55:0] mq_fctx;
-  wire         mq_epoch;
-  reg          fb_valid;
-  reg  [  7:0] fb_entry;
-  reg  [  2:0] fb_beat;
-  reg  [511:0] fb_data;
-  reg          fb_err;
-  reg          fb_last;
-  reg  [ 55:0] fb_fctx;
-  reg          fx_valid;
-  reg  [  7:0] fx_entry;
-  wire         hb_valid;
-  reg          hb_ready;
-  wire [  5:0] hb_slot;
-  wire [  2:0] hb_gen;
-  wire [  2:0] hb_beat;
-  wire [511:0] hb_data;
-  wire [  7:0] hb_weight;
-  wire [  1:0] hb_mode;
-  wire [  7:0] hb_cause;
-  wire         hb_last;
-  wire         evt_cache_hit;
-  wire         evt_cache_miss;
-  wire         evt_cache_fill;
-  wire         evt_cache_evict;
-  wire         evt_cache_flush;
+  reg                      clk;
+  reg                      rst_n;
+  reg                      abort;
+  wire                     idle;
+  reg                      tbl_wr_valid;
+  reg                      tbl_wr_bank;
+  reg  [              5:0] tbl_wr_index;
+  reg  [            211:0] tbl_wr_data;
+  reg                      cj_valid;
+  reg                      cj_bank;
+  reg                      cj_keep;
+  reg                      rq_valid;
+  wire                     rq_ready;
+  reg  [   `VD_SLOT_W-1:0] rq_slot;
+  reg  [    `VD_GEN_W-1:0] rq_gen;
+  reg                      rq_bank;
+  reg  [    `VD_TBL_W-1:0] rq_table;
+  reg  [    `VD_ROW_W-1:0] rq_row;
+  reg  [   `VD_ADDR_W-1:0] rq_addr;
+  reg  [  `VD_BEATS_W-1:0] rq_beats;
+  reg  [    `VD_WGT_W-1:0] rq_weight;
+  reg  [   `VD_MODE_W-1:0] rq_mode;
+  reg  [    `VD_SET_W-1:0] rq_set;
+  wire                     mq_valid;
+  reg                      mq_ready;
+  wire [   `VD_SLOT_W-1:0] mq_slot;
+  wire [    `VD_GEN_W-1:0] mq_gen;
+  wire                     mq_bank;
+  wire [    `VD_TBL_W-1:0] mq_table;
+  wire [    `VD_ROW_W-1:0] mq_row;
+  wire [   `VD_ADDR_W-1:0] mq_addr;
+  wire [  `VD_BEATS_W-1:0] mq_beats;
+  wire [    `VD_WGT_W-1:0] mq_weight;
+  wire [   `VD_MODE_W-1:0] mq_mode;
+  wire [    `VD_SET_W-1:0] mq_set;
+  wire                     mq_fill;
+  wire [             55:0] mq_fctx;
+  wire                     mq_epoch;
+  reg                      fb_valid;
+  reg  [  `VD_ENTRY_W-1:0] fb_entry;
+  reg  [   `VD_BEAT_W-1:0] fb_beat;
+  reg  [`VD_ROWDATA_W-1:0] fb_data;
+  reg                      fb_err;
+  reg                      fb_last;
+  reg  [             55:0] fb_fctx;
+  reg                      fx_valid;
+  reg  [  `VD_ENTRY_W-1:0] fx_entry;
+  wire                     hb_valid;
+  reg                      hb_ready;
+  wire [   `VD_SLOT_W-1:0] hb_slot;
+  wire [    `VD_GEN_W-1:0] hb_gen;
+  wire [   `VD_BEAT_W-1:0] hb_beat;
+  wire [`VD_ROWDATA_W-1:0] hb_data;
+  wire [    `VD_WGT_W-1:0] hb_weight;
+  wire [   `VD_MODE_W-1:0] hb_mode;
+  wire [  `VD_CAUSE_W-1:0] hb_cause;
+  wire                     hb_last;
+  wire                     evt_cache_hit;
+  wire                     evt_cache_miss;
+  wire                     evt_cache_fill;
+  wire                     evt_cache_evict;
+  wire                     evt_cache_flush;
 
   vd_cache #(
       .CACHE_KB(CACHE_KB)
@@ -152,14 +152,14 @@ module tb_cache #(
   typedef class request_c;
 
   class table_c;
-    bit        valid;
-    bit [63:0] base;
-    bit [32:0] rows;
-    bit [63:0] seed;
-    bit [ 3:0] beats;
-    bit        hashed;
-    bit [ 3:0] mask;
-    int        version;
+    bit                   valid;
+    bit [           63:0] base;
+    bit [ `VD_RCNT_W-1:0] rows;
+    bit [           63:0] seed;
+    bit [`VD_BEATS_W-1:0] beats;
+    bit                   hashed;
+    bit [            3:0] mask;
+    int                   version;
 
     function bit enabled();
       return valid && mask != 0;
@@ -198,22 +198,22 @@ module tb_cache #(
   endclass
 
   class request_c;
-    int            id;
-    job_c          job;
-    int            table_id;
-    bit     [31:0] row;
-    int            beats;
-    bit     [ 3:0] mask;
-    int            set;
-    bit     [63:0] addr;
-    bit     [ 1:0] mode;
-    int            version;
-    int            era;
-    int            state;
-    int            next_beat;
-    longint        accept_cycle;
-    bit            expect_hit;
-    bit            expect_miss;
+    int                      id;
+    job_c                    job;
+    int                      table_id;
+    bit     [ `VD_ROW_W-1:0] row;
+    int                      beats;
+    bit     [           3:0] mask;
+    int                      set;
+    bit     [`VD_ADDR_W-1:0] addr;
+    bit     [`VD_MODE_W-1:0] mode;
+    int                      version;
+    int                      era;
+    int                      state;
+    int                      next_beat;
+    longint                  accept_cycle;
+    bit                      expect_hit;
+    bit                      expect_miss;
   endclass
 
   class entry_c;
@@ -328,8 +328,8 @@ module tb_cache #(
 
   // Row bytes as memory holds them. A new version stands for a host that rewrote the table.
   function automatic bit [511:0] row_data(int version, int table_id, bit [31:0] row, int beat);
-    bit [511:0] data;
-    bit [ 63:0] seed;
+    bit [`VD_ROWDATA_W-1:0] data;
+    bit [63:0] seed;
     seed = mix64({32'(version), 32'(table_id)} ^ {row, 29'd0, 3'(beat)});
     for (int word = 0; word < 8; word++) begin
       seed = mix64(seed);
@@ -959,7 +959,7 @@ module tb_cache #(
   // Rows of one table whose set is the given one.
   function automatic void rows_in_set(int table_id, int line, int set, int count,
                                       ref bit [31:0] found[$]);
-    bit [31:0] row = 0;
+    bit [`VD_ROW_W-1:0] row = 0;
     found.delete();
     while (found.size() < count) begin
       if (set_of(table_id, row, line) == set) found.push_back(row);
@@ -969,8 +969,8 @@ module tb_cache #(
 
   // Rows of one table that fall in distinct sets.
   function automatic void rows_apart(int table_id, int line, int count, ref bit [31:0] found[$]);
-    bit        used    [int];
-    bit [31:0] row = 7;
+    bit                 used    [int];
+    bit [`VD_ROW_W-1:0] row = 7;
     found.delete();
     while (found.size() < count) begin
       if (!used.exists(set_of(table_id, row, line))) begin

@@ -81,10 +81,10 @@ module tb_cmd #(
   wire abort;
   wire rd_req_valid;
   reg rd_req_ready;
-  wire [63:0] rd_req_addr;
+  wire [`VD_ADDR_W-1:0] rd_req_addr;
   wire [7:0] rd_req_len;
   reg rd_resp_valid;
-  reg [255:0] rd_resp_data;
+  reg [`VD_BUSDATA_W-1:0] rd_resp_data;
   reg rd_resp_err;
   reg rd_resp_last;
   wire tbl_wr_valid;
@@ -117,8 +117,8 @@ module tb_cmd #(
   wire rec_valid;
   reg rec_ready;
   wire rec_bank;
-  wire [63:0] rec_addr;
-  wire [255:0] rec_data;
+  wire [`VD_ADDR_W-1:0] rec_addr;
+  wire [`VD_BUSDATA_W-1:0] rec_data;
   reg rec_done_valid;
   reg rec_done_bank;
   reg rec_done_err;
@@ -250,7 +250,7 @@ module tb_cmd #(
 
   // MEMORY MODEL
   // Beats of 32 bytes with an error flag each, keyed by the beat address.
-  bit [255:0] mem_data[bit [63:0]];
+  bit [`VD_BUSDATA_W-1:0] mem_data[bit [63:0]];
   bit mem_err[bit [63:0]];
 
   function automatic bit chance(int percent);
@@ -728,7 +728,7 @@ module tb_cmd #(
   int ring_log2;
 
   // expected read phases of the loading job
-  bit [63:0] phase_addr[$];
+  bit [`VD_ADDR_W-1:0] phase_addr[$];
   int phase_beats[$];
 
   // tallies for the counters
@@ -796,7 +796,7 @@ module tb_cmd #(
 
   // READ PORT MODEL
   // Requests are answered in order after a random latency, one beat per cycle at most.
-  bit [63:0] burst_addr[$];
+  bit [`VD_ADDR_W-1:0] burst_addr[$];
   int burst_beats[$];
   longint burst_due[$];
   int beat_in_burst;
@@ -1059,7 +1059,7 @@ module tb_cmd #(
 
   task automatic drive_units();
     job_t job;
-    bit [7:0] cause;
+    bit [`VD_CAUSE_W-1:0] cause;
     bit [15:0] sat;
     bag_done_valid    = 0;
     bag_done_bank     = $urandom;
@@ -1369,7 +1369,7 @@ module tb_cmd #(
         mem_err[(job.table_addr()>>5)+t]  = (t == job.table_err_beat);
       end
       for (int beat = 0; beat < job.fmap_beats(); beat++) begin
-        bit [255:0] data = {8{$urandom}};
+        bit [`VD_BUSDATA_W-1:0] data = {8{$urandom}};
         for (int lane = 0; lane < 4; lane++) begin
           if (beat * 4 + lane < job.features()) data[lane*64+:64] = job.fmap[beat*4+lane];
         end

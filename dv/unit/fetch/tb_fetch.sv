@@ -187,7 +187,7 @@ module tb_fetch;
   endfunction
 
   function automatic bit [255:0] beat_data(longint unsigned beat);
-    bit [255:0] data;
+    bit [`VD_BUSDATA_W-1:0] data;
     if (memory.exists(beat)) return memory[beat];
     for (int word = 0; word < 4; word++) data[64*word+:64] = mix64(beat * 4 + word);
     return data;
@@ -200,14 +200,14 @@ module tb_fetch;
   endfunction
 
   function automatic void write_byte(longint unsigned addr, bit [7:0] value);
-    bit [255:0] data;
+    bit [`VD_BUSDATA_W-1:0] data;
     data = beat_data(addr >> 5);
     data[8*addr[4:0]+:8] = value;
     memory[addr>>5] = data;
   endfunction
 
   function automatic bit [7:0] read_byte(longint unsigned addr);
-    bit [255:0] data;
+    bit [`VD_BUSDATA_W-1:0] data;
     data = beat_data(addr >> 5);
     return data[8*addr[4:0]+:8];
   endfunction
@@ -315,9 +315,9 @@ module tb_fetch;
   // COMMAND PORT TRAFFIC
   // Port 0 reads an unwritten region at random, to share the bus and check routing.
   typedef struct {
-    bit [255:0] data;
-    bit         err;
-    bit         last;
+    bit [`VD_BUSDATA_W-1:0] data;
+    bit                     err;
+    bit                     last;
   } cmd_beat_t;
 
   cmd_beat_t cmd_expected[$];
@@ -378,11 +378,11 @@ module tb_fetch;
 
   // JOBS
   typedef struct {
-    bit [5:0]  table_number;
-    bit        ok;
-    bit [3:0]  beats;
-    bit [1:0]  mode;
-    bit [31:0] offset;
+    bit [5:0]             table_number;
+    bit                   ok;
+    bit [`VD_BEATS_W-1:0] beats;
+    bit [`VD_MODE_W-1:0]  mode;
+    bit [31:0]            offset;
   } feature_t;
 
   class fetch_job;
@@ -540,21 +540,21 @@ module tb_fetch;
 
   // REFERENCE MODEL
   typedef struct {
-    bit              hdr;
-    bit              bank;
-    bit [5:0]        table_number;
-    bit [1:0]        mode;
-    bit [3:0]        beats;
-    bit [7:0]        cause;
-    bit [10:0]       count;
-    longint unsigned emb_addr;
-    longint unsigned stat_addr;
-    bit              job_last;
-    longint unsigned key;
-    bit [7:0]        weight;
-    bit              flag;
-    bit              job_first;
-    bit              job_end;
+    bit                   hdr;
+    bit                   bank;
+    bit [5:0]             table_number;
+    bit [`VD_MODE_W-1:0]  mode;
+    bit [`VD_BEATS_W-1:0] beats;
+    bit [`VD_CAUSE_W-1:0] cause;
+    bit [10:0]            count;
+    longint unsigned      emb_addr;
+    longint unsigned      stat_addr;
+    bit                   job_last;
+    longint unsigned      key;
+    bit [`VD_WGT_W-1:0]   weight;
+    bit                   flag;
+    bit                   job_first;
+    bit                   job_end;
   } fq_item_t;
 
   fq_item_t expected[$];

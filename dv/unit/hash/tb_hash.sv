@@ -93,14 +93,14 @@ module tb_hash #(
 
   // TABLE RECORDS
   typedef struct {
-    bit        valid;
-    bit [63:0] base;
-    bit [32:0] rows;
-    bit [63:0] seed;
-    bit [3:0]  beats;
-    bit        hashed;
-    bit [1:0]  policy;
-    bit [3:0]  mask;
+    bit                   valid;
+    bit [63:0]            base;
+    bit [`VD_RCNT_W-1:0]  rows;
+    bit [63:0]            seed;
+    bit [`VD_BEATS_W-1:0] beats;
+    bit                   hashed;
+    bit [1:0]             policy;
+    bit [3:0]             mask;
   } table_t;
 
   // Row counts worth covering: the extremes of the legal range and both sides of 2^31.
@@ -177,23 +177,23 @@ module tb_hash #(
   endfunction
 
   typedef struct {
-    bit [5:0]  slot;
-    bit [2:0]  gen;
-    bit        bank;
-    bit [5:0]  table_index;
-    bit [1:0]  mode;
-    bit [7:0]  weight;
-    bit [31:0] row;
-    bit [63:0] addr;
-    bit [3:0]  beats;
-    bit [9:0]  set;
+    bit [`VD_SLOT_W-1:0]  slot;
+    bit [`VD_GEN_W-1:0]   gen;
+    bit                   bank;
+    bit [5:0]             table_index;
+    bit [`VD_MODE_W-1:0]  mode;
+    bit [`VD_WGT_W-1:0]   weight;
+    bit [`VD_ROW_W-1:0]   row;
+    bit [`VD_ADDR_W-1:0]  addr;
+    bit [`VD_BEATS_W-1:0] beats;
+    bit [`VD_SET_W-1:0]   set;
   } read_t;
 
   typedef struct {
-    bit [5:0] slot;
-    bit [2:0] gen;
-    bit [7:0] cause;
-    bit       zero;
+    bit [`VD_SLOT_W-1:0]  slot;
+    bit [`VD_GEN_W-1:0]   gen;
+    bit [`VD_CAUSE_W-1:0] cause;
+    bit                   zero;
   } outcome_t;
 
   typedef enum int {
@@ -211,21 +211,21 @@ module tb_hash #(
     KIND_COUNT
   } kind_e;
 
-  table_t         tables            [         2] [64];
-  int             table_count       [         2];
-  int             line_beats        [         2];
-  read_t          reads             [         $];
-  outcome_t       outcomes          [         $];
-  int             kind_hits         [KIND_COUNT];
+  table_t                   tables            [         2] [64];
+  int                       table_count       [         2];
+  int                       line_beats        [         2];
+  read_t                    reads             [         $];
+  outcome_t                 outcomes          [         $];
+  int                       kind_hits         [KIND_COUNT];
 
-  int             errors;
-  int             read_checks;
-  int             outcome_checks;
-  int             full_cycles;
-  int             stall_cycles;
-  int             aborts_with_work;
-  int             throughput_misses;
-  bit       [2:0] gen;
+  int                       errors;
+  int                       read_checks;
+  int                       outcome_checks;
+  int                       full_cycles;
+  int                       stall_cycles;
+  int                       aborts_with_work;
+  int                       throughput_misses;
+  bit       [`VD_GEN_W-1:0] gen;
 
   function automatic int sets_of_bank(bit bank);
     if (line_beats[bank] == 0) return 0;
@@ -422,9 +422,9 @@ module tb_hash #(
   int items_accepted;
 
   task automatic run_cycle(bit bank, bit allow_abort, output bit aborted);
-    bit        valid;
-    bit [ 5:0] table_index;
-    bit [63:0] key;
+    bit                 valid;
+    bit [          5:0] table_index;
+    bit [`VD_KEY_W-1:0] key;
 
     aborted = 1'b0;
     if (phase_left == 0) next_pattern();

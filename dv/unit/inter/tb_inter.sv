@@ -44,7 +44,7 @@ module tb_inter;
   wire                      fe_valid;
   logic                     fe_ready;
   wire  [`VD_BUSDATA_W-1:0] fe_data;
-  wire  [              3:0] fe_beats;
+  wire  [  `VD_BEATS_W-1:0] fe_beats;
   wire                      fe_first;
   wire                      fe_last;
   wire                      dn_valid;
@@ -182,7 +182,7 @@ module tb_inter;
   endfunction
 
   function automatic bit [255:0] mem_beat(longint addr);
-    bit [255:0] data;
+    bit [`VD_BUSDATA_W-1:0] data;
     for (int b = 0; b < 32; b++) data[8*b+:8] = mem_byte(addr + b);
     return data;
   endfunction
@@ -447,7 +447,7 @@ module tb_inter;
   bit weights_loaded[int];
   bit weights_failed[int];
   int projected_job;  // last projection job whose samples all left
-  bit [255:0] tr_queue_data[$];
+  bit [`VD_BUSDATA_W-1:0] tr_queue_data[$];
   int tr_queue_count[$];
   bit tr_queue_proj[$];
   bit tr_queue_last[$];
@@ -527,7 +527,7 @@ module tb_inter;
       int list[$];
       list = (section == 0) ? values : proj_values;
       for (int start = 0; start < list.size(); start += 8) begin
-        bit [255:0] data = {8{$urandom}};
+        bit [`VD_BUSDATA_W-1:0] data = {8{$urandom}};
         int count = (list.size() - start < 8) ? list.size() - start : 8;
         for (int e = 0; e < count; e++) data[32*e+:32] = list[start+e];
         tr_queue_data.push_back(data);

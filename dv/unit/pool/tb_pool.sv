@@ -120,17 +120,17 @@ module tb_pool #(
   class bag_model;
     int slot;
     int serial;
-    bit [1:0] mode;
+    bit [`VD_MODE_W-1:0] mode;
     int beats;
     int length;  // contributions expected
     int issued;  // contributions handed out
     int done;  // contributions counted
     bit zero_seen;
-    bit [7:0] cause;
+    bit [`VD_CAUSE_W-1:0] cause;
     bit bank;
     bit [5:0] table_index;
-    bit [63:0] emb_addr;
-    bit [63:0] stat_addr;
+    bit [`VD_ADDR_W-1:0] emb_addr;
+    bit [`VD_ADDR_W-1:0] stat_addr;
     bit job_last;
     int acc[8][LANES];
     bit written[8];
@@ -185,12 +185,12 @@ module tb_pool #(
   // PENDING RECORDS
   typedef struct {
     int slot;
-    bit [2:0] gen;
+    bit [`VD_GEN_W-1:0] gen;
     int beat;
-    logic [511:0] data;
-    logic [7:0] weight;
-    bit [1:0] mode;
-    bit [7:0] cause;
+    logic [`VD_ROWDATA_W-1:0] data;
+    logic [`VD_WGT_W-1:0] weight;
+    bit [`VD_MODE_W-1:0] mode;
+    bit [`VD_CAUSE_W-1:0] cause;
     bit last;
     bit stale;
   } record_t;
@@ -204,8 +204,8 @@ module tb_pool #(
 
   typedef struct {
     int slot;
-    bit [2:0] gen;
-    bit [7:0] cause;
+    bit [`VD_GEN_W-1:0] gen;
+    bit [`VD_CAUSE_W-1:0] cause;
   } count_t;
 
   bag_model slots[NUM_SLOTS];
@@ -261,12 +261,12 @@ module tb_pool #(
   function automatic void make_row();
     bag_model candidates[$];
     bag_model nodes[$];
-    logic [511:0] row_data[8];
+    logic [`VD_ROWDATA_W-1:0] row_data[8];
     logic [7:0] weights[$];
     bag_model first;
     int fanout;
     bit flagged;
-    bit [7:0] flag_cause;
+    bit [`VD_CAUSE_W-1:0] flag_cause;
     foreach (age_order[i])
     if (age_order[i].issued < age_order[i].length) candidates.push_back(age_order[i]);
     if (candidates.size() == 0) return;

@@ -138,30 +138,30 @@ module tb_seq #(
 
   // BAGS
   typedef struct {
-    bit [63:0] key;
-    bit [7:0]  weight;
-    bit        flag;
+    bit [`VD_KEY_W-1:0] key;
+    bit [`VD_WGT_W-1:0] weight;
+    bit                 flag;
   } item_t;
 
   class bag_c;
-    bit           bank;
-    bit    [ 5:0] table_index;
-    bit    [ 1:0] mode;
-    bit    [ 3:0] beats;
-    bit    [ 7:0] cause;
-    bit    [10:0] count;
-    bit    [63:0] emb_addr;
-    bit    [63:0] stat_addr;
-    bit           job_last;
-    item_t        items       [$];
+    bit                      bank;
+    bit    [            5:0] table_index;
+    bit    [ `VD_MODE_W-1:0] mode;
+    bit    [`VD_BEATS_W-1:0] beats;
+    bit    [`VD_CAUSE_W-1:0] cause;
+    bit    [           10:0] count;
+    bit    [ `VD_ADDR_W-1:0] emb_addr;
+    bit    [ `VD_ADDR_W-1:0] stat_addr;
+    bit                      job_last;
+    item_t                   items       [$];
 
     // filled in once the header is accepted
-    int           slot;
-    bit    [ 2:0] gen;
-    int           sent_items;
-    int           delivered;
-    bit    [ 7:0] cause_seen;
-    bit           zero_seen;
+    int                      slot;
+    bit    [  `VD_GEN_W-1:0] gen;
+    int                      sent_items;
+    int                      delivered;
+    bit    [            7:0] cause_seen;
+    bit                      zero_seen;
 
     // Bad bags carry their cause and no items. Lengths are mostly short, with a tail of long
     // bags that hold a slot for a long time.
@@ -210,13 +210,13 @@ module tb_seq #(
 
   // One outcome of one item, for either contribution port.
   class contribution_c;
-    bag_c       bag;
-    bit   [5:0] slot;
-    bit   [2:0] gen;
-    bit         on_hc;
-    bit   [7:0] cause;
-    bit         zero;
-    int         due;
+    bag_c                   bag;
+    bit   [ `VD_SLOT_W-1:0] slot;
+    bit   [  `VD_GEN_W-1:0] gen;
+    bit                     on_hc;
+    bit   [`VD_CAUSE_W-1:0] cause;
+    bit                     zero;
+    int                     due;
 
     function void draw(bag_c owner, int now);
       int choice;
@@ -261,7 +261,7 @@ module tb_seq #(
   release_t releases[$];  // slots handed over, freed later and in order
   bit busy[NUM_SLOTS];
   int next_alloc;
-  bit [2:0] gen;
+  bit [`VD_GEN_W-1:0] gen;
 
   int cycle;
   int head_wait;

@@ -10,46 +10,46 @@ module tb_tile #(
   localparam int IDLE_LIMIT = 300;
 
   // DUT SIGNALS
-  logic         clk;
-  logic         rst_n;
-  logic         abort;
-  wire          idle;
-  logic         tj_valid;
-  wire          tj_ready;
-  logic [  5:0] tj_features;
-  logic [  3:0] tj_r0;
-  logic         tj_diag;
-  logic         tj_project;
-  logic [  8:0] tj_cols;
-  logic [ 15:0] tj_samples;
-  logic         fe_valid;
-  wire          fe_ready;
-  logic [255:0] fe_data;
-  logic [  3:0] fe_beats;
-  logic         fe_first;
-  logic         fe_last;
-  logic         fe_sample_end;  // testbench only, marks a sample's last beat
-  logic         dn_valid;
-  logic [255:0] dn_data;
-  logic         dn_err;
-  logic         dn_last;
-  wire          dn_release;
-  wire          wl_valid;
-  logic         wl_ready;
-  logic         wt_valid;
-  logic [ 10:0] wt_addr;
-  logic [255:0] wt_data;
-  logic         wt_err;
-  logic         wt_done;
-  logic         wt_done_err;
-  wire          tr_valid;
-  logic         tr_ready;
-  wire  [255:0] tr_data;
-  wire  [  3:0] tr_count;
-  wire          tr_proj;
-  wire          tr_sample_last;
-  wire  [ 31:0] tr_status;
-  wire          evt_tile_stall;
+  logic                     clk;
+  logic                     rst_n;
+  logic                     abort;
+  wire                      idle;
+  logic                     tj_valid;
+  wire                      tj_ready;
+  logic [              5:0] tj_features;
+  logic [              3:0] tj_r0;
+  logic                     tj_diag;
+  logic                     tj_project;
+  logic [              8:0] tj_cols;
+  logic [             15:0] tj_samples;
+  logic                     fe_valid;
+  wire                      fe_ready;
+  logic [`VD_BUSDATA_W-1:0] fe_data;
+  logic [  `VD_BEATS_W-1:0] fe_beats;
+  logic                     fe_first;
+  logic                     fe_last;
+  logic                     fe_sample_end;  // testbench only, marks a sample's last beat
+  logic                     dn_valid;
+  logic [`VD_BUSDATA_W-1:0] dn_data;
+  logic                     dn_err;
+  logic                     dn_last;
+  wire                      dn_release;
+  wire                      wl_valid;
+  logic                     wl_ready;
+  logic                     wt_valid;
+  logic [             10:0] wt_addr;
+  logic [`VD_BUSDATA_W-1:0] wt_data;
+  logic                     wt_err;
+  logic                     wt_done;
+  logic                     wt_done_err;
+  wire                      tr_valid;
+  logic                     tr_ready;
+  wire  [`VD_BUSDATA_W-1:0] tr_data;
+  wire  [              3:0] tr_count;
+  wire                      tr_proj;
+  wire                      tr_sample_last;
+  wire  [             31:0] tr_status;
+  wire                      evt_tile_stall;
 
   vd_tile #(
       .TILE_DIM     (TILE_DIM),

@@ -130,13 +130,13 @@ module tb_writer;
     longint stat_addr;
     bit [31:0] status;
     bit job_last;
-    logic [255:0] data[];
+    logic [`VD_BUSDATA_W-1:0] data[];
   endclass
 
   class burst_item;
     longint addr;
     int beats;
-    logic [255:0] data[];
+    logic [`VD_BUSDATA_W-1:0] data[];
   endclass
 
   class job_item;
@@ -172,7 +172,7 @@ module tb_writer;
   } aw_t;
 
   typedef struct {
-    logic [255:0] data;
+    logic [`VD_BUSDATA_W-1:0] data;
     logic [31:0] strb;
     bit last;
   } w_t;
