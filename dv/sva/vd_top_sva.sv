@@ -147,6 +147,7 @@ module vd_top_sva #(
       if (rq_fire && rq_gen == cur_gen) begin
         reads_issued[rq_slot] <= reads_issued[rq_slot] + 1;
       end
+
       // Every request that enters the cache leaves it once, as a miss or as a hit
       if (mq_fire) begin
         misses_out[mq_slot] <= misses_out[mq_slot] + 1;
@@ -170,6 +171,7 @@ module vd_top_sva #(
       end
       if (pc_valid && pc_gen == cur_gen) begin
         reads_done[pc_slot] <= reads_done[pc_slot] + 1;
+
         // A read reports one outcome per requesting bag, never more
         assert (reads_done[pc_slot] < reads_issued[pc_slot] || (rq_fire && rq_slot == pc_slot))
         else $error("vd_top_sva: slot %0d got more read outcomes than reads issued", pc_slot);
@@ -204,6 +206,7 @@ module vd_top_sva #(
           );
         assert (reads_done[rt_slot] + direct_done[rt_slot] == 32'(rt_count))
         else $error("vd_top_sva: slot %0d contributions do not add up to its count", rt_slot);
+
         // Hit contributions are counted by the pool like the walker's
         assert (misses_out[rt_slot] + hits_out[rt_slot] == reads_issued[rt_slot] &&
                 walker_done[rt_slot] == misses_out[rt_slot] &&
@@ -324,6 +327,7 @@ module vd_top_sva #(
       end
       if (oldest != prev_oldest) begin
         if (oldest >= 0) oldest_since[oldest] <= cycle;
+
         // The previous oldest bag stops being oldest only by completing
         if (prev_oldest >= 0) begin
           automatic
@@ -535,6 +539,7 @@ module vd_top_sva #(
           $error("vd_top_sva: record of bank %0d before its interaction writes are done", rec_bank);
         inter_open[rec_bank] <= 1'b0;
       end
+
       // the tile holds at most one dense vector per feature bank
       dense_held <= dense_held + ((dn_valid && dn_last) ? 1 : 0) - (dn_release ? 1 : 0);
       assert (dense_held <= FEATURE_BANKS)

@@ -229,6 +229,7 @@ class vd_axi_mem extends vd_stall_model;
     if (!(out.bvalid && !in.bready)) begin
       out.bvalid = 0;
       b_index = -1;
+
       // The B pattern draws only when set, so cases without it keep their seeds' traffic
       if (b_gap_pct == 0 || !stall_draw(STALL_B, b_gap_pct, b_gap_run)) b_index = next_bresp(cycle);
       if (b_index >= 0 && bresps[b_index].ready <= cycle) begin

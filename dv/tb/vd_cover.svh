@@ -384,6 +384,7 @@ class vd_cover;
     foreach (bag.want[row]) begin
       if (wanting.exists(row)) wanting[row]++;
       else wanting[row] = 1;
+
       // every open read of the row gains a bag
       for (int id = 0; id < 256; id++) begin
         if (read_open[id] && read_address[id] == row) read_bags[id]++;
@@ -443,6 +444,7 @@ class vd_cover;
   function void on_row_done(int id, longint cycle);
     if (!read_open[id]) return;
     read_open[id] = 0;
+
     // a read no bag in flight wanted belongs to a dropped bag
     if (read_bags[id] == 0) return;
     read_resp   = read_err[id];

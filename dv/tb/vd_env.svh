@@ -140,6 +140,7 @@ class vd_env;
     mem.b_hold_period = arg("B_HOLD_PERIOD", mem.b_hold_period);
     mem.b_hold_mask = arg("B_HOLD_MASK", mem.b_hold_mask);
     max_cycles = arg("MAX_CYCLES", int'(max_cycles));
+
     // A short watchdog makes the number of row reads depend on expiries
     if ($test$plusargs("WDOG_CYCLES=")) begin
       wdog_target  = arg("WDOG_CYCLES", 0);

@@ -682,6 +682,7 @@ class vd_scoreboard;
       result.good_possible = 0;
       return result;
     end
+
     // with FETCH possible, the IDs below decide the rest
 
     // contributions
@@ -956,6 +957,7 @@ class vd_scoreboard;
     longint low;
     longint high;
     longint write_start;
+
     // The record's data is fixed before it is offered, and it may then wait behind other
     // writes, so the count can end as early as the job's last B response
     write_start = job.record_offer_cycle >= 0 ? job.record_offer_cycle : job.record_aw_cycle;
@@ -963,6 +965,7 @@ class vd_scoreboard;
     if (job.record_w_cycle >= 0 && job.record_w_cycle < write_start)
       write_start = job.record_w_cycle;
     low = write_start - (job.desc_r_cycle >= 0 ? job.desc_r_cycle : job.desc_ar_cycle) - 16;
+
     // The job is launched when its descriptor read is requested, which can be before the read
     // arbiter offers it, so the bound starts with the gapless AR offers that end in that read.
     high = job.record_b_cycle - (job.desc_ar_run_cycle >= 0 ? job.desc_ar_run_cycle :

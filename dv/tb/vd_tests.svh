@@ -60,6 +60,7 @@ virtual class vd_test;
     vd_log::check(env.irq_rise_cycle >= 0, "abort never completed (no ABORT_DONE interrupt)");
     env.sb.abort_done_at = env.irq_rise_cycle;
     env.cov.on_abort_done();
+
     // The bound runs from the last row or 256-bit response, once the write port is open again
     last_response = txn.accept_cycle;
     if (env.row.last_beat_cycle > last_response) last_response = env.row.last_beat_cycle;
@@ -239,6 +240,7 @@ class vd_test_cross4k extends vd_test;
     env.setup_ring(3);
     for (int j = 0; j < 3; j++) begin
       job = env.make_job();
+
       // Put row 0 of every table just below a 4 KB boundary
       foreach (job.tbl[t]) job.tbl[t].base = job.tbl[t].region + 4096 * 5 - 64 * (1 + t % 7);
       env.submit(job);
@@ -305,6 +307,7 @@ class vd_test_poison extends vd_test;
       job = env.make_job();
       env.submit(job);
     end
+
     // every beat of about one row in twenty fails, the hot rows among them
     foreach (env.row.row_expect[address]) rows.push_back(address);
     foreach (rows[i]) begin
@@ -479,6 +482,7 @@ class vd_test_abort_write extends vd_test;
     for (int j = 0; j < 3; j++) env.submit(env.make_job());
     env.doorbell();
     start = env.cycle;
+
     // wait for a burst whose AW is in and whose data is not
     while (!(env.mem.writes.size() != 0 && env.mem.writes[0].beats > 1) && env.cycle - start < 100_000) begin
       @(posedge env.vif.clk);
@@ -518,6 +522,7 @@ class vd_test_reset_traffic extends vd_test;
     env.doorbell();
     wait_outstanding(env.num_reads / 2, 20_000);
     vd_log::check(env.row.outstanding > 0, "no row reads outstanding at the reset");
+
     // reset now, with a read and a write waiting for the first cycle after it
     env.reset_left = 6;
     @(posedge env.vif.clk);
@@ -624,6 +629,7 @@ class vd_test_bad_desc extends vd_test;
       if (rule < 15) env.submit(job);
       vd_log::info($sformatf("job %0d: %s", job.index, what));
       env.doorbell();
+
       // a good job between the bad ones
       env.submit(env.make_job());
       env.doorbell();
@@ -780,6 +786,7 @@ class vd_test_bandwidth extends vd_test;
     target = (env.arg("LAT", 192) >= 400) ? 0.80 : 0.88;
     name   = $sformatf("row_busy_p%0d_l%0d", env.knobs.len_min, env.arg("LAT", 192));
     $display("MEASURE %s %.4f", name, busy);
+
     // Smaller configurations only report, because the targets are stated for the default one
     if (env.num_reads == 256 && env.num_slots == 64) begin
       vd_log::check(busy >= target, $sformatf("%s %.4f below the target %.2f", name, busy, target));
@@ -1108,6 +1115,7 @@ class vd_test_reg_edges extends vd_test;
     env.write_reg(REG_INT_STATUS, 1 << INT_ABORT_DONE);
     env.abort_done_expected = 0;
     env.wait_cycles(3000);
+
     // the aborted records set JOB_DONE and JOB_ERROR
     env.expect_reg(REG_INT_STATUS, 0, 1 << INT_ABORT_DONE,
                    "INT_STATUS.ABORT_DONE 3,000 cycles after the first abort ended");
@@ -1175,6 +1183,7 @@ class vd_test_wide_job extends vd_test;
   virtual task body();
     env.setup_ring(3);
     for (int j = 0; j < 2; j++) env.submit(env.make_job());
+
     // the second job shares its tables out of order
     env.knobs.one_table_per_feature = 0;
     env.knobs.bad_table_num_pct = 5;

@@ -936,6 +936,7 @@ class vd_test_cache_cut extends vd_cache_test;
       read_counts(after);
       since = after.minus(earlier);
     end
+
     // A cut row whose first beat found the fill table full takes no victim
     vd_log::info($sformatf("cut rows (%s): %s", cut, since.text()));
     cut_evictions = since.evict;
@@ -1446,6 +1447,7 @@ class vd_test_cache_keep_race extends vd_cache_test;
     env.wait_done();
     env.final_checks();
     check_cache_totals();
+
     // The epoch changes two cycles after the decision starts at the second job's first lookup,
     // after the first job's last lookup has left stage 2, so the point is only logged.
     if (cache_on()) begin

@@ -137,6 +137,7 @@ class vd_test_corner_abort_full extends vd_test;
     env.row.lat_max = 1900;
     env.max_cycles = 400_000;
   endfunction
+
   // The first bag has 1,024 rows, so as the oldest bag it may take the credit reserve too
   virtual task body();
     vd_job job;

@@ -118,6 +118,7 @@ class vd_test_counter_wrap extends vd_test_inter;
       jobs.push_back(env.make_job());
       saturate(jobs[j]);
     end
+
     // the last feature of the first job names a table beyond the job's tables
     jobs[0].fmap_table[jobs[0].features-1] = 8'(jobs[0].tables + 1);
     fetch_error(jobs[0]);
@@ -152,6 +153,7 @@ class vd_test_counter_wrap extends vd_test_inter;
     for (int j = 0; j < count; j++) begin
       vd_job job;
       job = make_job(1, j);
+
       // The largest scale puts most Gram values outside INT8
       job.inter_mult = 32'h7FFF_FFFF;
       job.inter_shift = 0;
@@ -181,6 +183,7 @@ class vd_test_counter_wrap extends vd_test_inter;
     env.preload_counters(32'hFFFF_FFFF);
     env.setup_ring(3);
     env.counter_registers(registers);
+
     // The saturation counters have a case of their own
     case (mix)
       "bags": begin

@@ -686,6 +686,7 @@ class vd_test_merge_realloc extends vd_test;
     env.knobs.empty_pct = 0;
     env.knobs.hot_pct = env.arg("HOT", 35);
     env.knobs.hot_count = 3;
+
     // Bags of 1,024 IDs take the oldest bag's reserve, so every read ID is in use and a freed
     // one goes straight to the next row
     env.knobs.long_pct = 10;
@@ -970,6 +971,7 @@ class vd_test_b_hold extends vd_test_inter;
     env.knobs.features_min = 6;
     env.knobs.features_max = 8;
     env.knobs.len_max = 4;
+
     // Embedding bursts come first in the writer's queue, so holding them too would stop the rest
     env.mem.b_hold_cycles = 30_000;
     env.mem.b_hold_period = 36_000;

@@ -750,6 +750,7 @@ class vd_test_inter_stall extends vd_test_inter;
     $display("MEASURE row_busy_zipf_p%0d_pool%0d_td%0d %.4f", cols, env.knobs.len_min,
              env.tile_dim, busy);
     vd_log::check(busy_count > 0, "CNT_BUSY is zero");
+
     // The 8 x 8 tile only reports its figure, because the target is stated for the 16 x 16 tile
     if (env.tile_dim == 16) begin
       vd_log::check(stall < 0.02, $sformatf("%s %.4f not under the target 0.02", name, stall));

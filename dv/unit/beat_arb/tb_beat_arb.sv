@@ -155,6 +155,7 @@ module tb_beat_arb;
     end else begin
       if (wb_taken) wb_next++;
       if (hb_taken) hb_next++;
+
       // Sources clear their queues at the edge that samples the abort, as the units do.
       if (abort) begin
         if (wb_valid && !wb_taken && $urandom_range(1, 0) == 1) begin

@@ -450,6 +450,7 @@ module tb_cache #(
 
   task automatic load_job(job_c job, bit keep);
     job.keep = keep;
+
     // a bank is rewritten only when no job of that bank is left
     while (jobs_in_flight.size() > 0 && jobs_in_flight[0].bank == job.bank) begin
       wait_job(jobs_in_flight[0]);
@@ -539,6 +540,7 @@ module tb_cache #(
         quiet++;
       else quiet = 0;
     end
+
     // forget resolved requests
     foreach (requests[id]) begin
       if (requests[id].state != REQ_QUEUED && requests[id].state != REQ_SENT) requests.delete(id);
@@ -843,6 +845,7 @@ module tb_cache #(
       epoch_clears++;
     end
     if (!mq_fill) return;
+
     // a request merged into an open entry of the same row leaves that entry as it is
     for (int i = 0; i < ENTRIES; i++) begin
       entry = entries[i];
@@ -1034,6 +1037,7 @@ module tb_cache #(
     // END OF TEST
     wait_quiet();
     checks++;
+
     // a hit counts when its last beat is handed on and a miss when the miss tracker takes it
     if (evt_hits != hits_done)
       fail($sformatf("hit events %0d, hits handed on %0d", evt_hits, hits_done));

@@ -72,6 +72,7 @@
     int        line;
     $display("%0d: pinned", cycle);
     job = new_job(1);
+
     // eight beats outlast the hit output buffer, so a held hit keeps its pin
     job.tables[0] = new_table(8, 4'hF);
     load_job(job, 0);
@@ -160,6 +161,7 @@
       fb_pct  = 100;
       gap_pct = 0;
       hb_hold = 1;
+
       // the lookup is taken about two cycles after it is queued
       if (d < 0 && entry != null) begin
         entry.held = 0;
@@ -604,6 +606,7 @@
       lat_min  = 2;
       lat_max  = 8;
       gap_pct  = 0;
+
       // beats of one read back to back unless +burst= says otherwise
       if (!$value$plusargs("burst=%d", burst_pct)) burst_pct = 100;
       // every miss gets a read of its own, so every row is filled
@@ -677,6 +680,7 @@
     job = null;
     for (int round = 0; round < 40 * scale; round++) begin
       random_job(job, $urandom_range(1, 0));
+
       // a new job object, even a similar one, keeps the bank alternation of the command unit
       load_job(job, $urandom_range(2, 0) != 0);
       rq_pct       = $urandom_range(100, 30);

@@ -34,6 +34,13 @@ module tb_cmd #(
   localparam [11:0] REG_COAL_COUNT = 'h034;
   localparam [11:0] REG_COAL_TIMER = 'h038;
 
+  // register bits
+  localparam [31:0] CONTROL_ENABLE = 32'h1;
+  localparam [31:0] CONTROL_ABORT = 32'h2;
+  localparam [31:0] INT_JOB_DONE = 32'h1;
+  localparam [31:0] INT_ABORT_DONE = 32'h4;
+  localparam [31:0] INT_ALL = 32'hF;
+
   reg clk;
   reg rst_n;
 
@@ -358,6 +365,7 @@ module tb_cmd #(
     function int cols();
       return field('h0A, 2);
     endfunction
+
     // R0, the largest Rf of the feature map
     function int r0();
       int largest = 0;
@@ -1069,6 +1077,7 @@ module tb_cmd #(
     job_drained_err   = $urandom;
     pe_valid          = 0;
     pe_bank           = $urandom;
+
     // a failed weight read is reported while the projection job runs
     if (rst_n && !aborting && unit_jobs.size() != 0 && unit_jobs[0].project() && chance(3)) begin
       pe_valid = 1;
@@ -1271,6 +1280,7 @@ module tb_cmd #(
       if (rec_pending != null) cover_abort_record_wait++;
       if (burst_addr.size() != 0 || rd_req_valid) cover_abort_reads++;
       if (unit_jobs.size() != 0 || drain_jobs.size() != 0) cover_abort_running++;
+
       // a record taken in this very cycle was requested before the abort
       foreach (in_flight[i]) begin
         if (!in_flight[i].rec_taken) in_flight[i].aborted = 1;
@@ -1420,6 +1430,7 @@ module tb_cmd #(
   // SEQUENCES
   task automatic sweep_phase();
     job_t batch[$];
+
     // the doorbell lands while the miss tracker is still sweeping
     configure_ring(random64() & ~64'h7F, 3);
     write_reg(REG_CONTROL, 1);
@@ -1438,6 +1449,7 @@ module tb_cmd #(
       batch.push_back(make_bad_job(produced + batch.size(), rule));
       if (chance(50)) batch.push_back(make_job(produced + batch.size()));
     end
+
     // errors on each descriptor beat, a table beat and a feature map beat
     for (int beat = 0; beat < 4; beat++) begin
       job_t job = make_job(produced + batch.size());
@@ -1465,8 +1477,8 @@ module tb_cmd #(
     job_t batch[$];
     bit [31:0] data;
     longint done_cycle;
-    write_reg(REG_INT_STATUS, 32'hF);
-    write_reg(REG_INT_ENABLE, 32'h1);
+    write_reg(REG_INT_STATUS, INT_ALL);
+    write_reg(REG_INT_ENABLE, INT_JOB_DONE);
     write_reg(REG_COAL_COUNT, 3);
     write_reg(REG_COAL_TIMER, 0);
     for (int n = 0; n < 3; n++) begin
@@ -1474,13 +1486,14 @@ module tb_cmd #(
       batch.push_back(make_job(produced));
       submit(batch);
       wait_done();
-      expect_reg(REG_INT_STATUS, (n == 2) ? 32'h1 : 32'h0, 32'h1, "coalescing by count");
+      expect_reg(REG_INT_STATUS, (n == 2) ? INT_JOB_DONE : 32'h0, INT_JOB_DONE,
+                 "coalescing by count");
     end
     repeat (3) @(negedge clk);
     checks++;
     if (irq !== 1'b1) fail("no interrupt after three completions");
-    write_reg(REG_INT_STATUS, 32'h1);
-    expect_reg(REG_INT_STATUS, 32'h0, 32'h1, "JOB_DONE cleared");
+    write_reg(REG_INT_STATUS, INT_JOB_DONE);
+    expect_reg(REG_INT_STATUS, 32'h0, INT_JOB_DONE, "JOB_DONE cleared");
     repeat (3) @(negedge clk);
     if (irq !== 1'b0) fail("interrupt still high after W1C");
 
@@ -1492,38 +1505,43 @@ module tb_cmd #(
     submit(batch);
     while (completed < produced) @(negedge clk);
     done_cycle = cycle;
-    expect_reg(REG_INT_STATUS, 32'h0, 32'h1, "timer running");
+    expect_reg(REG_INT_STATUS, 32'h0, INT_JOB_DONE, "timer running");
     while (!irq && cycle < done_cycle + 400) @(negedge clk);
     checks++;
     if (cycle < done_cycle + 300 || cycle > done_cycle + 305) begin
       fail($sformatf("timer interrupt %0d cycles after the completion", cycle - done_cycle));
     end
-    write_reg(REG_INT_STATUS, 32'h1);
+    write_reg(REG_INT_STATUS, INT_JOB_DONE);
     write_reg(REG_INT_ENABLE, 32'h0);
     write_reg(REG_COAL_COUNT, 1);
     write_reg(REG_COAL_TIMER, 0);
     repeat (5) @(negedge clk);
   endtask
 
-  // Abort modes: 0 after a delay, 1 with a record waiting for its done, 2 with a record offered
-  // and not taken, 3 with a job offered and not taken, 4 during the table and feature map loads,
-  // 5 with the drain report wait_cycles after the abort write starts, so the record races it.
+  // ABORT MODES
+  localparam ABORT_AFTER_DELAY = 0;
+  localparam ABORT_RECORD_WAITING = 1;  // a record waits for its done
+  localparam ABORT_RECORD_OFFERED = 2;  // a record offered and not taken
+  localparam ABORT_JOB_OFFERED = 3;  // a job offered and not taken
+  localparam ABORT_LOADING = 4;  // during the table and feature map loads
+  localparam ABORT_DRAIN_RACE = 5;  // the drain report wait_cycles after the abort write starts
+
   task automatic abort_once(int mode, int wait_cycles, int jobs_count);
     int guard;
-    write_reg(REG_INT_STATUS, 32'h4);
-    drain_hold = (mode == 5);
+    write_reg(REG_INT_STATUS, INT_ABORT_DONE);
+    drain_hold = (mode == ABORT_DRAIN_RACE);
     drain_release = 64'h7FFF_FFFF_FFFF_FFFF;
     if (jobs_count != 0) run_random_jobs(jobs_count);
-    fetch_stall  = (mode == 3) || (mode == 0 && chance(25));
-    writer_stall = (mode == 2) || (mode == 0 && chance(25));
-    slow_done    = (mode == 1);
+    fetch_stall  = (mode == ABORT_JOB_OFFERED) || (mode == ABORT_AFTER_DELAY && chance(25));
+    writer_stall = (mode == ABORT_RECORD_OFFERED) || (mode == ABORT_AFTER_DELAY && chance(25));
+    slow_done    = (mode == ABORT_RECORD_WAITING);
     guard = 0;
     case (mode)
-      1: while (rec_pending == null && guard++ < 5000) @(negedge clk);
-      2: while (!rec_valid && guard++ < 5000) @(negedge clk);
-      3: while (!job_valid && guard++ < 5000) @(negedge clk);
-      4: while (phase_addr.size() == 0 && guard++ < 5000) @(negedge clk);
-      5: begin
+      ABORT_RECORD_WAITING: while (rec_pending == null && guard++ < 5000) @(negedge clk);
+      ABORT_RECORD_OFFERED: while (!rec_valid && guard++ < 5000) @(negedge clk);
+      ABORT_JOB_OFFERED: while (!job_valid && guard++ < 5000) @(negedge clk);
+      ABORT_LOADING: while (phase_addr.size() == 0 && guard++ < 5000) @(negedge clk);
+      ABORT_DRAIN_RACE: begin
         while (drain_jobs.size() == 0 && guard++ < 5000) @(negedge clk);
         drain_release = cycle + wait_cycles;
         drain_due[0]  = drain_release;
@@ -1531,31 +1549,32 @@ module tb_cmd #(
       default: repeat (wait_cycles) @(negedge clk);
     endcase
     if (guard >= 5000) fail($sformatf("abort mode %0d: condition not reached", mode));
-    write_reg(REG_CONTROL, 32'h3);
-    if (chance(30)) write_reg(REG_CONTROL, 32'h3);
+    write_reg(REG_CONTROL, CONTROL_ABORT | CONTROL_ENABLE);
+    if (chance(30)) write_reg(REG_CONTROL, CONTROL_ABORT | CONTROL_ENABLE);
     fetch_stall  = 0;
     writer_stall = 0;
     slow_done    = 0;
     drain_hold   = 0;
     while (aborting) @(negedge clk);
     repeat (3) @(negedge clk);
-    expect_reg(REG_CONTROL, 32'h0, 32'h1, "ENABLE after the abort");
-    expect_reg(REG_INT_STATUS, 32'h4, 32'h4, "ABORT_DONE");
+    expect_reg(REG_CONTROL, 32'h0, CONTROL_ENABLE, "ENABLE after the abort");
+    expect_reg(REG_INT_STATUS, INT_ABORT_DONE, INT_ABORT_DONE, "ABORT_DONE");
     expect_reg(REG_STATUS, 32'h0, 32'h3, "not busy or aborting after the abort");
     expect_reg(REG_CONSUMER, completed, 32'hFFFF, "consumer after the abort");
-    write_reg(REG_CONTROL, 32'h1);
+    write_reg(REG_CONTROL, CONTROL_ENABLE);
   endtask
 
   task automatic abort_phase();
-    abort_once(0, 0, 0);
-    for (int n = 0; n < 12; n++) abort_once(0, $urandom_range(0, 700), $urandom_range(1, 4));
-    for (int mode = 1; mode <= 4; mode++) begin
+    abort_once(ABORT_AFTER_DELAY, 0, 0);
+    for (int n = 0; n < 12; n++)
+      abort_once(ABORT_AFTER_DELAY, $urandom_range(0, 700), $urandom_range(1, 4));
+    for (int mode = ABORT_RECORD_WAITING; mode <= ABORT_LOADING; mode++) begin
       abort_once(mode, 0, 3);
       abort_once(mode, 0, 1);
     end
-    for (int offset = 0; offset < 8; offset++) abort_once(5, offset, 1);
-    abort_once(0, 0, 3);
-    abort_once(0, 5, 2);
+    for (int offset = 0; offset < 8; offset++) abort_once(ABORT_DRAIN_RACE, offset, 1);
+    abort_once(ABORT_AFTER_DELAY, 0, 3);
+    abort_once(ABORT_AFTER_DELAY, 5, 2);
     wait_done();
   endtask
 

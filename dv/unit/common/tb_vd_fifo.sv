@@ -212,6 +212,7 @@ module tb_vd_fifo #(
       $error("no push into a full or pop from an empty FIFO");
       errors++;
     end
+
     // a one-entry FIFO is never both readable and writable
     if (DEPTH > 1 && push_and_pop == 0) begin
       $error("no cycle with push and pop together");

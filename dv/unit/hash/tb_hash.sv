@@ -555,6 +555,7 @@ module tb_hash #(
     for (int kind = 0; kind < KIND_COUNT; kind++) begin
       kind_name = kind_e'(kind);
       $display("  %s: %0d", kind_name.name(), kind_hits[kind]);
+
       // with no cache every set is zero
       if (kind_hits[kind] == 0 && !(kind == KIND_SET_NONZERO && CACHE_KB == 0)) begin
         $error("case %s never reached", kind_name.name());

@@ -11,6 +11,7 @@ module tb_inter;
   localparam int ABORT_BOUND = 400;
   localparam longint PAGE = 4096;
   localparam int DENSE_ENTRIES = 4;
+  localparam int SIZE_MIXED = 99;  // job sizes drawn per job
 
   // DUT SIGNALS
   logic                     clk;
@@ -316,6 +317,7 @@ module tb_inter;
     if (largest_cols > 256) largest_cols = 256;
     if (size <= 1 && largest_cols > 40) largest_cols = 40;
     job.cols  = chance(15) ? largest_cols : $urandom_range(1, largest_cols);
+
     // small multipliers give both saturated and in-range outputs
     job.mult  = chance(50) ? $urandom_range(1, 1 << 22) : $urandom;
     job.shift = $urandom_range(0, 31);
@@ -328,6 +330,7 @@ module tb_inter;
       job.emb[s] = new[job.features];
       foreach (job.emb[s][f]) begin
         job.emb[s][f] = new[64 * job.rf[f]];
+
         // a bad bag retires as zeros
         foreach (job.emb[s][f][b]) job.emb[s][f][b] = chance(3) ? 8'd0 : 8'($urandom);
       end
@@ -703,6 +706,7 @@ module tb_inter;
           if (wt_done_err !== wt_seen_err || wt_seen_err !== job.weight_err) begin
             fail("weight done error differs");
           end
+
           // the command processor hears of the failed load with the job's bank
           if (pe_valid !== wt_done_err || (pe_valid && pe_bank !== job.bank)) begin
             fail("projection error report differs");
@@ -750,6 +754,7 @@ module tb_inter;
       release_due = 0;
       dense_entries--;
     end
+
     // the next projection job's weights load once the previous one is projected
     if (wl_fired || !rst_n) wl_valid = 0;
     if (rst_n && !wl_valid && wt_job < 0 && wl_job < tile_jobs.size()) begin
@@ -760,6 +765,7 @@ module tb_inter;
         wl_valid = (previous < 0 || projected_job >= previous) && chance(60);
       end
     end
+
     // a result offered stays offered until it is taken
     if (tr_fired || !rst_n || tr_queue_data.size() == 0) tr_valid = 0;
     if (!tr_valid) tr_valid = rst_n && tr_queue_data.size() != 0 && chance(tr_percent);
@@ -1018,8 +1024,11 @@ module tb_inter;
     $display("%0d: %0d jobs of size %0d from job %0d", cycle, count, size, jobs.size());
     for (int n = 0; n < count; n++) begin
       job_t job;
-      int   sz = (size == 99) ? ((n % 9 == 4) ? 2 : int'($urandom_range(0, 2)) - 1) : size;
-      job = make_job(jobs.size(), sz);
+      int   job_size;
+      if (size != SIZE_MIXED) job_size = size;
+      else if (n % 9 == 4) job_size = 2;
+      else job_size = int'($urandom_range(0, 2)) - 1;
+      job = make_job(jobs.size(), job_size);
       if (jobs.size() >= 2) begin
         job_t older;
         older = jobs[jobs.size()-2];
@@ -1070,6 +1079,7 @@ module tb_inter;
       @(negedge clk);
     end
     wait_idle(ABORT_BOUND, "abort");
+
     // reads from before the abort still arrive and must be dropped
     while (bursts[0].size() != 0 || bursts[1].size() != 0) begin
       if (dn_valid || wt_valid) fail("read data passed on after the abort");
@@ -1077,6 +1087,7 @@ module tb_inter;
     end
     wait_idle(50, "after the late reads");
     stop_traffic = 0;
+
     // later jobs start from a clean queue
     inter_jobs.delete();
     iw_job = 0;
@@ -1139,7 +1150,7 @@ module tb_inter;
     fe_percent = 40;
     run_jobs(4, 2);
     fe_percent = 90;
-    run_jobs(12, 99);
+    run_jobs(12, SIZE_MIXED);
     wait_idle(2000, "end of the jobs");
     run_abort($urandom_range(50, 400));
     run_abort($urandom_range(400, 3000));

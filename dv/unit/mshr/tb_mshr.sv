@@ -1158,6 +1158,7 @@ module tb_mshr #(
         return;
       end
     end
+
     // The row port's address slice holds two reads, and AXI lets neither be withdrawn
     if (reads_after_abort > 2)
       fail($sformatf("%s: %0d row reads after the abort", phase, reads_after_abort));
@@ -1259,6 +1260,7 @@ module tb_mshr #(
     one.push_back(row);
     first_read = row_reads_of(row);
     for (int slot = 0; slot < NUM_SLOTS; slot++) void'(add_bag(slot, one));
+
     // a small tracker runs out of unreserved nodes before taking all 64
     wait_accepted(1000);
     wait_cycles(50);
@@ -1294,6 +1296,7 @@ module tb_mshr #(
       hold_rows.delete(row.index);
       wait_cycles(5);
       slot = free_slot();
+
       // the request is presented at the next negedge and taken at the following edge
       release_read(rd, cycle + 1 + longint'(offset));
       void'(add_bag(slot, one));
@@ -1337,8 +1340,10 @@ module tb_mshr #(
       void'(add_bag(free_slot(), one));
       wait_read(row, 1, rd);
       hold_rows.delete(row.index);
+
       // the age restarts in the cycle after the AR handshake
       step();
+
       // once the entry is due, wait for the walk to come near it
       while (u_mshr.u_expire.age_reg[rd.id] != 9) step();
       target = (rd.id + NUM_READS - 4 + round) % NUM_READS;
@@ -1372,6 +1377,7 @@ module tb_mshr #(
       wait_read(row, 1, rd);
       step();
       while (u_mshr.u_expire.age_reg[rd.id] != 9) step();
+
       // the beat is taken on the bus one cycle after it is offered, passes the port slice and
       // reaches the walker two cycles later
       lead = 4 - offset;
@@ -1441,6 +1447,7 @@ module tb_mshr #(
     hold_rows[one[0].index] = 1;
     rows_list.push_back(one[0]);
     first   = add_bag(free_slot(), one);
+
     // younger bags of distinct rows, one request more than the unreserved entries left
     younger = NUM_READS - RESERVE;
     while (younger > 0) begin
@@ -1483,6 +1490,7 @@ module tb_mshr #(
     one.push_back(row);
     accepted_start = accepted;
     limit = 2 * NUM_READS - RESERVE;
+
     // the first bag is the oldest, younger bags of 32 items follow until they must block
     void'(add_bag(free_slot(), one));
     for (int total = 1; total < limit + 2 * PIPE_REQUESTS; total += MAX_FANOUT) begin
@@ -1518,6 +1526,7 @@ module tb_mshr #(
       hold_rows[rows_list[i].index] = 1;
       item_rows.push_back(rows_list[i]);
     end
+
     // one bag, so every request is the oldest bag's and may use the reserve
     void'(add_bag(free_slot(), item_rows));
     wait_accepted(100_000);
@@ -1686,6 +1695,7 @@ module tb_mshr #(
       directed_fill_epoch();
       $display("%0d: abort_full", cycle);
       directed_abort_full();
+
       // every node came back with the abort
       $display("%0d: reserve_nodes after the abort", cycle);
       directed_reserve_nodes();
@@ -1725,6 +1735,7 @@ module tb_mshr #(
       if (outcomes[OUT_ERR] == 0 || outcomes[OUT_TIMEOUT] == 0 || aborts == 0)
         fail("random phases missed errors, timeouts or aborts");
     end
+
     // failures of the tracker's and read master's own checkers
     assertion_failures = u_mshr.u_mshr_sva.failures + u_mshr.u_cam.u_cam_sva.failures +
         u_mshr.u_walk.u_walk_sva.failures + u_mshr.u_free_entries.u_queue_sva.failures +

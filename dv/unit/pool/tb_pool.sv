@@ -537,6 +537,7 @@ module tb_pool #(
       last_progress = cycle_count;
       rt_valid = 1'b0;
     end
+
     // an offer is held until it is taken
     if (!rt_valid && age_order.size() != 0 && age_order[0].done == age_order[0].length &&
         $urandom_range(
@@ -571,6 +572,7 @@ module tb_pool #(
     aborts++;
     @(negedge clk);
     abort = 1'b0;
+
     // the old generation is gone, though a few of its beats still arrive
     foreach (records[i]) records[i].stale = 1'b1;
     if (current_valid) current.stale = 1'b1;

@@ -282,6 +282,7 @@ module tb_regs #(
       count('h54, job_valid, window);
       count('h58, item, window);
       count('h5C, row_hold, window);
+
       // cache hit, miss, fill, evict, flush, tile stall and sample, one counter each from 0x60
       for (int unit_event = 0; unit_event < 7; unit_event++) begin
         count('h60 + 4 * unit_event, unit_events[unit_event], window);
@@ -689,6 +690,7 @@ module tb_regs #(
       evt_cache_flush = chance(event_percent / 4);
       evt_tile_stall  = chance(event_percent);
       evt_sample      = chance(event_percent);
+
       // a sample's sat field, also when no status word is written, which must add nothing
       evt_sample_sat  = chance(50) ? 16'($urandom_range(200)) : 16'($urandom);
       evt_bag_valid   = chance(event_percent);
@@ -784,6 +786,7 @@ module tb_regs #(
       bit [11:0] address = random_address();
       if (chance(50)) begin
         bit [31:0] data = $urandom;
+
         // keep aborts and counter clears rare
         if (address[11:2] == ('h10 >> 2) && chance(80)) data[2:1] = 0;
         write_reg(address, data, chance(70) ? 4'hF : 4'($urandom));

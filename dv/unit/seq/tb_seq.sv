@@ -241,6 +241,7 @@ module tb_seq #(
           default: ;
         endcase
       end
+
       // a few very late ones keep old bags open while younger bags complete
       due = now +
           (($urandom_range(49) == 0) ? $urandom_range(400, 100) : $urandom_range(MAX_DELAY, 1));
@@ -295,6 +296,7 @@ module tb_seq #(
     choice       = $urandom_range(9);
     if (choice == 0) rt_percent = 0;
     if (choice == 1) rt_percent = 100;
+
     // a long retirement stall fills every slot
     if (choice == 2) begin
       rt_percent   = 0;
@@ -453,6 +455,7 @@ module tb_seq #(
       fq_emb_addr  = sending.emb_addr;
       fq_stat_addr = sending.stat_addr;
       fq_job_last  = sending.job_last;
+
       // items carry header-like fields that the sequencer must not take from them
       if (!sending_hdr) begin
         fq_key    = sending.items[sending.sent_items].key;

@@ -575,6 +575,7 @@ module tb_tile #(
         if (!idle) busy_interrupts++;
         if (use_reset) rst_n = 1'b0;
         else abort = 1'b1;
+
         // Sources may drop their offers in the abort cycle or in the next one.
         if ($urandom_range(1)) #1;
         epoch++;
@@ -695,6 +696,7 @@ module tb_tile #(
     add_job(job_of(31, 1, 1, 1, 100, 1));
     add_job(job_of(17, 1, 0, 1, 256, 1));
     add_job(job_of(5, 4, 1, 1, 256, 1));
+
     // the whole scratchpad: 64 * 8 * 128 bytes
     add_job(job_of(31, 8, 0, 1, 128, 1));
     run_all();
@@ -702,16 +704,19 @@ module tb_tile #(
 
   task automatic case_errors();
     tile_job job;
+
     // dense errors on some samples
     job = new(11, 2, 1, 1, 20, 4);
     job.dense_err[1] = 1'b1;
     job.dense_err[3] = 1'b1;
     add_job(job);
+
     // weight error on one beat, with a dense error as well
     job = new(6, 2, 0, 1, 9, 3);
     job.weight_beat_err[$urandom_range(job.weight_beat_err.size()-1)] = 1'b1;
     job.dense_err[2] = 1'b1;
     add_job(job);
+
     // next job's weights are clean again
     add_job(job_of(6, 2, 0, 1, 9, 2));
     run_all();
@@ -766,6 +771,7 @@ module tb_tile #(
       add_job(job_of(31, 4, 1, 1, 40, 3));
       add_job(job_of(9, 2, 0, 1, 16, 2));
       run_interrupted(use_reset, $urandom_range(3000, 50));
+
       // the tile must come back clean
       add_job(job_of(12, 2, 1, 1, 19, 2));
       run_all();

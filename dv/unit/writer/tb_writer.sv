@@ -255,6 +255,7 @@ module tb_writer;
     job.index = index;
     job.bank = index[0];
     job.bags = $urandom_range(max_bags, 1);
+
     // status bases are 32-byte aligned and leave the rest of the last line alone
     stat_next = (stat_next + 32 * $urandom_range(3, 1) + 31) & ~longint'(31);
     job.stat_base = stat_next;
@@ -267,6 +268,7 @@ module tb_writer;
       bag.bank = job.bank;
       row_beats = (fixed_beats > 0) ? fixed_beats : $urandom_range(8, 1);
       bag.beats = 2 * row_beats;
+
       // some bags end just past a 4 KB page
       if ($urandom_range(4) == 0) begin
         longint page_end;
@@ -284,6 +286,7 @@ module tb_writer;
       foreach (bag.data[beat]) bag.data[beat] = {8{$urandom}};
       job.items.push_back(bag);
     end
+
     // interaction output of some jobs: bursts of 1 to 16 beats inside a 4 KB page
     job.inter = ($urandom_range(99) < 40);
     if (job.inter) begin
@@ -470,6 +473,7 @@ module tb_writer;
       $error("AW at %h not aligned", aw.addr);
       errors++;
     end
+
     // after an abort only the burst already on AW and records may follow
     if (abort_window && aw.id != `VD_WID_RECORD) begin
       if (aw_pending_at_abort) begin
@@ -789,6 +793,7 @@ module tb_writer;
       send_all(job);
       begin
         repeat ($urandom_range(300, 10)) @(negedge clk);
+
         // a record taken just before the abort must still be written
         if ($urandom_range(1) == 0) begin
           int sent;
@@ -803,6 +808,7 @@ module tb_writer;
         aborts++;
       end
     join
+
     // the abandoned job's writes may be partial but never wrong
     drain_order.delete();
     job.aborted = 1'b1;
@@ -871,6 +877,7 @@ module tb_writer;
         run_abort(jobs.size());
         continue;
       end
+
       // two jobs in flight at most, as the command processor allows
       while (jobs.size() >= 2 && !(jobs[jobs.size()-2].record_done || jobs[jobs.size()-2].aborted))
       @(negedge clk);
