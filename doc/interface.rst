@@ -286,29 +286,11 @@ channel), so they need a buffer tree and keep a larger share of the period.
 
 The block is constrained on the assumption that the AXI slices around it are
 clocked from the same clock tree as its own flops, and take the share of the
-2,083 ps period below. Delays are counted from the clock edge at the slices'
-flops, which is modelled as the block's clock insertion delay. The figure
-depends on the layout size and the corner, and is the middle of the range
-that the last layout of that size built. A layout whose tree strays more than
-100 ps from its figure at either corner fails ``make pnr``.
-
-.. list-table:: Clock insertion model
-   :header-rows: 1
-
-   * - Layout size
-     - Slow corner (WC)
-     - Fast corner (BC)
-   * - default parameters
-     - 769 ps
-     - 473 ps
-   * - smallest corner (``NUM_SLOTS`` 16, ``NUM_READS`` 32, ``CACHE_KB`` 0,
-       ``TILE_DIM`` 8)
-     - 542 ps
-     - 332 ps
-
-The latest input changes and the output required times are counted from the
-slow-corner figure. The earliest input changes are counted from the
-fast-corner figure, since the tree is shorter there.
+2,083 ps period below. Delays are counted from the clock edge as it reaches
+the slice behind each interface (the row port's R slice, the 256-bit port's
+R slice, and the register slave's read data register for the register slave,
+``rst_n`` and ``irq``), at both corners. The block's clock insertion delay
+therefore drops out of every port budget.
 
 .. list-table:: Port budgets
    :header-rows: 1
@@ -337,7 +319,7 @@ fast-corner figure, since the tree is shorter there.
      - 40%
    * - every output
      - 40% after the edge (60% left to the slice)
-     - no hold time asked
+     - at the edge (the slice asks no hold time)
      - 40%
 
 Registers

@@ -16,12 +16,18 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 # so these keep two fifths. The earliest change is 5% of the period after the edge. Every
 # output is driven from a flop and leaves the slice behind it 60% of the period. The flops
 # outside need no hold time.
-proc ports_matching {ports patterns} {
+# Ports of one direction whose names match one of the patterns and that no earlier group took
+proc take_ports {ports patterns} {
+  upvar taken_names taken
   set matched {}
   foreach port $ports {
     set name [get_name $port]
+    if {[info exists taken($name)]} {
+      continue
+    }
     foreach pattern $patterns {
       if {[string match $pattern $name]} {
+        set taken($name) 1
         lappend matched $port
         break
       }
@@ -41,6 +47,8 @@ proc reference_options {pattern} {
   return {}
 }
 
+# A unit laid out alone has none of the top's interfaces, and its ports are timed as data
+# ports from the ideal clock.
 set handshake_names {
   s_axil_awvalid s_axil_wvalid s_axil_arvalid s_axil_bready s_axil_rready
   m_axi_row_arready m_axi_row_rvalid m_axi_arready m_axi_rvalid m_axi_awready m_axi_wready
@@ -48,7 +56,7 @@ set handshake_names {
 }
 set input_min 0.05
 set output_max 0.60
-set timed_ports {}
+set taken_names(clk) 1
 foreach {patterns reference} {
   {m_axi_row_*}
   {u_axi_rd.u_r_slice.out_valid_reg*}
@@ -59,27 +67,30 @@ foreach {patterns reference} {
 
   {s_axil_* rst_n irq}
   {u_regs.r_valid_reg*}
+
+  {*}
+  {}
 } {
-  set options [concat -clock clk [reference_options $reference]]
-  foreach port [ports_matching [all_inputs] $patterns] {
+  set inputs [take_ports [all_inputs] $patterns]
+  set outputs [take_ports [all_outputs] $patterns]
+  if {![llength $inputs] && ![llength $outputs]} {
+    continue
+  }
+  set options [list -clock clk]
+  if {$reference ne ""} {
+    set options [concat $options [reference_options $reference]]
+  }
+  foreach port $inputs {
     set share 0.80
     if {[lsearch -exact $handshake_names [get_name $port]] >= 0} {
       set share 0.60
     }
     set_input_delay -max [expr {$share * $clk_period}] {*}$options $port
     set_input_delay -min [expr {$input_min * $clk_period}] {*}$options $port
-    lappend timed_ports [get_name $port]
   }
-  foreach port [ports_matching [all_outputs] $patterns] {
+  foreach port $outputs {
     set_output_delay -max [expr {$output_max * $clk_period}] {*}$options $port
     set_output_delay -min 0 {*}$options $port
-    lappend timed_ports [get_name $port]
-  }
-}
-foreach port [concat [all_inputs] [all_outputs]] {
-  set name [get_name $port]
-  if {$name ne "clk" && [lsearch -exact $timed_ports $name] < 0} {
-    error "port $name belongs to no interface of the constraints"
   }
 }
 
