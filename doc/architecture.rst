@@ -1756,8 +1756,7 @@ its parameters and its folder in ``build/pnr``, and the run ends with a table
 of both slacks, area, utilization, macros, the clock insertion delay at each
 corner, and the router's DRC and antenna counts (``make pnr-report``). A
 missing report or a line that cannot be read fails the target, and so does a
-missed setup, hold or DRC target, or a clock tree more than 100 ps from the
-insertion delay that the constraints assume.
+missed setup, hold or DRC target.
 
 The layout build reads ``rtl/vd_top_macros.f``, so RAM wrappers over 4,096
 bits are grids of the kit's fakeram7 and fakeregfile macros, which synthesis
@@ -1776,17 +1775,15 @@ A unit laid out alone has none of these ports, and its pins are placed freely.
 
 The port delays follow the budgets of the specification's port timing
 section. The slices around the block are taken to hang on the block's own
-clock tree, so a virtual clock launches and captures the ports with the
-tree's expected insertion delay as source latency, the same figure the ideal
-clock carries before the tree is built. The figure is set for each layout
-size and corner (specification, Port timing). ``make pnr``
-passes the size to the constraints in ``VD_LAYOUT_SIZE`` (``PNR_SIZE``:
-``min`` when ``PNR_PARAMS`` are the smallest corner's, ``default`` when no
-parameters are given, and otherwise set by hand), and synthesis takes the
-default size. The min delays are moved earlier by the difference between the
-two corners' figures. A unit laid out alone is held to the default size's
-figure, which its shorter tree misses, so its report fails on that line.
-Synthesis leaves ``rst_n`` untimed, because it is not
+clock tree, so each interface's ports are timed from the clock pin of one flop
+of the slice behind it (``-reference_pin``). Launch and capture then move
+together at both corners, and the constraints carry no insertion figure.
+Earlier layouts modelled the slices by a virtual clock with one insertion
+figure for both corners. Its min delays had to be moved earlier for the fast
+corner, so hold repair at the slow corner put about 200 ps of buffers on
+every input, and the fast corner saw the launch about 300 ps late. A unit
+laid out alone has none of the top's interfaces, and its ports are timed from
+the ideal clock. Synthesis leaves ``rst_n`` untimed, because it is not
 buffered there. Layout buffers it and times it as a data input.
 
 We laid out units alone at their default parameters and the whole top at the
