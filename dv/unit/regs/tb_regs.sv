@@ -16,6 +16,52 @@ module tb_regs #(
   localparam NUM_WORDS = 1024;
   localparam MAX_DELAY = 3;
 
+  // REGISTER OFFSETS
+  localparam REG_ID = 'h000;
+  localparam REG_CONFIG0 = 'h004;
+  localparam REG_CONFIG1 = 'h008;
+  localparam REG_VERSION = 'h00C;
+  localparam REG_CONTROL = 'h010;
+  localparam REG_STATUS = 'h014;
+  localparam REG_RING_BASE_LO = 'h018;
+  localparam REG_RING_BASE_HI = 'h01C;
+  localparam REG_RING_LOG2 = 'h020;
+  localparam REG_DOORBELL = 'h024;
+  localparam REG_CONSUMER = 'h028;
+  localparam REG_INT_STATUS = 'h02C;
+  localparam REG_INT_ENABLE = 'h030;
+  localparam REG_COAL_COUNT = 'h034;
+  localparam REG_COAL_TIMER = 'h038;
+  localparam REG_WDOG_CYCLES = 'h03C;
+  localparam REG_CNT_BUSY = 'h040;
+  localparam REG_CNT_ROW_AR = 'h044;
+  localparam REG_CNT_ROW_BEATS = 'h048;
+  localparam REG_CNT_MERGES = 'h04C;
+  localparam REG_CNT_BAGS = 'h050;
+  localparam REG_CNT_JOBS = 'h054;
+  localparam REG_CNT_ITEMS = 'h058;
+  localparam REG_CNT_ROW_HOLD = 'h05C;
+  localparam REG_CNT_CACHE_HIT = 'h060;
+  localparam REG_CNT_CACHE_MISS = 'h064;
+  localparam REG_CNT_CACHE_FILL = 'h068;
+  localparam REG_CNT_CACHE_EVICT = 'h06C;
+  localparam REG_CNT_CACHE_FLUSH = 'h070;
+  localparam REG_CNT_TILE_STALL = 'h074;
+  localparam REG_CNT_SAMPLES = 'h078;
+  localparam REG_ERR_BAD_LEN = 'h080;
+  localparam REG_ERR_BAD_OFFSETS = 'h084;
+  localparam REG_ERR_BAD_TABLE = 'h088;
+  localparam REG_ERR_RANGE = 'h08C;
+  localparam REG_ERR_FETCH = 'h090;
+  localparam REG_ERR_ROW = 'h094;
+  localparam REG_ERR_TIMEOUT = 'h098;
+  localparam REG_ERR_BAD_DESC = 'h09C;
+  localparam REG_ERR_DESC_FETCH = 'h0A0;
+  localparam REG_ERR_WRITE = 'h0A4;
+  localparam REG_ERR_SAT = 'h0A8;
+  localparam REG_ERR_RECORD = 'h0AC;
+  localparam REG_ERR_INTER_SAT = 'h0B0;
+
   reg         clk;
   reg         rst_n;
 
@@ -190,7 +236,9 @@ module tb_regs #(
 
     static function bit is_counter(int word);
       int offset = word * 4;
-      return (offset >= 'h40 && offset <= 'h78) || (offset >= 'h80 && offset <= 'hB0);
+      bit in_counters = offset >= REG_CNT_BUSY && offset <= REG_CNT_SAMPLES;
+      bit in_errors = offset >= REG_ERR_BAD_LEN && offset <= REG_ERR_INTER_SAT;
+      return in_counters || in_errors;
     endfunction
 
     static function bit [31:0] merge(bit [31:0] old_value, bit [31:0] data, bit [3:0] strb);
@@ -203,22 +251,22 @@ module tb_regs #(
     function bit [31:0] read(bit [11:0] address, bit [4:0] state, bit [15:0] consumer);
       int word = address[11:2];
       case (word * 4)
-        'h000: return 32'h5644454D;
-        'h004: return {NUM_SLOTS[15:0], NUM_READS[15:0]};
-        'h008: return {8'd32, TILE_DIM[7:0], CACHE_KB[15:0]};
-        'h00C: return 32'h00010000;
-        'h010: return {31'd0, enable};
-        'h014: return {27'd0, enable, state[3:0]};
-        'h018: return ring_lo & 32'hFFFF_FF80;
-        'h01C: return ring_hi;
-        'h020: return {28'd0, ring_log2};
-        'h024: return {16'd0, doorbell};
-        'h028: return {16'd0, consumer};
-        'h02C: return {28'd0, int_status};
-        'h030: return {28'd0, int_enable};
-        'h034: return {16'd0, coal_count};
-        'h038: return coal_timer;
-        'h03C: return wdog;
+        REG_ID: return 32'h5644454D;
+        REG_CONFIG0: return {NUM_SLOTS[15:0], NUM_READS[15:0]};
+        REG_CONFIG1: return {8'd32, TILE_DIM[7:0], CACHE_KB[15:0]};
+        REG_VERSION: return 32'h00010000;
+        REG_CONTROL: return {31'd0, enable};
+        REG_STATUS: return {27'd0, enable, state[3:0]};
+        REG_RING_BASE_LO: return ring_lo & 32'hFFFF_FF80;
+        REG_RING_BASE_HI: return ring_hi;
+        REG_RING_LOG2: return {28'd0, ring_log2};
+        REG_DOORBELL: return {16'd0, doorbell};
+        REG_CONSUMER: return {16'd0, consumer};
+        REG_INT_STATUS: return {28'd0, int_status};
+        REG_INT_ENABLE: return {28'd0, int_enable};
+        REG_COAL_COUNT: return {16'd0, coal_count};
+        REG_COAL_TIMER: return coal_timer;
+        REG_WDOG_CYCLES: return wdog;
         default: begin
           if (is_counter(word)) return counts[word];
           return 0;
@@ -229,7 +277,7 @@ module tb_regs #(
     function void write(bit [11:0] address, bit [31:0] data, bit [3:0] strb);
       int word = address[11:2];
       case (word * 4)
-        'h010: begin
+        REG_CONTROL: begin
           if (strb[0]) begin
             enable = data[0];
             if (data[1]) aborts++;
@@ -243,20 +291,20 @@ module tb_regs #(
             end
           end
         end
-        'h018:   ring_lo = merge(ring_lo, data, strb) & 32'hFFFF_FF80;
-        'h01C:   ring_hi = merge(ring_hi, data, strb);
-        'h020:   if (strb[0]) ring_log2 = data[3:0];
-        'h024:   doorbell = merge({16'd0, doorbell}, data, strb);
-        'h02C: begin
+        REG_RING_BASE_LO: ring_lo = merge(ring_lo, data, strb) & 32'hFFFF_FF80;
+        REG_RING_BASE_HI: ring_hi = merge(ring_hi, data, strb);
+        REG_RING_LOG2: if (strb[0]) ring_log2 = data[3:0];
+        REG_DOORBELL: doorbell = merge({16'd0, doorbell}, data, strb);
+        REG_INT_STATUS: begin
           if (strb[0]) begin
             int_status  = int_status & ~data[3:0];
             int_unknown = (int_unknown & ~data[3:0]) | (window_sets & data[3:0]);
           end
         end
-        'h030:   if (strb[0]) int_enable = data[3:0];
-        'h034:   coal_count = merge({16'd0, coal_count}, data, strb);
-        'h038:   coal_timer = merge(coal_timer, data, strb);
-        'h03C:   wdog = merge(wdog, data, strb);
+        REG_INT_ENABLE: if (strb[0]) int_enable = data[3:0];
+        REG_COAL_COUNT: coal_count = merge({16'd0, coal_count}, data, strb);
+        REG_COAL_TIMER: coal_timer = merge(coal_timer, data, strb);
+        REG_WDOG_CYCLES: wdog = merge(wdog, data, strb);
         default: ;
       endcase
     endfunction
@@ -274,28 +322,28 @@ module tb_regs #(
       bit [3:0] sets;
       bit job_done;
       int limit;
-      count('h40, busy, window);
-      count('h44, row_ar, window);
-      count('h48, row_beat, window);
-      count('h4C, merge_event, window);
-      count('h50, bag_valid, window);
-      count('h54, job_valid, window);
-      count('h58, item, window);
-      count('h5C, row_hold, window);
+      count(REG_CNT_BUSY, busy, window);
+      count(REG_CNT_ROW_AR, row_ar, window);
+      count(REG_CNT_ROW_BEATS, row_beat, window);
+      count(REG_CNT_MERGES, merge_event, window);
+      count(REG_CNT_BAGS, bag_valid, window);
+      count(REG_CNT_JOBS, job_valid, window);
+      count(REG_CNT_ITEMS, item, window);
+      count(REG_CNT_ROW_HOLD, row_hold, window);
 
       // cache hit, miss, fill, evict, flush, tile stall and sample, one counter each from 0x60
       for (int unit_event = 0; unit_event < 7; unit_event++) begin
-        count('h60 + 4 * unit_event, unit_events[unit_event], window);
+        count(REG_CNT_CACHE_HIT + 4 * unit_event, unit_events[unit_event], window);
       end
       for (int cause = 0; cause < 7; cause++) begin
-        count('h80 + 4 * cause, bag_valid && bag_status[cause], window);
+        count(REG_ERR_BAD_LEN + 4 * cause, bag_valid && bag_status[cause], window);
       end
-      count('h9C, job_valid && job_result == 2, window);
-      count('hA0, job_valid && job_result == 3, window);
-      count('hA4, job_valid && job_result == 4, window);
-      count('hA8, bag_valid ? bag_status[31:16] : 0, window);
-      count('hAC, record_err, window);
-      count('hB0, unit_events[6] ? sample_sat : 0, window);
+      count(REG_ERR_BAD_DESC, job_valid && job_result == `VD_JOB_BAD_DESC, window);
+      count(REG_ERR_DESC_FETCH, job_valid && job_result == `VD_JOB_DESC_FETCH, window);
+      count(REG_ERR_WRITE, job_valid && job_result == `VD_JOB_WRITE_ERR, window);
+      count(REG_ERR_SAT, bag_valid ? bag_status[31:16] : 0, window);
+      count(REG_ERR_RECORD, record_err, window);
+      count(REG_ERR_INTER_SAT, unit_events[6] ? sample_sat : 0, window);
 
       // coalescing
       limit = (coal_count == 0) ? 1 : coal_count;
@@ -420,7 +468,8 @@ module tb_regs #(
             model.read(sample_address, {cmd_idle, cmd_sweep, cmd_aborting, cmd_busy}, cmd_consumer);
         expect_read.mask = 32'hFFFF_FFFF;
         expect_read.slack = 0;
-        if (sample_address[11:2] == ('h2C >> 2)) expect_read.mask = ~{28'd0, model.int_unknown};
+        if (sample_address[11:2] == (REG_INT_STATUS >> 2))
+          expect_read.mask = ~{28'd0, model.int_unknown};
         if (reg_model::is_counter(sample_address[11:2])) begin
           expect_read.slack = model.slack[sample_address[11:2]];
         end
@@ -707,50 +756,50 @@ module tb_regs #(
 
   // SEQUENCES
   int mapped[$] = '{
-      'h000,
-      'h004,
-      'h008,
-      'h00C,
-      'h010,
-      'h014,
-      'h018,
-      'h01C,
-      'h020,
-      'h024,
-      'h028,
-      'h02C,
-      'h030,
-      'h034,
-      'h038,
-      'h03C,
-      'h040,
-      'h044,
-      'h048,
-      'h04C,
-      'h050,
-      'h054,
-      'h058,
-      'h05C,
-      'h060,
-      'h064,
-      'h068,
-      'h06C,
-      'h070,
-      'h074,
-      'h078,
-      'h080,
-      'h084,
-      'h088,
-      'h08C,
-      'h090,
-      'h094,
-      'h098,
-      'h09C,
-      'h0A0,
-      'h0A4,
-      'h0A8,
-      'h0AC,
-      'h0B0
+      REG_ID,
+      REG_CONFIG0,
+      REG_CONFIG1,
+      REG_VERSION,
+      REG_CONTROL,
+      REG_STATUS,
+      REG_RING_BASE_LO,
+      REG_RING_BASE_HI,
+      REG_RING_LOG2,
+      REG_DOORBELL,
+      REG_CONSUMER,
+      REG_INT_STATUS,
+      REG_INT_ENABLE,
+      REG_COAL_COUNT,
+      REG_COAL_TIMER,
+      REG_WDOG_CYCLES,
+      REG_CNT_BUSY,
+      REG_CNT_ROW_AR,
+      REG_CNT_ROW_BEATS,
+      REG_CNT_MERGES,
+      REG_CNT_BAGS,
+      REG_CNT_JOBS,
+      REG_CNT_ITEMS,
+      REG_CNT_ROW_HOLD,
+      REG_CNT_CACHE_HIT,
+      REG_CNT_CACHE_MISS,
+      REG_CNT_CACHE_FILL,
+      REG_CNT_CACHE_EVICT,
+      REG_CNT_CACHE_FLUSH,
+      REG_CNT_TILE_STALL,
+      REG_CNT_SAMPLES,
+      REG_ERR_BAD_LEN,
+      REG_ERR_BAD_OFFSETS,
+      REG_ERR_BAD_TABLE,
+      REG_ERR_RANGE,
+      REG_ERR_FETCH,
+      REG_ERR_ROW,
+      REG_ERR_TIMEOUT,
+      REG_ERR_BAD_DESC,
+      REG_ERR_DESC_FETCH,
+      REG_ERR_WRITE,
+      REG_ERR_SAT,
+      REG_ERR_RECORD,
+      REG_ERR_INTER_SAT
   };
 
   function automatic bit [11:0] random_address();
@@ -788,7 +837,7 @@ module tb_regs #(
         bit [31:0] data = $urandom;
 
         // keep aborts and counter clears rare
-        if (address[11:2] == ('h10 >> 2) && chance(80)) data[2:1] = 0;
+        if (address[11:2] == (REG_CONTROL >> 2) && chance(80)) data[2:1] = 0;
         write_reg(address, data, chance(70) ? 4'hF : 4'($urandom));
       end else begin
         read_reg(address);
@@ -797,7 +846,7 @@ module tb_regs #(
   endtask
 
   // registers that read back exactly what a full write stores
-  int plain[$] = '{'h01C, 'h038, 'h03C};
+  int plain[$] = '{REG_RING_BASE_HI, REG_COAL_TIMER, REG_WDOG_CYCLES};
 
   task automatic same_cycle_accesses(int count);
     for (int access = 0; access < count; access ++) begin
@@ -815,10 +864,10 @@ module tb_regs #(
     repeat (cycles / 8) begin
       int pick = $urandom_range(99);
       if (pick < 75) read_reg(mapped[$urandom_range(16, mapped.size()-1)]);
-      else if (pick < 80) write_reg('h010, {29'd0, 1'b1, 1'b0, model.enable});
-      else if (pick < 90) read_reg('h014);
-      else if (pick < 95) read_reg('h028);
-      else read_reg('h02C);
+      else if (pick < 80) write_reg(REG_CONTROL, {29'd0, 1'b1, 1'b0, model.enable});
+      else if (pick < 90) read_reg(REG_STATUS);
+      else if (pick < 95) read_reg(REG_CONSUMER);
+      else read_reg(REG_INT_STATUS);
     end
     events_on = 0;
     job_events_on = 0;
@@ -841,14 +890,14 @@ module tb_regs #(
     @(negedge clk);
     checks++;
     if (model.int_status[0] !== value) fail($sformatf("%s: model JOB_DONE %b", label, value));
-    read_reg('h02C);
+    read_reg(REG_INT_STATUS);
   endtask
 
   task automatic interrupt_phase();
-    write_reg('h02C, 32'hF);
-    write_reg('h030, 32'h1);
-    write_reg('h034, 32'd3);
-    write_reg('h038, 32'd0);
+    write_reg(REG_INT_STATUS, 32'hF);
+    write_reg(REG_INT_ENABLE, 32'h1);
+    write_reg(REG_COAL_COUNT, 32'd3);
+    write_reg(REG_COAL_TIMER, 32'd0);
     complete_job(0);
     complete_job(1);
     expect_job_done(0, "two of three");
@@ -856,57 +905,57 @@ module tb_regs #(
     expect_job_done(1, "three of three");
     repeat (3) @(negedge clk);
     if (irq !== 1'b1) fail("irq low with JOB_DONE enabled");
-    write_reg('h02C, 32'h1);
+    write_reg(REG_INT_STATUS, 32'h1);
     repeat (3) @(negedge clk);
     if (irq !== 1'b0) fail("irq high after W1C");
-    read_reg('h02C);
+    read_reg(REG_INT_STATUS);
 
     // timer
-    write_reg('h034, 32'd100);
-    write_reg('h038, 32'd40);
+    write_reg(REG_COAL_COUNT, 32'd100);
+    write_reg(REG_COAL_TIMER, 32'd40);
     complete_job(0);
     repeat (20) @(negedge clk);
     expect_job_done(0, "timer running");
     repeat (30) @(negedge clk);
     expect_job_done(1, "timer expired");
-    write_reg('h02C, 32'h1);
+    write_reg(REG_INT_STATUS, 32'h1);
 
     // count of zero acts as one, timer off
-    write_reg('h034, 32'd0);
-    write_reg('h038, 32'd0);
+    write_reg(REG_COAL_COUNT, 32'd0);
+    write_reg(REG_COAL_TIMER, 32'd0);
     complete_job(1);
     expect_job_done(1, "count of zero");
-    write_reg('h02C, 32'h1);
+    write_reg(REG_INT_STATUS, 32'h1);
 
     // job errors and the other sources
-    write_reg('h030, 32'hE);
+    write_reg(REG_INT_ENABLE, 32'hE);
     for (int result = 0; result < 7; result++) begin
       complete_job(result);
-      read_reg('h02C);
-      write_reg('h02C, 32'hF);
+      read_reg(REG_INT_STATUS);
+      write_reg(REG_INT_STATUS, 32'hF);
     end
     @(negedge clk) evt_abort_done = 1;
     @(negedge clk) evt_abort_done = 0;
     @(negedge clk) evt_record_err = 1;
     @(negedge clk) evt_record_err = 0;
-    read_reg('h02C);
+    read_reg(REG_INT_STATUS);
     repeat (3) @(negedge clk);
     if (irq !== 1'b1) fail("irq low with ABORT_DONE and RECORD_ERR enabled");
-    write_reg('h02C, 32'h4, 4'h0);
-    read_reg('h02C);
-    write_reg('h02C, 32'hF);
-    write_reg('h030, 32'h0);
+    write_reg(REG_INT_STATUS, 32'h4, 4'h0);
+    read_reg(REG_INT_STATUS);
+    write_reg(REG_INT_STATUS, 32'hF);
+    write_reg(REG_INT_ENABLE, 32'h0);
 
     // random completions against the model, with W1C writes racing the events
-    write_reg('h034, 32'd4);
-    write_reg('h038, 32'd25);
-    write_reg('h030, 32'hF);
+    write_reg(REG_COAL_COUNT, 32'd4);
+    write_reg(REG_COAL_TIMER, 32'd25);
+    write_reg(REG_INT_ENABLE, 32'hF);
     event_percent = 6;
     events_on = 1;
     job_events_on = 1;
     repeat (300) begin
-      if (chance(50)) read_reg('h02C);
-      else write_reg('h02C, $urandom_range(15));
+      if (chance(50)) read_reg(REG_INT_STATUS);
+      else write_reg(REG_INT_STATUS, $urandom_range(15));
     end
     events_on = 0;
     job_events_on = 0;
@@ -915,29 +964,29 @@ module tb_regs #(
   endtask
 
   task automatic enable_clear_phase();
-    write_reg('h010, 32'h1);
-    read_reg('h010);
+    write_reg(REG_CONTROL, 32'h1);
+    read_reg(REG_CONTROL);
     while (window_open || cycle <= last_commit + 3) @(negedge clk);
     cmd_clr_enable = 1;
     @(negedge clk) cmd_clr_enable = 0;
-    read_reg('h010);
-    read_reg('h014);
-    write_reg('h010, 32'h3);
-    read_reg('h010);
+    read_reg(REG_CONTROL);
+    read_reg(REG_STATUS);
+    write_reg(REG_CONTROL, 32'h3);
+    read_reg(REG_CONTROL);
   endtask
 
   // A reset in the middle of the run, with every channel offered in the first cycle after it.
   // The readies stay low in that cycle and are high in the next, where all three are taken.
   task automatic mid_reset_phase();
-    write_reg('h024, 32'h1234);
-    write_reg('h03C, 32'h55);
+    write_reg(REG_DOORBELL, 32'h1234);
+    write_reg(REG_WDOG_CYCLES, 32'h55);
     apply_reset(4);
-    s_axil_awaddr  = 'h030;
+    s_axil_awaddr  = REG_INT_ENABLE;
     s_axil_awvalid = 1;
     s_axil_wdata   = 32'h5;
     s_axil_wstrb   = 4'hF;
     s_axil_wvalid  = 1;
-    s_axil_araddr  = 'h024;
+    s_axil_araddr  = REG_DOORBELL;
     s_axil_arvalid = 1;
     checks += 2;
     #1;
@@ -958,9 +1007,9 @@ module tb_regs #(
     while (s_axil_bvalid || s_axil_rvalid || window_open) @(negedge clk);
     s_axil_bready = 0;
     s_axil_rready = 0;
-    read_reg('h030);
-    read_reg('h03C);
-    read_reg('h034);
+    read_reg(REG_INT_ENABLE);
+    read_reg(REG_WDOG_CYCLES);
+    read_reg(REG_COAL_COUNT);
   endtask
 
   // MAIN
