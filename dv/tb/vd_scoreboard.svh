@@ -1,10 +1,10 @@
 // CACHE COUNTER MODEL
 // Expected cache counters from the checked jobs in ring order. Hits plus misses are every row
 // read of a table with a nonzero mask that was handed on, and flushes follow the keep rule and
-// the aborts. Which lookups hit, and so fills and evictions, depend on timing. Every row fills
-// once and nothing is evicted, so fills are exact, only while one resident set lasts the whole
-// run, every cached table has mask 0xF, no set is asked for more than four rows and every such
-// row read returns OKAY. Otherwise fills and evictions are checked by bounds.
+// the aborts. Which lookups hit, and so fills and evictions, depend on timing. Fills are exact
+// while one resident set lasts the whole run, every cached table has mask 0xF, no set is asked
+// for more than four rows and every such row read returns OKAY, because every row then fills
+// once and nothing is evicted. Otherwise fills and evictions are checked by bounds.
 typedef class vd_scoreboard;
 
 class vd_cache_expect;

@@ -428,8 +428,8 @@ virtual class vd_cache_test extends vd_test;
   endtask
 endclass
 
-// Random jobs with masks, keep flags and shared table sets, whose outputs must not depend on the
-// cache
+// Random jobs with masks, keep flags and shared table sets, whose outputs must not depend on
+// the cache
 class vd_test_cache_mix extends vd_cache_test;
   function new(vd_env env);
     super.new(env);

@@ -289,8 +289,7 @@ class vd_test_clear_live extends vd_test;
                  env.row.hold_count - at(hold_at, early), "CNT_ROW_HOLD after a live clear");
 
     // JOB AND BAG COUNTERS WITHIN BOUNDS
-    // The lower bound holds the jobs fetched after the clear, and the upper one every job
-    // recorded after it
+    // The lower bound takes the jobs fetched after the clear, the upper one those recorded after it
     most  = new();
     least = new();
     foreach (later[j]) begin

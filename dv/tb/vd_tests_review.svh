@@ -118,8 +118,7 @@ class vd_test_review_abort_slice extends vd_test;
   endtask
 endclass
 
-// The tile budget on a one-pass sample, with dense vectors that take longer to arrive than the
-// pass
+// The tile budget on a one-pass sample, with dense vectors that arrive later than the pass ends
 class vd_test_review_tile_dense extends vd_test_inter_budget;
   function new(vd_env env);
     super.new(env);
