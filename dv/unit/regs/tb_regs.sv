@@ -16,6 +16,13 @@ module tb_regs #(
   localparam NUM_WORDS = 1024;
   localparam MAX_DELAY = 3;
 
+  // JOB RESULTS
+  localparam RESULT_OK = 0;
+  localparam RESULT_BAGS_BAD = 1;
+  localparam RESULT_BAD_DESC = 2;
+  localparam RESULT_DESC_FETCH = 3;
+  localparam RESULT_WRITE_ERR = 4;
+
   // REGISTER OFFSETS
   localparam REG_ID = 'h000;
   localparam REG_CONFIG0 = 'h004;
@@ -338,9 +345,9 @@ module tb_regs #(
       for (int cause = 0; cause < 7; cause++) begin
         count(REG_ERR_BAD_LEN + 4 * cause, bag_valid && bag_status[cause], window);
       end
-      count(REG_ERR_BAD_DESC, job_valid && job_result == `VD_JOB_BAD_DESC, window);
-      count(REG_ERR_DESC_FETCH, job_valid && job_result == `VD_JOB_DESC_FETCH, window);
-      count(REG_ERR_WRITE, job_valid && job_result == `VD_JOB_WRITE_ERR, window);
+      count(REG_ERR_BAD_DESC, job_valid && job_result == RESULT_BAD_DESC, window);
+      count(REG_ERR_DESC_FETCH, job_valid && job_result == RESULT_DESC_FETCH, window);
+      count(REG_ERR_WRITE, job_valid && job_result == RESULT_WRITE_ERR, window);
       count(REG_ERR_SAT, bag_valid ? bag_status[31:16] : 0, window);
       count(REG_ERR_RECORD, record_err, window);
       count(REG_ERR_INTER_SAT, unit_events[6] ? sample_sat : 0, window);
@@ -358,7 +365,12 @@ module tb_regs #(
       end
       if (job_done) pending = 0;
 
-      sets = {record_err, abort_done, job_valid && job_result != 0 && job_result != 1, job_done};
+      sets = {
+        record_err,
+        abort_done,
+        job_valid && job_result != RESULT_OK && job_result != RESULT_BAGS_BAD,
+        job_done
+      };
       int_status |= sets;
       if (window) window_sets |= sets;
       else int_unknown &= ~sets;
