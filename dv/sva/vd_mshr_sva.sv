@@ -72,7 +72,7 @@ module vd_mshr_sva #(
     input logic [   `VD_BEAT_W-1:0] fb_beat,
     input logic                     fb_err,
     input logic                     fb_last,
-    input logic [             55:0] fb_fctx,
+    input logic [   `VD_FCTX_W-1:0] fb_fctx,
     input logic                     fx_valid,
     input logic [  `VD_ENTRY_W-1:0] fx_entry
 );

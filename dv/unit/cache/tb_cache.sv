@@ -54,7 +54,7 @@ module tb_cache #(
   wire [   `VD_MODE_W-1:0] mq_mode;
   wire [    `VD_SET_W-1:0] mq_set;
   wire                     mq_fill;
-  wire [             55:0] mq_fctx;
+  wire [   `VD_FCTX_W-1:0] mq_fctx;
   wire                     mq_epoch;
   reg                      fb_valid;
   reg  [  `VD_ENTRY_W-1:0] fb_entry;
@@ -62,7 +62,7 @@ module tb_cache #(
   reg  [`VD_ROWDATA_W-1:0] fb_data;
   reg                      fb_err;
   reg                      fb_last;
-  reg  [             55:0] fb_fctx;
+  reg  [   `VD_FCTX_W-1:0] fb_fctx;
   reg                      fx_valid;
   reg  [  `VD_ENTRY_W-1:0] fx_entry;
   wire                     hb_valid;
@@ -217,18 +217,18 @@ module tb_cache #(
   endclass
 
   class entry_c;
-    int              index;
-    request_c        req;
-    bit       [55:0] fctx;
-    bit              fill;
-    int              next_beat;
-    bit              poison;
-    longint          due;
-    int              expire_at;  // beats sent before an expiry, -1 for none
-    int              error_at;  // beat with an error response, -1 for none
-    bit              held;  // waits for a directed release
-    int              hold_at;  // beat the entry stops before, -1 for none
-    longint          first_cycle;
+    int                        index;
+    request_c                  req;
+    bit       [`VD_FCTX_W-1:0] fctx;
+    bit                        fill;
+    int                        next_beat;
+    bit                        poison;
+    longint                    due;
+    int                        expire_at;  // beats sent before an expiry, -1 for none
+    int                        error_at;  // beat with an error response, -1 for none
+    bit                        held;  // waits for a directed release
+    int                        hold_at;  // beat the entry stops before, -1 for none
+    longint                    first_cycle;
   endclass
 
   // MODEL STATE

@@ -49,7 +49,7 @@ module tb_mshr #(
   reg  [    `VD_WGT_W-1:0] mq_weight;
   reg  [   `VD_MODE_W-1:0] mq_mode;
   reg                      mq_fill;
-  reg  [             55:0] mq_fctx;
+  reg  [   `VD_FCTX_W-1:0] mq_fctx;
   reg                      mq_epoch;
   wire                     ar_valid;
   wire                     ar_ready;
@@ -74,7 +74,7 @@ module tb_mshr #(
   wire [`VD_ROWDATA_W-1:0] fb_data;
   wire                     fb_err;
   wire                     fb_last;
-  wire [             55:0] fb_fctx;
+  wire [   `VD_FCTX_W-1:0] fb_fctx;
   wire                     fx_valid;
   wire [  `VD_ENTRY_W-1:0] fx_entry;
   wire                     pb_valid;
@@ -91,14 +91,14 @@ module tb_mshr #(
   wire                     evt_expire;
   wire                     evt_row_ar;
   wire                     evt_row_beat;
-  wire [              7:0] m_axi_row_arid;
+  wire [  `VD_ENTRY_W-1:0] m_axi_row_arid;
   wire [   `VD_ADDR_W-1:0] m_axi_row_araddr;
   wire [              7:0] m_axi_row_arlen;
   wire [              2:0] m_axi_row_arsize;
   wire [              1:0] m_axi_row_arburst;
   wire                     m_axi_row_arvalid;
   reg                      m_axi_row_arready;
-  reg  [              7:0] m_axi_row_rid;
+  reg  [  `VD_ENTRY_W-1:0] m_axi_row_rid;
   reg  [`VD_ROWDATA_W-1:0] m_axi_row_rdata;
   reg  [              1:0] m_axi_row_rresp;
   reg                      m_axi_row_rlast;
@@ -274,7 +274,7 @@ module tb_mshr #(
     int                      serial;
     int                      outcome;
     bit                      fill;
-    bit     [          55:0] fctx;
+    bit     [`VD_FCTX_W-1:0] fctx;
     bit                      epoch;
     int                      epoch_count;  // epoch changes taken by the tracker up to this request
     read_c                   owned_read;
