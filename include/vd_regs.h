@@ -300,6 +300,8 @@ struct vd_table_desc {
 #define VD_SR_RESERVED 0x1Cu
 #define VD_SR_RESULT_CODE_SHIFT 0
 #define VD_SR_RESULT_CODE_MASK 0x000000FFu
+#define VD_SR_RESULT_PROJ_ERR_SHIFT 8
+#define VD_SR_RESULT_PROJ_ERR_MASK 0x00000100u
 #define VD_SR_RING_INDEX_INDEX_SHIFT 0
 #define VD_SR_RING_INDEX_INDEX_MASK 0x0000FFFFu
 
@@ -321,5 +323,15 @@ struct vd_status_record {
   uint32_t ring_index;
   uint32_t reserved;
 };
+
+/* INTERACTION STATUS WORD, at byte 0 of each sample's output */
+#define VD_ISW_BYTES 32u
+#define VD_ISW_FETCH_SHIFT 4
+#define VD_ISW_FETCH_MASK 0x00000010u
+#define VD_ISW_PROJ_ERR_SHIFT 8
+#define VD_ISW_PROJ_ERR_MASK 0x00000100u
+#define VD_ISW_SAT_SHIFT 16
+#define VD_ISW_SAT_MASK 0xFFFF0000u
+#define VD_ISW_RESERVED_MASK 0x0000FEEFu
 
 #endif

@@ -235,3 +235,15 @@ AT(vd_status_record, reserved, VD_SR_RESERVED);
 CHECK_FIELD(VD_SR_RESULT_CODE);
 CHECK_FIELD(VD_SR_RING_INDEX_INDEX);
 _Static_assert(VD_RESULT_ABORTED <= (VD_SR_RESULT_CODE_MASK >> VD_SR_RESULT_CODE_SHIFT), "result field too narrow");
+CHECK_FIELD(VD_SR_RESULT_PROJ_ERR);
+_Static_assert((VD_SR_RESULT_CODE_MASK & VD_SR_RESULT_PROJ_ERR_MASK) == 0u, "result fields overlap");
+
+/* INTERACTION STATUS WORD */
+CHECK_FIELD(VD_ISW_FETCH);
+CHECK_FIELD(VD_ISW_PROJ_ERR);
+CHECK_FIELD(VD_ISW_SAT);
+_Static_assert(DISJOINT4(VD_ISW_FETCH_MASK, VD_ISW_PROJ_ERR_MASK, VD_ISW_SAT_MASK, VD_ISW_RESERVED_MASK),
+               "interaction status word fields overlap");
+_Static_assert((VD_ISW_FETCH_MASK | VD_ISW_PROJ_ERR_MASK | VD_ISW_SAT_MASK | VD_ISW_RESERVED_MASK) == 0xFFFFFFFFu,
+               "interaction status word fields leave a gap");
+_Static_assert(VD_ISW_BYTES == VD_BUS_BEAT_BYTES, "interaction status word takes one bus beat");
