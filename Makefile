@@ -79,6 +79,8 @@ lint-header:
 	@mkdir -p $(BUILD)/header
 	gcc -std=c11 -Wall -Wextra -Werror -pedantic -Iinclude -c dv/unit/header/test_vd_regs.c \
 	  -o $(BUILD)/header/test_vd_regs.o
+	$(PYTHON) scripts/check_reg_map.py --spec doc/interface.rst --header include/vd_regs.h \
+	  --rtl rtl/vd_defines.vh
 
 lint-generated:
 	$(PYTHON) scripts/gen_recip_rom.py --check
