@@ -53,7 +53,7 @@ COVERAGE_MIN ?= 90
 
 RUN_TESTS := $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --known-issues $(KNOWN_ISSUES) --build-timeout 2400
 
-.PHONY: all lint lint-rtl lint-header lint-generated test test-long test-verilator verilator-build \
+.PHONY: all lint lint-rtl lint-header lint-generated lint-ports test test-long test-verilator verilator-build \
 	verilator-build-default coverage elab model \
 	mutants formal format format-check check-tools clean synth FORCE
 
@@ -73,7 +73,7 @@ check-tools:
 $(TOP_F) $(SVA_F):
 	@echo "$@ is missing"; exit 1
 
-lint: lint-header lint-generated lint-rtl
+lint: lint-header lint-generated lint-rtl lint-ports
 
 lint-header:
 	@mkdir -p $(BUILD)/header
@@ -108,6 +108,21 @@ $(BUILD)/lint/%.ok: FORCE
 	  echo "== $(basename $*), $(subst .,,$(suffix $*)) parameters: passed"; touch $@; \
 	else \
 	  cat $(BUILD)/lint/$*.log; echo "== $(basename $*), $(subst .,,$(suffix $*)) parameters: failed"; exit 1; \
+	fi
+
+# Every output of the top a flop or a constant, at both parameter points
+lint-ports: $(TOP_F)
+	@mkdir -p $(BUILD)/ports
+	@+$(MAKE) -j$(JOBS) -k --no-print-directory $(BUILD)/ports/default.ok $(BUILD)/ports/min.ok
+	@echo "port flop check passed"
+
+$(BUILD)/ports/%.ok: FORCE
+	@rm -f $@
+	@if $(PYTHON) scripts/check_port_flops.py --top $(TOP) --file-list $(TOP_F) --out $(BUILD)/ports/$* \
+	  $(addprefix --param=,$(POINT_PARAMS_$*)) > $(BUILD)/ports/$*.out 2>&1; then \
+	  echo "== port flops, $* parameters: passed"; touch $@; \
+	else \
+	  cat $(BUILD)/ports/$*.out; echo "== port flops, $* parameters: failed"; exit 1; \
 	fi
 
 test:
