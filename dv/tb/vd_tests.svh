@@ -766,7 +766,10 @@ class vd_test_bandwidth extends vd_test;
     vd_job jobs[$];
     real busy;
     real target;
+    real ceiling;
+    int pooling;
     string name;
+    pooling = env.knobs.len_min;
     env.setup_ring(3);
     for (int j = 0; j < 5; j++) begin
       jobs.push_back(env.make_job());
@@ -780,8 +783,16 @@ class vd_test_bandwidth extends vd_test;
     target = (env.arg("LAT", 192) >= 400) ? 0.80 : 0.88;
     name   = $sformatf("row_busy_p%0d_l%0d", env.knobs.len_min, env.arg("LAT", 192));
     $display("MEASURE %s %.4f", name, busy);
-    // The targets are stated for the default configuration; smaller ones only report
-    if (env.num_reads == 256 && env.num_slots == 64) begin
+    // Ceiling of the accumulator and write ports. The window closes at the last row beat, before
+    // the readout of the last bags, so the share may pass it by a little.
+    ceiling = real'(pooling) / real'(pooling + 1);
+    if (real'(pooling) / 2.0 < ceiling) ceiling = real'(pooling) / 2.0;
+    vd_log::check(busy <= ceiling + 0.005, $sformatf(
+                  "%s %.4f above the port bound %.4f", name, busy, ceiling));
+    // The targets are stated for the default configuration and pooling 20 and 32
+    if (pooling < 20) begin
+      vd_log::info($sformatf("%s: pooling %0d has no target", name, pooling));
+    end else if (env.num_reads == 256 && env.num_slots == 64) begin
       vd_log::check(busy >= target, $sformatf("%s %.4f below the target %.2f", name, busy, target));
     end else vd_log::check(busy > 0.0, $sformatf("%s: no row beats in the window", name));
     env.final_checks();
@@ -917,7 +928,7 @@ class vd_test_regs extends vd_test;
     env.expect_reg(REG_COAL_COUNT, 1, 32'hFFFF, "COAL_COUNT");
     env.expect_reg(REG_COAL_TIMER, 0, '1, "COAL_TIMER");
     env.expect_reg(REG_WDOG_CYCLES, 100_000, '1, "WDOG_CYCLES");
-    for (bit [11:0] address = REG_CNT_BUSY; address <= REG_ERR_RECORD; address += 4) begin
+    for (bit [11:0] address = REG_CNT_BUSY; address <= REG_ERR_INTER_SAT; address += 4) begin
       if (address == REG_UNMAPPED_GAP) continue;
       env.expect_reg(address, 0, '1, $sformatf("counter 0x%03h", address));
     end
@@ -945,7 +956,8 @@ class vd_test_regs extends vd_test;
         REG_CNT_ROW_AR,
         REG_CNT_BAGS,
         REG_ERR_SAT,
-        REG_ERR_RECORD
+        REG_ERR_RECORD,
+        REG_ERR_INTER_SAT
     };
     foreach (read_only[i]) begin
       env.read_reg(read_only[i], value);
@@ -1001,7 +1013,7 @@ class vd_test_regs extends vd_test;
     env.final_checks();
     env.write_reg(REG_CONTROL, (1 << CONTROL_ENABLE) | (1 << CONTROL_CLR_COUNTERS));
     env.expect_reg(REG_CONTROL, 1, 32'h7, "CONTROL after CLR_COUNTERS");
-    for (bit [11:0] address = REG_CNT_BUSY; address <= REG_ERR_RECORD; address += 4) begin
+    for (bit [11:0] address = REG_CNT_BUSY; address <= REG_ERR_INTER_SAT; address += 4) begin
       if (address == REG_UNMAPPED_GAP) continue;
       env.expect_reg(address, 0, '1, $sformatf("counter 0x%03h after CLR_COUNTERS", address));
     end
