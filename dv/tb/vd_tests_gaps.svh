@@ -131,9 +131,14 @@ class vd_test_ring_wrap extends vd_test;
   virtual task body();
     int bulk;
     int consumed;
+    int coal_limit;
     longint unsigned ring_lo;
     bit [31:0] value;
     bulk = 65536 - env.arg("BEFORE_WRAP", 2);
+    coal_limit = bulk + 1 > 65535 ? 65535 : bulk + 1;
+
+    // The completion count climbs to the largest COAL_COUNT through the bulk and the next job
+    env.write_reg(REG_COAL_COUNT, coal_limit);
 
     // BULK OF FAILED DESCRIPTORS
     // Each one is consumed with no record and no other transfer, so the engine runs through
@@ -159,6 +164,8 @@ class vd_test_ring_wrap extends vd_test;
     env.expect_reg(REG_CNT_JOBS, bulk, '1, "CNT_JOBS after the bulk");
     env.expect_reg(REG_ERR_DESC_FETCH, bulk, '1, "ERR_DESC_FETCH after the bulk");
     env.expect_reg(REG_INT_STATUS, 1 << INT_JOB_ERROR, 1 << INT_JOB_ERROR, "INT_STATUS.JOB_ERROR");
+    env.expect_reg(REG_INT_STATUS, 0, 1 << INT_JOB_DONE, $sformatf(
+                   "INT_STATUS.JOB_DONE after %0d completions, COAL_COUNT %0d", bulk, coal_limit));
     env.read_reg(REG_CNT_BUSY, value);
     vd_log::info($sformatf("CNT_BUSY %0d after the bulk", value));
     env.sb.jobs_recorded += bulk;
@@ -171,7 +178,17 @@ class vd_test_ring_wrap extends vd_test;
 
     // ACROSS THE WRAP
     // The same ring of 2^15 entries, so slot 32767 is followed by slot 0
-    for (int j = 0; j < 2; j++) env.submit(env.make_job());
+    env.submit(env.make_job());
+    env.doorbell();
+    env.wait_done();
+    if (bulk + 1 == coal_limit) begin
+      env.expect_reg(
+          REG_INT_STATUS, 1 << INT_JOB_DONE, 1 << INT_JOB_DONE, $sformatf(
+          "INT_STATUS.JOB_DONE after completion %0d, COAL_COUNT %0d", bulk + 1, coal_limit));
+    end
+    env.write_reg(REG_INT_STATUS, 1 << INT_JOB_DONE);
+    env.write_reg(REG_COAL_COUNT, 1);
+    env.submit(env.make_job());
     env.doorbell();
     env.wait_done();
     vd_log::check_eq("producer index after the wrap", env.producer, 0);
