@@ -401,7 +401,9 @@ line adjust latency, backpressure and the job mix.
        traffic
      -
    * - ``bandwidth``
-     - the performance workload at pooling 20 and 32, latency 192 and 480
+     - the performance workload at pooling 20 and 32, latency 192 and 480,
+       and at pooling 1 against the ceiling of the accumulator and write
+       ports
      - R9, R11
    * - ``random``
      - everything at once at moderate rates
@@ -561,7 +563,9 @@ line adjust latency, backpressure and the job mix.
    * - ``ring_wrap``
      - 65,534 descriptors answered with errors, then jobs across index 65535
        in rings of 2^15 and 8 entries, with a doorbell that wraps while jobs
-       run, and ``CNT_JOBS`` checked above 2^16
+       run, and ``CNT_JOBS`` checked above 2^16. ``COAL_COUNT`` is 65,535
+       until index 65535, so ``JOB_DONE`` must stay clear through the bulk
+       and be set by the next job
      -
    * - ``clear_live``
      - ``CLR_COUNTERS`` with row reads outstanding, then every counter
@@ -864,6 +868,209 @@ passes, so it also fails if ``CNT_TILE_STALL`` stays below a quarter of the
 passes' cycles for every sample after the four feature banks. That keeps the
 stall target from passing on a counter that never counts.
 
+Features and limits
+-------------------
+
+We read the README's feature list and every limit of the specification
+against the tests. Each feature below has top-level cases that check its
+outcome against the reference model, and the bound checkers follow the same
+feature inside the design in every run.
+
+.. list-table:: Features and their tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - Cases and checks
+   * - register file, ring, doorbell, consumer index, abort, interrupts
+       with coalescing, watchdog and counters
+     - ``regs``, ``reg_edges``, ``ring_edges``, ``ring_wrap``, ``coalesce``,
+       ``coal_edges``, ``w1c_race``, ``read_write_race``, ``clear_live``,
+       ``disable_live``, ``wdog_race``, ``counter_wrap_*``; every case
+       checks the counters, ``STATUS``, ``INT_STATUS`` and ``irq`` at its
+       end
+   * - outputs from flops, register slices at the pins, registered slave
+     - the port flop check of ``make lint``; ``vd_axi_slice_sva`` on every
+       slice; ``bandwidth`` (a slice with a bubble could not carry 95% of
+       the beats); ``read_write_race`` and ``regs`` for the registered read
+       address
+   * - two jobs in flight with double-banked tables
+     - ``two_jobs`` (second descriptor read before the first record);
+       ``bandwidth``, whose window spans four job boundaries
+   * - offset validation and ID and weight reads by address range
+     - ``malformed``, ``bag_extremes``, ``bad_tables``, ``stream_err``,
+       ``read_once``
+   * - hashed and direct indexing with the three policies
+     - ``hash``, ``policies``, ``modes``
+   * - hot-row cache
+     - ``cache_mix`` (sizes, masks, digest equal at every size),
+       ``cache_lines`` (every line length fills the array), ``cache_race``
+       (pins), ``cache_cut_*`` (fills cut by errors, expiries and aborts),
+       ``cache_one_way``, ``cache_keep``, ``cache_keep_invalid``,
+       ``cache_keep_abort``, ``cache_keep_reset``
+   * - out-of-order sequencer, in-order retirement of up to 64 bags, abort
+       generations, credit reserve
+     - ``repeat_ids`` (64 bags in flight), ``abort``, ``merge_abort``,
+       ``corner_abort_full_oldest``; ``vd_top_sva`` retirement order and
+       ``vd_mshr_sva.a_entry_reserve``
+   * - miss tracker: merging, fan-out walker, watchdog, abort staleness
+     - ``poison``, ``merge_first_beat``, ``merge_expiry``, ``merge_abort``,
+       ``merge_realloc``, ``wdog_race``, ``long_bag_wdog``,
+       ``cover_fanout_limit`` (coverage lists)
+   * - pooling modes, forwarding and requantization
+     - ``model_vectors``, ``modes``, ``repeat_ids`` (one row twice in a
+       bag), ``bag_extremes``
+   * - feature interaction and projection on the 16x16 and 8x8 tile
+     - ``inter_*`` cases, ``inter_gram_td8``, ``inter_proj16_td8``,
+       ``inter_budget``, ``inter_stall``
+   * - status words, interaction status words, records, buffered write
+       bursts
+     - every case; ``vd_writer_sva.a_burst_buffered``, ``abort_write``,
+       ``stall_mix`` under write stalls
+   * - RAM macro grids with their own request copies
+     - ``top_macros_*`` and ``ram_grid_*`` of the RAM unit list,
+       ``ram_copies_checkers``
+
+``make lint-header`` compiles the C header with its layout checks and then
+compares the specification's register map with the header and with the RTL
+defines. It reads the offset, reset value and field positions of each
+register from the table and fails on a register, field or value that is
+missing or differs. The header has no access types, so those are checked by
+``regs``, which also reads ``VERSION`` (0x00010000) through the register
+slave at three parameter points. ``gate_reset`` reads it on the netlist.
+
+The port flop check of ``make lint`` elaborates the top at both parameter
+points with Yosys, flattens it and fails on any output bit that is driven
+by anything but a flop or a constant. We tried it on a copy of the RTL with
+``irq`` and ``s_axil_bvalid`` made combinational, and it named both.
+
+.. list-table:: Limits and their checks
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Limit (specification section)
+     - Check
+   * - ``NUM_SLOTS``, ``NUM_READS``, ``CACHE_KB``, ``TILE_DIM`` at every
+       legal value (Clock, reset and parameters)
+     - the sweep of this plan; ``regs`` reads ``CONFIG0`` and ``CONFIG1``
+   * - at most ``NUM_READS`` row reads, distinct ARIDs, no reuse before the
+       last beat (Ports)
+     - row port invariants of the scoreboard; ``vd_axi_rd_sva.a_id_free``;
+       ``abort`` waits for ``NUM_READS`` - 16 outstanding
+   * - ``MAX_FANOUT`` of 32 requests a read, and a request after the first
+       beat gets its own read (Errors and containment)
+     - ``vd_mshr_walk_sva.a_left_range``; cover ``c_fanout_limit``
+       (``cov_cover_fanout_limit``, ``cmin_fanout_limit``);
+       ``merge_first_beat``
+   * - credit reserve of 8 entries and nodes
+     - ``vd_mshr_sva.a_entry_reserve``, ``a_node_reserve``; cover
+       ``vd_mshr_cam_sva.c_reserve_serves_oldest``
+   * - return FIFO of 16 beats
+     - ``vd_fifo_sva.a_count_range`` on the pool's return FIFO
+   * - bag length up to 1,024 IDs
+     - ``malformed`` (longer bags get BAD_LEN), ``bag_extremes`` and
+       ``fetch_err_long`` (1,024-ID bags are good)
+   * - up to 64 tables and 64 features; B up to 65,535
+     - ``wide_job``, ``bad_desc``, ``big_job``
+   * - post-reset sweep of ``NUM_READS`` + 8 cycles at most (Reset)
+     - ``reg_edges``
+   * - slave ready in the second cycle after reset, read sampled in the
+       cycle after AR, write landing in the cycle after AW and W (Ports,
+       Registers)
+     - ``vd_regs_sva.reset_quiet``, ``reset_accepts``,
+       ``read_sample_follows``; ``reset_traffic``, ``doorbell_first``,
+       ``regs``, ``read_write_race``
+   * - row bursts of at most 8 beats, 64-byte aligned, no 4 KB crossing
+     - row port invariants of the scoreboard; ``vd_axi_rd_sva.a_ar_shape``,
+       ``a_ar_page``; ``cross4k``
+   * - 256-bit bursts of at most 32 beats, no 4 KB crossing, stream IDs,
+       RREADY and BREADY high
+     - 256-bit port invariants of the scoreboard; ``vd_writer_sva.a_aw_page``,
+       ``a_bready_after_reset``
+   * - AW only with its burst's data buffered
+     - ``vd_writer_sva.a_burst_buffered``, ``a_inter_burst_buffered``
+   * - every output from a flop (Port timing)
+     - port flop check of ``make lint``
+   * - ring of 2 to 2^15 entries, ``RING_LOG2`` of 0 idle, indices wrapping
+       at 2^16 (Job ring and doorbell)
+     - ``ring_edges``, ``ring_wrap``, ``reg_edges``
+   * - two jobs in flight at most
+     - ``vd_cmd_sva.job_bank_free`` (a job starts only in a loaded, idle bank
+       of the two); ``two_jobs``
+   * - records in ring order, after every B of their job; no output write
+       after the record
+     - ordering invariants of the scoreboard; the interaction record check
+       of ``vd_top_sva``; ``b_hold``
+   * - descriptor, feature map and table descriptor rules (Job descriptor,
+       Table descriptor)
+     - ``bad_desc``, ``bad_tables`` (each bad table breaks one of nine rules
+       at random), ``hash`` (rows of exactly 2^32)
+   * - interaction rules: F + 1 up to 32, P from 1 to 256, 64*R0*P up to
+       65,536
+     - ``inter_bad_desc``, ``inter_rows32``, ``inter_proj_odd``
+   * - validation order and cause combinations (Streams, Status word)
+     - status word check of the scoreboard; ``malformed``, ``stream_err``,
+       ``bad_tables``
+   * - INT32 lanes never overflow; mean reciprocal for 1 to 1,024 IDs
+     - ``model_vectors`` against NumPy; ``bag_extremes``
+   * - watchdog expiry between ``WDOG_CYCLES`` and
+       ``9 * ceil(WDOG_CYCLES / 8) + NUM_READS`` counted cycles
+     - outcome sets of the reference model in ``wdog_race``,
+       ``merge_expiry``, ``long_bag_wdog`` and ``cache_cut_expiry``;
+       ``vd_mshr_wdog`` proof (bounded)
+   * - at most six 256-bit reads once an abort has started (Bounds)
+     - ``vd_top_sva.a_abort_reads`` and the scoreboard's count, in every
+       abort case
+   * - at most two write bursts first offered after an abort (Abort)
+     - ``inter_abort_*``
+   * - idle within 2,000 cycles of the last response (Abort, Bounds)
+     - every abort case, which fails above 2,000 cycles
+   * - ABORTED records in ring order, ``ENABLE`` cleared, a second abort
+       ignored, an abort with no job, a record written once when an abort
+       races it
+     - ``abort``, ``corner_abort_full*``, ``reg_edges``, ``regs``; the
+       scoreboard's record check
+   * - a stale read never delivers data
+     - ``merge_abort``, ``cache_cut_abort``, ``inter_abort_reads``;
+       ``vd_mshr`` proof (bounded)
+   * - oldest bag complete within ``B`` cycles (Bounds)
+     - ``vd_top_sva.a_oldest_bound`` in every top-level case
+   * - row port busy at most L/(L+1) (accumulator port) and, for L = 1, 50%
+       (write port)
+     - ``bandwidth``, with ``top_bw_p1_l192`` at one-row bags
+   * - tile passes of D cycles plus about 100 a sample
+     - ``inter_budget``
+   * - four feature banks; retirement held only while all are full
+     - ``vd_top_sva.a_tile_stall_count`` and the feature bank assertion;
+       ``vd_tile_fbuf`` proof
+   * - dense reads at most four samples ahead, sample s only after s-3
+       (Weights and ordering)
+     - ``vd_inter_rd_sva.a_start_after_embeddings``, ``a_credit_bound``;
+       ``inter_dense_race``
+   * - weights loaded only after the previous projection job
+     - ``inter_two_proj``; ``vd_tile_sva.a_no_load_while_reading``,
+       ``a_projection_has_weights``
+   * - 32-bit counters that wrap; ``COAL_COUNT`` up to 65,535 without a wrap
+       of the completion count
+     - ``counter_wrap_*``; ``ring_wrap`` sets ``COAL_COUNT`` to 65,535 and
+       expects ``JOB_DONE`` only at the 65,535th completion
+   * - ``COAL_TIMER`` of T sets ``JOB_DONE`` T + 1 cycles after the first
+       uncounted completion
+     - ``coal_edges``
+   * - every ready and valid low from the first edge in reset
+     - invariants of the scoreboard; ``vd_regs_sva.reset_quiet``
+   * - hits only in the table's ways, one way a row, lines valid only after
+       a clean fill (Hot-row cache)
+     - ``vd_cache_sva.a_hit_in_mask``, ``a_one_way_valid``,
+       ``a_commit_clean``; ``cache_mix``, ``cache_one_way``
+   * - performance targets
+     - ``bandwidth``, ``inter_stall``, ``error_workload``
+
+Row reads after an abort are allowed only from the row port's address
+slice, but no case bounds their number. ``review_abort_slice`` logs it (three
+after the abort write's cycle, in both of its runs). The specification gives
+no number to compare with, so this is listed as a known issue.
+
 Cover points
 ------------
 
@@ -1048,6 +1255,10 @@ Running
 
    * - Target
      - Runs
+   * - ``make lint``
+     - Verilator and slang on the design and the testbench, the C header
+       with the register map check, the port flop check and the generated
+       files (CI)
    * - ``make test``
      - the unit lists, ``dv/tests/tests.list`` and ``dv/tests/top.list`` in
        the simulator (CI)
