@@ -942,7 +942,10 @@ slave at three parameter points. ``gate_reset`` reads it on the netlist.
 The port flop check of ``make lint`` elaborates the top at both parameter
 points with Yosys, flattens it and fails on any output bit that is driven
 by anything but a flop or a constant. We tried it on a copy of the RTL with
-``irq`` and ``s_axil_bvalid`` made combinational, and it named both.
+``irq`` and ``s_axil_bvalid`` made combinational, and it named both. On the
+shared machine it took about two minutes and 1.4 GB at the default
+parameters and one minute at the smallest corner, which ``make lint`` runs
+side by side.
 
 .. list-table:: Limits and their checks
    :header-rows: 1
@@ -1008,6 +1011,17 @@ by anything but a flop or a constant. We tried it on a copy of the RTL with
    * - interaction rules: F + 1 up to 32, P from 1 to 256, 64*R0*P up to
        65,536
      - ``inter_bad_desc``, ``inter_rows32``, ``inter_proj_odd``
+   * - each cause marks exactly the bags of the table of Errors and
+       containment
+     - ``poison`` and ``corner_merged_error`` (every bag of a failed read),
+       ``stream_err`` and ``fetch_err_long`` (FETCH), ``policies`` (RANGE),
+       ``wdog_race`` (ROW_TIMEOUT), ``bad_tables``, ``malformed``,
+       ``error_workload``; the outcome sets of the reference model
+   * - the cases of Ordering and shared resources
+     - ``repeat_ids`` (an ID twice in a bag), ``two_jobs``, ``ring_wrap``
+       (a doorbell while busy), ``doorbell_first`` (during the sweep),
+       ``regs`` and ``read_write_race`` (a read and a write in one cycle),
+       every abort case (abort and ``ENABLE`` in one write)
    * - validation order and cause combinations (Streams, Status word)
      - status word check of the scoreboard; ``malformed``, ``stream_err``,
        ``bad_tables``
