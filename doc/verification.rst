@@ -1035,6 +1035,10 @@ side by side.
    * - at most six 256-bit reads once an abort has started (Bounds)
      - ``vd_top_sva.a_abort_reads`` and the scoreboard's count, in every
        abort case
+   * - row reads after an abort only from the row port's address slice
+       (Abort)
+     - ``top_review_abort_slice_bound``, ``top_review_abort_slice_bound_min``
+       (failing, see below)
    * - at most two write bursts first offered after an abort (Abort)
      - ``inter_abort_*``
    * - idle within 2,000 cycles of the last response (Abort, Bounds)
@@ -1080,10 +1084,14 @@ side by side.
    * - performance targets
      - ``bandwidth``, ``inter_stall``, ``error_workload``
 
-Row reads after an abort are allowed only from the row port's address
-slice, but no case bounds their number. ``review_abort_slice`` logs it (three
-after the abort write's cycle, in both of its runs). The specification gives
-no number to compare with, so this is listed as a known issue.
+After an abort only the row reads already in the row port's address slice
+may go out, two at most. ``review_abort_slice`` with ``+SLICE_BOUND=1``
+(``top_review_abort_slice_bound`` and its smallest-corner twin) counts the
+row ARs accepted from the cycle after the abort write's handshake, when the
+abort takes effect, and fails above two. Both runs saw three, because the
+miss tracker's AR register holds a third read at the abort and hands it to
+the slice afterwards. Its entry is stale, so the data is dropped. Both lines
+are known issues until the specification or the design changes.
 
 Cover points
 ------------

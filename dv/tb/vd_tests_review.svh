@@ -96,6 +96,18 @@ class vd_test_review_abort_slice extends vd_test;
                    ));
     end else vd_log::error($sformatf("no row AR count sampled at cycle %0d", abort_cycle));
 
+    // The abort takes effect in the cycle after the write's handshake. From then on only the two
+    // reads that the address slice can hold may be accepted.
+    if (env.arg("SLICE_BOUND", 0) != 0) begin
+      if (ar_at.exists(abort_cycle + 1)) begin
+        vd_log::check(accepted_at_done - ar_at[abort_cycle+1] <= 2, $sformatf(
+                      "%0d row ARs accepted after the abort took effect at cycle %0d, above the two of the slice",
+                      accepted_at_done - ar_at[abort_cycle+1],
+                      abort_cycle + 1
+                      ));
+      end else vd_log::error($sformatf("no row AR count sampled at cycle %0d", abort_cycle + 1));
+    end
+
     // Idle means no row read waits at the port either
     env.row.ar_stall_pct = 0;
     for (int i = 0; i < 3000; i++) begin
