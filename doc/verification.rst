@@ -891,8 +891,8 @@ feature inside the design in every run.
        end
    * - outputs from flops, register slices at the pins, registered slave
      - the port flop check of ``make lint``; ``vd_axi_slice_sva`` on every
-       slice; ``bandwidth`` (a slice with a bubble could not carry 95% of
-       the beats); ``read_write_race`` and ``regs`` for the registered read
+       slice; ``bandwidth`` (the row port's R slice passes a beat in 95% of
+       the cycles); ``read_write_race`` and ``regs`` for the registered read
        address
    * - two jobs in flight with double-banked tables
      - ``two_jobs`` (second descriptor read before the first record);
