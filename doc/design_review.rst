@@ -257,9 +257,12 @@ examined.
      - minor
      - Fixed in the specification's section Abort: row reads already in
        the row port's address slice may be issued, and the idle bound holds
-       provided both ports accept and answer their transfers. Their number
-       is not stated.
-     - ``top_review_abort_slice``, ``top_review_abort_slice_min``
+       provided both ports accept and answer their transfers. A later check
+       counted a third read from the miss tracker's AR register, so the
+       section now allows five ARs (the slice's two, a split read's second
+       half, and the tracker's read, which may split).
+     - ``top_review_abort_slice``, ``top_review_abort_slice_min``,
+       ``top_review_abort_slice_bound``, ``top_review_abort_slice_bound_min``
    * - L3
      - Two jobs in flight on the same table numbers and rows at other bases,
        the second refused for its bases. The second job's first lookup

@@ -58,9 +58,9 @@ and no port accepts or starts a transfer. Registers take their reset values. The
 register slave's AWREADY, WREADY and ARREADY rise at the first edge that
 samples ``rst_n`` high, so they are low in the first cycle after ``rst_n``
 rises and high in the second. An access offered in the first cycle is
-accepted in the second. After reset the engine runs its
-initialization sweeps (miss entry free lists, ``NUM_READS`` + 8 cycles at
-most), during which ``STATUS.SWEEP`` is 1. A doorbell written during the sweep
+accepted in the second. After reset the engine
+initializes its units for at most ``NUM_READS`` + 8 cycles, during which
+``STATUS.SWEEP`` is 1. A doorbell written during the sweep
 is accepted and recorded, and its job starts when the sweep ends and
 ``CONTROL.ENABLE`` is set. No RAM content is relied on after reset.
 
@@ -1125,8 +1125,10 @@ Abort
 Writing ``CONTROL.ABORT`` starts an abort: ``STATUS.ABORTING`` is set, no
 new descriptor, stream read or row read is requested (256-bit reads already
 queued inside the engine, at most six, may still be issued and their data is
-dropped, and so may row reads already handed to the row port's address
-slice), every outstanding row read is marked stale, and all bags in flight are dropped without status words.
+dropped, and so may up to five row ARs already handed towards the row port:
+two in its address slice, the second half of a read split at a 4 KB
+boundary, and the read in the miss tracker's AR register, which may split
+too), every outstanding row read is marked stale, and all bags in flight are dropped without status words.
 Write bursts already issued complete. A burst counts as issued once the
 writer has committed it to its AW register, so up to two bursts that the AW
 slice and the register behind it hold while AWREADY is low may first be

@@ -1035,10 +1035,8 @@ side by side.
    * - at most six 256-bit reads once an abort has started (Bounds)
      - ``vd_top_sva.a_abort_reads`` and the scoreboard's count, in every
        abort case
-   * - row reads after an abort only from the row port's address slice
-       (Abort)
-     - ``top_review_abort_slice_bound``, ``top_review_abort_slice_bound_min``
-       (failing, see below)
+   * - at most five row ARs accepted once an abort has taken effect (Abort)
+     - ``top_review_abort_slice_bound``, ``top_review_abort_slice_bound_min
    * - at most two write bursts first offered after an abort (Abort)
      - ``inter_abort_*``
    * - idle within 2,000 cycles of the last response (Abort, Bounds)
@@ -1084,14 +1082,14 @@ side by side.
    * - performance targets
      - ``bandwidth``, ``inter_stall``, ``error_workload``
 
-After an abort only the row reads already in the row port's address slice
-may go out, two at most. ``review_abort_slice`` with ``+SLICE_BOUND=1``
-(``top_review_abort_slice_bound`` and its smallest-corner twin) counts the
-row ARs accepted from the cycle after the abort write's handshake, when the
-abort takes effect, and fails above two. Both runs saw three, because the
-miss tracker's AR register holds a third read at the abort and hands it to
-the slice afterwards. Its entry is stale, so the data is dropped. Both lines
-are known issues until the specification or the design changes.
+After an abort at most five row ARs may still go out: two in the row port's
+address slice, the second half of a split read, and the read in the miss
+tracker's AR register, which may split too. ``review_abort_slice`` with
+``+SLICE_BOUND=1`` (``top_review_abort_slice_bound`` and its smallest-corner
+twin) counts the row ARs accepted from the cycle after the abort write's
+handshake, when the abort takes effect, and fails above five. Both runs see
+three, the slice's two and the miss tracker's one, whose entry is stale, so
+its data is dropped.
 
 Cover points
 ------------

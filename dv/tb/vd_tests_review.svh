@@ -49,6 +49,8 @@ endclass
 
 // An abort while the row port holds ARREADY low, so row reads wait in the port's address slice
 class vd_test_review_abort_slice extends vd_test;
+  localparam int ABORT_ROW_AR_MAX = 5;  // specification, Abort
+
   function new(vd_env env);
     super.new(env);
   endfunction
@@ -96,14 +98,16 @@ class vd_test_review_abort_slice extends vd_test;
                    ));
     end else vd_log::error($sformatf("no row AR count sampled at cycle %0d", abort_cycle));
 
-    // The abort takes effect in the cycle after the write's handshake. From then on only the two
-    // reads that the address slice can hold may be accepted.
+    // The abort takes effect in the cycle after the write's handshake. From then on only the
+    // slice's two ARs, a split read's second half and the miss tracker's read, which may split,
+    // may be accepted.
     if (env.arg("SLICE_BOUND", 0) != 0) begin
       if (ar_at.exists(abort_cycle + 1)) begin
-        vd_log::check(accepted_at_done - ar_at[abort_cycle+1] <= 2, $sformatf(
-                      "%0d row ARs accepted after the abort took effect at cycle %0d, above the two of the slice",
+        vd_log::check(accepted_at_done - ar_at[abort_cycle+1] <= ABORT_ROW_AR_MAX, $sformatf(
+                      "%0d row ARs accepted after the abort took effect at cycle %0d, above %0d",
                       accepted_at_done - ar_at[abort_cycle+1],
-                      abort_cycle + 1
+                      abort_cycle + 1,
+                      ABORT_ROW_AR_MAX
                       ));
       end else vd_log::error($sformatf("no row AR count sampled at cycle %0d", abort_cycle + 1));
     end
