@@ -57,8 +57,8 @@ class vd_test_counter_wrap extends vd_test_inter;
   endfunction
 
   // Rows that the good bags of a job read
-  function void job_rows(vd_job job, ref longint unsigned rows[$]);
-    bit seen[longint unsigned];
+  function void job_rows(vd_job job, ref longint unsigned rows[$],
+                         ref int row_beats[longint unsigned]);
     for (int k = 0; k < job.bags(); k++) begin
       int f;
       int table_number;
@@ -74,10 +74,10 @@ class vd_test_counter_wrap extends vd_test_inter;
         longint unsigned address;
         if (vd_scoreboard::resolve_row(
                 table_desc, job.ids[i], address
-            ) && !seen.exists(
+            ) && !row_beats.exists(
                 address
             )) begin
-          seen[address] = 1;
+          row_beats[address] = table_desc.beats;
           rows.push_back(address);
         end
       end
@@ -114,6 +114,7 @@ class vd_test_counter_wrap extends vd_test_inter;
   task bags_phase();
     vd_job jobs[$];
     longint unsigned rows[$];
+    int row_beats[longint unsigned];
     for (int j = 0; j < 3; j++) begin
       jobs.push_back(env.make_job());
       saturate(jobs[j]);
@@ -122,11 +123,10 @@ class vd_test_counter_wrap extends vd_test_inter;
     // the last feature of the first job names a table beyond the job's tables
     jobs[0].fmap_table[jobs[0].features-1] = 8'(jobs[0].tables + 1);
     fetch_error(jobs[0]);
-    job_rows(jobs[1], rows);
+    job_rows(jobs[1], rows, row_beats);
     rows.shuffle();
     vd_log::check(rows.size() >= 4, "too few rows for the row errors and timeouts");
-    for (int b = 0; b < env.row.row_expect[rows[0]]; b++)
-      env.row.poison[rows[0]+64*b] = RESP_SLVERR;
+    for (int b = 0; b < row_beats[rows[0]]; b++) env.row.poison[rows[0]+64*b] = RESP_SLVERR;
     env.row.poison[rows[1]] = RESP_DECERR;
     env.row.slow[rows[2]]   = 6000;
     env.row.slow[rows[3]]   = 6000;
