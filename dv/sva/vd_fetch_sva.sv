@@ -33,6 +33,8 @@ module vd_fetch_sva (
     input wire [   `VD_WGT_W-1:0] fq_weight,
     input wire                    fq_flag,
     input wire                    job_open_reg,
+    input wire                    open_ctx_reg,
+    input wire                    sent,
     input wire [             1:0] ctx_loaded,
     input wire [             1:0] ctx_validated,
     input wire [             1:0] ctx_taken,
@@ -67,6 +69,11 @@ module vd_fetch_sva (
   context_taken_loaded :
   assert property (@(posedge clk) disable iff (!rst_n) (ctx_taken & ~ctx_loaded) == 2'b00);
 
+  // The emitter frees the open context only after the checker has finished it.
+  context_sent_checked :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      sent |-> job_open_reg && ctx_validated[open_ctx_reg]);
+
   bag_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) bag_push |-> bag_in_ready);
 
@@ -75,6 +82,28 @@ module vd_fetch_sva (
   checked_context_quiet :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
       ctx_validated[check_done_ctx] |-> !off_valid);
+
+  // BAG COUNTS
+  // The checker must close a job at the last of the bags requested for it, because the offsets
+  // stream holds exactly that many offsets and the next job's follow at once.
+  reg [`VD_BAG_W:0] requested_reg[0:1];
+  reg [`VD_BAG_W:0] closed_reg;
+
+  always @(posedge clk) begin
+    if (vd_fetch.peek_push) begin
+      requested_reg[vd_fetch.peek_ctx_reg] <= vd_fetch.bags_reg;
+    end
+    if (!rst_n || abort) begin
+      closed_reg <= '0;
+    end else if (vd_fetch.u_check.bag_pop) begin
+      closed_reg <= vd_fetch.u_check.job_last ? '0 : closed_reg + 1'b1;
+    end
+  end
+
+  job_closed_at_count :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      vd_fetch.u_check.bag_pop |-> vd_fetch.u_check.job_last ==
+      (closed_reg == requested_reg[vd_fetch.u_check.val_ctx_reg] - 1'b1));
 
   // BAG STREAM
   fq_held :
