@@ -1851,116 +1851,86 @@ mux. Hold repair had stopped at its default limit of buffers, a fifth of the
 cells. The flow now repairs hold once more after the clock tree with a limit
 of half, and the table gives the second run.
 
-The top at the smallest corner took four attempts:
+Earlier layouts of the top found faults that the shipped settings and the
+current RTL avoid:
 
-- The first stopped in hold repair after the clock tree. Its port delays
-  counted from the clock at the port, while the tree reached the flops
-  several hundred picoseconds later, so inputs missed hold by up to 639 ps.
-- With the virtual clock the second routed to the end (setup -16.3 ps after
-  the tree) but left 6,933 routing violations, mostly M4 spacing at macro
-  pins.
-- A 10 um halo did not help (8,657 violations). 8,560 of them lay at 34 of
-  the 63 fakeregfile 128 x 64 macros, whose signal pins sit 24 nm from their
-  M4 supply rails, and nearly none at the other macros. The grids now take
-  64 x 64 register files instead (Macro plan).
-- The fourth is clean. It was built with the constraints before the 200 ps
-  fast-corner shift, and its outputs then missed hold at BC by 82.6 ps
-  against the 500 ps insertion delay. The final report was run again on the
-  routed design with the shifted min delays, which gives the hold figure
-  below. Nothing else of the layout changed.
+- Port delays counted from the clock at the port, while the tree reached
+  the flops several hundred picoseconds later, so inputs missed hold by up
+  to 639 ps.
+- The grids of 128 x 64 register files left 8,560 routing violations at the
+  macros' signal pins, which sit 24 nm from their M4 supply rails. The grids
+  now take 64 x 64 register files (Macro plan), and the macros keep 10 um
+  clear.
+- At default parameters the accumulator's read enable fanned out to the
+  rows of its 256 register files (-157.7 ps), and the 256-bit port's read
+  data crossed the core to its slice (-181.0 ps). Every group of 16 macros
+  now has its own request flops, and the pins are placed by interface.
+- A virtual clock with one insertion figure for both corners timed the
+  ports. Hold repair at the slow corner then put about 200 ps of buffers on
+  every input, and the row port's read data missed setup by 133.1 ps at
+  default parameters, the 256-bit port's by 51.5 ps at the smallest corner.
+  The ports are now timed from the clock at their slices.
 
-The current design was laid out again at the smallest corner from the
-shipped settings, with the pins placed by interface and the insertion
-figures that the constraints take from the fourth layout (542 ps at WC,
-332 ps at BC). Its tree came out at 428 to 511 ps at WC and 260 to 317 ps at
-BC, so the ports were timed against a neighbour clock up to 114 ps late at
-WC and 72 ps late at BC. Setup then misses by 51.5 ps on the 256-bit port's
-read data into its R slice, where hold repair had put four buffers on each
-input against the late earliest change, and hold misses by 9.2 ps on
-``m_axi_rready``. Flop to flop the layout has +126.9 ps. The report fails the
-run on the tree's distance from the assumed figure as well. Taking this
-tree's middle figures (about 469 and 289 ps) into the constraints gives the
-two port paths +21 and +34 ps by their own timing, but that needs another
-layout, which was not run.
+Release 1.0 was laid out at both sizes from the shipped settings, on a
+machine shared with other runs:
 
-.. list-table:: The current top at the smallest corner (``make pnr``), on a machine shared with other runs
+.. list-table:: Release 1.0 layouts (``make pnr``)
    :header-rows: 1
 
    * - Measure
-     - Value
-   * - Cells after synthesis
-     - 480,870 (110,500 registers), estimate +46 ps
+     - Smallest corner
+     - Default parameters
+   * - Cells after synthesis, estimate
+     - 481,537 (110,500 registers), +40 ps
+     - 778,858 (177,893 registers), +8 ps
    * - Macros
      - 164
-   * - Setup at WC
-     - -51.5 ps (flop to flop +126.9 ps)
-   * - Hold at BC
-     - -9.2 ps
+     - 528
+   * - Setup at WC, at BC
+     - +141.6 ps, +244.7 ps
+     - -207.3 ps, +128.2 ps
+   * - Setup at WC, flop to flop
+     - +234.8 ps
+     - +12.9 ps
+   * - Hold at BC, at WC
+     - +6.9 ps, +34.8 ps
+     - -0.1 ps, +32.5 ps
    * - Routing DRC, antenna
      - 0, 0
-   * - Standard-cell area, core, utilization
-     - 82,321 um2, 426,967 um2, 37.3%
-   * - Clock insertion at WC, at BC
-     - 428 to 511 ps, 260 to 317 ps
-   * - Time, peak memory
-     - synthesis 9 min, layout 43 min, 6.8 GB
-
-The whole top at default parameters was placed and routed once before the
-request copies, the port slices and the pin placement, with the constraints
-before the fast-corner shift:
-
-.. list-table:: The earlier top at default parameters (``make pnr``), on a machine shared with other runs
-   :header-rows: 1
-
-   * - Measure
-     - Value
-   * - Cells after synthesis
-     - 735,530 (161,157 registers), estimate +7 ps
-   * - Macros
-     - 528 (256,659 um2)
-   * - Setup at WC
-     - -181.0 ps (flop to flop +89.9 ps)
-   * - Hold at BC
-     - +5.3 ps
-   * - Routing DRC, antenna
      - 0, 0
    * - Standard-cell area, core, utilization
-     - 128,092 um2, 1,041,840 um2, 36.9%
+     - 81,585 um2, 427,037 um2, 37.1%
+     - 134,507 um2, 1,063,400 um2, 36.8%
    * - Clock insertion at WC, at BC
-     - 694 to 844 ps, 425 to 521 ps
-   * - Time, peak memory
-     - synthesis 12 min, layout 50 min, 11.5 GB
+     - 482 to 568 ps, 292 to 350 ps
+     - 706 to 844 ps, 439 to 546 ps
+   * - Synthesis, layout, peak memory
+     - 4 min, 68 min, 6.7 GB
+     - 7 min, 124 min, 11.5 GB
 
-Its setup misses were the 256-bit port's read data, which reached its
-register slice with 0.2 of the period left across a core of 1.04 mm2
-(-181.0 ps), and the accumulator's read enable, which fanned out to the rows
-of its 256 register files (-157.7 ps). Both are now built differently: the
-read data enters a slice at the pins of the right edge, and every group of
-16 accumulator macros has its own request flops.
+The smallest corner meets the clock at both corners. Its worst setup path
+is the miss tracker's node RAM read register, and its worst hold path an
+accumulator macro's address pin.
 
-The current design at default parameters (781,232 cells, 177,893 registers,
-528 macros, a core of 1.06 mm2) was laid out a second time from the shipped
-settings, in about 90 minutes. It routed with no DRC or antenna violation
-and meets the clock flop to flop with 41.1 ps to spare, but misses setup by
-133.1 ps at WC and 153.4 ps at BC from the row port's read data pins into
-their slice, and hold by 1.6 ps at BC at a result ring macro's address pin.
-Its tree reached the flops after 711 to 840 ps at WC and 436 to 532 ps at
-BC, within 100 ps of the constraints' figures. After the clock tree the
-worst path had run from ``rst_n`` to the accumulator's request copy flops
-(-267.3 ps), which repair then recovered, and hold repair put in 28,479
-buffers, some of them on ports alone. The row port's read data is the next
-path to take: its slice must sit at the left edge's pins, as the 256-bit
-port's now does at the right.
+At default parameters every flop-to-flop path meets the clock, but
+``rst_n`` misses by 207.3 ps at WC. It keeps 40% of the period after the
+slice's edge, and reaches the far side of the 1.06 mm2 core through about
+twenty repeaters before the logic of the tile's feature bank enables. A
+reset registered in each region of the die, in a few flops behind
+``rst_n``, would take this path off the port, at the price of a later reset
+at the ports, which the specification's section Reset would have to state.
+Hold misses by 0.1 ps at BC at an accumulator macro's data pin, after repair
+put in 50,801 hold buffers.
 
 ``make pnr-eq`` proves the routed netlist equal to the RTL, with macros
-compared at their pins. It passed on ``vd_regs``, ``vd_seq`` (2 minutes) and
-``vd_tile_array`` (12 minutes, 1.7 GB), and on the routed top at the
-smallest corner (15 minutes, 12.5 GB, 164 macros), and on the current top
-at the smallest corner (20 minutes, 12.2 GB, 164 macros). It was not run on
-the top at default parameters.
+compared at their pins. It passed on ``vd_regs``, ``vd_seq`` and
+``vd_tile_array`` laid out alone, and on the release's tops at the smallest
+corner (8 minutes, 12.6 GB, 164 macros) and at default parameters
+(10 minutes, 11.2 GB, 528 macros).
 ``make pnr-sim`` runs a reset test and four cases of the top-level testbench
 (embedding jobs of every pooling mode, interaction jobs, the registers and an
 abort) on the top netlist with the kit's cell models and the macro models,
 from unknown values (Valdivia-EMB verification plan, Netlist runs). All five
-passed on the routed top at the smallest corner, in 139 s, and again on the
-current top at the smallest corner, in 120 s.
+passed on the release's tops at the smallest corner (119 s) and at default
+parameters (238 s).
+
