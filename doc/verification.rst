@@ -1303,7 +1303,9 @@ Running
 
 CI runs ``.ci/run``, which installs what is missing and then runs
 ``make lint test elab``, ``make mutants``, ``make formal`` and
-``make test-verilator coverage``. Every target runs as many jobs at once as the machine has
+``make test-verilator coverage``. The two Verilator builds start beside the
+test command, and the proofs run beside the mutants, so that the long serial
+ends of the builds and of the miss tracker's proof do not leave cores idle. Every target runs as many jobs at once as the machine has
 cores (``nproc``), or ``JOBS`` where it is given: test runs, lint runs,
 mutants and formal jobs alike. The two Verilator builds of the testbench
 (default parameters and smallest corner) take their compiles from one job
@@ -1389,20 +1391,17 @@ and 268 s and 236 s of C++ at the default and smallest parameters. The
 SymbiYosys limits are wall-clock times, so a loaded machine can stop a proof
 that passes on an idle one.
 
-The stall cases add five runs to ``make test`` and nine to the coverage
-lists, where 24 more runs now count the covergroup, corner, B-hold, error and
-interaction cases at the corners that missed their points. The four ``top_cover_*`` runs left
-``make test``, since their coverage twins run the same seeds and plusargs.
-We have not timed ``.ci/run`` since. On the shared machine, with a load
-average of about 20 on its eight cores, the five new ``make test`` runs took
-10 to 16 s each and 66 s in all. At a load of 30 to 80 the 33 new coverage
-runs took 790 s in all, the longest 58 s. In the same ``make coverage`` run, ``vl_smoke``,
-``vl_modes`` and ``vl_random`` took 2.0 to 2.9 times the figures of the
-table above. Scaled by that factor, the additions are about 320 s of
-Verilator runs and at most 66 s of simulator runs, less the four runs that
-left ``make test``. That is about one minute more of ``.ci/run`` on
-eight cores (about 24 minutes in all) and about four minutes more on two
-(about 56 minutes), an estimate and not a timed run.
+The table is older than release 1.0, whose cases, lint checks and mutant rows
+it lacks. We timed the release's ``.ci/run`` as a whole, on clean clones with
+an empty ``HOME``. With the steps one after another it passed in
+30.9 minutes on six cores of an otherwise idle machine, which is why the
+Verilator builds and the proofs now run beside other steps. In that form it
+passed in 23.4 minutes on eight idle cores (its first minute overlapped the
+end of a stopped run). Restricted to two cores with ``taskset``, while layouts and
+equivalence checks ran on the other six, it passed in 73.0 minutes. That
+run was of a commit without the last two fetcher assertions and without
+mutant row 52, which add two assertions to every run and one row to
+``make mutants``.
 
 Each case runs from the lists below, with one line per seed and parameter
 point. ``top_long.list`` holds longer seeds, extreme knobs, the bandwidth at

@@ -100,7 +100,9 @@ The test command, which CI runs through `.ci/run`, is
 make lint test elab
 ```
 
-and CI then runs `make mutants`, `make formal` and `make test-verilator coverage`.
+and CI then runs `make mutants`, `make formal` and `make test-verilator coverage`
+(the Verilator builds start beside the test command, and the proofs run
+beside the mutants).
 `.ci/run` runs every step even after one fails, and fails at the end if any did.
 
 | Target | What it runs |
@@ -118,90 +120,114 @@ and CI then runs `make mutants`, `make formal` and `make test-verilator coverage
 | `make synth` | synthesis of the whole design at the slow corner with a timing summary and the cells, registers and area of each unit; `TOP_F=rtl/vd_top_macros.f` builds it with the RAM macros (not in CI) |
 | `make pnr`, `make pnr-eq`, `make pnr-sim` | layout of one block with the stock OpenROAD flow on ASAP7, the equivalence check of its routed netlist, and a gate-level reset test and four testbench cases (`dv/gate/netlist.list`) on the top netlist from unknown values (not in CI) |
 
-The last `.ci/run`, on a clean clone with an empty `HOME`, passed in 31.8
-minutes on eight cores of a machine shared with two layouts and an
-equivalence check (load average 8 to 40). The budgets are 25 minutes on
-eight cores and 90 on two. The run before the latest cases, on an idle
-machine, took 22.5 minutes on eight cores and about 52 minutes on two (the
-test plan's section Running gives each step's time); neither figure was
-measured again on an idle machine for the current design. No test left CI.
+The last `.ci/run` of release 1.0, on a clean clone with an empty `HOME` and
+eight cores of an otherwise idle machine, passed in 23.4 minutes (budget 25;
+its first minute overlapped the end of a stopped run).
+Restricted to two cores with `taskset`, while layouts ran on the other six,
+a run of the same RTL and a testbench without the last two fetcher
+assertions and one mutant row passed in 73.0 minutes (budget 90). The test
+plan's section Running gives the details.
 
 ## Measured results
 
+Every figure below was measured on the files of release 1.0 by the make
+target named with it. The `make test` figures come from the test logs of the
+last `.ci/run`. `make test-long` ran on a commit whose RTL is that of the
+release and whose testbench lacks only the two fetcher assertions added
+last.
+
 Row port read-data beats busy (RVALID and RREADY), measured by the testbench
 on the bus over jobs 2 to 5 of five back-to-back jobs of 208 bags (26 tables,
-128-byte rows, uniform random IDs over 1M rows, default parameters), by
-`make test`:
+128-byte rows, uniform random IDs over 1M rows, default parameters):
 
-| Workload | Target | Cache off | Cache on (256 KB, masks 0xF) |
+| Workload | Target | Cache off (`make test`) | Cache on, 256 KB, masks 0xF |
 | --- | --- | --- | --- |
-| pooling 20, latency 192 +/- 64 | 88% | 95.2% | 95.1% |
-| pooling 32, latency 192 +/- 64 | 88% | 96.9% | not run |
-| pooling 20, latency 480 +/- 64 | 80% | 95.2% | not run |
-| pooling 32, latency 480 +/- 64 | 80% | 96.9% | not run |
+| pooling 20, latency 192 +/- 64 | 88% | 95.2% | 95.1% (`make test`) |
+| pooling 32, latency 192 +/- 64 | 88% | 96.9% | 97.0% (`make test-long`) |
+| pooling 20, latency 480 +/- 64 | 80% | 95.2% | 95.2% (`make test-long`) |
+| pooling 32, latency 480 +/- 64 | 80% | 96.9% | 96.9% (`make test-long`) |
 
 Every case is at the accumulator port's bound of L/(L+1) of the beats (95.2%
-and 97.0%) within 0.1%. The parameter corners below were measured by the `top_long_bw_s*` runs of
-`make test-long` on the current design. A read holds its ID for at least its latency and its
-two beats, so by Little's law `NUM_READS` IDs carry at most
-`NUM_READS * 2 / (L + 2)` beats a cycle at mean latency L (the bound column).
+and 97.0%) within 0.1%. Bags of one row reach 41.1% against that port's
+bound of one half (`top_bw_p1_l192`). The parameter corners below come from
+the `top_long_bw_s*` runs of `make test-long`. A read holds its ID for at
+least its latency and its two beats, so by Little's law `NUM_READS` IDs carry
+at most `NUM_READS * 2 / (L + 2)` beats a cycle at mean latency L (the bound
+column).
 
 | `NUM_SLOTS` | `NUM_READS` | Latency | Bound | Pooling 20 | Pooling 32 |
 | --- | --- | --- | --- | --- | --- |
-| 16 | 32 | 192 +/- 64 | 33% | 23.9% | 24.6% |
-| 16 | 32 | 480 +/- 64 | 13% | 9.8% | 11.5% |
+| 16 | 32 | 192 +/- 64 | 33% | 24.0% | 24.6% |
+| 16 | 32 | 480 +/- 64 | 13% | 9.8% | 11.6% |
 | 32 | 64 | 192 +/- 64 | 66% | 55.6% | 55.6% |
 | 32 | 64 | 480 +/- 64 | 27% | 23.0% | 22.9% |
 | 32 | 128 | 192 +/- 64 | 100% | 95.2% | 97.0% |
-| 32 | 128 | 480 +/- 64 | 53% | 49.0% | 49.1% |
+| 32 | 128 | 480 +/- 64 | 53% | 49.0% | 49.0% |
 | 64 | 128 | 192 +/- 64 | 100% | 95.2% | 97.0% |
-| 64 | 128 | 480 +/- 64 | 53% | 49.1% | 49.0% |
-| 16 | 256 | 192 +/- 64 | 100% | 84.0% | 90.6% |
-| 16 | 256 | 480 +/- 64 | 100% | 73.3% | 97.0% |
+| 64 | 128 | 480 +/- 64 | 53% | 49.0% | 49.1% |
+| 16 | 256 | 192 +/- 64 | 100% | 82.7% | 91.2% |
+| 16 | 256 | 480 +/- 64 | 100% | 71.8% | 96.9% |
 
-Skewed traffic: five uniform jobs and then five Zipf jobs (alpha 1.05 over
-1M rows) of the same shape in one run (26 tables, pooling 20, 128-byte rows,
-latency 192 +/- 64), each group measured over its jobs 2 to 5, by `make test`
-(`top_zipf_rate_p20*`). The pool counts a cycle busy when it takes a hit or
-returned beat. Its only idle cause of any size is the accumulator's read
-port, which readout shares (the architecture note's section Skewed traffic has
-the cycle breakdown).
+Sixteen bags of 20 rows in flight cannot cover the latency, so the two
+pooling-20 runs at `NUM_SLOTS` 16 and 256 reads miss the targets (known
+issues).
 
-| Cache | Uniform cycles a job | Zipf cycles a job | Zipf pool busy | Zipf row port busy |
-| --- | --- | --- | --- | --- |
-| off | 8,821 | 8,866 | 94.7% | 85.8% |
-| 64 KB | 8,832 | 8,900 | 94.9% | 80.3% |
-| 256 KB | 8,823 | 8,892 | 94.9% | 71.3% |
+For skewed traffic we ran five uniform jobs and then five Zipf jobs (alpha 1.05 over
+1M rows) of the same shape in one run (26 tables, latency 192 +/- 64), and measured each
+group over its jobs 2 to 5, by `make test` at pooling 20
+(`top_zipf_rate_p20*`) and `make test-long` at pooling 32
+(`top_long_zipf_rate_p32*`). The pool counts a cycle busy when it takes a hit
+or returned beat. Its only idle cause of any size is the accumulator's read
+port, which readout shares (the architecture note's section Skewed traffic
+has the cycle breakdown).
+
+| Pooling | Cache | Uniform cycles a job | Zipf cycles a job | Zipf pool busy | Zipf row port busy |
+| --- | --- | --- | --- | --- | --- |
+| 20 | off | 8,821 | 8,866 | 94.7% | 85.8% |
+| 20 | 64 KB | 8,832 | 8,900 | 94.9% | 80.3% |
+| 20 | 256 KB | 8,823 | 8,892 | 94.9% | 71.3% |
+| 32 | off | 13,800 | 13,813 | 96.9% | 85.1% |
+| 32 | 64 KB | 13,787 | 13,843 | 97.0% | 81.7% |
+| 32 | 256 KB | 13,801 | 13,867 | 96.9% | 72.6% |
 
 The targets are a pool busy in at least 88% of cycles and Zipf jobs within
-3% of the uniform ones. The pooling 32 comparison of `make test-long` was
-not run on the current design.
+3% of the uniform ones.
 
 One hot row in every bag of a 256-bag job (pooling 20, the row twice in every
-fourth bag, `top_corner_hot_row`, `make test`): 10,719 cycles at 256 KB, the
-pool 95.5% busy and the row port 89.5%, with 298 cache hits. The cache-off run
-of `make test-long` was not run on the current design.
+fourth bag): 10,719 cycles at 256 KB, the pool 95.5% busy and the row port
+89.5%, with 298 cache hits (`top_corner_hot_row`, `make test`), and 10,777
+cycles with the cache off, the pool 95.0% busy and the row port 89.5%
+(`top_long_corner_hot_row_kb0`, `make test-long`).
 
 At 256 KB the Zipf workload hits 21.0% of lookups at pooling 20 and 19.8% at
-pooling 32 (`top_cache_zipf_*`, `make test`), and leaves 0.34% and 0.16% of the
-misses that could be filled without a line (a row already held in its set).
-A lookup that misses on a valid row because the first beat of a fill of its
-set is in the fill's compare stage cost 4 of 41,600 lookups (0.01%) in
-`top_zipf_rate_p20`, so the fill is not forwarded into the compare.
+pooling 32 (`top_cache_zipf_*`, `make test`), and leaves 0.34% and 0.16% of
+the misses that could be filled without a line (a row already held in its
+set). A lookup that misses on a valid row because the first beat of a fill
+of its set is in the fill's compare stage cost 4 of 41,600 lookups (0.01%)
+in `top_zipf_rate_p20`, so the fill is not forwarded into the compare.
 
-Interaction tile, Zipf workload as above:
+Interaction tile, Zipf workload as above, share of cycles in which the tile
+stalls the embedding path:
 
-| Measure | Pooling 20 | Pooling 32 | Target |
+| Tile, projection | Pooling 20 (`make test`) | Pooling 32 | Target |
 | --- | --- | --- | --- |
-| tile stalls the embedding path, Gram alone, 16x16 | 0.00% | 0.00% | under 2% |
-| the same with a projection of P = 16 | 0.00% | 0.00% | under 2% |
-| 8x8 tile, Gram alone (reported) | 51.5% | not run | |
-| 8x8 tile, P = 16 (reported) | 78.9% | not run | |
+| 16x16, Gram alone | 0.00% | 0.00% (`make test`) | under 2% |
+| 16x16, P = 16 | 0.00% | 0.00% (`make test`) | under 2% |
+| 8x8, Gram alone (reported) | 51.5% | 0.00% (`make test-long`) | |
+| 8x8, P = 16 (reported) | 78.9% | 65.1% (`make test-long`) | |
 
 The tile took 2,563 cycles a sample with P = 16 (budget 2,660) and 9,221 on
-the 8x8 tile (budget 9,316), by `make test`. The pooling 32 runs of the 8x8
-tile are in `make test-long`, which was not run on the current design but
-for its parameter corners.
+the 8x8 tile (budget 9,316), by `make test` (`top_inter_budget_*`). The 8x8
+tile misses the stall target at pooling 20 (known issue).
+
+With 1% malformed bags and 1% of row reads answered with an error
+(`top_error_workload`, `top_error_workload_2`, `make test`), every good bag
+was bit-exact and every bad bag carried its cause in all 110,249 and 110,370
+checks, and the aborts that end both runs reached idle in 39 and 40 cycles.
+Abort to idle took 21 to 187 cycles in the 39 abort runs of
+`make test`, against the 2,000-cycle bound. With every read outstanding
+(`top_corner_abort_full_oldest`), idle came 45 cycles after the last row
+response, and 46 at the smallest corner.
 
 Coverage under Verilator (`make coverage`, the test-verilator runs and the
 coverage lists, one build at each corner, in the last `.ci/run`): 98.6% of
@@ -210,19 +236,10 @@ the smallest corner, against 90%. Of the user cover points (cover properties
 of the bound checkers and covergroup bins), 409 of 417 were hit at the
 default parameters and 384 of 404 at the smallest corner. Every point missed
 is listed by name in `dv/tests/known_issues.txt` with its reason drawn from
-the design. The stall cases and the memory models' stall runs are described
-in the test plan. The abort with every read outstanding is reached by
-`top_corner_abort_full_oldest` and `top_corner_abort_full`.
-
-In the last `.ci/run`, `make mutants` killed all 75 enabled rows of the
+the design. In the same run `make mutants` killed all 76 enabled rows of the
 deliberate test bugs with their catching tests, and the six jobs of
 `make formal` passed (the miss tracker's proofs are bounded, see the known
 issues).
-
-Abort to idle took 21 to 187 cycles in the 42 abort runs of `make test`,
-against the 2,000-cycle bound; with every read outstanding
-(`top_corner_abort_full_oldest`) idle came 45 cycles after the last row
-response, and 46 at the smallest corner.
 
 Synthesis of the whole design at the ASAP7 slow corner, 480 MHz (see
 `tools/README.rst`; per-unit figures are in its summary), with the RAMs as
@@ -231,35 +248,61 @@ black boxes (`make synth`) and with the RAM macros
 
 | Measure | RAMs as black boxes | With the RAM macros |
 | --- | --- | --- |
-| Cells | 714,732 (164,130 registers) | 781,232 (177,893 registers), 528 macros |
-| Area | 106,577 um2 of cells | 367,777 um2 of cells and macros |
-| Worst setup slack, layout estimate (aim +100 ps) | +0.5 ps (cache fill's candidate way to its set) | +8.7 ps (command processor's consumer index to the record data) |
-| Worst setup slack, netlist before buffering (aim 0 ps) | -18.2 ps (fetcher's emitter, next sample end to the sample base, 30 levels) | -340.2 ps (the result ring's lane mask flops to the mask pins of their register files, one level, fan-out 64 macro pins) |
+| Cells | 714,260 (164,130 registers) | 778,858 (177,893 registers), 528 macros |
+| Area | 106,694 um2 of cells | 367,647 um2 of cells and macros |
+| Worst setup slack, layout estimate (aim +100 ps) | +39.1 ps (cache fill's candidate way) | +8.1 ps (command processor's consumer index to the record data) |
+| Worst setup slack, netlist before buffering (aim 0 ps) | -20.1 ps (`m_axi_row_arready` to the row port's AR slice, fan-out 78) | -340.2 ps (the result ring's lane mask flops to the mask pins of their register files, fan-out 64 macro pins) |
 | Latches, combinational loops | none | none |
 
-The netlist before buffering with the macros has every macro pin's load on
-an unbuffered net, which layout buffers. The misses against both aims are
-listed as known issues.
+The netlist before buffering leaves every high fan-out net unbuffered, which
+layout buffers. The misses against both aims are listed as known issues.
 
 Layout (`make pnr`, outside CI) of the whole top at 480 MHz, at the smallest
 corner (`NUM_SLOTS` 16, `NUM_READS` 32, `CACHE_KB` 0, `TILE_DIM` 8) and at
-default parameters, from the shipped `syn/config.mk` and `syn/vd_top.sdc`,
-on a machine shared with other runs:
+default parameters, from the release's RTL and the shipped `syn/config.mk`
+and `syn/vd_top.sdc`, on a machine shared with other runs:
 
 | Measure | Smallest corner | Default parameters |
 | --- | --- | --- |
-| Setup slack at WC | -51.5 ps (flop to flop +126.9 ps) | -133.1 ps (-153.4 ps at BC; flop to flop +41.1 ps) |
-| Hold slack at BC | -9.2 ps | -1.6 ps |
+| Setup slack at WC (at BC) | +141.6 ps (+244.7 ps) | -207.3 ps from `rst_n` (+128.2 ps) |
+| Setup slack at WC, flop to flop | +234.8 ps | +12.9 ps |
+| Hold slack at BC (at WC) | +6.9 ps (+34.8 ps) | -0.1 ps (+32.5 ps) |
 | Routing DRC, antenna violations | 0, 0 | 0, 0 |
-| Cells after synthesis, macros | 480,870 (110,500 registers), 164 | 781,232 (177,893 registers), 528 |
-| Standard-cell area, core, utilization | 82,321 um2, 426,967 um2, 37.3% | 137,828 um2, 1,063,840 um2, 37.1% |
-| Clock insertion at WC, at BC (constraints) | 428 to 511 ps, 260 to 317 ps (542, 332) | 711 to 840 ps, 436 to 532 ps (769, 473) |
-| Synthesis, layout, peak memory | 9 min, 43 min, 6.8 GB | 10 min, about 90 min |
+| Cells after synthesis, macros | 481,537 (110,500 registers), 164 | 778,858 (177,893 registers), 528 |
+| Standard-cell area, core, utilization | 81,585 um2, 427,037 um2, 37.1% | 134,507 um2, 1,063,400 um2, 36.8% |
+| Clock insertion at WC, at BC | 482 to 568 ps, 292 to 350 ps | 706 to 844 ps, 439 to 546 ps |
+| Synthesis, layout, peak memory | 4 min, 68 min, 6.7 GB | 7 min, 124 min, 11.5 GB |
+| `make pnr-eq` | equivalent, 164 macros at their pins (8 min, 12.6 GB) | equivalent, 528 macros at their pins (10 min, 11.2 GB) |
+| `make pnr-sim`, from unknown values | 5 of 5 passed (119 s) | 5 of 5 passed (238 s) |
 
-At the smallest corner `make pnr-sim` ran the reset test (224 cycles with
-every control output known) and four testbench cases on the routed netlist
-from unknown values, and all five passed (120 s). `make pnr-eq` proved its routed netlist equal to the RTL, with the 164 macros compared at their pins (20 min, 12.2 GB).
-At default parameters the worst setup paths run from the row port's read data pins into their slice, and the worst hold path to a result ring macro's address pin at BC. Flop to flop the layout meets the clock with 41.1 ps to spare. `make pnr-eq` and `make pnr-sim` were not run on it. The architecture note's Layout section has the details.
+The smallest corner meets the clock. At default parameters every flop-to-flop
+path meets it, but the reset input misses setup by 207.3 ps and hold misses
+by 0.1 ps at an accumulator macro's data pin. The architecture note's Layout
+section has the paths.
+
+## Release 1.0
+
+Release 1.0 holds every feature of the list above, with the specification,
+the architecture note, the test plan, the C register header and the layout
+settings of this repository. `VERSION` reads 0x00010000, which
+`top_regs` reads through the register slave. Its figures are those of
+Measured results:
+
+- Every bandwidth, skewed-traffic and 16x16 tile target is met, at default
+  parameters and at the parameter corners that have the slots and reads for
+  it.
+- The layout at the smallest corner meets 480 MHz with 0 DRC, is proved
+  equal to the RTL, and passes the netlist runs.
+- The layout at default parameters meets the clock flop to flop, is proved
+  equal to the RTL and passes the netlist runs, but misses setup on the
+  reset input by 207.3 ps and hold by 0.1 ps.
+- CI passes: lint, 374 tests, elaboration, 76 of 76 enabled
+  deliberate test bugs killed, six formal jobs, and coverage.
+
+No known issue corrupts data or hangs the engine. Its misses are timing
+figures (the reset input of the default-size layout, the synthesis aims),
+the stall target of the 8x8 tile, and the bandwidth of the 16-slot corner at
+pooling 20.
 
 ## Known issues
 
@@ -268,18 +311,16 @@ and a reason each: failing tests, cover points that are unreachable or not
 reached with their reasons, missed targets with their best figures, waived
 and surviving mutants, bounded proofs with their depths, and weaknesses
 found by reasoning. The test runner and the coverage report read it by name.
-
 No known issue corrupts data or hangs the engine in simulation. The main
-misses are in timing:
+misses are:
 
-- The layout of the top at the smallest corner (`make pnr`) misses setup at
-  WC by 51.5 ps and hold at BC by 9.2 ps, both at the 256-bit port's R
-  channel pins, because its clock tree came out 30 to 110 ps earlier than the
-  insertion figures that the constraints take from the layout before. Flop
-  to flop it has +126.9 ps.
-- The second layout of the top at default parameters misses setup by
-  133.1 ps at WC (153.4 ps at BC) from the row port's read data pins into
-  their slice, and hold by 1.6 ps at a result ring macro. Flop to flop it
-  meets the clock with 41.1 ps to spare, with 0 DRC and antenna violations.
-- Synthesis meets the clock by 0.5 ps in the layout estimate against the
-  100 ps we aim at, and misses by 18.2 ps before buffering (`make synth`).
+- The layout of the top at default parameters (`make pnr`) misses setup by
+  207.3 ps at WC on `rst_n`, which crosses the core to the tile's feature
+  banks, and hold by 0.1 ps at BC. Flop to flop it meets the clock with
+  12.9 ps to spare. A reset registered in each region of the die is the fix.
+- Synthesis meets the clock by 39.1 ps in the layout estimate against the
+  100 ps we aim at, and misses by 20.1 ps before buffering (`make synth`).
+- The 8x8 tile stalls the embedding path in 51.5% of cycles at pooling 20
+  (the target is for the default 16x16 tile).
+- At `NUM_SLOTS` 16 with 256 reads, pooling 20 keeps the row port busy
+  82.7% and 71.8% of cycles against 88% and 80%.
