@@ -1931,6 +1931,6 @@ corner (8 minutes, 12.6 GB, 164 macros) and at default parameters
 (embedding jobs of every pooling mode, interaction jobs, the registers and an
 abort) on the top netlist with the kit's cell models and the macro models,
 from unknown values (Valdivia-EMB verification plan, Netlist runs). All five
-passed on the release's tops at the smallest corner (119 s) and at default
-parameters (238 s).
+passed on the release's tops at the smallest corner (89 s) and at default
+parameters (182 s), with the release's testbench.
 

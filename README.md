@@ -130,8 +130,8 @@ plan's section Running gives the details.
 
 ## Measured results
 
-Every figure below was measured on the files of release 1.0 by the make
-target named with it. The `make test` figures come from the test logs of the
+Every figure below comes from a run of release 1.0's RTL, by the make target
+named with it. The `make test` figures come from the test logs of the
 last `.ci/run`. `make test-long` ran on a commit whose RTL is that of the
 release and whose testbench lacks only the two fetcher assertions added
 last.
@@ -222,8 +222,9 @@ tile misses the stall target at pooling 20 (known issue).
 
 With 1% malformed bags and 1% of row reads answered with an error
 (`top_error_workload`, `top_error_workload_2`, `make test`), every good bag
-was bit-exact and every bad bag carried its cause in all 110,249 and 110,370
-checks, and the aborts that end both runs reached idle in 39 and 40 cycles.
+was bit-exact and every bad bag carried its cause (110,249 and 110,370
+checks, none failed), and the aborts that end both runs reached idle in 39
+and 40 cycles.
 Abort to idle took 21 to 187 cycles in the 39 abort runs of
 `make test`, against the 2,000-cycle bound. With every read outstanding
 (`top_corner_abort_full_oldest`), idle came 45 cycles after the last row
@@ -273,7 +274,7 @@ and `syn/vd_top.sdc`, on a machine shared with other runs:
 | Clock insertion at WC, at BC | 482 to 568 ps, 292 to 350 ps | 706 to 844 ps, 439 to 546 ps |
 | Synthesis, layout, peak memory | 4 min, 68 min, 6.7 GB | 7 min, 124 min, 11.5 GB |
 | `make pnr-eq` | equivalent, 164 macros at their pins (8 min, 12.6 GB) | equivalent, 528 macros at their pins (10 min, 11.2 GB) |
-| `make pnr-sim`, from unknown values | 5 of 5 passed (119 s) | 5 of 5 passed (238 s) |
+| `make pnr-sim`, from unknown values | 5 of 5 passed (89 s) | 5 of 5 passed (182 s) |
 
 The smallest corner meets the clock. At default parameters every flop-to-flop
 path meets it, but the reset input misses setup by 207.3 ps and hold misses
