@@ -623,8 +623,8 @@ module vd_cmd_load (
   wire beats_ok = (table_row_beats != 4'd0) && (table_row_beats <= 4'd8);
   wire table_ok = !resp_err_reg && (resp_beat[5:0] == 6'd0) && rows_ok &&
       (shift_raw[7:5] == 3'd0) && beats_ok && (table_policy != 2'd3) &&
-      !resp_beat[`VD_TDM_RSVD0] && (resp_beat[`VD_TDM_RSVD1] == 2'd0) &&
-      (resp_beat[`VD_TDM_RSVD2] == 8'd0);
+      !resp_beat[`VD_TDM_RSVD0] && (resp_beat[`VD_TDM_FORMAT] == 2'd0) &&
+      (resp_beat[255:248] == 8'd0);
 
   reg [`VD_TD_W-1:0] table_record;
   always @(*) begin

@@ -26,6 +26,11 @@
 `define VD_LANES 64          // INT32 lanes per row beat
 `define VD_ACC_W 2048        // accumulator word, 64 lanes of 32 bits
 `define VD_RING_IDX_W 16     // ring indices
+`define VD_FMT_W 2           // row format
+`define VD_FRAC_W 5          // dequantization fraction F, 0 to 24
+`define VD_ELEMS_W 10        // output element count Df, 1 to 512 once resolved
+`define VD_QHDR_W 32         // row-wise header, FP16 scale in 15:0 and FP16 bias in 31:16
+`define VD_CLAMP_W 7         // clamped terms of one pass, 0 to 64
 
 // LIMITS
 `define VD_MAX_BAG_LEN 1024
@@ -34,6 +39,10 @@
 `define VD_RET_FIFO_DEPTH 16
 `define VD_MAX_TABLES 64
 `define VD_MAX_FEATURES 64
+`define VD_MAX_FRAC 24
+`define VD_MAX_INT4_BEATS 4  // INT4 row beats that fill a slot's 512 positions
+`define VD_DQ_GUARD 8        // guard fraction bits G of the scale and bias
+`define VD_TERM_W 22         // dequantized and weighted terms, signed
 
 // POOLING MODES
 `define VD_MODE_W 2
@@ -41,6 +50,14 @@
 `define VD_MODE_WSUM 2'd1
 `define VD_MODE_MEAN 2'd2
 `define VD_MODE_MAX 2'd3
+
+// ROW FORMATS
+`define VD_FMT_INT8 2'd0
+`define VD_FMT_INT4 2'd1
+`define VD_FMT_INT8_RW 2'd2
+`define VD_FMT_INT4_RW 2'd3
+`define VD_FMT_NIBBLE 0      // format bit set for the INT4 formats
+`define VD_FMT_ROWWISE 1     // format bit set for the formats with scale and bias
 
 // OUT-OF-RANGE POLICIES
 `define VD_POL_W 2
@@ -56,6 +73,7 @@
 `define VD_CAUSE_FETCH 4
 `define VD_CAUSE_ROW_ERR 5
 `define VD_CAUSE_ROW_TIMEOUT 6
+`define VD_CAUSE_ROW_QPARAM 7
 
 // STATUS WORD FIELDS
 `define VD_SW_CAUSE 7:0
@@ -137,14 +155,16 @@
 `define VD_TDM_POLICY 238:237
 `define VD_TDM_RSVD0 239
 `define VD_TDM_MODE 241:240
-`define VD_TDM_RSVD1 243:242
+`define VD_TDM_FORMAT 243:242
 `define VD_TDM_MASK 247:244
-`define VD_TDM_RSVD2 255:248
+`define VD_TDM_FRAC 252:248
+`define VD_TDM_RSVD2 255:253
 
 // FEATURE MAP ENTRY IN MEMORY (8 bytes)
 `define VD_FMM_TABLE 7:0
 `define VD_FMM_BEATS 11:8
-`define VD_FMM_RSVD 31:12
+`define VD_FMM_ELEMS 21:12
+`define VD_FMM_RSVD 31:22
 `define VD_FMM_OFFSET 63:32
 
 // PARSED TABLE RECORD (table RAM copies, broadcast by the command processor)
@@ -162,12 +182,15 @@
 `define VD_TD_VALID 211
 
 // PARSED FEATURE RECORD (broadcast to the fetcher)
-`define VD_FM_W 45
+`define VD_FM_W 62
 `define VD_FM_TABLE 5:0
-`define VD_FM_OK 6           // table number, descriptor and row size all good
+`define VD_FM_OK 6           // table number, descriptor, row size and element count all good
 `define VD_FM_BEATS 10:7     // output row beats given by the host
 `define VD_FM_MODE 12:11
 `define VD_FM_OFFSET 44:13   // byte offset in the sample
+`define VD_FM_FORMAT 46:45   // the table's row format
+`define VD_FM_FRAC 51:47     // the table's F
+`define VD_FM_ELEMS 61:52    // Df, with 0 resolved to the row's element capacity
 
 // JOB RECORD (command processor to fetcher)
 `define VD_JOB_W 407
@@ -265,6 +288,8 @@
 `define VD_REG_ERR_SAT 12'h0A8
 `define VD_REG_ERR_RECORD 12'h0AC
 `define VD_REG_ERR_INTER_SAT 12'h0B0
+`define VD_REG_ERR_QPARAM 12'h0B4
+`define VD_REG_CNT_DQ_CLAMP 12'h0B8
 
 // REGISTER FIELDS
 `define VD_ID_VALUE 32'h5644_454D        // "VDEM"
