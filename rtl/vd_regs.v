@@ -9,6 +9,7 @@ module vd_regs #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire port_rst_n, // handshake flops and irq, low while the pin or rst_n is low
 
     // AXI4-Lite slave
     input  wire [`VD_REG_ADDR_W-1:0] s_axil_awaddr,
@@ -145,7 +146,6 @@ module vd_regs #(
     if (!rst_n) begin
       aw_full_reg <= 1'b0;
       w_full_reg  <= 1'b0;
-      b_valid_reg <= 1'b0;
     end else begin
       if (aw_take) begin
         aw_full_reg <= 1'b1;
@@ -157,17 +157,22 @@ module vd_regs #(
       end else if (wr_fire) begin
         w_full_reg <= 1'b0;
       end
-      if (wr_fire) begin
-        b_valid_reg <= 1'b1;
-      end else if (s_axil_bready) begin
-        b_valid_reg <= 1'b0;
-      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!port_rst_n) begin
+      b_valid_reg <= 1'b0;
+    end else if (wr_fire) begin
+      b_valid_reg <= 1'b1;
+    end else if (s_axil_bready) begin
+      b_valid_reg <= 1'b0;
     end
   end
 
   // Each ready is the complement of its full flag in the next cycle.
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!port_rst_n) begin
       aw_ready_reg <= 1'b0;
       w_ready_reg  <= 1'b0;
     end else begin
@@ -430,10 +435,16 @@ module vd_regs #(
   always @(posedge clk) begin
     if (!rst_n) begin
       int_status_reg <= {`VD_INT_W{1'b0}};
-      irq_reg        <= 1'b0;
     end else begin
       int_status_reg <= (int_status_reg & ~int_clear) | int_set;
-      irq_reg        <= |(int_status_reg & int_enable_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!port_rst_n) begin
+      irq_reg <= 1'b0;
+    end else begin
+      irq_reg <= |(int_status_reg & int_enable_reg);
     end
   end
 
@@ -517,13 +528,19 @@ module vd_regs #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ar_ready_reg  <= 1'b0;
       rd_sample_reg <= 1'b0;
-      r_valid_reg   <= 1'b0;
     end else begin
-      ar_ready_reg  <= !ar_take && !rd_sample_reg && !r_valid_next;
       rd_sample_reg <= ar_take;
-      r_valid_reg   <= r_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!port_rst_n) begin
+      ar_ready_reg <= 1'b0;
+      r_valid_reg  <= 1'b0;
+    end else begin
+      ar_ready_reg <= !ar_take && !rd_sample_reg && !r_valid_next;
+      r_valid_reg  <= r_valid_next;
     end
   end
 

@@ -135,6 +135,7 @@ module tb_cmd #(
   ) u_regs (
       .clk            (clk),
       .rst_n          (rst_n),
+      .port_rst_n     (rst_n),
       .s_axil_awaddr  (s_axil_awaddr),
       .s_axil_awprot  (3'd0),
       .s_axil_awvalid (s_axil_awvalid),

@@ -138,6 +138,7 @@ module tb_regs #(
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
+      .port_rst_n     (rst_n),
       .s_axil_awaddr  (s_axil_awaddr),
       .s_axil_awprot  (s_axil_awprot),
       .s_axil_awvalid (s_axil_awvalid),
