@@ -6,6 +6,7 @@ module vd_axi_rd #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire port_rst_n, // port slices
 
     // Row reads from the miss tracker
     input  wire                   ar_valid,
@@ -110,7 +111,7 @@ module vd_axi_rd #(
       .WIDTH(AR_W)
   ) u_ar_slice (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (port_rst_n),
       .in_valid (second_valid_reg || ar_valid),
       .in_ready (ar_slice_ready),
       .in_data  ({burst_first, burst_entry, burst_addr, burst_len}),
@@ -153,7 +154,7 @@ module vd_axi_rd #(
       .WIDTH(R_W)
   ) u_r_slice (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (port_rst_n),
       .in_valid (m_axi_row_rvalid),
       .in_ready (m_axi_row_rready),
       .in_data  ({m_axi_row_rid, m_axi_row_rdata, m_axi_row_rresp[1], m_axi_row_rlast}),

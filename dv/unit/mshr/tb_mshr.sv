@@ -175,6 +175,7 @@ module tb_mshr #(
   ) u_axi_rd (
       .clk              (clk),
       .rst_n            (rst_n),
+      .port_rst_n       (rst_n),
       .ar_valid         (ar_valid),
       .ar_ready         (ar_ready),
       .ar_entry         (ar_entry),
