@@ -6,6 +6,7 @@ module vd_axi_mux #(
 ) (
     input  wire                            clk,
     input  wire                            rst_n,
+    input  wire                            port_rst_n,     // port slices
     output wire                            idle,
     input  wire [           NUM_PORTS-1:0] rd_req_valid,
     output wire [           NUM_PORTS-1:0] rd_req_ready,
@@ -96,7 +97,7 @@ module vd_axi_mux #(
       .WIDTH(AR_W)
   ) u_ar_slice (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (port_rst_n),
       .in_valid (ar_push),
       .in_ready (ar_in_ready),
       .in_data  ({grant_port, grant_addr, grant_len}),
@@ -135,7 +136,7 @@ module vd_axi_mux #(
       .WIDTH(R_W)
   ) u_r_slice (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (port_rst_n),
       .in_valid (m_axi_rvalid),
       .in_ready (m_axi_rready),
       .in_data  ({m_axi_rid, m_axi_rdata, m_axi_rresp[1], m_axi_rlast}),

@@ -139,6 +139,7 @@ module tb_fetch;
   ) u_mux (
       .clk          (clk),
       .rst_n        (rst_n),
+      .port_rst_n   (rst_n),
       .idle         (mux_idle),
       .rd_req_valid (rd_req_valid),
       .rd_req_ready (rd_req_ready),
