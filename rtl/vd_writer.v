@@ -4,6 +4,7 @@
 module vd_writer (
     input wire clk,
     input wire rst_n,
+    input wire port_rst_n,  // port slices
     /* verilator lint_off SYMRSVDWORD */
     // port name shared by every unit of the top level
     input wire abort,
@@ -489,7 +490,7 @@ module vd_writer (
       .WIDTH(`VD_BUS_ID_W + `VD_ADDR_W + 8)
   ) u_aw_slice (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (port_rst_n),
       .in_valid (aw_valid_reg),
       .in_ready (aw_slice_ready),
       .in_data  ({aw_id_reg, aw_addr_reg, aw_len_reg}),
@@ -635,7 +636,7 @@ module vd_writer (
       .WIDTH(DATA_W + STRB_W + 1)
   ) u_w_slice (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (port_rst_n),
       .in_valid (w_valid_reg),
       .in_ready (w_slice_ready),
       .in_data  ({w_data_reg, w_strb_reg, w_last_reg}),
@@ -655,7 +656,7 @@ module vd_writer (
       .WIDTH(`VD_BUS_ID_W + 1)
   ) u_b_slice (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (port_rst_n),
       .in_valid (m_axi_bvalid),
       .in_ready (m_axi_bready),
       .in_data  ({m_axi_bid, m_axi_bresp[1]}),

@@ -67,6 +67,7 @@ module tb_writer;
   vd_writer dut (
       .clk              (clk),
       .rst_n            (rst_n),
+      .port_rst_n       (rst_n),
       .abort            (abort),
       .idle             (idle),
       .wq_valid         (wq_valid),
