@@ -5,6 +5,8 @@ module vd_tile #(
 ) (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         array_rst_n,     // copies of rst_n for the array and the feature banks
+    input  wire         bank_rst_n,
     /* verilator lint_off SYMRSVDWORD */
     // port name shared by every unit of the top level
     input  wire         abort,
@@ -81,7 +83,7 @@ module vd_tile #(
       .FEATURE_BANKS(FEATURE_BANKS)
   ) u_fbuf (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (bank_rst_n),
       .abort           (abort),
       .idle            (fbuf_idle),
       .tj_valid        (tj_valid),
@@ -272,7 +274,7 @@ module vd_tile #(
       .ACC_W   (ACC_W)
   ) u_array (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (array_rst_n),
       .row_data   (row_data),
       .col_data   (col_data),
       .start      (array_start),

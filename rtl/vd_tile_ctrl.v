@@ -361,9 +361,9 @@ module vd_tile_ctrl #(
     end
   end
 
-  // The feature buffer registers the read itself, one cycle later
-  assign rd_ahead_valid = rst_n && !abort && act_valid_reg && (slot_row || slot_col) &&
-      (row_number < 6'd32);
+  // The feature buffer registers the read itself, one cycle later. It gates the read with its own
+  // reset copy, so that no reset of this region reaches the bank enables.
+  assign rd_ahead_valid = !abort && act_valid_reg && (slot_row || slot_col) && (row_number < 6'd32);
   assign rd_ahead_row = row_number[4:0];
   assign rd_ahead_beat = act_step_reg[8:5];
 

@@ -57,6 +57,8 @@ module tb_tile #(
   ) dut (
       .clk           (clk),
       .rst_n         (rst_n),
+      .array_rst_n   (rst_n),
+      .bank_rst_n    (rst_n),
       .abort         (abort),
       .idle          (idle),
       .tj_valid      (tj_valid),
