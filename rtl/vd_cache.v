@@ -12,6 +12,9 @@ module vd_cache #(
     /* verilator lint_on SYMRSVDWORD */
     output wire idle,
 
+    // copies of rst_n for each way's tag and data banks
+    input wire [`VD_WAYS-1:0] way_rst_n,
+
     // table copy writes
     input wire                 tbl_wr_valid,
     input wire                 tbl_wr_bank,
@@ -239,7 +242,7 @@ module vd_cache #(
 
       (* keep *)
       always @(posedge clk) begin
-        if (!rst_n || abort) begin
+        if (!way_rst_n[way] || abort) begin
           tag_en_reg[way] <= 1'b0;
           tag_we_reg[way] <= 1'b0;
         end else begin
@@ -429,6 +432,7 @@ module vd_cache #(
   ) u_hitq (
       .clk        (clk),
       .rst_n      (rst_n),
+      .way_rst_n  (way_rst_n),
       .abort      (abort),
       .idle       (hitq_idle),
       .epoch      (epoch_reg),

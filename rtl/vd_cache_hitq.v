@@ -17,6 +17,9 @@ module vd_cache_hitq #(
     output wire idle,
     input  wire epoch,
 
+    // copies of rst_n for each way's data bank
+    input wire [`VD_WAYS-1:0] way_rst_n,
+
     // hits from the compare stage
     input  wire                   push_valid,
     input  wire [ `VD_SLOT_W-1:0] push_slot,
@@ -265,7 +268,7 @@ module vd_cache_hitq #(
     for (way = 0; way < WAYS; way = way + 1) begin : g_bank
       (* keep *)
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!way_rst_n[way]) begin
           bank_en_reg[way] <= 1'b0;
           bank_we_reg[way] <= 1'b0;
         end else begin

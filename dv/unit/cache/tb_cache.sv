@@ -86,6 +86,7 @@ module tb_cache #(
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
+      .way_rst_n      ({`VD_WAYS{rst_n}}),
       .abort          (abort),
       .idle           (idle),
       .tbl_wr_valid   (tbl_wr_valid),
