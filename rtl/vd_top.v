@@ -83,6 +83,60 @@ module vd_top #(
   localparam NUM_RD = `VD_NUM_RD_ALL;
   localparam FEATURE_BANKS = 4;  // samples the tile holds, each with its dense entry
 
+  // RESET DISTRIBUTION
+  // The pin loads the first stage and the port handshake flops alone. Every unit and every region
+  // that one copy cannot reach within a period takes its own copy of the first stage, so each
+  // reset is two flops from the pin. The copies are equal from reset on, so they are kept apart.
+  reg first_rst_n_reg;
+  reg regs_rst_n_reg;
+  reg cmd_rst_n_reg;
+  reg fetch_rst_n_reg;
+  reg seq_rst_n_reg;
+  reg hash_rst_n_reg;
+  reg mshr_rst_n_reg;
+  reg beat_arb_rst_n_reg;
+  reg axi_rd_rst_n_reg;
+  reg pool_rst_n_reg;
+  reg requant_rst_n_reg;
+  reg writer_rst_n_reg;
+  reg inter_rst_n_reg;
+  reg tile_rst_n_reg;
+  reg tile_array_rst_n_reg;
+  reg tile_bank_rst_n_reg;
+  reg axi_mux_rst_n_reg;
+
+  always @(posedge clk) begin
+    first_rst_n_reg <= rst_n;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    regs_rst_n_reg       <= first_rst_n_reg;
+    cmd_rst_n_reg        <= first_rst_n_reg;
+    fetch_rst_n_reg      <= first_rst_n_reg;
+    seq_rst_n_reg        <= first_rst_n_reg;
+    hash_rst_n_reg       <= first_rst_n_reg;
+    mshr_rst_n_reg       <= first_rst_n_reg;
+    beat_arb_rst_n_reg   <= first_rst_n_reg;
+    axi_rd_rst_n_reg     <= first_rst_n_reg;
+    pool_rst_n_reg       <= first_rst_n_reg;
+    requant_rst_n_reg    <= first_rst_n_reg;
+    writer_rst_n_reg     <= first_rst_n_reg;
+    inter_rst_n_reg      <= first_rst_n_reg;
+    tile_rst_n_reg       <= first_rst_n_reg;
+    tile_array_rst_n_reg <= first_rst_n_reg;
+    tile_bank_rst_n_reg  <= first_rst_n_reg;
+    axi_mux_rst_n_reg    <= first_rst_n_reg;
+  end
+
+  // The port handshake flops reset from the edge that first samples the pin low and stay in
+  // reset until their unit leaves it. A port that left reset before its unit could issue a
+  // request that the unit then forgets.
+  wire                 regs_port_rst_n = rst_n && first_rst_n_reg && regs_rst_n_reg;
+  wire                 axi_rd_port_rst_n = rst_n && first_rst_n_reg && axi_rd_rst_n_reg;
+  wire                 writer_port_rst_n = rst_n && first_rst_n_reg && writer_rst_n_reg;
+  wire                 axi_mux_port_rst_n = rst_n && first_rst_n_reg && axi_mux_rst_n_reg;
+
   // RESET AND ABORT
   wire                 abort;
   wire [`VD_GEN_W-1:0] cur_gen;
@@ -435,7 +489,8 @@ module vd_top #(
       .TILE_DIM (TILE_DIM)
   ) u_regs (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (regs_rst_n_reg),
+      .port_rst_n     (regs_port_rst_n),
       .s_axil_awaddr  (s_axil_awaddr),
       .s_axil_awprot  (s_axil_awprot),
       .s_axil_awvalid (s_axil_awvalid),
@@ -493,7 +548,7 @@ module vd_top #(
   // COMMAND PROCESSOR
   vd_cmd u_cmd (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (cmd_rst_n_reg),
       .cfg_enable       (cfg_enable),
       .cfg_ring_base    (cfg_ring_base),
       .cfg_ring_log2    (cfg_ring_log2),
@@ -560,7 +615,7 @@ module vd_top #(
   // DESCRIPTOR AND INDEX FETCHER
   vd_fetch u_fetch (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (fetch_rst_n_reg),
       .abort        (abort),
       .idle         (fetch_idle),
       .job_valid    (job_valid),
@@ -601,7 +656,7 @@ module vd_top #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_seq (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (seq_rst_n_reg),
       .abort        (abort),
       .idle         (seq_idle),
       .cur_gen      (cur_gen),
@@ -663,7 +718,7 @@ module vd_top #(
       .CACHE_KB(CACHE_KB)
   ) u_hash (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (hash_rst_n_reg),
       .abort       (abort),
       .idle        (hash_idle),
       .tbl_wr_valid(tbl_wr_valid),
@@ -707,11 +762,22 @@ module vd_top #(
       wire [`VD_SET_W-1:0] mq_set;
       /* verilator lint_on UNUSEDSIGNAL */
 
+      // The cache core and each way's tag and data banks take their own copies.
+      reg                  cache_rst_n_reg;
+      reg  [ `VD_WAYS-1:0] cache_way_rst_n_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        cache_rst_n_reg     <= first_rst_n_reg;
+        cache_way_rst_n_reg <= {`VD_WAYS{first_rst_n_reg}};
+      end
+
       vd_cache #(
           .CACHE_KB(CACHE_KB)
       ) u_cache (
           .clk            (clk),
-          .rst_n          (rst_n),
+          .rst_n          (cache_rst_n_reg),
+          .way_rst_n      (cache_way_rst_n_reg),
           .abort          (abort),
           .idle           (cache_idle),
           .tbl_wr_valid   (tbl_wr_valid),
@@ -818,7 +884,7 @@ module vd_top #(
       .NUM_READS(NUM_READS)
   ) u_mshr (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (mshr_rst_n_reg),
       .abort          (abort),
       .idle           (mshr_idle),
       .init_done      (mshr_init_done),
@@ -882,7 +948,7 @@ module vd_top #(
   // BEAT ARBITER
   vd_beat_arb u_beat_arb (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (beat_arb_rst_n_reg),
       .abort    (abort),
       .wb_valid (wb_valid),
       .wb_ready (wb_ready),
@@ -921,7 +987,8 @@ module vd_top #(
       .NUM_READS(NUM_READS)
   ) u_axi_rd (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (axi_rd_rst_n_reg),
+      .port_rst_n       (axi_rd_port_rst_n),
       .ar_valid         (ar_valid),
       .ar_ready         (ar_ready),
       .ar_entry         (ar_entry),
@@ -961,7 +1028,7 @@ module vd_top #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_pool (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (pool_rst_n_reg),
       .abort        (abort),
       .idle         (pool_idle),
       .cur_gen      (cur_gen),
@@ -1014,7 +1081,7 @@ module vd_top #(
   // REQUANTIZER
   vd_requant u_requant (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (requant_rst_n_reg),
       .abort        (abort),
       .idle         (requant_idle),
       .tbl_wr_valid (tbl_wr_valid),
@@ -1052,7 +1119,8 @@ module vd_top #(
   // RESULT WRITER
   vd_writer u_writer (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (writer_rst_n_reg),
+      .port_rst_n       (writer_port_rst_n),
       .abort            (abort),
       .idle             (writer_idle),
       .wq_valid         (ww_valid),
@@ -1112,7 +1180,7 @@ module vd_top #(
       .FEATURE_BANKS(FEATURE_BANKS)
   ) u_inter (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (inter_rst_n_reg),
       .abort         (abort),
       .idle          (inter_idle),
       .ij_valid      (ij_valid),
@@ -1190,7 +1258,9 @@ module vd_top #(
       .FEATURE_BANKS(FEATURE_BANKS)
   ) u_tile (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (tile_rst_n_reg),
+      .array_rst_n   (tile_array_rst_n_reg),
+      .bank_rst_n    (tile_bank_rst_n_reg),
       .abort         (abort),
       .idle          (tile_idle),
       .tj_valid      (tj_valid),
@@ -1235,7 +1305,8 @@ module vd_top #(
       .NUM_PORTS(NUM_RD)
   ) u_axi_mux (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (axi_mux_rst_n_reg),
+      .port_rst_n   (axi_mux_port_rst_n),
       .idle         (mux_idle),
       .rd_req_valid (rd_req_valid),
       .rd_req_ready (rd_req_ready),
