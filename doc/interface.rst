@@ -52,17 +52,55 @@ up to 64 tables and 64 features per job.
 Reset
 ~~~~~
 
-Every ready and valid output comes from a flop with a synchronous reset, so
-it is low from the first rising edge of ``clk`` that samples ``rst_n`` low,
-and no port accepts or starts a transfer. Registers take their reset values. The
-register slave's AWREADY, WREADY and ARREADY rise at the first edge that
-samples ``rst_n`` high, so they are low in the first cycle after ``rst_n``
-rises and high in the second. An access offered in the first cycle is
-accepted in the second. After reset the engine
-initializes its units for at most ``NUM_READS`` + 8 cycles, during which
-``STATUS.SWEEP`` is 1. A doorbell written during the sweep
-is accepted and recorded, and its job starts when the sweep ends and
-``CONTROL.ENABLE`` is set. No RAM content is relied on after reset.
+The block registers ``rst_n`` before it uses it. The pin loads one register,
+the first stage, and the first stage loads one copy for each unit and for
+each region of the die that a single copy cannot reach within a period. Every
+copy is two registers from the pin, so the core takes its reset two edges
+after the pin. The flops that drive the ready and valid outputs are held in
+reset while the pin, the first stage or their unit's copy is low. They go low
+with the pin and stay low until the core has left reset, so a port never
+offers or accepts a transfer that the core would forget.
+
+Edges are rising edges of ``clk``. Let edge n be the first edge that samples
+``rst_n`` low and edge m the first edge that samples it high again, so the
+pulse is sampled low at L = m - n edges.
+
+.. list-table:: Reset timing
+   :header-rows: 1
+
+   * - Edges
+     - Ready and valid flops of the ports, and ``irq``
+     - Core
+   * - n and n + 1
+     - held low
+     - not yet in reset
+   * - n + 2 to m + 1
+     - held low
+     - in reset (exactly L edges)
+   * - m + 2 and later
+     - free
+     - out of reset
+
+For a pulse of one edge (L = 1) the ports are held at edges n, n + 1 and
+n + 2 and the core is reset at edge n + 2 only. After power-up the state of
+the core is unknown until edge n + 2 of the first reset, while the ports are
+low from edge n.
+
+Registers take their reset values at the core's reset edges. The register
+slave's AWREADY, WREADY and ARREADY rise at edge m + 2, so they are low in the
+first three cycles after ``rst_n`` rises and high in the fourth. An access
+offered in the first cycle after reset is accepted in the fourth. The slave
+accepts no access from edge n to edge m + 1, so every access that it accepts
+is answered. The row port and the 256-bit port issue no AR, AW or W, and hold
+RREADY and BREADY low, from edge n to edge m + 1. RREADY and BREADY of the
+256-bit port rise at edge m + 2 and stay high.
+
+Once the core leaves reset at edge m + 2, the engine initializes its units for
+at most ``NUM_READS`` + 8 cycles, during which ``STATUS.SWEEP`` is 1. A
+doorbell written during the sweep is accepted and recorded, and its job starts
+when the sweep ends and ``CONTROL.ENABLE`` is set. Because the interconnect
+and memory are reset with the block, nothing issued before reset is answered
+into the new run. No RAM content is relied on after reset.
 
 Ports
 -----
@@ -282,7 +320,11 @@ reach its output register through the 2:1 select of the skid register.
 The handshake inputs are the load enables of a slice's output and skid
 registers (up to 522 bits on the row port's R channel and 289 on the W
 channel), so they need a buffer tree and keep a larger share of the period.
-``rst_n`` is the synchronous reset of every control flop and the RAM enables.
+``rst_n`` loads only the first stage of the reset and, through one AND gate
+with the first stage and the unit's copy, the flops that drive the ready and
+valid outputs: the row port's AR and R slices, the 256-bit port's AR, R, AW, W
+and B slices, the register slave's AWREADY, WREADY, ARREADY, BVALID and RVALID
+flops, and ``irq``.
 
 The block is constrained on the assumption that the AXI slices around it are
 clocked from the same clock tree as its own flops, and take the share of the
@@ -371,9 +413,9 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
      - RO
      - 
      - [0] ``BUSY``: a job is in flight. [1] ``ABORTING``. [2] ``SWEEP``:
-       post-reset initialization running. [3] ``IDLE``: no job in flight, no
-       transfer outstanding on any port. [4] ``ENABLED``: copy of
-       ``CONTROL.ENABLE``.
+       initialization after reset running (see Reset). [3] ``IDLE``: no job
+       in flight, no transfer outstanding on any port. [4] ``ENABLED``: copy
+       of ``CONTROL.ENABLE``.
    * - 0x018
      - ``RING_BASE_LO``
      - RW
