@@ -1922,6 +1922,19 @@ at the ports, which the specification's section Reset would have to state.
 Hold misses by 0.1 ps at BC at an accumulator macro's data pin, after repair
 put in 50,801 hold buffers.
 
+The reset is now registered inside the block. ``rst_n`` loads one first-stage
+flop, and the top level builds from it one copy for each unit and for the tile
+array, the tile's feature banks and each cache way (21 copies at default
+parameters, 16 without the cache). Each copy is written in a kept always block,
+so synthesis does not join the equal copies. The feature banks gate their
+bank requests with their own copy, and the tile's control no longer gates the
+read it hands them. The pin itself loads only the first stage and the flops
+behind the ports' ready and valid outputs, which are held while the pin, the
+first stage or their unit's copy is low. Holding them, rather than resetting
+them from the pin alone, keeps a slice from leaving a short reset before its
+unit and issuing a request that the unit then forgets, such as a pending row
+read whose late response would later land in a reused miss entry.
+
 ``make pnr-eq`` proves the routed netlist equal to the RTL, with macros
 compared at their pins. It passed on ``vd_regs``, ``vd_seq`` and
 ``vd_tile_array`` laid out alone, and on the release's tops at the smallest
