@@ -12,8 +12,9 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 # the flop has its final name, times the ports from the ideal clock, which is the same.
 #
 # Data inputs leave the block a fifth of the period. The valid and ready inputs load up to
-# 522 flops of a slice's output and skid registers, and the reset reaches every control flop,
-# so these keep two fifths. The earliest change is 5% of the period after the edge. Every
+# 522 flops of a slice's output and skid registers, so these keep two fifths. The reset keeps
+# the same share, though it now loads only the first stage of the reset tree and the ports'
+# ready and valid flops. The earliest change is 5% of the period after the edge. Every
 # output is driven from a flop and leaves the slice behind it 60% of the period. The flops
 # outside need no hold time.
 # Ports of one direction whose names match one of the patterns and that no earlier group took
