@@ -1571,7 +1571,7 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      - fakeregfile_64x64
      - 8 x 4
      - 64
-     - 4
+     - 8
      - 14,981.1
    * - ``g_cache.u_cache.u_keep.g_copy[0..2].u_copy``
      - 64 x 170 each

@@ -352,7 +352,9 @@ module vd_tile_out #(
   // lane 0 the next word when the group wraps.
   localparam BANK_WORDS = RING_WORDS / 2;
   localparam BANK_W = RING_W - 1;
-  localparam RING_COPIES = 4;  // request copies of each bank, 16 macros each at TILE_DIM 16
+  // Each request copy serves one macro row of a bank at TILE_DIM 16, so that a lane flop drives
+  // only the 32 mask pins of its lane in one register file.
+  localparam RING_COPIES = 8;
 
   wire [ RING_W-1:0] ring_read_addr = read_word_reg[RING_W-1:0];
   wire [8*ACC_W-1:0] group_data;

@@ -4,7 +4,7 @@ module vd_tile_sva #(
     parameter int FEATURE_BANKS = 4,
     parameter int RING_W        = $clog2(64 * TILE_DIM),
     parameter int BANK_W        = $clog2(FEATURE_BANKS),
-    parameter int RING_COPIES   = 4
+    parameter int RING_COPIES   = 8
 ) (
     input logic                              clk,
     input logic                              rst_n,
