@@ -31,8 +31,11 @@ export PLACE_DENSITY ?= 0.60
 export IO_CONSTRAINTS = $(dir $(DESIGN_CONFIG))vd_top_pins.tcl
 
 # REPAIR
-# Hold is repaired with a margin so that the fast corner keeps it after routing.
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired with a margin so that the fast corner keeps it after routing. The last
+# repair sees global routing parasitics, and at default parameters an accumulator macro's
+# data pin lost at least 20.1 ps after it to detailed routing and extraction, so the margin
+# is 30 ps. Hold repair inserts no buffer that would break setup.
+export HOLD_SLACK_MARGIN = 30
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT = 100
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold_repair.tcl
