@@ -1,7 +1,8 @@
 Valdivia-EMB interface specification
 ====================================
 
-Valdivia-EMB pools INT8 embedding rows into bags for recommendation inference.
+Valdivia-EMB pools embedding rows into bags for recommendation inference. Rows
+hold INT8 or INT4 elements, optionally with an FP16 scale and bias per row.
 A host driver writes job descriptors into a ring in memory and rings a
 doorbell. For each job the engine reads a table set, a CSR stream of bag
 offsets, 64-bit categorical IDs and optional per-ID weights, gathers the rows
@@ -167,7 +168,7 @@ ignore writes.
    * - ``rdata``
      - in
      - 512
-     - 64 INT8 elements, element i in bits 8i+7:8i
+     - 64 bytes of a row, byte i in bits 8i+7:8i
    * - ``rresp``
      - in
      - 2
@@ -572,6 +573,17 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
      - INT8 interaction triangle values whose value before clamping lay
        outside -128 to 127, summed over the interaction status words written
        (the sum of their ``sat`` fields)
+   * - 0x0B4
+     - ``ERR_QPARAM``
+     - RO
+     - 0
+     - bags with cause ROW_QPARAM
+   * - 0x0B8
+     - ``CNT_DQ_CLAMP``
+     - RO
+     - 0
+     - clamped dequantization terms, counted as the pool forms them (section
+       Dequantization)
 
 A bag with several cause bits counts once in each matching counter. Every
 completion counts toward ``COAL_COUNT``, error results included. The
@@ -747,7 +759,11 @@ bad table never moves the output of another feature.
    * - 11:8
      - ``beats``
      - output row beats Rf, 1 to 8 (Rf * 64 bytes); otherwise a bad descriptor
-   * - 31:12
+   * - 21:12
+     - ``elems``
+     - element count Df, up to the row's capacity C; 0 means C (section Row
+       formats)
+   * - 31:22
      - reserved
      - ignored
    * - 63:32
@@ -792,7 +808,7 @@ Table descriptor
    * - 29
      - 3:0
      - ``beats``
-     - row size R in 64-byte beats, 1 to 8
+     - row size R in 64-byte beats, 1 to 8, and 1 to 4 for the INT4 formats
    * - 29
      - 4
      - ``hashed``
@@ -811,20 +827,103 @@ Table descriptor
      - pooling: 0 sum, 1 weighted sum, 2 mean, 3 max
    * - 30
      - 3:2
-     - reserved
-     - must be zero
+     - ``format``
+     - row format: 0 INT8, 1 INT4, 2 INT8 row-wise, 3 INT4 row-wise
    * - 30
      - 7:4
      - ``mask``
      - cache way allocation mask; 0 means no lookup and no allocation
    * - 31
-     - 7:0
+     - 4:0
+     - ``frac``
+     - dequantization fraction F, 0 to 24; used by the row-wise formats only
+   * - 31
+     - 7:5
      - reserved
      - must be zero
 
-A table descriptor that breaks a rule is a bad table. Every bag of every
-feature that maps to a bad table, or whose ``beats`` differ from the feature's
-``Rf``, is a BAD_TABLE bag. Other features of the job are unaffected.
+A table descriptor that breaks a rule is a bad table. Every bag of a feature
+is a BAD_TABLE bag when the feature maps to a bad table, when its ``beats``
+differ from the table's output beats (section Row formats), or when its Df
+exceeds the row's capacity C. Other features of the job are unaffected.
+
+Row formats
+~~~~~~~~~~~
+
+A row of every format is R beats of 64 bytes at ``base + row * 64 * R``, so
+the row index, the cache and the row port treat all four formats alike. The
+format gives the elements' width, whether a header holds a scale and bias,
+and the bag's output beats Rf.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``format``
+     - Name
+     - Element e
+     - Header positions h
+     - Output beats Rf
+   * - 0
+     - INT8
+     - byte e
+     - 0
+     - R
+   * - 1
+     - INT4
+     - nibble e
+     - 0
+     - 2R
+   * - 2
+     - INT8 row-wise
+     - byte 4 + e
+     - 4
+     - R
+   * - 3
+     - INT4 row-wise
+     - nibble 8 + e
+     - 8
+     - 2R
+
+Elements are signed, -128 to 127 in a byte and -8 to 7 in a nibble. Nibble
+2i of a row is bits 3:0 of byte i and nibble 2i + 1 is bits 7:4, so the low
+nibble comes first. A row of a row-wise format starts with a 4-byte header,
+an FP16 scale in bytes 0 and 1 and an FP16 bias in bytes 2 and 3, both
+little-endian. In an INT4 row-wise row the header takes nibble positions 0
+to 7. The header sits at the front, as in the common row-wise quantized
+table layouts, so the scale and bias arrive with the row's first beat and no
+beat waits for a later one.
+
+::
+
+   byte              0         1         2         3         4         5
+                 +---------+---------+---------+---------+---------+---------+--
+   INT8          |   e0    |   e1    |   e2    |   e3    |   e4    |   e5    | ...
+                 +----+----+----+----+----+----+----+----+----+----+----+----+--
+   INT4          | e1 | e0 | e3 | e2 | e5 | e4 | e7 | e6 | e9 | e8 | e11| e10| ...
+                 +----+----+----+----+----+----+----+----+----+----+----+----+--
+   INT8 row-wise |    scale [15:0]   |    bias [15:0]    |   e0    |   e1    | ...
+                 +-------------------+-------------------+----+----+----+----+--
+   INT4 row-wise |    scale [15:0]   |    bias [15:0]    | e1 | e0 | e3 | e2 | ...
+                 +-------------------+-------------------+----+----+----+----+--
+                 bits 7:4 of a byte on the left, bits 3:0 on the right
+
+The pool accumulates by position in the row, bytes for the INT8 formats and
+nibbles for the INT4 formats, with the header's positions included. Beat b
+of an INT8 format row is accumulator word b. Beat b of an INT4 format row is
+two words: word 2b takes nibbles 0 to 63 of the beat and word 2b + 1 nibbles
+64 to 127. A slot holds 512 positions, which is why an INT4 format allows R
+of 4 at most. The bag's output is 64*Rf INT8 elements, and the feature map's
+``beats`` must equal the Rf of its table.
+
+A row has the capacity C = 64*Rf - h elements. The feature map's Df gives the
+elements the host uses, and Df = 0 stands for C. The host pads each row to
+whole beats. An INT4 row-wise row of 128 elements, for example, needs
+8 + 128 = 136 nibbles, or 68 bytes, so it takes R = 2 (128 bytes), with
+Rf = 4 and a capacity of 248.
+
+A table descriptor of release 1.0 has ``format`` 0 and F = 0, and a feature
+map entry of release 1.0 has Df = 0, which stands for C = 64*R. A job of
+release 1.0 therefore runs exactly as before.
 
 Streams
 -------
@@ -907,7 +1006,10 @@ Status word
    * - 6
      - ROW_TIMEOUT
      - a row read the bag used expired under the watchdog
-   * - 15:7
+   * - 7
+     - ROW_QPARAM
+     - the scale or bias of a row-wise row the bag used is not finite
+   * - 15:8
      - reserved
      - zero
    * - 31:16
@@ -915,9 +1017,8 @@ Status word
      - lanes that saturated in requantization (0 when a cause is set)
 
 A word of all zeros except ``sat`` is a good bag. BAD_TABLE can be set
-together with BAD_OFFSETS or BAD_LEN. RANGE, FETCH, ROW_ERR
-and ROW_TIMEOUT can be set together in any combination, never with bits 0
-to 2.
+together with BAD_OFFSETS or BAD_LEN. RANGE, FETCH, ROW_ERR, ROW_TIMEOUT and
+ROW_QPARAM can be set together in any combination, never with bits 0 to 2.
 
 Status record
 ~~~~~~~~~~~~~
@@ -1034,16 +1135,87 @@ Beat b of the row's line is word ``set * L + b`` of its way.
 Pooling
 ~~~~~~~
 
-Each bag of R beats has 64*R INT32 lanes. Lane j of row element ``e_j``
-(INT8) and ID weight ``w`` (INT8):
+Each bag has 64*Rf INT32 lanes, lane j for position j of its rows (section
+Row formats). Each contribution adds a term ``t_j`` to every lane, formed
+from the row's value ``q_j`` at that position and the ID's weight ``w``
+(INT8):
 
-- sum and mean: ``acc_j = sum(e_j)``
-- weighted sum: ``acc_j = sum(e_j * w)``
-- max: ``acc_j = max(e_j)``, where zero rows take part as zeros
+- sum and mean: ``acc_j = sum(t_j)``
+- weighted sum: ``acc_j = sum(t_j)``, with the weight in the term
+- max: ``acc_j = max(t_j)``
 
-No legal bag overflows INT32 (1,024 * 128 * 128 < 2^31). An empty good bag
-(``offsets[k+1] = offsets[k]``) has ``acc_j = 0`` in every mode, and its
-embedding is all zeros.
+For the INT8 and INT4 formats ``t_j = q_j``, and ``t_j = q_j * w`` in a
+weighted sum, as in release 1.0. These terms are exact and never clamped.
+The terms of the row-wise formats are given in the section Dequantization.
+A zero row contributes ``t_j = 0`` at every lane in every format (not the
+bias), so it takes part in max as zeros. The header's lanes take
+``t_j = 0``. Lanes past the element data of the row are pooled like
+elements.
+
+No legal bag overflows INT32. A term of the INT8 and INT4 formats is at most
+128 * 128 in magnitude, a row-wise term lies in -2^21 to 2^21 - 1, and a bag
+has at most 1,024 terms per lane, so -2^31 <= ``acc_j`` <= 1,024 *
+(2^21 - 1) < 2^31. An empty good bag (``offsets[k+1] = offsets[k]``) has
+``acc_j = 0`` in every mode, and its embedding is all zeros.
+
+Dequantization
+~~~~~~~~~~~~~~
+
+Rows return in any order, and a floating-point sum would depend on that
+order. The row-wise formats therefore convert the FP16 scale and bias of
+each row to signed 32-bit fixed point with FR = F + 8 fraction bits (8 guard
+bits below F) and form every term as an integer, so the sum is exact and
+independent of the order.
+
+.. code-block:: text
+
+   fx(h):                              FP16 to fixed point with FR fraction bits
+     s = h[15],  e = h[14:10],  m = h[9:0]
+     e == 31:  not finite (NaN or infinity), ROW_QPARAM
+     e == 0:   M = m,        E = -24   (zero and subnormals)
+     else:     M = m + 1024, E = e - 25
+     k   = E + FR                      (-16 to 37)
+     mag = (k >= 0) ? M << k : (M + 2^(-k-1)) >> -k
+     mag = min(mag, 2^31 - 1)
+     fx  = s ? -mag : mag              (signed 32 bits, -0 gives 0)
+
+   rdiv8(x)   = (x + 128 - (x < 0 ? 1 : 0)) >>> 8
+   clamp22(x) = min(max(x, -2^21), 2^21 - 1)
+
+   S = fx(scale),  B = fx(bias)
+   sum, mean, max:  t = clamp22(rdiv8(q * S + B))
+   weighted sum:    t = clamp22(clamp22(rdiv8(q * S + B)) * w)
+
+``q * S + B`` and the product with ``w`` are exact. The right shift in fx
+rounds half away from zero, the saturation is symmetric, and subnormal
+scales and biases convert exactly. ``rdiv8(x)`` equals ``rdiv(x, 8)`` of the
+section Requantization. A term is clamped when either clamp changes its
+value, and it counts once however many clamps changed it. The header's
+lanes and zero rows never clamp. Clamped terms leave the bag good, and
+neither the status word nor the status record counts them.
+
+``CNT_DQ_CLAMP`` counts the clamped terms of every pass in which the pool
+adds the data of a live beat into an accumulator word, whatever the bag's
+outcome, and the lanes past Df are included. Flagged contributions (ROW_ERR,
+ROW_TIMEOUT, ROW_QPARAM), zero rows and beats dropped by an abort make no
+pass.
+
+The accumulator of a row-wise table holds F fraction bits, and mean and
+requantization act on it as on any other. The host folds 2^-F into the
+table's multiplier and shift, for example by adding F to the shift it would
+use for an unscaled sum, which must stay within 0 to 31.
+
+Readout
+~~~~~~~
+
+Output element e of a bag takes lane e + h of its accumulator, with h the
+header positions of its format. The readout reads the bag's Rf accumulator
+words in order and carries h lanes from each word into the next, and lanes
+at or above 64*Rf read as 0. Elements at or above Df are forced to 0 before
+requantization, so they are written as 0 and never count as saturated. The
+value of element j enters the requantization below as ``acc_j``. The
+requantizer is the same for every format, and the interaction tile takes the
+embedding as written, all 64*Rf elements.
 
 Requantization
 ~~~~~~~~~~~~~~
@@ -1098,6 +1270,15 @@ Errors and containment
    * - ROW_TIMEOUT
      - a row read outstanding for ``WDOG_CYCLES`` counted cycles
      - every bag whose request was served by that read
+   * - ROW_QPARAM
+     - a row read of a row-wise table whose beats all returned OKAY, with
+       exponent 31 in its scale or bias
+     - every bag whose request was served by that read or by a cache hit of
+       that row
+
+A contribution whose row read got an error response or expired gets ROW_ERR
+or ROW_TIMEOUT alone, and its header is not examined. The INT8 and INT4
+formats never examine a header, because their first bytes are elements.
 
 Requests for one row from several bags in flight may be served by one read
 (merged) or by several; which is free. A read serves at most ``MAX_FANOUT``
@@ -1187,7 +1368,8 @@ Bounds
   oldest bag whose contributions are not all in, a request of the bag leaves
   the hash unit or joins a read, a beat of a read serving the bag is accepted
   on the row port, or a timeout walk of such a read starts. With
-  ``W = 3 * MAX_FANOUT + 3`` and, with the cache, ``H = 11 * R + 6``:
+  ``W = 3 * MAX_FANOUT + 3``, with the cache ``H = 11 * R + 6``, and
+  ``D = 4``:
 
   .. list-table::
      :header-rows: 1
@@ -1195,12 +1377,15 @@ Bounds
      * - ``CACHE_KB``
        - ``B``
        - At R = 2
+       - At R = 2, INT4 formats
      * - 0
-       - ``2 * (W + 16) + 32``
-       - 262
+       - ``2 * (W + 16) + 32 + D``
+       - 266
+       - 496
      * - 64 or 256
-       - ``2 * (W + H + max(W, H) + 16) + 108``
-       - 592
+       - ``2 * (W + H + max(W, H) + 16) + 108 + D``
+       - 596
+       - 1,080
 
   W counts the walker's records that can come first: the job it is on, one
   timeout walk it may take before the next beat, the held beat's own
@@ -1217,11 +1402,18 @@ Bounds
   of the bag retire meanwhile, and their readout takes every other cycle of
   the accumulator port, so every beat is counted twice.
 
-  The constant covers the pool's stages (32) and, with the cache, the cycles
-  in which the cache's input stage holds the bag's last lookup: a keep
-  decision at the job's first lookup (70) and the tag writes of allocations
-  (6). The keep decision is longest when an early compare for the other
-  bank is running as the lookup arrives:
+  A beat of an INT4 format takes two pool passes on consecutive cycles, so
+  the walker holds it two cycles a node and a hit beat or a beat of the
+  return FIFO takes two cycles too. Where a bag in flight reads a table of an
+  INT4 format, W, H and the 16 of the return FIFO therefore count twice in B
+  (the walker term becomes ``MAX_FANOUT * R * 2`` cycles for a row that
+  ``MAX_FANOUT`` bags requested).
+
+  The constant covers the pool's stages (32, and D for dequantization) and,
+  with the cache, the cycles in which the cache's input stage holds the
+  bag's last lookup: a keep decision at the job's first lookup (70) and the
+  tag writes of allocations (6). The keep decision is longest when an early
+  compare for the other bank is running as the lookup arrives:
 
   - 1 cycle in which the lookup cancels the early compare,
   - 1 cycle in which the decision starts from idle,
@@ -1256,11 +1448,15 @@ Bounds
   dense and projection weight streams withdraw their own requests at the
   abort. Each read is at most 32 beats, so the port returns at most 192
   beats for them after their latency.
-- Write port: a bag of R beats reads ``L*R`` row beats and writes ``2R``
-  256-bit beats and 4 bytes of status, so bags of one row (L = 1) cap the row
-  port at 50% busy.
-- Accumulator port: a bag of L rows costs L*R RMW reads and R readout reads,
-  bounding the row port at L/(L+1) of its beats.
+- Write port: a bag of L rows of R beats reads ``L*R`` row beats, which the
+  pool takes in ``L*Rf`` passes, and writes ``2*Rf`` 256-bit beats
+  (64*Rf bytes) and 4 bytes of status. Bags of one row (L = 1) cap the row
+  port at 50% busy for the INT8 formats. Bags of one INT4 row cap the pool at
+  half its passes and the row port at a quarter of its beats.
+- Accumulator port: a bag of L rows costs ``L*Rf`` RMW reads, one a pass,
+  and Rf readout reads, so the pool takes a pass in at most L/(L+1) of
+  cycles. That bounds the row port at L/(L+1) of its beats for the INT8
+  formats and at half of that for the INT4 formats.
 - Tile: with ``N = ceil((F+1)/TILE_DIM)``, the Gram matrix of a sample at
   D = 64*R0 elements takes ``N * (N+1) / 2`` block passes of D cycles plus
   about 100 cycles of fill and drain, and a projection of P columns adds
@@ -1471,6 +1667,13 @@ Performance targets
        jobs, measured over jobs 2 to 5
    * - at least 80%
      - the same at 480 +/- 64 cycles
+   * - the same two targets
+     - the same workloads with tables of the INT8 row-wise format
+   * - at least 88% of cycles in which the pool takes a pass
+     - the same workload at 192 +/- 64 cycles with 64-byte rows of the INT4
+       row-wise format (R = 1, Rf = 2)
+   * - at least 80% of cycles in which the pool takes a pass
+     - the same at 480 +/- 64 cycles
    * - interaction tile stalls the embedding path in under 2% of cycles
      - 26 tables, pooling 20 and 32, Zipf (alpha 1.05) rows over 1M rows,
        Gram matrix alone and with a projection of P = 16
@@ -1481,4 +1684,7 @@ Performance targets
 "Busy" is the fraction of cycles with ``rvalid`` and ``rready`` both high on
 the row port, over the window from the first row AR of the second job to the
 last row beat of the last job. Latency is from the AR handshake to the first
-R beat offered.
+R beat offered. A beat of an INT4 format takes two pool passes, so its target
+is set on the pool, which takes a pass when it adds a beat of an INT8 format,
+or one half of a beat of an INT4 format, into an accumulator word. The pool's
+figure is taken over the same window.
