@@ -14,6 +14,8 @@
 #define VD_MAX_FEATURES 64u
 #define VD_MAX_SAMPLES 65535u
 #define VD_MAX_ROW_BEATS 8u
+#define VD_MAX_INT4_ROW_BEATS 4u
+#define VD_MAX_ROW_ELEMS 512u
 #define VD_ROW_BEAT_BYTES 64u
 #define VD_BUS_BEAT_BYTES 32u
 
@@ -62,6 +64,8 @@
 #define VD_REG_ERR_SAT 0x0A8u
 #define VD_REG_ERR_RECORD 0x0ACu
 #define VD_REG_ERR_INTER_SAT 0x0B0u
+#define VD_REG_ERR_QPARAM 0x0B4u
+#define VD_REG_CNT_DQ_CLAMP 0x0B8u
 
 /* RESET AND FIXED VALUES */
 #define VD_ID_VALUE 0x5644454Du
@@ -209,8 +213,10 @@ struct vd_job_desc {
 #define VD_FMAP_TABLE_MASK 0x00000000000000FFull
 #define VD_FMAP_BEATS_SHIFT 8
 #define VD_FMAP_BEATS_MASK 0x0000000000000F00ull
-#define VD_FMAP_RESERVED_SHIFT 12
-#define VD_FMAP_RESERVED_MASK 0x00000000FFFFF000ull
+#define VD_FMAP_ELEMS_SHIFT 12
+#define VD_FMAP_ELEMS_MASK 0x00000000003FF000ull
+#define VD_FMAP_RESERVED_SHIFT 22
+#define VD_FMAP_RESERVED_MASK 0x00000000FFC00000ull
 #define VD_FMAP_OFFSET_SHIFT 32
 #define VD_FMAP_OFFSET_MASK 0xFFFFFFFF00000000ull
 
@@ -224,7 +230,7 @@ struct vd_job_desc {
 #define VD_TD_SHIFT 28u
 #define VD_TD_FORMAT 29u
 #define VD_TD_POOLING 30u
-#define VD_TD_RESERVED 31u
+#define VD_TD_DEQUANT 31u
 
 /* TABLE DESCRIPTOR format byte (byte 29) */
 #define VD_TD_FORMAT_BEATS_SHIFT 0
@@ -239,10 +245,16 @@ struct vd_job_desc {
 /* TABLE DESCRIPTOR pooling byte (byte 30) */
 #define VD_TD_POOLING_MODE_SHIFT 0
 #define VD_TD_POOLING_MODE_MASK 0x03u
-#define VD_TD_POOLING_RESERVED_SHIFT 2
-#define VD_TD_POOLING_RESERVED_MASK 0x0Cu
+#define VD_TD_POOLING_FORMAT_SHIFT 2
+#define VD_TD_POOLING_FORMAT_MASK 0x0Cu
 #define VD_TD_POOLING_CACHE_MASK_SHIFT 4
 #define VD_TD_POOLING_CACHE_MASK_MASK 0xF0u
+
+/* TABLE DESCRIPTOR dequantization byte (byte 31) */
+#define VD_TD_DEQUANT_FRAC_SHIFT 0
+#define VD_TD_DEQUANT_FRAC_MASK 0x1Fu
+#define VD_TD_DEQUANT_RESERVED_SHIFT 5
+#define VD_TD_DEQUANT_RESERVED_MASK 0xE0u
 
 /* TABLE DESCRIPTOR encodings */
 #define VD_POLICY_ZERO 0u
@@ -252,7 +264,17 @@ struct vd_job_desc {
 #define VD_MODE_WEIGHTED_SUM 1u
 #define VD_MODE_MEAN 2u
 #define VD_MODE_MAX 3u
+#define VD_FORMAT_INT8 0u
+#define VD_FORMAT_INT4 1u
+#define VD_FORMAT_INT8_ROWWISE 2u
+#define VD_FORMAT_INT4_ROWWISE 3u
 #define VD_TD_SHIFT_MAX 31u
+#define VD_TD_FRAC_MAX 24u
+
+/* ROW-WISE HEADER, byte offsets in the row, FP16 little-endian */
+#define VD_ROW_SCALE 0u
+#define VD_ROW_BIAS 2u
+#define VD_ROW_HEADER_BYTES 4u
 
 struct vd_table_desc {
   uint64_t base;
@@ -262,7 +284,7 @@ struct vd_table_desc {
   uint8_t shift;
   uint8_t format;
   uint8_t pooling;
-  uint8_t reserved;
+  uint8_t dequant;
 };
 
 /* STATUS WORD */
@@ -281,11 +303,13 @@ struct vd_table_desc {
 #define VD_SW_ROW_ERR_MASK 0x00000020u
 #define VD_SW_ROW_TIMEOUT_SHIFT 6
 #define VD_SW_ROW_TIMEOUT_MASK 0x00000040u
-#define VD_SW_RESERVED_SHIFT 7
-#define VD_SW_RESERVED_MASK 0x0000FF80u
+#define VD_SW_ROW_QPARAM_SHIFT 7
+#define VD_SW_ROW_QPARAM_MASK 0x00000080u
+#define VD_SW_RESERVED_SHIFT 8
+#define VD_SW_RESERVED_MASK 0x0000FF00u
 #define VD_SW_SAT_SHIFT 16
 #define VD_SW_SAT_MASK 0xFFFF0000u
-#define VD_SW_CAUSE_MASK 0x0000007Fu
+#define VD_SW_CAUSE_MASK 0x000000FFu
 
 /* STATUS RECORD, byte offsets */
 #define VD_SR_BYTES 32u

@@ -63,8 +63,12 @@ IN_ORDER(VD_REG_ERR_DESC_FETCH, VD_REG_ERR_WRITE);
 IN_ORDER(VD_REG_ERR_WRITE, VD_REG_ERR_SAT);
 IN_ORDER(VD_REG_ERR_SAT, VD_REG_ERR_RECORD);
 IN_ORDER(VD_REG_ERR_RECORD, VD_REG_ERR_INTER_SAT);
-IN_ORDER(VD_REG_ERR_INTER_SAT, 0x1000u);
+IN_ORDER(VD_REG_ERR_INTER_SAT, VD_REG_ERR_QPARAM);
+IN_ORDER(VD_REG_ERR_QPARAM, VD_REG_CNT_DQ_CLAMP);
+IN_ORDER(VD_REG_CNT_DQ_CLAMP, 0x1000u);
 _Static_assert(VD_REG_ERR_INTER_SAT == VD_REG_ERR_RECORD + 4u, "ERR_INTER_SAT does not follow ERR_RECORD");
+_Static_assert(VD_REG_ERR_QPARAM == VD_REG_ERR_INTER_SAT + 4u, "ERR_QPARAM does not follow ERR_INTER_SAT");
+_Static_assert(VD_REG_CNT_DQ_CLAMP == VD_REG_ERR_QPARAM + 4u, "CNT_DQ_CLAMP does not follow ERR_QPARAM");
 
 /* REGISTER FIELDS */
 CHECK_FIELD(VD_CONFIG0_NUM_READS);
@@ -160,16 +164,23 @@ _Static_assert((VD_JD_CONTROL_INTERACT_MASK | VD_JD_CONTROL_PROJECT_MASK | VD_JD
 /* FEATURE MAP ENTRY */
 CHECK_FIELD(VD_FMAP_TABLE);
 CHECK_FIELD(VD_FMAP_BEATS);
+CHECK_FIELD(VD_FMAP_ELEMS);
 CHECK_FIELD(VD_FMAP_RESERVED);
 CHECK_FIELD(VD_FMAP_OFFSET);
-_Static_assert((VD_FMAP_TABLE_MASK & VD_FMAP_BEATS_MASK) == 0u && (VD_FMAP_TABLE_MASK & VD_FMAP_RESERVED_MASK) == 0u &&
+_Static_assert((VD_FMAP_TABLE_MASK & VD_FMAP_BEATS_MASK) == 0u && (VD_FMAP_TABLE_MASK & VD_FMAP_ELEMS_MASK) == 0u &&
+                   (VD_FMAP_TABLE_MASK & VD_FMAP_RESERVED_MASK) == 0u &&
                    (VD_FMAP_TABLE_MASK & VD_FMAP_OFFSET_MASK) == 0u &&
+                   (VD_FMAP_BEATS_MASK & VD_FMAP_ELEMS_MASK) == 0u &&
                    (VD_FMAP_BEATS_MASK & VD_FMAP_RESERVED_MASK) == 0u &&
                    (VD_FMAP_BEATS_MASK & VD_FMAP_OFFSET_MASK) == 0u &&
+                   (VD_FMAP_ELEMS_MASK & VD_FMAP_RESERVED_MASK) == 0u &&
+                   (VD_FMAP_ELEMS_MASK & VD_FMAP_OFFSET_MASK) == 0u &&
                    (VD_FMAP_RESERVED_MASK & VD_FMAP_OFFSET_MASK) == 0u,
                "feature map fields overlap");
-_Static_assert((VD_FMAP_TABLE_MASK | VD_FMAP_BEATS_MASK | VD_FMAP_RESERVED_MASK | VD_FMAP_OFFSET_MASK) == ~0ull,
+_Static_assert((VD_FMAP_TABLE_MASK | VD_FMAP_BEATS_MASK | VD_FMAP_ELEMS_MASK | VD_FMAP_RESERVED_MASK |
+                VD_FMAP_OFFSET_MASK) == ~0ull,
                "feature map fields leave a gap");
+_Static_assert(VD_MAX_ROW_ELEMS <= (VD_FMAP_ELEMS_MASK >> VD_FMAP_ELEMS_SHIFT), "elems field too narrow");
 _Static_assert(VD_FMAP_BYTES == sizeof(unsigned long long), "feature map entry size");
 
 /* TABLE DESCRIPTOR */
@@ -181,7 +192,7 @@ AT(vd_table_desc, mult, VD_TD_MULT);
 AT(vd_table_desc, shift, VD_TD_SHIFT);
 AT(vd_table_desc, format, VD_TD_FORMAT);
 AT(vd_table_desc, pooling, VD_TD_POOLING);
-AT(vd_table_desc, reserved, VD_TD_RESERVED);
+AT(vd_table_desc, dequant, VD_TD_DEQUANT);
 
 CHECK_FIELD(VD_TD_FORMAT_BEATS);
 CHECK_FIELD(VD_TD_FORMAT_HASHED);
@@ -194,12 +205,21 @@ _Static_assert((VD_TD_FORMAT_BEATS_MASK | VD_TD_FORMAT_HASHED_MASK | VD_TD_FORMA
                 VD_TD_FORMAT_RESERVED_MASK) == 0xFFu,
                "table format fields leave a gap");
 CHECK_FIELD(VD_TD_POOLING_MODE);
-CHECK_FIELD(VD_TD_POOLING_RESERVED);
+CHECK_FIELD(VD_TD_POOLING_FORMAT);
 CHECK_FIELD(VD_TD_POOLING_CACHE_MASK);
-_Static_assert(DISJOINT3(VD_TD_POOLING_MODE_MASK, VD_TD_POOLING_RESERVED_MASK, VD_TD_POOLING_CACHE_MASK_MASK),
+_Static_assert(DISJOINT3(VD_TD_POOLING_MODE_MASK, VD_TD_POOLING_FORMAT_MASK, VD_TD_POOLING_CACHE_MASK_MASK),
                "table pooling fields overlap");
-_Static_assert((VD_TD_POOLING_MODE_MASK | VD_TD_POOLING_RESERVED_MASK | VD_TD_POOLING_CACHE_MASK_MASK) == 0xFFu,
+_Static_assert((VD_TD_POOLING_MODE_MASK | VD_TD_POOLING_FORMAT_MASK | VD_TD_POOLING_CACHE_MASK_MASK) == 0xFFu,
                "table pooling fields leave a gap");
+CHECK_FIELD(VD_TD_DEQUANT_FRAC);
+CHECK_FIELD(VD_TD_DEQUANT_RESERVED);
+_Static_assert(DISJOINT3(VD_TD_DEQUANT_FRAC_MASK, VD_TD_DEQUANT_RESERVED_MASK, 0u), "table dequantization fields overlap");
+_Static_assert((VD_TD_DEQUANT_FRAC_MASK | VD_TD_DEQUANT_RESERVED_MASK) == 0xFFu,
+               "table dequantization fields leave a gap");
+_Static_assert(VD_FORMAT_INT4_ROWWISE <= (VD_TD_POOLING_FORMAT_MASK >> VD_TD_POOLING_FORMAT_SHIFT),
+               "format field too narrow");
+_Static_assert(VD_TD_FRAC_MAX <= (VD_TD_DEQUANT_FRAC_MASK >> VD_TD_DEQUANT_FRAC_SHIFT), "frac field too narrow");
+_Static_assert(VD_MAX_INT4_ROW_BEATS * 2u * VD_ROW_BEAT_BYTES == VD_MAX_ROW_ELEMS, "INT4 rows do not fill a slot");
 _Static_assert(VD_MODE_MAX <= (VD_TD_POOLING_MODE_MASK >> VD_TD_POOLING_MODE_SHIFT), "mode field too narrow");
 _Static_assert(VD_POLICY_ERROR <= (VD_TD_FORMAT_POLICY_MASK >> VD_TD_FORMAT_POLICY_SHIFT), "policy field too narrow");
 _Static_assert(VD_MAX_ROW_BEATS <= (VD_TD_FORMAT_BEATS_MASK >> VD_TD_FORMAT_BEATS_SHIFT), "beats field too narrow");
@@ -212,11 +232,12 @@ CHECK_FIELD(VD_SW_RANGE);
 CHECK_FIELD(VD_SW_FETCH);
 CHECK_FIELD(VD_SW_ROW_ERR);
 CHECK_FIELD(VD_SW_ROW_TIMEOUT);
+CHECK_FIELD(VD_SW_ROW_QPARAM);
 CHECK_FIELD(VD_SW_RESERVED);
 CHECK_FIELD(VD_SW_SAT);
 #define SW_CAUSES                                                                                           \
   (WIDE(VD_SW_BAD_LEN_MASK) + WIDE(VD_SW_BAD_OFFSETS_MASK) + WIDE(VD_SW_BAD_TABLE_MASK) + WIDE(VD_SW_RANGE_MASK) + \
-   WIDE(VD_SW_FETCH_MASK) + WIDE(VD_SW_ROW_ERR_MASK) + WIDE(VD_SW_ROW_TIMEOUT_MASK))
+   WIDE(VD_SW_FETCH_MASK) + WIDE(VD_SW_ROW_ERR_MASK) + WIDE(VD_SW_ROW_TIMEOUT_MASK) + WIDE(VD_SW_ROW_QPARAM_MASK))
 _Static_assert(SW_CAUSES == VD_SW_CAUSE_MASK, "cause bits overlap or differ from the cause mask");
 _Static_assert(DISJOINT3(VD_SW_CAUSE_MASK, VD_SW_RESERVED_MASK, VD_SW_SAT_MASK), "status word fields overlap");
 _Static_assert((VD_SW_CAUSE_MASK | VD_SW_RESERVED_MASK | VD_SW_SAT_MASK) == 0xFFFFFFFFu,
