@@ -68,6 +68,7 @@ module vd_regs #(
     input wire                     evt_tile_stall,
     input wire                     evt_sample,
     input wire [             15:0] evt_sample_sat,   // sat field of that status word
+    input wire [  `VD_CLAMP_W-1:0] evt_dq_clamp,     // clamped terms of the pool's pass
 
     output wire irq
 );
@@ -104,7 +105,8 @@ module vd_regs #(
   localparam C_CACHE_FLUSH = 23;
   localparam C_TILE_STALL = 24;
   localparam C_SAMPLES = 25;
-  localparam NUM_EVENTS = 26;
+  localparam C_QPARAM = 26;
+  localparam NUM_EVENTS = 27;
 
   localparam [31:0] CONFIG0_VALUE = (NUM_SLOTS << 16) | NUM_READS;
   localparam [31:0] CONFIG1_VALUE = (`VD_MAX_FANOUT << 24) | (TILE_DIM << 16) | CACHE_KB;
@@ -116,7 +118,7 @@ module vd_regs #(
   // Protection, byte lanes, expiries and the bits above a short field are not used.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_bits = &{1'b0, s_axil_awprot, s_axil_arprot, s_axil_awaddr[1:0],
-                       s_axil_araddr[1:0], evt_expire, evt_bag_status[15:7],
+                       s_axil_araddr[1:0], evt_expire, evt_bag_status[15:8],
                        ring_lo_merged[6:0], doorbell_merged[31:16], coal_count_merged[31:16]};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -291,7 +293,7 @@ module vd_regs #(
   assign cfg_wdog_cycles = wdog_reg;
 
   // EVENT COUNTERS
-  wire [`VD_CAUSE_ROW_TIMEOUT:0] bag_cause = evt_bag_status[`VD_CAUSE_ROW_TIMEOUT:0];
+  wire [`VD_CAUSE_ROW_QPARAM:0] bag_cause = evt_bag_status[`VD_CAUSE_ROW_QPARAM:0];
   wire job_bad_desc = evt_job_valid && (evt_job_result == `VD_JOB_BAD_DESC);
   wire job_desc_fetch = evt_job_valid && (evt_job_result == `VD_JOB_DESC_FETCH);
   wire job_write_err = evt_job_valid && (evt_job_result == `VD_JOB_WRITE_ERR);
@@ -309,6 +311,16 @@ module vd_regs #(
       {1'b0, evt_sample ? evt_sample_sat : 16'd0};
   wire [COUNT_W-1:0] inter_sat_value = {
     inter_sat_high_reg + {{(COUNT_W / 2 - 1) {1'b0}}, inter_sat_carry_reg}, inter_sat_low_reg
+  };
+
+  // CNT_DQ_CLAMP is kept the same way, so the pool's clamp count meets a 16-bit add only.
+  reg [COUNT_W/2-1:0] dq_clamp_low_reg;
+  reg [COUNT_W/2-1:0] dq_clamp_high_reg;
+  reg dq_clamp_carry_reg;
+  wire [COUNT_W/2:0] dq_clamp_low_sum = {1'b0, dq_clamp_low_reg} +
+      {{(COUNT_W / 2 + 1 - `VD_CLAMP_W) {1'b0}}, evt_dq_clamp};
+  wire [COUNT_W-1:0] dq_clamp_value = {
+    dq_clamp_high_reg + {{(COUNT_W / 2 - 1) {1'b0}}, dq_clamp_carry_reg}, dq_clamp_low_reg
   };
   integer event_index;
 
@@ -340,6 +352,7 @@ module vd_regs #(
     events[C_CACHE_FLUSH] = evt_cache_flush;
     events[C_TILE_STALL]  = evt_tile_stall;
     events[C_SAMPLES]     = evt_sample;
+    events[C_QPARAM]      = evt_bag_valid && bag_cause[`VD_CAUSE_ROW_QPARAM];
   end
 
   // A clear drops the events of its own cycle.
@@ -352,6 +365,9 @@ module vd_regs #(
       inter_sat_low_reg   <= {(COUNT_W / 2) {1'b0}};
       inter_sat_high_reg  <= {(COUNT_W / 2) {1'b0}};
       inter_sat_carry_reg <= 1'b0;
+      dq_clamp_low_reg    <= {(COUNT_W / 2) {1'b0}};
+      dq_clamp_high_reg   <= {(COUNT_W / 2) {1'b0}};
+      dq_clamp_carry_reg  <= 1'b0;
     end else begin
       for (event_index = 0; event_index < NUM_EVENTS; event_index = event_index + 1) begin
         if (events[event_index]) begin
@@ -363,6 +379,8 @@ module vd_regs #(
       end
       {inter_sat_carry_reg, inter_sat_low_reg} <= inter_sat_low_sum;
       inter_sat_high_reg <= inter_sat_high_reg + {{(COUNT_W / 2 - 1) {1'b0}}, inter_sat_carry_reg};
+      {dq_clamp_carry_reg, dq_clamp_low_reg} <= dq_clamp_low_sum;
+      dq_clamp_high_reg <= dq_clamp_high_reg + {{(COUNT_W / 2 - 1) {1'b0}}, dq_clamp_carry_reg};
     end
   end
 
@@ -511,6 +529,8 @@ module vd_regs #(
       `VD_REG_ERR_SAT:         read_value = sat_reg;
       `VD_REG_ERR_RECORD:      read_value = count_reg[C_RECORD];
       `VD_REG_ERR_INTER_SAT:   read_value = inter_sat_value;
+      `VD_REG_ERR_QPARAM:      read_value = count_reg[C_QPARAM];
+      `VD_REG_CNT_DQ_CLAMP:    read_value = dq_clamp_value;
       default:                 read_value = 32'd0;
     endcase
   end

@@ -421,6 +421,7 @@ module vd_top #(
   wire                         evt_tile_stall;
   wire                         evt_sample;
   wire [                 15:0] evt_sample_sat;
+  wire [      `VD_CLAMP_W-1:0] evt_dq_clamp;
   wire                         evt_cache_hit;
   wire                         evt_cache_miss;
   wire                         evt_cache_fill;
@@ -487,8 +488,11 @@ module vd_top #(
       .evt_tile_stall (evt_tile_stall),
       .evt_sample     (evt_sample),
       .evt_sample_sat (evt_sample_sat),
+      .evt_dq_clamp   (evt_dq_clamp),
       .irq            (irq)
   );
+
+  assign evt_dq_clamp = {`VD_CLAMP_W{1'b0}};
 
   // COMMAND PROCESSOR
   vd_cmd u_cmd (

@@ -186,6 +186,7 @@ module tb_cmd #(
       .evt_tile_stall (1'b0),
       .evt_sample     (1'b0),
       .evt_sample_sat (16'd0),
+      .evt_dq_clamp   ({`VD_CLAMP_W{1'b0}}),
       .irq            (irq)
   );
 

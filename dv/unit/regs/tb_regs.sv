@@ -68,6 +68,8 @@ module tb_regs #(
   localparam REG_ERR_SAT = 'h0A8;
   localparam REG_ERR_RECORD = 'h0AC;
   localparam REG_ERR_INTER_SAT = 'h0B0;
+  localparam REG_ERR_QPARAM = 'h0B4;
+  localparam REG_CNT_DQ_CLAMP = 'h0B8;
 
   reg         clk;
   reg         rst_n;
@@ -128,6 +130,7 @@ module tb_regs #(
   reg         evt_tile_stall;
   reg         evt_sample;
   reg  [15:0] evt_sample_sat;
+  reg  [ 6:0] evt_dq_clamp;
   wire        irq;
 
   vd_regs #(
@@ -189,6 +192,7 @@ module tb_regs #(
       .evt_tile_stall (evt_tile_stall),
       .evt_sample     (evt_sample),
       .evt_sample_sat (evt_sample_sat),
+      .evt_dq_clamp   (evt_dq_clamp),
       .irq            (irq)
   );
 
@@ -244,7 +248,7 @@ module tb_regs #(
     static function bit is_counter(int word);
       int offset = word * 4;
       bit in_counters = offset >= REG_CNT_BUSY && offset <= REG_CNT_SAMPLES;
-      bit in_errors = offset >= REG_ERR_BAD_LEN && offset <= REG_ERR_INTER_SAT;
+      bit in_errors = offset >= REG_ERR_BAD_LEN && offset <= REG_CNT_DQ_CLAMP;
       return in_counters || in_errors;
     endfunction
 
@@ -325,7 +329,7 @@ module tb_regs #(
     function void step(longint cycle, bit window, bit busy, bit row_ar, bit row_beat,
                        bit merge_event, bit bag_valid, bit [31:0] bag_status, bit job_valid,
                        bit [7:0] job_result, bit item, bit row_hold, bit abort_done, bit record_err,
-                       bit [6:0] unit_events, bit [15:0] sample_sat);
+                       bit [6:0] unit_events, bit [15:0] sample_sat, bit [6:0] dq_clamp);
       bit [3:0] sets;
       bit job_done;
       int limit;
@@ -351,6 +355,8 @@ module tb_regs #(
       count(REG_ERR_SAT, bag_valid ? bag_status[31:16] : 0, window);
       count(REG_ERR_RECORD, record_err, window);
       count(REG_ERR_INTER_SAT, unit_events[6] ? sample_sat : 0, window);
+      count(REG_ERR_QPARAM, bag_valid && bag_status[7], window);
+      count(REG_CNT_DQ_CLAMP, dq_clamp, window);
 
       // coalescing
       limit = (coal_count == 0) ? 1 : coal_count;
@@ -563,7 +569,7 @@ module tb_regs #(
                  evt_cache_fill,
                  evt_cache_miss,
                  evt_cache_hit
-                 }, evt_sample_sat);
+                 }, evt_sample_sat, evt_dq_clamp);
       if (cmd_clr_enable) model.enable = 0;
 
       if (s_axil_bvalid && s_axil_bready) begin
@@ -723,6 +729,7 @@ module tb_regs #(
     evt_tile_stall  = 0;
     evt_sample      = 0;
     evt_sample_sat  = 0;
+    evt_dq_clamp    = 0;
     cmd_clr_enable  = 0;
   endtask
 
@@ -755,7 +762,10 @@ module tb_regs #(
       // a sample's sat field, also when no status word is written, which must add nothing
       evt_sample_sat  = chance(50) ? 16'($urandom_range(200)) : 16'($urandom);
       evt_bag_valid   = chance(event_percent);
-      evt_bag_status  = {16'($urandom_range(512)), 9'd0, chance(30) ? 7'($urandom) : 7'd0};
+      evt_bag_status  = {16'($urandom_range(512)), 8'd0, chance(30) ? 8'($urandom) : 8'd0};
+
+      // a pass clamps few terms or nearly all of them
+      evt_dq_clamp    = chance(event_percent) ? 7'($urandom_range(chance(20) ? 64 : 4)) : 7'd0;
       evt_record_err  = chance(event_percent / 4);
       evt_abort_done  = chance(event_percent / 4);
       if (job_events_on && !window_open && cycle > last_commit + 3) begin
@@ -811,7 +821,9 @@ module tb_regs #(
       REG_ERR_WRITE,
       REG_ERR_SAT,
       REG_ERR_RECORD,
-      REG_ERR_INTER_SAT
+      REG_ERR_INTER_SAT,
+      REG_ERR_QPARAM,
+      REG_CNT_DQ_CLAMP
   };
 
   function automatic bit [11:0] random_address();
