@@ -70,6 +70,8 @@ package vd_tb_pkg;
   localparam bit [11:0] REG_ERR_SAT = 12'h0A8;
   localparam bit [11:0] REG_ERR_RECORD = 12'h0AC;
   localparam bit [11:0] REG_ERR_INTER_SAT = 12'h0B0;
+  localparam bit [11:0] REG_ERR_QPARAM = 12'h0B4;
+  localparam bit [11:0] REG_CNT_DQ_CLAMP = 12'h0B8;
 
   localparam bit [31:0] ID_VALUE = 32'h5644_454D;
   localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;

@@ -936,7 +936,7 @@ class vd_test_regs extends vd_test;
     env.expect_reg(REG_COAL_COUNT, 1, 32'hFFFF, "COAL_COUNT");
     env.expect_reg(REG_COAL_TIMER, 0, '1, "COAL_TIMER");
     env.expect_reg(REG_WDOG_CYCLES, 100_000, '1, "WDOG_CYCLES");
-    for (bit [11:0] address = REG_CNT_BUSY; address <= REG_ERR_INTER_SAT; address += 4) begin
+    for (bit [11:0] address = REG_CNT_BUSY; address <= REG_CNT_DQ_CLAMP; address += 4) begin
       if (address == REG_UNMAPPED_GAP) continue;
       env.expect_reg(address, 0, '1, $sformatf("counter 0x%03h", address));
     end
@@ -965,7 +965,9 @@ class vd_test_regs extends vd_test;
         REG_CNT_BAGS,
         REG_ERR_SAT,
         REG_ERR_RECORD,
-        REG_ERR_INTER_SAT
+        REG_ERR_INTER_SAT,
+        REG_ERR_QPARAM,
+        REG_CNT_DQ_CLAMP
     };
     foreach (read_only[i]) begin
       env.read_reg(read_only[i], value);
@@ -977,7 +979,7 @@ class vd_test_regs extends vd_test;
     // unmapped addresses
     begin
       bit [11:0] unmapped[$];
-      unmapped = '{REG_UNMAPPED_GAP, 12'h0B4, 12'h0B8, 12'h100, 12'h800, 12'hFFC};
+      unmapped = '{REG_UNMAPPED_GAP, 12'h0BC, 12'h100, 12'h800, 12'hFFC};
       foreach (unmapped[i]) begin
         env.write_reg(unmapped[i], 32'hFFFF_FFFF);
         env.expect_reg(unmapped[i], 0, '1, "unmapped");
@@ -1021,7 +1023,7 @@ class vd_test_regs extends vd_test;
     env.final_checks();
     env.write_reg(REG_CONTROL, (1 << CONTROL_ENABLE) | (1 << CONTROL_CLR_COUNTERS));
     env.expect_reg(REG_CONTROL, 1, 32'h7, "CONTROL after CLR_COUNTERS");
-    for (bit [11:0] address = REG_CNT_BUSY; address <= REG_ERR_INTER_SAT; address += 4) begin
+    for (bit [11:0] address = REG_CNT_BUSY; address <= REG_CNT_DQ_CLAMP; address += 4) begin
       if (address == REG_UNMAPPED_GAP) continue;
       env.expect_reg(address, 0, '1, $sformatf("counter 0x%03h after CLR_COUNTERS", address));
     end
