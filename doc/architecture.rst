@@ -112,8 +112,10 @@ Table and feature broadcast (push)
   bank is in flight, and completes every write of a job before its job record
   is offered on ``job_*``. The record's valid bit is zero for an invalid table.
   The feature record's ok bit is one only when the table number is below the
-  job's table count, the table record is valid, and the table's row beats equal
-  the feature's output beats.
+  job's table count, the table record is valid, the table's output beats (R,
+  or 2R for the INT4 formats) equal the feature's, and the feature's element
+  count fits the row. The record carries the table's format and F, and its
+  element count with 0 already resolved to the row's capacity.
 
 Job start (``job_*``)
   One transfer per job with the bank and the job record (offsets, IDs and
@@ -691,6 +693,66 @@ Interaction path
   as a burst of its own, once the saturation count is complete. The next
   sample's base is added in two 32-bit halves while the current sample
   runs.
+
+Row formats
+-----------
+
+The four row formats share everything up to the walker: rows are R beats at
+the same addresses, so the fetcher's streams, the hash unit, the cache's
+lines, the miss tracker's key match and the read master do not know the
+format. The walker's and the hit path's header handling, the pool, the
+readout and the command processor's checks depend on it.
+
+Format and F travel with the work
+  The fetcher copies the feature record's format and F into the bag header
+  and every item, beside the mode, and the hash unit passes them to the
+  request. A miss entry keeps the format and F of its allocating request.
+  Its key holds the table bank and table, so every request that merges into
+  it has the same two. A hit carries them from its own request. The element
+  count and the header positions h go with the bag header to the sequencer,
+  which returns them on ``rt_*``.
+
+Header store in the walker
+  Beats of a read arrive in row order, so beat 0 reaches the walker first.
+  For a row-wise entry the walker writes the first 32 bits of beat 0 into a
+  header store of one word per miss entry and checks both exponents there.
+  Every record of the entry's beats carries the header from the store. An
+  entry whose header is not finite sends no data records. At its last beat
+  it sends one flagged record per node with cause ROW_QPARAM, unless an
+  error beat came first, which sends ROW_ERR as in any other read. An
+  expiry sends ROW_TIMEOUT and never looks at the store. The INT8 and INT4
+  formats skip the store and the check.
+
+Header on the hit path
+  The hit queue reads a line's beats in order, so the hit output registers
+  the header from the head hit's beat 0 and carries it on the later beats
+  of that hit. The cache holds only the row's bytes, which keeps a hit equal
+  to a read and leaves the keep decision without the format. A hit of a row
+  whose header is not finite sends one ROW_QPARAM record with its last beat,
+  in place of the data beats.
+
+Pool passes and dequantization
+  An INT8 format beat takes one pass of the read-modify-write and an INT4
+  format beat two, on consecutive cycles: nibbles 0 to 63 into word 2b and
+  nibbles 64 to 127 into word 2b + 1. The head register holds an INT4 beat
+  for both passes. The D dequantization stages (four) sit between the head
+  and the RAM read. They convert the scale and bias to fixed point, form the
+  64 products with the bias, round and clamp, apply the weight with the
+  second clamp, and count the pass's clamped terms. Header lanes and the
+  INT8 and INT4 formats pass the clamps untouched. Because the
+  stages come ahead of the read, a beat still reads three cycles before its
+  write and the forwarding distances are unchanged. The clamp count of each
+  pass goes to ``CNT_DQ_CLAMP``, which is kept in 16-bit halves like
+  ``ERR_INTER_SAT``.
+
+Readout carry and element mask
+  The readout reads the bag's Rf words in order. For a row-wise format it
+  keeps lanes h to 63 of each word in a carry register and completes them
+  with the first h lanes of the next word, so output word i leaves one read
+  later than word i, and the last output word ends in h zero lanes. A
+  lane mask built from the element count forces the elements at or above
+  Df to 0 before the requantizer, so they never count as saturated. The
+  requantizer and the tile see a plain embedding of Rf words.
 
 Interaction tile
 ----------------
