@@ -367,3 +367,51 @@ examined.
      - none
      - None needed.
      - ``top_review_abort_reads``, ``top_review_abort_reads_min``
+
+Review of the row formats and the reset distribution
+----------------------------------------------------
+
+A later review of the row formats and of the reset distribution found the
+faults below. Each row gives the fix and the cases that cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 9 31 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - A reset pulse of one cycle at ``rst_n``. The core's reset copies lag
+       the pins by two cycles, so a port slice leaves reset while the core
+       still holds a pending row AR (ID 17). The memory accepts it, the core
+       then resets and forgets it, and entry 17 of a later job takes the
+       stale response, which corrupts a good bag. A doorbell accepted on the
+       register slave in that window is wiped.
+     - major
+     - The port slices' VALID and READY flops are held in reset from the
+       first low cycle at the pins to the core's last reset cycle, and every
+       copy of the reset sits at the same depth.
+     - ``top_reset_pulse``, ``top_reset_pulse_lengths``
+   * - F2
+     - An INT8 row-wise table of R = 2 with a feature map entry of release
+       1.0 (Df = 0). Read as Rf * 64 = 128 elements, Df exceeds the row's
+       capacity of 124 and every bag of the feature is BAD_TABLE.
+     - minor
+     - Df = 0 stands for the capacity.
+     - ``top_format_df``
+   * - F3
+     - An INT4 table of R = 4 requested by 32 bags. Every record of an INT4
+       beat takes two pool passes, so the walker holds a beat 64 cycles and
+       the row 256, where the oldest-bag bound allowed one cycle a record
+       (``MAX_FANOUT * R`` = 128 for the row). The bound assertion would fire
+       on a legal workload. Bags of one INT4 row also write 4R 256-bit beats
+       for 2R pool passes, which the write-port bound did not state.
+     - minor
+     - The walker term is ``MAX_FANOUT * R * 2`` for a row of an INT4
+       format, with the hit beats and the return FIFO counted twice as well.
+       The readout term is Rf words, and the write-port bound is given per
+       format.
+     - ``top_format_int4_repeat``, ``top_format_int4_one_row``
