@@ -18,6 +18,9 @@ module vd_beat_arb (
     input  wire [`VD_ROWDATA_W-1:0] wb_data,
     input  wire [    `VD_WGT_W-1:0] wb_weight,
     input  wire [   `VD_MODE_W-1:0] wb_mode,
+    input  wire [    `VD_FMT_W-1:0] wb_fmt,
+    input  wire [   `VD_FRAC_W-1:0] wb_frac,
+    input  wire [   `VD_QHDR_W-1:0] wb_qhdr,
     input  wire [  `VD_CAUSE_W-1:0] wb_cause,
     input  wire                     wb_last,
 
@@ -30,6 +33,9 @@ module vd_beat_arb (
     input  wire [`VD_ROWDATA_W-1:0] hb_data,
     input  wire [    `VD_WGT_W-1:0] hb_weight,
     input  wire [   `VD_MODE_W-1:0] hb_mode,
+    input  wire [    `VD_FMT_W-1:0] hb_fmt,
+    input  wire [   `VD_FRAC_W-1:0] hb_frac,
+    input  wire [   `VD_QHDR_W-1:0] hb_qhdr,
     input  wire [  `VD_CAUSE_W-1:0] hb_cause,
     input  wire                     hb_last,
 
@@ -42,6 +48,9 @@ module vd_beat_arb (
     output wire [`VD_ROWDATA_W-1:0] pb_data,
     output wire [    `VD_WGT_W-1:0] pb_weight,
     output wire [   `VD_MODE_W-1:0] pb_mode,
+    output wire [    `VD_FMT_W-1:0] pb_fmt,
+    output wire [   `VD_FRAC_W-1:0] pb_frac,
+    output wire [   `VD_QHDR_W-1:0] pb_qhdr,
     output wire [  `VD_CAUSE_W-1:0] pb_cause,
     output wire                     pb_last
 );
@@ -84,6 +93,9 @@ module vd_beat_arb (
   assign pb_data   = pick_hit ? hb_data : wb_data;
   assign pb_weight = pick_hit ? hb_weight : wb_weight;
   assign pb_mode   = pick_hit ? hb_mode : wb_mode;
+  assign pb_fmt    = pick_hit ? hb_fmt : wb_fmt;
+  assign pb_frac   = pick_hit ? hb_frac : wb_frac;
+  assign pb_qhdr   = pick_hit ? hb_qhdr : wb_qhdr;
   assign pb_cause  = pick_hit ? hb_cause : wb_cause;
   assign pb_last   = pick_hit ? hb_last : wb_last;
 

@@ -35,6 +35,8 @@ module vd_cache #(
     input  wire [`VD_BEATS_W-1:0] rq_beats,
     input  wire [  `VD_WGT_W-1:0] rq_weight,
     input  wire [ `VD_MODE_W-1:0] rq_mode,
+    input  wire [  `VD_FMT_W-1:0] rq_fmt,
+    input  wire [ `VD_FRAC_W-1:0] rq_frac,
     input  wire [  `VD_SET_W-1:0] rq_set,
 
     // misses and bypassed reads to the miss tracker
@@ -49,6 +51,8 @@ module vd_cache #(
     output wire [`VD_BEATS_W-1:0] mq_beats,
     output wire [  `VD_WGT_W-1:0] mq_weight,
     output wire [ `VD_MODE_W-1:0] mq_mode,
+    output wire [  `VD_FMT_W-1:0] mq_fmt,
+    output wire [ `VD_FRAC_W-1:0] mq_frac,
     output wire [  `VD_SET_W-1:0] mq_set,
     output wire                   mq_fill,
     output wire [ `VD_FCTX_W-1:0] mq_fctx,
@@ -74,6 +78,9 @@ module vd_cache #(
     output wire [`VD_ROWDATA_W-1:0] hb_data,
     output wire [    `VD_WGT_W-1:0] hb_weight,
     output wire [   `VD_MODE_W-1:0] hb_mode,
+    output wire [    `VD_FMT_W-1:0] hb_fmt,
+    output wire [   `VD_FRAC_W-1:0] hb_frac,
+    output wire [   `VD_QHDR_W-1:0] hb_qhdr,
     output wire [  `VD_CAUSE_W-1:0] hb_cause,
     output wire                     hb_last,
 
@@ -92,8 +99,8 @@ module vd_cache #(
   localparam HIT_COUNT_W = 4;
   localparam MISS_DEPTH = 4;
   localparam MISS_COUNT_W = 3;
-  localparam REQ_W = `VD_SLOT_W + `VD_GEN_W + 1 + `VD_TBL_W + `VD_ROW_W + `VD_ADDR_W +
-      `VD_BEATS_W + `VD_WGT_W + `VD_MODE_W + `VD_SET_W;
+  localparam REQ_W = `VD_FMT_W + `VD_FRAC_W + `VD_SLOT_W + `VD_GEN_W + 1 + `VD_TBL_W + `VD_ROW_W +
+      `VD_ADDR_W + `VD_BEATS_W + `VD_WGT_W + `VD_MODE_W + `VD_SET_W;
   localparam REQ_TABLE_LSB = `VD_SET_W + `VD_MODE_W + `VD_WGT_W + `VD_BEATS_W + `VD_ADDR_W +
       `VD_ROW_W;
   localparam REQ_BANK = REQ_TABLE_LSB + `VD_TBL_W;
@@ -151,7 +158,18 @@ module vd_cache #(
   always @(posedge clk) begin
     if (rq_take) begin
       s0_req_reg <= {
-        rq_slot, rq_gen, rq_bank, rq_table, rq_row, rq_addr, rq_beats, rq_weight, rq_mode, rq_set
+        rq_fmt,
+        rq_frac,
+        rq_slot,
+        rq_gen,
+        rq_bank,
+        rq_table,
+        rq_row,
+        rq_addr,
+        rq_beats,
+        rq_weight,
+        rq_mode,
+        rq_set
       };
       s0_mask <= rq_mask;
     end
@@ -380,10 +398,12 @@ module vd_cache #(
   wire [`VD_BEATS_W-1:0] s2_beats;
   wire [  `VD_WGT_W-1:0] s2_weight;
   wire [ `VD_MODE_W-1:0] s2_mode;
+  wire [  `VD_FMT_W-1:0] s2_fmt;
+  wire [ `VD_FRAC_W-1:0] s2_frac;
   wire [  `VD_SET_W-1:0] s2_set;
 
-  assign {s2_slot, s2_gen, s2_bank, s2_table, s2_row, s2_addr, s2_beats, s2_weight, s2_mode,
-          s2_set} = s2_req_reg;
+  assign {s2_fmt, s2_frac, s2_slot, s2_gen, s2_bank, s2_table, s2_row, s2_addr, s2_beats,
+          s2_weight, s2_mode, s2_set} = s2_req_reg;
 
   wire s2_lookup = (s2_mask_reg != {WAYS{1'b0}});
   wire [`VD_CTAG_W-1:0] s2_key = {s2_table, s2_row};
@@ -437,6 +457,8 @@ module vd_cache #(
       .push_gen   (s2_gen),
       .push_weight(s2_weight),
       .push_mode  (s2_mode),
+      .push_fmt   (s2_fmt),
+      .push_frac  (s2_frac),
       .push_beats (s2_beats),
       .push_set   (s2_set[WORD_W-1:0]),
       .push_way   (s2_way),
@@ -462,6 +484,9 @@ module vd_cache #(
       .hb_data    (hb_data),
       .hb_weight  (hb_weight),
       .hb_mode    (hb_mode),
+      .hb_fmt     (hb_fmt),
+      .hb_frac    (hb_frac),
+      .hb_qhdr    (hb_qhdr),
       .hb_cause   (hb_cause),
       .hb_last    (hb_last)
   );
@@ -546,8 +571,8 @@ module vd_cache #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign miss_count = miss_fifo_count;
-  assign {mq_slot, mq_gen, mq_bank, mq_table, mq_row, mq_addr, mq_beats, mq_weight, mq_mode,
-          mq_set, mq_fill, mq_fctx, mq_epoch} = miss_out;
+  assign {mq_fmt, mq_frac, mq_slot, mq_gen, mq_bank, mq_table, mq_row, mq_addr, mq_beats,
+          mq_weight, mq_mode, mq_set, mq_fill, mq_fctx, mq_epoch} = miss_out;
 
   // EVENTS
   reg evt_hit_reg;

@@ -23,6 +23,8 @@ module vd_cache_hitq #(
     input  wire [  `VD_GEN_W-1:0] push_gen,
     input  wire [  `VD_WGT_W-1:0] push_weight,
     input  wire [ `VD_MODE_W-1:0] push_mode,
+    input  wire [  `VD_FMT_W-1:0] push_fmt,
+    input  wire [ `VD_FRAC_W-1:0] push_frac,
     input  wire [`VD_BEATS_W-1:0] push_beats,
     input  wire [     WORD_W-1:0] push_set,
     input  wire [            1:0] push_way,
@@ -56,6 +58,9 @@ module vd_cache_hitq #(
     output wire [`VD_ROWDATA_W-1:0] hb_data,
     output wire [    `VD_WGT_W-1:0] hb_weight,
     output wire [   `VD_MODE_W-1:0] hb_mode,
+    output wire [    `VD_FMT_W-1:0] hb_fmt,
+    output wire [   `VD_FRAC_W-1:0] hb_frac,
+    output wire [   `VD_QHDR_W-1:0] hb_qhdr,
     output wire [  `VD_CAUSE_W-1:0] hb_cause,
     output wire                     hb_last
 );
@@ -66,8 +71,9 @@ module vd_cache_hitq #(
   localparam BUF_DEPTH = 2;
   localparam OUT_DEPTH = 4;  // a power of two keeps the output select short
   localparam OUT_COUNT_W = 3;
-  localparam OUT_W = `VD_SLOT_W + `VD_GEN_W + `VD_BEAT_W + `VD_WGT_W + `VD_MODE_W + 1 +
-      `VD_ROWDATA_W;
+  localparam OUT_W = `VD_SLOT_W + `VD_GEN_W + `VD_BEAT_W + `VD_WGT_W + `VD_MODE_W + `VD_FMT_W +
+      `VD_FRAC_W + `VD_QHDR_W + 1 + `VD_ROWDATA_W;
+  localparam [`VD_BEAT_W-1:0] FIRST_BEAT = 0;
 
   integer k;
 
@@ -77,6 +83,8 @@ module vd_cache_hitq #(
   reg [`VD_GEN_W-1:0] hit_gen_reg[0:DEPTH-1];
   reg [`VD_WGT_W-1:0] hit_weight_reg[0:DEPTH-1];
   reg [`VD_MODE_W-1:0] hit_mode_reg[0:DEPTH-1];
+  reg [`VD_FMT_W-1:0] hit_fmt_reg[0:DEPTH-1];
+  reg [`VD_FRAC_W-1:0] hit_frac_reg[0:DEPTH-1];
   reg [`VD_BEATS_W-1:0] hit_beats_reg[0:DEPTH-1];
   reg [WORD_W-1:0] hit_set_reg[0:DEPTH-1];
   reg [1:0] hit_way_reg[0:DEPTH-1];
@@ -151,6 +159,8 @@ module vd_cache_hitq #(
       hit_gen_reg[tail_reg] <= push_gen;
       hit_weight_reg[tail_reg] <= push_weight;
       hit_mode_reg[tail_reg] <= push_mode;
+      hit_fmt_reg[tail_reg] <= push_fmt;
+      hit_frac_reg[tail_reg] <= push_frac;
       hit_beats_reg[tail_reg] <= push_beats;
       hit_set_reg[tail_reg] <= push_set;
       hit_way_reg[tail_reg] <= push_way;
@@ -302,6 +312,8 @@ module vd_cache_hitq #(
   reg  [ `VD_BEAT_W-1:0] rd_beat_reg;
   reg  [  `VD_WGT_W-1:0] rd_weight_reg;
   reg  [ `VD_MODE_W-1:0] rd_mode_reg;
+  reg  [  `VD_FMT_W-1:0] rd_fmt_reg;
+  reg  [ `VD_FRAC_W-1:0] rd_frac_reg;
   reg                    rd_last_reg;
   reg  [            1:0] rd_way_reg;
   reg  [ `VD_SLOT_W-1:0] data_slot_reg;
@@ -309,6 +321,8 @@ module vd_cache_hitq #(
   reg  [ `VD_BEAT_W-1:0] data_beat_reg;
   reg  [  `VD_WGT_W-1:0] data_weight_reg;
   reg  [ `VD_MODE_W-1:0] data_mode_reg;
+  reg  [  `VD_FMT_W-1:0] data_fmt_reg;
+  reg  [ `VD_FRAC_W-1:0] data_frac_reg;
   reg                    data_last_reg;
   reg  [            1:0] data_way_reg;
   wire [      OUT_W-1:0] out_data;
@@ -331,6 +345,8 @@ module vd_cache_hitq #(
       rd_beat_reg <= beat_reg;
       rd_weight_reg <= hit_weight_reg[head_reg];
       rd_mode_reg <= hit_mode_reg[head_reg];
+      rd_fmt_reg <= hit_fmt_reg[head_reg];
+      rd_frac_reg <= hit_frac_reg[head_reg];
       rd_last_reg <= head_last;
       rd_way_reg <= head_way;
     end
@@ -340,6 +356,8 @@ module vd_cache_hitq #(
       data_beat_reg   <= rd_beat_reg;
       data_weight_reg <= rd_weight_reg;
       data_mode_reg   <= rd_mode_reg;
+      data_fmt_reg    <= rd_fmt_reg;
+      data_frac_reg   <= rd_frac_reg;
       data_last_reg   <= rd_last_reg;
       data_way_reg    <= rd_way_reg;
     end
@@ -347,6 +365,20 @@ module vd_cache_hitq #(
 
   always @(*) begin
     out_count = out_fifo_count;
+  end
+
+  // ROW HEADER
+  // A hit's beats reach this stage in order and the next hit starts at beat 0, so one register
+  // keeps the header of the row in flight.
+  wire [`VD_ROWDATA_W-1:0] data_word = bank_rdata[data_way_reg];
+  wire                     data_first = (data_beat_reg == FIRST_BEAT);
+  reg  [   `VD_QHDR_W-1:0] hdr_reg;
+  wire [   `VD_QHDR_W-1:0] data_qhdr = data_first ? data_word[`VD_QHDR_W-1:0] : hdr_reg;
+
+  always @(posedge clk) begin
+    if (data_valid_reg && data_first) begin
+      hdr_reg <= data_word[`VD_QHDR_W-1:0];
+    end
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -365,8 +397,11 @@ module vd_cache_hitq #(
         data_beat_reg,
         data_weight_reg,
         data_mode_reg,
+        data_fmt_reg,
+        data_frac_reg,
+        data_qhdr,
         data_last_reg,
-        bank_rdata[data_way_reg]
+        data_word
       }),
       .out_valid(hb_valid),
       .out_ready(hb_ready),
@@ -375,7 +410,8 @@ module vd_cache_hitq #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign {hb_slot, hb_gen, hb_beat, hb_weight, hb_mode, hb_last, hb_data} = out_data;
+  assign {hb_slot, hb_gen, hb_beat, hb_weight, hb_mode, hb_fmt, hb_frac, hb_qhdr, hb_last,
+          hb_data} = out_data;
   assign hb_cause = {`VD_CAUSE_W{1'b0}};
 
   assign idle = (count_reg == {COUNT_W{1'b0}}) && !rd_valid_reg && !data_valid_reg && !hb_valid &&

@@ -30,6 +30,8 @@ module vd_mshr #(
     input  wire [`VD_BEATS_W-1:0] mq_beats,
     input  wire [  `VD_WGT_W-1:0] mq_weight,
     input  wire [ `VD_MODE_W-1:0] mq_mode,
+    input  wire [  `VD_FMT_W-1:0] mq_fmt,
+    input  wire [ `VD_FRAC_W-1:0] mq_frac,
     input  wire                   mq_fill,
     input  wire [ `VD_FCTX_W-1:0] mq_fctx,
     input  wire                   mq_epoch,
@@ -73,6 +75,9 @@ module vd_mshr #(
     output wire [`VD_ROWDATA_W-1:0] pb_data,
     output wire [    `VD_WGT_W-1:0] pb_weight,
     output wire [   `VD_MODE_W-1:0] pb_mode,
+    output wire [    `VD_FMT_W-1:0] pb_fmt,
+    output wire [   `VD_FRAC_W-1:0] pb_frac,
+    output wire [   `VD_QHDR_W-1:0] pb_qhdr,
     output wire [  `VD_CAUSE_W-1:0] pb_cause,
     output wire                     pb_last,
 
@@ -103,7 +108,7 @@ module vd_mshr #(
   localparam SEQ_W = 2;
   localparam FILL_W = 1 + SEQ_W + `VD_FCTX_W;
   localparam REQ_W = `VD_SLOT_W + `VD_GEN_W + KEY_W + `VD_ADDR_W + `VD_BEATS_W + `VD_WGT_W +
-      `VD_MODE_W + FILL_W;
+      `VD_MODE_W + `VD_FMT_W + `VD_FRAC_W + FILL_W;
   localparam ENTRY_DATA_W = `VD_ADDR_W + `VD_BEATS_W;
   localparam REQ_DEPTH = 2;
   localparam AR_QUEUE_DEPTH = 4;
@@ -135,6 +140,8 @@ module vd_mshr #(
   wire [       `VD_BEATS_W-1:0] req_beats;
   wire [         `VD_WGT_W-1:0] req_weight;
   wire [        `VD_MODE_W-1:0] req_mode;
+  wire [         `VD_FMT_W-1:0] req_fmt;
+  wire [        `VD_FRAC_W-1:0] req_frac;
   wire [            FILL_W-1:0] req_fill;
 
   wire                          alloc;
@@ -149,6 +156,8 @@ module vd_mshr #(
   wire [       `VD_BEATS_W-1:0] s2_beats;
   wire [         `VD_WGT_W-1:0] s2_weight;
   wire [        `VD_MODE_W-1:0] s2_mode;
+  wire [         `VD_FMT_W-1:0] s2_fmt;
+  wire [        `VD_FRAC_W-1:0] s2_frac;
   wire [            FILL_W-1:0] s2_fill;
   wire                          cam_busy;
 
@@ -349,6 +358,8 @@ module vd_mshr #(
         mq_beats,
         mq_weight,
         mq_mode,
+        mq_fmt,
+        mq_frac,
         mq_fill,
         mq_seq,
         mq_fctx
@@ -359,8 +370,8 @@ module vd_mshr #(
       .count(req_count)
   );
 
-  assign {req_slot, req_gen, req_key, req_addr, req_beats, req_weight, req_mode, req_fill} =
-      req_data;
+  assign {req_slot, req_gen, req_key, req_addr, req_beats, req_weight, req_mode, req_fmt, req_frac,
+          req_fill} = req_data;
 
   // KEY MATCH
   vd_mshr_cam #(
@@ -385,6 +396,8 @@ module vd_mshr #(
       .req_beats       (req_beats),
       .req_weight      (req_weight),
       .req_mode        (req_mode),
+      .req_fmt         (req_fmt),
+      .req_frac        (req_frac),
       .req_fill        (req_fill),
       .entry_open      (entry_open),
       .entry_key       (entry_key),
@@ -412,6 +425,8 @@ module vd_mshr #(
       .s2_beats        (s2_beats),
       .s2_weight       (s2_weight),
       .s2_mode         (s2_mode),
+      .s2_fmt          (s2_fmt),
+      .s2_frac         (s2_frac),
       .s2_fill         (s2_fill),
       .busy            (cam_busy)
   );
@@ -527,6 +542,8 @@ module vd_mshr #(
       .node_wr_gen        (s2_gen),
       .node_wr_weight     (s2_weight),
       .node_wr_mode       (s2_mode),
+      .node_wr_fmt        (s2_fmt),
+      .node_wr_frac       (s2_frac),
       .node_wr_link       (append ? tail_reg[hit_index] : {NODE_W{1'b0}}),
       .node_free_valid    (node_free_valid),
       .node_free_index    (node_free_index),
@@ -538,6 +555,9 @@ module vd_mshr #(
       .pb_data            (pb_data),
       .pb_weight          (pb_weight),
       .pb_mode            (pb_mode),
+      .pb_fmt             (pb_fmt),
+      .pb_frac            (pb_frac),
+      .pb_qhdr            (pb_qhdr),
       .pb_cause           (pb_cause),
       .pb_last            (pb_last),
       .idle               (walk_idle)

@@ -25,6 +25,8 @@ module vd_mshr_cam #(
     input  wire [`VD_BEATS_W-1:0] req_beats,
     input  wire [  `VD_WGT_W-1:0] req_weight,
     input  wire [ `VD_MODE_W-1:0] req_mode,
+    input  wire [  `VD_FMT_W-1:0] req_fmt,
+    input  wire [ `VD_FRAC_W-1:0] req_frac,
     input  wire [     FILL_W-1:0] req_fill,    // carried to the allocation, never compared
 
     // Entry table
@@ -58,6 +60,8 @@ module vd_mshr_cam #(
     output wire [`VD_BEATS_W-1:0] s2_beats,
     output wire [  `VD_WGT_W-1:0] s2_weight,
     output wire [ `VD_MODE_W-1:0] s2_mode,
+    output wire [  `VD_FMT_W-1:0] s2_fmt,
+    output wire [ `VD_FRAC_W-1:0] s2_frac,
     output wire [     FILL_W-1:0] s2_fill,
     output wire                   busy
 );
@@ -111,6 +115,8 @@ module vd_mshr_cam #(
   reg [`VD_BEATS_W-1:0] s2_beats_reg;
   reg [  `VD_WGT_W-1:0] s2_weight_reg;
   reg [ `VD_MODE_W-1:0] s2_mode_reg;
+  reg [  `VD_FMT_W-1:0] s2_fmt_reg;
+  reg [ `VD_FRAC_W-1:0] s2_frac_reg;
   reg [     FILL_W-1:0] s2_fill_reg;
   reg [  NUM_READS-1:0] s2_match_reg;
   reg [    INDEX_W-1:0] s2_index_reg;
@@ -165,6 +171,8 @@ module vd_mshr_cam #(
       s2_beats_reg  <= req_beats;
       s2_weight_reg <= req_weight;
       s2_mode_reg   <= req_mode;
+      s2_fmt_reg    <= req_fmt;
+      s2_frac_reg   <= req_frac;
       s2_fill_reg   <= req_fill;
       if (bypass) begin
         s2_match_reg <= ONE_HOT_ZERO << free_entry;
@@ -189,6 +197,8 @@ module vd_mshr_cam #(
   assign s2_beats  = s2_beats_reg;
   assign s2_weight = s2_weight_reg;
   assign s2_mode   = s2_mode_reg;
+  assign s2_fmt    = s2_fmt_reg;
+  assign s2_frac   = s2_frac_reg;
   assign s2_fill   = s2_fill_reg;
   assign busy      = s2_valid_reg;
 

@@ -50,6 +50,8 @@ module vd_mshr_walk #(
     input wire [ `VD_GEN_W-1:0] node_wr_gen,
     input wire [ `VD_WGT_W-1:0] node_wr_weight,
     input wire [`VD_MODE_W-1:0] node_wr_mode,
+    input wire [ `VD_FMT_W-1:0] node_wr_fmt,
+    input wire [`VD_FRAC_W-1:0] node_wr_frac,
     input wire [    NODE_W-1:0] node_wr_link,
 
     // Nodes handed back
@@ -65,6 +67,9 @@ module vd_mshr_walk #(
     output wire [`VD_ROWDATA_W-1:0] pb_data,
     output wire [    `VD_WGT_W-1:0] pb_weight,
     output wire [   `VD_MODE_W-1:0] pb_mode,
+    output wire [    `VD_FMT_W-1:0] pb_fmt,
+    output wire [   `VD_FRAC_W-1:0] pb_frac,
+    output wire [   `VD_QHDR_W-1:0] pb_qhdr,
     output wire [  `VD_CAUSE_W-1:0] pb_cause,
     output wire                     pb_last,
 
@@ -73,14 +78,16 @@ module vd_mshr_walk #(
 
   // NODE AND RECORD LAYOUT
   localparam NODE_COUNT = 2 * NUM_READS;
-  localparam NODE_REC_W = NODE_W + `VD_SLOT_W + `VD_GEN_W + `VD_WGT_W + `VD_MODE_W;
+  localparam NODE_REC_W = NODE_W + `VD_SLOT_W + `VD_GEN_W + `VD_WGT_W + `VD_MODE_W + `VD_FMT_W +
+      `VD_FRAC_W;
   localparam PB_W = `VD_SLOT_W + `VD_GEN_W + `VD_BEAT_W + `VD_ROWDATA_W + `VD_WGT_W +
-      `VD_MODE_W + `VD_CAUSE_W + 1;
+      `VD_MODE_W + `VD_FMT_W + `VD_FRAC_W + `VD_QHDR_W + `VD_CAUSE_W + 1;
   localparam OUT_DEPTH = 2;
   localparam [`VD_CAUSE_W-1:0] CAUSE_NONE = {`VD_CAUSE_W{1'b0}};
   localparam [`VD_CAUSE_W-1:0] CAUSE_ROW_ERR = 1 << `VD_CAUSE_ROW_ERR;
   localparam [`VD_CAUSE_W-1:0] CAUSE_TIMEOUT = 1 << `VD_CAUSE_ROW_TIMEOUT;
   localparam [FANOUT_W-1:0] ONE_LEFT = 1;
+  localparam [`VD_BEAT_W-1:0] FIRST_BEAT = 0;
 
   // JOB STAGE
   reg job_valid_reg;
@@ -92,6 +99,7 @@ module vd_mshr_walk #(
   reg [`VD_ROWDATA_W-1:0] job_data_reg;
   reg [`VD_CAUSE_W-1:0] job_cause_reg;
   reg job_last_reg;  // final record of every node, nodes are freed
+  reg job_own_hdr_reg;  // header from the job's own data, not from the store
 
   // READ STAGE
   reg read_valid_reg;
@@ -99,6 +107,7 @@ module vd_mshr_walk #(
   reg [`VD_ROWDATA_W-1:0] read_data_reg;
   reg [`VD_CAUSE_W-1:0] read_cause_reg;
   reg read_last_reg;
+  reg [`VD_QHDR_W-1:0] read_qhdr_reg;
 
   reg prefer_timeout_reg;
 
@@ -175,6 +184,27 @@ module vd_mshr_walk #(
     end
   end
 
+  // HEADER STORE
+  // A first beat writes its entry's word and any later beat reads it, so no word is read in the
+  // cycle it is written and a second beat in the next cycle already sees it. The read word holds
+  // until the next beat is taken, which is not before the job's last node read. First beats,
+  // flagged records and timeout walks take their header from the job's own data.
+  wire [`VD_QHDR_W-1:0] hdr_rd_data;
+  wire                  take_first = take_beat && (rb_beat == FIRST_BEAT);
+
+  vd_ram_1r1w #(
+      .WIDTH(`VD_QHDR_W),
+      .DEPTH(NUM_READS)
+  ) u_hdr_ram (
+      .clk    (clk),
+      .wr_en  (rst_n && take_first),
+      .wr_addr(rb_entry),
+      .wr_data(rb_data[`VD_QHDR_W-1:0]),
+      .rd_en  (rst_n && take_beat && !take_first),
+      .rd_addr(rb_entry),
+      .rd_data(hdr_rd_data)
+  );
+
   always @(posedge clk) begin
     if (job_load) begin
       job_first_reg    <= 1'b1;
@@ -182,6 +212,7 @@ module vd_mshr_walk #(
       job_one_left_reg <= (fanout == ONE_LEFT);
       job_node_reg     <= tail;
       job_last_reg     <= timeout_walk || rb_last;
+      job_own_hdr_reg  <= timeout_walk || beat_entry_poisoned || (rb_beat == FIRST_BEAT);
       if (timeout_walk) begin
         job_beat_reg  <= {`VD_BEAT_W{1'b0}};
         job_data_reg  <= {`VD_ROWDATA_W{1'b0}};
@@ -206,6 +237,9 @@ module vd_mshr_walk #(
   // Lists are linked from the newest node back, and each node read gives the next address.
   wire [NODE_W-1:0] node_link = node_rd_data[NODE_REC_W-1-:NODE_W];
   wire [NODE_W-1:0] node_rd_addr = job_first_reg ? job_node_reg : node_link;
+  wire [NODE_REC_W-1:0] node_wr_data = {
+    node_wr_link, node_wr_slot, node_wr_gen, node_wr_weight, node_wr_mode, node_wr_fmt, node_wr_frac
+  };
 
   vd_ram_1r1w #(
       .WIDTH(NODE_REC_W),
@@ -214,7 +248,7 @@ module vd_mshr_walk #(
       .clk    (clk),
       .wr_en  (rst_n && node_wr_en),
       .wr_addr(node_wr_index),
-      .wr_data({node_wr_link, node_wr_slot, node_wr_gen, node_wr_weight, node_wr_mode}),
+      .wr_data(node_wr_data),
       .rd_en  (rst_n && job_issue),
       .rd_addr(node_rd_addr),
       .rd_data(node_rd_data)
@@ -239,6 +273,7 @@ module vd_mshr_walk #(
       read_data_reg  <= job_data_reg;
       read_cause_reg <= job_cause_reg;
       read_last_reg  <= job_last_reg;
+      read_qhdr_reg  <= job_own_hdr_reg ? job_data_reg[`VD_QHDR_W-1:0] : hdr_rd_data;
     end
   end
 
@@ -247,9 +282,12 @@ module vd_mshr_walk #(
   wire [ `VD_GEN_W-1:0] node_gen;
   wire [ `VD_WGT_W-1:0] node_weight;
   wire [`VD_MODE_W-1:0] node_mode;
+  wire [ `VD_FMT_W-1:0] node_fmt;
+  wire [`VD_FRAC_W-1:0] node_frac;
   wire [      PB_W-1:0] out_data;
 
-  assign {node_slot, node_gen, node_weight, node_mode} = node_rd_data[NODE_REC_W-NODE_W-1:0];
+  assign {node_slot, node_gen, node_weight, node_mode, node_fmt, node_frac} =
+      node_rd_data[NODE_REC_W-NODE_W-1:0];
 
   vd_fifo #(
       .WIDTH(PB_W),
@@ -267,6 +305,9 @@ module vd_mshr_walk #(
         read_data_reg,
         node_weight,
         node_mode,
+        node_fmt,
+        node_frac,
+        read_qhdr_reg,
         read_cause_reg,
         read_last_reg
       }),
@@ -276,7 +317,8 @@ module vd_mshr_walk #(
       .count(out_count)
   );
 
-  assign {pb_slot, pb_gen, pb_beat, pb_data, pb_weight, pb_mode, pb_cause, pb_last} = out_data;
+  assign {pb_slot, pb_gen, pb_beat, pb_data, pb_weight, pb_mode, pb_fmt, pb_frac, pb_qhdr, pb_cause,
+          pb_last} = out_data;
 
   assign idle = !job_valid_reg && !read_valid_reg && (out_count == 2'd0);
 

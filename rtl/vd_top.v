@@ -189,6 +189,8 @@ module vd_top #(
   wire [      `VD_BEATS_W-1:0] rq_beats;
   wire [        `VD_WGT_W-1:0] rq_weight;
   wire [       `VD_MODE_W-1:0] rq_mode;
+  wire [        `VD_FMT_W-1:0] rq_fmt;
+  wire [       `VD_FRAC_W-1:0] rq_frac;
   wire [        `VD_SET_W-1:0] rq_set;
 
   // CACHE TO MISS TRACKER
@@ -203,6 +205,8 @@ module vd_top #(
   wire [      `VD_BEATS_W-1:0] mq_beats;
   wire [        `VD_WGT_W-1:0] mq_weight;
   wire [       `VD_MODE_W-1:0] mq_mode;
+  wire [        `VD_FMT_W-1:0] mq_fmt;
+  wire [       `VD_FRAC_W-1:0] mq_frac;
   wire                         mq_fill;
   wire [       `VD_FCTX_W-1:0] mq_fctx;
   wire                         mq_epoch;
@@ -261,6 +265,9 @@ module vd_top #(
   wire [    `VD_ROWDATA_W-1:0] wb_data;
   wire [        `VD_WGT_W-1:0] wb_weight;
   wire [       `VD_MODE_W-1:0] wb_mode;
+  wire [        `VD_FMT_W-1:0] wb_fmt;
+  wire [       `VD_FRAC_W-1:0] wb_frac;
+  wire [       `VD_QHDR_W-1:0] wb_qhdr;
   wire [      `VD_CAUSE_W-1:0] wb_cause;
   wire                         wb_last;
 
@@ -273,6 +280,9 @@ module vd_top #(
   wire [    `VD_ROWDATA_W-1:0] hb_data;
   wire [        `VD_WGT_W-1:0] hb_weight;
   wire [       `VD_MODE_W-1:0] hb_mode;
+  wire [        `VD_FMT_W-1:0] hb_fmt;
+  wire [       `VD_FRAC_W-1:0] hb_frac;
+  wire [       `VD_QHDR_W-1:0] hb_qhdr;
   wire [      `VD_CAUSE_W-1:0] hb_cause;
   wire                         hb_last;
 
@@ -285,6 +295,12 @@ module vd_top #(
   wire [    `VD_ROWDATA_W-1:0] pb_data;
   wire [        `VD_WGT_W-1:0] pb_weight;
   wire [       `VD_MODE_W-1:0] pb_mode;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The pooling unit does not take the row format yet.
+  wire [        `VD_FMT_W-1:0] pb_fmt;
+  wire [       `VD_FRAC_W-1:0] pb_frac;
+  wire [       `VD_QHDR_W-1:0] pb_qhdr;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [      `VD_CAUSE_W-1:0] pb_cause;
   wire                         pb_last;
 
@@ -699,6 +715,10 @@ module vd_top #(
       .hc_zero     (hc_zero)
   );
 
+  // Every table reads as INT8 until the hash unit gives the row format.
+  assign rq_fmt  = `VD_FMT_INT8;
+  assign rq_frac = {`VD_FRAC_W{1'b0}};
+
   // HOT-ROW CACHE
   generate
     if (CACHE_KB != 0) begin : g_cache
@@ -732,6 +752,8 @@ module vd_top #(
           .rq_beats       (rq_beats),
           .rq_weight      (rq_weight),
           .rq_mode        (rq_mode),
+          .rq_fmt         (rq_fmt),
+          .rq_frac        (rq_frac),
           .rq_set         (rq_set),
           .mq_valid       (mq_valid),
           .mq_ready       (mq_ready),
@@ -744,6 +766,8 @@ module vd_top #(
           .mq_beats       (mq_beats),
           .mq_weight      (mq_weight),
           .mq_mode        (mq_mode),
+          .mq_fmt         (mq_fmt),
+          .mq_frac        (mq_frac),
           .mq_set         (mq_set),
           .mq_fill        (mq_fill),
           .mq_fctx        (mq_fctx),
@@ -765,6 +789,9 @@ module vd_top #(
           .hb_data        (hb_data),
           .hb_weight      (hb_weight),
           .hb_mode        (hb_mode),
+          .hb_fmt         (hb_fmt),
+          .hb_frac        (hb_frac),
+          .hb_qhdr        (hb_qhdr),
           .hb_cause       (hb_cause),
           .hb_last        (hb_last),
           .evt_cache_hit  (evt_cache_hit),
@@ -787,6 +814,8 @@ module vd_top #(
       assign mq_beats        = rq_beats;
       assign mq_weight       = rq_weight;
       assign mq_mode         = rq_mode;
+      assign mq_fmt          = rq_fmt;
+      assign mq_frac         = rq_frac;
       assign mq_fill         = 1'b0;
       assign mq_fctx         = {`VD_FCTX_W{1'b0}};
       assign mq_epoch        = 1'b0;
@@ -797,6 +826,9 @@ module vd_top #(
       assign hb_data         = {`VD_ROWDATA_W{1'b0}};
       assign hb_weight       = {`VD_WGT_W{1'b0}};
       assign hb_mode         = {`VD_MODE_W{1'b0}};
+      assign hb_fmt          = {`VD_FMT_W{1'b0}};
+      assign hb_frac         = {`VD_FRAC_W{1'b0}};
+      assign hb_qhdr         = {`VD_QHDR_W{1'b0}};
       assign hb_cause        = {`VD_CAUSE_W{1'b0}};
       assign hb_last         = 1'b0;
       assign evt_cache_hit   = 1'b0;
@@ -836,6 +868,8 @@ module vd_top #(
       .mq_beats       (mq_beats),
       .mq_weight      (mq_weight),
       .mq_mode        (mq_mode),
+      .mq_fmt         (mq_fmt),
+      .mq_frac        (mq_frac),
       .mq_fill        (mq_fill),
       .mq_fctx        (mq_fctx),
       .mq_epoch       (mq_epoch),
@@ -864,6 +898,9 @@ module vd_top #(
       .pb_data        (wb_data),
       .pb_weight      (wb_weight),
       .pb_mode        (wb_mode),
+      .pb_fmt         (wb_fmt),
+      .pb_frac        (wb_frac),
+      .pb_qhdr        (wb_qhdr),
       .pb_cause       (wb_cause),
       .pb_last        (wb_last),
       .fb_valid       (fb_valid),
@@ -892,6 +929,9 @@ module vd_top #(
       .wb_data  (wb_data),
       .wb_weight(wb_weight),
       .wb_mode  (wb_mode),
+      .wb_fmt   (wb_fmt),
+      .wb_frac  (wb_frac),
+      .wb_qhdr  (wb_qhdr),
       .wb_cause (wb_cause),
       .wb_last  (wb_last),
       .hb_valid (hb_valid),
@@ -902,6 +942,9 @@ module vd_top #(
       .hb_data  (hb_data),
       .hb_weight(hb_weight),
       .hb_mode  (hb_mode),
+      .hb_fmt   (hb_fmt),
+      .hb_frac  (hb_frac),
+      .hb_qhdr  (hb_qhdr),
       .hb_cause (hb_cause),
       .hb_last  (hb_last),
       .pb_valid (pb_valid),
@@ -912,6 +955,9 @@ module vd_top #(
       .pb_data  (pb_data),
       .pb_weight(pb_weight),
       .pb_mode  (pb_mode),
+      .pb_fmt   (pb_fmt),
+      .pb_frac  (pb_frac),
+      .pb_qhdr  (pb_qhdr),
       .pb_cause (pb_cause),
       .pb_last  (pb_last)
   );
