@@ -43,6 +43,10 @@ module vd_mshr_formal #(
   wire [             31:0] cfg_wdog_cycles = wdog_on ? WDOG_CYCLES : 32'd0;
   wire [   `VD_FCTX_W-1:0] rq_fctx = {{(`VD_FCTX_W - 2) {1'b0}}, rq_fctx_pick};
 
+  // Each row stands for a table of its own format and F.
+  wire [    `VD_FMT_W-1:0] rq_fmt = {rq_row_pick, 1'b1};
+  wire [   `VD_FRAC_W-1:0] rq_frac = {rq_row_pick, 4'd9};
+
   // DESIGN
   wire                     idle;
   wire                     init_done;
@@ -67,6 +71,9 @@ module vd_mshr_formal #(
   wire [`VD_ROWDATA_W-1:0] pb_data;
   wire [    `VD_WGT_W-1:0] pb_weight;
   wire [   `VD_MODE_W-1:0] pb_mode;
+  wire [    `VD_FMT_W-1:0] pb_fmt;
+  wire [   `VD_FRAC_W-1:0] pb_frac;
+  wire [   `VD_QHDR_W-1:0] pb_qhdr;
   wire [  `VD_CAUSE_W-1:0] pb_cause;
   wire                     pb_last;
   wire                     fb_valid;
@@ -103,6 +110,8 @@ module vd_mshr_formal #(
       .mq_beats       (BEATS),
       .mq_weight      (rq_weight),
       .mq_mode        (rq_mode),
+      .mq_fmt         (rq_fmt),
+      .mq_frac        (rq_frac),
       .mq_fill        (rq_fill),
       .mq_fctx        (rq_fctx),
       .mq_epoch       (rq_epoch),
@@ -131,6 +140,9 @@ module vd_mshr_formal #(
       .pb_data        (pb_data),
       .pb_weight      (pb_weight),
       .pb_mode        (pb_mode),
+      .pb_fmt         (pb_fmt),
+      .pb_frac        (pb_frac),
+      .pb_qhdr        (pb_qhdr),
       .pb_cause       (pb_cause),
       .pb_last        (pb_last),
       .fb_valid       (fb_valid),
@@ -378,11 +390,19 @@ module vd_mshr_formal #(
   // PROPERTIES
   // Data reaches only the requester that asked for the row, beat by beat in order, and a
   // requester's last record comes after exactly every beat of its row or as its only flag.
+  // Every record carries its request's format and F, and a data record its row's header,
+  // which is the first beat's low word.
+  wire [`VD_QHDR_W-1:0] want_qhdr = {
+    {(`VD_QHDR_W - 1 - `VD_BEAT_W) {1'b0}}, want_row[pb_who], {`VD_BEAT_W{1'b0}}
+  };
+
   always @(posedge clk) begin
     if (checking && !abort && pb_taken && pb_current) begin
       assert (waiting[pb_who]);
       assert (pb_slot < REQUESTERS);
+      assert ((pb_fmt == {want_row[pb_who], 1'b1}) && (pb_frac == {want_row[pb_who], 4'd9}));
       if (pb_cause == {`VD_CAUSE_W{1'b0}}) begin
+        assert (pb_qhdr == want_qhdr);
         assert (pb_data[`VD_BEAT_W] == want_row[pb_who]);
         assert (pb_beat == got_beats[pb_who]);
         assert (pb_data[`VD_BEAT_W-1:0] == pb_beat);

@@ -11,6 +11,9 @@ module vd_beat_arb_sva (
     input logic [511:0] wb_data,
     input logic [  7:0] wb_weight,
     input logic [  1:0] wb_mode,
+    input logic [  1:0] wb_fmt,
+    input logic [  4:0] wb_frac,
+    input logic [ 31:0] wb_qhdr,
     input logic [  7:0] wb_cause,
     input logic         wb_last,
     input logic         hb_valid,
@@ -21,6 +24,9 @@ module vd_beat_arb_sva (
     input logic [511:0] hb_data,
     input logic [  7:0] hb_weight,
     input logic [  1:0] hb_mode,
+    input logic [  1:0] hb_fmt,
+    input logic [  4:0] hb_frac,
+    input logic [ 31:0] hb_qhdr,
     input logic [  7:0] hb_cause,
     input logic         hb_last,
     input logic         pb_valid,
@@ -31,6 +37,9 @@ module vd_beat_arb_sva (
     input logic [511:0] pb_data,
     input logic [  7:0] pb_weight,
     input logic [  1:0] pb_mode,
+    input logic [  1:0] pb_fmt,
+    input logic [  4:0] pb_frac,
+    input logic [ 31:0] pb_qhdr,
     input logic [  7:0] pb_cause,
     input logic         pb_last
 );
@@ -48,14 +57,44 @@ module vd_beat_arb_sva (
   wire wb_fire = wb_valid && wb_ready;
   wire hb_fire = hb_valid && hb_ready;
   wire pb_fire = pb_valid && pb_ready;
-  wire [542:0] wb_fields = {
-    wb_slot, wb_gen, wb_beat, wb_data, wb_weight, wb_mode, wb_cause, wb_last
+  wire [581:0] wb_fields = {
+    wb_fmt,
+    wb_frac,
+    wb_qhdr,
+    wb_slot,
+    wb_gen,
+    wb_beat,
+    wb_data,
+    wb_weight,
+    wb_mode,
+    wb_cause,
+    wb_last
   };
-  wire [542:0] hb_fields = {
-    hb_slot, hb_gen, hb_beat, hb_data, hb_weight, hb_mode, hb_cause, hb_last
+  wire [581:0] hb_fields = {
+    hb_fmt,
+    hb_frac,
+    hb_qhdr,
+    hb_slot,
+    hb_gen,
+    hb_beat,
+    hb_data,
+    hb_weight,
+    hb_mode,
+    hb_cause,
+    hb_last
   };
-  wire [542:0] pb_fields = {
-    pb_slot, pb_gen, pb_beat, pb_data, pb_weight, pb_mode, pb_cause, pb_last
+  wire [581:0] pb_fields = {
+    pb_fmt,
+    pb_frac,
+    pb_qhdr,
+    pb_slot,
+    pb_gen,
+    pb_beat,
+    pb_data,
+    pb_weight,
+    pb_mode,
+    pb_cause,
+    pb_last
   };
 
   // HANDSHAKES
@@ -155,6 +194,9 @@ bind vd_beat_arb vd_beat_arb_sva u_beat_arb_sva (
     .wb_data  (wb_data),
     .wb_weight(wb_weight),
     .wb_mode  (wb_mode),
+    .wb_fmt   (wb_fmt),
+    .wb_frac  (wb_frac),
+    .wb_qhdr  (wb_qhdr),
     .wb_cause (wb_cause),
     .wb_last  (wb_last),
     .hb_valid (hb_valid),
@@ -165,6 +207,9 @@ bind vd_beat_arb vd_beat_arb_sva u_beat_arb_sva (
     .hb_data  (hb_data),
     .hb_weight(hb_weight),
     .hb_mode  (hb_mode),
+    .hb_fmt   (hb_fmt),
+    .hb_frac  (hb_frac),
+    .hb_qhdr  (hb_qhdr),
     .hb_cause (hb_cause),
     .hb_last  (hb_last),
     .pb_valid (pb_valid),
@@ -175,6 +220,9 @@ bind vd_beat_arb vd_beat_arb_sva u_beat_arb_sva (
     .pb_data  (pb_data),
     .pb_weight(pb_weight),
     .pb_mode  (pb_mode),
+    .pb_fmt   (pb_fmt),
+    .pb_frac  (pb_frac),
+    .pb_qhdr  (pb_qhdr),
     .pb_cause (pb_cause),
     .pb_last  (pb_last)
 );

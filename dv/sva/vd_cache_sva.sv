@@ -19,6 +19,11 @@ module vd_cache_sva #(
     input logic              hb_valid,
     input logic              hb_ready,
     input logic [     534:0] hb_payload,
+    input logic [       2:0] hb_beat,
+    input logic [      31:0] hb_low,      // low word of the beat's data
+    input logic [       1:0] hb_fmt,
+    input logic [       4:0] hb_frac,
+    input logic [      31:0] hb_qhdr,
     input logic [       7:0] hb_cause,
 
     input logic                 s0_valid_reg,
@@ -223,7 +228,9 @@ module vd_cache_sva #(
   else report("a_mq_known");
 
   a_hb_known :
-  assert property (disable iff (!rst_n) hb_valid |-> !$isunknown(hb_payload))
+  assert property (disable iff (!rst_n) hb_valid |-> !$isunknown(
+      {hb_payload, hb_fmt, hb_frac, hb_qhdr}
+  ))
   else report("a_hb_known");
 
   // An abort flushes both outputs, the one legal way for a record to disappear.
@@ -242,6 +249,30 @@ module vd_cache_sva #(
   a_hb_stable :
   assert property (disable iff (!rst_n) hb_valid && !hb_ready && !abort |=> $stable(hb_payload))
   else report("a_hb_stable");
+
+  a_hb_format_stable :
+  assert property (disable iff (!rst_n) hb_valid && !hb_ready && !abort |=> $stable(
+      {hb_fmt, hb_frac, hb_qhdr}
+  ))
+  else report("a_hb_format_stable");
+
+  // HIT HEADERS
+  // A hit's beats leave in order from beat 0, so each beat must carry the low word of the first
+  // beat handed on before it. An abort empties the output, and the next hit starts at beat 0.
+  logic [31:0] hit_header;
+  wire         hb_fire = hb_valid && hb_ready;
+
+  always_ff @(posedge clk) begin
+    if (hb_fire && hb_beat == 3'd0) hit_header <= hb_low;
+  end
+
+  a_hb_header_first :
+  assert property (disable iff (!rst_n) hb_valid && hb_beat == 3'd0 |-> hb_qhdr == hb_low)
+  else report("a_hb_header_first");
+
+  a_hb_header_later :
+  assert property (disable iff (!rst_n) hb_valid && hb_beat != 3'd0 |-> hb_qhdr == hit_header)
+  else report("a_hb_header_later");
 
   a_hb_cause :
   assert property (disable iff (!rst_n) hb_valid |-> hb_cause == 8'd0)
@@ -735,6 +766,11 @@ bind vd_cache vd_cache_sva #(
     .hb_valid       (hb_valid),
     .hb_ready       (hb_ready),
     .hb_payload     ({hb_slot, hb_gen, hb_beat, hb_weight, hb_mode, hb_last, hb_data}),
+    .hb_beat        (hb_beat),
+    .hb_low         (hb_data[31:0]),
+    .hb_fmt         (hb_fmt),
+    .hb_frac        (hb_frac),
+    .hb_qhdr        (hb_qhdr),
     .hb_cause       (hb_cause),
     .s0_valid_reg   (s0_valid_reg),
     .s0_advance     (s0_advance),

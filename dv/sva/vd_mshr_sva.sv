@@ -18,6 +18,8 @@ module vd_mshr_sva #(
     input logic [   `VD_SLOT_W-1:0] mq_slot,
     input logic [    `VD_GEN_W-1:0] mq_gen,
     input logic [  `VD_BEATS_W-1:0] mq_beats,
+    input logic [    `VD_FMT_W-1:0] mq_fmt,
+    input logic [   `VD_FRAC_W-1:0] mq_frac,
     input logic                     ar_valid,
     input logic                     ar_ready,
     input logic [  `VD_ENTRY_W-1:0] ar_entry,
@@ -35,6 +37,9 @@ module vd_mshr_sva #(
     input logic [`VD_ROWDATA_W-1:0] pb_data,
     input logic [    `VD_WGT_W-1:0] pb_weight,
     input logic [   `VD_MODE_W-1:0] pb_mode,
+    input logic [    `VD_FMT_W-1:0] pb_fmt,
+    input logic [   `VD_FRAC_W-1:0] pb_frac,
+    input logic [   `VD_QHDR_W-1:0] pb_qhdr,
     input logic [  `VD_CAUSE_W-1:0] pb_cause,
     input logic                     pb_last,
     input logic                     alloc,
@@ -126,9 +131,15 @@ module vd_mshr_sva #(
   ))
   else report("a_pb_stable");
 
+  a_pb_format_stable :
+  assert property (disable iff (!rst_n) pb_valid && !pb_ready |=> $stable(
+      {pb_fmt, pb_frac, pb_qhdr}
+  ))
+  else report("a_pb_format_stable");
+
   a_pb_known :
   assert property (disable iff (!rst_n) pb_valid |-> !$isunknown(
-      {pb_slot, pb_gen, pb_beat, pb_weight, pb_mode, pb_cause, pb_last}
+      {pb_slot, pb_gen, pb_beat, pb_weight, pb_mode, pb_fmt, pb_frac, pb_qhdr, pb_cause, pb_last}
   ))
   else report("a_pb_known");
 
@@ -303,6 +314,9 @@ module vd_mshr_sva #(
   int unsigned book_beat[SLOTS][BEATS];
   logic [`VD_BEATS_W-1:0] book_beats[SLOTS];
   logic [SLOTS-1:0] book_mixed;  // waiting requests differ in row length
+  logic [`VD_FMT_W-1:0] book_fmt[SLOTS];
+  logic [`VD_FRAC_W-1:0] book_frac[SLOTS];
+  logic [SLOTS-1:0] book_formats;  // waiting requests differ in format or F
   int unsigned book_waiting;
   logic [NUM_READS-1:0] id_busy;  // read issued, last beat not yet taken
 
@@ -321,6 +335,7 @@ module vd_mshr_sva #(
         for (int beat = 0; beat < BEATS; beat++) book_beat[slot][beat] <= 0;
       end
       book_mixed   <= '0;
+      book_formats <= '0;
       book_waiting <= 0;
     end else begin
       if (mq_current) begin
@@ -331,6 +346,13 @@ module vd_mshr_sva #(
         end else if (book_beats[mq_slot] != mq_beats) begin
           book_mixed[mq_slot] <= 1'b1;
           if (mq_beats > book_beats[mq_slot]) book_beats[mq_slot] <= mq_beats;
+        end
+        if (book_taken[mq_slot] == book_ended[mq_slot]) begin
+          book_fmt[mq_slot]     <= mq_fmt;
+          book_frac[mq_slot]    <= mq_frac;
+          book_formats[mq_slot] <= 1'b0;
+        end else if (book_fmt[mq_slot] != mq_fmt || book_frac[mq_slot] != mq_frac) begin
+          book_formats[mq_slot] <= 1'b1;
         end
       end
       if (pb_data_record) book_beat[pb_slot][pb_beat] <= book_beat[pb_slot][pb_beat] + 1;
@@ -376,6 +398,13 @@ module vd_mshr_sva #(
   assert property (disable iff (!rst_n) pb_data_record && !book_mixed[pb_slot] |->
                    pb_last == (4'(pb_beat) == book_beats[pb_slot] - 4'd1))
   else report("a_book_last_beat");
+
+  // A bag reads one table, so its records share a format and F. Where the requests of a slot
+  // differ, the scoreboard checks each record against its own request.
+  a_book_format :
+  assert property (disable iff (!rst_n) pb_current && !book_formats[pb_slot] |->
+                   pb_fmt == book_fmt[pb_slot] && pb_frac == book_frac[pb_slot])
+  else report("a_book_format");
 
   a_book_flagged_last :
   assert property (disable iff (!rst_n) pb_current && pb_cause != 8'd0 |-> pb_last)
@@ -495,22 +524,34 @@ module vd_mshr_cam_sva #(
 endmodule
 
 // Fan-out walker stages.
-module vd_mshr_walk_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       abort,
-    input logic       pb_ready,
-    input logic       rb_valid,
-    input logic       rb_ready,
-    input logic       take_beat,
-    input logic       take_timeout,
-    input logic       job_valid_reg,
-    input logic       job_first_reg,
-    input logic [5:0] job_left_reg,
-    input logic       job_one_left_reg,
-    input logic       job_issue,
-    input logic       read_valid_reg,
-    input logic       out_ready
+module vd_mshr_walk_sva #(
+    parameter int NUM_READS = 256,
+    parameter int INDEX_W   = 8
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   abort,
+    input logic [    INDEX_W-1:0] rb_entry,
+    input logic [ `VD_BEAT_W-1:0] rb_beat,
+    input logic [ `VD_QHDR_W-1:0] rb_header,
+    input logic                   rb_err,
+    input logic [  NUM_READS-1:0] entry_live,
+    input logic                   job_load,
+    input logic                   pb_valid,
+    input logic [ `VD_QHDR_W-1:0] pb_qhdr,
+    input logic [`VD_CAUSE_W-1:0] pb_cause,
+    input logic                   pb_ready,
+    input logic                   rb_valid,
+    input logic                   rb_ready,
+    input logic                   take_beat,
+    input logic                   take_timeout,
+    input logic                   job_valid_reg,
+    input logic                   job_first_reg,
+    input logic [            5:0] job_left_reg,
+    input logic                   job_one_left_reg,
+    input logic                   job_issue,
+    input logic                   read_valid_reg,
+    input logic                   out_ready
 );
 
   default clocking cb @(posedge clk);
@@ -558,6 +599,58 @@ module vd_mshr_walk_sva (
   a_rb_ready_no_x :
   assert property (disable iff (!rst_n) !$isunknown({rb_ready, take_beat, take_timeout}))
   else report("a_rb_ready_no_x");
+
+  // HEADERS
+  // A shadow of each entry's header is kept from its first beat, with a flag for an error on
+  // any beat so far. Every record of a live entry without an error carries the shadow, which
+  // follows the record through the job and read stages and the output buffer.
+  typedef struct packed {
+    logic                  check;
+    logic [`VD_QHDR_W-1:0] header;
+  } expect_t;
+
+  logic [`VD_QHDR_W-1:0] shadow_header[NUM_READS];
+  logic [NUM_READS-1:0] shadow_bad;
+  expect_t job_expect;
+  expect_t read_expect;
+  expect_t out_expect[$];
+
+  wire beat_first = (rb_beat == '0);
+  wire beat_bad = rb_err || (!beat_first && shadow_bad[rb_entry]);
+  wire [`VD_QHDR_W-1:0] beat_header = beat_first ? rb_header : shadow_header[rb_entry];
+  wire out_push = read_valid_reg && out_ready && !abort;
+  wire out_pop = pb_valid && pb_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_bad <= '0;
+    end else if (take_beat) begin
+      if (beat_first) shadow_header[rb_entry] <= rb_header;
+      shadow_bad[rb_entry] <= beat_bad;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_expect  <= '0;
+      read_expect <= '0;
+      out_expect.delete();
+    end else begin
+      if (job_load) job_expect <= '{take_beat && entry_live[rb_entry] && !beat_bad, beat_header};
+      if (job_issue) read_expect <= job_expect;
+      if (out_pop && out_expect.size() != 0) void'(out_expect.pop_front());
+      if (out_push) out_expect.push_back(read_expect);
+    end
+  end
+
+  a_header_record :
+  assert property (disable iff (!rst_n) pb_valid && out_expect.size() != 0 && out_expect[0].check
+                   |-> pb_cause == '0 && pb_qhdr == out_expect[0].header)
+  else report("a_header_record");
+
+  a_header_book :
+  assert property (disable iff (!rst_n) pb_valid |-> out_expect.size() != 0)
+  else report("a_header_book");
 
   // COVER POINTS
   c_fanout_limit :
@@ -643,6 +736,8 @@ bind vd_mshr vd_mshr_sva #(
     .mq_slot          (mq_slot),
     .mq_gen           (mq_gen),
     .mq_beats         (mq_beats),
+    .mq_fmt           (mq_fmt),
+    .mq_frac          (mq_frac),
     .ar_valid         (ar_valid),
     .ar_ready         (ar_ready),
     .ar_entry         (ar_entry),
@@ -660,6 +755,9 @@ bind vd_mshr vd_mshr_sva #(
     .pb_data          (pb_data),
     .pb_weight        (pb_weight),
     .pb_mode          (pb_mode),
+    .pb_fmt           (pb_fmt),
+    .pb_frac          (pb_frac),
+    .pb_qhdr          (pb_qhdr),
     .pb_cause         (pb_cause),
     .pb_last          (pb_last),
     .alloc            (alloc),
@@ -719,10 +817,22 @@ bind vd_mshr_cam vd_mshr_cam_sva #(
     .hit_index   (hit_index)
 );
 
-bind vd_mshr_walk vd_mshr_walk_sva u_walk_sva (
+bind vd_mshr_walk vd_mshr_walk_sva #(
+    .NUM_READS(NUM_READS),
+    .INDEX_W  (INDEX_W)
+) u_walk_sva (
     .clk             (clk),
     .rst_n           (rst_n),
     .abort           (abort),
+    .rb_entry        (rb_entry),
+    .rb_beat         (rb_beat),
+    .rb_header       (rb_data[`VD_QHDR_W-1:0]),
+    .rb_err          (rb_err),
+    .entry_live      (entry_live),
+    .job_load        (job_load),
+    .pb_valid        (pb_valid),
+    .pb_qhdr         (pb_qhdr),
+    .pb_cause        (pb_cause),
     .pb_ready        (pb_ready),
     .rb_valid        (rb_valid),
     .rb_ready        (rb_ready),

@@ -23,20 +23,35 @@ module tb_beat_arb;
   wire [`VD_ROWDATA_W-1:0] pb_data;
   wire [    `VD_WGT_W-1:0] pb_weight;
   wire [   `VD_MODE_W-1:0] pb_mode;
+  wire [    `VD_FMT_W-1:0] pb_fmt;
+  wire [   `VD_FRAC_W-1:0] pb_frac;
+  wire [   `VD_QHDR_W-1:0] pb_qhdr;
   wire [  `VD_CAUSE_W-1:0] pb_cause;
   wire                     pb_last;
 
   // Each beat carries its source and serial number in the data, and the other fields are
   // derived from them, so a beat mixed from both sources is caught.
-  function automatic bit [542:0] fields_of(bit [63:0] tag);
+  function automatic bit [581:0] fields_of(bit [63:0] tag);
     bit [`VD_ROWDATA_W-1:0] data;
     data = {8{tag ^ 64'h5A5A_0F0F_3C3C_9696}};
     data[63:0] = tag;
-    return {tag[5:0], tag[8:6], tag[11:9], data, tag[19:12], tag[21:20], tag[29:22], tag[30]};
+    return {
+      tag[2:1],
+      tag[7:3],
+      tag[31:0] ^ 32'hC3A5_1E96,
+      tag[5:0],
+      tag[8:6],
+      tag[11:9],
+      data,
+      tag[19:12],
+      tag[21:20],
+      tag[29:22],
+      tag[30]
+    };
   endfunction
 
-  wire [542:0] wb_fields = fields_of(wb_tag);
-  wire [542:0] hb_fields = fields_of(hb_tag);
+  wire [581:0] wb_fields = fields_of(wb_tag);
+  wire [581:0] hb_fields = fields_of(hb_tag);
 
   vd_beat_arb u_arb (
       .clk      (clk),
@@ -50,6 +65,9 @@ module tb_beat_arb;
       .wb_data  (wb_fields[530:19]),
       .wb_weight(wb_fields[18:11]),
       .wb_mode  (wb_fields[10:9]),
+      .wb_fmt   (wb_fields[581:580]),
+      .wb_frac  (wb_fields[579:575]),
+      .wb_qhdr  (wb_fields[574:543]),
       .wb_cause (wb_fields[8:1]),
       .wb_last  (wb_fields[0]),
       .hb_valid (hb_valid),
@@ -60,6 +78,9 @@ module tb_beat_arb;
       .hb_data  (hb_fields[530:19]),
       .hb_weight(hb_fields[18:11]),
       .hb_mode  (hb_fields[10:9]),
+      .hb_fmt   (hb_fields[581:580]),
+      .hb_frac  (hb_fields[579:575]),
+      .hb_qhdr  (hb_fields[574:543]),
       .hb_cause (hb_fields[8:1]),
       .hb_last  (hb_fields[0]),
       .pb_valid (pb_valid),
@@ -70,6 +91,9 @@ module tb_beat_arb;
       .pb_data  (pb_data),
       .pb_weight(pb_weight),
       .pb_mode  (pb_mode),
+      .pb_fmt   (pb_fmt),
+      .pb_frac  (pb_frac),
+      .pb_qhdr  (pb_qhdr),
       .pb_cause (pb_cause),
       .pb_last  (pb_last)
   );
@@ -120,7 +144,19 @@ module tb_beat_arb;
         bit [63:0] tag;
         checks++;
         tag = pb_data[63:0];
-        if ({pb_slot, pb_gen, pb_beat, pb_data, pb_weight, pb_mode, pb_cause, pb_last} != fields_of(
+        if ({
+              pb_fmt,
+              pb_frac,
+              pb_qhdr,
+              pb_slot,
+              pb_gen,
+              pb_beat,
+              pb_data,
+              pb_weight,
+              pb_mode,
+              pb_cause,
+              pb_last
+            } !== fields_of(
                 tag
             ))
           fail($sformatf("beat %h arrived with mixed fields", tag));

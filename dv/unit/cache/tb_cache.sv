@@ -40,6 +40,8 @@ module tb_cache #(
   reg  [  `VD_BEATS_W-1:0] rq_beats;
   reg  [    `VD_WGT_W-1:0] rq_weight;
   reg  [   `VD_MODE_W-1:0] rq_mode;
+  reg  [    `VD_FMT_W-1:0] rq_fmt;
+  reg  [   `VD_FRAC_W-1:0] rq_frac;
   reg  [    `VD_SET_W-1:0] rq_set;
   wire                     mq_valid;
   reg                      mq_ready;
@@ -52,6 +54,8 @@ module tb_cache #(
   wire [  `VD_BEATS_W-1:0] mq_beats;
   wire [    `VD_WGT_W-1:0] mq_weight;
   wire [   `VD_MODE_W-1:0] mq_mode;
+  wire [    `VD_FMT_W-1:0] mq_fmt;
+  wire [   `VD_FRAC_W-1:0] mq_frac;
   wire [    `VD_SET_W-1:0] mq_set;
   wire                     mq_fill;
   wire [   `VD_FCTX_W-1:0] mq_fctx;
@@ -73,6 +77,9 @@ module tb_cache #(
   wire [`VD_ROWDATA_W-1:0] hb_data;
   wire [    `VD_WGT_W-1:0] hb_weight;
   wire [   `VD_MODE_W-1:0] hb_mode;
+  wire [    `VD_FMT_W-1:0] hb_fmt;
+  wire [   `VD_FRAC_W-1:0] hb_frac;
+  wire [   `VD_QHDR_W-1:0] hb_qhdr;
   wire [  `VD_CAUSE_W-1:0] hb_cause;
   wire                     hb_last;
   wire                     evt_cache_hit;
@@ -106,6 +113,8 @@ module tb_cache #(
       .rq_beats       (rq_beats),
       .rq_weight      (rq_weight),
       .rq_mode        (rq_mode),
+      .rq_fmt         (rq_fmt),
+      .rq_frac        (rq_frac),
       .rq_set         (rq_set),
       .mq_valid       (mq_valid),
       .mq_ready       (mq_ready),
@@ -118,6 +127,8 @@ module tb_cache #(
       .mq_beats       (mq_beats),
       .mq_weight      (mq_weight),
       .mq_mode        (mq_mode),
+      .mq_fmt         (mq_fmt),
+      .mq_frac        (mq_frac),
       .mq_set         (mq_set),
       .mq_fill        (mq_fill),
       .mq_fctx        (mq_fctx),
@@ -139,6 +150,9 @@ module tb_cache #(
       .hb_data        (hb_data),
       .hb_weight      (hb_weight),
       .hb_mode        (hb_mode),
+      .hb_fmt         (hb_fmt),
+      .hb_frac        (hb_frac),
+      .hb_qhdr        (hb_qhdr),
       .hb_cause       (hb_cause),
       .hb_last        (hb_last),
       .evt_cache_hit  (evt_cache_hit),
@@ -207,6 +221,8 @@ module tb_cache #(
     int                      set;
     bit     [`VD_ADDR_W-1:0] addr;
     bit     [`VD_MODE_W-1:0] mode;
+    bit     [ `VD_FMT_W-1:0] fmt;
+    bit     [`VD_FRAC_W-1:0] frac;
     int                      version;
     int                      era;
     int                      state;
@@ -270,6 +286,7 @@ module tb_cache #(
   int merge_pct;
   int burst_pct;  // the last entry goes on with its next beat
   bit hb_hold;
+  bit int4_passes;  // the pool takes a beat at most every other cycle
   bit hold_new_entries;
   bit abort_request;
   int next_error_at;  // for the next entry only, -1 for a random choice
@@ -300,6 +317,11 @@ module tb_cache #(
   int cov_early_used;
   int cov_early_cancelled;
   int cov_late_decisions;
+  int header_checks;
+  int cov_header_later_beats;
+  int cov_header_next_row;  // a row's first hit beat right behind another row's last
+  bit last_hit_was_last;
+  longint last_hit_cycle;
 
   // CLOCK AND WATCHDOG
   initial begin
@@ -496,6 +518,8 @@ module tb_cache #(
       job.first_lookup = request;
     end
     request.version      = job.tables[table_id].version;
+    request.fmt          = 2'(mix64(64'(request.version)) >> 8);
+    request.frac         = 5'((mix64(64'(request.version)) >> 16) % (`VD_MAX_FRAC + 1));
     request.era          = job.decided ? job.era : -1;
     request.expect_hit   = expect_hit;
     request.expect_miss  = expect_miss;
@@ -711,6 +735,8 @@ module tb_cache #(
           rq_addr   <= request.addr;
           rq_beats  <= 4'(request.beats);
           rq_mode   <= request.mode;
+          rq_fmt    <= request.fmt;
+          rq_frac   <= request.frac;
           rq_set    <= 10'(request.set);
         end else begin
           rq_valid <= 0;
@@ -739,7 +765,7 @@ module tb_cache #(
 
       // READY
       mq_ready <= $urandom_range(99, 0) < mq_ready_pct;
-      hb_ready <= !hb_hold && $urandom_range(99, 0) < hb_ready_pct;
+      hb_ready <= !hb_hold && $urandom_range(99, 0) < hb_ready_pct && !(int4_passes && hb_ready);
 
       // FILL BEATS AND EXPIRIES
       fb_valid <= 0;
@@ -827,7 +853,7 @@ module tb_cache #(
     request.state = REQ_MISS;
     if (mq_bank != request.job.bank || mq_table != 6'(request.table_id) || mq_row != request.row ||
         mq_addr != request.addr || mq_beats != 4'(request.beats) || mq_mode != request.mode ||
-        mq_set != 10'(request.set))
+        mq_set != 10'(request.set) || mq_fmt !== request.fmt || mq_frac !== request.frac)
       fail($sformatf("miss of request %0d changed its fields", id));
     if (mq_fill != (request.mask != 0))
       fail($sformatf("request %0d: fill flag %0d with mask %h", id, mq_fill, request.mask));
@@ -919,6 +945,31 @@ module tb_cache #(
       fail($sformatf(
            "request %0d: last flag %0d on beat %0d of %0d", id, hb_last, hb_beat, request.beats));
     if (hb_cause != 0 || hb_mode != request.mode) fail($sformatf("request %0d: cause or mode", id));
+    if (hb_fmt !== request.fmt || hb_frac !== request.frac)
+      fail($sformatf(
+           "request %0d: format %0d F %0d, expected %0d and %0d",
+           id,
+           hb_fmt,
+           hb_frac,
+           request.fmt,
+           request.frac
+           ));
+
+    // The header is the low word of the row's first beat.
+    expected = row_data(request.version, request.table_id, request.row, 0);
+    header_checks++;
+    if (hb_qhdr !== expected[`VD_QHDR_W-1:0])
+      fail($sformatf(
+           "request %0d: header %h on beat %0d, expected %h",
+           id,
+           hb_qhdr,
+           hb_beat,
+           expected[`VD_QHDR_W-1:0]
+           ));
+    if (hb_beat != 0) cov_header_later_beats++;
+    if (hb_beat == 0 && last_hit_was_last && last_hit_cycle == cycle - 1) cov_header_next_row++;
+    last_hit_was_last = hb_last;
+    last_hit_cycle    = cycle;
     expected = row_data(request.version, request.table_id, request.row, request.next_beat);
     if (hb_data != expected)
       fail($sformatf(
@@ -945,6 +996,7 @@ module tb_cache #(
     merge_pct        = 50;
     burst_pct        = 0;
     hb_hold          = 0;
+    int4_passes      = 0;
     hold_new_entries = 0;
     next_error_at    = -1;
     next_expire_at   = -1;
@@ -1067,7 +1119,12 @@ module tb_cache #(
     $display(
         "keep decisions: %0d from an early compare, %0d at the lookup, %0d early compares cancelled",
         cov_early_used, cov_late_decisions, cov_early_cancelled);
+    $display("headers: checks %0d, later beats %0d, rows back to back %0d", header_checks,
+             cov_header_later_beats, cov_header_next_row);
     if (hits == 0 || evt_fills == 0) fail("no hit or no fill seen");
+    if (cov_header_later_beats == 0) fail("no header checked past a row's first beat");
+    if ((test == "all" || test == "directed") && cov_header_next_row == 0)
+      fail("no hit row right behind another");
     assertion_failures = u_dut.u_cache_sva.failures + u_dut.u_fill.u_fill_sva.failures +
         u_dut.u_hitq.u_hitq_sva.failures;
     if (assertion_failures != 0) fail($sformatf("%0d assertion failures", assertion_failures));

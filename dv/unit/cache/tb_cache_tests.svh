@@ -567,7 +567,43 @@
     end
   endtask
 
+  // HEADERS
+  // Hit rows of several lengths follow each other with the pool always ready and then with the
+  // pool taking a beat every other cycle, as it does for INT4 beats.
+  task automatic directed_headers();
+    job_c      job;
+    bit [31:0] rows  [3][$];
+    bit [31:0] found [$];
+    $display("%0d: headers on hit beats", cycle);
+    job = new_job(3);
+    job.tables[0] = new_table(8, 4'hF);
+    job.tables[1] = new_table(1, 4'hF);
+    job.tables[2] = new_table(3, 4'hF);
+    load_job(job, 0);
+
+    // each table's rows take distinct sets, so no set needs more than three ways
+    for (int t = 0; t < 3; t++) begin
+      rows_apart(t, line_of(job), 10, found);
+      rows[t] = found;
+      send_rows(job, t, rows[t], 0, 1);
+    end
+    for (int pass = 0; pass < 2; pass++) begin
+      rq_pct       = 100;
+      hb_ready_pct = 100;
+      int4_passes  = (pass == 1);
+      for (int i = 0; i < 10; i++) begin
+        for (int t = 0; t < 3; t++) begin
+          send(job, t, rows[t][i], 1, 0);
+          expected_hits++;
+        end
+      end
+      wait_quiet();
+    end
+    set_defaults();
+  endtask
+
   task automatic run_directed();
+    directed_headers();
     directed_masks();
     directed_pinned();
     directed_victim_timing();
@@ -686,6 +722,7 @@
       rq_pct       = $urandom_range(100, 30);
       mq_ready_pct = $urandom_range(100, 30);
       hb_ready_pct = $urandom_range(100, 20);
+      int4_passes  = (round % 4 == 3);
       fb_pct       = $urandom_range(100, 40);
       lat_max      = $urandom_range(60, 6);
       lat_min      = $urandom_range(lat_max, 2);

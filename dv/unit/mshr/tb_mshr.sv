@@ -48,6 +48,8 @@ module tb_mshr #(
   reg  [  `VD_BEATS_W-1:0] mq_beats;
   reg  [    `VD_WGT_W-1:0] mq_weight;
   reg  [   `VD_MODE_W-1:0] mq_mode;
+  reg  [    `VD_FMT_W-1:0] mq_fmt;
+  reg  [   `VD_FRAC_W-1:0] mq_frac;
   reg                      mq_fill;
   reg  [   `VD_FCTX_W-1:0] mq_fctx;
   reg                      mq_epoch;
@@ -85,6 +87,9 @@ module tb_mshr #(
   wire [`VD_ROWDATA_W-1:0] pb_data;
   wire [    `VD_WGT_W-1:0] pb_weight;
   wire [   `VD_MODE_W-1:0] pb_mode;
+  wire [    `VD_FMT_W-1:0] pb_fmt;
+  wire [   `VD_FRAC_W-1:0] pb_frac;
+  wire [   `VD_QHDR_W-1:0] pb_qhdr;
   wire [  `VD_CAUSE_W-1:0] pb_cause;
   wire                     pb_last;
   wire                     evt_merge;
@@ -127,6 +132,8 @@ module tb_mshr #(
       .mq_beats       (mq_beats),
       .mq_weight      (mq_weight),
       .mq_mode        (mq_mode),
+      .mq_fmt         (mq_fmt),
+      .mq_frac        (mq_frac),
       .mq_fill        (mq_fill),
       .mq_fctx        (mq_fctx),
       .mq_epoch       (mq_epoch),
@@ -155,6 +162,9 @@ module tb_mshr #(
       .pb_data        (pb_data),
       .pb_weight      (pb_weight),
       .pb_mode        (pb_mode),
+      .pb_fmt         (pb_fmt),
+      .pb_frac        (pb_frac),
+      .pb_qhdr        (pb_qhdr),
       .pb_cause       (pb_cause),
       .pb_last        (pb_last),
       .fb_valid       (fb_valid),
@@ -219,6 +229,8 @@ module tb_mshr #(
     bit [ `VD_ROW_W-1:0] row;
     bit [`VD_ADDR_W-1:0] addr;
     int                  beats;
+    bit [ `VD_FMT_W-1:0] fmt;
+    bit [`VD_FRAC_W-1:0] frac;
   endclass
 
   class read_c;
@@ -290,6 +302,7 @@ module tb_mshr #(
   read_c                     split_open            [NUM_READS];
   bit                        hold_rows             [int];
   bit                        bad_rows              [int];
+  bit                        bad_first_rows        [int];
   request_c                  tokens                [int];
   request_c                  send_q                [        $];
   bag_c                      bags                  [        $];
@@ -341,6 +354,8 @@ module tb_mshr #(
   bit                        oldest_override_valid;
   int                        fill_pct;
   int                        epoch_pct;
+  bit                        int4_passes;
+  bit                        second_pass;
 
   // COUNTERS
   int                        merges;
@@ -364,6 +379,7 @@ module tb_mshr #(
   int                        fill_rows;
   int                        fill_expiries;
   int                        epoch_changes;
+  int                        header_checks;
 
   // race coverage
   int                        cov_first_beat_race;
@@ -379,6 +395,11 @@ module tb_mshr #(
   int                        cov_fill_cleared;
   int                        cov_merge_fill;
   int                        cov_fill_split;
+  int                        cov_header_next_cycle;
+  int                        cov_header_merged;
+  int                        cov_header_split;
+  int                        cov_header_error;
+  int                        cov_int4_hold;
 
   // memory driver state
   bit                        r_presenting;
@@ -411,18 +432,26 @@ module tb_mshr #(
   endfunction
 
   // Every read returns its own version of the row, so a record names the read that served it.
+  // The low word, which is the header on the first beat, differs from beat to beat.
   function automatic bit [511:0] beat_data(int serial, int beat, bit [63:0] addr);
     bit [`VD_ROWDATA_W-1:0] data;
     bit [63:0] seed;
     seed = mix64(addr ^ {32'(serial), 32'(beat)});
+    data[31:0] = seed[63:32];
     for (int word = 2; word < 8; word++) begin
       seed = mix64(seed);
       data[word*64+:64] = seed;
     end
-    data[31:0]   = serial;
-    data[63:32]  = beat;
-    data[127:64] = addr;
+    data[63:32]   = serial;
+    data[127:64]  = addr;
+    data[159:128] = beat;
     return data;
+  endfunction
+
+  function automatic bit [`VD_QHDR_W-1:0] row_header(read_c rd);
+    bit [`VD_ROWDATA_W-1:0] first;
+    first = beat_data(rd.serial, 0, rd.row.addr);
+    return first[`VD_QHDR_W-1:0];
   endfunction
 
   function automatic int token_of(bit [2:0] token_gen, bit [5:0] slot, bit [7:0] weight);
@@ -444,6 +473,8 @@ module tb_mshr #(
     row.table_id = 6'($urandom_range(63, 0));
     row.row      = row.index * 7 + 3;
     row.beats    = beats;
+    row.fmt      = 2'(mix64(64'(row.index)) >> 8);
+    row.frac     = 5'((mix64(64'(row.index)) >> 16) % (`VD_MAX_FRAC + 1));
     if (crossing && beats > 1) begin
       offset = 4096 - 64 * $urandom_range(beats - 1, 1);
     end else begin
@@ -568,7 +599,12 @@ module tb_mshr #(
         rd.err[beat]  = 0;
         rd.resp[beat] = 2'b00;
       end
-      if (bad_rows.exists(row.index) || $urandom_range(99, 0) < err_read_pct) begin
+      if (bad_first_rows.exists(row.index)) begin
+        rd.err[0]    = 1;
+        rd.resp[0]   = 2'b10;
+        rd.bad       = 1;
+        rd.first_err = 0;
+      end else if (bad_rows.exists(row.index) || $urandom_range(99, 0) < err_read_pct) begin
         int beat;
         beat          = $urandom_range(row.beats - 1, 0);
         rd.err[beat]  = 1;
@@ -694,6 +730,8 @@ module tb_mshr #(
         rb_last != (beat == rd.row.beats - 1))
       fail($sformatf("read master routed beat %0d of read %0d wrongly", beat, rd.serial));
     if (beat == 0) rd.first_rb_cycle = cycle;
+    if (beat == 1 && rd.first_rb_cycle == cycle - 1) cov_header_next_cycle++;
+    if (beat == 0 && rd.err[0] && rd.row.beats > 1) cov_header_error++;
     rd.rb_beats++;
     if (rd.rb_beats == rd.row.beats) begin
       rd.rb_done         = 1;
@@ -718,10 +756,11 @@ module tb_mshr #(
   endfunction
 
   task automatic take_pb();
-    int       key;
-    request_c request;
-    read_c    rd;
-    bit       found;
+    int                        key;
+    request_c                  request;
+    read_c                     rd;
+    bit                        found;
+    bit       [`VD_QHDR_W-1:0] header;
     checks++;
     key = token_of(pb_gen, pb_slot, pb_weight);
     if (!tokens.exists(key)) begin
@@ -742,13 +781,22 @@ module tb_mshr #(
       return;
     end
     if (pb_mode != request.mode) fail("record carries another mode");
+    if (pb_fmt !== request.row.fmt || pb_frac !== request.row.frac)
+      fail($sformatf(
+           "request %0d got format %0d F %0d, expected %0d and %0d",
+           request.id,
+           pb_fmt,
+           pb_frac,
+           request.row.fmt,
+           request.row.frac
+           ));
 
     if (pb_cause == 8'd0) begin
-      if (!reads.exists(int'(pb_data[31:0]))) begin
+      if (!reads.exists(int'(pb_data[63:32]))) begin
         fail($sformatf("data record for request %0d from no read", request.id));
         return;
       end
-      rd = reads[pb_data[31:0]];
+      rd = reads[pb_data[63:32]];
       if (rd.row != request.row) fail($sformatf("request %0d got another row", request.id));
       if (pb_beat != 3'(request.next_beat))
         fail($sformatf(
@@ -756,6 +804,19 @@ module tb_mshr #(
       if (pb_data != beat_data(rd.serial, int'(pb_beat), rd.row.addr))
         fail($sformatf("request %0d beat %0d data wrong", request.id, pb_beat));
       if (int'(pb_beat) >= rd.first_err) fail("beat at or after an error beat delivered as data");
+      header_checks++;
+      header = row_header(rd);
+      if (pb_qhdr !== header)
+        fail($sformatf(
+             "request %0d beat %0d header %h, expected %h of read %0d",
+             request.id,
+             pb_beat,
+             pb_qhdr,
+             header,
+             rd.serial
+             ));
+      if (pb_beat != 0 && rd.served > 1) cov_header_merged++;
+      if (pb_beat != 0 && rd.row.addr[11:0] + 64 * (int'(pb_beat) + 1) > 4096) cov_header_split++;
       if (!may_serve(rd, request))
         fail($sformatf(
              "request %0d merged into read %0d after its first beat", request.id, rd.serial));
@@ -973,6 +1034,8 @@ module tb_mshr #(
 
       // records first: one accepted in the abort cycle is a normal outcome
       if (pb_valid && pb_ready) take_pb();
+      if (pb_valid && !pb_ready && second_pass) cov_int4_hold++;
+      if (!pb_valid || pb_ready) second_pass = 0;
       if (m_axi_row_arvalid && m_axi_row_arready) take_ar();
       if (m_axi_row_rvalid && m_axi_row_rready) take_r();
       check_fill();
@@ -1034,12 +1097,18 @@ module tb_mshr #(
       mq_fctx           = 0;
       mq_epoch          = 0;
       pb_ready          = 0;
+      second_pass       = 0;
       r_presenting      = 0;
       mq_taken          = 0;
     end else begin
       m_axi_row_arready = $urandom_range(99, 0) < ar_ready_pct;
       drive_r();
       pb_ready = $urandom_range(99, 0) < pb_ready_pct;
+      if (int4_passes && pb_valid && pb_fmt[`VD_FMT_NIBBLE] && pb_cause == 8'd0 && !second_pass)
+      begin
+        pb_ready    = 0;
+        second_pass = 1;
+      end
 
       if (!mq_valid || mq_taken) begin
         mq_valid = 0;
@@ -1054,6 +1123,8 @@ module tb_mshr #(
           mq_beats  = 4'(send_q[0].row.beats);
           mq_weight = send_q[0].weight;
           mq_mode   = send_q[0].mode;
+          mq_fmt    = send_q[0].row.fmt;
+          mq_frac   = send_q[0].row.frac;
           mq_fill   = send_q[0].fill;
           mq_fctx   = send_q[0].fctx;
           mq_epoch  = send_q[0].epoch;
@@ -1100,6 +1171,7 @@ module tb_mshr #(
     oldest_override = 0;
     fill_pct        = 50;
     epoch_pct       = 3;
+    int4_passes     = 0;
   endtask
 
   // Sequences act between the monitor at the rising edge and the drivers at the falling edge.
@@ -1159,8 +1231,9 @@ module tb_mshr #(
       end
     end
 
-    // The row port's address slice holds two reads, and AXI lets neither be withdrawn
-    if (reads_after_abort > 2)
+    // The row port's address slice holds two reads and the tracker's AR register a third, and
+    // none can be withdrawn.
+    if (reads_after_abort > 3)
       fail($sformatf("%s: %0d row reads after the abort", phase, reads_after_abort));
     begin
       int stale_keys[$];
@@ -1582,6 +1655,60 @@ module tb_mshr #(
     drain("fill epoch mid-row");
   endtask
 
+  // Headers with the next beat one cycle behind the first, merged reads, split rows, an error
+  // on the header beat and the pool's two passes over INT4 beats.
+  task automatic directed_header();
+    row_c  row;
+    row_c  one [$];
+    read_c rd;
+    set_defaults();
+    pb_ready_pct = 100;
+    r_gap_pct    = 0;
+    ar_ready_pct = 100;
+    mq_pct       = 100;
+    for (int i = 0; i < 8; i++) begin
+      one.delete();
+      one.push_back(new_row((i % 2 == 0) ? 8 : 3, i >= 4));
+      void'(add_bag(free_slot(), one));
+      drain("header next cycle");
+    end
+
+    for (int i = 0; i < 4; i++) begin
+      row = new_row(4, i % 2 == 1);
+      hold_rows[row.index] = 1;
+      one.delete();
+      one.push_back(row);
+      for (int bag = 0; bag < 6; bag++) void'(add_bag(free_slot(), one));
+      wait_accepted(1000);
+      wait_cycles(20);
+      release_row(row, cycle + 2);
+      drain("header merged");
+    end
+
+    // The entry of the poisoned read is used again by the next read of the row.
+    row = new_row(3, 0);
+    hold_rows[row.index] = 1;
+    bad_first_rows[row.index] = 1;
+    one.delete();
+    one.push_back(row);
+    for (int bag = 0; bag < 3; bag++) void'(add_bag(free_slot(), one));
+    wait_read(row, 1, rd);
+    wait_cycles(10);
+    release_row(row, cycle + 2);
+    drain("header error");
+    bad_first_rows.delete(row.index);
+    for (int bag = 0; bag < 3; bag++) void'(add_bag(free_slot(), one));
+    drain("header after error");
+
+    int4_passes = 1;
+    hot.delete();
+    for (int i = 0; i < 4; i++) hot.push_back(new_row($urandom_range(8, 2), i % 2 == 0));
+    hot_pct = 60;
+    run_bags("header int4", 30, 12);
+    int4_passes = 0;
+    hot.delete();
+  endtask
+
   // RANDOM PHASES
   task automatic random_phases(int scale);
     set_defaults();
@@ -1631,6 +1758,14 @@ module tb_mshr #(
     set_defaults();
     hot_pct = 95;
     run_bags("hot", 30 * scale, 32);
+
+    // the pool's two passes over INT4 beats, with errors and splits
+    set_defaults();
+    int4_passes  = 1;
+    err_read_pct = 5;
+    split_pct    = 30;
+    beats_max    = 8;
+    run_bags("int4", 20 * scale, 16);
   endtask
 
   // MAIN
@@ -1693,6 +1828,8 @@ module tb_mshr #(
       directed_abort_stalled();
       $display("%0d: fill_epoch", cycle);
       directed_fill_epoch();
+      $display("%0d: header", cycle);
+      directed_header();
       $display("%0d: abort_full", cycle);
       directed_abort_full();
 
@@ -1716,7 +1853,13 @@ module tb_mshr #(
              fill_allocs, fill_records, fill_rows, fill_expiries, epoch_changes);
     $display("coverage: fill beats after a clear %0d, merges of fill requests %0d, split fills %0d",
              cov_fill_cleared, cov_merge_fill, cov_fill_split);
+    $display(
+        "headers: checks %0d, next cycle %0d, merged %0d, split %0d, error %0d, INT4 holds %0d",
+        header_checks, cov_header_next_cycle, cov_header_merged, cov_header_split,
+        cov_header_error, cov_int4_hold);
     if (merges == 0) fail("no merge seen");
+    if (header_checks == 0 || cov_header_merged == 0 || cov_header_split == 0 || cov_int4_hold == 0)
+      fail("header scenarios missing");
     if (fill_rows == 0 || cov_merge_fill == 0 || epoch_changes == 0 || cov_fill_cleared == 0)
       fail("fill tap scenarios missing");
     if (test == "all" || test == "directed") begin
@@ -1729,6 +1872,8 @@ module tb_mshr #(
       if (cov_entry_reserve == 0 || cov_node_reserve == 0) fail("credit reserve never used");
       if (outcomes[OUT_ERR] == 0 || outcomes[OUT_TIMEOUT] == 0) fail("flagged outcomes missing");
       if (fill_expiries == 0) fail("no fill entry expired");
+      if (cov_header_next_cycle == 0 || cov_header_error == 0)
+        fail("no second beat in the cycle after its header, or no error on a header beat");
     end
     if (test == "all" || test == "random") begin
       if (bound_checks == 0) fail("oldest-bag bound never checked");
