@@ -17,6 +17,9 @@ module tied_arb #(
     input  wire [`VD_ROWDATA_W-1:0] wb_data,
     input  wire [    `VD_WGT_W-1:0] wb_weight,
     input  wire [   `VD_MODE_W-1:0] wb_mode,
+    input  wire [    `VD_FMT_W-1:0] wb_fmt,
+    input  wire [   `VD_FRAC_W-1:0] wb_frac,
+    input  wire [   `VD_QHDR_W-1:0] wb_qhdr,
     input  wire [  `VD_CAUSE_W-1:0] wb_cause,
     input  wire                     wb_last,
     output wire                     hb_ready,
@@ -43,6 +46,9 @@ module tied_arb #(
       .wb_data  (wb_data),
       .wb_weight(wb_weight),
       .wb_mode  (wb_mode),
+      .wb_fmt   (wb_fmt),
+      .wb_frac  (wb_frac),
+      .wb_qhdr  (wb_qhdr),
       .wb_cause (wb_cause),
       .wb_last  (wb_last),
       .hb_valid (1'b0),
@@ -53,6 +59,9 @@ module tied_arb #(
       .hb_data  ({`VD_ROWDATA_W{1'b0}}),
       .hb_weight(MUTANT == 86 ? {`VD_WGT_W{1'b1}} : {`VD_WGT_W{1'b0}}),
       .hb_mode  (MUTANT == 88 ? {`VD_MODE_W{1'b1}} : {`VD_MODE_W{1'b0}}),
+      .hb_fmt   ({`VD_FMT_W{1'b0}}),
+      .hb_frac  ({`VD_FRAC_W{1'b0}}),
+      .hb_qhdr  ({`VD_QHDR_W{1'b0}}),
       .hb_cause ({`VD_CAUSE_W{1'b0}}),
       .hb_last  (MUTANT == 87 ? 1'b1 : 1'b0),
       .pb_valid (pb_valid),
