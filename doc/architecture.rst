@@ -179,7 +179,8 @@ Row AR and R (``ar_*``, ``rb_*``)
 
 Fan-out beats (``wb_*``, ``hb_*``, ``pb_*``)
   One record per (beat, node): slot, generation, beat index, data, weight,
-  mode. The walker's records (``wb_*``) and the cache's hit beats
+  mode, the row format and F of the request, and the row's header
+  (``*_qhdr``, the low 32 bits of its first beat). The walker's records (``wb_*``) and the cache's hit beats
   (``hb_*``, same fields) meet in ``vd_beat_arb``, which passes one of them
   a cycle to the pool on ``pb_*``. A hit beat always has cause zero. ``pb_cause`` zero means data. A nonzero cause (ROW_ERR or
   ROW_TIMEOUT) is a flagged contribution without data, sent once per node with
@@ -625,6 +626,17 @@ Miss tracker
   its stamp still matches, so a request queued behind two epoch changes
   cannot start a fill of an old epoch.
 
+  Each request's format and F travel in its fan-out node, so every record
+  carries its own. The walker keeps each entry's header in a 1R1W RAM of
+  ``NUM_READS`` x 32 bits. A first beat writes its entry's word and every
+  later beat reads it as the beat is taken, so no word is read in the cycle
+  it is written, and a second beat right behind the first already sees the
+  new word. The read word holds until the next beat is taken, which comes
+  no earlier than the job's last node read. Records of a first beat take
+  the header from the beat itself, and flagged records carry zero. Beats of
+  one read return in order under one ID, also across a 4 KB split, so the
+  first beat is always taken first.
+
 Beat arbiter
   A stalled offer keeps its source while that source still offers, so the
   pool sees a stable beat. Otherwise the side that did not transfer last
@@ -991,7 +1003,9 @@ way's own request registers, which drive the bank in the next, so the read
 data follows the read issue by two cycles. A hit is unpinned when the read
 of its last beat is issued, and a four-beat output buffer holds the beats
 for the beat arbiter. The buffer's room counts the beats in both read
-stages.
+stages. A hit's beats reach the buffer in order, so one register beside the
+bank's read data keeps the row's header from its first beat for the beats
+that follow, and each beat carries the format and F of its lookup.
 
 Fill
 ~~~~
@@ -1332,7 +1346,10 @@ RAMs
      - NUM_SLOTS x 8 words x 2,048 bits
      - ``vd_ram_1r1w``
    * - Fan-out nodes
-     - 2 x NUM_READS x 28 bits
+     - 2 x NUM_READS x 35 bits
+     - ``vd_ram_1r1w``
+   * - Row headers
+     - NUM_READS x 32 bits
      - ``vd_ram_1r1w``
    * - Entry data (address, beats)
      - NUM_READS x 68 bits
@@ -1483,12 +1500,19 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      - 1
      - 59,924.5
    * - ``u_mshr.u_walk.u_node_ram``
-     - 512 x 28
+     - 512 x 35
      - fakeregfile_64x64
      - 8 x 1
      - 8
      - 1
      - 1,872.6
+   * - ``u_mshr.u_walk.u_hdr_ram``
+     - 256 x 32
+     - fakeregfile_64x64
+     - 4 x 1
+     - 4
+     - 1
+     - 936.3
    * - ``u_mshr.u_entry_ram``
      - 256 x 68
      - fakeregfile_64x64
@@ -1619,9 +1643,9 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      -
      -
      -
-     - 476
+     - 480
      -
-     - 109,047.2
+     - 109,983.5
    * - SRAMs
      -
      -
@@ -1633,9 +1657,9 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      -
      -
      -
-     - 528
+     - 532
      -
-     - 256,659.1
+     - 257,595.4
 
 The free entry and timeout queues (256 x 8) and the feature map summary
 (64 x 7) stay in flops.
@@ -1666,7 +1690,7 @@ Notes on the plan:
   kept apart. The ring is now two lane-masked banks of 512 x 256, each read
   and written once a cycle, so it keeps the rates of the drain and the
   reader in 64 register files with every bit used.
-- The node RAM (512 x 28), the entry RAM (256 x 68) and the free node queue
+- The node RAM (512 x 35), the entry RAM (256 x 68) and the free node queue
   (512 x 9) are deeper than any register file and are stacked from 64-word
   macros.
 - A cache tag bank of 1,024 words fills half of a fakeram7_2048x39, which is
