@@ -18,6 +18,8 @@ module vd_cmd_fmap (
     input wire                   table_ok,
     input wire [`VD_BEATS_W-1:0] table_beats,
     input wire [ `VD_MODE_W-1:0] table_mode,
+    input wire [  `VD_FMT_W-1:0] table_format,
+    input wire [ `VD_FRAC_W-1:0] table_frac,
 
     // feature map beats
     input wire                     beat_valid,
@@ -41,15 +43,23 @@ module vd_cmd_fmap (
   // feature map entries as kept in the beat buffer
   localparam FM_TABLE_W = 8;
   localparam FM_OFFSET_W = 32;
-  localparam FM_ENTRY_W = FM_TABLE_W + `VD_BEATS_W + FM_OFFSET_W;
+  localparam FM_ENTRY_W = FM_TABLE_W + `VD_BEATS_W + `VD_ELEMS_W + FM_OFFSET_W;
   localparam FM_RAW_W = 64;  // entry size in memory
   localparam FM_PER_BEAT = `VD_BUSDATA_W / FM_RAW_W;
   localparam FM_BUF_W = FM_PER_BEAT * FM_ENTRY_W + 1;
   localparam FM_BUF_DEPTH = `VD_MAX_FEATURES / FM_PER_BEAT;
   localparam FM_BUF_COUNT_W = $clog2(FM_BUF_DEPTH + 1);
 
-  // table summary: valid, beats, mode
-  localparam SUM_W = 1 + `VD_BEATS_W + `VD_MODE_W;
+  // table summary: valid, beats, mode, format, F
+  localparam SUM_W = 1 + `VD_BEATS_W + `VD_MODE_W + `VD_FMT_W + `VD_FRAC_W;
+  localparam SUM_FRAC_LSB = 0;
+  localparam SUM_FORMAT_LSB = SUM_FRAC_LSB + `VD_FRAC_W;
+  localparam SUM_MODE_LSB = SUM_FORMAT_LSB + `VD_FMT_W;
+  localparam SUM_BEATS_LSB = SUM_MODE_LSB + `VD_MODE_W;
+
+  // row-wise header of the INT8 and INT4 formats, in element positions
+  localparam [`VD_ELEMS_W-1:0] HEADER_INT8 = 10'd4;
+  localparam [`VD_ELEMS_W-1:0] HEADER_INT4 = 10'd8;
 
   reg                    fmap_bad_reg;
   reg                    fmap_err_reg;
@@ -67,7 +77,7 @@ module vd_cmd_fmap (
       .clk    (clk),
       .wr_en  (table_valid),
       .wr_addr(table_index),
-      .wr_data({table_ok, table_beats, table_mode}),
+      .wr_data({table_ok, table_beats, table_mode, table_format, table_frac}),
       .rd_en  (summary_rd_en),
       .rd_addr(summary_rd_addr),
       .rd_data(summary_rd_data)
@@ -85,7 +95,10 @@ module vd_cmd_fmap (
     for (lane = 0; lane < FM_PER_BEAT; lane = lane + 1) begin
       raw_entry = beat_data[lane*FM_RAW_W+:FM_RAW_W];
       fmap_push_data[lane*FM_ENTRY_W+:FM_ENTRY_W] = {
-        raw_entry[`VD_FMM_OFFSET], raw_entry[`VD_FMM_BEATS], raw_entry[`VD_FMM_TABLE]
+        raw_entry[`VD_FMM_OFFSET],
+        raw_entry[`VD_FMM_ELEMS],
+        raw_entry[`VD_FMM_BEATS],
+        raw_entry[`VD_FMM_TABLE]
       };
     end
     fmap_push_data[FM_BUF_W-1] = beat_err;
@@ -139,6 +152,7 @@ module vd_cmd_fmap (
   reg [ `VD_FEAT_W-1:0] f1_index_reg;
   reg [ FM_TABLE_W-1:0] f1_table_reg;
   reg [`VD_BEATS_W-1:0] f1_beats_reg;
+  reg [`VD_ELEMS_W-1:0] f1_elems_reg;
   reg [FM_OFFSET_W-1:0] f1_offset_reg;
 
   always @(posedge clk) begin
@@ -154,15 +168,54 @@ module vd_cmd_fmap (
       f1_index_reg  <= fm_index_reg[`VD_FEAT_W-1:0];
       f1_table_reg  <= fm_entry[FM_TABLE_W-1:0];
       f1_beats_reg  <= fm_entry[FM_TABLE_W+:`VD_BEATS_W];
+      f1_elems_reg  <= fm_entry[FM_TABLE_W+`VD_BEATS_W+:`VD_ELEMS_W];
       f1_offset_reg <= fm_entry[FM_ENTRY_W-1-:FM_OFFSET_W];
     end
   end
 
   wire summary_valid = summary_rd_data[SUM_W-1];
-  wire [`VD_BEATS_W-1:0] summary_beats = summary_rd_data[`VD_MODE_W+:`VD_BEATS_W];
-  wire [`VD_MODE_W-1:0] summary_mode = summary_rd_data[`VD_MODE_W-1:0];
+  wire [`VD_BEATS_W-1:0] summary_beats = summary_rd_data[SUM_BEATS_LSB+:`VD_BEATS_W];
+  wire [`VD_MODE_W-1:0] summary_mode = summary_rd_data[SUM_MODE_LSB+:`VD_MODE_W];
+  wire [`VD_FMT_W-1:0] summary_format = summary_rd_data[SUM_FORMAT_LSB+:`VD_FMT_W];
+  wire [`VD_FRAC_W-1:0] summary_frac = summary_rd_data[SUM_FRAC_LSB+:`VD_FRAC_W];
   wire f1_table_known = (f1_table_reg < {1'b0, tables});
-  wire f1_ok = f1_table_known && summary_valid && (summary_beats == f1_beats_reg);
+
+  // ROW SIZE AND ELEMENT COUNT
+  // The capacity and the count check of every format come from the entry's flops, so the
+  // summary read only selects among them. A feature of an unknown table resolves as INT8.
+  wire [`VD_FMT_W-1:0] f1_format = f1_table_known ? summary_format : `VD_FMT_INT8;
+  wire [`VD_BEATS_W:0] summary_row_beats = summary_format[`VD_FMT_NIBBLE] ?
+      {summary_beats, 1'b0} : {1'b0, summary_beats};
+  wire [`VD_ELEMS_W-1:0] f1_positions = {f1_beats_reg, 6'd0};
+  wire [`VD_ELEMS_W-1:0] f1_room_int8 = f1_positions - HEADER_INT8;
+  wire [`VD_ELEMS_W-1:0] f1_room_int4 = f1_positions - HEADER_INT4;
+  wire f1_over_plain = (f1_elems_reg > f1_positions);
+  wire f1_over_int8 = (f1_elems_reg > f1_room_int8);
+  wire f1_over_int4 = (f1_elems_reg > f1_room_int4);
+  reg [`VD_ELEMS_W-1:0] f1_capacity;
+  reg f1_elems_over;
+
+  always @(*) begin
+    case (f1_format)
+      `VD_FMT_INT8_RW: begin
+        f1_capacity   = f1_room_int8;
+        f1_elems_over = f1_over_int8;
+      end
+      `VD_FMT_INT4_RW: begin
+        f1_capacity   = f1_room_int4;
+        f1_elems_over = f1_over_int4;
+      end
+      default: begin
+        f1_capacity   = f1_positions;
+        f1_elems_over = f1_over_plain;
+      end
+    endcase
+  end
+
+  wire [`VD_ELEMS_W-1:0] f1_elems = (f1_elems_reg == {`VD_ELEMS_W{1'b0}}) ?
+      f1_capacity : f1_elems_reg;
+  wire f1_ok = f1_table_known && summary_valid && (summary_row_beats == {1'b0, f1_beats_reg}) &&
+      !f1_elems_over;
   wire [32:0] f1_end = {1'b0, f1_offset_reg} + {23'd0, f1_beats_reg, 6'd0};
   wire                   f1_rule_ok = (f1_beats_reg != 4'd0) && (f1_beats_reg <= 4'd8) &&
       (f1_offset_reg[5:0] == 6'd0);
@@ -199,6 +252,9 @@ module vd_cmd_fmap (
       f2_record_reg[`VD_FM_BEATS]  <= f1_beats_reg;
       f2_record_reg[`VD_FM_MODE]   <= f1_table_known ? summary_mode : {`VD_MODE_W{1'b0}};
       f2_record_reg[`VD_FM_OFFSET] <= f1_offset_reg;
+      f2_record_reg[`VD_FM_FORMAT] <= f1_format;
+      f2_record_reg[`VD_FM_FRAC]   <= f1_table_known ? summary_frac : {`VD_FRAC_W{1'b0}};
+      f2_record_reg[`VD_FM_ELEMS]  <= f1_elems;
       f2_end_reg                   <= f1_end;
       f2_rule_ok_reg               <= f1_rule_ok;
     end

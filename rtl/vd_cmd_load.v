@@ -618,13 +618,16 @@ module vd_cmd_load (
   wire [`VD_BEATS_W-1:0] table_row_beats = resp_beat[`VD_TDM_BEATS];
   wire [`VD_POL_W-1:0] table_policy = resp_beat[`VD_TDM_POLICY];
   wire [`VD_MODE_W-1:0] table_mode = resp_beat[`VD_TDM_MODE];
+  wire [`VD_FMT_W-1:0] table_format = resp_beat[`VD_TDM_FORMAT];
+  wire [`VD_FRAC_W-1:0] table_frac = resp_beat[`VD_TDM_FRAC];
   wire rows_ok = (rows_raw != 64'd0) && (rows_raw[63:33] == 31'd0) &&
       !(rows_raw[32] && (rows_raw[31:0] != 32'd0));
   wire beats_ok = (table_row_beats != 4'd0) && (table_row_beats <= 4'd8);
+  wire format_ok = !table_format[`VD_FMT_NIBBLE] || (table_row_beats <= `VD_MAX_INT4_BEATS);
+  wire frac_ok = (table_frac <= `VD_MAX_FRAC);
   wire table_ok = !resp_err_reg && (resp_beat[5:0] == 6'd0) && rows_ok &&
       (shift_raw[7:5] == 3'd0) && beats_ok && (table_policy != 2'd3) &&
-      !resp_beat[`VD_TDM_RSVD0] && (resp_beat[`VD_TDM_FORMAT] == 2'd0) &&
-      (resp_beat[255:248] == 8'd0);
+      !resp_beat[`VD_TDM_RSVD0] && format_ok && frac_ok && (resp_beat[`VD_TDM_RSVD2] == 3'd0);
 
   reg [`VD_TD_W-1:0] table_record;
   always @(*) begin
@@ -682,6 +685,8 @@ module vd_cmd_load (
       .table_ok    (table_ok),
       .table_beats (table_row_beats),
       .table_mode  (table_mode),
+      .table_format(table_format),
+      .table_frac  (table_frac),
       .beat_valid  (fmap_beat),
       .beat_data   (resp_beat),
       .beat_err    (resp_err_reg),

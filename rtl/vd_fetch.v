@@ -34,7 +34,10 @@ module vd_fetch (
     output wire                     fq_bank,
     output wire [    `VD_TBL_W-1:0] fq_table,
     output wire [   `VD_MODE_W-1:0] fq_mode,
+    output wire [    `VD_FMT_W-1:0] fq_fmt,
+    output wire [   `VD_FRAC_W-1:0] fq_frac,
     output wire [  `VD_BEATS_W-1:0] fq_beats,
+    output wire [  `VD_ELEMS_W-1:0] fq_elems,
     output wire [  `VD_CAUSE_W-1:0] fq_cause,
     output wire [    `VD_LEN_W-1:0] fq_count,
     output wire [   `VD_ADDR_W-1:0] fq_emb_addr,
@@ -46,8 +49,8 @@ module vd_fetch (
 );
 
   localparam OFF_CNT_W = `VD_BAG_W + 1;  // offsets of one job, B*F + 1
-  localparam BAG_W = 1 + 1 + `VD_TBL_W + `VD_MODE_W + `VD_BEATS_W + `VD_CAUSE_W + `VD_LEN_W +
-      3 + 26;
+  localparam BAG_W = 1 + 1 + `VD_TBL_W + `VD_MODE_W + `VD_FMT_W + `VD_FRAC_W + `VD_BEATS_W +
+      `VD_ELEMS_W + `VD_CAUSE_W + `VD_LEN_W + 3 + 26;
   localparam BAG_DEPTH = 64;
   localparam BAG_COUNT_W = $clog2(BAG_DEPTH + 1);
   localparam [BAG_COUNT_W-1:0] BAG_LIMIT = BAG_DEPTH - 3;  // room for the two compare stages
@@ -233,7 +236,10 @@ module vd_fetch (
   wire                   bag_bank;
   wire [  `VD_TBL_W-1:0] bag_table;
   wire [ `VD_MODE_W-1:0] bag_mode;
+  wire [  `VD_FMT_W-1:0] bag_fmt;
+  wire [ `VD_FRAC_W-1:0] bag_frac;
   wire [`VD_BEATS_W-1:0] bag_beats;
+  wire [`VD_ELEMS_W-1:0] bag_elems;
   wire [`VD_CAUSE_W-1:0] bag_cause;
   wire [  `VD_LEN_W-1:0] bag_count;
   wire                   bag_job_last;
@@ -280,7 +286,10 @@ module vd_fetch (
       .bag_bank        (bag_bank),
       .bag_table       (bag_table),
       .bag_mode        (bag_mode),
+      .bag_fmt         (bag_fmt),
+      .bag_frac        (bag_frac),
       .bag_beats       (bag_beats),
+      .bag_elems       (bag_elems),
       .bag_cause       (bag_cause),
       .bag_count       (bag_count),
       .bag_job_last    (bag_job_last),
@@ -314,7 +323,10 @@ module vd_fetch (
   wire                   next_bank;
   wire [  `VD_TBL_W-1:0] next_table;
   wire [ `VD_MODE_W-1:0] next_mode;
+  wire [  `VD_FMT_W-1:0] next_fmt;
+  wire [ `VD_FRAC_W-1:0] next_frac;
   wire [`VD_BEATS_W-1:0] next_beats;
+  wire [`VD_ELEMS_W-1:0] next_elems;
   wire [`VD_CAUSE_W-1:0] next_cause;
   wire [  `VD_LEN_W-1:0] next_count;
   wire                   next_job_last;
@@ -336,7 +348,10 @@ module vd_fetch (
         bag_bank,
         bag_table,
         bag_mode,
+        bag_fmt,
+        bag_frac,
         bag_beats,
+        bag_elems,
         bag_cause,
         bag_count,
         bag_job_last,
@@ -351,8 +366,9 @@ module vd_fetch (
   );
 
   assign bag_room = (bag_fifo_count <= BAG_LIMIT);
-  assign {next_ctx, next_bank, next_table, next_mode, next_beats, next_cause, next_count,
-          next_job_last, next_sample_end, next_weighted, next_offset} = bag_out_data;
+  assign {next_ctx, next_bank, next_table, next_mode, next_fmt, next_frac, next_beats, next_elems,
+          next_cause, next_count, next_job_last, next_sample_end, next_weighted, next_offset} =
+      bag_out_data;
 
   // ID STREAM
   wire                 id_valid;
@@ -454,7 +470,10 @@ module vd_fetch (
       .bag_bank      (next_bank),
       .bag_table     (next_table),
       .bag_mode      (next_mode),
+      .bag_fmt       (next_fmt),
+      .bag_frac      (next_frac),
       .bag_beats     (next_beats),
+      .bag_elems     (next_elems),
       .bag_cause     (next_cause),
       .bag_count     (next_count),
       .bag_job_last  (next_job_last),
@@ -475,7 +494,10 @@ module vd_fetch (
       .fq_bank       (fq_bank),
       .fq_table      (fq_table),
       .fq_mode       (fq_mode),
+      .fq_fmt        (fq_fmt),
+      .fq_frac       (fq_frac),
       .fq_beats      (fq_beats),
+      .fq_elems      (fq_elems),
       .fq_cause      (fq_cause),
       .fq_count      (fq_count),
       .fq_emb_addr   (fq_emb_addr),

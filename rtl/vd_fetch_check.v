@@ -30,7 +30,10 @@ module vd_fetch_check (
     output wire                    bag_bank,
     output wire [   `VD_TBL_W-1:0] bag_table,
     output wire [  `VD_MODE_W-1:0] bag_mode,
+    output wire [   `VD_FMT_W-1:0] bag_fmt,
+    output wire [  `VD_FRAC_W-1:0] bag_frac,
     output wire [ `VD_BEATS_W-1:0] bag_beats,
+    output wire [ `VD_ELEMS_W-1:0] bag_elems,
     output wire [ `VD_CAUSE_W-1:0] bag_cause,
     output wire [   `VD_LEN_W-1:0] bag_count,
     output wire                    bag_job_last,
@@ -235,7 +238,10 @@ module vd_fetch_check (
   assign bag_bank = cause_bank_reg;
   assign bag_table = cause_feature_reg[`VD_FM_TABLE];
   assign bag_mode = cause_feature_reg[`VD_FM_MODE];
+  assign bag_fmt = cause_feature_reg[`VD_FM_FORMAT];
+  assign bag_frac = cause_feature_reg[`VD_FM_FRAC];
   assign bag_beats = cause_feature_reg[`VD_FM_BEATS];
+  assign bag_elems = cause_feature_reg[`VD_FM_ELEMS];
   assign bag_cause = cause;
   assign bag_count = good ? cause_length_reg[`VD_LEN_W-1:0] : {`VD_LEN_W{1'b0}};
   assign bag_job_last = cause_job_last_reg;

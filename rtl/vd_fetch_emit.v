@@ -20,7 +20,10 @@ module vd_fetch_emit (
     input  wire                    bag_bank,
     input  wire [   `VD_TBL_W-1:0] bag_table,
     input  wire [  `VD_MODE_W-1:0] bag_mode,
+    input  wire [   `VD_FMT_W-1:0] bag_fmt,
+    input  wire [  `VD_FRAC_W-1:0] bag_frac,
     input  wire [ `VD_BEATS_W-1:0] bag_beats,
+    input  wire [ `VD_ELEMS_W-1:0] bag_elems,
     input  wire [ `VD_CAUSE_W-1:0] bag_cause,
     input  wire [   `VD_LEN_W-1:0] bag_count,
     input  wire                    bag_job_last,
@@ -41,7 +44,10 @@ module vd_fetch_emit (
     output wire                    fq_bank,
     output wire [   `VD_TBL_W-1:0] fq_table,
     output wire [  `VD_MODE_W-1:0] fq_mode,
+    output wire [   `VD_FMT_W-1:0] fq_fmt,
+    output wire [  `VD_FRAC_W-1:0] fq_frac,
     output wire [ `VD_BEATS_W-1:0] fq_beats,
+    output wire [ `VD_ELEMS_W-1:0] fq_elems,
     output wire [ `VD_CAUSE_W-1:0] fq_cause,
     output wire [   `VD_LEN_W-1:0] fq_count,
     output wire [  `VD_ADDR_W-1:0] fq_emb_addr,
@@ -52,8 +58,8 @@ module vd_fetch_emit (
     output wire                    fq_flag
 );
 
-  localparam OUT_W = 2 + 1 + `VD_TBL_W + `VD_MODE_W + `VD_BEATS_W + `VD_CAUSE_W + `VD_LEN_W +
-      2 * `VD_ADDR_W + 1 + `VD_KEY_W + `VD_WGT_W + 1;
+  localparam OUT_W = 2 + 1 + `VD_TBL_W + `VD_MODE_W + `VD_FMT_W + `VD_FRAC_W + `VD_BEATS_W +
+      `VD_ELEMS_W + `VD_CAUSE_W + `VD_LEN_W + 2 * `VD_ADDR_W + 1 + `VD_KEY_W + `VD_WGT_W + 1;
   localparam OUT_DEPTH = 2;
 
   // NEXT BAG
@@ -62,13 +68,18 @@ module vd_fetch_emit (
   reg                    next_bank_reg;
   reg  [  `VD_TBL_W-1:0] next_table_reg;
   reg  [ `VD_MODE_W-1:0] next_mode_reg;
+  reg  [  `VD_FMT_W-1:0] next_fmt_reg;
+  reg  [ `VD_FRAC_W-1:0] next_frac_reg;
   reg  [`VD_BEATS_W-1:0] next_beats_reg;
+  reg  [`VD_ELEMS_W-1:0] next_elems_reg;
   reg  [`VD_CAUSE_W-1:0] next_cause_reg;
   reg  [  `VD_LEN_W-1:0] next_count_reg;
   reg                    next_job_last_reg;
   reg                    next_sample_end_reg;
   reg                    next_weighted_reg;
   reg  [           25:0] next_offset_reg;
+  reg  [  `VD_FMT_W-1:0] item_fmt_reg;  // format and F of the open bag, for its items
+  reg  [ `VD_FRAC_W-1:0] item_frac_reg;
   wire                   header_go;
 
   assign bag_ready = !next_valid_reg || header_go;
@@ -87,7 +98,10 @@ module vd_fetch_emit (
       next_bank_reg       <= bag_bank;
       next_table_reg      <= bag_table;
       next_mode_reg       <= bag_mode;
+      next_fmt_reg        <= bag_fmt;
+      next_frac_reg       <= bag_frac;
       next_beats_reg      <= bag_beats;
+      next_elems_reg      <= bag_elems;
       next_cause_reg      <= bag_cause;
       next_count_reg      <= bag_count;
       next_job_last_reg   <= bag_job_last;
@@ -178,6 +192,8 @@ module vd_fetch_emit (
         items_reg       <= (next_count_reg != {`VD_LEN_W{1'b0}});
         remaining_reg   <= next_count_reg;
         weighted_reg    <= next_weighted_reg;
+        item_fmt_reg    <= next_fmt_reg;
+        item_frac_reg   <= next_frac_reg;
         job_last_reg    <= next_job_last_reg;
       end else if (item_go) begin
         remaining_reg <= remaining_reg - 1'b1;
@@ -194,7 +210,10 @@ module vd_fetch_emit (
     next_bank_reg,
     next_table_reg,
     next_mode_reg,
+    next_fmt_reg,
+    next_frac_reg,
     next_beats_reg,
+    next_elems_reg,
     next_cause_reg,
     next_count_reg,
     emb,
@@ -211,7 +230,10 @@ module vd_fetch_emit (
     1'b0,
     {`VD_TBL_W{1'b0}},
     {`VD_MODE_W{1'b0}},
+    item_fmt_reg,
+    item_frac_reg,
     {`VD_BEATS_W{1'b0}},
+    {`VD_ELEMS_W{1'b0}},
     {`VD_CAUSE_W{1'b0}},
     {`VD_LEN_W{1'b0}},
     {`VD_ADDR_W{1'b0}},
@@ -247,8 +269,9 @@ module vd_fetch_emit (
       .count    (out_count)
   );
 
-  assign {out_job_end, fq_hdr, fq_bank, fq_table, fq_mode, fq_beats, fq_cause, fq_count,
-          fq_emb_addr, fq_stat_addr, fq_job_last, fq_key, fq_weight, fq_flag} = out_data;
+  assign {out_job_end, fq_hdr, fq_bank, fq_table, fq_mode, fq_fmt, fq_frac, fq_beats, fq_elems,
+          fq_cause, fq_count, fq_emb_addr, fq_stat_addr, fq_job_last, fq_key, fq_weight,
+          fq_flag} = out_data;
   assign fq_valid = out_valid;
   assign sent_valid = out_valid && fq_ready && out_job_end;
   assign idle = !next_valid_reg && !items_reg && !job_open_reg && !out_valid;

@@ -29,6 +29,8 @@ module vd_hash #(
     input  wire                  hq_bank,
     input  wire [ `VD_TBL_W-1:0] hq_table,
     input  wire [`VD_MODE_W-1:0] hq_mode,
+    input  wire [ `VD_FMT_W-1:0] hq_fmt,
+    input  wire [`VD_FRAC_W-1:0] hq_frac,
     input  wire [ `VD_KEY_W-1:0] hq_key,
     input  wire [ `VD_WGT_W-1:0] hq_weight,
     input  wire                  hq_flag,
@@ -45,6 +47,8 @@ module vd_hash #(
     output wire [`VD_BEATS_W-1:0] rq_beats,
     output wire [  `VD_WGT_W-1:0] rq_weight,
     output wire [ `VD_MODE_W-1:0] rq_mode,
+    output wire [  `VD_FMT_W-1:0] rq_fmt,
+    output wire [ `VD_FRAC_W-1:0] rq_frac,
     output wire [  `VD_SET_W-1:0] rq_set,
 
     // outcomes without a read
@@ -106,9 +110,10 @@ module vd_hash #(
   localparam PEND_W = $clog2(OUT_DEPTH + 1);
 
   // item fields that travel to the FIFO
-  localparam ITEM_W = `VD_SLOT_W + `VD_GEN_W + 1 + `VD_TBL_W + `VD_MODE_W + `VD_WGT_W + `VD_BEATS_W;
+  localparam ITEM_W = `VD_SLOT_W + `VD_GEN_W + 1 + `VD_TBL_W + `VD_MODE_W + `VD_FMT_W +
+      `VD_FRAC_W + `VD_WGT_W + `VD_BEATS_W;
   localparam ITEM_BEATS_LSB = 0;
-  localparam ITEM_TABLE_LSB = `VD_BEATS_W + `VD_WGT_W + `VD_MODE_W;
+  localparam ITEM_TABLE_LSB = `VD_BEATS_W + `VD_WGT_W + `VD_FRAC_W + `VD_FMT_W + `VD_MODE_W;
   localparam ITEM_GEN_LSB = ITEM_TABLE_LSB + `VD_TBL_W + 1;
   localparam ITEM_SLOT_LSB = ITEM_GEN_LSB + `VD_GEN_W;
   localparam ADDR_SECTION_W = 8;
@@ -234,6 +239,8 @@ module vd_hash #(
   reg                  s1_bank_reg;
   reg [ `VD_TBL_W-1:0] s1_table_reg;
   reg [`VD_MODE_W-1:0] s1_mode_reg;
+  reg [ `VD_FMT_W-1:0] s1_fmt_reg;
+  reg [`VD_FRAC_W-1:0] s1_frac_reg;
   reg [ `VD_KEY_W-1:0] s1_key_reg;
   reg [ `VD_WGT_W-1:0] s1_weight_reg;
   reg                  s1_flag_reg;
@@ -253,6 +260,8 @@ module vd_hash #(
       s1_bank_reg   <= hq_bank;
       s1_table_reg  <= hq_table;
       s1_mode_reg   <= hq_mode;
+      s1_fmt_reg    <= hq_fmt;
+      s1_frac_reg   <= hq_frac;
       s1_key_reg    <= hq_key;
       s1_weight_reg <= hq_weight;
       s1_flag_reg   <= hq_flag;
@@ -287,7 +296,15 @@ module vd_hash #(
   always @(posedge clk) begin
     if (s1_valid_reg) begin
       s2_item_reg <= {
-        s1_slot_reg, s1_gen_reg, s1_bank_reg, s1_table_reg, s1_mode_reg, s1_weight_reg, rec_beats
+        s1_slot_reg,
+        s1_gen_reg,
+        s1_bank_reg,
+        s1_table_reg,
+        s1_mode_reg,
+        s1_fmt_reg,
+        s1_frac_reg,
+        s1_weight_reg,
+        rec_beats
       };
       s2_fold_reg <= seeded ^ (seeded >> 30);
       s2_in_range_reg <= (s1_key_reg[`VD_KEY_W-1:`VD_RCNT_W] == 0) &&
@@ -754,7 +771,8 @@ module vd_hash #(
   );
 
   assign {out_item, rq_row, rq_set, out_addr} = req_out_data;
-  assign {rq_slot, rq_gen, rq_bank, rq_table, rq_mode, rq_weight, rq_beats} = out_item;
+  assign {rq_slot, rq_gen, rq_bank, rq_table, rq_mode, rq_fmt, rq_frac, rq_weight, rq_beats} =
+      out_item;
   assign rq_addr = {out_addr, {LINE_SHIFT{1'b0}}};
   assign rq_valid = req_out_valid;
 

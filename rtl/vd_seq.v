@@ -20,7 +20,10 @@ module vd_seq #(
     input  wire                   fq_bank,
     input  wire [  `VD_TBL_W-1:0] fq_table,
     input  wire [ `VD_MODE_W-1:0] fq_mode,
+    input  wire [  `VD_FMT_W-1:0] fq_fmt,
+    input  wire [ `VD_FRAC_W-1:0] fq_frac,
     input  wire [`VD_BEATS_W-1:0] fq_beats,
+    input  wire [`VD_ELEMS_W-1:0] fq_elems,
     input  wire [`VD_CAUSE_W-1:0] fq_cause,
     input  wire [  `VD_LEN_W-1:0] fq_count,
     input  wire [ `VD_ADDR_W-1:0] fq_emb_addr,
@@ -38,6 +41,8 @@ module vd_seq #(
     output wire                  hq_bank,
     output wire [ `VD_TBL_W-1:0] hq_table,
     output wire [`VD_MODE_W-1:0] hq_mode,
+    output wire [ `VD_FMT_W-1:0] hq_fmt,
+    output wire [`VD_FRAC_W-1:0] hq_frac,
     output wire [ `VD_KEY_W-1:0] hq_key,
     output wire [ `VD_WGT_W-1:0] hq_weight,
     output wire                  hq_flag,
@@ -66,7 +71,9 @@ module vd_seq #(
     output wire                   rt_bank,
     output wire [  `VD_TBL_W-1:0] rt_table,
     output wire [ `VD_MODE_W-1:0] rt_mode,
+    output wire [  `VD_FMT_W-1:0] rt_fmt,
     output wire [`VD_BEATS_W-1:0] rt_beats,
+    output wire [`VD_ELEMS_W-1:0] rt_elems,
     output wire [`VD_CAUSE_W-1:0] rt_cause,
     output wire [  `VD_LEN_W-1:0] rt_count,
     output wire                   rt_zero_seen,
@@ -83,7 +90,8 @@ module vd_seq #(
   localparam USED_W = `VD_SLOT_W + 1;
 
   // header fields kept until retirement
-  localparam HDR_W = 1 + `VD_TBL_W + `VD_MODE_W + `VD_BEATS_W + `VD_LEN_W + 2 * `VD_ADDR_W + 1;
+  localparam HDR_W = 1 + `VD_TBL_W + `VD_MODE_W + `VD_FMT_W + `VD_BEATS_W + `VD_ELEMS_W +
+      `VD_LEN_W + 2 * `VD_ADDR_W + 1;
   localparam RT_W = `VD_SLOT_W + HDR_W + `VD_CAUSE_W + 1;
 
   // Three entries let a slot launch every cycle while the pool takes one bag a cycle, and a
@@ -157,12 +165,15 @@ module vd_seq #(
   end
 
   // ITEM STAMPING
+  // Items carry their bag's format and F themselves, so those pass straight through.
   assign hq_valid  = fq_valid && !fq_hdr && !abort;
   assign hq_slot   = cur_slot_reg;
   assign hq_gen    = cur_gen_reg;
   assign hq_bank   = cur_bank_reg;
   assign hq_table  = cur_table_reg;
   assign hq_mode   = cur_mode_reg;
+  assign hq_fmt    = fq_fmt;
+  assign hq_frac   = fq_frac;
   assign hq_key    = fq_key;
   assign hq_weight = fq_weight;
   assign hq_flag   = fq_flag;
@@ -281,7 +292,16 @@ module vd_seq #(
   wire [HDR_W-1:0] hdr_rd_data;
 
   assign hdr_wr_data = {
-    fq_bank, fq_table, fq_mode, fq_beats, fq_count, fq_emb_addr, fq_stat_addr, fq_job_last
+    fq_bank,
+    fq_table,
+    fq_mode,
+    fq_fmt,
+    fq_beats,
+    fq_elems,
+    fq_count,
+    fq_emb_addr,
+    fq_stat_addr,
+    fq_job_last
   };
 
   vd_ram_1r1w #(
@@ -320,8 +340,8 @@ module vd_seq #(
       .count    (rt_count_used)
   );
 
-  assign {rt_slot, rt_bank, rt_table, rt_mode, rt_beats, rt_count, rt_emb_addr, rt_stat_addr,
-          rt_job_last, rt_cause, rt_zero_seen} = rt_out_data;
+  assign {rt_slot, rt_bank, rt_table, rt_mode, rt_fmt, rt_beats, rt_elems, rt_count, rt_emb_addr,
+          rt_stat_addr, rt_job_last, rt_cause, rt_zero_seen} = rt_out_data;
 
   // SLOT RELEASE
   always @(posedge clk) begin

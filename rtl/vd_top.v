@@ -155,7 +155,10 @@ module vd_top #(
   wire                         fq_bank;
   wire [        `VD_TBL_W-1:0] fq_table;
   wire [       `VD_MODE_W-1:0] fq_mode;
+  wire [        `VD_FMT_W-1:0] fq_fmt;
+  wire [       `VD_FRAC_W-1:0] fq_frac;
   wire [      `VD_BEATS_W-1:0] fq_beats;
+  wire [      `VD_ELEMS_W-1:0] fq_elems;
   wire [      `VD_CAUSE_W-1:0] fq_cause;
   wire [        `VD_LEN_W-1:0] fq_count;
   wire [       `VD_ADDR_W-1:0] fq_emb_addr;
@@ -173,6 +176,8 @@ module vd_top #(
   wire                         hq_bank;
   wire [        `VD_TBL_W-1:0] hq_table;
   wire [       `VD_MODE_W-1:0] hq_mode;
+  wire [        `VD_FMT_W-1:0] hq_fmt;
+  wire [       `VD_FRAC_W-1:0] hq_frac;
   wire [        `VD_KEY_W-1:0] hq_key;
   wire [        `VD_WGT_W-1:0] hq_weight;
   wire                         hq_flag;
@@ -189,6 +194,8 @@ module vd_top #(
   wire [      `VD_BEATS_W-1:0] rq_beats;
   wire [        `VD_WGT_W-1:0] rq_weight;
   wire [       `VD_MODE_W-1:0] rq_mode;
+  wire [        `VD_FMT_W-1:0] rq_fmt;
+  wire [       `VD_FRAC_W-1:0] rq_frac;
   wire [        `VD_SET_W-1:0] rq_set;
 
   // CACHE TO MISS TRACKER
@@ -301,7 +308,9 @@ module vd_top #(
   wire                         rt_bank;
   wire [        `VD_TBL_W-1:0] rt_table;
   wire [       `VD_MODE_W-1:0] rt_mode;
+  wire [        `VD_FMT_W-1:0] rt_fmt;
   wire [      `VD_BEATS_W-1:0] rt_beats;
+  wire [      `VD_ELEMS_W-1:0] rt_elems;
   wire [      `VD_CAUSE_W-1:0] rt_cause;
   wire [        `VD_LEN_W-1:0] rt_count;
   wire                         rt_zero_seen;
@@ -585,7 +594,10 @@ module vd_top #(
       .fq_bank      (fq_bank),
       .fq_table     (fq_table),
       .fq_mode      (fq_mode),
+      .fq_fmt       (fq_fmt),
+      .fq_frac      (fq_frac),
       .fq_beats     (fq_beats),
+      .fq_elems     (fq_elems),
       .fq_cause     (fq_cause),
       .fq_count     (fq_count),
       .fq_emb_addr  (fq_emb_addr),
@@ -611,7 +623,10 @@ module vd_top #(
       .fq_bank      (fq_bank),
       .fq_table     (fq_table),
       .fq_mode      (fq_mode),
+      .fq_fmt       (fq_fmt),
+      .fq_frac      (fq_frac),
       .fq_beats     (fq_beats),
+      .fq_elems     (fq_elems),
       .fq_cause     (fq_cause),
       .fq_count     (fq_count),
       .fq_emb_addr  (fq_emb_addr),
@@ -627,6 +642,8 @@ module vd_top #(
       .hq_bank      (hq_bank),
       .hq_table     (hq_table),
       .hq_mode      (hq_mode),
+      .hq_fmt       (hq_fmt),
+      .hq_frac      (hq_frac),
       .hq_key       (hq_key),
       .hq_weight    (hq_weight),
       .hq_flag      (hq_flag),
@@ -647,7 +664,9 @@ module vd_top #(
       .rt_bank      (rt_bank),
       .rt_table     (rt_table),
       .rt_mode      (rt_mode),
+      .rt_fmt       (rt_fmt),
       .rt_beats     (rt_beats),
+      .rt_elems     (rt_elems),
       .rt_cause     (rt_cause),
       .rt_count     (rt_count),
       .rt_zero_seen (rt_zero_seen),
@@ -677,6 +696,8 @@ module vd_top #(
       .hq_bank     (hq_bank),
       .hq_table    (hq_table),
       .hq_mode     (hq_mode),
+      .hq_fmt      (hq_fmt),
+      .hq_frac     (hq_frac),
       .hq_key      (hq_key),
       .hq_weight   (hq_weight),
       .hq_flag     (hq_flag),
@@ -691,6 +712,8 @@ module vd_top #(
       .rq_beats    (rq_beats),
       .rq_weight   (rq_weight),
       .rq_mode     (rq_mode),
+      .rq_fmt      (rq_fmt),
+      .rq_frac     (rq_frac),
       .rq_set      (rq_set),
       .hc_valid    (hc_valid),
       .hc_slot     (hc_slot),

@@ -15,7 +15,10 @@ module vd_seq_formal #(
     input wire                   fq_bank,
     input wire [  `VD_TBL_W-1:0] fq_table,
     input wire [ `VD_MODE_W-1:0] fq_mode,
+    input wire [  `VD_FMT_W-1:0] fq_fmt,
+    input wire [ `VD_FRAC_W-1:0] fq_frac,
     input wire [`VD_BEATS_W-1:0] fq_beats,
+    input wire [`VD_ELEMS_W-1:0] fq_elems,
     input wire [`VD_CAUSE_W-1:0] fq_cause,
     input wire [  `VD_LEN_W-1:0] fq_count,
     input wire [ `VD_ADDR_W-1:0] fq_emb_addr,
@@ -58,6 +61,8 @@ module vd_seq_formal #(
   wire                   hq_bank;
   wire [  `VD_TBL_W-1:0] hq_table;
   wire [ `VD_MODE_W-1:0] hq_mode;
+  wire [  `VD_FMT_W-1:0] hq_fmt;
+  wire [ `VD_FRAC_W-1:0] hq_frac;
   wire [  `VD_KEY_W-1:0] hq_key;
   wire [  `VD_WGT_W-1:0] hq_weight;
   wire                   hq_flag;
@@ -68,7 +73,9 @@ module vd_seq_formal #(
   wire                   rt_bank;
   wire [  `VD_TBL_W-1:0] rt_table;
   wire [ `VD_MODE_W-1:0] rt_mode;
+  wire [  `VD_FMT_W-1:0] rt_fmt;
   wire [`VD_BEATS_W-1:0] rt_beats;
+  wire [`VD_ELEMS_W-1:0] rt_elems;
   wire [`VD_CAUSE_W-1:0] rt_cause;
   wire [  `VD_LEN_W-1:0] rt_count;
   wire                   rt_zero_seen;
@@ -90,7 +97,10 @@ module vd_seq_formal #(
       .fq_bank      (fq_bank),
       .fq_table     (fq_table),
       .fq_mode      (fq_mode),
+      .fq_fmt       (fq_fmt),
+      .fq_frac      (fq_frac),
       .fq_beats     (fq_beats),
+      .fq_elems     (fq_elems),
       .fq_cause     (fq_cause),
       .fq_count     (fq_count),
       .fq_emb_addr  (fq_emb_addr),
@@ -106,6 +116,8 @@ module vd_seq_formal #(
       .hq_bank      (hq_bank),
       .hq_table     (hq_table),
       .hq_mode      (hq_mode),
+      .hq_fmt       (hq_fmt),
+      .hq_frac      (hq_frac),
       .hq_key       (hq_key),
       .hq_weight    (hq_weight),
       .hq_flag      (hq_flag),
@@ -126,7 +138,9 @@ module vd_seq_formal #(
       .rt_bank      (rt_bank),
       .rt_table     (rt_table),
       .rt_mode      (rt_mode),
+      .rt_fmt       (rt_fmt),
       .rt_beats     (rt_beats),
+      .rt_elems     (rt_elems),
       .rt_cause     (rt_cause),
       .rt_count     (rt_count),
       .rt_zero_seen (rt_zero_seen),
@@ -168,6 +182,8 @@ module vd_seq_formal #(
   reg [`VD_TBL_W-1:0] table_number[NUM_SLOTS];
   reg [`VD_MODE_W-1:0] mode[NUM_SLOTS];
   reg [`VD_BEATS_W-1:0] beats[NUM_SLOTS];
+  reg [`VD_FMT_W-1:0] fmt[NUM_SLOTS];
+  reg [`VD_ELEMS_W-1:0] elems[NUM_SLOTS];
   reg [`VD_ADDR_W-1:0] emb_addr[NUM_SLOTS];
   reg [`VD_ADDR_W-1:0] stat_addr[NUM_SLOTS];
 
@@ -241,6 +257,8 @@ module vd_seq_formal #(
         table_number[s] <= fq_table;
         mode[s]         <= fq_mode;
         beats[s]        <= fq_beats;
+        fmt[s]          <= fq_fmt;
+        elems[s]        <= fq_elems;
         emb_addr[s]     <= fq_emb_addr;
         stat_addr[s]    <= fq_stat_addr;
       end else begin
@@ -337,6 +355,7 @@ module vd_seq_formal #(
       assert (cur_gen == gen);
       if (hq_valid) begin
         assert ((hq_slot == cur_slot) && (hq_gen == gen) && allocated[cur_slot]);
+        assert ((hq_fmt == fq_fmt) && (hq_frac == fq_frac));
       end
 
       // exclusive ownership
@@ -358,6 +377,8 @@ module vd_seq_formal #(
         assert (rt_table == table_number[rt_slot]);
         assert (rt_mode == mode[rt_slot]);
         assert (rt_beats == beats[rt_slot]);
+        assert (rt_fmt == fmt[rt_slot]);
+        assert (rt_elems == elems[rt_slot]);
         assert (rt_emb_addr == emb_addr[rt_slot]);
         assert (rt_stat_addr == stat_addr[rt_slot]);
         assert (rt_job_last == job_last[rt_slot]);
@@ -378,7 +399,8 @@ module vd_seq_formal #(
   // These tie the unit's state to the shadow book, so that k-induction closes. Slots from the
   // oldest held one onwards are, in ring order, retired, launched (fetch stage, then
   // retirement FIFO) and not yet launched.
-  localparam HDR_W = 1 + `VD_TBL_W + `VD_MODE_W + `VD_BEATS_W + `VD_LEN_W + 2 * `VD_ADDR_W + 1;
+  localparam HDR_W = 1 + `VD_TBL_W + `VD_MODE_W + `VD_FMT_W + `VD_BEATS_W + `VD_ELEMS_W +
+      `VD_LEN_W + 2 * `VD_ADDR_W + 1;
   localparam RT_W = `VD_SLOT_W + HDR_W + `VD_CAUSE_W + 1;
   localparam RING_W = $clog2(NUM_SLOTS);
   localparam COUNT_W = RING_W + 3;  // sums of counts never wrap
@@ -397,7 +419,9 @@ module vd_seq_formal #(
         bank[slot],
         table_number[slot],
         mode[slot],
+        fmt[slot],
         beats[slot],
+        elems[slot],
         expected[slot],
         emb_addr[slot],
         stat_addr[slot],

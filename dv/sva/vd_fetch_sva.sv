@@ -23,7 +23,10 @@ module vd_fetch_sva (
     input wire                    fq_bank,
     input wire [   `VD_TBL_W-1:0] fq_table,
     input wire [  `VD_MODE_W-1:0] fq_mode,
+    input wire [   `VD_FMT_W-1:0] fq_fmt,
+    input wire [  `VD_FRAC_W-1:0] fq_frac,
     input wire [ `VD_BEATS_W-1:0] fq_beats,
+    input wire [ `VD_ELEMS_W-1:0] fq_elems,
     input wire [ `VD_CAUSE_W-1:0] fq_cause,
     input wire [   `VD_LEN_W-1:0] fq_count,
     input wire [  `VD_ADDR_W-1:0] fq_emb_addr,
@@ -110,8 +113,8 @@ module vd_fetch_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       fq_valid && !fq_ready && !abort |=> fq_valid &&
       $stable(
-      {fq_hdr, fq_bank, fq_table, fq_mode, fq_beats, fq_cause, fq_count, fq_emb_addr,
-               fq_stat_addr, fq_job_last, fq_key, fq_weight, fq_flag}
+      {fq_hdr, fq_bank, fq_table, fq_mode, fq_fmt, fq_frac, fq_beats, fq_elems, fq_cause,
+               fq_count, fq_emb_addr, fq_stat_addr, fq_job_last, fq_key, fq_weight, fq_flag}
   ));
 
   fq_no_unknown :
@@ -132,8 +135,10 @@ module vd_fetch_sva (
       fq_emb_addr[5:0] == 6'd0);
 
   // Exactly fq_count items follow each header.
-  reg [`VD_LEN_W-1:0] items_left_reg;
-  reg                 weighted_reg;
+  reg [ `VD_LEN_W-1:0] items_left_reg;
+  reg                  weighted_reg;
+  reg [ `VD_FMT_W-1:0] bag_fmt_reg;
+  reg [`VD_FRAC_W-1:0] bag_frac_reg;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -142,6 +147,8 @@ module vd_fetch_sva (
     end else if (fq_done && fq_hdr) begin
       items_left_reg <= fq_count;
       weighted_reg   <= fq_mode == `VD_MODE_WSUM;
+      bag_fmt_reg    <= fq_fmt;
+      bag_frac_reg   <= fq_frac;
     end else if (fq_done) begin
       items_left_reg <= items_left_reg - 1'b1;
     end
@@ -154,6 +161,15 @@ module vd_fetch_sva (
   item_after_header :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
       fq_valid && !fq_hdr |-> items_left_reg != '0);
+
+  item_format_of_bag :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      fq_valid && !fq_hdr |-> fq_fmt == bag_fmt_reg && fq_frac == bag_frac_reg);
+
+  header_elements_known :
+  assert property (@(posedge clk) disable iff (!rst_n) fq_valid && fq_hdr |-> !$isunknown(
+      {fq_fmt, fq_frac, fq_elems}
+  ));
 
   weight_only_weighted :
   assert property (@(posedge clk) disable iff (!rst_n || abort)

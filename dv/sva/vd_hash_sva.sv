@@ -30,6 +30,8 @@ module vd_hash_sva #(
     input wire [`VD_BEATS_W-1:0] rq_beats,
     input wire [  `VD_WGT_W-1:0] rq_weight,
     input wire [ `VD_MODE_W-1:0] rq_mode,
+    input wire [  `VD_FMT_W-1:0] rq_fmt,
+    input wire [ `VD_FRAC_W-1:0] rq_frac,
     input wire [  `VD_SET_W-1:0] rq_set,
 
     input wire                   hc_valid,
@@ -47,7 +49,7 @@ module vd_hash_sva #(
   localparam [PEND_W:0] CREDITS = OUT_DEPTH;
 
   // PAYLOAD AND HELPERS
-  wire [`VD_SLOT_W+`VD_GEN_W+1+`VD_TBL_W+`VD_ROW_W+`VD_ADDR_W+`VD_BEATS_W+`VD_WGT_W+`VD_MODE_W+`VD_SET_W-1:0]
+  wire [`VD_SLOT_W+`VD_GEN_W+1+`VD_TBL_W+`VD_ROW_W+`VD_ADDR_W+`VD_BEATS_W+`VD_WGT_W+`VD_MODE_W+`VD_FMT_W+`VD_FRAC_W+`VD_SET_W-1:0]
       rq_payload;
   wire [PEND_W:0] credits_used;
   wire rq_waiting;
@@ -55,7 +57,18 @@ module vd_hash_sva #(
   wire zero_single;
 
   assign rq_payload = {
-    rq_slot, rq_gen, rq_bank, rq_table, rq_row, rq_addr, rq_beats, rq_weight, rq_mode, rq_set
+    rq_slot,
+    rq_gen,
+    rq_bank,
+    rq_table,
+    rq_row,
+    rq_addr,
+    rq_beats,
+    rq_weight,
+    rq_mode,
+    rq_fmt,
+    rq_frac,
+    rq_set
   };
   assign credits_used = {1'b0, inflight_reg} + {1'b0, fifo_count};
   assign rq_waiting = rq_valid && !rq_ready && !abort;

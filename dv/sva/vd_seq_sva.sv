@@ -18,7 +18,10 @@ module vd_seq_sva #(
     input wire                   fq_bank,
     input wire [  `VD_TBL_W-1:0] fq_table,
     input wire [ `VD_MODE_W-1:0] fq_mode,
+    input wire [  `VD_FMT_W-1:0] fq_fmt,
+    input wire [ `VD_FRAC_W-1:0] fq_frac,
     input wire [`VD_BEATS_W-1:0] fq_beats,
+    input wire [`VD_ELEMS_W-1:0] fq_elems,
     input wire [`VD_CAUSE_W-1:0] fq_cause,
     input wire [  `VD_LEN_W-1:0] fq_count,
     input wire [ `VD_ADDR_W-1:0] fq_emb_addr,
@@ -32,6 +35,8 @@ module vd_seq_sva #(
     input wire                  hq_bank,
     input wire [ `VD_TBL_W-1:0] hq_table,
     input wire [`VD_MODE_W-1:0] hq_mode,
+    input wire [ `VD_FMT_W-1:0] hq_fmt,
+    input wire [`VD_FRAC_W-1:0] hq_frac,
     input wire [ `VD_KEY_W-1:0] hq_key,
     input wire [ `VD_WGT_W-1:0] hq_weight,
     input wire                  hq_flag,
@@ -55,7 +60,9 @@ module vd_seq_sva #(
     input wire                   rt_bank,
     input wire [  `VD_TBL_W-1:0] rt_table,
     input wire [ `VD_MODE_W-1:0] rt_mode,
+    input wire [  `VD_FMT_W-1:0] rt_fmt,
     input wire [`VD_BEATS_W-1:0] rt_beats,
+    input wire [`VD_ELEMS_W-1:0] rt_elems,
     input wire [`VD_CAUSE_W-1:0] rt_cause,
     input wire [  `VD_LEN_W-1:0] rt_count,
     input wire                   rt_zero_seen,
@@ -89,11 +96,12 @@ module vd_seq_sva #(
   localparam logic [`VD_LEN_W-1:0] ONE = 1;
   localparam logic [`VD_LEN_W-1:0] TWO = 2;
   localparam RETIRE_BOUND = 3;
-  localparam HDR_W = 1 + `VD_TBL_W + `VD_MODE_W + `VD_BEATS_W + `VD_LEN_W + 2 * `VD_ADDR_W + 1;
-  localparam PAYLOAD_HQ_W = `VD_SLOT_W + `VD_GEN_W + 1 + `VD_TBL_W + `VD_MODE_W + `VD_KEY_W +
-      `VD_WGT_W + 1;
-  localparam PAYLOAD_RT_W = `VD_SLOT_W + 1 + `VD_TBL_W + `VD_MODE_W + `VD_BEATS_W +
-      `VD_CAUSE_W + `VD_LEN_W + 1 + 2 * `VD_ADDR_W + 1;
+  localparam HDR_W = 1 + `VD_TBL_W + `VD_MODE_W + `VD_FMT_W + `VD_BEATS_W + `VD_ELEMS_W +
+      `VD_LEN_W + 2 * `VD_ADDR_W + 1;
+  localparam PAYLOAD_HQ_W = `VD_SLOT_W + `VD_GEN_W + 1 + `VD_TBL_W + `VD_MODE_W + `VD_FMT_W +
+      `VD_FRAC_W + `VD_KEY_W + `VD_WGT_W + 1;
+  localparam PAYLOAD_RT_W = `VD_SLOT_W + 1 + `VD_TBL_W + `VD_MODE_W + `VD_FMT_W + `VD_BEATS_W +
+      `VD_ELEMS_W + `VD_CAUSE_W + `VD_LEN_W + 1 + 2 * `VD_ADDR_W + 1;
 
   // SHADOW STATE
   // The checker keeps its own slot book from the ports, independent of the design's pointers.
@@ -107,6 +115,8 @@ module vd_seq_sva #(
   logic [`VD_LEN_W-1:0] received[SHADOW_SLOTS];
   logic [`VD_LEN_W-1:0] items_left;
   logic [`VD_SLOT_W-1:0] cur_slot;
+  logic [`VD_FMT_W-1:0] cur_fmt;
+  logic [`VD_FRAC_W-1:0] cur_frac;
   logic [HDR_W-1:0] header[SHADOW_SLOTS];
   logic [`VD_CAUSE_W-1:0] cause[SHADOW_SLOTS];
   logic [SHADOW_SLOTS-1:0] zero_seen;
@@ -118,10 +128,28 @@ module vd_seq_sva #(
   wire fq_taken = fq_valid && fq_ready;
 
   wire [HDR_W-1:0] fq_header = {
-    fq_bank, fq_table, fq_mode, fq_beats, fq_count, fq_emb_addr, fq_stat_addr, fq_job_last
+    fq_bank,
+    fq_table,
+    fq_mode,
+    fq_fmt,
+    fq_beats,
+    fq_elems,
+    fq_count,
+    fq_emb_addr,
+    fq_stat_addr,
+    fq_job_last
   };
   wire [HDR_W-1:0] rt_header = {
-    rt_bank, rt_table, rt_mode, rt_beats, rt_count, rt_emb_addr, rt_stat_addr, rt_job_last
+    rt_bank,
+    rt_table,
+    rt_mode,
+    rt_fmt,
+    rt_beats,
+    rt_elems,
+    rt_count,
+    rt_emb_addr,
+    rt_stat_addr,
+    rt_job_last
   };
 
   function automatic logic [`VD_SLOT_W-1:0] advance(logic [`VD_SLOT_W-1:0] slot);
@@ -140,6 +168,8 @@ module vd_seq_sva #(
       if (fq_taken && fq_hdr) begin
         next_alloc            <= advance(next_alloc);
         cur_slot              <= next_alloc;
+        cur_fmt               <= fq_fmt;
+        cur_frac              <= fq_frac;
         allocated[next_alloc] <= 1'b1;
         expected[next_alloc]  <= fq_count;
         received[next_alloc]  <= '0;
@@ -192,14 +222,16 @@ module vd_seq_sva #(
 
   // HELPERS
   wire [PAYLOAD_HQ_W-1:0] hq_payload = {
-    hq_slot, hq_gen, hq_bank, hq_table, hq_mode, hq_key, hq_weight, hq_flag
+    hq_slot, hq_gen, hq_bank, hq_table, hq_mode, hq_fmt, hq_frac, hq_key, hq_weight, hq_flag
   };
   wire [PAYLOAD_RT_W-1:0] rt_payload = {
     rt_slot,
     rt_bank,
     rt_table,
     rt_mode,
+    rt_fmt,
     rt_beats,
+    rt_elems,
     rt_cause,
     rt_count,
     rt_zero_seen,
@@ -237,6 +269,10 @@ module vd_seq_sva #(
   hq_in_ring_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       hq_valid |-> hq_slot == cur_slot && hq_gen == cur_gen && allocated[cur_slot]);
+
+  hq_format_of_bag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hq_valid |-> hq_fmt == cur_fmt && hq_frac == cur_frac);
 
   // BAG FRAMING
   header_after_items :
