@@ -306,6 +306,7 @@ module tb_cmd #(
     longint sat;
     bit [63:0] tables_seen;
     bit [63:0] features_seen;
+    int features_compared;
 
     function new(int index_in);
       index = index_in;
@@ -418,8 +419,18 @@ module tb_cmd #(
       if (shift > 31) return 0;
       if (byte29[3:0] < 1 || byte29[3:0] > 8) return 0;
       if (byte29[6:5] == 3 || byte29[7]) return 0;
-      if (byte30[3:2] != 0 || byte31 != 0) return 0;
+      if (byte31[4:0] > `VD_MAX_FRAC || byte31[7:5] != 0) return 0;
+      if (byte30[2] && byte29[3:0] > 4) return 0;
       return 1;
+    endfunction
+
+    // row-wise header in element positions: 4 bytes, or 8 nibbles
+    static function int header_positions(bit [1:0] format);
+      case (format)
+        2: return 4;
+        3: return 8;
+        default: return 0;
+      endcase
     endfunction
 
     function outcome_t outcome();
@@ -462,18 +473,27 @@ module tb_cmd #(
       return record;
     endfunction
 
-    function bit [`VD_FM_W-1:0] feature_record(int f, output bit mode_known);
+    // The table's fields, the row size Rf (R, or 2R for INT4) and the element count Df against
+    // the capacity Rf*64 less the row-wise header, with Df = 0 meaning the capacity.
+    function bit [`VD_FM_W-1:0] feature_record(int f, output bit table_known);
       bit [`VD_FM_W-1:0] record = 0;
       int table_number = fmap[f][7:0];
       int beats = fmap[f][11:8];
-      mode_known = table_number < table_count();
+      int elements = fmap[f][21:12];
+      table_known = table_number < table_count();
       record[`VD_FM_TABLE] = table_number;
       record[`VD_FM_BEATS] = beats;
       record[`VD_FM_OFFSET] = fmap[f][63:32];
-      if (mode_known) begin
-        record[`VD_FM_MODE] = tables[table_number][241:240];
-        record[`VD_FM_OK] = table_ok(tables[table_number]) &&
-            (tables[table_number][235:232] == beats);
+      if (table_known) begin
+        bit [255:0] raw = tables[table_number];
+        bit [1:0] format = raw[243:242];
+        int row_beats = format[0] ? 2 * raw[235:232] : raw[235:232];
+        int capacity = 64 * beats - header_positions(format);
+        record[`VD_FM_MODE] = raw[241:240];
+        record[`VD_FM_FORMAT] = format;
+        record[`VD_FM_FRAC] = raw[252:248];
+        record[`VD_FM_ELEMS] = (elements == 0) ? capacity : elements;
+        record[`VD_FM_OK] = table_ok(raw) && beats == row_beats && elements <= capacity;
       end
       return record;
     endfunction
@@ -529,6 +549,20 @@ module tb_cmd #(
     return limit;
   endfunction
 
+  // Element counts around the capacity, mostly legal
+  function automatic int random_elements(int capacity);
+    case ($urandom_range(
+        19
+    ))
+      0, 1, 2, 3, 4, 5, 6, 7: return 0;
+      8: return 1;
+      9: return capacity;
+      10: return capacity + 1;
+      11: return $urandom_range(capacity + 1, 1023);
+      default: return $urandom_range(1, capacity);
+    endcase
+  endfunction
+
   // A job that breaks no rule, with bad tables and unknown table numbers at low rates.
   function automatic job_t make_job(int index, bit force_inter = 0);
     job_t job = new(index);
@@ -536,7 +570,8 @@ module tb_cmd #(
     int features = small_count(inter ? 31 : 64);
     int table_count = small_count(64);
     int stride_rows = $urandom_range(8, 40);
-    int beats_of[$];
+    int beats_of[$];  // Rf of each table
+    int format_of[$];
     job.desc = {
       $urandom,
       $urandom,
@@ -593,11 +628,13 @@ module tb_cmd #(
       raw[235:232] = $urandom_range(1, 8);
       raw[238:237] = $urandom_range(2);
       raw[239] = 0;
-      raw[243:242] = 0;
-      raw[255:248] = 0;
+      raw[243:242] = $urandom_range(3);
+      raw[252:248] = $urandom_range(`VD_MAX_FRAC);
+      raw[255:253] = 0;
+      if (raw[242]) raw[235:232] = $urandom_range(1, 4);
       if (chance(8)) begin
         case ($urandom_range(
-            9
+            10
         ))
           0: raw[5:0] = $urandom_range(1, 63);
           1: raw[127:64] = 0;
@@ -607,12 +644,17 @@ module tb_cmd #(
           5: raw[235:232] = $urandom_range(9, 15);
           6: raw[238:237] = 3;
           7: raw[239] = 1;
-          8: raw[243:242] = $urandom_range(1, 3);
-          default: raw[255:248] = $urandom_range(1, 255);
+          8: raw[252:248] = $urandom_range(`VD_MAX_FRAC + 1, 31);
+          9: begin
+            raw[242] = 1;
+            raw[235:232] = $urandom_range(5, 8);
+          end
+          default: raw[255:253] = $urandom_range(1, 7);
         endcase
       end
       job.tables.push_back(raw);
-      beats_of.push_back(raw[235:232]);
+      beats_of.push_back(raw[242] ? 2 * raw[235:232] : raw[235:232]);
+      format_of.push_back(raw[243:242]);
     end
     for (int f = 0; f < features; f++) begin
       bit [63:0] entry = random64();
@@ -623,8 +665,10 @@ module tb_cmd #(
       );
       if (chance(5)) table_number = $urandom_range(table_count, 255);
       if (chance(5)) beats = $urandom_range(1, 8);
-      entry[7:0]   = table_number;
-      entry[11:8]  = beats;
+      entry[7:0] = table_number;
+      entry[11:8] = beats;
+      entry[21:12] = random_elements(
+          64 * beats - job_t::header_positions(format_of[table_number%table_count]));
       entry[63:32] = 64 * $urandom_range(0, stride_rows - beats);
       job.fmap.push_back(entry);
     end
@@ -935,7 +979,7 @@ module tb_cmd #(
     bit [`VD_TD_W-1:0] table_expected;
     bit [`VD_FM_W-1:0] feature_expected;
     bit [`VD_FM_W-1:0] mask;
-    bit mode_known;
+    bit table_known;
     if (tbl_wr_valid) begin
       checks++;
       if (loading != null && loading.cj_seen) fail("table write after the table set was closed");
@@ -966,9 +1010,15 @@ module tb_cmd #(
       end else if (fm_wr_index >= loading.features()) begin
         fail("feature write beyond the feature count");
       end else begin
-        feature_expected = loading.feature_record(fm_wr_index, mode_known);
+        feature_expected = loading.feature_record(fm_wr_index, table_known);
         mask = {`VD_FM_W{1'b1}};
-        if (!mode_known) mask[`VD_FM_MODE] = 0;
+        if (!table_known) begin
+          mask[`VD_FM_MODE]   = 0;
+          mask[`VD_FM_FORMAT] = 0;
+          mask[`VD_FM_FRAC]   = 0;
+          mask[`VD_FM_ELEMS]  = 0;
+        end
+        if (loading.outcome() == OUT_RUN) loading.features_compared++;
         if (loading.outcome() == OUT_RUN && (fm_wr_data & mask) !== (feature_expected & mask)) begin
           fail($sformatf(
                "job %0d feature %0d: %h, expected %h",
@@ -1473,6 +1523,168 @@ module tb_cmd #(
     wait_done();
   endtask
 
+  // ROW FORMATS
+  // One table per feature. The expected flag and element count of each case are worked out
+  // by hand from the row format rules, and the reference model must agree with them before the
+  // job runs.
+  typedef struct {
+    int format;
+    int beats;  // R
+    int frac;
+    int reserved;  // byte 31 bits 7:5
+    int row_beats;  // Rf of the feature map entry
+    int elements;  // Df of the entry
+    bit ok;
+    int resolved;
+  } format_case_t;
+
+  localparam format_case_t FORMAT_CASES[] = '{
+      // table descriptor rules
+      '{
+          0,
+          1,
+          0,
+          0,
+          1,
+          0,
+          1,
+          64
+      },
+      '{0, 8, 24, 0, 8, 0, 1, 512},
+      '{0, 2, 25, 0, 2, 0, 0, 128},
+      '{1, 4, 0, 0, 8, 0, 1, 512},
+      '{1, 5, 0, 0, 8, 0, 0, 512},
+      '{3, 4, 24, 0, 8, 0, 1, 504},
+      '{3, 5, 0, 0, 8, 0, 0, 504},
+      '{2, 3, 12, 0, 3, 0, 1, 188},
+      '{0, 1, 0, 1, 1, 0, 0, 64},
+      '{2, 1, 0, 4, 1, 0, 0, 60},
+      '{1, 1, 31, 0, 2, 0, 0, 128},
+      // element counts around the capacity
+      '{
+          0,
+          2,
+          3,
+          0,
+          2,
+          1,
+          1,
+          1
+      },
+      '{0, 2, 3, 0, 2, 63, 1, 63},
+      '{0, 2, 3, 0, 2, 64, 1, 64},
+      '{0, 2, 3, 0, 2, 128, 1, 128},
+      '{0, 2, 3, 0, 2, 129, 0, 129},
+      '{1, 2, 5, 0, 4, 256, 1, 256},
+      '{1, 2, 5, 0, 4, 257, 0, 257},
+      '{1, 2, 5, 0, 4, 0, 1, 256},
+      '{2, 1, 7, 0, 1, 60, 1, 60},
+      '{2, 1, 7, 0, 1, 61, 0, 61},
+      '{2, 1, 7, 0, 1, 0, 1, 60},
+      '{2, 1, 7, 0, 1, 63, 0, 63},
+      '{2, 1, 7, 0, 1, 64, 0, 64},
+      '{2, 1, 7, 0, 1, 1, 1, 1},
+      '{3, 1, 9, 0, 2, 120, 1, 120},
+      '{3, 1, 9, 0, 2, 121, 0, 121},
+      '{3, 1, 9, 0, 2, 0, 1, 120},
+      '{3, 1, 9, 0, 2, 63, 1, 63},
+      '{3, 1, 9, 0, 2, 64, 1, 64},
+      '{3, 4, 0, 0, 8, 505, 0, 505},
+      '{3, 4, 0, 0, 8, 1023, 0, 1023},
+      // row size of the entry, R against 2R
+      '{
+          1,
+          2,
+          0,
+          0,
+          2,
+          0,
+          0,
+          128
+      },
+      '{0, 2, 0, 0, 4, 0, 0, 256},
+      '{2, 3, 0, 0, 3, 0, 1, 188},
+      '{3, 3, 0, 0, 3, 0, 0, 184},
+      '{3, 3, 0, 0, 6, 0, 1, 376},
+      '{2, 3, 0, 0, 6, 0, 0, 380}
+  };
+
+  function automatic job_t make_format_job(int index, bit reverse);
+    job_t job = make_job(index);
+    int   cases = FORMAT_CASES.size();
+    job.set_field('h00, 4, job.control() & ~32'h3);
+    job.set_field('h08, 1, cases);
+    job.set_field('h09, 1, cases);
+    job.set_field('h0C, 4, 64 * 8);
+    job.set_field('h10, 8, random_area(32 * cases, 32));
+    job.set_field('h18, 8, random_area(8 * cases, 32));
+    job.tables.delete();
+    job.fmap.delete();
+    for (int n = 0; n < cases; n++) begin
+      format_case_t c = FORMAT_CASES[reverse?cases-1-n : n];
+      bit [255:0] raw = {
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      };
+      bit [63:0] entry = random64();
+      raw[5:0] = 0;
+      raw[127:64] = {32'd0, $urandom_range(1, 32'hFFFF_FFFF)};
+      raw[231:224] = $urandom_range(31);
+      raw[235:232] = c.beats;
+      raw[238:237] = $urandom_range(2);
+      raw[239] = 0;
+      raw[243:242] = c.format;
+      raw[252:248] = c.frac;
+      raw[255:253] = c.reserved;
+      job.tables.push_back(raw);
+      entry[7:0]   = n;
+      entry[11:8]  = c.row_beats;
+      entry[21:12] = c.elements;
+      entry[63:32] = 0;
+      job.fmap.push_back(entry);
+    end
+    job.label = "row formats";
+    return job;
+  endfunction
+
+  task automatic format_phase();
+    job_t batch[$];
+    for (int copy = 0; copy < 2; copy++) begin
+      job_t job = make_format_job(produced + copy, copy);
+      for (int f = 0; f < job.features(); f++) begin
+        format_case_t c = FORMAT_CASES[copy?job.features()-1-f : f];
+        bit [`VD_FM_W-1:0] record;
+        bit known;
+        record = job.feature_record(f, known);
+        checks++;
+        if (!known || record[`VD_FM_OK] !== c.ok || record[`VD_FM_ELEMS] !== c.resolved ||
+            record[`VD_FM_FORMAT] !== c.format || record[`VD_FM_FRAC] !== c.frac) begin
+          fail($sformatf(
+               "format case %0d: model gives ok %0d elements %0d, expected %0d %0d",
+               f,
+               record[`VD_FM_OK],
+               record[`VD_FM_ELEMS],
+               c.ok,
+               c.resolved
+               ));
+        end
+      end
+      batch.push_back(job);
+    end
+    submit(batch);
+    wait_done();
+    foreach (batch[i]) begin
+      checks++;
+      if (batch[i].outcome() != OUT_RUN || batch[i].features_compared != batch[i].features()) begin
+        fail($sformatf(
+             "format job %0d: %0d of %0d feature records compared",
+             batch[i].index,
+             batch[i].features_compared,
+             batch[i].features()
+             ));
+      end
+    end
+  endtask
+
   task automatic interrupt_phase();
     job_t batch[$];
     bit [31:0] data;
@@ -1647,6 +1859,7 @@ module tb_cmd #(
     run_random_jobs(40);
     wait_done();
     rules_phase();
+    format_phase();
     interrupt_phase();
     abort_phase();
 

@@ -69,7 +69,10 @@ module tb_fetch;
   wire                         fq_bank;
   wire [        `VD_TBL_W-1:0] fq_table;
   wire [       `VD_MODE_W-1:0] fq_mode;
+  wire [        `VD_FMT_W-1:0] fq_fmt;
+  wire [       `VD_FRAC_W-1:0] fq_frac;
   wire [      `VD_BEATS_W-1:0] fq_beats;
+  wire [      `VD_ELEMS_W-1:0] fq_elems;
   wire [      `VD_CAUSE_W-1:0] fq_cause;
   wire [        `VD_LEN_W-1:0] fq_count;
   wire [       `VD_ADDR_W-1:0] fq_emb_addr;
@@ -123,7 +126,10 @@ module tb_fetch;
       .fq_bank      (fq_bank),
       .fq_table     (fq_table),
       .fq_mode      (fq_mode),
+      .fq_fmt       (fq_fmt),
+      .fq_frac      (fq_frac),
       .fq_beats     (fq_beats),
+      .fq_elems     (fq_elems),
       .fq_cause     (fq_cause),
       .fq_count     (fq_count),
       .fq_emb_addr  (fq_emb_addr),
@@ -382,6 +388,9 @@ module tb_fetch;
     bit                   ok;
     bit [`VD_BEATS_W-1:0] beats;
     bit [`VD_MODE_W-1:0]  mode;
+    bit [`VD_FMT_W-1:0]   fmt;
+    bit [`VD_FRAC_W-1:0]  frac;
+    bit [`VD_ELEMS_W-1:0] elems;
     bit [31:0]            offset;
   } feature_t;
 
@@ -433,6 +442,9 @@ module tb_fetch;
         fm[f].ok = ($urandom_range(99, 0) >= bad_table_percent);
         fm[f].beats = $urandom_range(8, 1);
         fm[f].mode = all_weighted ? `VD_MODE_WSUM : $urandom_range(3, 0);
+        fm[f].fmt = $urandom_range(3, 0);
+        fm[f].frac = $urandom_range(`VD_MAX_FRAC, 0);
+        fm[f].elems = $urandom_range(512, 1);
         fm[f].offset = 64 * $urandom_range(15, 0);
       end
       stride = 64 * $urandom_range(64, 16);
@@ -517,6 +529,9 @@ module tb_fetch;
     data[`VD_FM_OK] = feature.ok;
     data[`VD_FM_BEATS] = feature.beats;
     data[`VD_FM_MODE] = feature.mode;
+    data[`VD_FM_FORMAT] = feature.fmt;
+    data[`VD_FM_FRAC] = feature.frac;
+    data[`VD_FM_ELEMS] = feature.elems;
     data[`VD_FM_OFFSET] = feature.offset;
     return data;
   endfunction
@@ -544,7 +559,10 @@ module tb_fetch;
     bit                   bank;
     bit [5:0]             table_number;
     bit [`VD_MODE_W-1:0]  mode;
+    bit [`VD_FMT_W-1:0]   fmt;
+    bit [`VD_FRAC_W-1:0]  frac;
     bit [`VD_BEATS_W-1:0] beats;
+    bit [`VD_ELEMS_W-1:0] elems;
     bit [`VD_CAUSE_W-1:0] cause;
     bit [10:0]            count;
     longint unsigned      emb_addr;
@@ -583,6 +601,9 @@ module tb_fetch;
       header.table_number = job.fm[f].table_number;
       header.mode = job.fm[f].mode;
       header.beats = job.fm[f].beats;
+      header.fmt = job.fm[f].fmt;
+      header.frac = job.fm[f].frac;
+      header.elems = job.fm[f].elems;
       if (table_bad) header.cause[`VD_CAUSE_BAD_TABLE] = 1'b1;
       if (offset_err) begin
         if (!table_bad) header.cause[`VD_CAUSE_FETCH] = 1'b1;
@@ -602,6 +623,8 @@ module tb_fetch;
         fq_item_t item;
         bit weighted;
         item = '{default: 0};
+        item.fmt = job.fm[f].fmt;
+        item.frac = job.fm[f].frac;
         weighted = (job.fm[f].mode == `VD_MODE_WSUM);
         item.key = read_word(job.ids_addr + 8 * i, 8);
         item.weight = weighted ? read_byte(job.weights_addr + i) : 8'd0;
@@ -629,18 +652,28 @@ module tb_fetch;
   function automatic string describe(fq_item_t item);
     if (item.hdr)
       return $sformatf(
-          "header bank %0d table %0d mode %0d beats %0d cause %h count %0d emb %h stat %h last %0d",
+          "header bank %0d table %0d mode %0d format %0d F %0d beats %0d elements %0d cause %h count %0d emb %h stat %h last %0d",
           item.bank,
           item.table_number,
           item.mode,
+          item.fmt,
+          item.frac,
           item.beats,
+          item.elems,
           item.cause,
           item.count,
           item.emb_addr,
           item.stat_addr,
           item.job_last
       );
-    return $sformatf("item key %h weight %h flag %0d", item.key, item.weight, item.flag);
+    return $sformatf(
+        "item key %h weight %h flag %0d format %0d F %0d",
+        item.key,
+        item.weight,
+        item.flag,
+        item.fmt,
+        item.frac
+    );
   endfunction
 
   always @(posedge clk) begin
@@ -654,6 +687,9 @@ module tb_fetch;
       seen.table_number = fq_table;
       seen.mode = fq_mode;
       seen.beats = fq_beats;
+      seen.fmt = fq_fmt;
+      seen.frac = fq_frac;
+      seen.elems = fq_elems;
       seen.cause = fq_cause;
       seen.count = fq_count;
       seen.emb_addr = fq_emb_addr;
@@ -671,12 +707,14 @@ module tb_fetch;
           match = seen.hdr && seen.bank == want.bank && seen.table_number == want.table_number &&
               seen.mode == want.mode && seen.beats == want.beats && seen.cause == want.cause &&
               seen.count == want.count && seen.emb_addr == want.emb_addr &&
-              seen.stat_addr == want.stat_addr && seen.job_last == want.job_last;
+              seen.stat_addr == want.stat_addr && seen.job_last == want.job_last &&
+              seen.fmt == want.fmt && seen.frac == want.frac && seen.elems == want.elems;
           headers_seen++;
           if (want.cause != 0) bad_seen++;
         end else begin
           // The key and weight of a flagged item carry no data.
-          match = !seen.hdr && seen.flag == want.flag &&
+          match = !seen.hdr && seen.flag == want.flag && seen.fmt == want.fmt &&
+              seen.frac == want.frac &&
               (want.flag || (seen.key == want.key && seen.weight == want.weight));
           items_seen++;
           if (want.flag) flagged_seen++;
@@ -835,6 +873,19 @@ module tb_fetch;
     job.fm[2].mode = `VD_MODE_WSUM;
     load_memory(job);
     poisoned[(job.offsets_addr+4*9)>>5] = 1'b1;
+    run_job(job, number++);
+
+    // every row format with the extremes of F and of the element count, on good and bad
+    // features alike
+    lengths = {2, 1, 0, 3, 1, 4, 2, 1};
+    job = manual_job(2, 8, lengths, 1'b0);
+    for (int f = 0; f < 8; f++) begin
+      job.fm[f].fmt   = f % 4;
+      job.fm[f].frac  = (f < 4) ? 0 : `VD_MAX_FRAC;
+      job.fm[f].elems = (f % 2 == 0) ? 1 : 512;
+    end
+    job.fm[5].ok = 1'b0;
+    load_memory(job);
     run_job(job, number++);
 
     // sixty-four features, offsets array across a 4 KB line

@@ -28,6 +28,8 @@ module tb_hash #(
   reg                    hq_bank;
   reg  [  `VD_TBL_W-1:0] hq_table;
   reg  [ `VD_MODE_W-1:0] hq_mode;
+  reg  [  `VD_FMT_W-1:0] hq_fmt;
+  reg  [ `VD_FRAC_W-1:0] hq_frac;
   reg  [  `VD_KEY_W-1:0] hq_key;
   reg  [  `VD_WGT_W-1:0] hq_weight;
   reg                    hq_flag;
@@ -43,6 +45,8 @@ module tb_hash #(
   wire [`VD_BEATS_W-1:0] rq_beats;
   wire [  `VD_WGT_W-1:0] rq_weight;
   wire [ `VD_MODE_W-1:0] rq_mode;
+  wire [  `VD_FMT_W-1:0] rq_fmt;
+  wire [ `VD_FRAC_W-1:0] rq_frac;
   wire [  `VD_SET_W-1:0] rq_set;
 
   wire                   hc_valid;
@@ -69,6 +73,8 @@ module tb_hash #(
       .hq_bank     (hq_bank),
       .hq_table    (hq_table),
       .hq_mode     (hq_mode),
+      .hq_fmt      (hq_fmt),
+      .hq_frac     (hq_frac),
       .hq_key      (hq_key),
       .hq_weight   (hq_weight),
       .hq_flag     (hq_flag),
@@ -83,6 +89,8 @@ module tb_hash #(
       .rq_beats    (rq_beats),
       .rq_weight   (rq_weight),
       .rq_mode     (rq_mode),
+      .rq_fmt      (rq_fmt),
+      .rq_frac     (rq_frac),
       .rq_set      (rq_set),
       .hc_valid    (hc_valid),
       .hc_slot     (hc_slot),
@@ -182,6 +190,8 @@ module tb_hash #(
     bit                   bank;
     bit [5:0]             table_index;
     bit [`VD_MODE_W-1:0]  mode;
+    bit [`VD_FMT_W-1:0]   fmt;
+    bit [`VD_FRAC_W-1:0]  frac;
     bit [`VD_WGT_W-1:0]   weight;
     bit [`VD_ROW_W-1:0]   row;
     bit [`VD_ADDR_W-1:0]  addr;
@@ -234,7 +244,8 @@ module tb_hash #(
 
   // Expected results of one accepted item, pushed in acceptance order.
   function automatic void expect_item(bit bank, bit [5:0] table_index, bit [5:0] slot,
-                                      bit [1:0] mode, bit [63:0] key, bit [7:0] weight, bit flag);
+                                      bit [1:0] mode, bit [1:0] fmt, bit [4:0] frac, bit [63:0] key,
+                                      bit [7:0] weight, bit flag);
     table_t   t;
     read_t    r;
     outcome_t o;
@@ -277,6 +288,8 @@ module tb_hash #(
     r.bank = bank;
     r.table_index = table_index;
     r.mode = mode;
+    r.fmt = fmt;
+    r.frac = frac;
     r.weight = weight;
     r.beats = t.beats;
     r.addr = t.base + 64'(r.row) * 64 * 64'(t.beats);
@@ -366,6 +379,10 @@ module tb_hash #(
              r.mode, r.weight);
       errors++;
     end
+    if (rq_fmt !== r.fmt || rq_frac !== r.frac) begin
+      $error("read format %0d F %0d, expected %0d %0d", rq_fmt, rq_frac, r.fmt, r.frac);
+      errors++;
+    end
     if (rq_row !== r.row || rq_addr !== r.addr || rq_beats !== r.beats) begin
       $error("read row %h addr %h beats %0d, expected row %h addr %h beats %0d", rq_row, rq_addr,
              rq_beats, r.row, r.addr, r.beats);
@@ -444,6 +461,8 @@ module tb_hash #(
     hq_bank     = bank;
     hq_table    = table_index;
     hq_mode     = 2'($urandom);
+    hq_fmt      = 2'($urandom);
+    hq_frac     = 5'($urandom);
     hq_key      = key;
     hq_weight   = 8'($urandom);
     hq_flag     = ($urandom_range(29) == 0);
@@ -457,7 +476,7 @@ module tb_hash #(
     if (hc_valid) check_outcome();
     if (valid && hq_ready) begin
       items_accepted++;
-      expect_item(bank, table_index, hq_slot, hq_mode, key, hq_weight, hq_flag);
+      expect_item(bank, table_index, hq_slot, hq_mode, hq_fmt, hq_frac, key, hq_weight, hq_flag);
     end
 
     if (abort) begin
@@ -514,6 +533,8 @@ module tb_hash #(
     hq_bank      = 1'b0;
     hq_table     = '0;
     hq_mode      = '0;
+    hq_fmt       = '0;
+    hq_frac      = '0;
     hq_key       = '0;
     hq_weight    = '0;
     hq_flag      = 1'b0;

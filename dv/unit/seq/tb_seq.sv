@@ -24,7 +24,10 @@ module tb_seq #(
   reg                    fq_bank;
   reg  [  `VD_TBL_W-1:0] fq_table;
   reg  [ `VD_MODE_W-1:0] fq_mode;
+  reg  [  `VD_FMT_W-1:0] fq_fmt;
+  reg  [ `VD_FRAC_W-1:0] fq_frac;
   reg  [`VD_BEATS_W-1:0] fq_beats;
+  reg  [`VD_ELEMS_W-1:0] fq_elems;
   reg  [`VD_CAUSE_W-1:0] fq_cause;
   reg  [  `VD_LEN_W-1:0] fq_count;
   reg  [ `VD_ADDR_W-1:0] fq_emb_addr;
@@ -41,6 +44,8 @@ module tb_seq #(
   wire                   hq_bank;
   wire [  `VD_TBL_W-1:0] hq_table;
   wire [ `VD_MODE_W-1:0] hq_mode;
+  wire [  `VD_FMT_W-1:0] hq_fmt;
+  wire [ `VD_FRAC_W-1:0] hq_frac;
   wire [  `VD_KEY_W-1:0] hq_key;
   wire [  `VD_WGT_W-1:0] hq_weight;
   wire                   hq_flag;
@@ -65,7 +70,9 @@ module tb_seq #(
   wire                   rt_bank;
   wire [  `VD_TBL_W-1:0] rt_table;
   wire [ `VD_MODE_W-1:0] rt_mode;
+  wire [  `VD_FMT_W-1:0] rt_fmt;
   wire [`VD_BEATS_W-1:0] rt_beats;
+  wire [`VD_ELEMS_W-1:0] rt_elems;
   wire [`VD_CAUSE_W-1:0] rt_cause;
   wire [  `VD_LEN_W-1:0] rt_count;
   wire                   rt_zero_seen;
@@ -89,7 +96,10 @@ module tb_seq #(
       .fq_bank      (fq_bank),
       .fq_table     (fq_table),
       .fq_mode      (fq_mode),
+      .fq_fmt       (fq_fmt),
+      .fq_frac      (fq_frac),
       .fq_beats     (fq_beats),
+      .fq_elems     (fq_elems),
       .fq_cause     (fq_cause),
       .fq_count     (fq_count),
       .fq_emb_addr  (fq_emb_addr),
@@ -105,6 +115,8 @@ module tb_seq #(
       .hq_bank      (hq_bank),
       .hq_table     (hq_table),
       .hq_mode      (hq_mode),
+      .hq_fmt       (hq_fmt),
+      .hq_frac      (hq_frac),
       .hq_key       (hq_key),
       .hq_weight    (hq_weight),
       .hq_flag      (hq_flag),
@@ -125,7 +137,9 @@ module tb_seq #(
       .rt_bank      (rt_bank),
       .rt_table     (rt_table),
       .rt_mode      (rt_mode),
+      .rt_fmt       (rt_fmt),
       .rt_beats     (rt_beats),
+      .rt_elems     (rt_elems),
       .rt_cause     (rt_cause),
       .rt_count     (rt_count),
       .rt_zero_seen (rt_zero_seen),
@@ -148,6 +162,9 @@ module tb_seq #(
     bit    [            5:0] table_index;
     bit    [ `VD_MODE_W-1:0] mode;
     bit    [`VD_BEATS_W-1:0] beats;
+    bit    [  `VD_FMT_W-1:0] fmt;
+    bit    [ `VD_FRAC_W-1:0] frac;
+    bit    [`VD_ELEMS_W-1:0] elems;
     bit    [`VD_CAUSE_W-1:0] cause;
     bit    [           10:0] count;
     bit    [ `VD_ADDR_W-1:0] emb_addr;
@@ -172,6 +189,9 @@ module tb_seq #(
       table_index = 6'($urandom);
       mode        = 2'($urandom);
       beats       = 4'($urandom_range(8, 1));
+      fmt         = 2'($urandom);
+      frac        = 5'($urandom_range(`VD_MAX_FRAC));
+      elems       = 10'($urandom_range(64 * int'(beats), 1));
       emb_addr    = {$urandom, $urandom} & ~64'h3F;
       stat_addr   = {$urandom, $urandom} & ~64'h3;
       job_last    = ($urandom_range(19) == 0);
@@ -370,21 +390,26 @@ module tb_seq #(
     end
     if (rt_slot !== 6'(bag.slot) || rt_bank !== bag.bank || rt_table !== bag.table_index ||
         rt_mode !== bag.mode || rt_beats !== bag.beats || rt_emb_addr !== bag.emb_addr ||
-        rt_stat_addr !== bag.stat_addr || rt_job_last !== bag.job_last) begin
+        rt_stat_addr !== bag.stat_addr || rt_job_last !== bag.job_last || rt_fmt !== bag.fmt ||
+        rt_elems !== bag.elems) begin
       fail($sformatf(
-           "retired header slot %0d bank %0d table %0d mode %0d beats %0d last %0d, expected slot %0d bank %0d table %0d mode %0d beats %0d last %0d",
+           "retired header slot %0d bank %0d table %0d mode %0d beats %0d last %0d format %0d elements %0d, expected slot %0d bank %0d table %0d mode %0d beats %0d last %0d format %0d elements %0d",
            rt_slot,
            rt_bank,
            rt_table,
            rt_mode,
            rt_beats,
            rt_job_last,
+           rt_fmt,
+           rt_elems,
            bag.slot,
            bag.bank,
            bag.table_index,
            bag.mode,
            bag.beats,
-           bag.job_last
+           bag.job_last,
+           bag.fmt,
+           bag.elems
            ));
     end
     if (rt_cause !== bag.cause_seen || rt_count !== bag.count || rt_zero_seen !== bag.zero_seen)
@@ -450,6 +475,9 @@ module tb_seq #(
       fq_table     = sending.table_index;
       fq_mode      = sending.mode;
       fq_beats     = sending.beats;
+      fq_fmt       = sending.fmt;
+      fq_frac      = sending.frac;
+      fq_elems     = sending.elems;
       fq_cause     = sending.cause;
       fq_count     = sending.count;
       fq_emb_addr  = sending.emb_addr;
@@ -464,6 +492,7 @@ module tb_seq #(
         fq_bank   = fq_key[0];
         fq_table  = fq_key[6:1];
         fq_mode   = fq_key[8:7];
+        fq_elems  = fq_key[18:9];
       end
     end
     hq_ready = ($urandom_range(99) < hq_percent);
@@ -543,19 +572,24 @@ module tb_seq #(
       checks++;
       if (hq_slot !== 6'(sending.slot) || hq_gen !== gen || hq_bank !== sending.bank ||
           hq_table !== sending.table_index || hq_mode !== sending.mode ||
+          hq_fmt !== sending.fmt || hq_frac !== sending.frac ||
           hq_key !== fq_key || hq_weight !== fq_weight || hq_flag !== fq_flag) begin
         fail($sformatf(
-             "item stamped slot %0d gen %0d bank %0d table %0d mode %0d, expected %0d %0d %0d %0d %0d",
+             "item stamped slot %0d gen %0d bank %0d table %0d mode %0d format %0d F %0d, expected %0d %0d %0d %0d %0d %0d %0d",
              hq_slot,
              hq_gen,
              hq_bank,
              hq_table,
              hq_mode,
+             hq_fmt,
+             hq_frac,
              sending.slot,
              gen,
              sending.bank,
              sending.table_index,
-             sending.mode
+             sending.mode,
+             sending.fmt,
+             sending.frac
              ));
       end
     end
@@ -653,6 +687,9 @@ module tb_seq #(
     fq_table      = '0;
     fq_mode       = '0;
     fq_beats      = '0;
+    fq_fmt        = '0;
+    fq_frac       = '0;
+    fq_elems      = '0;
     fq_cause      = '0;
     fq_count      = '0;
     fq_emb_addr   = '0;
