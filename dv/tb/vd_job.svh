@@ -156,9 +156,9 @@ class vd_table;
       5: beats = 4'($urandom_range(15, 9));
       6: policy = 3;
       7: reserved29 = 1;
-      default:
-      if ($urandom_range(1)) reserved30 = 2'($urandom_range(3, 1));
-      else reserved31 = 8'($urandom_range(255, 1));
+      // Byte 30 bits 3:2 and byte 31 bits 4:0 hold the format and F, so only byte 31 bits 7:5
+      // break the rule.
+      default: reserved31 = 8'($urandom_range(7, 1)) << 5;
     endcase
   endfunction
 
@@ -354,7 +354,8 @@ class vd_job;
       if ($urandom_range(3) == 0) position += 64;
       fmap_table.push_back(8'(table_number));
       fmap_beats.push_back(4'(beats));
-      fmap_reserved.push_back($urandom_range(3) == 0 ? 20'($urandom) : 20'd0);
+      // Bits 21:12 are the element count, so only the reserved bits above them are drawn.
+      fmap_reserved.push_back($urandom_range(3) == 0 ? 20'($urandom) & 20'hFFC00 : 20'd0);
       fmap_offset.push_back(position);
       position += 64 * beats;
     end
