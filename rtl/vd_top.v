@@ -795,10 +795,6 @@ module vd_top #(
       .hc_zero     (hc_zero)
   );
 
-  // Every table reads as INT8 until the hash unit gives the row format.
-  assign rq_fmt  = `VD_FMT_INT8;
-  assign rq_frac = {`VD_FRAC_W{1'b0}};
-
   // HOT-ROW CACHE
   generate
     if (CACHE_KB != 0) begin : g_cache
