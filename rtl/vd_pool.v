@@ -22,10 +22,14 @@ module vd_pool #(
     input  wire [   `VD_MODE_W-1:0] pb_mode,
     input  wire [  `VD_CAUSE_W-1:0] pb_cause,
     input  wire                     pb_last,
+    input  wire [    `VD_FMT_W-1:0] pb_fmt,
+    input  wire [   `VD_FRAC_W-1:0] pb_frac,
+    input  wire [   `VD_QHDR_W-1:0] pb_qhdr,
     output wire                     pc_valid,
     output wire [   `VD_SLOT_W-1:0] pc_slot,
     output wire [    `VD_GEN_W-1:0] pc_gen,
     output wire [  `VD_CAUSE_W-1:0] pc_cause,
+    output wire [  `VD_CLAMP_W-1:0] evt_dq_clamp,
     input  wire                     rt_valid,
     output wire                     rt_ready,
     input  wire [   `VD_SLOT_W-1:0] rt_slot,
@@ -33,6 +37,8 @@ module vd_pool #(
     input  wire [    `VD_TBL_W-1:0] rt_table,
     input  wire [   `VD_MODE_W-1:0] rt_mode,
     input  wire [  `VD_BEATS_W-1:0] rt_beats,
+    input  wire [    `VD_FMT_W-1:0] rt_fmt,
+    input  wire [  `VD_ELEMS_W-1:0] rt_elems,
     input  wire [  `VD_CAUSE_W-1:0] rt_cause,
     input  wire [    `VD_LEN_W-1:0] rt_count,
     input  wire                     rt_zero_seen,
@@ -62,9 +68,16 @@ module vd_pool #(
   localparam LANES = `VD_LANES;
   localparam LANE_W = 32;
   localparam HALF_W = LANE_W / 2;
-  localparam ELEM_W = 8;
-  localparam CONTRIB_W = 16;  // INT8 element times INT8 weight
+  localparam CONTRIB_W = `VD_TERM_W;
   localparam CONTRIB_ALL_W = LANES * CONTRIB_W;
+  localparam WEIGHTED_W = CONTRIB_W + `VD_WGT_W;
+  localparam [WEIGHTED_W-1:0] WEIGHTED_MAX = (1 << (CONTRIB_W - 1)) - 1;
+  localparam [WEIGHTED_W-1:0] WEIGHTED_MIN = {
+    {(WEIGHTED_W - CONTRIB_W + 1) {1'b1}}, {(CONTRIB_W - 1) {1'b0}}
+  };
+  localparam GROUP_LANES = 8;  // lanes of one partial clamp count
+  localparam GROUPS = LANES / GROUP_LANES;
+  localparam GROUP_W = 4;
   localparam BEATS_PER_SLOT = 1 << `VD_BEAT_W;
   localparam SLOT_AW = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
   localparam ACC_AW = SLOT_AW + `VD_BEAT_W;
@@ -72,7 +85,6 @@ module vd_pool #(
   localparam RET_DEPTH = `VD_RET_FIFO_DEPTH;
   localparam RET_CNT_W = $clog2(RET_DEPTH + 1);
   localparam ACC_COPIES = 16;  // 256 macros of the layout grid, 16 on each copy
-  localparam RECIP_W = 10;
 
   // RETURN FIFO FIELDS
   localparam RET_DATA = 0;
@@ -80,10 +92,32 @@ module vd_pool #(
   localparam RET_CAUSE = RET_LAST + 1;
   localparam RET_MODE = RET_CAUSE + `VD_CAUSE_W;
   localparam RET_WEIGHT = RET_MODE + `VD_MODE_W;
-  localparam RET_BEAT = RET_WEIGHT + `VD_WGT_W;
-  localparam RET_GEN = RET_BEAT + `VD_BEAT_W;
+  localparam RET_WORD = RET_WEIGHT + `VD_WGT_W;
+  localparam RET_GEN = RET_WORD + `VD_BEAT_W;
   localparam RET_SLOT = RET_GEN + `VD_GEN_W;
-  localparam RET_W = RET_SLOT + `VD_SLOT_W;
+  localparam RET_FMT = RET_SLOT + `VD_SLOT_W;
+  localparam RET_FRAC = RET_FMT + `VD_FMT_W;
+  localparam RET_QHDR = RET_FRAC + `VD_FRAC_W;
+  localparam RET_W = RET_QHDR + `VD_QHDR_W;
+
+  // INT4 PASSES
+  // An INT4 record enters the return FIFO as two passes, each a FIFO entry, and pb_ready
+  // stays low for the first, so the source holds the record for the second.
+  reg                   second_pass_reg;
+  wire                  ret_in_ready;
+  wire                  in_nibble = pb_fmt[`VD_FMT_NIBBLE];
+  wire [`VD_BEAT_W-1:0] in_word = in_nibble ? {pb_beat[`VD_BEAT_W-2:0], second_pass_reg} : pb_beat;
+  wire                  in_last = pb_last && (!in_nibble || second_pass_reg);
+
+  assign pb_ready = ret_in_ready && (!in_nibble || second_pass_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      second_pass_reg <= 1'b0;
+    end else if (pb_valid && ret_in_ready && in_nibble) begin
+      second_pass_reg <= !second_pass_reg;
+    end
+  end
 
   // RETURN FIFO
   wire                 ret_out_valid;
@@ -98,73 +132,177 @@ module vd_pool #(
       .WIDTH(RET_W),
       .DEPTH(RET_DEPTH)
   ) u_ret_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (abort),
-      .in_valid (pb_valid),
-      .in_ready (pb_ready),
-      .in_data  ({pb_slot, pb_gen, pb_beat, pb_weight, pb_mode, pb_cause, pb_last, pb_data}),
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(abort),
+      .in_valid(pb_valid),
+      .in_ready(ret_in_ready),
+      .in_data({
+        pb_qhdr,
+        pb_frac,
+        pb_fmt,
+        pb_slot,
+        pb_gen,
+        in_word,
+        pb_weight,
+        pb_mode,
+        pb_cause,
+        in_last,
+        pb_data
+      }),
       .out_valid(ret_out_valid),
       .out_ready(ret_pop),
-      .out_data (ret_out_data),
-      .count    (ret_count)
+      .out_data(ret_out_data),
+      .count(ret_count)
   );
 
-  // RETURN HEAD
-  // The FIFO's head is registered ahead of the weight multiply, so the FIFO's read select and
-  // the multiply sit in different cycles.
-  reg              head_valid_reg;
-  reg  [RET_W-1:0] head_reg;
-  wire             head_pop;
+  wire [   `VD_SLOT_W-1:0] ret_slot = ret_out_data[RET_SLOT+:`VD_SLOT_W];
+  wire [    `VD_GEN_W-1:0] ret_gen = ret_out_data[RET_GEN+:`VD_GEN_W];
+  wire [   `VD_BEAT_W-1:0] ret_word = ret_out_data[RET_WORD+:`VD_BEAT_W];
+  wire [    `VD_WGT_W-1:0] ret_weight = ret_out_data[RET_WEIGHT+:`VD_WGT_W];
+  wire [   `VD_MODE_W-1:0] ret_mode = ret_out_data[RET_MODE+:`VD_MODE_W];
+  wire [  `VD_CAUSE_W-1:0] ret_cause = ret_out_data[RET_CAUSE+:`VD_CAUSE_W];
+  wire                     ret_last = ret_out_data[RET_LAST];
+  wire [`VD_ROWDATA_W-1:0] ret_data = ret_out_data[RET_DATA+:`VD_ROWDATA_W];
+  wire [    `VD_FMT_W-1:0] ret_fmt = ret_out_data[RET_FMT+:`VD_FMT_W];
+  wire [   `VD_FRAC_W-1:0] ret_frac = ret_out_data[RET_FRAC+:`VD_FRAC_W];
+  wire [   `VD_QHDR_W-1:0] ret_qhdr = ret_out_data[RET_QHDR+:`VD_QHDR_W];
 
-  assign ret_pop = ret_out_valid && (!head_valid_reg || head_pop) && !abort;
+  // DEQUANTIZATION
+  // The three stages and the head advance together, so a readout read that holds the head
+  // holds them too, and the head still sees one pass a cycle otherwise.
+  reg                      head_valid_reg;
+  wire                     head_pop;
+  wire                     deq_advance = !head_valid_reg || head_pop;
+  wire                     deq_busy;
+  wire                     deq_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the format is read by the bound assertions only
+  wire [    `VD_FMT_W-1:0] deq_fmt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [   `VD_BEAT_W-1:0] deq_word;
+  wire [    `VD_WGT_W-1:0] deq_weight;
+  wire [   `VD_MODE_W-1:0] deq_mode;
+  wire [  `VD_CAUSE_W-1:0] deq_cause;
+  wire                     deq_last;
+  wire [   `VD_SLOT_W-1:0] deq_slot;
+  wire [    `VD_GEN_W-1:0] deq_gen;
+  wire [CONTRIB_ALL_W-1:0] deq_term;
+  wire [        LANES-1:0] deq_clamp;
+
+  assign ret_pop = ret_out_valid && deq_advance && !abort;
+
+  vd_pool_deq u_deq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .abort     (abort),
+      .busy      (deq_busy),
+      .advance   (deq_advance),
+      .in_valid  (ret_out_valid),
+      .in_data   (ret_data),
+      .in_fmt    (ret_fmt),
+      .in_frac   (ret_frac),
+      .in_qhdr   (ret_qhdr),
+      .in_word   (ret_word),
+      .in_weight (ret_weight),
+      .in_mode   (ret_mode),
+      .in_cause  (ret_cause),
+      .in_last   (ret_last),
+      .in_slot   (ret_slot),
+      .in_gen    (ret_gen),
+      .out_valid (deq_valid),
+      .out_fmt   (deq_fmt),
+      .out_word  (deq_word),
+      .out_weight(deq_weight),
+      .out_mode  (deq_mode),
+      .out_cause (deq_cause),
+      .out_last  (deq_last),
+      .out_slot  (deq_slot),
+      .out_gen   (deq_gen),
+      .out_term  (deq_term),
+      .out_clamp (deq_clamp)
+  );
+
+  // HEAD
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the format is read by the bound assertions only
+  reg  [    `VD_FMT_W-1:0] head_fmt_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [   `VD_SLOT_W-1:0] head_slot_reg;
+  reg  [    `VD_GEN_W-1:0] head_gen_reg;
+  reg  [   `VD_BEAT_W-1:0] head_word_reg;
+  reg  [    `VD_WGT_W-1:0] head_weight_reg;
+  reg  [   `VD_MODE_W-1:0] head_mode_reg;
+  reg  [  `VD_CAUSE_W-1:0] head_cause_reg;
+  reg                      head_last_reg;
+  reg  [CONTRIB_ALL_W-1:0] head_term_reg;
+  reg  [        LANES-1:0] head_clamp_reg;
+  wire                     head_stale = (head_gen_reg != cur_gen);
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       head_valid_reg <= 1'b0;
-    end else if (!head_valid_reg || head_pop) begin
-      head_valid_reg <= ret_out_valid;
+    end else if (deq_advance) begin
+      head_valid_reg <= deq_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (ret_pop) begin
-      head_reg <= ret_out_data;
+    if (deq_advance) begin
+      head_fmt_reg    <= deq_fmt;
+      head_slot_reg   <= deq_slot;
+      head_gen_reg    <= deq_gen;
+      head_word_reg   <= deq_word;
+      head_weight_reg <= deq_weight;
+      head_mode_reg   <= deq_mode;
+      head_cause_reg  <= deq_cause;
+      head_last_reg   <= deq_last;
+      head_term_reg   <= deq_term;
+      head_clamp_reg  <= deq_clamp;
     end
   end
 
-  wire    [   `VD_SLOT_W-1:0] head_slot = head_reg[RET_SLOT+:`VD_SLOT_W];
-  wire    [    `VD_GEN_W-1:0] head_gen = head_reg[RET_GEN+:`VD_GEN_W];
-  wire    [   `VD_BEAT_W-1:0] head_beat = head_reg[RET_BEAT+:`VD_BEAT_W];
-  wire    [    `VD_WGT_W-1:0] head_weight = head_reg[RET_WEIGHT+:`VD_WGT_W];
-  wire    [   `VD_MODE_W-1:0] head_mode = head_reg[RET_MODE+:`VD_MODE_W];
-  wire    [  `VD_CAUSE_W-1:0] head_cause = head_reg[RET_CAUSE+:`VD_CAUSE_W];
-  wire                        head_last = head_reg[RET_LAST];
-  wire    [`VD_ROWDATA_W-1:0] head_data = head_reg[RET_DATA+:`VD_ROWDATA_W];
-  wire                        head_stale = (head_gen != cur_gen);
-
   // WEIGHT MULTIPLY
-  reg     [CONTRIB_ALL_W-1:0] head_contrib;
-  integer                     lane;
+  reg     [   CONTRIB_ALL_W-1:0] head_contrib;
+  reg     [           LANES-1:0] head_clamped;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the limited products above bit 21 are read by the bound assertions only
+  reg     [LANES*WEIGHTED_W-1:0] head_weighted;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer                        lane;
 
   always @(*) begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      if (head_mode == `VD_MODE_WSUM) begin
-        head_contrib[lane*CONTRIB_W+:CONTRIB_W] = $signed(head_data[lane*ELEM_W+:ELEM_W]) *
-            $signed(head_weight);
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : weight_lanes
+      reg [WEIGHTED_W-1:0] product;
+      reg                  over;
+      reg                  under;
+      product = $signed(head_term_reg[lane*CONTRIB_W+:CONTRIB_W]) * $signed(head_weight_reg);
+      over = !product[WEIGHTED_W-1] &&
+          (product[WEIGHTED_W-2:CONTRIB_W-1] != {(WEIGHTED_W - CONTRIB_W) {1'b0}});
+      under = product[WEIGHTED_W-1] &&
+          (product[WEIGHTED_W-2:CONTRIB_W-1] != {(WEIGHTED_W - CONTRIB_W) {1'b1}});
+      if (over) begin
+        head_weighted[lane*WEIGHTED_W+:WEIGHTED_W] = WEIGHTED_MAX;
+      end else if (under) begin
+        head_weighted[lane*WEIGHTED_W+:WEIGHTED_W] = WEIGHTED_MIN;
       end else begin
-        head_contrib[lane*CONTRIB_W+:CONTRIB_W] = {
-          {(CONTRIB_W - ELEM_W) {head_data[lane*ELEM_W+ELEM_W-1]}}, head_data[lane*ELEM_W+:ELEM_W]
-        };
+        head_weighted[lane*WEIGHTED_W+:WEIGHTED_W] = product;
+      end
+      if (head_mode_reg == `VD_MODE_WSUM) begin
+        head_contrib[lane*CONTRIB_W+:CONTRIB_W] = head_weighted[lane*WEIGHTED_W+:CONTRIB_W];
+        head_clamped[lane] = head_clamp_reg[lane] || over || under;
+      end else begin
+        head_contrib[lane*CONTRIB_W+:CONTRIB_W] = head_term_reg[lane*CONTRIB_W+:CONTRIB_W];
+        head_clamped[lane] = head_clamp_reg[lane];
       end
     end
   end
 
   // CONTRIBUTION STAGE
-  // The stage reads the accumulator in the cycle it holds a beat. Its request is registered
-  // as the beat leaves the head, which yields to a readout read chosen for the same cycle.
-  wire                     head_flag = (head_cause != {`VD_CAUSE_W{1'b0}});
-  wire [       ACC_AW-1:0] head_addr = {head_slot[SLOT_AW-1:0], head_beat};
+  // The stage reads the accumulator in the cycle it holds a pass. Its request is registered
+  // as the pass leaves the head, which yields to a readout read chosen for the same cycle.
+  wire                     head_flag = (head_cause_reg != {`VD_CAUSE_W{1'b0}});
+  wire [       ACC_AW-1:0] head_addr = {head_slot_reg[SLOT_AW-1:0], head_word_reg};
   reg                      mul_valid_reg;
   reg                      mul_flag_reg;  // carries a cause, touches no word
   reg  [  `VD_CAUSE_W-1:0] mul_cause_reg;
@@ -174,9 +312,15 @@ module vd_pool #(
   reg  [       ACC_AW-1:0] mul_addr_reg;
   reg                      mul_max_reg;
   reg  [CONTRIB_ALL_W-1:0] mul_contrib_reg;
+  reg  [        LANES-1:0] mul_clamp_reg;
   wire                     read_issue;  // readout takes the read port next cycle
+  /* verilator lint_off UNUSEDSIGNAL */
+  // pool throughput, read by the testbench's tap only
+  wire                     pass_taken;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign head_pop = head_valid_reg && (head_stale || head_flag || !read_issue) && !abort;
+  assign head_pop   = head_valid_reg && (head_stale || head_flag || !read_issue) && !abort;
+  assign pass_taken = head_pop && !head_stale;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -188,21 +332,56 @@ module vd_pool #(
 
   always @(posedge clk) begin
     mul_flag_reg    <= head_flag;
-    mul_cause_reg   <= head_cause;
-    mul_last_reg    <= head_last;
-    mul_slot_reg    <= head_slot;
-    mul_gen_reg     <= head_gen;
+    mul_cause_reg   <= head_cause_reg;
+    mul_last_reg    <= head_last_reg;
+    mul_slot_reg    <= head_slot_reg;
+    mul_gen_reg     <= head_gen_reg;
     mul_addr_reg    <= head_addr;
-    mul_max_reg     <= (head_mode == `VD_MODE_MAX);
+    mul_max_reg     <= (head_mode_reg == `VD_MODE_MAX);
     mul_contrib_reg <= head_contrib;
+    mul_clamp_reg   <= head_clamped;
+  end
+
+  // CLAMP COUNT
+  // Lanes are counted in groups of eight here and the groups summed in the next stage.
+  reg     [GROUPS*GROUP_W-1:0] mul_clamp_groups;
+  reg     [GROUPS*GROUP_W-1:0] old_clamp_groups_reg;
+  reg     [   `VD_CLAMP_W-1:0] old_clamp_count;
+  reg     [   `VD_CLAMP_W-1:0] add_clamp_reg;
+  reg     [   `VD_CLAMP_W-1:0] sum_clamp_reg;
+  reg     [   `VD_CLAMP_W-1:0] done_clamp_reg;
+  integer                      group;
+
+  always @(*) begin
+    for (group = 0; group < GROUPS; group = group + 1) begin : clamp_groups
+      integer member;
+      mul_clamp_groups[group*GROUP_W+:GROUP_W] = {GROUP_W{1'b0}};
+      for (member = 0; member < GROUP_LANES; member = member + 1) begin
+        mul_clamp_groups[group*GROUP_W+:GROUP_W] = mul_clamp_groups[group*GROUP_W+:GROUP_W] +
+            {{(GROUP_W - 1) {1'b0}}, mul_clamp_reg[group*GROUP_LANES+member]};
+      end
+    end
+    old_clamp_count = {`VD_CLAMP_W{1'b0}};
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      old_clamp_count = old_clamp_count +
+          {{(`VD_CLAMP_W - GROUP_W) {1'b0}}, old_clamp_groups_reg[group*GROUP_W+:GROUP_W]};
+    end
+  end
+
+  // Flagged passes count nothing, and the count follows the pass to the write.
+  always @(posedge clk) begin
+    old_clamp_groups_reg <= mul_flag_reg ? {(GROUPS * GROUP_W) {1'b0}} : mul_clamp_groups;
+    add_clamp_reg <= old_clamp_count;
+    sum_clamp_reg <= add_clamp_reg;
+    done_clamp_reg <= sum_clamp_reg;
   end
 
   // FIRST-WRITE BITS
-  reg     [BEATS_PER_SLOT-1:0] written_reg   [0:NUM_SLOTS-1];
+  reg     [BEATS_PER_SLOT-1:0] written_reg[0:NUM_SLOTS-1];
   wire                         rmw_read;
   wire                         read_last;
-  reg     [    `VD_SLOT_W-1:0] read_slot_reg;
-  reg     [    `VD_BEAT_W-1:0] read_beat_reg;
+  wire    [       SLOT_AW-1:0] read_slot;
+  wire    [    `VD_BEAT_W-1:0] read_word;
   integer                      slot;
 
   assign rmw_read = mul_valid_reg && !mul_flag_reg;
@@ -214,7 +393,7 @@ module vd_pool #(
       end
     end else begin
       if (read_last) begin
-        written_reg[read_slot_reg[SLOT_AW-1:0]] <= {BEATS_PER_SLOT{1'b0}};
+        written_reg[read_slot] <= {BEATS_PER_SLOT{1'b0}};
       end
       if (rmw_read) begin
         written_reg[mul_addr_reg[ACC_AW-1:`VD_BEAT_W]][mul_addr_reg[`VD_BEAT_W-1:0]] <= 1'b1;
@@ -244,7 +423,7 @@ module vd_pool #(
   reg                          add_flag_reg;
   reg  [           ACC_AW-1:0] add_addr_reg;
 
-  assign read_addr        = {read_slot_reg[SLOT_AW-1:0], read_beat_reg};
+  assign read_addr        = {read_slot, read_word};
   assign acc_rd_en_next   = read_issue || (head_pop && !head_stale && !head_flag);
   assign acc_rd_addr_next = read_issue ? read_addr : head_addr;
   assign acc_wr_en_next   = add_valid_reg && !add_flag_reg;
@@ -468,209 +647,63 @@ module vd_pool #(
 
   // CONTRIBUTIONS
   assign pc_valid = done_valid_reg && done_last_reg;
-  assign pc_slot  = done_slot_reg;
-  assign pc_gen   = done_gen_reg;
+  assign pc_slot = done_slot_reg;
+  assign pc_gen = done_gen_reg;
   assign pc_cause = done_cause_reg;
 
-  // READOUT CONTEXT
-  localparam TAG_JOB_LAST = 0;
-  localparam TAG_STAT = TAG_JOB_LAST + 1;
-  localparam TAG_EMB = TAG_STAT + `VD_ADDR_W;
-  localparam TAG_RECIP = TAG_EMB + `VD_ADDR_W;
-  localparam TAG_COUNT = TAG_RECIP + RECIP_W;
-  localparam TAG_CAUSE = TAG_COUNT + `VD_LEN_W;
-  localparam TAG_BEATS = TAG_CAUSE + `VD_CAUSE_W;
-  localparam TAG_MODE = TAG_BEATS + `VD_BEATS_W;
-  localparam TAG_TABLE = TAG_MODE + `VD_MODE_W;
-  localparam TAG_BANK = TAG_TABLE + `VD_TBL_W;
-  localparam TAG_ZERO = TAG_BANK + 1;  // max bag that saw a zero row
-  localparam TAG_WRITTEN = TAG_ZERO + 1;
-  localparam TAG_LAST = TAG_WRITTEN + 1;
-  localparam TAG_BEAT = TAG_LAST + 1;
-  localparam TAG_W = TAG_BEAT + `VD_BEAT_W;
+  assign evt_dq_clamp = done_valid_reg ? done_clamp_reg : {`VD_CLAMP_W{1'b0}};
 
-  reg                    read_active_reg;
-  reg  [`VD_BEATS_W-1:0] read_beats_reg;
-  reg                    read_zero_reg;
-  reg                    read_bank_reg;
-  reg  [  `VD_TBL_W-1:0] read_table_reg;
-  reg  [ `VD_MODE_W-1:0] read_mode_reg;
-  reg  [`VD_CAUSE_W-1:0] read_cause_reg;
-  reg  [  `VD_LEN_W-1:0] read_count_reg;
-  reg  [    RECIP_W-1:0] read_recip_reg;  // reciprocal table address, count less one
-  reg  [ `VD_ADDR_W-1:0] read_emb_addr_reg;
-  reg  [ `VD_ADDR_W-1:0] read_stat_addr_reg;
-  reg                    read_job_last_reg;
-  reg                    free_valid_reg;
-  reg  [ `VD_SLOT_W-1:0] free_slot_reg;
-  wire [      TAG_W-1:0] read_tag;
-  wire                   rt_fire;
+  // READOUT
+  wire read_idle;
 
-  assign rt_ready = !read_active_reg;
-  assign rt_fire = rt_valid && rt_ready && !abort;
-  assign read_last = read_issue && ({1'b0, read_beat_reg} == read_beats_reg - 1'b1);
+  vd_pool_read #(
+      .SLOT_AW(SLOT_AW)
+  ) u_read (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort        (abort),
+      .idle         (read_idle),
+      .rt_valid     (rt_valid),
+      .rt_ready     (rt_ready),
+      .rt_slot      (rt_slot),
+      .rt_bank      (rt_bank),
+      .rt_table     (rt_table),
+      .rt_mode      (rt_mode),
+      .rt_beats     (rt_beats),
+      .rt_fmt       (rt_fmt),
+      .rt_elems     (rt_elems),
+      .rt_cause     (rt_cause),
+      .rt_count     (rt_count),
+      .rt_zero_seen (rt_zero_seen),
+      .rt_emb_addr  (rt_emb_addr),
+      .rt_stat_addr (rt_stat_addr),
+      .rt_job_last  (rt_job_last),
+      .rt_free_valid(rt_free_valid),
+      .rt_free_slot (rt_free_slot),
+      .read_issue   (read_issue),
+      .read_last    (read_last),
+      .read_slot    (read_slot),
+      .read_word    (read_word),
+      .read_written (written_reg[read_slot][read_word]),
+      .acc_rd_data  (acc_rd_data),
+      .ro_valid     (ro_valid),
+      .ro_ready     (ro_ready),
+      .ro_data      (ro_data),
+      .ro_beat      (ro_beat),
+      .ro_last      (ro_last),
+      .ro_bank      (ro_bank),
+      .ro_table     (ro_table),
+      .ro_mode      (ro_mode),
+      .ro_beats     (ro_beats),
+      .ro_cause     (ro_cause),
+      .ro_count     (ro_count),
+      .ro_recip_addr(ro_recip_addr),
+      .ro_emb_addr  (ro_emb_addr),
+      .ro_stat_addr (ro_stat_addr),
+      .ro_job_last  (ro_job_last)
+  );
 
-  assign read_tag = {
-    read_beat_reg,
-    read_last,
-    written_reg[read_slot_reg[SLOT_AW-1:0]][read_beat_reg],
-    read_zero_reg,
-    read_bank_reg,
-    read_table_reg,
-    read_mode_reg,
-    read_beats_reg,
-    read_cause_reg,
-    read_count_reg,
-    read_recip_reg,
-    read_emb_addr_reg,
-    read_stat_addr_reg,
-    read_job_last_reg
-  };
-
-  always @(posedge clk) begin
-    if (!rst_n || abort) begin
-      read_active_reg <= 1'b0;
-      free_valid_reg  <= 1'b0;
-    end else begin
-      if (rt_fire) begin
-        read_active_reg <= 1'b1;
-      end else if (read_last) begin
-        read_active_reg <= 1'b0;
-      end
-      free_valid_reg <= read_last;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rt_fire) begin
-      read_slot_reg      <= rt_slot;
-      read_beat_reg      <= {`VD_BEAT_W{1'b0}};
-      read_beats_reg     <= rt_beats;
-      read_zero_reg      <= rt_zero_seen && (rt_mode == `VD_MODE_MAX);
-      read_bank_reg      <= rt_bank;
-      read_table_reg     <= rt_table;
-      read_mode_reg      <= rt_mode;
-      read_cause_reg     <= rt_cause;
-      read_count_reg     <= rt_count;
-      read_recip_reg     <= rt_count[RECIP_W-1:0] - 1'b1;
-      read_emb_addr_reg  <= rt_emb_addr;
-      read_stat_addr_reg <= rt_stat_addr;
-      read_job_last_reg  <= rt_job_last;
-    end else if (read_issue) begin
-      read_beat_reg <= read_beat_reg + 1'b1;
-    end
-    if (read_last) begin
-      free_slot_reg <= read_slot_reg;
-    end
-  end
-
-  assign rt_free_valid = free_valid_reg;
-  assign rt_free_slot  = free_slot_reg;
-
-  // READOUT ISSUE
-  // A read is chosen a cycle before it reaches the port, so it goes only when the output word
-  // and the spare word behind it can hold every word in flight whatever ro_ready does next.
-  // Reads never go in two cycles running, which leaves every other cycle to the RMW reads.
-  reg              read_req_reg;  // readout read on the port this cycle
-  reg  [TAG_W-1:0] read_req_tag_reg;
-  reg              fetch_valid_reg;  // readout word on the RAM output
-  reg  [TAG_W-1:0] fetch_tag_reg;
-  reg              out_valid_reg;
-  reg              skid_valid_reg;
-  wire [      1:0] read_pending;
-  wire             out_pop;
-  wire             out_take;
-  wire             skid_load;
-
-  assign read_pending = {1'b0, out_valid_reg} + {1'b0, skid_valid_reg} + {1'b0, fetch_valid_reg};
-  assign out_pop = out_valid_reg && ro_ready;
-  assign out_take = !out_valid_reg || ro_ready;
-  assign skid_load = fetch_valid_reg && (skid_valid_reg || !out_take);
-  assign read_issue = read_active_reg && !read_req_reg &&
-                      ((read_pending < 2'd2) || (out_pop && (read_pending == 2'd2)));
-
-  always @(posedge clk) begin
-    if (!rst_n || abort) begin
-      read_req_reg    <= 1'b0;
-      fetch_valid_reg <= 1'b0;
-    end else begin
-      read_req_reg    <= read_issue;
-      fetch_valid_reg <= read_req_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    read_req_tag_reg <= read_tag;
-    fetch_tag_reg    <= read_req_tag_reg;
-  end
-
-  // READOUT WORD
-  reg  [`VD_ACC_W-1:0] fetch_word;
-  reg  [`VD_ACC_W-1:0] out_data_reg;
-  reg  [    TAG_W-1:0] out_tag_reg;
-  reg  [`VD_ACC_W-1:0] skid_data_reg;
-  reg  [    TAG_W-1:0] skid_tag_reg;
-  wire                 fetch_written = fetch_tag_reg[TAG_WRITTEN];
-  wire                 fetch_zero = fetch_tag_reg[TAG_ZERO];
-
-  // An unwritten word reads as zero, and a max bag that saw a zero row takes
-  // part as zeros, so its negative lanes read as zero.
-  always @(*) begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      if (!fetch_written || (fetch_zero && acc_rd_data[lane*LANE_W+LANE_W-1])) begin
-        fetch_word[lane*LANE_W+:LANE_W] = {LANE_W{1'b0}};
-      end else begin
-        fetch_word[lane*LANE_W+:LANE_W] = acc_rd_data[lane*LANE_W+:LANE_W];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || abort) begin
-      out_valid_reg  <= 1'b0;
-      skid_valid_reg <= 1'b0;
-    end else begin
-      if (out_take) begin
-        out_valid_reg <= skid_valid_reg || fetch_valid_reg;
-      end
-      if (out_take) begin
-        skid_valid_reg <= skid_valid_reg && fetch_valid_reg;
-      end else if (fetch_valid_reg) begin
-        skid_valid_reg <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (out_take) begin
-      out_data_reg <= skid_valid_reg ? skid_data_reg : fetch_word;
-      out_tag_reg  <= skid_valid_reg ? skid_tag_reg : fetch_tag_reg;
-    end
-    if (skid_load) begin
-      skid_data_reg <= fetch_word;
-      skid_tag_reg  <= fetch_tag_reg;
-    end
-  end
-
-  // OUTPUTS
-  assign ro_valid = out_valid_reg;
-  assign ro_data = out_data_reg;
-  assign ro_beat = out_tag_reg[TAG_BEAT+:`VD_BEAT_W];
-  assign ro_last = out_tag_reg[TAG_LAST];
-  assign ro_bank = out_tag_reg[TAG_BANK];
-  assign ro_table = out_tag_reg[TAG_TABLE+:`VD_TBL_W];
-  assign ro_mode = out_tag_reg[TAG_MODE+:`VD_MODE_W];
-  assign ro_beats = out_tag_reg[TAG_BEATS+:`VD_BEATS_W];
-  assign ro_cause = out_tag_reg[TAG_CAUSE+:`VD_CAUSE_W];
-  assign ro_count = out_tag_reg[TAG_COUNT+:`VD_LEN_W];
-  assign ro_recip_addr = out_tag_reg[TAG_RECIP+:RECIP_W];
-  assign ro_emb_addr = out_tag_reg[TAG_EMB+:`VD_ADDR_W];
-  assign ro_stat_addr = out_tag_reg[TAG_STAT+:`VD_ADDR_W];
-  assign ro_job_last = out_tag_reg[TAG_JOB_LAST];
-
-  assign idle = !ret_out_valid && !head_valid_reg && !mul_valid_reg && !old_valid_reg &&
-                !add_valid_reg && !sum_valid_reg && !done_valid_reg && !read_active_reg &&
-                !read_req_reg && !fetch_valid_reg && !out_valid_reg && !skid_valid_reg &&
-                !free_valid_reg;
+  assign idle = !ret_out_valid && !deq_busy && !head_valid_reg && !mul_valid_reg &&
+                !old_valid_reg && !add_valid_reg && !sum_valid_reg && !done_valid_reg && read_idle;
 
 endmodule

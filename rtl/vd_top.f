@@ -27,6 +27,8 @@ rtl/vd_cache_keep.v
 rtl/vd_cache_fill.v
 rtl/vd_cache_hitq.v
 rtl/vd_cache.v
+rtl/vd_pool_deq.v
+rtl/vd_pool_read.v
 rtl/vd_pool.v
 rtl/vd_srdhm.v
 rtl/vd_requant_lane.v

@@ -287,12 +287,19 @@ module vd_top #(
   wire [       `VD_MODE_W-1:0] pb_mode;
   wire [      `VD_CAUSE_W-1:0] pb_cause;
   wire                         pb_last;
+  wire [        `VD_FMT_W-1:0] pb_fmt = `VD_FMT_INT8;  // INT8 rows only so far
+  wire [       `VD_FRAC_W-1:0] pb_frac = {`VD_FRAC_W{1'b0}};
+  wire [       `VD_QHDR_W-1:0] pb_qhdr = {`VD_QHDR_W{1'b0}};
 
   // CONTRIBUTIONS COUNTED
   wire                         pc_valid;
   wire [       `VD_SLOT_W-1:0] pc_slot;
   wire [        `VD_GEN_W-1:0] pc_gen;
   wire [      `VD_CAUSE_W-1:0] pc_cause;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // clamped terms, not yet counted by the register file
+  wire [      `VD_CLAMP_W-1:0] evt_dq_clamp;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // RETIREMENT
   wire                         rt_valid;
@@ -302,6 +309,8 @@ module vd_top #(
   wire [        `VD_TBL_W-1:0] rt_table;
   wire [       `VD_MODE_W-1:0] rt_mode;
   wire [      `VD_BEATS_W-1:0] rt_beats;
+  wire [        `VD_FMT_W-1:0] rt_fmt = `VD_FMT_INT8;
+  wire [      `VD_ELEMS_W-1:0] rt_elems = {rt_beats, 6'd0};  // every element of the row
   wire [      `VD_CAUSE_W-1:0] rt_cause;
   wire [        `VD_LEN_W-1:0] rt_count;
   wire                         rt_zero_seen;
@@ -975,10 +984,14 @@ module vd_top #(
       .pb_mode      (pb_mode),
       .pb_cause     (pb_cause),
       .pb_last      (pb_last),
+      .pb_fmt       (pb_fmt),
+      .pb_frac      (pb_frac),
+      .pb_qhdr      (pb_qhdr),
       .pc_valid     (pc_valid),
       .pc_slot      (pc_slot),
       .pc_gen       (pc_gen),
       .pc_cause     (pc_cause),
+      .evt_dq_clamp (evt_dq_clamp),
       .rt_valid     (rt_valid),
       .rt_ready     (rt_ready),
       .rt_slot      (rt_slot),
@@ -986,6 +999,8 @@ module vd_top #(
       .rt_table     (rt_table),
       .rt_mode      (rt_mode),
       .rt_beats     (rt_beats),
+      .rt_fmt       (rt_fmt),
+      .rt_elems     (rt_elems),
       .rt_cause     (rt_cause),
       .rt_count     (rt_count),
       .rt_zero_seen (rt_zero_seen),

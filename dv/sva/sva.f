@@ -14,6 +14,8 @@ dv/sva/vd_inter_out_sva.sv
 dv/sva/vd_inter_rd_sva.sv
 dv/sva/vd_inter_sva.sv
 dv/sva/vd_mshr_sva.sv
+dv/sva/vd_pool_deq_sva.sv
+dv/sva/vd_pool_read_sva.sv
 dv/sva/vd_pool_sva.sv
 dv/sva/vd_ram_1r1w_sva.sv
 dv/sva/vd_ram_1r1w_mask_sva.sv

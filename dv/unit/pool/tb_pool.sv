@@ -27,10 +27,14 @@ module tb_pool #(
   logic [   `VD_MODE_W-1:0] pb_mode;
   logic [  `VD_CAUSE_W-1:0] pb_cause;
   logic                     pb_last;
+  logic [    `VD_FMT_W-1:0] pb_fmt;
+  logic [   `VD_FRAC_W-1:0] pb_frac;
+  logic [   `VD_QHDR_W-1:0] pb_qhdr;
   wire                      pc_valid;
   wire  [   `VD_SLOT_W-1:0] pc_slot;
   wire  [    `VD_GEN_W-1:0] pc_gen;
   wire  [  `VD_CAUSE_W-1:0] pc_cause;
+  wire  [  `VD_CLAMP_W-1:0] evt_dq_clamp;
   logic                     rt_valid;
   wire                      rt_ready;
   logic [   `VD_SLOT_W-1:0] rt_slot;
@@ -38,6 +42,8 @@ module tb_pool #(
   logic [    `VD_TBL_W-1:0] rt_table;
   logic [   `VD_MODE_W-1:0] rt_mode;
   logic [  `VD_BEATS_W-1:0] rt_beats;
+  logic [    `VD_FMT_W-1:0] rt_fmt;
+  logic [  `VD_ELEMS_W-1:0] rt_elems;
   logic [  `VD_CAUSE_W-1:0] rt_cause;
   logic [    `VD_LEN_W-1:0] rt_count;
   logic                     rt_zero_seen;
@@ -80,10 +86,14 @@ module tb_pool #(
       .pb_mode      (pb_mode),
       .pb_cause     (pb_cause),
       .pb_last      (pb_last),
+      .pb_fmt       (pb_fmt),
+      .pb_frac      (pb_frac),
+      .pb_qhdr      (pb_qhdr),
       .pc_valid     (pc_valid),
       .pc_slot      (pc_slot),
       .pc_gen       (pc_gen),
       .pc_cause     (pc_cause),
+      .evt_dq_clamp (evt_dq_clamp),
       .rt_valid     (rt_valid),
       .rt_ready     (rt_ready),
       .rt_slot      (rt_slot),
@@ -91,6 +101,8 @@ module tb_pool #(
       .rt_table     (rt_table),
       .rt_mode      (rt_mode),
       .rt_beats     (rt_beats),
+      .rt_fmt       (rt_fmt),
+      .rt_elems     (rt_elems),
       .rt_cause     (rt_cause),
       .rt_count     (rt_count),
       .rt_zero_seen (rt_zero_seen),
@@ -551,6 +563,7 @@ module tb_pool #(
       rt_table     = bag.table_index;
       rt_mode      = bag.mode;
       rt_beats     = 4'(bag.beats);
+      rt_elems     = 10'(bag.beats * 64);
       rt_cause     = bag.cause;
       rt_count     = 11'(bag.length);
       rt_zero_seen = bag.zero_seen;
@@ -605,6 +618,11 @@ module tb_pool #(
     pb_mode = '0;
     pb_cause = '0;
     pb_last = 1'b0;
+    pb_fmt = `VD_FMT_INT8;
+    pb_frac = '0;
+    pb_qhdr = '0;
+    rt_fmt = `VD_FMT_INT8;
+    rt_elems = '0;
     rt_slot = '0;
     rt_bank = 1'b0;
     rt_table = '0;
