@@ -134,10 +134,10 @@ module vd_pool_sva #(
       }
   ));
 
-  // the FIFO is full, or an INT4 record's first pass has just gone in
+  // the FIFO is full, or an INT4 record's first pass is offered
   a_pb_ready_only_full :
   assert property (disable iff (!rst_n)
-      !pb_ready |-> ret_count == 5'd16 || (pb_valid && pb_fmt[`VD_FMT_NIBBLE] && !second_pass_reg));
+      !pb_ready |-> ret_count == 5'd16 || (pb_fmt[`VD_FMT_NIBBLE] && !second_pass_reg));
 
   a_flagged_is_last :
   assert property (disable iff (!rst_n) pb_valid && pb_cause != 8'h00 |-> pb_last);

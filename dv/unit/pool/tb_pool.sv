@@ -128,12 +128,137 @@ module tb_pool #(
       .ro_job_last  (ro_job_last)
   );
 
+  // DEQUANTIZATION MODEL
+  // Terms of one pass as the row-format rules give them, in plain integer arithmetic.
+  localparam longint TERM_MAX = (64'sd1 <<< 21) - 1;
+  localparam longint TERM_MIN = -(64'sd1 <<< 21);
+  localparam longint FIXED_MAX = (64'sd1 <<< 31) - 1;
+
+  int fixed_largest;  // normal values shifted by 20, the most that never saturates
+  int fixed_smallest_saturated;  // shifted by 21
+
+  function automatic bit fp16_finite(bit [15:0] half);
+    return half[14:10] != 5'd31;
+  endfunction
+
+  function automatic longint fixed_point(bit [15:0] half, int frac);
+    longint significand;
+    longint magnitude;
+    int exponent;
+    int shift;
+    if (half[14:10] == 0) begin
+      significand = half[9:0];
+      exponent = -24;
+    end else begin
+      significand = half[9:0] + 1024;
+      exponent = int'(half[14:10]) - 25;
+    end
+    shift = exponent + frac + `VD_DQ_GUARD;
+    if (shift >= 0) magnitude = significand << shift;
+    else magnitude = (significand + (64'sd1 << (-shift - 1))) >> (-shift);
+    if (half[14:10] != 0 && half[14:10] != 31) begin
+      if (shift == 20) fixed_largest++;
+      if (shift == 21) fixed_smallest_saturated++;
+    end
+    if (magnitude > FIXED_MAX) magnitude = FIXED_MAX;
+    return half[15] ? -magnitude : magnitude;
+  endfunction
+
+  function automatic longint rdiv8(longint value);
+    return (value + 128 - ((value < 0) ? 1 : 0)) >>> 8;
+  endfunction
+
+  function automatic longint clamp22(longint value);
+    if (value > TERM_MAX) return TERM_MAX;
+    if (value < TERM_MIN) return TERM_MIN;
+    return value;
+  endfunction
+
+  // corner counters of the terms
+  int ties_up;  // q * S + B at +0.5 of a step, rounded up
+  int ties_down;  // at -0.5 of a step, rounded down
+  int at_max;  // rounded value exactly 2^21 - 1
+  int past_max;  // exactly 2^21
+  int at_min;  // exactly -2^21
+  int past_min;  // exactly -2^21 - 1
+  int weighted_clamps;
+  int header_lanes;
+
+  typedef struct {
+    longint term[LANES];
+    bit clamped[LANES];
+  } pass_t;
+
+  function automatic pass_t dequantize(bit [`VD_FMT_W-1:0] fmt, int frac, bit [31:0] header,
+                                       logic [511:0] data, int word, bit [`VD_MODE_W-1:0] mode,
+                                       logic [7:0] weight);
+    pass_t pass;
+    bit nibble;
+    bit rowwise;
+    int beat;
+    longint scale;
+    longint bias;
+    nibble = fmt[`VD_FMT_NIBBLE];
+    rowwise = fmt[`VD_FMT_ROWWISE];
+    beat = nibble ? word / 2 : word;
+    scale = fixed_point(header[15:0], frac);
+    bias = fixed_point(header[31:16], frac);
+    for (int lane = 0; lane < LANES; lane++) begin
+      longint element;
+      longint value;
+      longint rounded;
+      bit header_lane;
+      if (nibble) begin
+        int position;
+        position = 64 * (word % 2) + lane;
+        element = $signed(data[position*4+:4]);
+        header_lane = rowwise && beat == 0 && position < 8;
+      end else begin
+        element = $signed(data[lane*8+:8]);
+        header_lane = rowwise && beat == 0 && lane < 4;
+      end
+      pass.clamped[lane] = 1'b0;
+      if (!rowwise) begin
+        value = (mode == `VD_MODE_WSUM) ? element * longint'($signed(weight)) : element;
+      end else if (header_lane) begin
+        value = 0;
+        header_lanes++;
+      end else begin
+        value = element * scale + bias;
+        if (value % 256 == 128) ties_up++;
+        if (value % 256 == -128) ties_down++;
+        rounded = rdiv8(value);
+        if (rounded == TERM_MAX) at_max++;
+        if (rounded == TERM_MAX + 1) past_max++;
+        if (rounded == TERM_MIN) at_min++;
+        if (rounded == TERM_MIN - 1) past_min++;
+        value = clamp22(rounded);
+        pass.clamped[lane] = value != rounded;
+        if (mode == `VD_MODE_WSUM) begin
+          rounded = value * longint'($signed(weight));
+          value   = clamp22(rounded);
+          if (value != rounded) begin
+            pass.clamped[lane] = 1'b1;
+            weighted_clamps++;
+          end
+        end
+      end
+      pass.term[lane] = value;
+    end
+    return pass;
+  endfunction
+
   // BAG MODEL
   class bag_model;
     int slot;
     int serial;
     bit [`VD_MODE_W-1:0] mode;
-    int beats;
+    bit [`VD_FMT_W-1:0] fmt;
+    int frac;
+    int beats;  // row beats
+    int words;  // accumulator words, Rf
+    int shift;  // header positions, h
+    int elems;  // Df
     int length;  // contributions expected
     int issued;  // contributions handed out
     int done;  // contributions counted
@@ -144,14 +269,32 @@ module tb_pool #(
     bit [`VD_ADDR_W-1:0] emb_addr;
     bit [`VD_ADDR_W-1:0] stat_addr;
     bit job_last;
-    int acc[8][LANES];
+    longint acc[8][LANES];
     bit written[8];
 
     function new(int slot_index, int serial_number);
       slot   = slot_index;
       serial = serial_number;
       mode   = 2'($urandom_range(3));
-      beats  = $urandom_range(8, 1);
+      fmt    = 2'($urandom_range(3));
+      case ($urandom_range(
+          3
+      ))
+        0: frac = 0;
+        1: frac = 21;
+        2: frac = 14;
+        default: frac = $urandom_range(`VD_MAX_FRAC);
+      endcase
+      beats = fmt[`VD_FMT_NIBBLE] ? $urandom_range(`VD_MAX_INT4_BEATS, 1) : $urandom_range(8, 1);
+      words = fmt[`VD_FMT_NIBBLE] ? 2 * beats : beats;
+      shift = fmt[`VD_FMT_ROWWISE] ? (fmt[`VD_FMT_NIBBLE] ? 8 : 4) : 0;
+      case ($urandom_range(
+          3
+      ))
+        0: elems = $urandom_range(words * 64 - shift, 1);
+        1: elems = (words - 1) * 64 + $urandom_range(64 - shift, 1);
+        default: elems = words * 64 - shift;
+      endcase
       case ($urandom_range(
           9
       ))
@@ -166,29 +309,36 @@ module tb_pool #(
       job_last = ($urandom_range(9) == 0);
     endfunction
 
-    // One row's beat for this bag, as the pooling rule of its mode says.
-    function void pool_beat(int beat, logic [511:0] data, logic [7:0] weight);
+    // One pass into its word, as the pooling rule of the mode says.
+    function void pool_pass(int word, pass_t pass);
       for (int lane = 0; lane < LANES; lane++) begin
-        int element;
-        int value;
-        element = $signed(data[lane*8+:8]);
-        value   = (mode == `VD_MODE_WSUM) ? element * $signed(weight) : element;
-        if (!written[beat]) acc[beat][lane] = value;
+        if (!written[word]) acc[word][lane] = pass.term[lane];
         else if (mode == `VD_MODE_MAX)
-          acc[beat][lane] = (value > acc[beat][lane]) ? value : acc[beat][lane];
-        else acc[beat][lane] += value;
+          acc[word][lane] = (pass.term[lane] > acc[word][lane]) ? pass.term[lane] : acc[word][lane];
+        else acc[word][lane] += pass.term[lane];
       end
-      written[beat] = 1'b1;
+      written[word] = 1'b1;
     endfunction
 
-    function logic [`VD_ACC_W-1:0] word(int beat);
+    // Value at a position of the row, with the unwritten-word and zero-row rules.
+    function longint position_value(int position);
+      int word;
+      longint value;
+      word = position / LANES;
+      if (word >= words || !written[word]) return 0;
+      value = acc[word][position%LANES];
+      if (mode == `VD_MODE_MAX && zero_seen && value < 0) value = 0;
+      return value;
+    endfunction
+
+    // Output word k holds elements 64k to 64k+63, element e at position e + h.
+    function logic [`VD_ACC_W-1:0] word(int index);
       logic [`VD_ACC_W-1:0] value;
       value = '0;
       for (int lane = 0; lane < LANES; lane++) begin
-        int lane_value;
-        lane_value = written[beat] ? acc[beat][lane] : 0;
-        if (mode == `VD_MODE_MAX && zero_seen && lane_value < 0) lane_value = 0;
-        value[lane*32+:32] = lane_value;
+        int element;
+        element = index * LANES + lane;
+        if (element < elems) value[lane*32+:32] = 32'(position_value(element + shift));
       end
       return value;
     endfunction
@@ -205,6 +355,9 @@ module tb_pool #(
     bit [`VD_CAUSE_W-1:0] cause;
     bit last;
     bit stale;
+    bit [`VD_FMT_W-1:0] fmt;
+    int frac;
+    bit [31:0] header;
   } record_t;
 
   typedef struct {
@@ -249,6 +402,16 @@ module tb_pool #(
   int abort_percent_x10;
   bit stop_new_bags;
   int recent_addr[3];
+  longint clamps_expected;  // clamped terms of passes accepted since the last abort
+  longint clamps_seen;
+  int qparam_records;
+  int realigned[4][9];  // retired bags by format and Rf
+  int masked_bags;  // bags with Df below their capacity
+  int int4_records;
+  int scale_classes[8];  // headers taken, by class of the scale
+  int bias_classes[8];
+  int clamp_checks;
+  int format_modes[4][4];  // data records by format and mode
 
   // CLOCK AND WATCHDOG
   initial begin
@@ -267,8 +430,98 @@ module tb_pool #(
       $fatal(1, "no progress for %0d cycles, %0d bags allocated", STALL_LIMIT, age_order.size());
   end
 
+  // ROW HEADERS
+  // Classes of FP16 values: 0 zero of either sign, 1 negative, 2 subnormal, 3 largest finite,
+  // 4 NaN, 5 infinity, 6 negative infinity, 7 ordinary positive.
+  function automatic int half_class(bit [15:0] half);
+    if (half[14:0] == 0) return 0;
+    if (half[14:10] == 31) return (half[9:0] != 0) ? 4 : (half[15] ? 6 : 5);
+    if (half[14:0] == 15'h7bff) return 3;
+    if (half[14:10] == 0) return 2;
+    return half[15] ? 1 : 7;
+  endfunction
+
+  // Mostly values whose fixed point lands between 2^-2 and 2^10 of the term's scale.
+  function automatic bit [15:0] random_half(int frac);
+    bit [15:0] half;
+    int exponent;
+    half[9:0] = 10'($urandom);
+    half[15]  = ($urandom_range(3) == 0);
+    // now and then next to the saturation of the fixed point
+    if ($urandom_range(7) == 0) exponent = 37 - frac + $urandom_range(1);
+    else exponent = 17 - frac + $urandom_range(10, 0) - 2;
+    if (exponent < 1) exponent = 1;
+    if (exponent > 30) exponent = 30;
+    half[14:10] = 5'(exponent);
+    case ($urandom_range(
+        23
+    ))
+      0: half = ($urandom_range(1) == 0) ? 16'h0000 : 16'h8000;
+      1: half = {1'b0, 5'd0, 10'($urandom_range(1023, 1))};
+      2: half = {1'($urandom), 15'h7bff};
+      3: half = {1'($urandom), 5'd31, 10'($urandom_range(1023, 1))};
+      4: half = 16'h7c00;
+      5: half = 16'hfc00;
+      default: ;
+    endcase
+    return half;
+  endfunction
+
+  function automatic bit [31:0] random_header(int frac);
+    // the rounding ties of both signs, with S = 256 and B = +-128
+    if (frac == 0 && $urandom_range(3) == 0)
+      return ($urandom_range(1) == 0) ? 32'h3800_3c00 : 32'hb800_3c00;
+    // S = 2^29 and B of 0 or +-256, so elements of +-1 land on both limits and one past them
+    if (frac == 21 && $urandom_range(2) == 0) begin
+      case ($urandom_range(
+          2
+      ))
+        0: return 32'h0000_3c00;
+        1: return 32'h0008_3c00;
+        default: return 32'h8008_3c00;
+      endcase
+    end
+    return {random_half(frac), random_half(frac)};
+  endfunction
+
+  function automatic bit [7:0] random_byte(bit nibble);
+    if (nibble) begin
+      bit [3:0] low;
+      bit [3:0] high;
+      case ($urandom_range(
+          5
+      ))
+        0: low = 4'h8;
+        1: low = 4'h7;
+        2: low = 4'h1;
+        3: low = 4'hf;
+        default: low = 4'($urandom);
+      endcase
+      case ($urandom_range(
+          5
+      ))
+        0: high = 4'h8;
+        1: high = 4'h7;
+        2: high = 4'h1;
+        3: high = 4'hf;
+        default: high = 4'($urandom);
+      endcase
+      return {high, low};
+    end
+    case ($urandom_range(
+        7
+    ))
+      0: return 8'h80;
+      1: return 8'h7f;
+      2: return 8'h01;
+      3: return 8'hff;
+      4: return 8'h02;
+      default: return 8'($urandom);
+    endcase
+  endfunction
+
   // RECORD GENERATION
-  // A row read fans out to one or more bags of the same row size. A bag may appear several
+  // A row read fans out to one or more bags of the same table class. A bag may appear several
   // times, which sends back-to-back beats to one word.
   function automatic void make_row();
     bag_model candidates[$];
@@ -279,6 +532,7 @@ module tb_pool #(
     int fanout;
     bit flagged;
     bit [`VD_CAUSE_W-1:0] flag_cause;
+    bit [31:0] header;
     foreach (age_order[i])
     if (age_order[i].issued < age_order[i].length) candidates.push_back(age_order[i]);
     if (candidates.size() == 0) return;
@@ -298,7 +552,9 @@ module tb_pool #(
       bag_model pick;
       pick = (node == 0 || $urandom_range(2) == 0) ? first :
           candidates[$urandom_range(candidates.size()-1)];
-      if (pick.beats != first.beats || pick.issued >= pick.length) continue;
+      if (pick.beats != first.beats || pick.fmt != first.fmt || pick.frac != first.frac ||
+          pick.issued >= pick.length)
+        continue;
       pick.issued++;
       nodes.push_back(pick);
       weights.push_back(8'($urandom));
@@ -308,29 +564,29 @@ module tb_pool #(
     flag_cause = ($urandom_range(1) == 0) ?
         (8'd1 << `VD_CAUSE_ROW_ERR) : (8'd1 << `VD_CAUSE_ROW_TIMEOUT);
     for (int beat = 0; beat < first.beats; beat++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        case ($urandom_range(
-            5
-        ))
-          0: row_data[beat][lane*8+:8] = 8'h80;
-          1: row_data[beat][lane*8+:8] = 8'h7f;
-          default: row_data[beat][lane*8+:8] = 8'($urandom);
-        endcase
+      for (int index = 0; index < 64; index++) begin
+        row_data[beat][index*8+:8] = random_byte(first.fmt[`VD_FMT_NIBBLE]);
       end
     end
+    // the header is ignored by the formats without one, exponent 31 included
+    header = first.fmt[`VD_FMT_ROWWISE] ? random_header(first.frac) : $urandom;
+    if (first.fmt[`VD_FMT_ROWWISE]) row_data[0][31:0] = header;
 
     if (flagged) begin
       foreach (nodes[n]) begin
         record_t record;
         record.slot = nodes[n].slot;
         record.gen = cur_gen;
-        record.beat = $urandom_range(7);
+        record.beat = $urandom_range(first.beats - 1);
         record.data = row_data[0];
         record.weight = weights[n];
         record.mode = nodes[n].mode;
         record.cause = flag_cause;
         record.last = 1'b1;
         record.stale = 1'b0;
+        record.fmt = first.fmt;
+        record.frac = first.frac;
+        record.header = header;
         records.push_back(record);
         flagged_sent++;
       end
@@ -347,6 +603,9 @@ module tb_pool #(
           record.cause = 8'h00;
           record.last = (beat == first.beats - 1);
           record.stale = 1'b0;
+          record.fmt = first.fmt;
+          record.frac = first.frac;
+          record.header = header;
           records.push_back(record);
         end
       end
@@ -364,6 +623,9 @@ module tb_pool #(
       record.cause = 8'h00;
       record.last = 1'b1;
       record.stale = 1'b1;
+      record.fmt = first.fmt;
+      record.frac = first.frac;
+      record.header = 32'h7c00_7c00;
       records.insert($urandom_range(records.size()), record);
       stale_sent++;
     end
@@ -385,25 +647,47 @@ module tb_pool #(
   // ACCEPTED RECORD
   function automatic void record_accepted(record_t record);
     bag_model bag;
-    int address;
+    bit [`VD_CAUSE_W-1:0] cause;
+    bit nibble;
     if (record.stale) return;
     bag = slots[record.slot];
-    address = record.slot * 8 + record.beat;
-    if (record.cause == 0) begin
-      bag.pool_beat(record.beat, record.data, record.weight);
-      for (int distance = 1; distance <= 3; distance++)
-      if (recent_addr[distance-1] == address) same_word_pairs[distance]++;
-      recent_addr[2] = recent_addr[1];
-      recent_addr[1] = recent_addr[0];
-      recent_addr[0] = address;
-    end else begin
-      bag.cause |= record.cause;
+    cause = record.cause;
+    nibble = record.fmt[`VD_FMT_NIBBLE];
+    if (nibble) int4_records++;
+    if (record.fmt[`VD_FMT_ROWWISE] && cause == 0) begin
+      scale_classes[half_class(record.header[15:0])]++;
+      bias_classes[half_class(record.header[31:16])]++;
+      if (!fp16_finite(record.header[15:0]) || !fp16_finite(record.header[31:16])) begin
+        cause = 8'd1 << `VD_CAUSE_ROW_QPARAM;
+        qparam_records++;
+      end
+    end
+    if (cause == 0) begin
+      format_modes[record.fmt][record.mode]++;
+      for (int pass = 0; pass < (nibble ? 2 : 1); pass++) begin
+        int word;
+        int address;
+        pass_t terms;
+        word = nibble ? 2 * record.beat + pass : record.beat;
+        terms = dequantize(record.fmt, record.frac, record.header, record.data, word, record.mode,
+                           record.weight);
+        bag.pool_pass(word, terms);
+        foreach (terms.clamped[lane]) clamps_expected += terms.clamped[lane];
+        address = record.slot * 8 + word;
+        for (int distance = 1; distance <= 3; distance++)
+        if (recent_addr[distance-1] == address) same_word_pairs[distance]++;
+        recent_addr[2] = recent_addr[1];
+        recent_addr[1] = recent_addr[0];
+        recent_addr[0] = address;
+      end
+    end else if (record.last) begin
+      bag.cause |= cause;
     end
     if (record.last) begin
       count_t count;
       count.slot  = record.slot;
       count.gen   = record.gen;
-      count.cause = record.cause;
+      count.cause = cause;
       expected_counts.push_back(count);
     end
   endfunction
@@ -424,8 +708,25 @@ module tb_pool #(
       count_value.gen <= pc_gen;
       count_value.cause <= pc_cause;
     end
-    if (pb_valid && !pb_ready) pb_full_cycles++;
+    // an INT8 record waits only on a full FIFO
+    if (pb_valid && !pb_ready && !pb_fmt[`VD_FMT_NIBBLE]) pb_full_cycles++;
     if (ro_valid && !ro_ready) ro_stall_cycles++;
+  end
+
+  // Clamped terms land after their pass is accepted, so the counts agree whenever the unit is
+  // empty.
+  always @(posedge clk) begin
+    if (rst_n && !abort) begin
+      clamps_seen += evt_dq_clamp;
+      if (idle) begin
+        clamp_checks++;
+        if (clamps_seen != clamps_expected) begin
+          $error("%0d clamped terms counted, %0d expected", clamps_seen, clamps_expected);
+          errors++;
+          clamps_seen = clamps_expected;
+        end
+      end
+    end
   end
 
   // readout words and freed slots
@@ -454,7 +755,7 @@ module tb_pool #(
         end
         if (ro_beat !== 3'(word.beat) || ro_last !== word.last || ro_bank !== word.bag.bank ||
             ro_table !== word.bag.table_index || ro_mode !== word.bag.mode ||
-            ro_beats !== 4'(word.bag.beats) || ro_cause !== word.bag.cause ||
+            ro_beats !== 4'(word.bag.words) || ro_cause !== word.bag.cause ||
             ro_count !== 11'(word.bag.length) || ro_recip_addr !== 10'(word.bag.length - 1) || ro_emb_addr !== word.bag.emb_addr ||
             ro_stat_addr !== word.bag.stat_addr || ro_job_last !== word.bag.job_last) begin
           $error("slot %0d beat %0d fields differ", word.bag.slot, word.beat);
@@ -526,17 +827,20 @@ module tb_pool #(
       pb_mode   = current.mode;
       pb_cause  = current.cause;
       pb_last   = current.last;
+      pb_fmt    = current.fmt;
+      pb_frac   = 5'(current.frac);
+      pb_qhdr   = current.header;
     end
 
     // retirement of the oldest bag once complete
     if (rt_fired) begin
       bag_model bag;
       bag = age_order.pop_front();
-      for (int beat = 0; beat < bag.beats; beat++) begin
+      for (int beat = 0; beat < bag.words; beat++) begin
         word_t word;
         word.data = bag.word(beat);
         word.beat = beat;
-        word.last = (beat == bag.beats - 1);
+        word.last = (beat == bag.words - 1);
         word.bag  = bag;
         if (!bag.written[beat]) unwritten_words++;
         if (bag.mode == `VD_MODE_MAX && bag.zero_seen && bag.written[beat]) begin
@@ -544,6 +848,8 @@ module tb_pool #(
         end
         expected_words.push_back(word);
       end
+      realigned[bag.fmt][bag.words]++;
+      if (bag.elems < bag.words * 64 - bag.shift) masked_bags++;
       reading.push_back(bag);
       bags_retired++;
       last_progress = cycle_count;
@@ -556,14 +862,17 @@ module tb_pool #(
             3
         ) != 0) begin
       bag_model bag;
-      bag          = age_order[0];
-      rt_valid     = 1'b1;
-      rt_slot      = 6'(bag.slot);
-      rt_bank      = bag.bank;
-      rt_table     = bag.table_index;
-      rt_mode      = bag.mode;
-      rt_beats     = 4'(bag.beats);
-      rt_elems     = 10'(bag.beats * 64);
+      bag      = age_order[0];
+      rt_valid = 1'b1;
+      rt_slot  = 6'(bag.slot);
+      rt_bank  = bag.bank;
+      rt_table = bag.table_index;
+      rt_mode  = bag.mode;
+      rt_beats = 4'(bag.words);
+      // a bag with a cause may bring any element count
+      if (bag.cause != 0 && $urandom_range(1) == 0) bag.elems = $urandom_range(1023);
+      rt_fmt       = bag.fmt;
+      rt_elems     = 10'(bag.elems);
       rt_cause     = bag.cause;
       rt_count     = 11'(bag.length);
       rt_zero_seen = bag.zero_seen;
@@ -583,6 +892,8 @@ module tb_pool #(
     #1;
     cur_gen = cur_gen + 1'b1;
     aborts++;
+    clamps_expected = 0;
+    clamps_seen = 0;
     @(negedge clk);
     abort = 1'b0;
 
@@ -686,6 +997,41 @@ module tb_pool #(
         aborts == 0 || zero_rule_lanes == 0 || unwritten_words == 0) begin
       $error("a corner case was not reached");
       errors++;
+    end
+
+    // row formats
+    $display("INT4 records %0d, ROW_QPARAM records %0d, header lanes %0d, masked bags %0d",
+             int4_records, qparam_records, header_lanes, masked_bags);
+    $display("ties up/down %0d/%0d, limits %0d/%0d/%0d/%0d, weighted clamps %0d, clamp checks %0d",
+             ties_up, ties_down, at_max, past_max, at_min, past_min, weighted_clamps, clamp_checks);
+    $display("fixed point shifted by 20/21: %0d/%0d", fixed_largest, fixed_smallest_saturated);
+    if (int4_records == 0 || qparam_records == 0 || header_lanes == 0 || masked_bags == 0 ||
+        ties_up == 0 || ties_down == 0 || at_max == 0 || past_max == 0 || at_min == 0 ||
+        past_min == 0 || weighted_clamps == 0 || clamp_checks == 0 || fixed_largest == 0 ||
+        fixed_smallest_saturated == 0) begin
+      $error("a row-format corner case was not reached");
+      errors++;
+    end
+    foreach (scale_classes[class_index]) begin
+      if (scale_classes[class_index] == 0 || bias_classes[class_index] == 0) begin
+        $error("header class %0d not taken in the scale (%0d) or the bias (%0d)", class_index,
+               scale_classes[class_index], bias_classes[class_index]);
+        errors++;
+      end
+    end
+    foreach (format_modes[fmt, mode]) begin
+      if (format_modes[fmt][mode] == 0) begin
+        $error("no data record of format %0d in mode %0d", fmt, mode);
+        errors++;
+      end
+    end
+    for (int words = 1; words <= 8; words++) begin
+      for (int fmt = 0; fmt < 4; fmt++) begin
+        if ((fmt % 2 == 0 || words % 2 == 0) && realigned[fmt][words] == 0) begin
+          $error("no bag of format %0d with %0d words read out", fmt, words);
+          errors++;
+        end
+      end
     end
     if (checks == 0) begin
       $error("no checks ran");
