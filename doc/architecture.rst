@@ -78,9 +78,10 @@ Units
    * - ``vd_beat_arb``
      - Round robin between the walker's beats and the cache's hit beats into
        the pool, one beat per cycle.
-   * - ``vd_pool``
-     - Return FIFO, weight multiply, RMW accumulation with forwarding,
-       first-write bits, contribution reports, readout.
+   * - ``vd_pool``, ``vd_pool_deq``, ``vd_pool_read``
+     - Return FIFO, INT4 passes, dequantization and weight multiply, RMW
+       accumulation with forwarding, first-write bits, contribution reports,
+       readout with the row-wise realignment.
    * - ``vd_requant``, ``vd_requant_lane``, ``vd_srdhm``
      - Per-bag effective multiplier, 32 lanes per cycle, saturation counts,
        status word. The interaction path uses the same lane.
@@ -279,10 +280,21 @@ Pipelines and budgets
        append is one node write and an entry keeps only its newest node and
        a count.
    * - Accumulate
-     - Return FIFO (16 beats), head register, weight multiply, RAM read,
-       registered read data with forwarding from every stage up to the
-       write, add or max, write. The sum and done matches are computed a
-       stage early from the registered addresses. A word that the add stage
+     - Return FIFO (16 passes), three dequantization stages, head register
+       with the weight multiply and its clamp, RAM read, registered read data
+       with forwarding from every stage up to the write, add or max, write.
+       An INT4 record enters the FIFO as two passes, one per accumulator
+       word, with ``pb_ready`` low for the first. The dequantization stages
+       are the FP16 conversion of the record's scale and bias beside the
+       element select, the multiply of each element by the scale, and the
+       add of the bias with rounding and the clamp to 22 bits. Formats
+       without a header take the same stages with a scale of 1.0 and no
+       bias, so every pass sees the same latency. The three stages and the
+       head advance together, so a readout read that holds the head holds
+       them too.
+
+       The sum and done matches are computed a stage early from the
+       registered addresses. A word that the add stage
        is forming for the same address is registered as the next
        operation's old value, so the add stage starts from one register.
        Sums keep each 32-bit lane as two halves and the carry out of the
@@ -311,6 +323,14 @@ Pipelines and budgets
        later than with a combinational request. ``rt_free_*`` is raised in
        the cycle the bag's last read is on the port, at the same distance from
        the ``rt_*`` handshake as before.
+
+       A row-wise bag's output word k is formed as accumulator word k+1
+       arrives, from the upper lanes of word k kept in a carry register and
+       the lowest four or eight lanes of word k+1. Its last word is formed
+       by a flush step that reads nothing and may follow the last read at
+       once, so such a bag holds the readout one cycle longer. Lanes at or
+       above the bag's element count are forced to zero as the word is
+       formed.
    * - Requantize
      - Per-bag multiplier lookup while the previous word drains (mean adds
        the recip ROM and one doubling multiply, about 4 cycles). The ROM
