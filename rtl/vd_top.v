@@ -354,12 +354,9 @@ module vd_top #(
   wire [    `VD_ROWDATA_W-1:0] pb_data;
   wire [        `VD_WGT_W-1:0] pb_weight;
   wire [       `VD_MODE_W-1:0] pb_mode;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The pooling unit does not take the row format yet.
   wire [        `VD_FMT_W-1:0] pb_fmt;
   wire [       `VD_FRAC_W-1:0] pb_frac;
   wire [       `VD_QHDR_W-1:0] pb_qhdr;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [      `VD_CAUSE_W-1:0] pb_cause;
   wire                         pb_last;
 
@@ -569,8 +566,6 @@ module vd_top #(
       .evt_dq_clamp   (evt_dq_clamp),
       .irq            (irq)
   );
-
-  assign evt_dq_clamp = {`VD_CLAMP_W{1'b0}};
 
   // COMMAND PROCESSOR
   vd_cmd u_cmd (
@@ -1109,10 +1104,14 @@ module vd_top #(
       .pb_mode      (pb_mode),
       .pb_cause     (pb_cause),
       .pb_last      (pb_last),
+      .pb_fmt       (pb_fmt),
+      .pb_frac      (pb_frac),
+      .pb_qhdr      (pb_qhdr),
       .pc_valid     (pc_valid),
       .pc_slot      (pc_slot),
       .pc_gen       (pc_gen),
       .pc_cause     (pc_cause),
+      .evt_dq_clamp (evt_dq_clamp),
       .rt_valid     (rt_valid),
       .rt_ready     (rt_ready),
       .rt_slot      (rt_slot),
@@ -1120,6 +1119,8 @@ module vd_top #(
       .rt_table     (rt_table),
       .rt_mode      (rt_mode),
       .rt_beats     (rt_beats),
+      .rt_fmt       (rt_fmt),
+      .rt_elems     (rt_elems),
       .rt_cause     (rt_cause),
       .rt_count     (rt_count),
       .rt_zero_seen (rt_zero_seen),
