@@ -487,7 +487,7 @@ class vd_cover;
     valid_table = table_number < job.tables;
     if (valid_table) begin
       table_desc  = job.tbl[table_number];
-      valid_table = !table_desc.bad() && table_desc.beats == job.fmap_beats[k%job.features];
+      valid_table = job.feature_table_ok(k % job.features);
     end
     if (valid_table) begin
       mode   = table_desc.mode;

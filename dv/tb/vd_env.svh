@@ -302,7 +302,9 @@ class vd_env;
         12'h0A4: "ERR_WRITE",
         12'h0A8: "ERR_SAT",
         12'h0AC: "ERR_RECORD",
-        12'h0B0: "ERR_INTER_SAT"
+        12'h0B0: "ERR_INTER_SAT",
+        12'h0B4: "ERR_QPARAM",
+        12'h0B8: "CNT_DQ_CLAMP"
     };
     return names.exists(address) ? names[address] : $sformatf("0x%03h", address);
   endfunction
@@ -459,6 +461,10 @@ class vd_env;
     foreach (descriptor[i]) bytes[i] = descriptor[i];
     mem.host_write(sb.slot_address(job.index), bytes);
     foreach (job.tbl[t]) begin
+      if (job.tbl[t].rowwise() && job.tbl[t].beats inside {[1 : 8]}) begin
+        vd_ref::note_rowwise(job.tbl[t].base, job.tbl[t].beats, job.tbl[t].nonfinite_pm,
+                             job.tbl[t].header_mask);
+      end
       job.tbl[t].pack(table_bytes);
       bytes = new[32];
       foreach (table_bytes[i]) bytes[i] = table_bytes[i];
@@ -466,7 +472,9 @@ class vd_env;
     end
     foreach (job.fmap_table[f]) begin
       bit [63:0] entry;
-      entry = {job.fmap_offset[f], job.fmap_reserved[f], job.fmap_beats[f], job.fmap_table[f]};
+      entry = {
+        job.fmap_offset[f], job.fmap_reserved[f], job.fmap_elems[f], job.fmap_beats[f], job.fmap_table[f]
+      };
       for (int i = 0; i < 8; i++) mem.host_write_byte(job.fmap_addr + 8 * f + i, entry[8*i+:8]);
     end
     foreach (job.offsets[k]) begin
@@ -562,12 +570,25 @@ class vd_env;
     expect_reg(REG_ERR_WRITE, sb.write_err_jobs, '1, "ERR_WRITE");
     expect_reg(REG_ERR_RECORD, sb.record_errors, '1, "ERR_RECORD");
     if (sb.counters_exact) begin
+      // Reads of the format counters only in runs with formats, so older cases keep their timing
       for (int c = 0; c < NUM_CAUSES; c++) begin
-        expect_reg(REG_ERR_BASE + 4 * c, sb.cause_count[c], '1, $sformatf("cause %0d counter", c));
+        if (c == CAUSE_ROW_QPARAM && !sb.formats_seen) continue;
+        expect_reg(cause_register(c), sb.cause_count[c], '1, $sformatf("cause %0d counter", c));
       end
       expect_reg(REG_ERR_SAT, sb.sat_total, '1, "ERR_SAT");
     end else if (sb.sat_exact) begin
       expect_reg(REG_ERR_SAT, sb.sat_total, '1, "ERR_SAT");
+    end
+
+    // Pooled terms of reads that end with an error or a timeout lie between the bounds
+    if (sb.clamps_known && sb.formats_seen) begin
+      if (sb.clamps_min == sb.clamps_max) begin
+        expect_reg(REG_CNT_DQ_CLAMP, sb.clamps_min, '1, "CNT_DQ_CLAMP");
+      end else begin
+        read_reg(REG_CNT_DQ_CLAMP, value);
+        vd_log::check(value >= sb.clamps_min && value <= sb.clamps_max, $sformatf(
+                      "CNT_DQ_CLAMP %0d outside %0d to %0d", value, sb.clamps_min, sb.clamps_max));
+      end
     end
 
     // INTERACTION SATURATION AND DENSE READ ORDER
@@ -605,6 +626,10 @@ class vd_env;
                  sb.cause_count[6],
                  sb.sat_total
                  ));
+    if (sb.cause_count[CAUSE_ROW_QPARAM] != 0 || sb.clamps_max != 0) begin
+      vd_log::info($sformatf("ROW_QPARAM %0d, clamped terms %0d to %0d",
+                             sb.cause_count[CAUSE_ROW_QPARAM], sb.clamps_min, sb.clamps_max));
+    end
     // A cache hit answers one request without a read or a merge
     read_reg(REG_CNT_CACHE_HIT, hits);
     begin : cover_cache

@@ -35,6 +35,19 @@ class vd_knobs;
   int reuse_move_pct = 0;  // of those, jobs that move one table's base
   int reuse_keep_pct = 90;  // of those, jobs that ask to keep the cache
 
+  // row formats
+  // Nothing below is drawn while fmt_mask selects INT8 alone and the shares are 0, so the
+  // random streams of release 1.0 cases stay as they were.
+  int fmt_mask = 1 << FMT_INT8;  // formats a new table draws from, one bit a format
+  int frac_min = 0;
+  int frac_max = 12;
+  int int4_wide_pct = 0;  // INT4 tables that keep R above 4 (bad tables)
+  int format_bad_pct = 0;  // tables or features that break one format rule
+  int elems_pct = 0;  // features with Df from 1 to C - 1
+  int elems_over_pct = 0;  // features with Df above C (bad tables)
+  int nonfinite_pm = 0;  // per mille of row-wise rows with a non-finite scale or bias
+  int header_mask = 1 << HDR_RANGE;  // header classes of the finite rows
+
   // cache
   int mask_mode = MASKS_OFF;
   bit [3:0] mask_value = 4'hF;
@@ -85,13 +98,20 @@ class vd_table;
   bit [7:0] shift;
   bit hashed;
   bit [3:0] mask;
+  bit [1:0] format;
+  bit [4:0] frac;
   bit reserved29;
-  bit [1:0] reserved30;
-  bit [7:0] reserved31;
+  bit [2:0] reserved31;  // byte 31 bits 7:5
   longint unsigned fixed_rows;
   int hashed_pct = 50;
   int cache_mask_pct = 0;
   longint unsigned region;
+  int fmt_mask = 1 << FMT_INT8;
+  int frac_min = 0;
+  int frac_max = 12;
+  int int4_wide_pct = 0;
+  int nonfinite_pm = 0;
+  int header_mask = 1 << HDR_RANGE;
 
   constraint c_beats {
     beats >= beats_min;
@@ -135,14 +155,43 @@ class vd_table;
     if (cache_mask_pct != 0 && $urandom_range(99) < cache_mask_pct)
       mask = 4'($urandom_range(15, 1));
     reserved29 = 0;
-    reserved30 = 0;
     reserved31 = 0;
+    format = FMT_INT8;
+    frac = 0;
     base = region + 64 * longint'($urandom_range(32'h00FF_FFFF, 0));
+    if (fmt_mask != 1 << FMT_INT8) draw_format();
+  endfunction
+
+  function void draw_format();
+    int choices[$];
+    for (int f = 0; f < 4; f++) if (fmt_mask[f]) choices.push_back(f);
+    if (choices.size() == 0) return;
+    format = 2'(choices[$urandom_range(choices.size() - 1)]);
+    frac = 5'($urandom_range(frac_max, frac_min));
+    if (format[0] && beats > MAX_INT4_BEATS && $urandom_range(99) >= int4_wide_pct) begin
+      if (beats_min > MAX_INT4_BEATS) format[0] = 0;
+      else beats = 4'($urandom_range(beats_max < MAX_INT4_BEATS ? beats_max : MAX_INT4_BEATS,
+                                     beats_min));
+    end
   endfunction
 
   function bit bad();
     return base[5:0] != 0 || rows == 0 || rows > (64'd1 << 32) || shift > 31 || beats == 0 ||
-        beats > 8 || policy == 3 || reserved29 || reserved30 != 0 || reserved31 != 0;
+        beats > 8 || policy == 3 || reserved29 || reserved31 != 0 || frac > MAX_FRAC ||
+        (format[0] && beats > MAX_INT4_BEATS);
+  endfunction
+
+  function bit rowwise();
+    return format[1];
+  endfunction
+
+  // Output beats Rf and element capacity C of the table's rows
+  function int out_beats();
+    return beats * (format[0] ? 2 : 1);
+  endfunction
+
+  function int capacity();
+    return vd_ref::capacity(format, beats);
   endfunction
 
   // Break one rule of the table descriptor
@@ -156,9 +205,33 @@ class vd_table;
       5: beats = 4'($urandom_range(15, 9));
       6: policy = 3;
       7: reserved29 = 1;
-      default:
-      if ($urandom_range(1)) reserved30 = 2'($urandom_range(3, 1));
-      else reserved31 = 8'($urandom_range(255, 1));
+      // The draws of release 1.0 stay, mapped onto fields that are still reserved or out of range
+      default: begin
+        if ($urandom_range(1)) reserved31 = 3'($urandom_range(3, 1));
+        else begin
+          {reserved31, frac} = 8'($urandom_range(255, 1));
+          if (reserved31 == 0 && frac <= MAX_FRAC) frac = 5'(MAX_FRAC + 1 + frac % 7);
+        end
+      end
+    endcase
+  endfunction
+
+  // Break one format rule of the table descriptor
+  function string break_format_rule(int rule);
+    case (rule % 3)
+      0: begin
+        frac = 5'($urandom_range(31, MAX_FRAC + 1));
+        return "F above 24";
+      end
+      1: begin
+        reserved31 = 3'($urandom_range(7, 1));
+        return "byte 31 bits 7:5 set";
+      end
+      default: begin
+        format[0] = 1;
+        beats = 4'($urandom_range(8, MAX_INT4_BEATS + 1));
+        return "INT4 rows of more than 4 beats";
+      end
     endcase
   endfunction
 
@@ -171,8 +244,8 @@ class vd_table;
     for (int i = 0; i < 4; i++) data[24+i] = byte'(mult >> (8 * i));
     data[28] = shift;
     data[29] = {reserved29, policy, hashed, beats};
-    data[30] = {mask, reserved30, mode};
-    data[31] = reserved31;
+    data[30] = {mask, format, mode};
+    data[31] = {reserved31, frac};
   endfunction
 
   function longint unsigned row_address(longint unsigned row);
@@ -180,7 +253,8 @@ class vd_table;
   endfunction
 
   function string describe();
-    return $sformatf(
+    string text;
+    text = $sformatf(
         "base 0x%0h rows %0d beats %0d %s policy %0d mode %0d mult %0d shift %0d",
         base,
         rows,
@@ -191,6 +265,8 @@ class vd_table;
         mult,
         shift
     );
+    if (format != FMT_INT8 || frac != 0) text = {text, $sformatf(" format %0d F %0d", format, frac)};
+    return text;
   endfunction
 endclass
 
@@ -226,7 +302,8 @@ class vd_job;
   vd_table tbl[$];
   bit [7:0] fmap_table[$];
   bit [3:0] fmap_beats[$];
-  bit [19:0] fmap_reserved[$];
+  bit [9:0] fmap_elems[$];  // Df, 0 for the capacity
+  bit [9:0] fmap_reserved[$];  // entry bits 31:22
   bit [31:0] fmap_offset[$];
   bit [31:0] offsets[$];
   longint unsigned ids[$];
@@ -269,6 +346,26 @@ class vd_job;
 
   function int bags();
     return samples * features;
+  endfunction
+
+  // Feature f maps to a good table whose Rf and C fit the entry
+  function bit feature_table_ok(int f);
+    vd_table table_desc;
+    if (fmap_table[f] >= tables) return 0;
+    table_desc = tbl[fmap_table[f]];
+    if (table_desc.bad() || table_desc.out_beats() != fmap_beats[f]) return 0;
+    return fmap_elems.size() <= f || fmap_elems[f] <= table_desc.capacity();
+  endfunction
+
+  // A table of another format than INT8, or a feature with a Df of its own
+  function bit uses_formats();
+    foreach (tbl[t]) if (tbl[t].format != FMT_INT8) return 1;
+    foreach (fmap_elems[f]) if (fmap_elems[f] != 0) return 1;
+    return 0;
+  endfunction
+
+  function int feature_elems(int f);
+    return fmap_elems.size() > f ? int'(fmap_elems[f]) : 0;
   endfunction
 
   // Largest output row size of the job's features
@@ -329,9 +426,17 @@ class vd_job;
       table_desc.fixed_rows = knobs.fixed_rows;
       table_desc.hashed_pct = knobs.hashed_pct;
       table_desc.cache_mask_pct = knobs.cache_mask_pct;
+      table_desc.fmt_mask = knobs.fmt_mask;
+      table_desc.frac_min = knobs.frac_min;
+      table_desc.frac_max = knobs.frac_max;
+      table_desc.int4_wide_pct = knobs.int4_wide_pct;
+      table_desc.nonfinite_pm = knobs.nonfinite_pm;
+      table_desc.header_mask = knobs.header_mask;
       table_desc.region = alloc.table_region();
       if (!table_desc.randomize()) vd_log::error("table randomization failed");
       if ($urandom_range(99) < knobs.bad_table_pct) table_desc.break_rule($urandom);
+      if (knobs.format_bad_pct != 0 && $urandom_range(99) < knobs.format_bad_pct)
+        void'(table_desc.break_format_rule($urandom));
       tbl.push_back(table_desc);
     end
     if (knobs.shared_tables.size() == 0 && !reused) assign_masks();
@@ -339,6 +444,7 @@ class vd_job;
     // feature map and output placement
     fmap_table.delete();
     fmap_beats.delete();
+    fmap_elems.delete();
     fmap_reserved.delete();
     fmap_offset.delete();
     position = 0;
@@ -350,11 +456,14 @@ class vd_job;
         table_number = tables + $urandom_range(255 - tables);
       beats = (table_number < tables && tbl[table_number].beats inside {[1 : 8]}) ?
           tbl[table_number].beats : $urandom_range(8, 1);
+      if (table_number < tables && tbl[table_number].out_beats() inside {[1 : 8]})
+        beats = tbl[table_number].out_beats();
       if ($urandom_range(99) < knobs.size_mismatch_pct) beats = beats % 8 + 1;
       if ($urandom_range(3) == 0) position += 64;
       fmap_table.push_back(8'(table_number));
       fmap_beats.push_back(4'(beats));
-      fmap_reserved.push_back($urandom_range(3) == 0 ? 20'($urandom) : 20'd0);
+      fmap_reserved.push_back(10'(($urandom_range(3) == 0 ? 20'($urandom) : 20'd0) >> 10));
+      fmap_elems.push_back(table_number < tables ? draw_elems(tbl[table_number]) : 10'd0);
       fmap_offset.push_back(position);
       position += 64 * beats;
     end
@@ -441,6 +550,17 @@ class vd_job;
     proj_addr = {$urandom, $urandom};
     inter_mult = $urandom;
     inter_shift = 8'($urandom);
+  endfunction
+
+  // Df of a new feature entry
+  function bit [9:0] draw_elems(vd_table table_desc);
+    int capacity;
+    capacity = table_desc.capacity();
+    if (knobs.elems_pct != 0 && capacity > 1 && $urandom_range(99) < knobs.elems_pct)
+      return 10'($urandom_range(capacity - 1, 1));
+    if (knobs.elems_over_pct != 0 && capacity < 1023 && $urandom_range(99) < knobs.elems_over_pct)
+      return 10'($urandom_range(1023, capacity + 1));
+    return 0;
   endfunction
 
   function longint unsigned pick_id(vd_table table_desc, longint unsigned hot_id);

@@ -1,6 +1,16 @@
+// Row-wise table region and how its rows' headers are drawn
+class vd_header_area;
+  int beats;
+  longint unsigned bases[$];
+  int nonfinite_pm;  // per mille of rows with a non-finite scale or bias
+  int class_mask = 1 << HDR_RANGE;
+endclass
+
 // REFERENCE ARITHMETIC
 class vd_ref;
   static longint unsigned row_salt = ROW_SALT;
+  static vd_header_area header_areas[longint unsigned];  // by table region (address bits 63:42)
+  static bit [31:0] header_pin[longint unsigned];  // row address to a header set by a case
 
   static function longint unsigned mix64(longint unsigned value);
     longint unsigned z;
@@ -96,6 +106,243 @@ class vd_ref;
     end
   endfunction
 
+  // ROW FORMATS
+  static function int positions(int format, int beats);
+    return 64 * beats * (format[0] ? 2 : 1);
+  endfunction
+
+  static function int header_positions(int format);
+    case (format)
+      FMT_INT8_RW: return 4;
+      FMT_INT4_RW: return 8;
+      default: return 0;
+    endcase
+  endfunction
+
+  static function int capacity(int format, int beats);
+    return positions(format, beats) - header_positions(format);
+  endfunction
+
+  static function bit [31:0] row_header(byte row[]);
+    return {row[3], row[2], row[1], row[0]};
+  endfunction
+
+  static function bit fp16_finite(bit [15:0] half);
+    return half[14:10] != 5'h1F;
+  endfunction
+
+  static function bit header_finite(bit [31:0] header);
+    return fp16_finite(header[15:0]) && fp16_finite(header[31:16]);
+  endfunction
+
+  // FP16 to signed fixed point with F + 8 fraction bits, rounded half away from zero
+  static function int fixed_point(bit [15:0] half, int frac);
+    longint mantissa;
+    longint magnitude;
+    int exponent;
+    int k;
+    if (half[14:10] == 0) begin
+      mantissa = longint'(half[9:0]);
+      exponent = -24;
+    end else begin
+      mantissa = longint'(half[9:0]) + 1024;
+      exponent = int'(half[14:10]) - 25;
+    end
+    k = exponent + frac + DQ_GUARD;
+    if (k >= 0) magnitude = mantissa <<< k;
+    else magnitude = (mantissa + (64'sd1 <<< (-k - 1))) >>> (-k);
+    if (magnitude > longint'(INT_MAX)) magnitude = longint'(INT_MAX);
+    return int'(half[15] ? -magnitude : magnitude);
+  endfunction
+
+  // Rounding shift by the guard bits, half away from zero
+  static function longint rdiv_guard(longint value);
+    return (value + 128 - (value < 0 ? 1 : 0)) >>> DQ_GUARD;
+  endfunction
+
+  static function int clamp_term(input longint value, inout bit clamped);
+    if (value > TERM_MAX) begin
+      clamped = 1;
+      return TERM_MAX;
+    end
+    if (value < TERM_MIN) begin
+      clamped = 1;
+      return TERM_MIN;
+    end
+    return int'(value);
+  endfunction
+
+  static function int dequant_term(input int q, input int scale_fx, input int bias_fx,
+                                   input int mode, input byte weight, output bit clamped);
+    int term;
+    clamped = 0;
+    term = clamp_term(rdiv_guard(longint'(q) * scale_fx + bias_fx), clamped);
+    if (mode == MODE_WEIGHTED) term = clamp_term(longint'(term) * int'(weight), clamped);
+    return term;
+  endfunction
+
+  // Terms of one row at each of count accumulator positions, and how many were clamped. An
+  // empty row is a zero row, whose terms are 0 in every format.
+  static function void row_terms(input int format, input int frac, input int mode,
+                                 input byte row[], input byte weight, input int count,
+                                 output int terms[], output int clamps);
+    int scale_fx;
+    int bias_fx;
+    int first_element;
+    bit [31:0] header;
+    terms = new[count];
+    clamps = 0;
+    foreach (terms[p]) terms[p] = 0;
+    if (row.size() == 0) return;
+    first_element = header_positions(format);
+    if (format[1]) begin
+      header   = row_header(row);
+      scale_fx = fixed_point(header[15:0], frac);
+      bias_fx  = fixed_point(header[31:16], frac);
+    end
+    for (int p = first_element; p < count; p++) begin
+      int q;
+      bit clamped;
+      if (format[0]) begin
+        bit [7:0] pair;
+        bit [3:0] nibble;
+        pair = row[p>>1];
+        nibble = p[0] ? pair[7:4] : pair[3:0];
+        q = int'(nibble) - (nibble[3] ? 16 : 0);
+      end else q = int'(row[p]);
+      if (format[1]) begin
+        terms[p] = dequant_term(q, scale_fx, bias_fx, mode, weight, clamped);
+        clamps += clamped;
+      end else terms[p] = (mode == MODE_WEIGHTED) ? q * int'(weight) : q;
+    end
+  endfunction
+
+  static function void pool_terms(input int mode, input int terms[], input bit first,
+                                  inout int acc[]);
+    foreach (acc[p]) begin
+      if (mode == MODE_MAX) begin
+        if (first || terms[p] > acc[p]) acc[p] = terms[p];
+      end else acc[p] += terms[p];
+    end
+  endfunction
+
+  // One contribution in any format, returning its clamped terms. INT8 keeps the path of
+  // release 1.0.
+  static function int accumulate_row(input int format, input int frac, input int mode,
+                                     input byte row[], input byte weight, input bit first,
+                                     inout int acc[]);
+    int terms[];
+    int clamps;
+    if (format == FMT_INT8 && row.size() == acc.size()) begin
+      accumulate(mode, row, weight, first, acc);
+      return 0;
+    end
+    row_terms(format, frac, mode, row, weight, acc.size(), terms, clamps);
+    pool_terms(mode, terms, first, acc);
+    return clamps;
+  endfunction
+
+  // Accumulator words in output element order, 0 at and above Df (0 means the capacity)
+  static function void readout(input int acc[], input int format, input int elems,
+                               output int lanes[]);
+    int first_element;
+    int count;
+    first_element = header_positions(format);
+    count = (elems == 0) ? acc.size() - first_element : elems;
+    lanes = new[acc.size()];
+    foreach (lanes[e]) begin
+      lanes[e] = (e < count && e + first_element < acc.size()) ? acc[e+first_element] : 0;
+    end
+  endfunction
+
+  // ROW-WISE HEADERS IN ROW MEMORY
+  // Each row of a row-wise table gets a header drawn from its address and its table's classes,
+  // because random bytes would make one header in 32 non-finite. Memory and model read the same
+  // function, so a pinned or drawn header is known to both.
+  static function void note_rowwise(longint unsigned base, int beats, int nonfinite_pm,
+                                    int class_mask);
+    vd_header_area area;
+    if (!header_areas.exists(base >> 42)) begin
+      area = new();
+      header_areas[base>>42] = area;
+    end
+    area = header_areas[base>>42];
+    area.beats = beats;
+    area.nonfinite_pm = nonfinite_pm;
+    area.class_mask = class_mask;
+    foreach (area.bases[b]) if (area.bases[b] == base) return;
+    area.bases.push_back(base);
+  endfunction
+
+  static function bit [15:0] fp16_bits(bit negative, int exponent, bit [9:0] mantissa);
+    return {negative, 5'(exponent), mantissa};
+  endfunction
+
+  static function bit [31:0] drawn_header(longint unsigned address, vd_header_area area);
+    longint unsigned draw;
+    bit [15:0] scale;
+    bit [15:0] bias;
+    bit [15:0] special;
+    int classes[$];
+    draw  = mix64(address ^ HEADER_SALT ^ row_salt);
+    scale = fp16_bits(0, 8 + draw[2:0], draw[12:3]);
+    bias  = fp16_bits(draw[13], 9 + draw[16:14], draw[26:17]);
+    for (int c = 0; c < NUM_HDR_CLASSES; c++) if (area.class_mask[c]) classes.push_back(c);
+    if (classes.size() != 0) begin
+      case (classes[draw[35:28] % classes.size()])
+        HDR_ZERO: special = {draw[36], 15'd0};
+        HDR_NEGATIVE: begin
+          scale[15] = 1;
+          bias[15]  = 1;
+        end
+        HDR_SUBNORMAL: special = fp16_bits(draw[36], 0, draw[46:37] | 10'd1);
+        HDR_LARGEST: special = {draw[36], FP16_LARGEST[14:0]};
+        HDR_ANY: begin
+          scale = fp16_bits(draw[36], draw[41:37] % 31, draw[51:42]);
+          bias  = fp16_bits(draw[52], draw[57:53] % 31, draw[49:40]);
+        end
+        default: ;
+      endcase
+      if (classes[draw[35:28] % classes.size()] inside {HDR_ZERO, HDR_SUBNORMAL, HDR_LARGEST}) begin
+        if (draw[59]) scale = special;
+        else bias = special;
+      end
+    end
+    if (draw[63:54] % 1000 < area.nonfinite_pm) begin
+      case (draw[27] + 2 * draw[48])
+        0: special = FP16_NAN | 16'(draw[57:49]);
+        1: special = FP16_INF;
+        2: special = FP16_INF | 16'h8000;
+        default: special = FP16_NAN | 16'h8000 | 16'(draw[57:49]);
+      endcase
+      case (draw[61:60])
+        0: scale = special;
+        1: bias = special;
+        default: begin
+          scale = special;
+          bias  = draw[62] ? FP16_INF : special;
+        end
+      endcase
+    end
+    return {bias, scale};
+  endfunction
+
+  static function void apply_header(longint unsigned address, inout bit [511:0] beat);
+    vd_header_area area;
+    if (header_pin.exists(address)) begin
+      beat[31:0] = header_pin[address];
+      return;
+    end
+    if (!header_areas.exists(address >> 42)) return;
+    area = header_areas[address>>42];
+    foreach (area.bases[b]) begin
+      if (address >= area.bases[b] && (address - area.bases[b]) % (64 * area.beats) == 0) begin
+        beat[31:0] = drawn_header(address, area);
+        return;
+      end
+    end
+  endfunction
+
   // ROW MEMORY CONTENT
   static function byte row_byte(longint unsigned address);
     longint unsigned word;
@@ -108,6 +355,7 @@ class vd_ref;
     for (int word = 0; word < 8; word++) begin
       beat[64*word+:64] = mix64(((address >> 3) + word) ^ row_salt);
     end
+    if (header_areas.size() != 0 || header_pin.size() != 0) apply_header(address, beat);
     return beat;
   endfunction
 

@@ -139,9 +139,7 @@ class vd_cache_expect;
       table_number = job.fmap_table[k%job.features];
       if (table_number >= job.tables) continue;
       table_desc = job.tbl[table_number];
-      if (table_desc.bad() || table_desc.beats != job.fmap_beats[k%job.features] ||
-          table_desc.mask == 0)
-        continue;
+      if (!job.feature_table_ok(k % job.features) || table_desc.mask == 0) continue;
       if (job.offsets[k+1] < job.offsets[k] || job.offsets[k+1] > job.num_ids) continue;
       if (job.offsets[k+1] - job.offsets[k] > MAX_BAG) continue;
       offset_state = vd_scoreboard::combine_bounds(sb.block_state(job.offsets_addr + 4 * k),
@@ -260,6 +258,8 @@ class vd_bag_result;
   bit unread;  // an offset, ID, weight or row the bag needs was never read
   int saturated;
   byte embedding[];
+  int clamps_min;  // clamped terms the pool certainly pooled for the bag
+  int clamps_max;  // and those it may have pooled
 endclass
 
 class vd_scoreboard;
@@ -294,6 +294,10 @@ class vd_scoreboard;
   bit counters_exact = 1;
   bit items_exact = 1;
   bit sat_exact = 1;  // ERR_SAT known, also where write errors leave other counters unknown
+  longint clamps_min;  // CNT_DQ_CLAMP lies between these
+  longint clamps_max;
+  bit clamps_known = 1;  // no aborted job, whose pooled terms are unknown
+  bit formats_seen;  // a job used the row formats, so their counters are read
   bit any_error_job;
   bit any_record;
   vd_cache_expect cache = new();
@@ -320,6 +324,9 @@ class vd_scoreboard;
     counters_exact = 1;
     items_exact = 1;
     sat_exact = 1;
+    clamps_min = 0;
+    clamps_max = 0;
+    clamps_known = 1;
     any_error_job = 0;
     any_record = 0;
     if (cache != null) cache.clear();
@@ -341,6 +348,7 @@ class vd_scoreboard;
   function void add_job(vd_job job);
     jobs.push_back(job);
     all_jobs.push_back(job);
+    if (job.uses_formats()) formats_seen = 1;
     if (cov != null) cov.on_job_added(job);
     if (job.desc_bad()) return;
     for (int k = 0; k < job.bags(); k++) begin
@@ -351,7 +359,7 @@ class vd_scoreboard;
       table_number = job.fmap_table[f];
       if (table_number >= job.tables) continue;
       table_desc = job.tbl[table_number];
-      if (table_desc.bad() || table_desc.beats != job.fmap_beats[f]) continue;
+      if (!job.feature_table_ok(f)) continue;
       if (job.offsets[k+1] < job.offsets[k] || job.offsets[k+1] > job.num_ids) continue;
       if (job.offsets[k+1] - job.offsets[k] > MAX_BAG) continue;
       for (int i = job.offsets[k]; i < job.offsets[k+1]; i++) begin
@@ -636,6 +644,7 @@ class vd_scoreboard;
     int hi;
     int count;
     int acc[];
+    int lanes[];
     bit first;
 
     f = k % job.features;
@@ -645,11 +654,8 @@ class vd_scoreboard;
     foreach (result.embedding[i]) result.embedding[i] = 0;
     result.good_possible = 1;
     result.saturated = 0;
-    bad_table = table_number >= job.tables;
-    if (!bad_table) begin
-      table_desc = job.tbl[table_number];
-      bad_table  = table_desc.bad() || table_desc.beats != beats_out;
-    end
+    bad_table = !job.feature_table_ok(f);
+    if (table_number < job.tables) table_desc = job.tbl[table_number];
 
     // offsets
     // 2 when a bound's beat only failed, 3 when one was answered both ways
@@ -698,6 +704,8 @@ class vd_scoreboard;
       longint unsigned address;
       byte weight;
       byte row_data[];
+      bit sure;
+      int clamps;
       id_state = block_state(job.ids_addr + 8 * i);
       weight_state = (table_desc.mode == MODE_WEIGHTED) ? block_state(job.weights_addr + i) : 8'd1;
       if (id_state == 0 || weight_state == 0) result.unread = 1;
@@ -719,8 +727,9 @@ class vd_scoreboard;
           end
           continue;
         end
-        row_data = new[64 * beats_out];
+        row_data = new[64 * table_desc.beats];
         foreach (row_data[j]) row_data[j] = 0;
+        sure = !maybe;
       end else begin
         byte state;
         state = row.outcome.exists(address) ? row.outcome[address] : 8'd0;
@@ -734,14 +743,29 @@ class vd_scoreboard;
           else result.may[CAUSE_ROW_TIMEOUT] = 1;
         end
         if (!(state & OUTCOME_GOOD) && !maybe) result.good_possible = 0;
-        vd_ref::row_bytes(address, beats_out, row_data);
+        vd_ref::row_bytes(address, table_desc.beats, row_data);
+        sure = !maybe && state == OUTCOME_GOOD;
+
+        // A good read of a non-finite header flags the contribution and pools nothing
+        if (table_desc.rowwise() && !vd_ref::header_finite(vd_ref::row_header(row_data))) begin
+          if (state & OUTCOME_GOOD) begin
+            if (sure) result.must[CAUSE_ROW_QPARAM] = 1;
+            else result.may[CAUSE_ROW_QPARAM] = 1;
+          end
+          if (!maybe) result.good_possible = 0;
+          continue;
+        end
       end
-      vd_ref::accumulate(table_desc.mode, row_data, weight, first, acc);
+      clamps = vd_ref::accumulate_row(table_desc.format, table_desc.frac, table_desc.mode, row_data,
+                                      weight, first, acc);
+      if (sure && offset_state == 1) result.clamps_min += clamps;
+      result.clamps_max += clamps;
       first = 0;
     end
     if (result.must != 0) result.good_possible = 0;
     if (result.good_possible) begin
-      vd_ref::requant(acc, table_desc.mode, table_desc.mult, table_desc.shift, count,
+      vd_ref::readout(acc, table_desc.format, job.feature_elems(f), lanes);
+      vd_ref::requant(lanes, table_desc.mode, table_desc.mult, table_desc.shift, count,
                       result.embedding, result.saturated);
     end
     return result;
@@ -871,6 +895,7 @@ class vd_scoreboard;
       counters_exact = 0;
       sat_exact = 0;
       items_exact = 0;
+      clamps_known = 0;
       any_error_job = 1;
       return;
     end
@@ -940,6 +965,8 @@ class vd_scoreboard;
     for (int k = 0; k < job.bags(); k++) begin
       vd_bag_result expected;
       expected = evaluate_bag(job, k, 1);
+      clamps_min += expected.clamps_min;
+      clamps_max += expected.clamps_max;
       if (expected.may != 0 || (expected.must == 0 && !expected.good_possible)) sat_exact = 0;
       else if (expected.must == 0) sat_total += expected.saturated;
     end
@@ -1005,7 +1032,9 @@ class vd_scoreboard;
     vd_log::check(mem.written(status_address) && mem.written(status_address + 3), $sformatf(
                   "%s: status word not written", name));
     expected = evaluate_bag(job, k, 0);
-    causes   = word[NUM_CAUSES-1:0];
+    clamps_min += expected.clamps_min;
+    clamps_max += expected.clamps_max;
+    causes = word[NUM_CAUSES-1:0];
     vd_log::checks++;
     if ((causes & expected.must) != expected.must || (causes & ~(expected.must | expected.may)) != 0 ||
         (!expected.good_possible && causes == 0)) begin
@@ -1084,7 +1113,7 @@ class vd_scoreboard;
       table_number = job.fmap_table[f];
       if (table_number >= job.tables) continue;
       table_desc = job.tbl[table_number];
-      if (table_desc.bad() || table_desc.beats != job.fmap_beats[f]) continue;
+      if (!job.feature_table_ok(f)) continue;
       if (job.offsets[k+1] < job.offsets[k] || job.offsets[k+1] > job.num_ids) continue;
       if (job.offsets[k+1] - job.offsets[k] > MAX_BAG) continue;
       items_expected += job.offsets[k+1] - job.offsets[k];

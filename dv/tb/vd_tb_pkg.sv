@@ -18,6 +18,30 @@ package vd_tb_pkg;
   localparam int MAX_BAG = 1024;
   localparam int MAX_FANOUT = 32;
 
+  // ROW FORMATS AND DEQUANTIZATION
+  localparam int FMT_INT8 = 0;
+  localparam int FMT_INT4 = 1;
+  localparam int FMT_INT8_RW = 2;
+  localparam int FMT_INT4_RW = 3;
+  localparam int MAX_FRAC = 24;
+  localparam int MAX_INT4_BEATS = 4;
+  localparam int DQ_GUARD = 8;
+  localparam int TERM_MIN = -(1 << 21);
+  localparam int TERM_MAX = (1 << 21) - 1;
+  localparam bit [15:0] FP16_LARGEST = 16'h7BFF;  // 65504
+  localparam bit [15:0] FP16_INF = 16'h7C00;
+  localparam bit [15:0] FP16_NAN = 16'h7E00;
+  localparam longint unsigned HEADER_SALT = 64'h3C6E_F372_FE94_F82B;
+
+  // HEADER CLASSES OF ROW-WISE ROWS (bits of the header class mask)
+  localparam int HDR_RANGE = 0;  // positive scale, either sign of bias, both moderate
+  localparam int HDR_ZERO = 1;  // a zero scale or bias of either sign
+  localparam int HDR_NEGATIVE = 2;  // negative scale and bias
+  localparam int HDR_SUBNORMAL = 3;  // a subnormal scale or bias
+  localparam int HDR_LARGEST = 4;  // a scale or bias of 65504 or -65504
+  localparam int HDR_ANY = 5;  // any finite bits
+  localparam int NUM_HDR_CLASSES = 6;
+
   // STATUS WORD CAUSES
   localparam int CAUSE_BAD_LEN = 0;
   localparam int CAUSE_BAD_OFFSETS = 1;
@@ -26,7 +50,8 @@ package vd_tb_pkg;
   localparam int CAUSE_FETCH = 4;
   localparam int CAUSE_ROW_ERR = 5;
   localparam int CAUSE_ROW_TIMEOUT = 6;
-  localparam int NUM_CAUSES = 7;
+  localparam int CAUSE_ROW_QPARAM = 7;
+  localparam int NUM_CAUSES = 8;
 
   // RESULT CODES
   localparam int RESULT_OK = 0;
@@ -63,13 +88,15 @@ package vd_tb_pkg;
   localparam bit [11:0] REG_CNT_ROW_HOLD = 12'h05C;
   localparam bit [11:0] REG_CNT_CACHE_HIT = 12'h060;
   localparam bit [11:0] REG_UNMAPPED_GAP = 12'h07C;  // the one word between the counter groups
-  localparam bit [11:0] REG_ERR_BASE = 12'h080;  // one counter a cause, in cause order
+  localparam bit [11:0] REG_ERR_BASE = 12'h080;  // counters of causes 0 to 6, in cause order
   localparam bit [11:0] REG_ERR_BAD_DESC = 12'h09C;
   localparam bit [11:0] REG_ERR_DESC_FETCH = 12'h0A0;
   localparam bit [11:0] REG_ERR_WRITE = 12'h0A4;
   localparam bit [11:0] REG_ERR_SAT = 12'h0A8;
   localparam bit [11:0] REG_ERR_RECORD = 12'h0AC;
   localparam bit [11:0] REG_ERR_INTER_SAT = 12'h0B0;
+  localparam bit [11:0] REG_ERR_QPARAM = 12'h0B4;
+  localparam bit [11:0] REG_CNT_DQ_CLAMP = 12'h0B8;
 
   localparam bit [31:0] ID_VALUE = 32'h5644_454D;
   localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -100,6 +127,11 @@ package vd_tb_pkg;
   localparam int WRITE_EMBEDDING = 0;
   localparam int WRITE_STATUS = 1;
   localparam int WRITE_RECORD = 2;
+
+  // Counter of a status word cause; ROW_QPARAM's counter stands apart from the others
+  function automatic bit [11:0] cause_register(int cause);
+    return cause == CAUSE_ROW_QPARAM ? REG_ERR_QPARAM : REG_ERR_BASE + 12'(4 * cause);
+  endfunction
 
   // PORT BUNDLES
   typedef struct packed {

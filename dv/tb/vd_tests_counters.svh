@@ -67,7 +67,7 @@ class vd_test_counter_wrap extends vd_test_inter;
       table_number = job.fmap_table[f];
       if (table_number >= job.tables) continue;
       table_desc = job.tbl[table_number];
-      if (table_desc.bad() || table_desc.beats != job.fmap_beats[f]) continue;
+      if (!job.feature_table_ok(f)) continue;
       if (job.offsets[k+1] < job.offsets[k] || job.offsets[k+1] > job.num_ids) continue;
       if (job.offsets[k+1] - job.offsets[k] > MAX_BAG) continue;
       for (int i = job.offsets[k]; i < job.offsets[k+1]; i++) begin
@@ -91,8 +91,7 @@ class vd_test_counter_wrap extends vd_test_inter;
       table_number = job.fmap_table[k%job.features];
       if (job.offsets[k+1] <= job.offsets[k] || job.offsets[k+1] > job.num_ids) continue;
       if (job.offsets[k+1] - job.offsets[k] > MAX_BAG || table_number >= job.tables) continue;
-      if (job.tbl[table_number].bad()) continue;
-      if (job.tbl[table_number].beats != job.fmap_beats[k%job.features]) continue;
+      if (!job.feature_table_ok(k % job.features)) continue;
       env.mem.add_error_range((job.ids_addr + 8 * job.offsets[k]) & ~64'h1F,
                               ((job.ids_addr + 8 * job.offsets[k]) & ~64'h1F) + 32, 1, 0);
       return;

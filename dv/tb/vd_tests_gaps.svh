@@ -33,8 +33,7 @@ class vd_job_totals;
     int table_number;
     table_number = job.fmap_table[k%job.features];
     if (table_number >= job.tables) return 0;
-    if (job.tbl[table_number].bad() || job.tbl[table_number].beats != job.fmap_beats[k%job.features])
-      return 0;
+    if (!job.feature_table_ok(k % job.features)) return 0;
     if (job.offsets[k+1] < job.offsets[k] || job.offsets[k+1] > job.num_ids) return 0;
     return job.offsets[k+1] - job.offsets[k] <= MAX_BAG;
   endfunction
@@ -334,7 +333,8 @@ class vd_test_clear_live extends vd_test;
     expect_range(env, REG_CNT_MERGES, 0, most.requests, "CNT_MERGES after a live clear");
     expect_range(env, REG_ERR_SAT, least.sat, most.sat, "ERR_SAT after a live clear");
     for (int c = 0; c < NUM_CAUSES; c++) begin
-      expect_range(env, REG_ERR_BASE + 4 * c, least.causes[c], most.causes[c], $sformatf(
+      if (c == CAUSE_ROW_QPARAM && !env.sb.formats_seen) continue;
+      expect_range(env, cause_register(c), least.causes[c], most.causes[c], $sformatf(
                    "cause %0d counter after a live clear", c));
     end
     for (bit [11:0] address = REG_ERR_BAD_DESC; address <= REG_ERR_RECORD; address += 4) begin
