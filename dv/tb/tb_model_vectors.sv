@@ -5,6 +5,7 @@ module tb_model_vectors;
   int fd;
   int mismatches;
   int vectors;
+  int format_vectors;
 
   task automatic check_scalar(string kind, longint got, longint expected, string detail);
     vd_log::checks++;
@@ -61,14 +62,79 @@ module tb_model_vectors;
                  "mode %0d n %0d", mode, count));
   endtask
 
-  initial begin
-    string path;
+  // One bag of a row format: rows, pooling, Df and requantization
+  task automatic format_vector();
+    int format;
+    int frac;
+    int mode;
+    int mult;
+    int shift;
+    int count;
+    int beats;
+    int elems;
+    int weights[];
+    int expected_acc[];
+    int expected_out[];
+    int expected_tail[];
+    int acc[];
+    int lanes[];
+    byte out[];
+    int saturated;
+    int clamps;
+    bit flagged;
+    bit first;
+    string detail;
+    void'($fscanf(fd, "%d %d %d %d %d %d %d %d", format, frac, mode, mult, shift, count, beats,
+                  elems));
+    detail = $sformatf("format %0d F %0d mode %0d n %0d R %0d Df %0d", format, frac, mode, count,
+                       beats, elems);
+    read_values("W", count, weights);
+    acc = new[vd_ref::positions(format, beats)];
+    foreach (acc[i]) acc[i] = 0;
+    clamps  = 0;
+    flagged = 0;
+    first   = 1;
+    for (int n = 0; n < count; n++) begin
+      string kind;
+      string hex;
+      byte row[];
+      void'($fscanf(fd, "%s", kind));
+      if (kind == "B") begin
+        void'($fscanf(fd, "%s", hex));
+        row = new[hex.len() / 2];
+        foreach (row[i]) row[i] = byte'(hex.substr(2 * i, 2 * i + 1).atohex());
+      end else if (kind != "Z") $fatal(1, "vector file: expected a row, found %s", kind);
+      if (vd_ref::row_flagged(format, row)) begin
+        flagged = 1;
+        continue;
+      end
+      clamps += vd_ref::accumulate_row(format, frac, mode, row, byte'(weights[n]), first, acc);
+      first = 0;
+    end
+    read_values("A", acc.size(), expected_acc);
+    read_values("O", acc.size(), expected_out);
+    read_values("C", 3, expected_tail);
+    vd_ref::readout(acc, format, elems, lanes);
+    out = new[acc.size()];
+    foreach (out[i]) out[i] = 0;
+    saturated = 0;
+    if (!flagged) vd_ref::requant(lanes, mode, mult, shift, count, out, saturated);
+    for (int i = 0; i < acc.size(); i++) begin
+      check_scalar("accumulator", acc[i], expected_acc[i], $sformatf("%s position %0d", detail, i));
+      check_scalar("output", out[i], expected_out[i], $sformatf(
+                   "%s M %0d shift %0d element %0d", detail, mult, shift, i));
+    end
+    check_scalar("saturated lanes", saturated, expected_tail[0], detail);
+    check_scalar("clamped terms", clamps, expected_tail[1], detail);
+    check_scalar("ROW_QPARAM", flagged, expected_tail[2], detail);
+  endtask
+
+  task automatic read_file(string path);
     string tag;
     string comment;
     int a;
     int b;
     int expected;
-    if (!$value$plusargs("VECTORS=%s", path)) path = "dv/tests/cases/numpy_vectors.txt";
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     void'($fgets(comment, fd));
@@ -99,12 +165,56 @@ module tb_model_vectors;
                        $sformatf("(0x%0h, 0x%0h, %0d)", id, seed, rows));
         end
         "P": pool_vector();
+        "X": begin
+          bit [15:0] half;
+          int frac;
+          int finite;
+          format_vectors++;
+          void'($fscanf(fd, "%h %d %d %d", half, frac, finite, expected));
+          check_scalar("FP16 finite", vd_ref::fp16_finite(half), finite, $sformatf("0x%04h", half));
+          if (finite) begin
+            check_scalar("fixed point", vd_ref::fixed_point(half, frac), expected, $sformatf(
+                         "0x%04h F %0d", half, frac));
+          end
+        end
+        "T": begin
+          int q;
+          int scale;
+          int bias;
+          int mode;
+          int weight;
+          int clamped;
+          bit seen;
+          format_vectors++;
+          void'($fscanf(fd, "%d %d %d %d %d %d %d", q, scale, bias, mode, weight, expected, clamped
+                ));
+          check_scalar("term", vd_ref::dequant_term(q, scale, bias, mode, byte'(weight), seen),
+                       expected, $sformatf("q %0d S %0d B %0d mode %0d w %0d", q, scale, bias, mode,
+                                           weight));
+          check_scalar("term clamped", seen, clamped, $sformatf(
+                       "q %0d S %0d B %0d mode %0d w %0d", q, scale, bias, mode, weight));
+        end
+        "F": begin
+          format_vectors++;
+          format_vector();
+        end
         default: $fatal(1, "vector file: unknown line %s", tag);
       endcase
     end
     $fclose(fd);
-    $display("vectors %0d, checks %0d, mismatches %0d", vectors, vd_log::checks, mismatches);
-    if (vectors > 4000 && mismatches == 0 && vd_log::errors == 0) $display("TEST PASSED");
+  endtask
+
+  initial begin
+    string path;
+    if (!$value$plusargs("VECTORS=%s", path)) path = "dv/tests/cases/numpy_vectors.txt";
+    read_file(path);
+    if (!$value$plusargs("FORMAT_VECTORS=%s", path))
+      path = "dv/tests/cases/numpy_format_vectors.txt";
+    read_file(path);
+    $display("vectors %0d (%0d of the row formats), checks %0d, mismatches %0d", vectors,
+             format_vectors, vd_log::checks, mismatches);
+    if (vectors > 4000 && format_vectors > 4000 && mismatches == 0 && vd_log::errors == 0)
+      $display("TEST PASSED");
     $finish;
   end
 endmodule

@@ -135,6 +135,11 @@ class vd_ref;
     return fp16_finite(header[15:0]) && fp16_finite(header[31:16]);
   endfunction
 
+  // A row-wise row read with a NaN or infinite scale or bias gives ROW_QPARAM and pools nothing
+  static function bit row_flagged(int format, byte row[]);
+    return format[1] && row.size() >= 4 && !header_finite(row_header(row));
+  endfunction
+
   // FP16 to signed fixed point with F + 8 fraction bits, rounded half away from zero
   static function int fixed_point(bit [15:0] half, int frac);
     longint mantissa;

@@ -747,7 +747,7 @@ class vd_scoreboard;
         sure = !maybe && state == OUTCOME_GOOD;
 
         // A good read of a non-finite header flags the contribution and pools nothing
-        if (table_desc.rowwise() && !vd_ref::header_finite(vd_ref::row_header(row_data))) begin
+        if (vd_ref::row_flagged(table_desc.format, row_data)) begin
           if (state & OUTCOME_GOOD) begin
             if (sure) result.must[CAUSE_ROW_QPARAM] = 1;
             else result.may[CAUSE_ROW_QPARAM] = 1;

@@ -107,7 +107,7 @@ beside the mutants).
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the design with and without its checkers, and slang on the top-level testbench, at the default and smallest parameters; the C header's layout checks and the specification's register map against the header and the RTL defines; a check that every output of the top comes from a flop or a constant; the generated ROM and the interaction vectors against their generators |
+| `make lint` | Verilator `-Wall` and slang on the design with and without its checkers, and slang on the top-level testbench, at the default and smallest parameters; the C header's layout checks and the specification's register map against the header and the RTL defines; a check that every output of the top comes from a flop or a constant; the generated ROM, the interaction vectors and the row format vectors against their generators |
 | `make test` | every unit test and the top-level tests in the simulator, with assertions on, many from a random initial state; the bandwidth, skewed-traffic, cache and tile targets are measured here |
 | `make elab` | the synthesis elaboration check of the whole design at both parameter points (no latch, loop, undriven or multiply driven net) |
 | `make test-verilator` | top-level cases of the testbench built once in Verilator with coverage, at the default parameters |
