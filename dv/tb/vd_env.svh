@@ -112,6 +112,15 @@ class vd_env;
     end
     knobs.keep_pct = arg("KEEP_PCT", knobs.keep_pct);
     knobs.zipf_milli = arg("ZIPF", knobs.zipf_milli);
+    knobs.fmt_mask = arg("FMT_MASK", knobs.fmt_mask);
+    knobs.frac_min = arg("FRAC_MIN", knobs.frac_min);
+    knobs.frac_max = arg("FRAC_MAX", knobs.frac_max);
+    knobs.int4_wide_pct = arg("INT4_WIDE", knobs.int4_wide_pct);
+    knobs.format_bad_pct = arg("FORMAT_BAD", knobs.format_bad_pct);
+    knobs.elems_pct = arg("ELEMS", knobs.elems_pct);
+    knobs.elems_over_pct = arg("ELEMS_OVER", knobs.elems_over_pct);
+    knobs.nonfinite_pm = arg("NONFINITE", knobs.nonfinite_pm);
+    knobs.header_mask = arg("HEADER_MASK", knobs.header_mask);
     row.interleave_pct = arg("ROW_INTERLEAVE", row.interleave_pct);
     mem.r_interleave_pct = arg("R_INTERLEAVE", mem.r_interleave_pct);
     row.lat_min = arg("LAT_MIN", row.lat_min);

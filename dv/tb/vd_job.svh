@@ -168,6 +168,7 @@ class vd_table;
     if (choices.size() == 0) return;
     format = 2'(choices[$urandom_range(choices.size() - 1)]);
     frac = 5'($urandom_range(frac_max, frac_min));
+    if (format[1]) shift = 8'(shift + frac > 31 ? 31 : shift + frac);
     if (format[0] && beats > MAX_INT4_BEATS && $urandom_range(99) >= int4_wide_pct) begin
       if (beats_min > MAX_INT4_BEATS) format[0] = 0;
       else beats = 4'($urandom_range(beats_max < MAX_INT4_BEATS ? beats_max : MAX_INT4_BEATS,

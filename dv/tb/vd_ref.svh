@@ -11,6 +11,7 @@ class vd_ref;
   static longint unsigned row_salt = ROW_SALT;
   static vd_header_area header_areas[longint unsigned];  // by table region (address bits 63:42)
   static bit [31:0] header_pin[longint unsigned];  // row address to a header set by a case
+  static bit [511:0] beat_pin[longint unsigned];  // beat address to its whole content
 
   static function longint unsigned mix64(longint unsigned value);
     longint unsigned z;
@@ -334,11 +335,12 @@ class vd_ref;
 
   static function void apply_header(longint unsigned address, inout bit [511:0] beat);
     vd_header_area area;
+    if (beat_pin.exists(address)) beat = beat_pin[address];
     if (header_pin.exists(address)) begin
       beat[31:0] = header_pin[address];
       return;
     end
-    if (!header_areas.exists(address >> 42)) return;
+    if (beat_pin.exists(address) || !header_areas.exists(address >> 42)) return;
     area = header_areas[address>>42];
     foreach (area.bases[b]) begin
       if (address >= area.bases[b] && (address - area.bases[b]) % (64 * area.beats) == 0) begin
@@ -360,7 +362,8 @@ class vd_ref;
     for (int word = 0; word < 8; word++) begin
       beat[64*word+:64] = mix64(((address >> 3) + word) ^ row_salt);
     end
-    if (header_areas.size() != 0 || header_pin.size() != 0) apply_header(address, beat);
+    if (header_areas.size() != 0 || header_pin.size() != 0 || beat_pin.size() != 0)
+      apply_header(address, beat);
     return beat;
   endfunction
 

@@ -239,5 +239,6 @@ package vd_tb_pkg;
   `include "vd_tests_stall.svh"
   `include "vd_tests_abort.svh"
   `include "vd_tests_counters.svh"
+  `include "vd_tests_format.svh"
 
 endpackage
