@@ -17,6 +17,8 @@ class vd_cover;
   int beats;
   int hashed;
   int policy;
+  int format;
+  int format_rows;  // format * 8 + R - 1, the formats' legal row sizes
 
   covergroup cg_table;
     cp_mode: coverpoint mode {
@@ -39,7 +41,46 @@ class vd_cover;
     cp_policy: coverpoint policy {
       bins zero_row = {POLICY_ZERO}; bins clamp = {POLICY_CLAMP}; bins error = {POLICY_ERROR};
     }
+    cp_format: coverpoint format {
+      bins int8 = {FMT_INT8}; bins int4 = {FMT_INT4}; bins int8_rw = {FMT_INT8_RW};
+      bins int4_rw = {FMT_INT4_RW};
+    }
+    cp_format_rows: coverpoint format_rows {
+      bins int8_r[8] = {[0 : 7]};
+      bins int4_r[4] = {[8 : 11]};
+      bins int8_rw_r[8] = {[16 : 23]};
+      bins int4_rw_r[4] = {[24 : 27]};
+    }
     x_table: cross cp_mode, cp_rows, cp_index, cp_policy;
+    x_format: cross cp_format, cp_mode, cp_index, cp_policy;
+  endgroup
+
+  // ROW FORMATS OF A GOOD BAG
+  int int4_passes;  // pool passes of each row of an INT4 format, 2R
+  int realign;  // 1, 2 for h = 4 in one output word or carried from the next; 3, 4 for h = 8
+  int elems_kind;  // Df 0, Df = C, Df = 1, Df from 2 to C - 1
+  int clamp_kind;  // a term clamped high, low, or by the weight
+  int qparam_kind;  // ROW_QPARAM alone, or with another cause
+
+  covergroup cg_format;
+    cp_int4_passes: coverpoint int4_passes {
+      bins passes_2 = {2}; bins passes_4 = {4}; bins passes_6 = {6}; bins passes_8 = {8};
+    }
+    cp_realign: coverpoint realign {
+      bins h4_one_word = {1}; bins h4_carry = {2}; bins h8_one_word = {3}; bins h8_carry = {4};
+    }
+    cp_elems: coverpoint elems_kind {
+      bins capacity_by_zero = {1}; bins capacity_given = {2}; bins one = {3};
+      bins below_capacity = {4};
+    }
+  endgroup
+
+  covergroup cg_clamp;
+    cp_clamp: coverpoint clamp_kind {bins high = {1}; bins low = {2}; bins weighted = {3};}
+  endgroup
+
+  covergroup cg_qparam;
+    cp_qparam: coverpoint qparam_kind {bins alone = {1}; bins with_other_causes = {2};}
   endgroup
 
   // BAG LENGTH, CAUSES AND RESULTS
@@ -67,6 +108,7 @@ class vd_cover;
       bins fetch = {CAUSE_FETCH};
       bins row_err = {CAUSE_ROW_ERR};
       bins row_timeout = {CAUSE_ROW_TIMEOUT};
+      bins row_qparam = {CAUSE_ROW_QPARAM};
     }
   endgroup
 
@@ -233,6 +275,9 @@ class vd_cover;
     this.cache_kb = cache_kb;
     this.tile_dim = tile_dim;
     cg_table = new();
+    cg_format = new();
+    cg_clamp = new();
+    cg_qparam = new();
     cg_bag_length = new();
     cg_status = new();
     cg_result = new();
@@ -494,6 +539,8 @@ class vd_cover;
       beats  = table_desc.beats;
       hashed = table_desc.hashed;
       policy = table_desc.policy;
+      format = table_desc.format;
+      format_rows = 8 * format + beats - 1;
       cg_table.sample();
       note("cg_table", "x_table", {
            pick(mode, '{"sum", "weighted", "mean", "max"}),
@@ -502,6 +549,22 @@ class vd_cover;
            "_x_",
            pick(policy, '{"zero_row", "clamp", "error"})
            });
+      note("cg_table", "x_format", {
+           pick(format, '{"int8", "int4", "int8_rw", "int4_rw"}),
+           "_x_",
+           pick(mode, '{"sum", "weighted", "mean", "max"}),
+           "_x_",
+           hashed ? "hashed" : "direct",
+           "_x_",
+           pick(policy, '{"zero_row", "clamp", "error"})
+           });
+      note("cg_table", "cp_format_rows", $sformatf(
+           "%s_r[%0d]", pick(format, '{"int8", "int4", "int8_rw", "int4_rw"}), beats - 1));
+    end
+    if (word[CAUSE_ROW_QPARAM]) begin
+      qparam_kind = (word[NUM_CAUSES-1:0] == 1 << CAUSE_ROW_QPARAM) ? 1 : 2;
+      cg_qparam.sample();
+      note("cg_qparam", "cp_qparam", qparam_kind == 1 ? "alone" : "with_other_causes");
     end
     if (hi >= lo && hi <= job.num_ids && hi - lo <= MAX_BAG) begin
       bag_length = hi - lo;
@@ -513,15 +576,53 @@ class vd_cover;
         cause = c;
         cg_status.sample();
         note("cg_status", "cp_cause", pick(
-             c, '{"bad_len", "bad_offsets", "bad_table", "range", "fetch", "row_err", "row_timeout"}
+             c, '{
+                 "bad_len",
+                 "bad_offsets",
+                 "bad_table",
+                 "range",
+                 "fetch",
+                 "row_err",
+                 "row_timeout",
+                 "row_qparam"
+             }
              ));
       end
     end
     if (word[NUM_CAUSES-1:0] == 0 && valid_table) begin
-      emb_sat = word[31:16] == 0 ? 0 : (word[31:16] >= 64 * table_desc.beats ? 2 : 1);
+      emb_sat = word[31:16] == 0 ? 0 : (word[31:16] >= 64 * table_desc.out_beats() ? 2 : 1);
       cg_emb_sat.sample();
       note("cg_emb_sat", "cp_emb_sat", pick(emb_sat, '{"none", "some_lanes", "all_lanes"}));
       count_good_requests(table_desc, job, lo, hi);
+      on_format_bag(job, k, table_desc, expected, hi > lo);
+    end
+  endfunction
+
+  function void on_format_bag(vd_job job, int k, vd_table table_desc, vd_bag_result expected,
+                              bit has_ids);
+    int elems;
+    elems = job.feature_elems(k % job.features);
+    int4_passes = (table_desc.format[0] && has_ids) ? 2 * table_desc.beats : 0;
+    realign = 0;
+    if (table_desc.rowwise() && has_ids)
+      realign = (table_desc.format[0] ? 3 : 1) + (table_desc.out_beats() > 1);
+    if (elems == 0) elems_kind = 1;
+    else if (elems == table_desc.capacity()) elems_kind = 2;
+    else if (elems == 1) elems_kind = 3;
+    else elems_kind = 4;
+    cg_format.sample();
+    if (int4_passes != 0) note("cg_format", "cp_int4_passes", $sformatf("passes_%0d", int4_passes));
+    if (realign != 0) begin
+      note("cg_format", "cp_realign", pick(
+           realign, '{"none", "h4_one_word", "h4_carry", "h8_one_word", "h8_carry"}));
+    end
+    note("cg_format", "cp_elems", pick(
+         elems_kind, '{"none", "capacity_by_zero", "capacity_given", "one", "below_capacity"}));
+    for (int kind = 0; kind < 3; kind++) begin
+      if (!expected.clamp_kinds[kind]) continue;
+      clamp_kind = kind + 1;
+      cg_clamp.sample();
+      note("cg_clamp", "cp_clamp", pick(kind, '{"high", "low", "weighted"}));
     end
   endfunction
 
@@ -678,6 +779,8 @@ class vd_cover;
     $display("cover emb_sat %0.1f inter_sat %0.1f abort %0.1f irq %0.1f",
              cg_emb_sat.get_inst_coverage(), cg_inter_sat.get_inst_coverage(),
              cg_abort.get_inst_coverage(), cg_irq.get_inst_coverage());
+    $display("cover format %0.1f clamp %0.1f qparam %0.1f", cg_format.get_inst_coverage(),
+             cg_clamp.get_inst_coverage(), cg_qparam.get_inst_coverage());
     $display("cover bag headers %0d, %0d not matched to a bag", headers, unknown_headers);
     foreach (bin_hits[name]) $display("COVER_BIN %s %0d", name, bin_hits[name]);
     $display(

@@ -12,6 +12,9 @@ class vd_ref;
   static vd_header_area header_areas[longint unsigned];  // by table region (address bits 63:42)
   static bit [31:0] header_pin[longint unsigned];  // row address to a header set by a case
   static bit [511:0] beat_pin[longint unsigned];  // beat address to its whole content
+  static longint clamped_high;  // terms clamped by each clamp, for coverage
+  static longint clamped_low;
+  static longint clamped_weighted;
 
   static function longint unsigned mix64(longint unsigned value);
     longint unsigned z;
@@ -181,9 +184,17 @@ class vd_ref;
   static function int dequant_term(input int q, input int scale_fx, input int bias_fx,
                                    input int mode, input byte weight, output bit clamped);
     int term;
+    bit weighted;
     clamped = 0;
     term = clamp_term(rdiv_guard(longint'(q) * scale_fx + bias_fx), clamped);
-    if (mode == MODE_WEIGHTED) term = clamp_term(longint'(term) * int'(weight), clamped);
+    if (clamped && term > 0) clamped_high++;
+    if (clamped && term < 0) clamped_low++;
+    if (mode == MODE_WEIGHTED) begin
+      weighted = 0;
+      term = clamp_term(longint'(term) * int'(weight), weighted);
+      clamped_weighted += weighted;
+      clamped |= weighted;
+    end
     return term;
   endfunction
 

@@ -260,6 +260,7 @@ class vd_bag_result;
   byte embedding[];
   int clamps_min;  // clamped terms the pool certainly pooled for the bag
   int clamps_max;  // and those it may have pooled
+  bit [2:0] clamp_kinds;  // a term clamped high, low, or by the weight
 endclass
 
 class vd_scoreboard;
@@ -706,6 +707,9 @@ class vd_scoreboard;
       byte row_data[];
       bit sure;
       int clamps;
+      longint high;
+      longint low;
+      longint weighted;
       id_state = block_state(job.ids_addr + 8 * i);
       weight_state = (table_desc.mode == MODE_WEIGHTED) ? block_state(job.weights_addr + i) : 8'd1;
       if (id_state == 0 || weight_state == 0) result.unread = 1;
@@ -756,8 +760,14 @@ class vd_scoreboard;
           continue;
         end
       end
+      high = vd_ref::clamped_high;
+      low = vd_ref::clamped_low;
+      weighted = vd_ref::clamped_weighted;
       clamps = vd_ref::accumulate_row(table_desc.format, table_desc.frac, table_desc.mode, row_data,
                                       weight, first, acc);
+      result.clamp_kinds |= {
+        vd_ref::clamped_weighted != weighted, vd_ref::clamped_low != low, vd_ref::clamped_high != high
+      };
       if (sure && offset_state == 1) result.clamps_min += clamps;
       result.clamps_max += clamps;
       first = 0;

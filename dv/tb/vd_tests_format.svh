@@ -148,23 +148,25 @@ class vd_test_format extends vd_test;
   endtask
 
   // EVERY FORMAT WITH EVERY MODE, INDEX AND POLICY
+  // A job of direct tables, then one of hashed tables, each with every format, mode and policy.
+  // Row sizes take every legal R of each format.
   task modes_body();
-    vd_table tables[$];
-    for (int format = 0; format < 4; format++) begin
-      for (int mode = 0; mode < 4; mode++) begin
-        int beats;
-        beats = format[0] ? $urandom_range(MAX_INT4_BEATS, 1) : $urandom_range(3, 1);
-        tables.push_back(format_table(format, beats, mode, 1, $urandom_range(2)));
-        for (int policy = 0; policy < 3; policy++) begin
-          beats = format[0] ? $urandom_range(MAX_INT4_BEATS, 1) : $urandom_range(3, 1);
-          tables.push_back(format_table(format, beats, mode, 0, policy));
-        end
-      end
-    end
-    use_tables(tables, tables.size());
     env.knobs.oor_pct = 20;
     env.setup_ring(3);
-    for (int j = 0; j < env.arg("JOBS", 2); j++) run_one(env.make_job());
+    for (int hashed = 0; hashed < 2; hashed++) begin
+      vd_table tables[$];
+      for (int format = 0; format < 4; format++) begin
+        for (int mode = 0; mode < 4; mode++) begin
+          for (int policy = 0; policy < 3; policy++) begin
+            int beats;
+            beats = 1 + (3 * mode + policy + hashed) % (format[0] ? MAX_INT4_BEATS : 8);
+            tables.push_back(format_table(format, beats, mode, hashed, policy));
+          end
+        end
+      end
+      use_tables(tables, tables.size());
+      run_one(env.make_job());
+    end
     finish_jobs();
   endtask
 
@@ -269,8 +271,12 @@ class vd_test_format extends vd_test;
     bit merged_flagged;
     for (int t = 0; t < 6; t++) begin
       tables.push_back(format_table(t % 2 ? FMT_INT4_RW : FMT_INT8_RW, $urandom_range(2, 1), t % 4,
-                                    1, POLICY_ZERO));
+                                    t < 4, POLICY_ERROR));
     end
+
+    // Many non-finite rows in the direct tables, so some bags also get RANGE
+    tables[4].nonfinite_pm = 300;
+    tables[5].nonfinite_pm = 300;
     use_tables(tables, 12);
     env.setup_ring(3);
     job = env.make_job();
