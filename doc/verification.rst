@@ -31,7 +31,9 @@ the edge. The tests run as class tasks on top of it.
        DECERR per beat at a rate, and poisoned beat addresses that always
        fail. Chosen rows can have their beats spaced by a fixed gap, which
        stretches a fill across an expiry or an abort. It counts AR and R
-       handshakes, hold cycles and the busy window.
+       handshakes, hold cycles and the busy window. Rows of a row-wise table
+       get a header drawn from their address and the table's header classes,
+       and a case can pin a row's header or a whole beat.
    * - 256-bit memory
      - AXI4 slave for reads and writes over a sparse byte memory. Unwritten
        memory reads as a canary pattern. Latency, AR, AW and W backpressure,
@@ -53,11 +55,19 @@ the edge. The tests run as class tasks on top of it.
        are sized and filled in ``post_randomize``. Cache knobs: way masks
        (none, all ways, random, one way, disjoint between tables, or a fixed
        value), the share of jobs with keep cache, Zipf rows, and jobs that
-       take an earlier job's table set.
+       take an earlier job's table set. Format knobs: the formats a table
+       draws from, the range of F, shares of features with Df below or above
+       the capacity, of INT4 tables with R above 4 and of broken format
+       rules, the per mille of rows with a non-finite header, and the header
+       classes. They draw nothing at their defaults (INT8 alone), so older
+       cases keep their random streams.
    * - reference model
      - Hash, direct indexing, policies, pooling, srdhm, the rounding shift,
        the reciprocal table, saturation, status words, records, counters
-       and interrupts, the cache set hash and the keep rule. For interaction
+       and interrupts, the cache set hash and the keep rule. The row formats:
+       elements of each format, FP16 scale and bias to fixed point, terms
+       and their clamps, the realignment by the header, Df and ROW_QPARAM.
+       For interaction
        jobs also X, the Gram triangle, its INT8 requantization, the projection
        and the per-sample output.
    * - scoreboard
@@ -140,6 +150,13 @@ into a set of allowed outcomes for each bag.
   good, and then the embedding and ``sat`` must be bit-exact. A bad status
   must come with an all-zero embedding and ``sat`` of zero.
 - A good bag whose offsets, IDs, weights or rows were never read fails.
+- A row-wise row whose scale or bias is NaN or infinite gives ROW_QPARAM to
+  every bag that a good read of it served. When the row was also answered
+  with an error or a timeout, ROW_QPARAM is allowed and not required.
+- ``CNT_DQ_CLAMP`` is checked against a range. Its low end counts the
+  clamped terms of contributions whose ID, weight and row reads were all
+  OKAY, and its high end adds those that may have been pooled. Without
+  errors the two are equal. Runs with an aborted job skip the check.
 
 With poisoned rows, address error ranges and rows slower than the watchdog,
 the sets have one member, so most tests check exact outcomes.
@@ -168,6 +185,17 @@ pooling vectors with their expected accumulators, outputs and saturation
 counts into ``dv/tests/cases/numpy_vectors.txt`` (generated with a fixed
 seed and committed). The ``model_vectors`` test runs the testbench's own
 functions on them.
+
+``dv/numpy/gen_format_vectors.py`` checks the row formats the same way. It
+decodes FP16 with NumPy's ``float16`` and scales it in ``float64``, where
+every step is exact, and writes ``dv/tests/cases/numpy_format_vectors.txt``:
+the fixed-point value of every exponent at eight values of F, F = 0 to 24
+for the largest, the smallest and the unit values, terms at both clamp
+limits, one beyond them and at rounding ties of both signs, the weighted
+clamp, and whole bags of every format and mode with Df at 0, 1, 63, 64,
+C - 1 and C, zero rows, and NaN and both infinities in the scale and in the
+bias. ``model_vectors`` runs the testbench's own functions on both files, and
+``make lint`` regenerates the format file with ``--check``.
 
 The interaction model is checked against onnxruntime.
 ``dv/onnx/gen_inter_vectors.py`` builds a graph of two ``MatMulInteger``
@@ -545,6 +573,45 @@ line adjust latency, backpressure and the job mix.
      -
    * - ``inter_random``
      - interaction and projection jobs with row and stream errors at a rate
+     -
+   * - ``format_modes``
+     - a job of 48 direct tables and one of 48 hashed tables, each with
+       every format, pooling mode and policy once, and every legal R of
+       each format across them
+     -
+   * - ``format_mixed``
+     - tables of each format and, for each, a second table on the same rows
+       in another format and mode, with hot IDs so one read serves bags of
+       two formats and modes; then a job of drawn formats. It fails without
+       a merge.
+     -
+   * - ``format_df``
+     - features with Df of 0, 1, 63, 64, C and C + 1 on every format, at
+       R = 2 and R = 1
+     -
+   * - ``format_bad_tables``
+     - INT4 tables of R = 4 and R = 5, F of 0, 24, 25 and 31, reserved bits
+       of byte 31, and features of R beats on INT4 tables and 2R beats on an
+       INT8 row-wise table
+     -
+   * - ``format_headers``
+     - row-wise tables with every header class; NaN and both infinities in
+       the scale and in the bias pinned on rows that several bags want. It
+       fails unless such a row was read fewer times than bags asked for it.
+     -
+   * - ``format_clamp``
+     - rows pinned whole so terms fall at both clamp limits, one beyond and
+       on ties of both signs, weights of 64 and -128 on terms of 2^15 and
+       2^14, and one NaN row; ``CNT_DQ_CLAMP`` and ``ERR_QPARAM`` read back
+       against the model, then cleared
+     -
+   * - ``format_cache``
+     - INT4 and row-wise tables with all-way masks and hot rows, three jobs
+       that keep the cache; it fails without a hit
+     -
+   * - ``format_inter``
+     - interaction jobs whose features draw every format and Df below
+       Rf * 64
      -
    * - ``stall_mix``
      - six jobs, every third an embedding job and the others interaction
@@ -930,6 +997,11 @@ feature inside the design in every run.
    * - RAM macro grids with their own request copies
      - ``top_macros_*`` and ``ram_grid_*`` of the RAM unit list,
        ``ram_copies_checkers``
+   * - row formats: INT4 and row-wise rows, FP16 scale and bias, Df,
+       ROW_QPARAM, ``ERR_QPARAM`` and ``CNT_DQ_CLAMP``
+     - ``model_vectors`` against NumPy, ``format_*``; every case checks
+       ``ERR_QPARAM`` and ``CNT_DQ_CLAMP`` once a job of its run used a
+       format
 
 ``make lint-header`` compiles the C header with its layout checks and then
 compares the specification's register map with the header and with the RTL
@@ -1081,6 +1153,25 @@ side by side.
        ``a_commit_clean``; ``cache_mix``, ``cache_one_way``
    * - performance targets
      - ``bandwidth``, ``inter_stall``, ``error_workload``
+   * - F from 0 to 24, R up to 4 for the INT4 formats, byte 31 bits 7:5
+       zero, ``beats`` equal to Rf and Df up to C (Table descriptor, Feature
+       map entry)
+     - ``format_bad_tables``, ``format_df``; the generator's
+       ``format_bad_pct``, ``int4_wide_pct`` and ``elems_over_pct``
+   * - FP16 scale and bias of every class, F + 8 fraction bits, saturation
+       at 2^31 - 1 (Arithmetic)
+     - ``model_vectors`` (every exponent, F = 0 and 24, 65504, subnormals);
+       ``format_headers``
+   * - terms clamped to -2^21 and 2^21 - 1, once more after the weight,
+       counted once
+     - ``model_vectors``, ``format_clamp``
+   * - output element e from position e + h, zero past Rf * 64 and at or
+       above Df, never saturated
+     - ``model_vectors``, ``format_df``, ``format_modes``
+   * - ROW_QPARAM only from a good read, never with bits 0 to 2, on every
+       bag of a merged read or a hit
+     - ``format_headers``, ``format_cache``; the status word check of the
+       scoreboard
 
 After an abort at most five row ARs may still go out: two in the row port's
 address slice, the second half of a split read, and the read in the miss
@@ -1116,13 +1207,16 @@ bags are relative to the parameters: ``one`` is 1, ``below_half`` 2 to N/2 -
      - every checked bag of a valid table
      - ``cp_mode`` (sum, weighted, mean, max) x ``cp_rows`` (r1 to r8) x
        ``cp_index`` (direct, hashed) x ``cp_policy`` (zero_row, clamp,
-       error), crossed as ``x_table``
+       error), crossed as ``x_table``; ``cp_format`` (int8, int4, int8_rw,
+       int4_rw) x ``cp_mode`` x ``cp_index`` x ``cp_policy`` as
+       ``x_format``; ``cp_format_rows``, every legal R of each format
    * - ``cg_bag_length``
      - every checked bag with legal offsets
      - zero, one, short_2_19, pool_20_32, long_33_1023, max_1024
    * - ``cg_status``
      - every cause bit set in a status word
-     - bad_len, bad_offsets, bad_table, range, fetch, row_err, row_timeout
+     - bad_len, bad_offsets, bad_table, range, fetch, row_err, row_timeout,
+       row_qparam
    * - ``cg_result``
      - every status record read back
      - ok, bags_bad, bad_desc, desc_fetch, write_err, aborted
@@ -1162,6 +1256,18 @@ bags are relative to the parameters: ``one`` is 1, ``below_half`` 2 to N/2 -
      - every rise of ``irq`` with only ``JOB_DONE`` enabled and
        ``COAL_COUNT`` above 1
      - by_count, by_timer
+   * - ``cg_format``
+     - every good bag of a valid table
+     - ``cp_int4_passes`` (passes_2 to passes_8, 2R for INT4 rows),
+       ``cp_realign`` (h4_one_word, h4_carry, h8_one_word, h8_carry: Rf of
+       1, or more so an output word takes positions of the next),
+       ``cp_elems`` (capacity_by_zero, capacity_given, one, below_capacity)
+   * - ``cg_clamp``
+     - every good bag with a clamped term in the model
+     - high, low, weighted
+   * - ``cg_qparam``
+     - every status word with ROW_QPARAM
+     - alone, with_other_causes
 
 Bags in flight are not visible at the ports. The testbench takes bag headers
 and retirements from the checker bound to the top (the signals it already
@@ -1184,6 +1290,13 @@ memory. A hit bin is sampled at the end of a test when ``CNT_CACHE_HIT`` is
 nonzero and every table with a lookup had the same kind of mask.
 ``no_lookup_mask_none`` is sampled for every good bag of a table with a zero
 mask, or of any table without the cache.
+
+The format bins are the model's view. No cover property follows them inside
+the design, and four would need a tap that does not exist yet: the pool's
+two passes of an INT4 beat on consecutive cycles, the clamp count of a
+pass at the pool, the readout's select of positions from the next
+accumulator word, and the pool's handling of a beat flagged for
+ROW_QPARAM while the walker fans it out to several bags.
 
 An interrupt rise is put down to the count when the records written since
 the previous rise reach ``COAL_COUNT``, and to the timer when they fall
@@ -2011,6 +2124,11 @@ expect.
 - ``CNT_SAMPLES`` is checked by ``inter_gram``, ``inter_random``,
   ``inter_reset`` and ``inter_stall``, in runs without aborts and write
   errors. The other interaction cases print it.
+- A bag that ends with RANGE, FETCH or a row cause still pools its other
+  contributions, so their clamped terms count in ``CNT_DQ_CLAMP``. A
+  contribution flagged for ROW_QPARAM pools nothing and counts none.
+- The cache keeps raw row bytes, so the keep rule ignores the format and F,
+  and two tables of different formats may share rows and reads.
 
 Unit testbenches
 ----------------
