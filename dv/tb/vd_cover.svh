@@ -46,10 +46,10 @@ class vd_cover;
       bins int4_rw = {FMT_INT4_RW};
     }
     cp_format_rows: coverpoint format_rows {
-      bins int8_r[8] = {[0 : 7]};
-      bins int4_r[4] = {[8 : 11]};
-      bins int8_rw_r[8] = {[16 : 23]};
-      bins int4_rw_r[4] = {[24 : 27]};
+      bins int8_r[] = {[0 : 7]};
+      bins int4_r[] = {[8 : 11]};
+      bins int8_rw_r[] = {[16 : 23]};
+      bins int4_rw_r[] = {[24 : 27]};
     }
     x_table: cross cp_mode, cp_rows, cp_index, cp_policy;
     x_format: cross cp_format, cp_mode, cp_index, cp_policy;
