@@ -29,9 +29,14 @@ module vd_axi_mux_sva #(
     input wire [                     9:0] outstanding_reg
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   // AR CHANNEL
   ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       m_axi_arvalid && !m_axi_arready |=>
       m_axi_arvalid && $stable(
       m_axi_arid
@@ -42,46 +47,46 @@ module vd_axi_mux_sva #(
   ));
 
   ar_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       m_axi_arvalid |-> m_axi_arsize == `VD_AXI_SIZE_32B && m_axi_arburst == `VD_AXI_BURST_INCR &&
       m_axi_arlen <= 8'd31 && m_axi_arid < NUM_PORTS);
 
   ar_within_4kb :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       m_axi_arvalid |-> ({1'b0, m_axi_araddr[11:0]} + ({5'd0, m_axi_arlen} + 13'd1) * 13'd32) <= 13'd4096);
 
   ar_queue_push :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_push |-> ar_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) ar_push |-> ar_in_ready);
 
   // R CHANNEL
   rready_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_rready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) $past(rst_n) |-> m_axi_rready);
 
   r_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_axi_rid < NUM_PORTS);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) m_axi_rvalid |-> m_axi_rid < NUM_PORTS);
 
   r_counted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       vd_axi_mux.r_valid |-> outstanding_reg != 10'd0);
 
   outstanding_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       ar_done && !burst_done |-> outstanding_reg != 10'h3FF);
 
   resp_routed_once :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_resp_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) $onehot0(rd_resp_valid));
 
   no_unknown :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) !$isunknown(
       {m_axi_arvalid, m_axi_rready, rd_req_ready, rd_resp_valid, idle}
   ));
 
   idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !m_axi_arvalid);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) idle |-> !m_axi_arvalid);
 
   // REQUEST PORTS
   grant_single :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) $onehot0(
       rd_req_ready
   ) && ((rd_req_ready & ~rd_req_valid) == '0));
 
@@ -106,7 +111,7 @@ module vd_axi_mux_sva #(
       end
 
       req_held :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
           rd_req_valid[port] && !rd_req_ready[port] |=>
           rd_req_valid[port] && $stable(
           rd_req_addr[port*`VD_ADDR_W+:`VD_ADDR_W]
@@ -115,31 +120,33 @@ module vd_axi_mux_sva #(
       ));
 
       req_fields :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
           rd_req_valid[port] |-> len <= 8'd31 &&
           ({1'b0, addr[11:0]} + ({5'd0, len} + 13'd1) * 13'd32) <= 13'd4096);
 
       req_fair :
-      assert property (@(posedge clk) disable iff (!rst_n) passed_reg < NUM_PORTS);
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_q) passed_reg < NUM_PORTS);
 
       req_no_unknown :
-      assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rd_req_valid[port]));
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_q) !$isunknown(
+          rd_req_valid[port]
+      ));
     end
   endgenerate
 
   // COVER POINTS
   c_ar_fifo_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_axi_mux.ar_in_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_axi_mux.ar_in_ready);
 
   c_ports_contend :
-  cover property (@(posedge clk) disable iff (!rst_n) $countones(rd_req_valid) > 1);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) $countones(rd_req_valid) > 1);
 
   c_ar_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 vd_axi_mux.m_axi_arvalid && !vd_axi_mux.m_axi_arready);
 
   c_r_interleaved :
-  cover property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && m_axi_rready && $past(
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) m_axi_rvalid && m_axi_rready && $past(
       m_axi_rvalid && m_axi_rready && !vd_axi_mux.m_axi_rlast
   ) && m_axi_rid != $past(
       m_axi_rid

@@ -31,6 +31,11 @@ module vd_axi_rd_sva #(
     input logic         m_axi_row_rready
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -93,93 +98,95 @@ module vd_axi_rd_sva #(
 
   // AR CHANNEL
   a_ar_no_x :
-  assert property (disable iff (!rst_n) !$isunknown(
+  assert property (disable iff (!rst_n || !rst_q) !$isunknown(
       {m_axi_row_arvalid, m_axi_row_rready, rb_valid}
   ))
   else report("a_ar_no_x");
 
   a_ar_held :
-  assert property (disable iff (!rst_n) m_axi_row_arvalid && !m_axi_row_arready |=> m_axi_row_arvalid)
+  assert property (disable iff (!rst_n || !rst_q) m_axi_row_arvalid && !m_axi_row_arready |=> m_axi_row_arvalid)
   else report("a_ar_held");
 
   a_ar_stable :
-  assert property (disable iff (!rst_n) m_axi_row_arvalid && !m_axi_row_arready |=> $stable(
+  assert property (disable iff (!rst_n || !rst_q) m_axi_row_arvalid && !m_axi_row_arready |=> $stable(
       {m_axi_row_arid, m_axi_row_araddr, m_axi_row_arlen, m_axi_row_arsize, m_axi_row_arburst}
   ))
   else report("a_ar_stable");
 
   a_ar_shape :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
                    m_axi_row_arvalid |-> m_axi_row_arsize == 3'b110 && m_axi_row_arburst == 2'b01 &&
                    m_axi_row_arlen <= 8'd7 && m_axi_row_araddr[5:0] == 6'd0 &&
                    int'(m_axi_row_arid) < NUM_READS)
   else report("a_ar_shape");
 
   a_ar_page :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
                    m_axi_row_arvalid |-> {1'b0, m_axi_row_araddr[11:0]} +
                    {1'b0, m_axi_row_arlen[5:0], 6'd0} + 13'd64 <= 13'd4096)
   else report("a_ar_page");
 
   // The age starts in the cycle after a row's first burst is accepted.
   a_start :
-  assert property (disable iff (!rst_n) ar_start == $past(ar_fire && port_first && rst_n))
+  assert property (disable iff (!rst_n || !rst_q) ar_start == $past(ar_fire && port_first && rst_n))
   else report("a_start");
 
   a_start_entry :
-  assert property (disable iff (!rst_n) ar_start |-> ar_start_entry == $past(m_axi_row_arid))
+  assert property (disable iff (!rst_n || !rst_q) ar_start |-> ar_start_entry == $past(
+      m_axi_row_arid
+  ))
   else report("a_start_entry");
 
   // An ID is reused only once every beat of its earlier bursts is in.
   a_id_free :
-  assert property (disable iff (!rst_n) ar_fire && port_first |-> outstanding[ar_index] == 0)
+  assert property (disable iff (!rst_n || !rst_q) ar_fire && port_first |-> outstanding[ar_index] == 0)
   else report("a_id_free");
 
   a_beat_expected :
-  assert property (disable iff (!rst_n) r_fire |-> outstanding[r_index] != 0)
+  assert property (disable iff (!rst_n || !rst_q) r_fire |-> outstanding[r_index] != 0)
   else report("a_beat_expected");
 
   // BEAT CHANNEL
   a_rb_held :
-  assert property (disable iff (!rst_n) rb_valid && !rb_ready |=> rb_valid)
+  assert property (disable iff (!rst_n || !rst_q) rb_valid && !rb_ready |=> rb_valid)
   else report("a_rb_held");
 
   a_rb_stable :
-  assert property (disable iff (!rst_n) rb_valid && !rb_ready |=> $stable(
+  assert property (disable iff (!rst_n || !rst_q) rb_valid && !rb_ready |=> $stable(
       {rb_entry, rb_beat, rb_data, rb_err, rb_last}
   ))
   else report("a_rb_stable");
 
   a_rb_known :
-  assert property (disable iff (!rst_n) rb_valid |-> !$isunknown(
+  assert property (disable iff (!rst_n || !rst_q) rb_valid |-> !$isunknown(
       {rb_entry, rb_beat, rb_err, rb_last}
   ))
   else report("a_rb_known");
 
   a_beat_count :
-  assert property (disable iff (!rst_n) ar_valid |-> ar_beats != 4'd0 && ar_beats <= 4'd8)
+  assert property (disable iff (!rst_n || !rst_q) ar_valid |-> ar_beats != 4'd0 && ar_beats <= 4'd8)
   else report("a_beat_count");
 
   // COVER POINTS
   c_split_4k :
-  cover property (@(posedge clk) disable iff (!rst_n) ar_valid && ar_ready && split);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) ar_valid && ar_ready && split);
 
   c_split_one_beat_first :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 ar_valid && ar_ready && split && vd_axi_rd.first_beats == 1);
 
   c_split_second_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 vd_axi_rd.second_valid_reg && !m_axi_row_arready);
 
   c_ar_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) m_axi_row_arvalid && !m_axi_row_arready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) m_axi_row_arvalid && !m_axi_row_arready);
 
   c_rb_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) rb_valid && !rb_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) rb_valid && !rb_ready);
 
   c_r_interleaved :
-  cover property (@(posedge clk) disable iff (!rst_n) m_axi_row_rvalid && m_axi_row_rready && $past(
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) m_axi_row_rvalid && m_axi_row_rready && $past(
       m_axi_row_rvalid && m_axi_row_rready && !vd_axi_rd.r_row_last
   ) && m_axi_row_rid != $past(
       m_axi_row_rid

@@ -14,6 +14,11 @@ module vd_axi_slice_sva #(
     input logic [WIDTH-1:0] skid_data_reg
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -39,33 +44,35 @@ module vd_axi_slice_sva #(
   end
 
   a_no_x :
-  assert property (disable iff (!rst_n) !$isunknown({in_valid, in_ready, out_valid, out_ready}));
+  assert property (disable iff (!rst_n || !rst_q) !$isunknown(
+      {in_valid, in_ready, out_valid, out_ready}
+  ));
 
   // The skid register never takes a second word.
   a_skid_no_overflow :
-  assert property (disable iff (!rst_n) skid_valid_reg |-> !in_ready);
+  assert property (disable iff (!rst_n || !rst_q) skid_valid_reg |-> !in_ready);
 
   a_skid_needs_output :
-  assert property (disable iff (!rst_n) skid_valid_reg |-> out_valid);
+  assert property (disable iff (!rst_n || !rst_q) skid_valid_reg |-> out_valid);
 
   a_occupancy :
-  assert property (disable iff (!rst_n) words.size() == 32'(out_valid) + 32'(skid_valid_reg));
+  assert property (disable iff (!rst_n || !rst_q) words.size() == 32'(out_valid) + 32'(skid_valid_reg));
 
   a_out_held :
-  assert property (disable iff (!rst_n) out_valid && !out_ready |=> out_valid);
+  assert property (disable iff (!rst_n || !rst_q) out_valid && !out_ready |=> out_valid);
 
   a_out_stable :
-  assert property (disable iff (!rst_n) out_valid && !out_ready |=> $stable(out_data));
+  assert property (disable iff (!rst_n || !rst_q) out_valid && !out_ready |=> $stable(out_data));
 
   a_skid_stable :
-  assert property (disable iff (!rst_n) skid_valid_reg |=> !skid_valid_reg || $stable(
+  assert property (disable iff (!rst_n || !rst_q) skid_valid_reg |=> !skid_valid_reg || $stable(
       skid_data_reg
   ));
 
   // Ready is low exactly while the skid register is full, so a draining output takes a word
   // every cycle.
   a_ready_skid :
-  assert property (disable iff (!rst_n) $past(rst_n) |-> in_ready == !skid_valid_reg);
+  assert property (disable iff (!rst_n || !rst_q) $past(rst_n) |-> in_ready == !skid_valid_reg);
 
 endmodule
 

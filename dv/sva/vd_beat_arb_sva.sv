@@ -35,6 +35,11 @@ module vd_beat_arb_sva (
     input logic         pb_last
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -60,48 +65,50 @@ module vd_beat_arb_sva (
 
   // HANDSHAKES
   a_known :
-  assert property (disable iff (!rst_n) !$isunknown({wb_ready, hb_ready, pb_valid}))
+  assert property (disable iff (!rst_n || !rst_q) !$isunknown({wb_ready, hb_ready, pb_valid}))
   else report("a_known");
 
   a_pb_held :
-  assert property (disable iff (!rst_n) pb_valid && !pb_ready && !abort |=> pb_valid)
+  assert property (disable iff (!rst_n || !rst_q) pb_valid && !pb_ready && !abort |=> pb_valid)
   else report("a_pb_held");
 
   a_pb_stable :
-  assert property (disable iff (!rst_n) pb_valid && !pb_ready && !abort |=> $stable(pb_fields))
+  assert property (disable iff (!rst_n || !rst_q) pb_valid && !pb_ready && !abort |=> $stable(
+      pb_fields
+  ))
   else report("a_pb_stable");
 
   a_wb_held :
-  assert property (disable iff (!rst_n) wb_valid && !wb_ready && !abort |=> wb_valid && $stable(
+  assert property (disable iff (!rst_n || !rst_q) wb_valid && !wb_ready && !abort |=> wb_valid && $stable(
       wb_fields
   ))
   else report("a_wb_held");
 
   a_hb_held :
-  assert property (disable iff (!rst_n) hb_valid && !hb_ready && !abort |=> hb_valid && $stable(
+  assert property (disable iff (!rst_n || !rst_q) hb_valid && !hb_ready && !abort |=> hb_valid && $stable(
       hb_fields
   ))
   else report("a_hb_held");
 
   a_ready_needs_pool :
-  assert property (disable iff (!rst_n) !pb_ready |-> !wb_ready && !hb_ready)
+  assert property (disable iff (!rst_n || !rst_q) !pb_ready |-> !wb_ready && !hb_ready)
   else report("a_ready_needs_pool");
 
   // TRANSFERS
   a_one_source :
-  assert property (disable iff (!rst_n) !(wb_fire && hb_fire))
+  assert property (disable iff (!rst_n || !rst_q) !(wb_fire && hb_fire))
   else report("a_one_source");
 
   a_fire_passes :
-  assert property (disable iff (!rst_n) pb_fire == (wb_fire || hb_fire))
+  assert property (disable iff (!rst_n || !rst_q) pb_fire == (wb_fire || hb_fire))
   else report("a_fire_passes");
 
   a_wb_fields :
-  assert property (disable iff (!rst_n) wb_fire |-> pb_fields == wb_fields)
+  assert property (disable iff (!rst_n || !rst_q) wb_fire |-> pb_fields == wb_fields)
   else report("a_wb_fields");
 
   a_hb_fields :
-  assert property (disable iff (!rst_n) hb_fire |-> pb_fields == hb_fields)
+  assert property (disable iff (!rst_n || !rst_q) hb_fire |-> pb_fields == hb_fields)
   else report("a_hb_fields");
 
   // FAIRNESS
@@ -118,27 +125,27 @@ module vd_beat_arb_sva (
   end
 
   a_hit_served :
-  assert property (disable iff (!rst_n) hit_passed <= 1)
+  assert property (disable iff (!rst_n || !rst_q) hit_passed <= 1)
   else report("a_hit_served");
 
   a_walk_served :
-  assert property (disable iff (!rst_n) walk_passed <= 1)
+  assert property (disable iff (!rst_n || !rst_q) walk_passed <= 1)
   else report("a_walk_served");
 
   // COVER POINTS
   c_both_offer :
-  cover property (@(posedge clk) disable iff (!rst_n) vd_beat_arb.wb_valid && vd_beat_arb.hb_valid);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) vd_beat_arb.wb_valid && vd_beat_arb.hb_valid);
 
   c_both_offer_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 vd_beat_arb.wb_valid && vd_beat_arb.hb_valid && !vd_beat_arb.pb_ready);
 
   c_hold_hit :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 vd_beat_arb.held && vd_beat_arb.held_hit_reg && vd_beat_arb.wb_valid);
 
   c_hold_walker :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 vd_beat_arb.held && !vd_beat_arb.held_hit_reg && vd_beat_arb.hb_valid);
 
 endmodule

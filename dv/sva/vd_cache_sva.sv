@@ -61,6 +61,11 @@ module vd_cache_sva #(
     input logic                 evt_cache_flush
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -84,60 +89,60 @@ module vd_cache_sva #(
   end
 
   a_in_flight :
-  assert property (disable iff (!rst_n || abort) accepted == int'(s0_valid_reg) +
+  assert property (disable iff (!rst_n || !rst_q || abort) accepted == int'(s0_valid_reg) +
                    int'(s1_valid_reg) + int'(s2_valid_reg))
   else report("a_in_flight");
 
   a_one_outcome :
-  assert property (disable iff (!rst_n) s2_valid_reg |-> (s2_hit ^ s2_miss))
+  assert property (disable iff (!rst_n || !rst_q) s2_valid_reg |-> (s2_hit ^ s2_miss))
   else report("a_one_outcome");
 
   a_bypass_misses :
-  assert property (disable iff (!rst_n) s2_valid_reg && !s2_lookup |-> s2_miss)
+  assert property (disable iff (!rst_n || !rst_q) s2_valid_reg && !s2_lookup |-> s2_miss)
   else report("a_bypass_misses");
 
   a_hit_in_mask :
-  assert property (disable iff (!rst_n) s2_hit |-> s2_mask_reg[s2_way])
+  assert property (disable iff (!rst_n || !rst_q) s2_hit |-> s2_mask_reg[s2_way])
   else report("a_hit_in_mask");
 
   a_race_misses :
-  assert property (disable iff (!rst_n) s2_valid_reg && s2_race |-> !s2_hit)
+  assert property (disable iff (!rst_n || !rst_q) s2_valid_reg && s2_race |-> !s2_hit)
   else report("a_race_misses");
 
   // ROOM AFTER THE TAG READ
   a_hit_room :
-  assert property (disable iff (!rst_n) s2_hit |-> int'(hit_count) < HIT_DEPTH)
+  assert property (disable iff (!rst_n || !rst_q) s2_hit |-> int'(hit_count) < HIT_DEPTH)
   else report("a_hit_room");
 
   a_miss_room :
-  assert property (disable iff (!rst_n) s2_miss |-> int'(miss_count) < MISS_DEPTH)
+  assert property (disable iff (!rst_n || !rst_q) s2_miss |-> int'(miss_count) < MISS_DEPTH)
   else report("a_miss_room");
 
   a_fill_flag :
-  assert property (disable iff (!rst_n) mq_valid |-> !mq_fill || mq_mask != 4'd0)
+  assert property (disable iff (!rst_n || !rst_q) mq_valid |-> !mq_fill || mq_mask != 4'd0)
   else report("a_fill_flag");
 
   // TAG PORT AND INVALIDATION
   a_tag_port :
-  assert property (disable iff (!rst_n) tag_write |-> !tag_read)
+  assert property (disable iff (!rst_n || !rst_q) tag_write |-> !tag_read)
   else report("a_tag_port");
 
   a_flush_holds_input :
-  assert property (disable iff (!rst_n) keep_flush |-> !s0_advance)
+  assert property (disable iff (!rst_n || !rst_q) keep_flush |-> !s0_advance)
   else report("a_flush_holds_input");
 
   // Every way's tag request copy writes the allocation of the cycle before, and reads the set
   // of a lookup that advances.
   for (genvar w = 0; w < 4; w++) begin : g_tag_copy
     a_tag_write_copy :
-    assert property (disable iff (!rst_n)
+    assert property (disable iff (!rst_n || !rst_q)
         vd_cache.tag_we_reg[w] == (tag_write && vd_cache.u_fill.hist_way_reg[0] == w) &&
         (vd_cache.tag_we_reg[w] -> vd_cache.tag_en_reg[w] &&
          vd_cache.tag_addr_reg[w] == vd_cache.u_fill.hist_set_reg[0]))
     else report("a_tag_write_copy");
 
     a_tag_read_copy :
-    assert property (disable iff (!rst_n) tag_read |-> vd_cache.tag_en_reg[w] &&
+    assert property (disable iff (!rst_n || !rst_q) tag_read |-> vd_cache.tag_en_reg[w] &&
                      !vd_cache.tag_we_reg[w] && vd_cache.tag_addr_reg[w] == vd_cache.s0_set)
     else report("a_tag_read_copy");
   end
@@ -155,7 +160,7 @@ module vd_cache_sva #(
   end
 
   a_victim_unpinned :
-  assert property (disable iff (!rst_n) evict_valid |-> !victim_pinned)
+  assert property (disable iff (!rst_n || !rst_q) evict_valid |-> !victim_pinned)
   else report("a_victim_unpinned");
 
   // ONE ROW, ONE WAY
@@ -194,16 +199,16 @@ module vd_cache_sva #(
   end
 
   a_one_way_victim :
-  assert property (disable iff (!rst_n || abort) evict_valid |-> !key_held)
+  assert property (disable iff (!rst_n || !rst_q || abort) evict_valid |-> !key_held)
   else report("a_one_way_victim");
 
   a_one_way_valid :
-  assert property (disable iff (!rst_n || abort) commit_fire && !keep_flush |-> !key_twice)
+  assert property (disable iff (!rst_n || !rst_q || abort) commit_fire && !keep_flush |-> !key_twice)
   else report("a_one_way_valid");
 
   // HANDSHAKES DRIVEN
   a_no_x :
-  assert property (disable iff (!rst_n) !$isunknown(
+  assert property (disable iff (!rst_n || !rst_q) !$isunknown(
       {
         rq_ready,
         mq_valid,
@@ -219,53 +224,57 @@ module vd_cache_sva #(
   else report("a_no_x");
 
   a_mq_known :
-  assert property (disable iff (!rst_n) mq_valid |-> !$isunknown(mq_payload))
+  assert property (disable iff (!rst_n || !rst_q) mq_valid |-> !$isunknown(mq_payload))
   else report("a_mq_known");
 
   a_hb_known :
-  assert property (disable iff (!rst_n) hb_valid |-> !$isunknown(hb_payload))
+  assert property (disable iff (!rst_n || !rst_q) hb_valid |-> !$isunknown(hb_payload))
   else report("a_hb_known");
 
   // An abort flushes both outputs, the one legal way for a record to disappear.
   a_mq_held :
-  assert property (disable iff (!rst_n) mq_valid && !mq_ready && !abort |=> mq_valid)
+  assert property (disable iff (!rst_n || !rst_q) mq_valid && !mq_ready && !abort |=> mq_valid)
   else report("a_mq_held");
 
   a_mq_stable :
-  assert property (disable iff (!rst_n) mq_valid && !mq_ready && !abort |=> $stable(mq_payload))
+  assert property (disable iff (!rst_n || !rst_q) mq_valid && !mq_ready && !abort |=> $stable(
+      mq_payload
+  ))
   else report("a_mq_stable");
 
   a_hb_held :
-  assert property (disable iff (!rst_n) hb_valid && !hb_ready && !abort |=> hb_valid)
+  assert property (disable iff (!rst_n || !rst_q) hb_valid && !hb_ready && !abort |=> hb_valid)
   else report("a_hb_held");
 
   a_hb_stable :
-  assert property (disable iff (!rst_n) hb_valid && !hb_ready && !abort |=> $stable(hb_payload))
+  assert property (disable iff (!rst_n || !rst_q) hb_valid && !hb_ready && !abort |=> $stable(
+      hb_payload
+  ))
   else report("a_hb_stable");
 
   a_hb_cause :
-  assert property (disable iff (!rst_n) hb_valid |-> hb_cause == 8'd0)
+  assert property (disable iff (!rst_n || !rst_q) hb_valid |-> hb_cause == 8'd0)
   else report("a_hb_cause");
 
   // ABORT AND IDLE
   a_abort_drops :
-  assert property (disable iff (!rst_n) abort |=> !s0_valid_reg && !s1_valid_reg &&
+  assert property (disable iff (!rst_n || !rst_q) abort |=> !s0_valid_reg && !s1_valid_reg &&
                    !s2_valid_reg && !mq_valid && !hb_valid && hit_count == 0)
   else report("a_abort_drops");
 
   a_idle_quiet :
-  assert property (disable iff (!rst_n) idle |-> !mq_valid && !hb_valid && hit_count == 0)
+  assert property (disable iff (!rst_n || !rst_q) idle |-> !mq_valid && !hb_valid && hit_count == 0)
   else report("a_idle_quiet");
 
   a_flush_event :
-  assert property (disable iff (!rst_n) keep_flush || abort |=> evt_cache_flush)
+  assert property (disable iff (!rst_n || !rst_q) keep_flush || abort |=> evt_cache_flush)
   else report("a_flush_event");
 
   // Every table copy's request registers carry the write and walk read that the keep unit's
   // own state implies.
   for (genvar c = 0; c < 3; c++) begin : g_keep_copy
     a_keep_write_copy :
-    assert property (disable iff (!rst_n)
+    assert property (disable iff (!rst_n || !rst_q)
         vd_cache.u_keep.copy_wr_en_reg[c] ==
         (vd_cache.u_keep.tw_valid_reg && vd_cache.u_keep.write_slot == c) &&
         (vd_cache.u_keep.copy_wr_en_reg[c] -> vd_cache.u_keep.copy_wr_addr_reg[c] ==
@@ -273,7 +282,7 @@ module vd_cache_sva #(
     else report("a_keep_write_copy");
 
     a_keep_read_copy :
-    assert property (disable iff (!rst_n)
+    assert property (disable iff (!rst_n || !rst_q)
         vd_cache.u_keep.copy_rd_en_reg[c] == vd_cache.u_keep.walk_read &&
         (vd_cache.u_keep.copy_rd_en_reg[c] -> vd_cache.u_keep.copy_rd_addr_reg[c] ==
          vd_cache.u_keep.walk_index_reg))
@@ -312,31 +321,31 @@ module vd_cache_sva #(
 
   // COVER POINTS
   c_miss_fifo_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_cache.u_miss.in_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_cache.u_miss.in_ready);
 
   c_race_keep_epoch :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 vd_cache.s2_valid_reg && vd_cache.s2_lookup &&
                 vd_cache.s2_epoch_reg != vd_cache.epoch_reg);
 
   c_race_first_fill :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 vd_cache.s2_valid_reg && vd_cache.s2_lookup && vd_cache.fill_first_valid &&
                 vd_cache.fill_first_set == vd_cache.s2_set[WORD_W-1:0]);
 
   c_lookup_after_evict :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 vd_cache.s2_valid_reg && vd_cache.prev_evict_reg &&
                 vd_cache.prev_evict_set_reg == vd_cache.s2_set[WORD_W-1:0]);
 
   c_evict_valid_line :
-  cover property (@(posedge clk) disable iff (!rst_n) vd_cache.evict_valid && vd_cache.evict_held);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) vd_cache.evict_valid && vd_cache.evict_held);
 
   c_commit_held :
-  cover property (@(posedge clk) disable iff (!rst_n) vd_cache.commit_held);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) vd_cache.commit_held);
 
   c_way_pinned :
-  cover property (@(posedge clk) disable iff (!rst_n) |vd_cache.pinned);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) |vd_cache.pinned);
 
 endmodule
 
@@ -386,6 +395,11 @@ module vd_cache_fill_sva #(
     input logic              write_valid
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -424,7 +438,7 @@ module vd_cache_fill_sva #(
 
   // VICTIM
   a_victim_allowed :
-  assert property (disable iff (!rst_n) allocate |-> s3_mask_reg[choice] && !pinned[choice] &&
+  assert property (disable iff (!rst_n || !rst_q) allocate |-> s3_mask_reg[choice] && !pinned[choice] &&
                    !filling[choice])
   else report("a_victim_allowed");
 
@@ -441,38 +455,38 @@ module vd_cache_fill_sva #(
   end
 
   a_fill_distinct :
-  assert property (disable iff (!rst_n) allocate |-> !fill_clash)
+  assert property (disable iff (!rst_n || !rst_q) allocate |-> !fill_clash)
   else report("a_fill_distinct");
 
   a_entry_free :
-  assert property (disable iff (!rst_n) allocate |-> !entry_busy && !key_resident)
+  assert property (disable iff (!rst_n || !rst_q) allocate |-> !entry_busy && !key_resident)
   else report("a_entry_free");
 
   a_live_valid :
-  assert property (disable iff (!rst_n) beat_live |-> s3_valid_reg)
+  assert property (disable iff (!rst_n || !rst_q) beat_live |-> s3_valid_reg)
   else report("a_live_valid");
 
   a_first_beat_only :
-  assert property (disable iff (!rst_n) allocate |-> s3_beat_reg == 3'd0 && !s3_err_reg)
+  assert property (disable iff (!rst_n || !rst_q) allocate |-> s3_beat_reg == 3'd0 && !s3_err_reg)
   else report("a_first_beat_only");
 
   // COMMIT
   a_commit_clean :
-  assert property (disable iff (!rst_n) commit_now && !flush |-> started[commit_entry] &&
+  assert property (disable iff (!rst_n || !rst_q) commit_now && !flush |-> started[commit_entry] &&
                    clean[commit_entry] && ended[commit_entry])
   else report("a_commit_clean");
 
   a_commit_busy :
-  assert property (disable iff (!rst_n) (fill_commit_reg & ~fill_busy_reg) == '0)
+  assert property (disable iff (!rst_n || !rst_q) (fill_commit_reg & ~fill_busy_reg) == '0)
   else report("a_commit_busy");
 
   a_write_live :
-  assert property (disable iff (!rst_n) write_valid |-> beat_live && (allocate || continue_beat))
+  assert property (disable iff (!rst_n || !rst_q) write_valid |-> beat_live && (allocate || continue_beat))
   else report("a_write_live");
 
   // INPUTS
   a_fb_known :
-  assert property (disable iff (!rst_n) !$isunknown(
+  assert property (disable iff (!rst_n || !rst_q) !$isunknown(
       {fb_valid, fx_valid}
   ) && (fb_valid -> !$isunknown(
       {fb_entry, fb_beat, fb_err, fb_last}
@@ -482,7 +496,9 @@ module vd_cache_fill_sva #(
   else report("a_fb_known");
 
   a_commit_known :
-  assert property (disable iff (!rst_n) commit_now |-> !$isunknown({commit_way, commit_set}))
+  assert property (disable iff (!rst_n || !rst_q) commit_now |-> !$isunknown(
+      {commit_way, commit_set}
+  ))
   else report("a_commit_known");
 
   // EARLY MATCH
@@ -505,21 +521,21 @@ module vd_cache_fill_sva #(
   end
 
   a_early_alloc_match :
-  assert property (disable iff (!rst_n) s3_valid_reg |->
+  assert property (disable iff (!rst_n || !rst_q) s3_valid_reg |->
       (vd_cache_fill.hist_alloc_reg & (vd_cache_fill.s3_alloc_set_reg ^ late_alloc_set)) == 3'd0 &&
       (vd_cache_fill.hist_alloc_reg & late_alloc_set &
        (vd_cache_fill.s3_alloc_key_reg ^ late_alloc_key)) == 3'd0)
   else report("a_early_alloc_match");
 
   a_early_commit_push_match :
-  assert property (disable iff (!rst_n) s3_valid_reg |->
+  assert property (disable iff (!rst_n || !rst_q) s3_valid_reg |->
       (vd_cache_fill.hist_commit_reg & (vd_cache_fill.s3_commit_set_reg ^ late_commit_set)) ==
       2'd0 && (vd_cache_fill.hist_push_reg & (vd_cache_fill.s3_push_set_reg ^ late_push_set)) ==
       2'd0)
   else report("a_early_commit_push_match");
 
   a_early_entry_state :
-  assert property (disable iff (!rst_n) s3_valid_reg |->
+  assert property (disable iff (!rst_n || !rst_q) s3_valid_reg |->
       vd_cache_fill.s3_entry_busy_reg == fill_busy_reg[s3_entry_reg] &&
       vd_cache_fill.s3_entry_due_reg == (fill_commit_reg[s3_entry_reg] ||
       (vd_cache_fill.cand_valid_reg && vd_cache_fill.cand_index_reg == s3_entry_reg)))
@@ -529,7 +545,7 @@ module vd_cache_fill_sva #(
   // Each way's copies carry the request that the history and stage 1 imply.
   for (genvar w = 0; w < 4; w++) begin : g_side_copy
     a_side_write_copy :
-    assert property (disable iff (!rst_n)
+    assert property (disable iff (!rst_n || !rst_q)
         vd_cache_fill.side_wr_en_reg[w] ==
         (vd_cache_fill.alloc_write && vd_cache_fill.hist_way_reg[0] == w) &&
         (vd_cache_fill.side_wr_en_reg[w] -> vd_cache_fill.side_wr_addr_reg[w] ==
@@ -538,7 +554,7 @@ module vd_cache_fill_sva #(
     else report("a_side_write_copy");
 
     a_side_read_copy :
-    assert property (disable iff (!rst_n)
+    assert property (disable iff (!rst_n || !rst_q)
         vd_cache_fill.side_rd_en_reg[w] ==
         (vd_cache_fill.s1_valid_reg && vd_cache_fill.s1_beat_reg == 3'd0) &&
         (vd_cache_fill.side_rd_en_reg[w] -> vd_cache_fill.side_rd_addr_reg[w] ==
@@ -590,10 +606,10 @@ module vd_cache_fill_sva #(
 
   // COVER POINTS
   c_fill_poisoned :
-  cover property (@(posedge clk) disable iff (!rst_n) |vd_cache_fill.fill_poison_reg);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) |vd_cache_fill.fill_poison_reg);
 
   c_commits_waiting :
-  cover property (@(posedge clk) disable iff (!rst_n) $countones(
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) $countones(
       vd_cache_fill.fill_commit_reg
   ) > 1);
 
@@ -624,6 +640,11 @@ module vd_cache_hitq_sva #(
     input logic [ WORD_W-1:0] buf_word     [4][2]
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -636,34 +657,34 @@ module vd_cache_hitq_sva #(
 
   // PINS
   a_pins_balance :
-  assert property (disable iff (!rst_n) int'(count_reg) == $countones(hit_valid_reg))
+  assert property (disable iff (!rst_n || !rst_q) int'(count_reg) == $countones(hit_valid_reg))
   else report("a_pins_balance");
 
   a_no_overflow :
-  assert property (disable iff (!rst_n) push_valid |-> int'(count_reg) < DEPTH || pop)
+  assert property (disable iff (!rst_n || !rst_q) push_valid |-> int'(count_reg) < DEPTH || pop)
   else report("a_no_overflow");
 
   a_pop_after_read :
-  assert property (disable iff (!rst_n) pop |-> read_issue)
+  assert property (disable iff (!rst_n || !rst_q) pop |-> read_issue)
   else report("a_pop_after_read");
 
   // DATA PORTS
   a_port_single :
-  assert property (disable iff (!rst_n) (buf_write & way_read) == 4'd0)
+  assert property (disable iff (!rst_n || !rst_q) (buf_write & way_read) == 4'd0)
   else report("a_port_single");
 
   a_buffer_room :
-  assert property (disable iff (!rst_n) fill_valid && buf_full[fill_way] |-> buf_write[fill_way])
+  assert property (disable iff (!rst_n || !rst_q) fill_valid && buf_full[fill_way] |-> buf_write[fill_way])
   else report("a_buffer_room");
 
   a_full_writes :
-  assert property (disable iff (!rst_n) (buf_full & ~buf_write) == 4'd0)
+  assert property (disable iff (!rst_n || !rst_q) (buf_full & ~buf_write) == 4'd0)
   else report("a_full_writes");
 
   // A line is committed only after its beats left the buffer, so a hit never reads a word
   // that is still waiting there.
   a_read_not_buffered :
-  assert property (disable iff (!rst_n) read_issue |-> !(buf_valid[head_way][0] &&
+  assert property (disable iff (!rst_n || !rst_q) read_issue |-> !(buf_valid[head_way][0] &&
                    buf_word[head_way][0] == head_word) && !(buf_valid[head_way][1] &&
                    buf_word[head_way][1] == head_word))
   else report("a_read_not_buffered");
@@ -679,40 +700,40 @@ module vd_cache_hitq_sva #(
 
   for (genvar w = 0; w < 4; w++) begin : g_bank_copy
     a_bank_write_copy :
-    assert property (disable iff (!rst_n) buf_write[w] |=> vd_cache_hitq.bank_en_reg[w] &&
+    assert property (disable iff (!rst_n || !rst_q) buf_write[w] |=> vd_cache_hitq.bank_en_reg[w] &&
                      vd_cache_hitq.bank_we_reg[w] &&
                      vd_cache_hitq.bank_addr_reg[w] == last_buf_word[w])
     else report("a_bank_write_copy");
 
     a_bank_read_copy :
-    assert property (disable iff (!rst_n) way_read[w] |=> vd_cache_hitq.bank_en_reg[w] &&
+    assert property (disable iff (!rst_n || !rst_q) way_read[w] |=> vd_cache_hitq.bank_en_reg[w] &&
                      !vd_cache_hitq.bank_we_reg[w] &&
                      vd_cache_hitq.bank_addr_reg[w] == last_head_word)
     else report("a_bank_read_copy");
 
     a_bank_idle_copy :
-    assert property (disable iff (!rst_n) !buf_write[w] && !way_read[w] |=>
+    assert property (disable iff (!rst_n || !rst_q) !buf_write[w] && !way_read[w] |=>
                      !vd_cache_hitq.bank_en_reg[w])
     else report("a_bank_idle_copy");
   end
 
   a_out_room :
-  assert property (disable iff (!rst_n) out_push |-> int'(out_count) < 4)
+  assert property (disable iff (!rst_n || !rst_q) out_push |-> int'(out_count) < 4)
   else report("a_out_room");
 
   // COVER POINTS
   c_hit_queue_full :
-  cover property (@(posedge clk) disable iff (!rst_n) &vd_cache_hitq.hit_valid_reg);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) &vd_cache_hitq.hit_valid_reg);
 
   c_fill_buffer_full :
-  cover property (@(posedge clk) disable iff (!rst_n) |vd_cache_hitq.buf_full);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) |vd_cache_hitq.buf_full);
 
   c_head_blocked :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 |vd_cache_hitq.hit_valid_reg && vd_cache_hitq.head_blocked);
 
   c_out_fifo_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_cache_hitq.u_out.in_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_cache_hitq.u_out.in_ready);
 
 endmodule
 

@@ -14,27 +14,32 @@ module vd_cmd_fmap_sva (
     input wire busy
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   // FEATURE MAP BUFFER
   buffer_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> fmap_buf_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) beat_valid |-> fmap_buf_ready);
 
   buffer_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fmap_buf_pop |-> fmap_buf_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) fmap_buf_pop |-> fmap_buf_valid);
 
   // INVARIANTS
   // The summary is written from table beats and read for features, never in one cycle.
   summary_no_collision :
-  assert property (@(posedge clk) disable iff (!rst_n) !(table_valid && fm_take));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) !(table_valid && fm_take));
 
   restart_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) restart |-> !busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) restart |-> !busy);
 
   // COVER POINTS
   c_fmap_buffer_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_cmd_fmap.fmap_buf_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_cmd_fmap.fmap_buf_ready);
 
   c_fmap_bad :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 vd_cmd_fmap.f2_valid_reg && vd_cmd_fmap.f2_bad);
 
 endmodule

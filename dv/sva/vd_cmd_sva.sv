@@ -42,10 +42,15 @@ module vd_cmd_sva (
     input wire [               1:0] seq_state_reg
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   localparam [1:0] SEQ_WAIT = 2'd2;
 
   outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) !$isunknown(
       {
         abort,
         cmd_clr_enable,
@@ -61,7 +66,7 @@ module vd_cmd_sva (
 
   // READ REQUESTS
   rd_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid && !rd_req_ready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) rd_req_valid && !rd_req_ready |=>
       rd_req_valid && $stable(
       rd_req_addr
   ) && $stable(
@@ -69,12 +74,12 @@ module vd_cmd_sva (
   ));
 
   rd_req_burst :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) rd_req_valid |->
       (rd_req_len < 8'd32) && (rd_req_addr[4:0] == 5'd0) &&
       ({1'b0, rd_req_addr[11:0]} + {rd_req_len, 5'd0} + 13'd32 <= 13'd4096));
 
   no_read_while_aborting :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) $rose(
       rd_req_valid
   ) |-> !$past(
       aborting_reg || cfg_abort_req
@@ -83,7 +88,7 @@ module vd_cmd_sva (
   // JOB START
   // An abort may take back an offer that was not accepted.
   job_held :
-  assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) job_valid && !job_ready |=>
       (job_valid && $stable(
       job_data
   ) && $stable(
@@ -91,21 +96,21 @@ module vd_cmd_sva (
   )) || abort);
 
   job_bank_free :
-  assert property (@(posedge clk) disable iff (!rst_n) job_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) job_valid |->
       busy_reg[job_bank] && !running_reg[job_bank] && (job_bank == load_bank));
 
   // BROADCASTS
   tables_to_idle_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_wr_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) tbl_wr_valid |->
       !running_reg[tbl_wr_bank] && (tbl_wr_bank == load_bank));
 
   features_to_idle_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) fm_wr_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) fm_wr_valid |->
       !running_reg[fm_wr_bank] && (fm_wr_bank == load_bank));
 
   // RECORDS
   rec_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid && !rec_ready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) rec_valid && !rec_ready |=>
       (rec_valid && $stable(
       rec_data
   ) && $stable(
@@ -115,22 +120,22 @@ module vd_cmd_sva (
   )) || abort);
 
   rec_of_head :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) rec_valid |->
       busy_reg[rec_bank] && (rec_bank == head_reg) && (rec_addr[4:0] == 5'd0));
 
   // While an abort drains, only the aborted records of the flush may start.
   no_record_while_draining :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) $rose(
       rec_valid
   ) |-> !aborting_reg || flush_reg);
 
   rec_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_done_valid |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) rec_done_valid |=>
       seq_state_reg == SEQ_WAIT);
 
   // TABLE SET TO THE CACHE
   cj_before_offer :
-  assert property (@(posedge clk) disable iff (!rst_n) cj_valid |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) cj_valid |=>
       (job_valid && (job_bank == $past(
       cj_bank
   ))) || (ij_valid && (ij_bank == $past(
@@ -138,31 +143,31 @@ module vd_cmd_sva (
   ))));
 
   cj_after_tables :
-  assert property (@(posedge clk) disable iff (!rst_n) cj_valid |-> !tbl_wr_valid && !job_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) cj_valid |-> !tbl_wr_valid && !job_valid);
 
   // CONSUMER AND ABORT
   consumer_steps :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_consumer != $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) cmd_consumer != $past(
       cmd_consumer
   ) |-> evt_job_valid && (cmd_consumer == $past(
       cmd_consumer
   ) + 1'b1));
 
   abort_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) abort |=> !abort);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) abort |=> !abort);
 
   abort_once :
-  assert property (@(posedge clk) disable iff (!rst_n) abort |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) abort |-> $past(
       cfg_abort_req
   ) && !$past(
       aborting_reg
   ));
 
   no_launch_while_aborting :
-  assert property (@(posedge clk) disable iff (!rst_n) aborting_reg |-> !launched);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) aborting_reg |-> !launched);
 
   abort_end :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_clr_enable |->
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) cmd_clr_enable |->
       evt_abort_done && !aborting_reg && (busy_reg == 2'b00));
 
 endmodule

@@ -78,6 +78,11 @@ module vd_fetch_stream_sva #(
     input wire                                elem_err
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   localparam [8:0] ALL = BUF_BEATS;
   localparam REL_W = 33 - ELEM_SHIFT;
   localparam SHADOW_DEPTH = 16;
@@ -97,28 +102,28 @@ module vd_fetch_stream_sva #(
 
   // QUEUES
   range_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) range_valid && !halt |-> range_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) range_valid && !halt |-> range_in_ready);
 
   queue_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) absorb |-> queue_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) absorb |-> queue_in_ready);
 
   queue_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) load |-> queue_out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) load |-> queue_out_valid);
 
   elem_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) unpack_valid_reg |-> elem_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) unpack_valid_reg |-> elem_in_ready);
 
   // SPACE
   space_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       free_reg <= ALL && avail_reg + outstanding_reg <= ALL - free_reg);
 
   burst_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       issue |-> issue_len != 8'd0 && issue_len <= MAX_BURST && {1'b0, issue_len} <= free_reg);
 
   beat_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       rd_resp_valid |-> outstanding_reg != 9'd0 && avail_reg < ALL);
 
   // PRECOMPUTED VALUES
@@ -143,77 +148,77 @@ module vd_fetch_stream_sva #(
   end
 
   range_first_late :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       range_pop |-> in_first == {1'b0, shadow_start[shadow_rd]} +
       33'(ctx_addr[in_ctx*`VD_ADDR_W+5-ELEM_SHIFT+:ELEM_SHIFT]));
 
   run_next_sums :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       (issue_full |-> run_next_full == run_next_reg + REL_W'(issue_len)) and
       (issue_short |-> run_next_short == run_next_reg + REL_W'(issue_len)));
 
   run_beat_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) run_beat_reg == run_next_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) run_beat_reg == run_next_reg);
 
   run_base_late :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       issue |-> run_base_reg == ctx_base && run_high_up_reg == run_base_reg[58:32] + 27'd1);
 
   req1_address_late :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       issue |=> {req1_high, req1_mid[15:0], req1_low_reg[15:0]} ==
       $past(
       ctx_base + 59'(run_next_reg)
   ));
 
   req1_section_carries :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |=> req1_low_reg == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) issue |=> req1_low_reg == $past(
       {1'b0, ctx_base[15:0]} + {1'b0, run_next_reg[15:0]}
   ) && req1_mid == $past(
       {1'b0, ctx_base[31:16]} + 17'(run_next_reg >> 16) + 17'(ctx_base[15:0] + run_next_reg[15:0] > 17'hffff)
   ));
 
   req1_up_values :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       req1_valid_reg |-> req1_high_up_reg == req1_high_reg + 27'd1 &&
       req1_mid_up_reg == req1_mid_reg + 17'd1);
 
   // BUFFER REQUEST COPIES
   // The copies are loaded from next-state values and must equal the registers they track.
   buffer_write_early :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       beat_wr_en_reg == {COPIES{outstanding_reg != 9'd0}} &&
       beat_wr_slot_reg == {COPIES{write_slot_reg}});
 
   buffer_read_early :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       beat_rd_en_reg == {COPIES{active_reg}} && beat_rd_slot_reg == {COPIES{head_reg}});
 
   beat_written :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_resp_valid |-> beat_wr_en_reg[0]);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) rd_resp_valid |-> beat_wr_en_reg[0]);
 
   beat_read :
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> beat_rd_en_reg[0]);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) emit |-> beat_rd_en_reg[0]);
 
   // UNPACKER
   emit_has_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> avail_reg != 9'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) emit |-> avail_reg != 9'd0);
 
   share_has_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       load && queue_share && !queue_bare |-> hold_now);
 
   one_release :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) $onehot0(
       {emit_wrap, emit_last && release_cur_reg, load_release}
   ));
 
   release_has_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) release_beat |-> avail_reg != 9'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) release_beat |-> avail_reg != 9'd0);
 
   // READ PORT
   req_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
       rd_req_addr
   ) && $stable(
@@ -221,17 +226,17 @@ module vd_fetch_stream_sva #(
   ));
 
   req_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       rd_req_valid |-> rd_req_addr[4:0] == 5'd0 && rd_req_len < MAX_BURST &&
       {1'b0, rd_req_addr[11:5]} + {1'b0, rd_req_len} < 9'd128);
 
   no_request_in_abort :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       abort_reg && !rd_req_valid |=> !rd_req_valid);
 
   // ELEMENTS
   elem_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       elem_valid && !elem_ready && !abort |=> elem_valid && $stable(
       elem_data
   ) && $stable(
@@ -239,12 +244,12 @@ module vd_fetch_stream_sva #(
   ));
 
   no_unknown :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) !$isunknown(
       {rd_req_valid, elem_valid, idle}
   ));
 
   idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       idle |-> !rd_req_valid && !elem_valid && outstanding_reg == 9'd0);
 
 endmodule

@@ -45,6 +45,11 @@ module vd_fetch_sva (
     input wire                    bag_in_ready
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   localparam [`VD_CAUSE_W-1:0] TABLE_CAUSES = (1 << `VD_CAUSE_BAD_LEN) |
       (1 << `VD_CAUSE_BAD_OFFSETS) | (1 << `VD_CAUSE_BAD_TABLE);
   localparam [`VD_CAUSE_W-1:0] FETCH_CAUSE = 1 << `VD_CAUSE_FETCH;
@@ -54,33 +59,33 @@ module vd_fetch_sva (
 
   // JOB HANDSHAKE
   job_one_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) job_ready |-> !job_open_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) job_ready |-> !job_open_reg);
 
   job_no_unknown :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({job_ready, idle}));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) !$isunknown({job_ready, idle}));
 
   feature_bank_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       fm_wr_valid |-> !(ctx_loaded[0] && ctx_bank[0] == fm_wr_bank) &&
       !(ctx_loaded[1] && ctx_bank[1] == fm_wr_bank));
 
   // A context is handed to the emitter only while it holds a loaded job, and all three flags
   // clear together when its last bag is sent.
   context_taken_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n) (ctx_taken & ~ctx_loaded) == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) (ctx_taken & ~ctx_loaded) == 2'b00);
 
   // The emitter frees the open context only after the checker has finished it.
   context_sent_checked :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q || abort)
       sent |-> job_open_reg && ctx_validated[open_ctx_reg]);
 
   bag_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) bag_push |-> bag_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) bag_push |-> bag_in_ready);
 
   // The checker comes back to a checked context only once the other is checked, and that
   // context's next offsets are read only after it is freed, so no offset waits for it.
   checked_context_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q || abort)
       ctx_validated[check_done_ctx] |-> !off_valid);
 
   // BAG COUNTS
@@ -101,13 +106,13 @@ module vd_fetch_sva (
   end
 
   job_closed_at_count :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q || abort)
       vd_fetch.u_check.bag_pop |-> vd_fetch.u_check.job_last ==
       (closed_reg == requested_reg[vd_fetch.u_check.val_ctx_reg] - 1'b1));
 
   // BAG STREAM
   fq_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       fq_valid && !fq_ready && !abort |=> fq_valid &&
       $stable(
       {fq_hdr, fq_bank, fq_table, fq_mode, fq_beats, fq_cause, fq_count, fq_emb_addr,
@@ -115,15 +120,15 @@ module vd_fetch_sva (
   ));
 
   fq_no_unknown :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(fq_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) !$isunknown(fq_valid));
 
   fq_fields_known :
-  assert property (@(posedge clk) disable iff (!rst_n) fq_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) fq_valid |-> !$isunknown(
       {fq_hdr, fq_cause, fq_count, fq_job_last, fq_flag}
   ));
 
   header_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       fq_valid && fq_hdr |-> fq_count <= `VD_MAX_BAG_LEN &&
       (fq_cause == 8'd0 || fq_count == '0) &&
       (fq_cause & ~(TABLE_CAUSES | FETCH_CAUSE)) == 8'd0 &&
@@ -148,19 +153,19 @@ module vd_fetch_sva (
   end
 
   header_after_items :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q || abort)
       fq_valid && fq_hdr |-> items_left_reg == '0);
 
   item_after_header :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q || abort)
       fq_valid && !fq_hdr |-> items_left_reg != '0);
 
   weight_only_weighted :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q || abort)
       fq_valid && !fq_hdr && !weighted_reg |-> fq_weight == '0);
 
   idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       idle |-> !fq_valid && rd_req_valid == 3'b000 && !job_open_reg);
 
   // READ PORTS
@@ -176,7 +181,7 @@ module vd_fetch_sva (
       wire [7:0] len = rd_req_len[port*8+:8];
 
       req_held :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
           rd_req_valid[port] && !rd_req_ready[port] |=>
           rd_req_valid[port] && $stable(
           rd_req_addr[port*`VD_ADDR_W+:`VD_ADDR_W]
@@ -185,12 +190,14 @@ module vd_fetch_sva (
       ));
 
       req_shape :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
           rd_req_valid[port] |-> addr[4:0] == 5'd0 && len <= 8'd31 &&
           {1'b0, addr[11:5]} + {1'b0, len} < 9'd128);
 
       req_no_unknown :
-      assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rd_req_valid[port]));
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_q) !$isunknown(
+          rd_req_valid[port]
+      ));
     end
   endgenerate
 
@@ -199,22 +206,22 @@ module vd_fetch_sva (
       vd_fetch.u_emit.ctx_stride[63:32] : vd_fetch.u_emit.ctx_stride[31:0];
 
   stride_late :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       vd_fetch.u_emit.header_go |-> vd_fetch.u_emit.stride_reg == header_stride);
 
   bags_product_late :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       vd_fetch.peek_state_reg == vd_fetch.PEEK_COUNT |->
       {3'd0, vd_fetch.bags_low_reg} + {vd_fetch.bags_high_reg, 4'd0} ==
       vd_fetch.job_samples * vd_fetch.job_features);
 
   length_low_late :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       vd_fetch.u_check.pair_valid_reg |-> vd_fetch.u_check.pair_low_diff_reg ==
       {1'b0, vd_fetch.u_check.pair_high_reg[15:0]} - {1'b0, vd_fetch.u_check.pair_low_reg[15:0]});
 
   length_late :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       vd_fetch.u_check.pair_valid_reg |=> vd_fetch.u_check.cause_length_reg ==
       $past(
       vd_fetch.u_check.pair_high_reg - vd_fetch.u_check.pair_low_reg
@@ -222,31 +229,31 @@ module vd_fetch_sva (
 
   // COVER POINTS
   c_bag_fifo_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_fetch.u_bag_fifo.in_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_fetch.u_bag_fifo.in_ready);
 
   c_emit_fifo_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_fetch.u_emit.u_out_fifo.in_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_fetch.u_emit.u_out_fifo.in_ready);
 
   c_offset_queue_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_fetch.u_offsets.u_queue.in_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_fetch.u_offsets.u_queue.in_ready);
 
   c_id_queue_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_fetch.u_ids.u_queue.in_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_fetch.u_ids.u_queue.in_ready);
 
   c_weight_queue_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_fetch.u_weights.u_queue.in_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_fetch.u_weights.u_queue.in_ready);
 
   c_offset_ranges_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_fetch.u_offsets.u_range_fifo.in_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_fetch.u_offsets.u_range_fifo.in_ready);
 
   c_id_ranges_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_fetch.u_ids.u_range_fifo.in_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_fetch.u_ids.u_range_fifo.in_ready);
 
   c_weight_ranges_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_fetch.u_weights.u_range_fifo.in_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_fetch.u_weights.u_range_fifo.in_ready);
 
   c_id_elements_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_fetch.u_ids.u_elem_fifo.in_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_fetch.u_ids.u_elem_fifo.in_ready);
 
 endmodule
 

@@ -13,29 +13,36 @@ module vd_fifo_sva #(
     input logic [COUNT_W-1:0] count
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) 32'(count) <= DEPTH);
 
   a_no_x_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({in_valid, out_ready}));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) !$isunknown(
+      {in_valid, out_ready}
+  ));
 
   a_push_tracks :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
                    !clear && in_valid && in_ready && !(out_valid && out_ready) |=> count == $past(
       count
   ) + 1);
 
   a_pop_tracks :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
                    !clear && out_valid && out_ready && !(in_valid && in_ready) |=> count == $past(
       count
   ) - 1);
 
   a_full_blocks :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) == DEPTH |-> !in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) 32'(count) == DEPTH |-> !in_ready);
 
   a_empty_blocks :
-  assert property (@(posedge clk) disable iff (!rst_n) count == 0 |-> !out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) count == 0 |-> !out_valid);
 
 endmodule
 

@@ -42,6 +42,11 @@ module vd_hash_sva #(
     input wire [PEND_W-1:0] inflight_reg
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   localparam [`VD_CAUSE_W-1:0] OUTCOME_CAUSES = (1 << `VD_CAUSE_BAD_TABLE) |
       (1 << `VD_CAUSE_RANGE) | (1 << `VD_CAUSE_FETCH);
   localparam [PEND_W:0] CREDITS = OUT_DEPTH;
@@ -65,57 +70,59 @@ module vd_hash_sva #(
   // READ HANDSHAKE
   // An abort flushes the FIFO, so it is the one legal way for a read to disappear.
   rq_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rq_waiting |=> rq_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) rq_waiting |=> rq_valid);
 
   rq_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rq_waiting |=> $stable(rq_payload));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) rq_waiting |=> $stable(
+      rq_payload
+  ));
 
   outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) !$isunknown(
       {hq_valid, rq_valid, hc_valid, hq_ready, idle}
   ));
 
   rq_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       rq_valid |-> rq_beats >= 4'd1 && rq_beats <= 4'd8 && rq_addr[5:0] == 6'd0);
 
   // OUTPUT FIFO AND CREDITS
   fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> req_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) fifo_push |-> req_in_ready);
 
   fifo_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) rq_valid |-> fifo_count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) rq_valid |-> fifo_count != '0);
 
   credits_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) credits_used <= CREDITS);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) credits_used <= CREDITS);
 
   // OUTCOMES
   outcome_single :
-  assert property (@(posedge clk) disable iff (!rst_n) hc_valid |-> zero_single || cause_single);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) hc_valid |-> zero_single || cause_single);
 
   // TABLE COPY
   // A bank is rewritten only while none of its items is in flight.
   table_no_collision :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       !(tbl_wr_valid && table_rd_en && {tbl_wr_bank, tbl_wr_index} == table_rd_addr));
 
   // ABORT AND IDLE
   abort_to_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) abort |=> idle);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) abort |=> idle);
 
   idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !rq_valid && !hc_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) idle |-> !rq_valid && !hc_valid);
 
   // COVER POINTS
   c_request_fifo_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_hash.req_in_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_hash.req_in_ready);
 
   c_out_of_range :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 vd_hash.s2_valid_reg && !vd_hash.s2_in_range_reg);
 
   c_zero_row :
-  cover property (@(posedge clk) disable iff (!rst_n) vd_hash.hc_valid_reg && vd_hash.hc_zero_reg);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) vd_hash.hc_valid_reg && vd_hash.hc_zero_reg);
 
 endmodule
 

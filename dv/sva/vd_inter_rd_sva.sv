@@ -28,6 +28,11 @@ module vd_inter_rd_sva #(
     input logic                wt_valid
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   localparam [2:0] WT_IDLE = 3'd0;
 
   default clocking cb @(posedge clk);
@@ -35,28 +40,28 @@ module vd_inter_rd_sva #(
 
   // REQUESTS
   a_req_held :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       rd_req_valid[0] && !rd_req_ready[0] |=> abort || (rd_req_valid[0] && $stable(
       {rd_req_addr[63:0], rd_req_len[7:0]}
   )));
 
   a_req_held_weights :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       rd_req_valid[1] && !rd_req_ready[1] |=> abort || (rd_req_valid[1] && $stable(
       {rd_req_addr[127:64], rd_req_len[15:8]}
   )));
 
   a_no_read_in_abort :
-  assert property (disable iff (!rst_n) abort |-> rd_req_valid == 2'b00);
+  assert property (disable iff (!rst_n || !rst_q) abort |-> rd_req_valid == 2'b00);
 
   // a burst stays inside its 4 KB page and within 32 beats
   a_req_page :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       rd_req_valid[0] |-> rd_req_len[7:0] <= 8'd15 && rd_req_addr[4:0] == 5'd0 &&
       {1'b0, rd_req_addr[11:0]} + {rd_req_len[7:0], 5'd0} + 13'd32 <= 13'd4096);
 
   a_req_page_weights :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       rd_req_valid[1] |-> rd_req_len[15:8] <= 8'd31 && rd_req_addr[68:64] == 5'd0 &&
       {1'b0, rd_req_addr[75:64]} + {rd_req_len[15:8], 5'd0} + 13'd32 <= 13'd4096);
 
@@ -66,13 +71,13 @@ module vd_inter_rd_sva #(
   // A dense read goes out only into an entry reserved for it, and the tile never
   // returns more entries than it has.
   a_credit_bound :
-  assert property (disable iff (!rst_n) credit_reg <= ENTRIES);
+  assert property (disable iff (!rst_n || !rst_q) credit_reg <= ENTRIES);
 
   a_start_with_credit :
-  assert property (disable iff (!rst_n) dn_start |-> credit_reg != 0);
+  assert property (disable iff (!rst_n || !rst_q) dn_start |-> credit_reg != 0);
 
   a_release_owed :
-  assert property (disable iff (!rst_n) dn_release |-> credit_reg != ENTRIES || dn_start);
+  assert property (disable iff (!rst_n || !rst_q) dn_release |-> credit_reg != ENTRIES || dn_start);
 
   // The dense read of sample s starts only once the tile has taken every embedding of sample
   // s-3, counted over all samples since the last reset or abort.
@@ -90,53 +95,53 @@ module vd_inter_rd_sva #(
   end
 
   a_start_after_embeddings :
-  assert property (disable iff (!rst_n) dn_start && !abort |-> samples_started < samples_taken + 3);
+  assert property (disable iff (!rst_n || !rst_q) dn_start && !abort |-> samples_started < samples_taken + 3);
 
   // The tile takes a sample only into a free bank and frees a bank only with its sample's
   // dense vector, so the lead never passes 3 + DENSE_ENTRIES.
   a_taken_bound :
-  assert property (disable iff (!rst_n) samples_taken <= samples_started + DENSE_ENTRIES);
+  assert property (disable iff (!rst_n || !rst_q) samples_taken <= samples_started + DENSE_ENTRIES);
 
   a_sample_queue :
-  assert property (disable iff (!rst_n) dn_start |-> sb_in_ready);
+  assert property (disable iff (!rst_n || !rst_q) dn_start |-> sb_in_ready);
 
   a_dense_expected :
-  assert property (disable iff (!rst_n) dn_valid |-> sb_valid);
+  assert property (disable iff (!rst_n || !rst_q) dn_valid |-> sb_valid);
 
   // WEIGHTS
   // Weight reads follow the tile's load request and push into the reserved scratchpad.
   a_weights_after_request :
-  assert property (disable iff (!rst_n) rd_req_valid[1] |-> wt_state_reg != WT_IDLE);
+  assert property (disable iff (!rst_n || !rst_q) rd_req_valid[1] |-> wt_state_reg != WT_IDLE);
 
   a_wl_only_idle :
-  assert property (disable iff (!rst_n) wl_valid && wl_ready |-> wt_state_reg == WT_IDLE);
+  assert property (disable iff (!rst_n || !rst_q) wl_valid && wl_ready |-> wt_state_reg == WT_IDLE);
 
   a_done_after_beats :
-  assert property (disable iff (!rst_n) wt_done |-> !wt_valid);
+  assert property (disable iff (!rst_n || !rst_q) wt_done |-> !wt_valid);
 
   // RESPONSES
   a_dense_response_expected :
-  assert property (disable iff (!rst_n) rd_resp_valid[0] |-> dn_out_reg != 12'd0);
+  assert property (disable iff (!rst_n || !rst_q) rd_resp_valid[0] |-> dn_out_reg != 12'd0);
 
   a_weight_response_expected :
-  assert property (disable iff (!rst_n) rd_resp_valid[1] |-> wt_out_reg != 12'd0);
+  assert property (disable iff (!rst_n || !rst_q) rd_resp_valid[1] |-> wt_out_reg != 12'd0);
 
   a_dense_last :
-  assert property (disable iff (!rst_n) dn_valid && dn_last |-> sb_valid);
+  assert property (disable iff (!rst_n || !rst_q) dn_valid && dn_last |-> sb_valid);
 
   // COVER POINTS
   c_dense_credit_spent :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 vd_inter_rd.dn_state_reg == vd_inter_rd.DN_WAIT && vd_inter_rd.credit_reg == 0);
 
   c_sample_beats_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_inter_rd.sb_in_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_inter_rd.sb_in_ready);
 
   c_beat_dropped :
-  cover property (@(posedge clk) disable iff (!rst_n) vd_inter_rd.dn_beat && vd_inter_rd.drop_reg);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) vd_inter_rd.dn_beat && vd_inter_rd.drop_reg);
 
   c_weight_error :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 vd_inter_rd.wt_done_reg && vd_inter_rd.wt_done_err_reg);
 
 endmodule

@@ -48,56 +48,61 @@ module vd_inter_sva (
     input logic         is_inter
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
 
   // JOB QUEUE
   // Every consumer is at or ahead of the output side, which frees entries.
   a_queue_bound :
-  assert property (disable iff (!rst_n) queued <= 2'd2);
+  assert property (disable iff (!rst_n || !rst_q) queued <= 2'd2);
 
   a_consumers_ahead :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       ((tj_ptr_reg - out_ptr_reg) <= queued) && ((dn_ptr_reg - out_ptr_reg) <= queued) &&
       ((wt_ptr_reg - out_ptr_reg) <= queued));
 
   a_ij_room :
-  assert property (disable iff (!rst_n) ij_valid && ij_ready |-> queued != 2'd2);
+  assert property (disable iff (!rst_n || !rst_q) ij_valid && ij_ready |-> queued != 2'd2);
 
   // FEATURE TAP
   // The writer and the tile take an interaction beat in the same cycle, or neither does.
   a_tap_joint :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       wq_valid && wq_ready |-> ww_valid && ww_ready && (!is_inter || (fe_valid && fe_ready)));
 
   a_tap_only_together :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       (ww_valid && ww_ready) || (fe_valid && fe_ready) |-> wq_valid && wq_ready);
 
   a_tap_plain_jobs :
-  assert property (disable iff (!rst_n) fe_valid |-> is_inter);
+  assert property (disable iff (!rst_n || !rst_q) fe_valid |-> is_inter);
 
   // TILE HANDSHAKES
   a_tj_held :
-  assert property (disable iff (!rst_n) tj_valid && !tj_ready && !abort |=> tj_valid && $stable(
+  assert property (disable iff (!rst_n || !rst_q) tj_valid && !tj_ready && !abort |=> tj_valid && $stable(
       {tj_features, tj_r0, tj_diag, tj_project, tj_cols, tj_samples}
   ));
 
   a_tj_fields :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       tj_valid |-> tj_features >= 6'd1 && tj_features <= 6'd31 && tj_r0 >= 4'd1 && tj_r0 <= 4'd8);
 
   // an offered result or weight load request stays offered and unchanged
   a_tr_held :
-  assert property (disable iff (!rst_n) tr_valid && !tr_ready && !abort |=> tr_valid && $stable(
+  assert property (disable iff (!rst_n || !rst_q) tr_valid && !tr_ready && !abort |=> tr_valid && $stable(
       {tr_data, tr_count, tr_proj, tr_sample_last, tr_status[8], tr_status[4]}
   ));
 
   a_tr_count :
-  assert property (disable iff (!rst_n) tr_valid |-> tr_count >= 4'd1 && tr_count <= 4'd8);
+  assert property (disable iff (!rst_n || !rst_q) tr_valid |-> tr_count >= 4'd1 && tr_count <= 4'd8);
 
   a_wl_held :
-  assert property (disable iff (!rst_n) wl_valid && !wl_ready && !abort |=> wl_valid);
+  assert property (disable iff (!rst_n || !rst_q) wl_valid && !wl_ready && !abort |=> wl_valid);
 
   // Results are packed, so only the last beat of the triangle or of the projection is short.
   logic short_pending;
@@ -116,24 +121,24 @@ module vd_inter_sva (
 
   // WRITER
   a_iw_held :
-  assert property (disable iff (!rst_n) iw_valid && !iw_ready && !abort |=> iw_valid && $stable(
+  assert property (disable iff (!rst_n || !rst_q) iw_valid && !iw_ready && !abort |=> iw_valid && $stable(
       {iw_data, iw_addr, iw_last, iw_job_last}
   ));
 
   a_job_last_ends_burst :
-  assert property (disable iff (!rst_n) iw_valid && iw_job_last |-> iw_last);
+  assert property (disable iff (!rst_n || !rst_q) iw_valid && iw_job_last |-> iw_last);
 
   // ABORT AND IDLE
   a_abort_quiet :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       abort |=> !iw_valid && !dn_valid && !wt_valid && !tj_valid && !tr_ready && !wl_ready);
 
   a_idle_quiet :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       idle |-> !iw_valid && !dn_valid && !wt_valid && !tj_valid && !fe_valid && queued == 2'd0);
 
   a_no_x :
-  assert property (disable iff (!rst_n) !$isunknown(
+  assert property (disable iff (!rst_n || !rst_q) !$isunknown(
       {
         ij_ready,
         wq_ready,
@@ -151,10 +156,10 @@ module vd_inter_sva (
 
   // COVER POINTS
   c_two_jobs_held :
-  cover property (@(posedge clk) disable iff (!rst_n) vd_inter.queued == 2);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) vd_inter.queued == 2);
 
   c_weights_skipped :
-  cover property (@(posedge clk) disable iff (!rst_n) vd_inter.wt_skip);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) vd_inter.wt_skip);
 
 endmodule
 

@@ -77,6 +77,11 @@ module vd_mshr_sva #(
     input logic [  `VD_ENTRY_W-1:0] fx_entry
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   localparam int NODE_COUNT = 2 * NUM_READS;
   localparam int RESERVE = 8;
   localparam logic [7:0] CAUSE_ROW_ERR = 8'h20;
@@ -97,139 +102,141 @@ module vd_mshr_sva #(
 
   // HANDSHAKES DRIVEN
   a_no_x :
-  assert property (disable iff (!rst_n) !$isunknown(
+  assert property (disable iff (!rst_n || !rst_q) !$isunknown(
       {mq_ready, ar_valid, rb_ready, pb_valid, idle, init_done, fb_valid, fx_valid}
   ))
   else report("a_no_x");
 
   a_ar_held :
-  assert property (disable iff (!rst_n) ar_valid && !ar_ready |=> ar_valid)
+  assert property (disable iff (!rst_n || !rst_q) ar_valid && !ar_ready |=> ar_valid)
   else report("a_ar_held");
 
   a_ar_stable :
-  assert property (disable iff (!rst_n) ar_valid && !ar_ready |=> $stable(
+  assert property (disable iff (!rst_n || !rst_q) ar_valid && !ar_ready |=> $stable(
       {ar_entry, ar_addr, ar_beats}
   ))
   else report("a_ar_stable");
 
   a_ar_known :
-  assert property (disable iff (!rst_n) ar_valid |-> !$isunknown({ar_entry, ar_addr, ar_beats}))
+  assert property (disable iff (!rst_n || !rst_q) ar_valid |-> !$isunknown(
+      {ar_entry, ar_addr, ar_beats}
+  ))
   else report("a_ar_known");
 
   a_pb_held :
-  assert property (disable iff (!rst_n) pb_valid && !pb_ready |=> pb_valid)
+  assert property (disable iff (!rst_n || !rst_q) pb_valid && !pb_ready |=> pb_valid)
   else report("a_pb_held");
 
   a_pb_stable :
-  assert property (disable iff (!rst_n) pb_valid && !pb_ready |=> $stable(
+  assert property (disable iff (!rst_n || !rst_q) pb_valid && !pb_ready |=> $stable(
       {pb_slot, pb_gen, pb_beat, pb_data, pb_weight, pb_mode, pb_cause, pb_last}
   ))
   else report("a_pb_stable");
 
   a_pb_known :
-  assert property (disable iff (!rst_n) pb_valid |-> !$isunknown(
+  assert property (disable iff (!rst_n || !rst_q) pb_valid |-> !$isunknown(
       {pb_slot, pb_gen, pb_beat, pb_weight, pb_mode, pb_cause, pb_last}
   ))
   else report("a_pb_known");
 
   a_no_ready_before_init :
-  assert property (disable iff (!rst_n) !init_done |-> !mq_ready && !rb_ready)
+  assert property (disable iff (!rst_n || !rst_q) !init_done |-> !mq_ready && !rb_ready)
   else report("a_no_ready_before_init");
 
   // RECORDS
   a_pb_cause :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
                    pb_valid |-> pb_cause == 8'd0 || pb_cause == CAUSE_ROW_ERR || pb_cause == CAUSE_TIMEOUT)
   else report("a_pb_cause");
 
   a_flagged_last :
-  assert property (disable iff (!rst_n) pb_valid && pb_cause != 8'd0 |-> pb_last)
+  assert property (disable iff (!rst_n || !rst_q) pb_valid && pb_cause != 8'd0 |-> pb_last)
   else report("a_flagged_last");
 
   // QUEUES
   a_ar_queue_push :
-  assert property (disable iff (!rst_n) alloc |-> ar_queue_ready)
+  assert property (disable iff (!rst_n || !rst_q) alloc |-> ar_queue_ready)
   else report("a_ar_queue_push");
 
   a_entry_pop :
-  assert property (disable iff (!rst_n) alloc |-> free_entry_valid)
+  assert property (disable iff (!rst_n || !rst_q) alloc |-> free_entry_valid)
   else report("a_entry_pop");
 
   a_node_pop :
-  assert property (disable iff (!rst_n) alloc || append |-> free_node_valid)
+  assert property (disable iff (!rst_n || !rst_q) alloc || append |-> free_node_valid)
   else report("a_node_pop");
 
   a_entry_push :
-  assert property (disable iff (!rst_n) free_entry_push |-> int'(free_entry_count) < NUM_READS)
+  assert property (disable iff (!rst_n || !rst_q) free_entry_push |-> int'(free_entry_count) < NUM_READS)
   else report("a_entry_push");
 
   a_node_push :
-  assert property (disable iff (!rst_n) node_free_valid && !abort |-> int'(free_node_count) < NODE_COUNT)
+  assert property (disable iff (!rst_n || !rst_q) node_free_valid && !abort |-> int'(free_node_count) < NODE_COUNT)
   else report("a_node_push");
 
   a_timeout_push :
-  assert property (disable iff (!rst_n) expire_valid |-> int'(timeout_count) < NUM_READS)
+  assert property (disable iff (!rst_n || !rst_q) expire_valid |-> int'(timeout_count) < NUM_READS)
   else report("a_timeout_push");
 
   a_timeout_pop :
-  assert property (disable iff (!rst_n) timeout_pop |-> timeout_valid)
+  assert property (disable iff (!rst_n || !rst_q) timeout_pop |-> timeout_valid)
   else report("a_timeout_pop");
 
   // ENTRY INVARIANTS
   a_free_count :
-  assert property (disable iff (!rst_n) int'(free_entry_count) == NUM_READS - $countones(
+  assert property (disable iff (!rst_n || !rst_q) int'(free_entry_count) == NUM_READS - $countones(
       entry_used
   ))
   else report("a_free_count");
 
   a_alloc_free :
-  assert property (disable iff (!rst_n) alloc |-> !entry_used[target])
+  assert property (disable iff (!rst_n || !rst_q) alloc |-> !entry_used[target])
   else report("a_alloc_free");
 
   // The entry and fill RAMs are written at the free list's head.
   a_alloc_head :
-  assert property (disable iff (!rst_n) alloc |-> target == free_entry)
+  assert property (disable iff (!rst_n || !rst_q) alloc |-> target == free_entry)
   else report("a_alloc_head");
 
   a_append_open :
-  assert property (disable iff (!rst_n) append |-> entry_open[target])
+  assert property (disable iff (!rst_n || !rst_q) append |-> entry_open[target])
   else report("a_append_open");
 
   a_one_action :
-  assert property (disable iff (!rst_n) !(alloc && append))
+  assert property (disable iff (!rst_n || !rst_q) !(alloc && append))
   else report("a_one_action");
 
   a_beat_issued :
-  assert property (disable iff (!rst_n) rb_valid |-> entry_used[rb_index] && issued_reg[rb_index])
+  assert property (disable iff (!rst_n || !rst_q) rb_valid |-> entry_used[rb_index] && issued_reg[rb_index])
   else report("a_beat_issued");
 
   a_issue_live :
-  assert property (disable iff (!rst_n) ar_issue |-> entry_used[ar_queue_entry] && !entry_stale[ar_queue_entry])
+  assert property (disable iff (!rst_n || !rst_q) ar_issue |-> entry_used[ar_queue_entry] && !entry_stale[ar_queue_entry])
   else report("a_issue_live");
 
   a_expire_outstanding :
-  assert property (disable iff (!rst_n) expire_valid |-> entry_outstanding[expire_entry])
+  assert property (disable iff (!rst_n || !rst_q) expire_valid |-> entry_outstanding[expire_entry])
   else report("a_expire_outstanding");
 
   a_timeout_pending :
-  assert property (disable iff (!rst_n) timeout_pop |-> pending_reg[timeout_entry])
+  assert property (disable iff (!rst_n || !rst_q) timeout_pop |-> pending_reg[timeout_entry])
   else report("a_timeout_pending");
 
   a_pending_held :
-  assert property (disable iff (!rst_n) int'(timeout_count) == $countones(pending_reg))
+  assert property (disable iff (!rst_n || !rst_q) int'(timeout_count) == $countones(pending_reg))
   else report("a_pending_held");
 
   a_abort_stales :
-  assert property (disable iff (!rst_n) abort |=> (entry_live | entry_expired) == '0)
+  assert property (disable iff (!rst_n || !rst_q) abort |=> (entry_live | entry_expired) == '0)
   else report("a_abort_stales");
 
   // CREDIT RESERVE
   a_entry_reserve :
-  assert property (disable iff (!rst_n) alloc && !s2_oldest |-> int'(free_entry_count) > RESERVE)
+  assert property (disable iff (!rst_n || !rst_q) alloc && !s2_oldest |-> int'(free_entry_count) > RESERVE)
   else report("a_entry_reserve");
 
   a_node_reserve :
-  assert property (disable iff (!rst_n) (alloc || append) && !s2_oldest |-> int'(free_node_count) > RESERVE)
+  assert property (disable iff (!rst_n || !rst_q) (alloc || append) && !s2_oldest |-> int'(free_node_count) > RESERVE)
   else report("a_node_reserve");
 
   // FILL TAP
@@ -245,43 +252,43 @@ module vd_mshr_sva #(
   end
 
   a_fb_taken :
-  assert property (disable iff (!rst_n) fb_valid |-> rb_valid && rb_ready && !abort)
+  assert property (disable iff (!rst_n || !rst_q) fb_valid |-> rb_valid && rb_ready && !abort)
   else report("a_fb_taken");
 
   a_fb_live :
-  assert property (disable iff (!rst_n) fb_valid |-> entry_live[rb_index] && fill_reg[rb_index])
+  assert property (disable iff (!rst_n || !rst_q) fb_valid |-> entry_live[rb_index] && fill_reg[rb_index])
   else report("a_fb_live");
 
   a_fb_entry :
-  assert property (disable iff (!rst_n) fb_valid |-> int'(fb_entry) == int'(rb_index))
+  assert property (disable iff (!rst_n || !rst_q) fb_valid |-> int'(fb_entry) == int'(rb_index))
   else report("a_fb_entry");
 
   a_fb_order :
-  assert property (disable iff (!rst_n) fb_valid |-> fb_beat == fill_next_beat[rb_index])
+  assert property (disable iff (!rst_n || !rst_q) fb_valid |-> fb_beat == fill_next_beat[rb_index])
   else report("a_fb_order");
 
   a_fb_known :
-  assert property (disable iff (!rst_n) fb_valid |-> !$isunknown(
+  assert property (disable iff (!rst_n || !rst_q) fb_valid |-> !$isunknown(
       {fb_entry, fb_beat, fb_err, fb_last, fb_fctx}
   ))
   else report("a_fb_known");
 
   a_fx_expire :
-  assert property (disable iff (!rst_n) fx_valid |-> expire_valid && int'(fx_entry) == int'(expire_entry)
+  assert property (disable iff (!rst_n || !rst_q) fx_valid |-> expire_valid && int'(fx_entry) == int'(expire_entry)
                    && fill_reg[expire_entry])
   else report("a_fx_expire");
 
   a_fill_on_alloc :
-  assert property (disable iff (!rst_n) alloc_fill |-> alloc && !epoch_clear)
+  assert property (disable iff (!rst_n || !rst_q) alloc_fill |-> alloc && !epoch_clear)
   else report("a_fill_on_alloc");
 
   a_epoch_clears :
-  assert property (disable iff (!rst_n) epoch_clear |=> fill_reg == '0)
+  assert property (disable iff (!rst_n || !rst_q) epoch_clear |=> fill_reg == '0)
   else report("a_epoch_clears");
 
   // Only an allocation with a fill sets a flag, one entry at a time.
   a_fill_set_by_alloc :
-  assert property (disable iff (!rst_n) $countones(
+  assert property (disable iff (!rst_n || !rst_q) $countones(
       fill_reg & ~$past(fill_reg)
   ) <= ($past(
       alloc_fill
@@ -355,69 +362,71 @@ module vd_mshr_sva #(
   end
 
   a_book_waiting :
-  assert property (disable iff (!rst_n) pb_current |-> book_ended[pb_slot] < book_taken[pb_slot])
+  assert property (disable iff (!rst_n || !rst_q) pb_current |-> book_ended[pb_slot] < book_taken[pb_slot])
   else report("a_book_waiting");
 
   a_book_beat_range :
-  assert property (disable iff (!rst_n) pb_data_record |-> 4'(pb_beat) < book_beats[pb_slot])
+  assert property (disable iff (!rst_n || !rst_q) pb_data_record |-> 4'(pb_beat) < book_beats[pb_slot])
   else report("a_book_beat_range");
 
   a_book_first_beat :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
                    pb_data_record && pb_beat == 3'd0 |-> book_beat[pb_slot][0] < book_taken[pb_slot])
   else report("a_book_first_beat");
 
   a_book_beat_order :
-  assert property (disable iff (!rst_n) pb_data_record && pb_beat != 3'd0 |->
+  assert property (disable iff (!rst_n || !rst_q) pb_data_record && pb_beat != 3'd0 |->
                    book_beat[pb_slot][pb_beat] < book_beat[pb_slot][pb_beat-3'd1])
   else report("a_book_beat_order");
 
   a_book_last_beat :
-  assert property (disable iff (!rst_n) pb_data_record && !book_mixed[pb_slot] |->
+  assert property (disable iff (!rst_n || !rst_q) pb_data_record && !book_mixed[pb_slot] |->
                    pb_last == (4'(pb_beat) == book_beats[pb_slot] - 4'd1))
   else report("a_book_last_beat");
 
   a_book_flagged_last :
-  assert property (disable iff (!rst_n) pb_current && pb_cause != 8'd0 |-> pb_last)
+  assert property (disable iff (!rst_n || !rst_q) pb_current && pb_cause != 8'd0 |-> pb_last)
   else report("a_book_flagged_last");
 
   // The idle flag is registered, so a request taken in the cycle before is not yet part of it.
   a_book_idle :
-  assert property (disable iff (!rst_n) idle && !$past(mq_fire) |-> book_waiting == 0)
+  assert property (disable iff (!rst_n || !rst_q) idle && !$past(mq_fire) |-> book_waiting == 0)
   else report("a_book_idle");
 
   a_ar_free_id :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
                    ar_valid && ar_ready |-> int'(ar_entry) < NUM_READS && !id_busy[ar_entry[INDEX_W-1:0]])
   else report("a_ar_free_id");
 
   // IDLE
   a_idle_empty :
-  assert property (disable iff (!rst_n) idle |-> $past(entry_used) == '0)
+  assert property (disable iff (!rst_n || !rst_q) idle |-> $past(entry_used) == '0)
   else report("a_idle_empty");
 
   a_idle_nodes :
-  assert property (disable iff (!rst_n) idle |-> int'($past(free_node_count)) == NODE_COUNT)
+  assert property (disable iff (!rst_n || !rst_q) idle |-> int'($past(
+      free_node_count
+  )) == NODE_COUNT)
   else report("a_idle_nodes");
 
   // COVER POINTS
   c_request_fifo_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_mshr.req_in_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_mshr.req_in_ready);
 
   c_ar_queue_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !ar_queue_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !ar_queue_ready);
 
   c_entries_at_reserve :
-  cover property (@(posedge clk) disable iff (!rst_n) int'(free_entry_count) == `VD_CREDIT_RESERVE);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) int'(free_entry_count) == `VD_CREDIT_RESERVE);
 
   c_entries_all_busy :
-  cover property (@(posedge clk) disable iff (!rst_n) free_entry_count == 0);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) free_entry_count == 0);
 
   c_nodes_all_busy :
-  cover property (@(posedge clk) disable iff (!rst_n) free_node_count == 0);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) free_node_count == 0);
 
   c_timeout_walk :
-  cover property (@(posedge clk) disable iff (!rst_n) timeout_valid && timeout_pop);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) timeout_valid && timeout_pop);
 
 endmodule
 
@@ -441,6 +450,11 @@ module vd_mshr_cam_sva #(
     input logic [  INDEX_W-1:0] hit_index
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -453,44 +467,44 @@ module vd_mshr_cam_sva #(
 
   // The node link is read by hit_index, ahead of the hit decision.
   a_hit_index :
-  assert property (disable iff (!rst_n) append |-> hit_index == target)
+  assert property (disable iff (!rst_n || !rst_q) append |-> hit_index == target)
   else report("a_hit_index");
 
   a_one_match :
-  assert property (disable iff (!rst_n) s2_valid_reg |-> $onehot0(s2_match_reg))
+  assert property (disable iff (!rst_n || !rst_q) s2_valid_reg |-> $onehot0(s2_match_reg))
   else report("a_one_match");
 
   a_pop_valid :
-  assert property (disable iff (!rst_n) req_pop |-> req_valid)
+  assert property (disable iff (!rst_n || !rst_q) req_pop |-> req_valid)
   else report("a_pop_valid");
 
   a_act_valid :
-  assert property (disable iff (!rst_n) alloc || append |-> s2_valid_reg && !abort)
+  assert property (disable iff (!rst_n || !rst_q) alloc || append |-> s2_valid_reg && !abort)
   else report("a_act_valid");
 
   // COVER POINTS
   c_match_closing :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 s2_valid_reg && vd_mshr_cam.still_open && vd_mshr_cam.closing);
 
   c_reserve_holds_entry :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 s2_valid_reg && !abort && !vd_mshr_cam.hit && !vd_mshr_cam.is_oldest &&
                 vd_mshr_cam.free_entry_valid &&
                 vd_mshr_cam.free_entry_count <= vd_mshr_cam.ENTRY_RESERVE);
 
   c_reserve_holds_node :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 s2_valid_reg && !abort && !vd_mshr_cam.is_oldest && vd_mshr_cam.free_node_valid &&
                 vd_mshr_cam.free_node_count <= vd_mshr_cam.NODE_RESERVE);
 
   c_reserve_serves_oldest :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 alloc && vd_mshr_cam.is_oldest &&
                 vd_mshr_cam.free_entry_count <= vd_mshr_cam.ENTRY_RESERVE);
 
   c_bypass_new_entry :
-  cover property (@(posedge clk) disable iff (!rst_n) req_pop && vd_mshr_cam.bypass);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) req_pop && vd_mshr_cam.bypass);
 
 endmodule
 
@@ -513,6 +527,11 @@ module vd_mshr_walk_sva (
     input logic       out_ready
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -524,52 +543,52 @@ module vd_mshr_walk_sva (
   endfunction
 
   a_beat_offered :
-  assert property (disable iff (!rst_n) take_beat |-> rb_valid && rb_ready)
+  assert property (disable iff (!rst_n || !rst_q) take_beat |-> rb_valid && rb_ready)
   else report("a_beat_offered");
 
   a_one_source :
-  assert property (disable iff (!rst_n) !(take_beat && take_timeout))
+  assert property (disable iff (!rst_n || !rst_q) !(take_beat && take_timeout))
   else report("a_one_source");
 
   a_left_range :
-  assert property (disable iff (!rst_n) job_valid_reg |-> job_left_reg != 6'd0 && job_left_reg <= 6'd32)
+  assert property (disable iff (!rst_n || !rst_q) job_valid_reg |-> job_left_reg != 6'd0 && job_left_reg <= 6'd32)
   else report("a_left_range");
 
   a_one_left_late :
-  assert property (disable iff (!rst_n) job_valid_reg |-> job_one_left_reg == (job_left_reg == 6'd1))
+  assert property (disable iff (!rst_n || !rst_q) job_valid_reg |-> job_one_left_reg == (job_left_reg == 6'd1))
   else report("a_one_left_late");
 
   // A later node's address is the link in the read data still held by the read stage.
   a_link_held :
-  assert property (disable iff (!rst_n) job_issue && !job_first_reg |-> read_valid_reg)
+  assert property (disable iff (!rst_n || !rst_q) job_issue && !job_first_reg |-> read_valid_reg)
   else report("a_link_held");
 
   // An abort clears the stages at its edge. It goes in the antecedent, where it is sampled,
   // because a registered abort has already fallen when the disable condition is read.
   a_read_held :
-  assert property (disable iff (!rst_n) read_valid_reg && !out_ready && !abort |=> read_valid_reg)
+  assert property (disable iff (!rst_n || !rst_q) read_valid_reg && !out_ready && !abort |=> read_valid_reg)
   else report("a_read_held");
 
   // With the pool ready, a waiting walk reads a node at least every other cycle.
   a_walk_progress :
-  assert property (disable iff (!rst_n) (job_valid_reg && pb_ready && !abort) [* 3] |-> job_issue)
+  assert property (disable iff (!rst_n || !rst_q) (job_valid_reg && pb_ready && !abort) [* 3] |-> job_issue)
   else report("a_walk_progress");
 
   a_rb_ready_no_x :
-  assert property (disable iff (!rst_n) !$isunknown({rb_ready, take_beat, take_timeout}))
+  assert property (disable iff (!rst_n || !rst_q) !$isunknown({rb_ready, take_beat, take_timeout}))
   else report("a_rb_ready_no_x");
 
   // COVER POINTS
   c_fanout_limit :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 vd_mshr_walk.job_load && int'(vd_mshr_walk.fanout) == `VD_MAX_FANOUT);
 
   c_beat_and_timeout :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 rb_valid && vd_mshr_walk.timeout_valid && vd_mshr_walk.load_ok);
 
   c_out_fifo_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !out_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !out_ready);
 
 endmodule
 
@@ -589,6 +608,11 @@ module vd_mshr_queue_sva #(
     input logic               buffer_in_ready
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -600,27 +624,27 @@ module vd_mshr_queue_sva #(
   endfunction
 
   a_count_range :
-  assert property (disable iff (!rst_n) int'(count) <= COUNT)
+  assert property (disable iff (!rst_n || !rst_q) int'(count) <= COUNT)
   else report("a_count_range");
 
   a_no_push_full :
-  assert property (disable iff (!rst_n) push && !restart |-> int'(count) < COUNT)
+  assert property (disable iff (!rst_n || !rst_q) push && !restart |-> int'(count) < COUNT)
   else report("a_no_push_full");
 
   a_no_pop_empty :
-  assert property (disable iff (!rst_n) pop && !restart |-> head_valid)
+  assert property (disable iff (!rst_n || !rst_q) pop && !restart |-> head_valid)
   else report("a_no_pop_empty");
 
   a_head_counted :
-  assert property (disable iff (!rst_n) head_valid |-> count != '0)
+  assert property (disable iff (!rst_n || !rst_q) head_valid |-> count != '0)
   else report("a_head_counted");
 
   a_buffer_room :
-  assert property (disable iff (!rst_n) fetch_reg |-> buffer_in_ready)
+  assert property (disable iff (!rst_n || !rst_q) fetch_reg |-> buffer_in_ready)
   else report("a_buffer_room");
 
   a_known :
-  assert property (disable iff (!rst_n) !$isunknown({push, pop, head_valid}))
+  assert property (disable iff (!rst_n || !rst_q) !$isunknown({push, pop, head_valid}))
   else report("a_known");
 
 endmodule

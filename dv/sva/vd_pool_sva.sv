@@ -80,6 +80,11 @@ module vd_pool_sva #(
     input logic                         head_pop
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -93,77 +98,79 @@ module vd_pool_sva #(
 
   // FAN-OUT BEATS
   a_pb_ready_no_x :
-  assert property (disable iff (!rst_n) !$isunknown(pb_ready));
+  assert property (disable iff (!rst_n || !rst_q) !$isunknown(pb_ready));
 
   a_pb_held :
-  assert property (disable iff (!rst_n) pb_valid && !pb_ready && !abort |=> pb_valid);
+  assert property (disable iff (!rst_n || !rst_q) pb_valid && !pb_ready && !abort |=> pb_valid);
 
   a_pb_stable :
-  assert property (disable iff (!rst_n) pb_valid && !pb_ready && !abort |=> $stable(
+  assert property (disable iff (!rst_n || !rst_q) pb_valid && !pb_ready && !abort |=> $stable(
       {pb_slot, pb_gen, pb_beat, pb_data, pb_weight, pb_cause, pb_last}
   ));
 
   a_pb_ready_only_full :
-  assert property (disable iff (!rst_n) !pb_ready |-> ret_count == 5'd16);
+  assert property (disable iff (!rst_n || !rst_q) !pb_ready |-> ret_count == 5'd16);
 
   a_flagged_is_last :
-  assert property (disable iff (!rst_n) pb_valid && pb_cause != 8'h00 |-> pb_last);
+  assert property (disable iff (!rst_n || !rst_q) pb_valid && pb_cause != 8'h00 |-> pb_last);
 
   // one beat per cycle whenever the readout leaves the read port alone
   a_full_rate :
-  assert property (disable iff (!rst_n) ret_out_valid && !read_issue && !abort |-> ret_pop);
+  assert property (disable iff (!rst_n || !rst_q) ret_out_valid && !read_issue && !abort |-> ret_pop);
 
   // the registered head waits for the multiply stage and is never lost
   a_head_held :
-  assert property (disable iff (!rst_n) head_valid_reg && !head_pop && !abort |=> head_valid_reg);
+  assert property (disable iff (!rst_n || !rst_q) head_valid_reg && !head_pop && !abort |=> head_valid_reg);
 
   a_head_fills :
-  assert property (disable iff (!rst_n) ret_pop |=> head_valid_reg);
+  assert property (disable iff (!rst_n || !rst_q) ret_pop |=> head_valid_reg);
 
   a_ret_no_underflow :
-  assert property (disable iff (!rst_n) ret_pop |-> ret_out_valid);
+  assert property (disable iff (!rst_n || !rst_q) ret_pop |-> ret_out_valid);
 
   // RETIREMENT AND READOUT
   a_rt_held :
-  assert property (disable iff (!rst_n) rt_valid && !rt_ready && !abort |=> rt_valid);
+  assert property (disable iff (!rst_n || !rst_q) rt_valid && !rt_ready && !abort |=> rt_valid);
 
   a_rt_stable :
-  assert property (disable iff (!rst_n) rt_valid && !rt_ready && !abort |=> $stable(
+  assert property (disable iff (!rst_n || !rst_q) rt_valid && !rt_ready && !abort |=> $stable(
       {rt_slot, rt_beats}
   ));
 
   a_ro_no_x :
-  assert property (disable iff (!rst_n) !$isunknown({ro_valid, rt_ready, pc_valid, rt_free_valid}));
+  assert property (disable iff (!rst_n || !rst_q) !$isunknown(
+      {ro_valid, rt_ready, pc_valid, rt_free_valid}
+  ));
 
   a_ro_held :
-  assert property (disable iff (!rst_n) ro_valid && !ro_ready && !abort |=> ro_valid);
+  assert property (disable iff (!rst_n || !rst_q) ro_valid && !ro_ready && !abort |=> ro_valid);
 
   a_ro_stable :
-  assert property (disable iff (!rst_n) ro_valid && !ro_ready && !abort |=> $stable(
+  assert property (disable iff (!rst_n || !rst_q) ro_valid && !ro_ready && !abort |=> $stable(
       {ro_data, ro_beat, ro_last, ro_beats, ro_cause, ro_emb_addr, ro_stat_addr}
   ));
 
   a_ro_framing :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       ro_valid |-> ({1'b0, ro_beat} < ro_beats) && (ro_last == ({1'b0, ro_beat} == ro_beats - 1)));
 
   // a fetched word always finds the output word or the spare word free
   a_ro_no_overwrite :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       fetch_valid_reg |-> !out_valid_reg || !skid_valid_reg || ro_ready);
   a_skid_behind_out :
-  assert property (disable iff (!rst_n) skid_valid_reg |-> out_valid_reg);
+  assert property (disable iff (!rst_n || !rst_q) skid_valid_reg |-> out_valid_reg);
   // readout reads never take two cycles of the port running
   a_readout_spaced :
-  assert property (disable iff (!rst_n) read_req_reg |-> !read_issue);
+  assert property (disable iff (!rst_n || !rst_q) read_req_reg |-> !read_issue);
 
   a_free_single :
-  assert property (disable iff (!rst_n) rt_free_valid |=> !rt_free_valid);
+  assert property (disable iff (!rst_n || !rst_q) rt_free_valid |=> !rt_free_valid);
 
   // ACCUMULATOR HAZARDS
   // Every contribution of a retiring slot has landed, so no RMW of it is left.
   a_readout_after_writes :
-  assert property (disable iff (!rst_n) read_issue |-> !same_slot(
+  assert property (disable iff (!rst_n || !rst_q) read_issue |-> !same_slot(
       mul_valid_reg, mul_flag_reg, mul_addr_reg, read_slot_reg
   ) && !same_slot(
       old_valid_reg, old_flag_reg, old_addr_reg, read_slot_reg
@@ -174,71 +181,71 @@ module vd_pool_sva #(
   ));
 
   a_readout_not_written :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       read_req_reg && acc_wr_en |-> acc_wr_addr_reg[ACC_AW-1:0] != acc_rd_addr_reg[ACC_AW-1:0]);
   // REQUEST COPIES
   // The registered requests are the port's reads and writes, which the forwarding matches
   // take from the stage registers.
   a_rd_request :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       acc_rd_en_reg[0] == (rmw_read || read_req_reg) && !(rmw_read && read_req_reg) &&
       (rmw_read -> acc_rd_addr_reg[ACC_AW-1:0] == mul_addr_reg));
   a_wr_request :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       acc_wr_en == (sum_valid_reg && !sum_flag_reg) &&
       (acc_wr_en -> acc_wr_addr_reg[ACC_AW-1:0] == sum_addr_reg));
 
   // the matches taken a stage early agree with the addresses they stand for
   a_old_match_early :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       old_valid_reg |-> old_match_sum_reg == (acc_wr_en && sum_addr_reg == old_addr_reg));
 
   // the add stage's old value already holds the word the sum stage writes to its address
   a_add_forward_early :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       add_valid_reg && acc_wr_en && sum_addr_reg == add_addr_reg |->
       add_old_reg == sum_data_reg && add_old_carry_reg == sum_carry_reg);
 
   // a max compares whole lanes, so its old value never holds a pending carry
   a_max_old_resolved :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       add_valid_reg && !add_flag_reg && add_max_reg && add_has_old_reg |-> add_old_carry_reg == '0);
 
   a_readout_active :
-  assert property (disable iff (!rst_n) read_issue |-> read_active_reg);
+  assert property (disable iff (!rst_n || !rst_q) read_issue |-> read_active_reg);
 
   // CONTRIBUTIONS
   a_count_current_gen :
-  assert property (disable iff (!rst_n) pc_valid && !abort |-> pc_gen == cur_gen);
+  assert property (disable iff (!rst_n || !rst_q) pc_valid && !abort |-> pc_gen == cur_gen);
 
   // ABORT
   a_abort_empties :
-  assert property (disable iff (!rst_n) abort |=> idle);
+  assert property (disable iff (!rst_n || !rst_q) abort |=> idle);
 
   a_idle_quiet :
-  assert property (disable iff (!rst_n) idle |-> !ro_valid && !pc_valid);
+  assert property (disable iff (!rst_n || !rst_q) idle |-> !ro_valid && !pc_valid);
 
   // COVER POINTS
   c_forward_distance1 :
-  cover property (@(posedge clk) disable iff (!rst_n) old_valid_reg && vd_pool.old_match_add);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) old_valid_reg && vd_pool.old_match_add);
 
   c_forward_distance2 :
-  cover property (@(posedge clk) disable iff (!rst_n) old_valid_reg && old_match_sum_reg);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) old_valid_reg && old_match_sum_reg);
 
   c_forward_distance3 :
-  cover property (@(posedge clk) disable iff (!rst_n) old_valid_reg && vd_pool.old_match_done_reg);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) old_valid_reg && vd_pool.old_match_done_reg);
 
   c_forward_max :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 old_valid_reg && vd_pool.old_match_add && vd_pool.old_max_reg);
 
   c_return_fifo_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !pb_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !pb_ready);
 
   c_readout_spare_word :
-  cover property (@(posedge clk) disable iff (!rst_n) skid_valid_reg);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) skid_valid_reg);
   c_readout_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) ro_valid && !ro_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) ro_valid && !ro_ready);
 
 endmodule
 

@@ -39,92 +39,97 @@ module vd_requant_sva (
     input logic         word_half_reg
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
 
   // OUTPUT HANDSHAKE
   a_wq_no_x :
-  assert property (disable iff (!rst_n) !$isunknown(wq_valid));
+  assert property (disable iff (!rst_n || !rst_q) !$isunknown(wq_valid));
 
   a_wq_held :
-  assert property (disable iff (!rst_n) wq_valid && !wq_ready && !abort |=> wq_valid);
+  assert property (disable iff (!rst_n || !rst_q) wq_valid && !wq_ready && !abort |=> wq_valid);
 
   a_wq_stable :
-  assert property (disable iff (!rst_n) wq_valid && !wq_ready && !abort |=> $stable(
+  assert property (disable iff (!rst_n || !rst_q) wq_valid && !wq_ready && !abort |=> $stable(
       {wq_data, wq_first, wq_last, wq_bank, wq_emb_addr, wq_stat_addr, wq_status, wq_job_last}
   ));
 
   // INPUT HANDSHAKE
   a_ro_ready_no_x :
-  assert property (disable iff (!rst_n) !$isunknown(ro_ready));
+  assert property (disable iff (!rst_n || !rst_q) !$isunknown(ro_ready));
 
   a_ro_held :
-  assert property (disable iff (!rst_n) ro_valid && !ro_ready && !abort |=> ro_valid);
+  assert property (disable iff (!rst_n || !rst_q) ro_valid && !ro_ready && !abort |=> ro_valid);
 
   a_ro_stable :
-  assert property (disable iff (!rst_n) ro_valid && !ro_ready && !abort |=> $stable(
+  assert property (disable iff (!rst_n || !rst_q) ro_valid && !ro_ready && !abort |=> $stable(
       {ro_beat, ro_last, ro_bank, ro_table, ro_count, ro_recip_addr, ro_cause}
   ));
 
   // the ROM address comes registered with the count and addresses the count's reciprocal
   a_recip_addr :
-  assert property (disable iff (!rst_n) ro_valid |-> ro_recip_addr == 10'(ro_count - 11'd1));
+  assert property (disable iff (!rst_n || !rst_q) ro_valid |-> ro_recip_addr == 10'(ro_count - 11'd1));
 
   // QUEUES
   a_out_no_overflow :
-  assert property (disable iff (!rst_n) lanes_valid |-> out_in_ready);
+  assert property (disable iff (!rst_n || !rst_q) lanes_valid |-> out_in_ready);
 
   a_credit_range :
-  assert property (disable iff (!rst_n) out_used_reg <= 4'd8);
+  assert property (disable iff (!rst_n || !rst_q) out_used_reg <= 4'd8);
 
   a_hdr_no_overflow :
-  assert property (disable iff (!rst_n) hdr_push |-> hdr_in_ready);
+  assert property (disable iff (!rst_n || !rst_q) hdr_push |-> hdr_in_ready);
 
   a_hdr_no_underflow :
-  assert property (disable iff (!rst_n) hdr_pop |-> hdr_out_valid);
+  assert property (disable iff (!rst_n || !rst_q) hdr_pop |-> hdr_out_valid);
 
   a_hdr_with_beat :
-  assert property (disable iff (!rst_n) wq_valid |-> hdr_out_valid);
+  assert property (disable iff (!rst_n || !rst_q) wq_valid |-> hdr_out_valid);
 
   // BAG CONTEXT
   a_first_half_has_context :
-  assert property (disable iff (!rst_n) pend_take |-> pend_valid_reg);
+  assert property (disable iff (!rst_n || !rst_q) pend_take |-> pend_valid_reg);
 
   // a bag's context is taken with its first half only
   a_context_first_half :
-  assert property (disable iff (!rst_n) pend_take |-> !word_half_reg);
+  assert property (disable iff (!rst_n || !rst_q) pend_take |-> !word_half_reg);
 
   a_table_read_not_written :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       table_rd_en && tbl_wr_valid |-> {tbl_wr_bank, tbl_wr_index} != {ro_bank, ro_table});
 
   // STATUS WORD
   a_status_reserved_zero :
-  assert property (disable iff (!rst_n) wq_valid && wq_last |-> wq_status[15:8] == 8'h00);
+  assert property (disable iff (!rst_n || !rst_q) wq_valid && wq_last |-> wq_status[15:8] == 8'h00);
 
   a_flagged_bag_unsaturated :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       wq_valid && wq_last && wq_status[7:0] != 8'h00 |-> wq_status[31:16] == 16'h0000);
 
   a_sat_bound :
-  assert property (disable iff (!rst_n) wq_valid && wq_last |-> wq_status[31:16] <= 16'd512);
+  assert property (disable iff (!rst_n || !rst_q) wq_valid && wq_last |-> wq_status[31:16] <= 16'd512);
 
   // ABORT
   a_abort_empties :
-  assert property (disable iff (!rst_n) abort |=> idle);
+  assert property (disable iff (!rst_n || !rst_q) abort |=> idle);
 
   a_idle_quiet :
-  assert property (disable iff (!rst_n) idle |-> !wq_valid);
+  assert property (disable iff (!rst_n || !rst_q) idle |-> !wq_valid);
 
   // COVER POINTS
   c_header_fifo_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_requant.hdr_in_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_requant.hdr_in_ready);
 
   c_out_fifo_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_requant.out_in_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_requant.out_in_ready);
 
   c_mean_waits :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 vd_requant.word_valid_reg && vd_requant.mean_valid_reg);
 
 endmodule

@@ -84,6 +84,11 @@ module vd_seq_sva #(
     input wire [`VD_SLOT_W-1:0] pc_slot_reg
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   localparam SHADOW_SLOTS = 1 << `VD_SLOT_W;
   localparam logic [`VD_SLOT_W-1:0] LAST_SLOT = `VD_SLOT_W'(unsigned'(NUM_SLOTS - 1));
   localparam logic [`VD_LEN_W-1:0] ONE = 1;
@@ -216,88 +221,92 @@ module vd_seq_sva #(
 
   // HANDSHAKES
   outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) !$isunknown(
       {fq_ready, hq_valid, rt_valid, oldest_valid, idle, cur_gen}
   ));
 
   // Items pass straight through, so these also hold the fetcher to its side of the channel.
   hq_held :
-  assert property (@(posedge clk) disable iff (!rst_n) hq_waiting |=> hq_valid || abort);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) hq_waiting |=> hq_valid || abort);
 
   hq_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) hq_waiting |=> abort || $stable(hq_payload));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) hq_waiting |=> abort || $stable(
+      hq_payload
+  ));
 
   rt_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rt_waiting |=> rt_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) rt_waiting |=> rt_valid);
 
   rt_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rt_waiting |=> $stable(rt_payload));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) rt_waiting |=> $stable(
+      rt_payload
+  ));
 
   // RING ORDER
   hq_in_ring_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       hq_valid |-> hq_slot == cur_slot && hq_gen == cur_gen && allocated[cur_slot]);
 
   // BAG FRAMING
   header_after_items :
-  assert property (@(posedge clk) disable iff (!rst_n) fq_valid && fq_hdr |-> items_left == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) fq_valid && fq_hdr |-> items_left == '0);
 
   items_after_header :
-  assert property (@(posedge clk) disable iff (!rst_n) fq_valid && !fq_hdr |-> items_left != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) fq_valid && !fq_hdr |-> items_left != '0);
 
   header_needs_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) hdr_accept |-> !allocated[next_alloc]);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) hdr_accept |-> !allocated[next_alloc]);
 
   // SLOT ORDER AND COUNTS
   retire_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) rt_valid |-> rt_slot == next_retire);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) rt_valid |-> rt_slot == next_retire);
 
   retire_complete :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       rt_valid |-> allocated[rt_slot] && received[rt_slot] == rt_count &&
       expected[rt_slot] == rt_count);
 
   hc_within_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       hc_counted |-> hc_total <= {1'b0, expected[hc_slot]});
 
   pc_within_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       pc_counted |-> pc_total <= {1'b0, expected[pc_slot]});
 
   hc_names_live_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       hc_counted |-> allocated[hc_slot] && !retired[hc_slot]);
 
   pc_names_live_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       pc_counted |-> allocated[pc_slot] && !retired[pc_slot]);
 
   retire_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       rt_valid |-> rt_header == header[rt_slot] && rt_cause == cause[rt_slot] &&
       rt_zero_seen == zero_seen[rt_slot]);
 
   retire_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) retire_wait <= RETIRE_BOUND);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) retire_wait <= RETIRE_BOUND);
 
   free_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       rt_free_valid |-> rt_free_slot == next_free && retired[rt_free_slot]);
 
   oldest_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       oldest_valid |-> allocated[oldest_slot] && !retired[oldest_slot]);
 
   // RETIREMENT FIFO AND HEADER RAM
   rt_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid_reg |-> rt_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) fetch_valid_reg |-> rt_in_ready);
 
   rt_fifo_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) rt_valid |-> rt_count_used != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) rt_valid |-> rt_count_used != '0);
 
   header_ram_no_collision :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       !(hdr_accept && launch && alloc_index == launch_index));
 
   // SLOT RING
@@ -318,54 +327,54 @@ module vd_seq_sva #(
   wire [`VD_SLOT_W:0] busy_needed = unlaunched_reg + (`VD_SLOT_W + 1)'(launched);
 
   alloc_pointer_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       alloc_ptr_reg == next_alloc && busy_reg == allocated[NUM_SLOTS-1:0]);
 
   launch_pointer_in_ring :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       int'(launch_ptr_reg) < NUM_SLOTS && int'(unlaunched_reg) <= NUM_SLOTS &&
       ring_alloc == alloc_ptr_reg);
 
   held_slots_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) busy_needed <= busy_count);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) busy_needed <= busy_count);
 
   fetch_slot_in_ring :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid_reg |-> fetch_slot_reg == ring_fetch);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) fetch_valid_reg |-> fetch_slot_reg == ring_fetch);
 
   rt_slot_in_ring :
-  assert property (@(posedge clk) disable iff (!rst_n) rt_valid |-> rt_slot == ring_head);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) rt_valid |-> rt_slot == ring_head);
 
   hits_on_held_slots :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       (!hc_hit_reg || allocated[hc_slot_reg]) &&
       (!pc_hit_reg || allocated[pc_slot_reg]));
 
   // ABORT
   abort_steps_generation :
-  assert property (@(posedge clk) disable iff (!rst_n) abort |=> cur_gen == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) abort |=> cur_gen == $past(
       cur_gen
   ) + 1'b1 && idle);
 
   abort_blocks_input :
-  assert property (@(posedge clk) disable iff (!rst_n) abort |-> !fq_ready && !hq_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) abort |-> !fq_ready && !hq_valid);
 
   // COVER POINTS
   c_slots_all_busy :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 vd_seq.fq_valid && vd_seq.fq_hdr && !vd_seq.alloc_free);
 
   c_two_outcomes_one_slot :
-  cover property (@(posedge clk) disable iff (!rst_n) |(vd_seq.hc_hits & vd_seq.pc_hits));
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) |(vd_seq.hc_hits & vd_seq.pc_hits));
 
   c_launch_waits_room :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 vd_seq.oldest_valid && vd_seq.launch_done && !vd_seq.rt_room);
 
   c_retire_fifo_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_seq.rt_in_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_seq.rt_in_ready);
 
   c_stale_outcome :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 vd_seq.pc_valid && vd_seq.pc_gen != vd_seq.cur_gen_reg);
 
 endmodule

@@ -65,10 +65,15 @@ module vd_tile_sva #(
     input logic [                RING_W-1:0] ring_read_addr
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !rst_q);
 
   // FEATURE BANK OWNERSHIP
   initial begin
@@ -310,13 +315,13 @@ module vd_tile_sva #(
 
   // COVER POINTS
   c_descriptor_fifo_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_tile.u_out.desc_in_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_tile.u_out.desc_in_ready);
 
   c_beat_fifo_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_tile.u_out.beat_in_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_tile.u_out.beat_in_ready);
 
   c_result_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) tr_valid && !tr_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) tr_valid && !tr_ready);
 
 endmodule
 
