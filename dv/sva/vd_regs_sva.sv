@@ -30,9 +30,14 @@ module vd_regs_sva (
     input wire                 irq
 );
 
+  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
+  // edge needs this to cover the checks that span it.
+  logic rst_q;
+  always @(posedge clk) rst_q <= rst_n;
+
   // RESET
-  // Every ready and valid is low from the first edge with reset asserted through the first
-  // cycle after it, and the slave is ready in the second cycle.
+  // Every ready and valid is low in the cycle after an edge with reset asserted. The edge at which
+  // the readies rise again is counted from rst_n at the pin, so the top's checker holds it.
   // The outputs come from flops, which hold their power-up values until the first edge.
   logic clocked;
   initial clocked = 1'b0;
@@ -43,15 +48,8 @@ module vd_regs_sva (
       !rst_n
   ) |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
 
-  reset_accepts :
-  assert property (@(posedge clk) clocked && rst_n && $past(
-      rst_n
-  ) && $past(
-      !rst_n, 2
-  ) |-> s_axil_awready && s_axil_wready && s_axil_arready);
-
   handshakes_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) !$isunknown(
       {
         s_axil_awready,
         s_axil_wready,
@@ -67,79 +65,79 @@ module vd_regs_sva (
   // HANDSHAKES
   // The master keeps its requests up until they are taken.
   aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awvalid && !s_axil_awready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) s_axil_awvalid && !s_axil_awready |=>
       s_axil_awvalid);
 
   w_held :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_wvalid && !s_axil_wready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) s_axil_wvalid && !s_axil_wready |=>
       s_axil_wvalid);
 
   ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_arvalid && !s_axil_arready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) s_axil_arvalid && !s_axil_arready |=>
       s_axil_arvalid);
 
   b_held :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) s_axil_bvalid && !s_axil_bready |=>
       s_axil_bvalid);
 
   r_held :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid && !s_axil_rready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) s_axil_rvalid && !s_axil_rready |=>
       s_axil_rvalid && $stable(
       s_axil_rdata
   ));
 
   responses_okay :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       (s_axil_bresp == `VD_AXI_OKAY) && (s_axil_rresp == `VD_AXI_OKAY));
 
   // A read samples the registers in the cycle after its AR handshake, and RVALID rises in the
   // cycle after the sample. No second AR is taken until the R handshake.
   read_sample_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_arvalid && s_axil_arready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) s_axil_arvalid && s_axil_arready |=>
       vd_regs.rd_sample_reg);
 
   read_data_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) vd_regs.rd_sample_reg |=> s_axil_rvalid);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) vd_regs.rd_sample_reg |=> s_axil_rvalid);
 
   read_data_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) $rose(
       s_axil_rvalid
   ) |-> $past(
       vd_regs.rd_sample_reg
   ));
 
   one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) vd_regs.rd_sample_reg || s_axil_rvalid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) vd_regs.rd_sample_reg || s_axil_rvalid |->
       !s_axil_arready);
 
   one_write :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> !wr_fire);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) s_axil_bvalid |-> !wr_fire);
 
   write_needs_both :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_fire |-> aw_full_reg && w_full_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) wr_fire |-> aw_full_reg && w_full_reg);
 
   // INVARIANTS
   abort_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_abort_req |=> !cfg_abort_req);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) cfg_abort_req |=> !cfg_abort_req);
 
   enable_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_clr_enable |=> !cfg_enable);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) cmd_clr_enable |=> !cfg_enable);
 
   irq_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> irq == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) 1'b1 |=> irq == $past(
       |(int_status_reg & int_enable_reg)
   ));
 
   abort_done_set :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_abort_done |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) evt_abort_done |=>
       int_status_reg[`VD_INT_ABORT_DONE]);
 
   record_err_set :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_record_err |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) evt_record_err |=>
       int_status_reg[`VD_INT_RECORD_ERR]);
 
   abort_done_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) $rose(
       int_status_reg[`VD_INT_ABORT_DONE]
   ) |-> $past(
       evt_abort_done
@@ -147,30 +145,32 @@ module vd_regs_sva (
 
   // COVER POINTS
   c_address_before_data :
-  cover property (@(posedge clk) disable iff (!rst_n) aw_full_reg && !w_full_reg);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) aw_full_reg && !w_full_reg);
 
   c_data_before_address :
-  cover property (@(posedge clk) disable iff (!rst_n) w_full_reg && !aw_full_reg);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) w_full_reg && !aw_full_reg);
 
   // A write lands in the cycle a read samples, so the read returns the old value.
   c_read_and_write :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_fire && vd_regs.rd_sample_reg);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) wr_fire && vd_regs.rd_sample_reg);
 
   // The read samples in the cycle after the write lands and returns the new value.
   c_read_after_write :
-  cover property (@(posedge clk) disable iff (!rst_n) vd_regs.rd_sample_reg && $past(wr_fire));
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) vd_regs.rd_sample_reg && $past(
+      wr_fire
+  ));
 
   c_b_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) s_axil_bvalid && !s_axil_bready);
 
   c_r_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid && !s_axil_rready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) s_axil_rvalid && !s_axil_rready);
 
   c_coalesce_count :
-  cover property (@(posedge clk) disable iff (!rst_n) vd_regs.count_hit);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) vd_regs.count_hit);
 
   c_coalesce_timer :
-  cover property (@(posedge clk) disable iff (!rst_n) vd_regs.timer_hit && !vd_regs.count_hit);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) vd_regs.timer_hit && !vd_regs.count_hit);
 
 endmodule
 

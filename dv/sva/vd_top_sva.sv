@@ -94,8 +94,71 @@ module vd_top_sva #(
     input logic                    clr_counters,
     input logic [            31:0] cnt_tile_stall,
     input logic                    m_axi_arvalid,
-    input logic                    m_axi_arready
+    input logic                    m_axi_arready,
+    input logic                    s_axil_awready,
+    input logic                    s_axil_wready,
+    input logic                    s_axil_bvalid,
+    input logic                    s_axil_arready,
+    input logic                    s_axil_rvalid,
+    input logic                    m_axi_row_arvalid,
+    input logic                    m_axi_rready,
+    input logic                    m_axi_wvalid,
+    input logic                    irq
 );
+
+  // RESET FROM THE PIN
+  // The core takes rst_n through RESET_DEPTH registers, and the port VALID and READY flops are
+  // held until the core's last reset edge. The books below follow the port flops, so events of
+  // the cycles before the core's reset are dropped with it.
+  localparam int RESET_DEPTH = 2;
+  logic [RESET_DEPTH+1:0] rst_low;  // rst_n low at the previous edges, the latest in bit 0
+  logic clocked;  // the outputs hold their power-up values until the first edge
+  initial begin
+    rst_low = '1;
+    clocked = 1'b0;
+  end
+  always @(posedge clk) begin
+    rst_low <= {rst_low[RESET_DEPTH:0], !rst_n};
+    clocked <= 1'b1;
+  end
+
+  wire ports_held = !rst_n || |rst_low[RESET_DEPTH-1:0];
+
+  // Kept off one edge past the core's reset for checks that look back a cycle. The disable
+  // condition is evaluated on current values, so it covers the edge before the pulse as well.
+  wire checks_off = !rst_n || |rst_low;
+
+  wire port_handshakes = s_axil_awready || s_axil_wready || s_axil_bvalid || s_axil_arready ||
+      s_axil_rvalid || m_axi_row_arvalid || row_rready || m_axi_arvalid || m_axi_rready ||
+      m_axi_awvalid || m_axi_wvalid || m_axi_bready;
+
+  a_reset_ports_quiet :
+  assert property (@(posedge clk) clocked && |rst_low[RESET_DEPTH:0] |-> !port_handshakes)
+  else $error("vd_top_sva: a port VALID or READY high in reset");
+
+  a_reset_irq_low :
+  assert property (@(posedge clk) clocked && |rst_low[RESET_DEPTH:0] |-> !irq)
+  else $error("vd_top_sva: irq high in reset");
+
+  // The slave is idle after reset, so all three readies rise at the first edge out of it
+  a_reset_slave_ready :
+  assert property (@(posedge clk) rst_low == 1 << (RESET_DEPTH + 1) |->
+      s_axil_awready && s_axil_wready && s_axil_arready)
+  else $error("vd_top_sva: register slave not ready in the fourth cycle after reset");
+
+  a_reset_stream_ready :
+  assert property (@(posedge clk) clocked && rst_low[RESET_DEPTH:0] == '0 |->
+      m_axi_rready && m_axi_bready)
+  else $error("vd_top_sva: 256-bit port RREADY or BREADY low after reset");
+
+  c_reset_pulse_1 :
+  cover property (@(posedge clk) rst_n && rst_low[1:0] == 2'b01);
+
+  c_reset_pulse_2 :
+  cover property (@(posedge clk) rst_n && rst_low[2:0] == 3'b011);
+
+  c_reset_pulse_3 :
+  cover property (@(posedge clk) rst_n && rst_low[3:0] == 4'b0111);
 
   // HEADER ORDER
   typedef struct {
@@ -125,7 +188,7 @@ module vd_top_sva #(
   wire rt_fire = rt_valid && rt_ready;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || abort) begin
+    if (ports_held || abort) begin
       bags_q.delete();
       for (int i = 0; i < 64; i++) begin
         reads_issued[i] <= 0;
@@ -235,7 +298,7 @@ module vd_top_sva #(
   // The oldest bag is offered for retirement within RET_BOUND cycles of its last outcome.
   logic [15:0] complete_age;
   always_ff @(posedge clk) begin
-    if (!rst_n || abort) begin
+    if (ports_held || abort) begin
       complete_age <= '0;
     end else if (bags_q.size() > 0 && !rt_valid &&
                  reads_done[bags_q[0].slot] == reads_issued[bags_q[0].slot] &&
@@ -247,7 +310,7 @@ module vd_top_sva #(
   end
 
   a_retire_offer :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(complete_age) <= RET_BOUND)
+  assert property (@(posedge clk) disable iff (checks_off) 32'(complete_age) <= RET_BOUND)
   else $error("vd_top_sva: oldest bag complete but not offered within %0d cycles", RET_BOUND);
 
   // OLDEST BAG BOUND
@@ -286,9 +349,9 @@ module vd_top_sva #(
   endfunction
 
   always_ff @(posedge clk) begin
-    if (!rst_n || abort) begin
+    if (ports_held || abort) begin
       foreach (entry_slots[e]) entry_slots[e] <= '0;
-      if (!rst_n) begin
+      if (ports_held) begin
         worst_oldest <= 0;
         worst_bound <= 0;
         smallest_margin <= 1 << 30;
@@ -376,7 +439,7 @@ module vd_top_sva #(
   int unsigned reads_after_abort;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || abort) begin
+    if (ports_held || abort) begin
       reads_after_abort <= 0;
     end else if (aborting && m_axi_arvalid && m_axi_arready) begin
       reads_after_abort <= reads_after_abort + 1;
@@ -404,7 +467,7 @@ module vd_top_sva #(
   wire tile_stall = fe_valid && !abort && tile_job_active && banks_now == FEATURE_BANKS;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || abort) begin
+    if (ports_held || abort) begin
       tile_job_active <= 1'b0;
       tile_feature    <= 0;
       tile_sample     <= 0;
@@ -429,7 +492,7 @@ module vd_top_sva #(
 
   // The interaction path counts the samples the tile takes on its own, for the dense reads.
   a_sample_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) !abort && !$past(
+  assert property (@(posedge clk) disable iff (checks_off) !abort && !$past(
       abort
   ) |-> vd_top.u_inter.sample_taken_reg == $past(
       tile_sample_done
@@ -439,7 +502,7 @@ module vd_top_sva #(
   // preloads CNT_TILE_STALL writes the same value here, so this block is not always_ff.
   /* verilator lint_off MULTIDRIVEN */
   always @(posedge clk) begin
-    if (!rst_n || clr_counters) begin
+    if (ports_held || clr_counters) begin
       tile_stalls <= '0;
     end else if (tile_stall) begin
       tile_stalls <= tile_stalls + 1'b1;
@@ -452,7 +515,7 @@ module vd_top_sva #(
   end
 
   a_tile_stall_count :
-  assert property (@(posedge clk) disable iff (!rst_n) cnt_tile_stall == tile_stalls)
+  assert property (@(posedge clk) disable iff (checks_off) cnt_tile_stall == tile_stalls)
   else
     $error(
         "vd_top_sva: CNT_TILE_STALL %0d, %0d stall cycles counted from the handshakes",
@@ -462,7 +525,7 @@ module vd_top_sva #(
 
   // The oldest slot the credit reserve sees is a bag in flight
   always_ff @(posedge clk) begin
-    if (rst_n && !abort && oldest_valid) begin
+    if (!ports_held && !abort && oldest_valid) begin
       automatic bit found = 1'b0;
       foreach (bags_q[i]) if (bags_q[i].slot == 32'(oldest_slot)) found = 1'b1;
       assert (found)
@@ -471,15 +534,15 @@ module vd_top_sva #(
   end
 
   a_hit_data :
-  assert property (@(posedge clk) disable iff (!rst_n) hb_valid |-> hb_cause == 8'd0)
+  assert property (@(posedge clk) disable iff (checks_off) hb_valid |-> hb_cause == 8'd0)
   else $error("vd_top_sva: hit beat with a cause");
 
   a_rt_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rt_valid));
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(rt_valid));
 
   // An abort may withdraw a retirement offer, so the hold rule yields to it
   a_rt_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
                    rt_valid && !rt_ready && !abort |=> abort || (rt_valid && $stable(
       rt_slot
   )));
@@ -497,7 +560,7 @@ module vd_top_sva #(
   int unsigned dense_held;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || aborting) begin
+    if (ports_held || aborting) begin
       for (int b = 0; b < 2; b++) begin
         inter_open[b] <= 1'b0;
         inter_last_seen[b] <= 1'b0;
@@ -549,16 +612,16 @@ module vd_top_sva #(
 
   // COVER POINTS
   c_abort_reads_outstanding :
-  cover property (@(posedge clk) disable iff (!rst_n) abort && !vd_top.mshr_idle);
+  cover property (@(posedge clk) disable iff (checks_off) abort && !vd_top.mshr_idle);
 
   c_abort_write_burst :
-  cover property (@(posedge clk) disable iff (!rst_n) abort && vd_top.m_axi_wvalid);
+  cover property (@(posedge clk) disable iff (checks_off) abort && vd_top.m_axi_wvalid);
 
   c_abort_interaction :
-  cover property (@(posedge clk) disable iff (!rst_n) abort && !vd_top.inter_idle);
+  cover property (@(posedge clk) disable iff (checks_off) abort && !vd_top.inter_idle);
 
   c_all_channels_busy :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (checks_off)
                 vd_top.m_axi_row_rvalid && vd_top.m_axi_rvalid && vd_top.m_axi_wvalid);
 
 endmodule
@@ -569,90 +632,99 @@ bind vd_top vd_top_sva #(
     .INDEX_W($clog2(NUM_READS)),
     .FEATURE_BANKS(FEATURE_BANKS)
 ) u_top_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .abort         (abort),
-    .fq_valid      (fq_valid),
-    .fq_ready      (fq_ready),
-    .fq_hdr        (fq_hdr),
-    .fq_count      (fq_count),
-    .fq_beats      (fq_beats),
-    .fq_emb_addr   (fq_emb_addr),
-    .fq_cause      (fq_cause),
-    .rq_valid      (rq_valid),
-    .rq_ready      (rq_ready),
-    .rq_slot       (rq_slot),
-    .rq_gen        (rq_gen),
-    .mq_valid      (mq_valid),
-    .mq_ready      (mq_ready),
-    .mq_slot       (mq_slot),
-    .mq_gen        (mq_gen),
-    .wb_valid      (wb_valid),
-    .wb_ready      (wb_ready),
-    .wb_slot       (wb_slot),
-    .wb_gen        (wb_gen),
-    .wb_last       (wb_last),
-    .hb_valid      (hb_valid),
-    .hb_ready      (hb_ready),
-    .hb_slot       (hb_slot),
-    .hb_gen        (hb_gen),
-    .hb_cause      (hb_cause),
-    .hb_last       (hb_last),
-    .hc_valid      (hc_valid),
-    .hc_slot       (hc_slot),
-    .hc_gen        (hc_gen),
-    .pc_valid      (pc_valid),
-    .pc_slot       (pc_slot),
-    .pc_gen        (pc_gen),
-    .cur_gen       (cur_gen),
-    .oldest_valid  (oldest_valid),
-    .oldest_slot   (oldest_slot),
-    .rt_valid      (rt_valid),
-    .rt_ready      (rt_ready),
-    .rt_slot       (rt_slot),
-    .rt_count      (rt_count),
-    .rt_emb_addr   (rt_emb_addr),
-    .rt_cause      (rt_cause),
-    .aborting      (cmd_aborting),
-    .ij_valid      (ij_valid),
-    .ij_ready      (ij_ready),
-    .ij_bank       (ij_bank),
-    .iw_valid      (iw_valid),
-    .iw_ready      (iw_ready),
-    .iw_last       (iw_last),
-    .iw_bank       (iw_bank),
-    .iw_job_last   (iw_job_last),
-    .m_axi_awid    (m_axi_awid),
-    .m_axi_awvalid (m_axi_awvalid),
-    .m_axi_awready (m_axi_awready),
-    .m_axi_bid     (m_axi_bid),
-    .m_axi_bvalid  (m_axi_bvalid),
-    .m_axi_bready  (m_axi_bready),
-    .rec_valid     (rec_valid),
-    .rec_ready     (rec_ready),
-    .rec_bank      (rec_bank),
-    .dn_valid      (dn_valid),
-    .dn_last       (dn_last),
-    .dn_release    (dn_release),
-    .row_rvalid    (m_axi_row_rvalid),
-    .row_rready    (m_axi_row_rready),
-    .row_rid       (m_axi_row_rid[$clog2(NUM_READS)-1:0]),
-    .cam_alloc     (u_mshr.alloc),
-    .cam_append    (u_mshr.append),
-    .cam_target    (u_mshr.target),
-    .cam_slot      (u_mshr.s2_slot),
-    .cam_gen       (u_mshr.s2_gen),
-    .timeout_pop   (u_mshr.timeout_pop),
-    .timeout_entry (u_mshr.timeout_entry),
-    .tj_valid      (tj_valid),
-    .tj_ready      (tj_ready),
-    .tj_features   (tj_features),
-    .tj_samples    (tj_samples),
-    .fe_valid      (fe_valid),
-    .fe_ready      (fe_ready),
-    .fe_last       (fe_last),
-    .clr_counters  (u_regs.clr_counters_reg),
-    .cnt_tile_stall(u_regs.count_reg[u_regs.C_TILE_STALL]),
-    .m_axi_arvalid (m_axi_arvalid),
-    .m_axi_arready (m_axi_arready)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .abort            (abort),
+    .fq_valid         (fq_valid),
+    .fq_ready         (fq_ready),
+    .fq_hdr           (fq_hdr),
+    .fq_count         (fq_count),
+    .fq_beats         (fq_beats),
+    .fq_emb_addr      (fq_emb_addr),
+    .fq_cause         (fq_cause),
+    .rq_valid         (rq_valid),
+    .rq_ready         (rq_ready),
+    .rq_slot          (rq_slot),
+    .rq_gen           (rq_gen),
+    .mq_valid         (mq_valid),
+    .mq_ready         (mq_ready),
+    .mq_slot          (mq_slot),
+    .mq_gen           (mq_gen),
+    .wb_valid         (wb_valid),
+    .wb_ready         (wb_ready),
+    .wb_slot          (wb_slot),
+    .wb_gen           (wb_gen),
+    .wb_last          (wb_last),
+    .hb_valid         (hb_valid),
+    .hb_ready         (hb_ready),
+    .hb_slot          (hb_slot),
+    .hb_gen           (hb_gen),
+    .hb_cause         (hb_cause),
+    .hb_last          (hb_last),
+    .hc_valid         (hc_valid),
+    .hc_slot          (hc_slot),
+    .hc_gen           (hc_gen),
+    .pc_valid         (pc_valid),
+    .pc_slot          (pc_slot),
+    .pc_gen           (pc_gen),
+    .cur_gen          (cur_gen),
+    .oldest_valid     (oldest_valid),
+    .oldest_slot      (oldest_slot),
+    .rt_valid         (rt_valid),
+    .rt_ready         (rt_ready),
+    .rt_slot          (rt_slot),
+    .rt_count         (rt_count),
+    .rt_emb_addr      (rt_emb_addr),
+    .rt_cause         (rt_cause),
+    .aborting         (cmd_aborting),
+    .ij_valid         (ij_valid),
+    .ij_ready         (ij_ready),
+    .ij_bank          (ij_bank),
+    .iw_valid         (iw_valid),
+    .iw_ready         (iw_ready),
+    .iw_last          (iw_last),
+    .iw_bank          (iw_bank),
+    .iw_job_last      (iw_job_last),
+    .m_axi_awid       (m_axi_awid),
+    .m_axi_awvalid    (m_axi_awvalid),
+    .m_axi_awready    (m_axi_awready),
+    .m_axi_bid        (m_axi_bid),
+    .m_axi_bvalid     (m_axi_bvalid),
+    .m_axi_bready     (m_axi_bready),
+    .rec_valid        (rec_valid),
+    .rec_ready        (rec_ready),
+    .rec_bank         (rec_bank),
+    .dn_valid         (dn_valid),
+    .dn_last          (dn_last),
+    .dn_release       (dn_release),
+    .row_rvalid       (m_axi_row_rvalid),
+    .row_rready       (m_axi_row_rready),
+    .row_rid          (m_axi_row_rid[$clog2(NUM_READS)-1:0]),
+    .cam_alloc        (u_mshr.alloc),
+    .cam_append       (u_mshr.append),
+    .cam_target       (u_mshr.target),
+    .cam_slot         (u_mshr.s2_slot),
+    .cam_gen          (u_mshr.s2_gen),
+    .timeout_pop      (u_mshr.timeout_pop),
+    .timeout_entry    (u_mshr.timeout_entry),
+    .tj_valid         (tj_valid),
+    .tj_ready         (tj_ready),
+    .tj_features      (tj_features),
+    .tj_samples       (tj_samples),
+    .fe_valid         (fe_valid),
+    .fe_ready         (fe_ready),
+    .fe_last          (fe_last),
+    .clr_counters     (u_regs.clr_counters_reg),
+    .cnt_tile_stall   (u_regs.count_reg[u_regs.C_TILE_STALL]),
+    .m_axi_arvalid    (m_axi_arvalid),
+    .m_axi_arready    (m_axi_arready),
+    .s_axil_awready   (s_axil_awready),
+    .s_axil_wready    (s_axil_wready),
+    .s_axil_bvalid    (s_axil_bvalid),
+    .s_axil_arready   (s_axil_arready),
+    .s_axil_rvalid    (s_axil_rvalid),
+    .m_axi_row_arvalid(m_axi_row_arvalid),
+    .m_axi_rready     (m_axi_rready),
+    .m_axi_wvalid     (m_axi_wvalid),
+    .irq              (irq)
 );

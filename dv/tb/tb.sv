@@ -140,12 +140,13 @@ module tb #(
   end
 
   // BAGS IN FLIGHT
-  // Bag headers and retirements come from the checker bound to the top, since no port shows them.
-  // A netlist has no checker inside, so its build goes without this coverage.
+  // Bag headers and retirements come from the checker bound to the top, since no port shows them,
+  // and so does the reset as the core sees it. A netlist has no checker inside, so its build goes
+  // without this coverage.
 `ifndef VD_NETLIST
   always @(posedge clk) begin : bags_in_flight
     if (env != null) begin
-      if (!rst_n || dut.u_top_sva.abort) env.cov.drop_bags();
+      if (dut.u_top_sva.ports_held || dut.u_top_sva.abort) env.cov.drop_bags();
       else begin
         if (dut.u_top_sva.rt_fire) env.cov.on_bag_retire(dut.u_top_sva.rt_emb_addr);
         if (dut.u_top_sva.hdr_fire) env.cov.on_bag_header(dut.u_top_sva.fq_emb_addr);

@@ -19,9 +19,10 @@ class vd_env;
   longint max_cycles = 400_000;
   bit rst_n;
   int reset_left;
-  int reset_edges;
+  bit [RESET_DEPTH+1:0] reset_seen;  // rst_n low at the last edges, the latest in bit 0
   longint since_release;
-  longint release_cycle;
+  longint release_cycle;  // last edge that sampled rst_n low
+  longint master_offers;  // cycles with a VALID out of either master port since the release
 
   // host state
   longint unsigned ring_base;
@@ -163,16 +164,15 @@ class vd_env;
     in_reset = !rst_n;
     if (reset_left > 0) reset_left--;
     reset_next = reset_left > 0;
-    if (in_reset) begin
-      reset_edges++;
-      since_release = 0;
-    end else begin
-      reset_edges = 0;
-      since_release++;
-    end
-    if (in_reset && reset_edges >= 2) check_quiet(row_in, axi_in, lite_in, irq_in);
+    if (in_reset) since_release = 0;
+    else since_release++;
+    if (reset_seen[RESET_DEPTH:0] != 0) check_quiet(row_in, axi_in, lite_in, irq_in);
+    if (reset_seen == 1 << (RESET_DEPTH + 1)) check_slave_ready(lite_in);
+    reset_seen = {reset_seen[RESET_DEPTH:0], in_reset};
+    if (in_reset) master_offers = 0;
+    else if (row_in.arvalid || axi_in.arvalid || axi_in.awvalid || axi_in.wvalid) master_offers++;
     row_out  = row.tick(row_in, in_reset, cycle);
-    axi_out  = mem.tick(axi_in, in_reset, since_release >= 2, cycle);
+    axi_out  = mem.tick(axi_in, in_reset, since_release >= RESET_DEPTH + 2, cycle);
     lite_out = lite.tick(lite_in, in_reset, reset_next, cycle);
     if (!in_reset) begin
       if ($isunknown(irq_in)) vd_log::error($sformatf("irq unknown at cycle %0d", cycle));
@@ -208,6 +208,30 @@ class vd_env;
     };
     vd_log::check(outputs === 16'd0, $sformatf(
                   "ready, valid or irq not low in reset (0x%04h) at cycle %0d", outputs, cycle));
+  endfunction
+
+  // The register slave is idle after reset, so its readies rise together at the first edge the
+  // port flops leave reset.
+  function void check_slave_ready(lite_rsp_t lite_in);
+    vd_log::check({lite_in.awready, lite_in.wready, lite_in.arready} === 3'b111, $sformatf(
+                  "register slave not ready %0d edges after the reset, at cycle %0d",
+                  RESET_DEPTH + 2,
+                  cycle
+                  ));
+  endfunction
+
+  // Edge at which an access offered in the first cycle after reset is accepted
+  function longint first_accept_cycle();
+    return release_cycle + RESET_DEPTH + 2;
+  endfunction
+
+  function void check_first_accept(vd_lite_txn txn, string name);
+    vd_log::check(txn.accept_cycle == first_accept_cycle(), $sformatf(
+                  "%s offered in the first cycle after reset, accepted at %0d, expected %0d",
+                  name,
+                  txn.accept_cycle,
+                  first_accept_cycle()
+                  ));
   endfunction
 
   // WAITS AND REGISTER ACCESS

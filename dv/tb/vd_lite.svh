@@ -8,6 +8,7 @@ class vd_lite_txn;
   int w_delay;
   int ready_delay;
   bit done;
+  bit dropped;  // on the bus when a reset came
   bit [31:0] rdata;
   longint accept_cycle = -1;
   longint done_cycle = -1;
@@ -46,6 +47,8 @@ class vd_lite;
 
   // A reset drops the transfer on the bus, and queued transfers wait for the reset to end
   function void drop_current();
+    if (write_current != null) write_current.dropped = 1;
+    if (read_current != null) read_current.dropped = 1;
     write_current = null;
     read_current = null;
     out = '0;

@@ -96,6 +96,7 @@ class vd_row_mem extends vd_stall_model;
   int wheel[longint][$];
   int current;
   int outstanding;
+  int ar_wait;  // cycles the AR on the bus has waited for ARREADY
   row_rsp_t out;
   row_rsp_t previous_out;  // answer presented while previous was sampled
   row_req_t previous;
@@ -135,6 +136,7 @@ class vd_row_mem extends vd_stall_model;
     wheel.delete();
     current = -1;
     outstanding = 0;
+    ar_wait = 0;
     out = '0;
     previous = '0;
     previous_out = '0;
@@ -168,6 +170,9 @@ class vd_row_mem extends vd_stall_model;
                         in.arlen == previous.arlen,
           $sformatf("row port: AR withdrawn or changed before its handshake at cycle %0d", cycle));
     end
+
+    if (in.arvalid && !out.arready) ar_wait++;
+    else ar_wait = 0;
 
     // HANDSHAKES OF THE CYCLE THAT ENDED
     if (out.rvalid) begin

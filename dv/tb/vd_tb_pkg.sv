@@ -88,6 +88,11 @@ package vd_tb_pkg;
   localparam int INT_ABORT_DONE = 2;
   localparam int INT_RECORD_ERR = 3;
 
+  // RESET
+  // The core takes rst_n through RESET_DEPTH registers, and the port VALID and READY flops stay
+  // in reset until the core leaves it.
+  localparam int RESET_DEPTH = 2;
+
   // AXI
   localparam bit [1:0] RESP_OKAY = 2'b00;
   localparam bit [1:0] RESP_SLVERR = 2'b10;
@@ -207,5 +212,6 @@ package vd_tb_pkg;
   `include "vd_tests_stall.svh"
   `include "vd_tests_abort.svh"
   `include "vd_tests_counters.svh"
+  `include "vd_tests_reset.svh"
 
 endpackage

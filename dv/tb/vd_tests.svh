@@ -539,12 +539,8 @@ class vd_test_reset_traffic extends vd_test;
     env.cycle_counter_clear = env.cycle;
     while (!read_txn.done || !write_txn.done) @(posedge env.vif.clk);
     vd_log::check_eq("ID read in the first cycle after reset", read_txn.rdata, ID_VALUE);
-    vd_log::info($sformatf(
-                 "first-cycle accesses accepted at %0d and %0d, reset released at %0d",
-                 read_txn.accept_cycle,
-                 write_txn.accept_cycle,
-                 env.release_cycle
-                 ));
+    env.check_first_accept(read_txn, "ID read");
+    env.check_first_accept(write_txn, "COAL_TIMER write");
     env.expect_reg(REG_COAL_TIMER, 32'h1234_5678, '1, "COAL_TIMER written in the first cycle");
     env.expect_reg(REG_CONSUMER, 0, '1, "CONSUMER after reset");
     env.row.lat_min = 20;
@@ -582,9 +578,7 @@ class vd_test_doorbell_first extends vd_test;
     env.cycle_counter_clear = env.cycle;
     env.enable_expected = 1;
     while (!bell.done) @(posedge env.vif.clk);
-    vd_log::info(
-        $sformatf(
-        "doorbell accepted at %0d, reset released at %0d", bell.accept_cycle, env.release_cycle));
+    env.check_first_accept(bell, "doorbell");
     env.wait_done(100_000);
     vd_log::check(job.desc_ar_cycle > enable_txn.accept_cycle,
                   "descriptor fetched before ENABLE was written");
@@ -915,9 +909,23 @@ class vd_test_regs extends vd_test;
     bit [11:0] read_only[$];
     bit [31:0] saved[$];
 
+    // RESET OF THREE EDGES, ACCESSES IN ITS FIRST CYCLE
+    env.reset_left = 4;
+    @(posedge env.vif.clk);
+    read_txn  = env.lite.post(0, REG_STATUS, 0, 0, 1);
+    write_txn = env.lite.post(1, REG_UNMAPPED_GAP, '1, 4'hF, 1);
+    while (env.reset_left > 0) @(posedge env.vif.clk);
+    env.cycle_counter_clear = env.cycle;
+    while (!read_txn.done || !write_txn.done) @(posedge env.vif.clk);
+    env.check_first_accept(read_txn, "STATUS read");
+    env.check_first_accept(write_txn, "unmapped write");
+    vd_log::check_eq("STATUS.SWEEP in the first cycle after reset", read_txn.rdata[STATUS_SWEEP],
+                     1);
+    vd_log::check_eq("STATUS.BUSY in the first cycle after reset", read_txn.rdata[STATUS_BUSY], 0);
+    vd_log::check_eq("STATUS.ENABLED in the first cycle after reset",
+                     read_txn.rdata[STATUS_ENABLED], 0);
+
     // reset values
-    env.read_reg(REG_STATUS, value);
-    vd_log::info($sformatf("STATUS 0x%0h just after reset", value));
     env.wait_cycles(env.num_reads + 40);
     env.expect_reg(REG_ID, ID_VALUE, '1, "ID");
     env.expect_reg(REG_CONFIG0, {16'(env.num_slots), 16'(env.num_reads)}, '1, "CONFIG0");
@@ -1053,6 +1061,7 @@ class vd_test_reg_edges extends vd_test;
   virtual task body();
     bit [31:0] value;
     longint sweep_end;
+    longint core_start;
     longint reads_before;
     vd_lite_txn txn;
 
@@ -1065,12 +1074,14 @@ class vd_test_reg_edges extends vd_test;
       while (!txn.done) @(posedge env.vif.clk);
       if (!txn.rdata[STATUS_SWEEP]) sweep_end = txn.accept_cycle;
     end
-    vd_log::info($sformatf("SWEEP seen clear %0d cycles after reset", sweep_end - env.release_cycle
-                 ));
-    vd_log::check(sweep_end >= 0 && sweep_end - env.release_cycle <= env.num_reads + 8 + 4,
-                  $sformatf(
-                  "SWEEP still set %0d cycles after reset, NUM_READS %0d",
-                  sweep_end - env.release_cycle,
+    // The sweep counts from the core's first edge out of reset, and the polling reads add up to
+    // three cycles.
+    core_start = env.release_cycle + RESET_DEPTH + 1;
+    vd_log::info($sformatf("SWEEP seen clear %0d cycles after the core left reset",
+                           sweep_end - core_start));
+    vd_log::check(sweep_end >= 0 && sweep_end - core_start <= env.num_reads + 8 + 3, $sformatf(
+                  "SWEEP still set %0d cycles after the core left reset, NUM_READS %0d",
+                  sweep_end - core_start,
                   env.num_reads
                   ));
 
@@ -1412,6 +1423,7 @@ function vd_test make_test(string name, vd_env env);
   if (name.substr(0, 5) == "inter_") return make_inter_test(name, env);
   if (name.substr(0, 4) == "zipf_") return make_zipf_test(name, env);
   if (name.substr(0, 6) == "review_") return make_review_test(name, env);
+  if (name.substr(0, 10) == "reset_pulse") return make_reset_test(name, env);
   if (name.substr(0, 5) == "stall_") return make_stall_test(name, env);
   if (name inside {"corner_merged_error", "corner_bag_extremes", "corner_abort_full",
                    "corner_abort_full_oldest", "corner_evict_race", "cover_tables"}) begin

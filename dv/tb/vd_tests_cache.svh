@@ -631,11 +631,8 @@ class vd_test_cache_keep_reset extends vd_cache_test;
     while (env.reset_left > 0) @(posedge env.vif.clk);
     env.cycle_counter_clear = env.cycle;
     while (!first_read.done || !first_write.done) @(posedge env.vif.clk);
-    vd_log::check(first_read.accept_cycle <= env.release_cycle + 2, $sformatf(
-                  "counter read accepted at %0d, reset released at %0d",
-                  first_read.accept_cycle,
-                  env.release_cycle
-                  ));
+    env.check_first_accept(first_read, "CNT_CACHE_HIT read");
+    env.check_first_accept(first_write, "COAL_TIMER write");
     vd_log::check_eq("CNT_CACHE_HIT in the first cycle after reset", first_read.rdata, 0);
     env.expect_reg(REG_COAL_TIMER, 32'h0000_1357, '1, "COAL_TIMER written in the first cycle");
     accounted = 0;
@@ -1239,12 +1236,8 @@ class vd_test_cache_reset_traffic extends vd_cache_test;
     while (env.reset_left > 0) @(posedge env.vif.clk);
     env.cycle_counter_clear = env.cycle;
     while (!counter_read.done || !write_txn.done) @(posedge env.vif.clk);
-    vd_log::info($sformatf(
-                 "first-cycle accesses accepted at %0d and %0d, reset released at %0d",
-                 counter_read.accept_cycle,
-                 write_txn.accept_cycle,
-                 env.release_cycle
-                 ));
+    env.check_first_accept(counter_read, "CNT_CACHE_FILL read");
+    env.check_first_accept(write_txn, "INT_ENABLE write");
     vd_log::check_eq("CNT_CACHE_FILL in the first cycle after reset", counter_read.rdata, 0);
     env.int_enable = 32'h3;
     env.expect_reg(REG_INT_ENABLE, 32'h3, '1, "INT_ENABLE written in the first cycle");

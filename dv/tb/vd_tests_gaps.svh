@@ -840,15 +840,8 @@ class vd_test_reset_units extends vd_test;
     env.cycle_counter_clear = env.cycle;
     while (!read_txn.done || !write_txn.done) @(posedge env.vif.clk);
     vd_log::check_eq("ID read in the first cycle after reset", read_txn.rdata, ID_VALUE);
-    vd_log::check(
-        read_txn.accept_cycle - env.release_cycle <= 2 &&
-            write_txn.accept_cycle - env.release_cycle <= 2,
-        $sformatf(
-        "first-cycle accesses accepted at %0d and %0d, reset released at %0d",
-        read_txn.accept_cycle,
-        write_txn.accept_cycle,
-        env.release_cycle
-        ));
+    env.check_first_accept(read_txn, "ID read");
+    env.check_first_accept(write_txn, first_doorbell ? "doorbell" : "WDOG_CYCLES write");
 
     // THE SAME JOBS AGAIN, ASKING TO KEEP THE CACHE
     if (first_doorbell) begin
@@ -960,14 +953,8 @@ class vd_test_reset_tile extends vd_test_inter;
     env.enable_expected = 1;
     while (!bell.done || !read_txn.done) @(posedge env.vif.clk);
     vd_log::check_eq("CNT_SAMPLES read in the first cycle after reset", read_txn.rdata, 0);
-    vd_log::check(
-        bell.accept_cycle - env.release_cycle <= 2 && read_txn.accept_cycle - env.release_cycle <= 2,
-        $sformatf(
-        "doorbell and read accepted at %0d and %0d, reset released at %0d",
-        bell.accept_cycle,
-        read_txn.accept_cycle,
-        env.release_cycle
-        ));
+    env.check_first_accept(bell, "doorbell");
+    env.check_first_accept(read_txn, "CNT_SAMPLES read");
     env.wait_done(300_000);
     check_all();
   endtask

@@ -455,9 +455,8 @@ class vd_test_inter_reset extends vd_test_inter;
     env.cycle_counter_clear = env.cycle;
     while (!read_txn.done || !write_txn.done) @(posedge env.vif.clk);
     vd_log::check_eq("CNT_SAMPLES read in the first cycle after reset", read_txn.rdata, 0);
-    vd_log::check(
-        read_txn.accept_cycle <= env.release_cycle + 2, $sformatf(
-        "read accepted at %0d, reset released at %0d", read_txn.accept_cycle, env.release_cycle));
+    env.check_first_accept(read_txn, "CNT_SAMPLES read");
+    env.check_first_accept(write_txn, "COAL_TIMER write");
     env.expect_reg(REG_COAL_TIMER, 32'h0BAD_F00D, '1, "COAL_TIMER written in the first cycle");
     env.expect_reg(REG_CNT_TILE_STALL, 0, '1, "CNT_TILE_STALL after reset");
 
