@@ -13,10 +13,19 @@ module vd_fifo_sva #(
     input logic [COUNT_W-1:0] count
 );
 
-  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
-  // edge needs this to cover the checks that span it.
+  // rst_n at the last edge, low until the first reset. A disable condition reads rst_n after the
+  // edge, so a reset of one edge needs this to cover the checks that span it, and a unit's reset
+  // copy is unknown until the pin reaches it.
+  logic reset_seen;
   logic rst_q;
-  always @(posedge clk) rst_q <= rst_n;
+  initial begin
+    reset_seen = 1'b0;
+    rst_q = 1'b0;
+  end
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+    rst_q <= rst_n === 1'b1 && reset_seen;
+  end
 
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_q) 32'(count) <= DEPTH);

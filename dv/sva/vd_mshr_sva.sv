@@ -77,10 +77,19 @@ module vd_mshr_sva #(
     input logic [  `VD_ENTRY_W-1:0] fx_entry
 );
 
-  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
-  // edge needs this to cover the checks that span it.
+  // rst_n at the last edge, low until the first reset. A disable condition reads rst_n after the
+  // edge, so a reset of one edge needs this to cover the checks that span it, and a unit's reset
+  // copy is unknown until the pin reaches it.
+  logic reset_seen;
   logic rst_q;
-  always @(posedge clk) rst_q <= rst_n;
+  initial begin
+    reset_seen = 1'b0;
+    rst_q = 1'b0;
+  end
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+    rst_q <= rst_n === 1'b1 && reset_seen;
+  end
 
   localparam int NODE_COUNT = 2 * NUM_READS;
   localparam int RESERVE = 8;
@@ -450,10 +459,19 @@ module vd_mshr_cam_sva #(
     input logic [  INDEX_W-1:0] hit_index
 );
 
-  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
-  // edge needs this to cover the checks that span it.
+  // rst_n at the last edge, low until the first reset. A disable condition reads rst_n after the
+  // edge, so a reset of one edge needs this to cover the checks that span it, and a unit's reset
+  // copy is unknown until the pin reaches it.
+  logic reset_seen;
   logic rst_q;
-  always @(posedge clk) rst_q <= rst_n;
+  initial begin
+    reset_seen = 1'b0;
+    rst_q = 1'b0;
+  end
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+    rst_q <= rst_n === 1'b1 && reset_seen;
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -527,10 +545,19 @@ module vd_mshr_walk_sva (
     input logic       out_ready
 );
 
-  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
-  // edge needs this to cover the checks that span it.
+  // rst_n at the last edge, low until the first reset. A disable condition reads rst_n after the
+  // edge, so a reset of one edge needs this to cover the checks that span it, and a unit's reset
+  // copy is unknown until the pin reaches it.
+  logic reset_seen;
   logic rst_q;
-  always @(posedge clk) rst_q <= rst_n;
+  initial begin
+    reset_seen = 1'b0;
+    rst_q = 1'b0;
+  end
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+    rst_q <= rst_n === 1'b1 && reset_seen;
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -608,10 +635,19 @@ module vd_mshr_queue_sva #(
     input logic               buffer_in_ready
 );
 
-  // rst_n at the last edge. A disable condition reads rst_n after the edge, so a reset of one
-  // edge needs this to cover the checks that span it.
+  // rst_n at the last edge, low until the first reset. A disable condition reads rst_n after the
+  // edge, so a reset of one edge needs this to cover the checks that span it, and a unit's reset
+  // copy is unknown until the pin reaches it.
+  logic reset_seen;
   logic rst_q;
-  always @(posedge clk) rst_q <= rst_n;
+  initial begin
+    reset_seen = 1'b0;
+    rst_q = 1'b0;
+  end
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+    rst_q <= rst_n === 1'b1 && reset_seen;
+  end
 
   default clocking cb @(posedge clk);
   endclocking
