@@ -45,8 +45,10 @@ the edge. The tests run as class tasks on top of it.
        and BREADY. Accesses queued during reset start in the first cycle
        after it.
    * - reset driver
-     - ``rst_n`` for every model. The models drop their transfers in the
-       same cycle as the design.
+     - ``rst_n`` for every model, low for a chosen number of edges. The
+       models drop their transfers at the first edge that samples it low,
+       as the specification asks of the interconnect, and accept nothing
+       until the edge after.
    * - job generator
      - Constrained random tables, feature maps, offsets, IDs and weights.
        ``randomize()`` is called once a table and once a job, and the arrays
@@ -262,10 +264,11 @@ Checks
    * - Port
      - Invariant
    * - all
-     - every ready, valid and ``irq`` low while in reset; no unknown valid
-       or ready; AR, AW and W held stable until their handshake; no unknown
-       ID, address, length, size, burst, strobe, ``WLAST``, strobed data
-       byte, register read data or response at a handshake
+     - every ready, valid and ``irq`` low in the cycles after the edges that
+       hold the port flops in reset (see below); no unknown valid or ready;
+       AR, AW and W held stable until their handshake; no unknown ID,
+       address, length, size, burst, strobe, ``WLAST``, strobed data byte,
+       register read data or response at a handshake
    * - row port
      - ARSIZE 6, INCR, ARLEN at most 7, 64-byte aligned, no burst across
        4 KB, a row crossing 4 KB read as two bursts with one ARID, no ARID
@@ -281,7 +284,24 @@ Checks
        record, no output write after its job's record, at most six
        256-bit reads issued once an abort has started
    * - register slave
-     - OKAY responses, B only after AW and W, R only after AR
+     - OKAY responses, B only after AW and W, R only after AR, AWREADY,
+       WREADY and ARREADY high in the fourth cycle after ``rst_n`` rises
+
+The port flops are held in reset from the first edge that samples ``rst_n``
+low through the core's last reset edge, which comes ``RESET_DEPTH`` (2)
+edges after the last edge that samples it low. A pulse sampled low at L
+edges therefore keeps every ready, valid and ``irq`` low for L + 2 cycles.
+The testbench checks this at the models, and ``vd_top_sva`` checks it from
+the pins alone (``a_reset_ports_quiet``, ``a_reset_irq_low``,
+``a_reset_slave_ready``, ``a_reset_stream_ready``). ``vd_top_sva`` keeps its
+own books in reset over the same edges, so the events of the two cycles
+before the core's reset are dropped with it.
+
+Every case that offers a register access in the first cycle after a reset
+checks that it is accepted at the end of the fourth cycle (release 1.0
+accepted it in the second). The bound checkers of the units also stay off at
+the edge after a reset of one edge, because a disable condition sees
+``rst_n`` after the edge.
 
 Tests
 -----
@@ -300,8 +320,10 @@ line adjust latency, backpressure and the job mix.
      - reference arithmetic against NumPy
      -
    * - ``regs``
-     - reset values, RW fields with strobes, RO and unmapped addresses,
-       W1C, same-cycle read and write, an abort with no job, counter clear
+     - a reset of three edges with a read of ``STATUS`` and a write in its
+       first cycle, reset values, RW fields with strobes, RO and unmapped
+       addresses, W1C, same-cycle read and write, an abort with no job,
+       counter clear
      -
    * - ``smoke``
      - one small sum-pooling job
@@ -381,6 +403,17 @@ line adjust latency, backpressure and the job mix.
      - a doorbell in the first cycle after reset, the ring and ``ENABLE``
        programmed during the sweep
      - R5
+   * - ``reset_pulse``
+     - a reset of one edge while row ARs wait for ARREADY, a 256-bit read
+       and write are open, a register write waits for its W and a register
+       read for RREADY. After it, no master VALID while ``ENABLE`` is clear,
+       the dropped write has not landed, no row AR names a row of the run
+       before, then two jobs on a new ring
+     - F1
+   * - ``reset_pulse_lengths``
+     - resets of 1, 2 and 3 edges under row traffic, each with a read and a
+       write in its first cycle and followed by a job on a new ring
+     - F1
    * - ``bad_desc``
      - every descriptor and feature map rule broken once, errors on the
        descriptor, the table descriptors and the feature map, good jobs in
@@ -409,8 +442,9 @@ line adjust latency, backpressure and the job mix.
      - everything at once at moderate rates
      -
    * - ``reg_edges``
-     - the sweep flag after reset, ignored address bits, writes without
-       their byte strobes, an idle ring, a second abort during an abort
+     - the sweep flag after reset, counted from the core's first edge out
+       of reset, ignored address bits, writes without their byte strobes,
+       an idle ring, a second abort during an abort
      -
    * - ``ring_edges``
      - rings of 2 and 2^15 entries, base and size moved while idle
@@ -975,21 +1009,28 @@ side by side.
        ``fetch_err_long`` (1,024-ID bags are good)
    * - up to 64 tables and 64 features; B up to 65,535
      - ``wide_job``, ``bad_desc``, ``big_job``
-   * - post-reset sweep of ``NUM_READS`` + 8 cycles at most (Reset)
+   * - post-reset sweep of ``NUM_READS`` + 8 cycles at most from the
+       core leaving reset (Reset)
      - ``reg_edges``
-   * - slave ready in the second cycle after reset, read sampled in the
+   * - port flops held from the first edge that samples ``rst_n`` low to
+       the core's last reset edge, nothing issued before a reset answered
+       after it (Reset)
+     - ``vd_top_sva.a_reset_ports_quiet``, ``a_reset_irq_low``; covers
+       ``c_reset_pulse_1`` to ``c_reset_pulse_3``; ``reset_pulse``,
+       ``reset_pulse_lengths``
+   * - slave ready in the fourth cycle after reset, read sampled in the
        cycle after AR, write landing in the cycle after AW and W (Ports,
        Registers)
-     - ``vd_regs_sva.reset_quiet``, ``reset_accepts``,
+     - ``vd_top_sva.a_reset_slave_ready``; ``vd_regs_sva.reset_quiet``,
        ``read_sample_follows``; ``reset_traffic``, ``doorbell_first``,
-       ``regs``, ``read_write_race``
+       ``regs``, ``reset_pulse_lengths``, ``read_write_race``
    * - row bursts of at most 8 beats, 64-byte aligned, no 4 KB crossing
      - row port invariants of the scoreboard; ``vd_axi_rd_sva.a_ar_shape``,
        ``a_ar_page``; ``cross4k``
    * - 256-bit bursts of at most 32 beats, no 4 KB crossing, stream IDs,
        RREADY and BREADY high
      - 256-bit port invariants of the scoreboard; ``vd_writer_sva.a_aw_page``,
-       ``a_bready_after_reset``
+       ``a_bready_after_reset``; ``vd_top_sva.a_reset_stream_ready``
    * - AW only with its burst's data buffered
      - ``vd_writer_sva.a_burst_buffered``, ``a_inter_burst_buffered``
    * - every output from a flop (Port timing)
