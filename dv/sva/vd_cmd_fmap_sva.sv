@@ -22,33 +22,47 @@ module vd_cmd_fmap_sva (
   wire [`VD_ELEMS_W-1:0] record_elems = fm_wr_data[`VD_FM_ELEMS];
   wire [`VD_ELEMS_W-1:0] record_positions = {fm_wr_data[`VD_FM_BEATS], 6'd0};
 
+  // rst_n at the last edge, low until the first reset. A disable condition reads rst_n after the
+  // edge, so a reset of one edge needs this to cover the checks that span it, and a unit's reset
+  // copy is unknown until the pin reaches it.
+  logic reset_seen;
+  logic rst_q;
+  initial begin
+    reset_seen = 1'b0;
+    rst_q = 1'b0;
+  end
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+    rst_q <= rst_n === 1'b1 && reset_seen;
+  end
+
   // FEATURE MAP BUFFER
   buffer_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> fmap_buf_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) beat_valid |-> fmap_buf_ready);
 
   buffer_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fmap_buf_pop |-> fmap_buf_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) fmap_buf_pop |-> fmap_buf_valid);
 
   // INVARIANTS
   // The summary is written from table beats and read for features, never in one cycle.
   summary_no_collision :
-  assert property (@(posedge clk) disable iff (!rst_n) !(table_valid && fm_take));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) !(table_valid && fm_take));
 
   // A good feature has its element count resolved and within its output row.
   record_elements_in_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       fm_wr_valid && fm_wr_data[`VD_FM_OK] |-> record_elems != '0 &&
       record_elems <= record_positions);
 
   restart_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) restart |-> !busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) restart |-> !busy);
 
   // COVER POINTS
   c_fmap_buffer_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_cmd_fmap.fmap_buf_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_cmd_fmap.fmap_buf_ready);
 
   c_fmap_bad :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 vd_cmd_fmap.f2_valid_reg && vd_cmd_fmap.f2_bad);
 
 endmodule

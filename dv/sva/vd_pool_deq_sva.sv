@@ -19,6 +19,20 @@ module vd_pool_deq_sva (
     input logic [           `VD_LANES-1:0] out_clamp
 );
 
+  // rst_n at the last edge, low until the first reset. A disable condition reads rst_n after the
+  // edge, so a reset of one edge needs this to cover the checks that span it, and a unit's reset
+  // copy is unknown until the pin reaches it.
+  logic reset_seen;
+  logic rst_q;
+  initial begin
+    reset_seen = 1'b0;
+    rst_q = 1'b0;
+  end
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+    rst_q <= rst_n === 1'b1 && reset_seen;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -27,12 +41,12 @@ module vd_pool_deq_sva (
 
   // STAGES
   a_stages_hold :
-  assert property (disable iff (!rst_n) !advance && !abort |=> $stable(
+  assert property (disable iff (!rst_n || !rst_q) !advance && !abort |=> $stable(
       {raw_valid_reg, elem_valid_reg, prod_valid_reg}
   ));
 
   a_stages_move :
-  assert property (disable iff (!rst_n) advance && !abort |=> raw_valid_reg == $past(
+  assert property (disable iff (!rst_n || !rst_q) advance && !abort |=> raw_valid_reg == $past(
       in_valid
   ) && elem_valid_reg == $past(
       raw_valid_reg
@@ -51,7 +65,7 @@ module vd_pool_deq_sva (
   endfunction
 
   a_term_range :
-  assert property (disable iff (!rst_n) prod_valid_reg |-> limited_in_range(round_limited));
+  assert property (disable iff (!rst_n || !rst_q) prod_valid_reg |-> limited_in_range(round_limited));
 
   function automatic logic header_clean(logic [8*TERM_W-1:0] terms, logic [7:0] clamp,
                                         logic [7:0] header);
@@ -63,15 +77,15 @@ module vd_pool_deq_sva (
 
   // header positions give zero and never clamp
   a_header_zero :
-  assert property (disable iff (!rst_n) prod_valid_reg |-> header_clean(
+  assert property (disable iff (!rst_n || !rst_q) prod_valid_reg |-> header_clean(
       out_term[8*TERM_W-1:0], out_clamp[7:0], prod_header_reg
   ));
 
   c_qparam :
-  cover property (@(posedge clk) disable iff (!rst_n) raw_valid_reg && raw_qparam);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) raw_valid_reg && raw_qparam);
 
   c_term_clamped :
-  cover property (@(posedge clk) disable iff (!rst_n) prod_valid_reg && out_clamp != 0);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) prod_valid_reg && out_clamp != 0);
 
 endmodule
 

@@ -36,32 +36,46 @@ module vd_pool_read_sva (
     input logic                   skid_valid_reg
 );
 
+  // rst_n at the last edge, low until the first reset. A disable condition reads rst_n after the
+  // edge, so a reset of one edge needs this to cover the checks that span it, and a unit's reset
+  // copy is unknown until the pin reaches it.
+  logic reset_seen;
+  logic rst_q;
+  initial begin
+    reset_seen = 1'b0;
+    rst_q = 1'b0;
+  end
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+    rst_q <= rst_n === 1'b1 && reset_seen;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
   // RETIREMENT
   a_rt_held :
-  assert property (disable iff (!rst_n) rt_valid && !rt_ready && !abort |=> rt_valid);
+  assert property (disable iff (!rst_n || !rst_q) rt_valid && !rt_ready && !abort |=> rt_valid);
 
   a_rt_stable :
-  assert property (disable iff (!rst_n) rt_valid && !rt_ready && !abort |=> $stable(
+  assert property (disable iff (!rst_n || !rst_q) rt_valid && !rt_ready && !abort |=> $stable(
       {rt_slot, rt_beats, rt_fmt, rt_elems}
   ));
 
   // OUTPUT WORDS
   a_ro_no_x :
-  assert property (disable iff (!rst_n) !$isunknown({ro_valid, rt_ready, rt_free_valid}));
+  assert property (disable iff (!rst_n || !rst_q) !$isunknown({ro_valid, rt_ready, rt_free_valid}));
 
   a_ro_held :
-  assert property (disable iff (!rst_n) ro_valid && !ro_ready && !abort |=> ro_valid);
+  assert property (disable iff (!rst_n || !rst_q) ro_valid && !ro_ready && !abort |=> ro_valid);
 
   a_ro_stable :
-  assert property (disable iff (!rst_n) ro_valid && !ro_ready && !abort |=> $stable(
+  assert property (disable iff (!rst_n || !rst_q) ro_valid && !ro_ready && !abort |=> $stable(
       {ro_data, ro_beat, ro_last, ro_beats, ro_cause, ro_emb_addr, ro_stat_addr}
   ));
 
   a_ro_framing :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       ro_valid |-> ({1'b0, ro_beat} < ro_beats) && (ro_last == ({1'b0, ro_beat} == ro_beats - 1)));
 
   // A bag's words leave in order from word 0, shifted bags included.
@@ -72,53 +86,53 @@ module vd_pool_read_sva (
   end
 
   a_ro_order :
-  assert property (disable iff (!rst_n) ro_valid |-> ro_beat == next_beat);
+  assert property (disable iff (!rst_n || !rst_q) ro_valid |-> ro_beat == next_beat);
 
   // a fetched word always finds the output word or the spare word free
   a_ro_no_overwrite :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       fetch_emit |-> !out_valid_reg || !skid_valid_reg || ro_ready);
 
   a_skid_behind_out :
-  assert property (disable iff (!rst_n) skid_valid_reg |-> out_valid_reg);
+  assert property (disable iff (!rst_n || !rst_q) skid_valid_reg |-> out_valid_reg);
 
   // READS
   // readout reads never take two cycles of the port running
   a_readout_spaced :
-  assert property (disable iff (!rst_n) read_req_reg |-> !read_issue);
+  assert property (disable iff (!rst_n || !rst_q) read_req_reg |-> !read_issue);
 
   a_readout_active :
-  assert property (disable iff (!rst_n) read_step |-> read_active_reg);
+  assert property (disable iff (!rst_n || !rst_q) read_step |-> read_active_reg);
 
   // the flush reads nothing and comes only after the last read of a shifted bag
   a_flush_shifted :
-  assert property (disable iff (!rst_n) read_flush_reg |-> read_shifted && !read_issue);
+  assert property (disable iff (!rst_n || !rst_q) read_flush_reg |-> read_shifted && !read_issue);
 
   a_flush_after_last :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       read_last && read_shifted && !abort |=> read_flush_reg && read_active_reg);
 
   a_done_frees :
-  assert property (disable iff (!rst_n) read_done && !abort |=> !read_active_reg);
+  assert property (disable iff (!rst_n || !rst_q) read_done && !abort |=> !read_active_reg);
 
   a_free_single :
-  assert property (disable iff (!rst_n) rt_free_valid |=> !rt_free_valid);
+  assert property (disable iff (!rst_n || !rst_q) rt_free_valid |=> !rt_free_valid);
 
   // COVER POINTS
   c_readout_spare_word :
-  cover property (@(posedge clk) disable iff (!rst_n) skid_valid_reg);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) skid_valid_reg);
 
   c_readout_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) ro_valid && !ro_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) ro_valid && !ro_ready);
 
   c_flush_behind_read :
-  cover property (@(posedge clk) disable iff (!rst_n) read_step && read_flush_reg && read_req_reg);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) read_step && read_flush_reg && read_req_reg);
 
   c_shift4_word :
-  cover property (@(posedge clk) disable iff (!rst_n) fetch_valid_reg && fetch_emit && fetch_shift4);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) fetch_valid_reg && fetch_emit && fetch_shift4);
 
   c_shift8_word :
-  cover property (@(posedge clk) disable iff (!rst_n) fetch_valid_reg && fetch_emit && fetch_shift8);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) fetch_valid_reg && fetch_emit && fetch_shift8);
 
 endmodule
 

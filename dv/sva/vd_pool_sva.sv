@@ -94,6 +94,20 @@ module vd_pool_sva #(
     input logic                                        done_valid_reg
 );
 
+  // rst_n at the last edge, low until the first reset. A disable condition reads rst_n after the
+  // edge, so a reset of one edge needs this to cover the checks that span it, and a unit's reset
+  // copy is unknown until the pin reaches it.
+  logic reset_seen;
+  logic rst_q;
+  initial begin
+    reset_seen = 1'b0;
+    rst_q = 1'b0;
+  end
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+    rst_q <= rst_n === 1'b1 && reset_seen;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -112,13 +126,13 @@ module vd_pool_sva #(
 
   // FAN-OUT BEATS
   a_pb_ready_no_x :
-  assert property (disable iff (!rst_n) !$isunknown(pb_ready));
+  assert property (disable iff (!rst_n || !rst_q) !$isunknown(pb_ready));
 
   a_pb_held :
-  assert property (disable iff (!rst_n) pb_valid && !pb_ready && !abort |=> pb_valid);
+  assert property (disable iff (!rst_n || !rst_q) pb_valid && !pb_ready && !abort |=> pb_valid);
 
   a_pb_stable :
-  assert property (disable iff (!rst_n) pb_valid && !pb_ready && !abort |=> $stable(
+  assert property (disable iff (!rst_n || !rst_q) pb_valid && !pb_ready && !abort |=> $stable(
       {
         pb_slot,
         pb_gen,
@@ -136,47 +150,47 @@ module vd_pool_sva #(
 
   // the FIFO is full, or an INT4 record's first pass is offered
   a_pb_ready_only_full :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       !pb_ready |-> ret_count == 5'd16 || (pb_fmt[`VD_FMT_NIBBLE] && !second_pass_reg));
 
   a_flagged_is_last :
-  assert property (disable iff (!rst_n) pb_valid && pb_cause != 8'h00 |-> pb_last);
+  assert property (disable iff (!rst_n || !rst_q) pb_valid && pb_cause != 8'h00 |-> pb_last);
 
   // INT4 PASSES
   a_first_pass_holds :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       pb_valid && pb_fmt[`VD_FMT_NIBBLE] && !second_pass_reg |-> !pb_ready);
 
   a_second_pass_offered :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       second_pass_reg && !abort |-> pb_valid && pb_fmt[`VD_FMT_NIBBLE]);
 
   // the second pass is the next to leave the head, one word on, of the same record
   a_second_pass_next :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       head_pop && head_fmt_reg[`VD_FMT_NIBBLE] && !head_word_reg[0] |->
       deq_valid && deq_fmt == head_fmt_reg && deq_slot == head_slot_reg &&
       deq_gen == head_gen_reg && deq_word == (head_word_reg | 3'd1) &&
       deq_weight == head_weight_reg && deq_mode == head_mode_reg);
 
   a_second_pass_odd :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       deq_valid && deq_fmt[`VD_FMT_NIBBLE] && deq_word[0] && deq_advance && !abort |->
       head_valid_reg && head_fmt_reg[`VD_FMT_NIBBLE] && !head_word_reg[0]);
 
   // one pass a cycle whenever the readout leaves the read port alone
   a_full_rate :
-  assert property (disable iff (!rst_n) ret_out_valid && !read_issue && !abort |-> ret_pop);
+  assert property (disable iff (!rst_n || !rst_q) ret_out_valid && !read_issue && !abort |-> ret_pop);
 
   // the head waits for the contribution stage and is never lost
   a_head_held :
-  assert property (disable iff (!rst_n) head_valid_reg && !head_pop && !abort |=> head_valid_reg);
+  assert property (disable iff (!rst_n || !rst_q) head_valid_reg && !head_pop && !abort |=> head_valid_reg);
 
   a_head_fills :
-  assert property (disable iff (!rst_n) deq_advance && deq_valid && !abort |=> head_valid_reg);
+  assert property (disable iff (!rst_n || !rst_q) deq_advance && deq_valid && !abort |=> head_valid_reg);
 
   a_ret_no_underflow :
-  assert property (disable iff (!rst_n) ret_pop |-> ret_out_valid);
+  assert property (disable iff (!rst_n || !rst_q) ret_pop |-> ret_out_valid);
 
   // TERMS
   function automatic logic terms_in_range(logic [LANES*WEIGHTED_W-1:0] values);
@@ -189,7 +203,7 @@ module vd_pool_sva #(
   endfunction
 
   a_weighted_range :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       head_valid_reg && head_mode_reg == MODE_WSUM |-> terms_in_range(
       head_weighted
   ));
@@ -219,7 +233,7 @@ module vd_pool_sva #(
   endfunction
 
   a_weighted_terms :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       head_valid_reg && head_mode_reg == MODE_WSUM |->
       head_contrib == weigh(
       head_term_reg, head_weight_reg
@@ -261,20 +275,20 @@ module vd_pool_sva #(
   end
 
   a_release_terms :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       head_valid_reg && !head_fmt_reg[`VD_FMT_ROWWISE] |->
       !release_rowwise[3] && head_contrib == release_stage[3]);
 
   a_clamp_count_range :
-  assert property (disable iff (!rst_n) evt_dq_clamp <= 7'd64);
+  assert property (disable iff (!rst_n || !rst_q) evt_dq_clamp <= 7'd64);
 
   a_clamp_count_landed :
-  assert property (disable iff (!rst_n) evt_dq_clamp != 0 |-> done_valid_reg);
+  assert property (disable iff (!rst_n || !rst_q) evt_dq_clamp != 0 |-> done_valid_reg);
 
   // ACCUMULATOR HAZARDS
   // Every contribution of a retiring slot has landed, so no RMW of it is left.
   a_readout_after_writes :
-  assert property (disable iff (!rst_n) read_issue |-> !same_slot(
+  assert property (disable iff (!rst_n || !rst_q) read_issue |-> !same_slot(
       mul_valid_reg, mul_flag_reg, mul_addr_reg, read_slot
   ) && !same_slot(
       old_valid_reg, old_flag_reg, old_addr_reg, read_slot
@@ -289,76 +303,76 @@ module vd_pool_sva #(
   always_ff @(posedge clk) read_port <= rst_n && !abort && read_issue;
 
   a_readout_not_written :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       read_port && acc_wr_en |-> acc_wr_addr_reg[ACC_AW-1:0] != acc_rd_addr_reg[ACC_AW-1:0]);
   // REQUEST COPIES
   // The registered requests are the port's reads and writes, which the forwarding matches
   // take from the stage registers.
   a_rd_request :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       acc_rd_en_reg[0] == (rmw_read || read_port) && !(rmw_read && read_port) &&
       (rmw_read -> acc_rd_addr_reg[ACC_AW-1:0] == mul_addr_reg));
   a_wr_request :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       acc_wr_en == (sum_valid_reg && !sum_flag_reg) &&
       (acc_wr_en -> acc_wr_addr_reg[ACC_AW-1:0] == sum_addr_reg));
 
   // the matches taken a stage early agree with the addresses they stand for
   a_old_match_early :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       old_valid_reg |-> old_match_sum_reg == (acc_wr_en && sum_addr_reg == old_addr_reg));
 
   // the add stage's old value already holds the word the sum stage writes to its address
   a_add_forward_early :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       add_valid_reg && acc_wr_en && sum_addr_reg == add_addr_reg |->
       add_old_reg == sum_data_reg && add_old_carry_reg == sum_carry_reg);
 
   // a max compares whole lanes, so its old value never holds a pending carry
   a_max_old_resolved :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !rst_q)
       add_valid_reg && !add_flag_reg && add_max_reg && add_has_old_reg |-> add_old_carry_reg == '0);
 
   // CONTRIBUTIONS
   a_count_current_gen :
-  assert property (disable iff (!rst_n) pc_valid && !abort |-> pc_gen == cur_gen);
+  assert property (disable iff (!rst_n || !rst_q) pc_valid && !abort |-> pc_gen == cur_gen);
 
   // ABORT
   a_abort_empties :
-  assert property (disable iff (!rst_n) abort |=> idle);
+  assert property (disable iff (!rst_n || !rst_q) abort |=> idle);
 
   a_idle_quiet :
-  assert property (disable iff (!rst_n) idle |-> !ro_valid && !pc_valid);
+  assert property (disable iff (!rst_n || !rst_q) idle |-> !ro_valid && !pc_valid);
 
   // COVER POINTS
   c_forward_distance1 :
-  cover property (@(posedge clk) disable iff (!rst_n) old_valid_reg && vd_pool.old_match_add);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) old_valid_reg && vd_pool.old_match_add);
 
   c_forward_distance2 :
-  cover property (@(posedge clk) disable iff (!rst_n) old_valid_reg && old_match_sum_reg);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) old_valid_reg && old_match_sum_reg);
 
   c_forward_distance3 :
-  cover property (@(posedge clk) disable iff (!rst_n) old_valid_reg && vd_pool.old_match_done_reg);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) old_valid_reg && vd_pool.old_match_done_reg);
 
   c_forward_max :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 old_valid_reg && vd_pool.old_match_add && vd_pool.old_max_reg);
 
   c_return_fifo_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !pb_ready && ret_count == 5'd16);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !pb_ready && ret_count == 5'd16);
 
   c_second_pass_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) second_pass_reg && !pb_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) second_pass_reg && !pb_ready);
 
   c_weighted_clamp :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 head_valid_reg && head_mode_reg == MODE_WSUM &&
                 head_weighted != weigh_wide(
       head_term_reg, head_weight_reg
   ));
 
   c_clamp_count :
-  cover property (@(posedge clk) disable iff (!rst_n) evt_dq_clamp != 0);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) evt_dq_clamp != 0);
 
 endmodule
 

@@ -65,10 +65,24 @@ module vd_tile_sva #(
     input logic [                RING_W-1:0] ring_read_addr
 );
 
+  // rst_n at the last edge, low until the first reset. A disable condition reads rst_n after the
+  // edge, so a reset of one edge needs this to cover the checks that span it, and a unit's reset
+  // copy is unknown until the pin reaches it.
+  logic reset_seen;
+  logic rst_q;
+  initial begin
+    reset_seen = 1'b0;
+    rst_q = 1'b0;
+  end
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+    rst_q <= rst_n === 1'b1 && reset_seen;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !rst_q);
 
   // FEATURE BANK OWNERSHIP
   initial begin
@@ -310,13 +324,13 @@ module vd_tile_sva #(
 
   // COVER POINTS
   c_descriptor_fifo_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_tile.u_out.desc_in_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_tile.u_out.desc_in_ready);
 
   c_beat_fifo_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !vd_tile.u_out.beat_in_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_tile.u_out.beat_in_ready);
 
   c_result_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) tr_valid && !tr_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) tr_valid && !tr_ready);
 
 endmodule
 
