@@ -1453,7 +1453,8 @@ under Verilator, and the last column gives the longest run of each case in
 ``cache_keep_race`` and ``read_write_race`` cases were timed alone on a
 machine loaded by other runs, where ``top_inter_abort`` took 75 s and
 ``top_counter_wrap_cache`` (``cache_race`` on preloaded counters) 42 s, so
-they overstate an idle machine's times.
+they overstate an idle machine's times. The two ``reset_pulse`` cases were
+timed apart from CI, three cases at a time on eight cores.
 The cases of the covergroups, the corner cases, the skewed-traffic
 comparison, the review and the cache's one-way and keep rules
 (``top_cover_*``, ``top_corner_*``, ``top_zipf_rate_*``, ``top_review_*``,
@@ -1507,6 +1508,16 @@ seed of its ``make test`` line. The cases on the RAM macro models
      - 0
      - coverage 1
      - 12 s
+   * - ``reset_pulse``
+     - 1
+     - 0
+     - test-verilator 1
+     - 13 s
+   * - ``reset_pulse_lengths``
+     - 2
+     - 0
+     - coverage 1, smallest corner 1
+     - 13 s
    * - ``coalesce``
      - 1
      - 0

@@ -6,6 +6,7 @@ module vd_axi_mux_sva #(
 ) (
     input wire                            clk,
     input wire                            rst_n,
+    input wire                            port_rst_n,
     input wire                            idle,
     input wire [           NUM_PORTS-1:0] rd_req_valid,
     input wire [           NUM_PORTS-1:0] rd_req_ready,
@@ -29,9 +30,10 @@ module vd_axi_mux_sva #(
     input wire [                     9:0] outstanding_reg
 );
 
-  // rst_n at the last edge, low until the first reset. A disable condition reads rst_n after the
-  // edge, so a reset of one edge needs this to cover the checks that span it, and a unit's reset
-  // copy is unknown until the pin reaches it.
+  // rst_n and port_rst_n at the last edge, low until the first reset. A disable condition reads
+  // rst_n after the edge, so a reset of one edge needs this to cover the checks that span it, and a
+  // unit's reset copy is unknown until the pin reaches it. The port flops leave reset with the
+  // copy but enter it two edges ahead of it.
   logic reset_seen;
   logic rst_q;
   initial begin
@@ -40,7 +42,7 @@ module vd_axi_mux_sva #(
   end
   always @(posedge clk) begin
     if (rst_n === 1'b0) reset_seen <= 1'b1;
-    rst_q <= rst_n === 1'b1 && reset_seen;
+    rst_q <= rst_n === 1'b1 && port_rst_n === 1'b1 && reset_seen;
   end
 
   // AR CHANNEL

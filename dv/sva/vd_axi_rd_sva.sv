@@ -4,6 +4,7 @@ module vd_axi_rd_sva #(
 ) (
     input logic         clk,
     input logic         rst_n,
+    input logic         port_rst_n,
     input logic         ar_valid,
     input logic         ar_ready,
     input logic [  7:0] ar_entry,
@@ -31,9 +32,10 @@ module vd_axi_rd_sva #(
     input logic         m_axi_row_rready
 );
 
-  // rst_n at the last edge, low until the first reset. A disable condition reads rst_n after the
-  // edge, so a reset of one edge needs this to cover the checks that span it, and a unit's reset
-  // copy is unknown until the pin reaches it.
+  // rst_n and port_rst_n at the last edge, low until the first reset. A disable condition reads
+  // rst_n after the edge, so a reset of one edge needs this to cover the checks that span it, and a
+  // unit's reset copy is unknown until the pin reaches it. The port flops leave reset with the
+  // copy but enter it two edges ahead of it.
   logic reset_seen;
   logic rst_q;
   initial begin
@@ -42,7 +44,7 @@ module vd_axi_rd_sva #(
   end
   always @(posedge clk) begin
     if (rst_n === 1'b0) reset_seen <= 1'b1;
-    rst_q <= rst_n === 1'b1 && reset_seen;
+    rst_q <= rst_n === 1'b1 && port_rst_n === 1'b1 && reset_seen;
   end
 
   default clocking cb @(posedge clk);
@@ -208,6 +210,7 @@ bind vd_axi_rd vd_axi_rd_sva #(
 ) u_axi_rd_sva (
     .clk              (clk),
     .rst_n            (rst_n),
+    .port_rst_n       (port_rst_n),
     .ar_valid         (ar_valid),
     .ar_ready         (ar_ready),
     .ar_entry         (ar_entry),

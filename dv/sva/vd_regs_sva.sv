@@ -4,6 +4,7 @@
 module vd_regs_sva (
     input wire                 clk,
     input wire                 rst_n,
+    input wire                 port_rst_n,
     input wire                 s_axil_awvalid,
     input wire                 s_axil_awready,
     input wire                 s_axil_wvalid,
@@ -30,9 +31,10 @@ module vd_regs_sva (
     input wire                 irq
 );
 
-  // rst_n at the last edge, low until the first reset. A disable condition reads rst_n after the
-  // edge, so a reset of one edge needs this to cover the checks that span it, and a unit's reset
-  // copy is unknown until the pin reaches it.
+  // rst_n and port_rst_n at the last edge, low until the first reset. A disable condition reads
+  // rst_n after the edge, so a reset of one edge needs this to cover the checks that span it, and a
+  // unit's reset copy is unknown until the pin reaches it. The port flops leave reset with the
+  // copy but enter it two edges ahead of it.
   logic reset_seen;
   logic rst_q;
   initial begin
@@ -41,7 +43,7 @@ module vd_regs_sva (
   end
   always @(posedge clk) begin
     if (rst_n === 1'b0) reset_seen <= 1'b1;
-    rst_q <= rst_n === 1'b1 && reset_seen;
+    rst_q <= rst_n === 1'b1 && port_rst_n === 1'b1 && reset_seen;
   end
 
   // RESET

@@ -2,6 +2,7 @@
 module vd_writer_sva (
     input logic         clk,
     input logic         rst_n,
+    input logic         port_rst_n,
     input logic         abort,
     input logic         idle,
     input logic         wq_valid,
@@ -79,9 +80,10 @@ module vd_writer_sva (
     input logic         job_head_bank
 );
 
-  // rst_n at the last edge, low until the first reset. A disable condition reads rst_n after the
-  // edge, so a reset of one edge needs this to cover the checks that span it, and a unit's reset
-  // copy is unknown until the pin reaches it.
+  // rst_n and port_rst_n at the last edge, low until the first reset. A disable condition reads
+  // rst_n after the edge, so a reset of one edge needs this to cover the checks that span it, and a
+  // unit's reset copy is unknown until the pin reaches it. The port flops leave reset with the
+  // copy but enter it two edges ahead of it.
   logic reset_seen;
   logic rst_q;
   initial begin
@@ -90,7 +92,7 @@ module vd_writer_sva (
   end
   always @(posedge clk) begin
     if (rst_n === 1'b0) reset_seen <= 1'b1;
-    rst_q <= rst_n === 1'b1 && reset_seen;
+    rst_q <= rst_n === 1'b1 && port_rst_n === 1'b1 && reset_seen;
   end
 
   default clocking cb @(posedge clk);
