@@ -48,7 +48,7 @@ the edge. The tests run as class tasks on top of it.
      - ``rst_n`` for every model, low for a chosen number of edges. The
        models drop their transfers at the first edge that samples it low,
        as the specification asks of the interconnect, and accept nothing
-       until the edge after.
+       before the second edge that samples it high.
    * - job generator
      - Constrained random tables, feature maps, offsets, IDs and weights.
        ``randomize()`` is called once a table and once a job, and the arrays
@@ -299,9 +299,12 @@ before the core's reset are dropped with it.
 
 Every case that offers a register access in the first cycle after a reset
 checks that it is accepted at the end of the fourth cycle (release 1.0
-accepted it in the second). The bound checkers of the units also stay off at
-the edge after a reset of one edge, because a disable condition sees
-``rst_n`` after the edge.
+accepted it in the second). The bound checkers of the units stay off until
+their reset copy has been low once, and also at the edge after a reset of one
+edge, because a disable condition sees ``rst_n`` after the edge. The checkers
+of the units that drive port flops (the register file, the row read port,
+the 256-bit read mux and the writer) also stay off while ``port_rst_n`` is
+low, two edges before their copy.
 
 Tests
 -----
