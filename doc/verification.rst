@@ -50,7 +50,7 @@ the edge. The tests run as class tasks on top of it.
      - ``rst_n`` for every model, low for a chosen number of edges. The
        models drop their transfers at the first edge that samples it low,
        as the specification asks of the interconnect, and accept nothing
-       until the edge after.
+       before the second edge that samples it high.
    * - job generator
      - Constrained random tables, feature maps, offsets, IDs and weights.
        ``randomize()`` is called once a table and once a job, and the arrays
@@ -327,9 +327,12 @@ before the core's reset are dropped with it.
 
 Every case that offers a register access in the first cycle after a reset
 checks that it is accepted at the end of the fourth cycle (release 1.0
-accepted it in the second). The bound checkers of the units also stay off at
-the edge after a reset of one edge, because a disable condition sees
-``rst_n`` after the edge.
+accepted it in the second). The bound checkers of the units stay off until
+their reset copy has been low once, and also at the edge after a reset of one
+edge, because a disable condition sees ``rst_n`` after the edge. The checkers
+of the units that drive port flops (the register file, the row read port,
+the 256-bit read mux and the writer) also stay off while ``port_rst_n`` is
+low, two edges before their copy.
 
 Tests
 -----
@@ -1566,7 +1569,8 @@ under Verilator, and the last column gives the longest run of each case in
 ``cache_keep_race`` and ``read_write_race`` cases were timed alone on a
 machine loaded by other runs, where ``top_inter_abort`` took 75 s and
 ``top_counter_wrap_cache`` (``cache_race`` on preloaded counters) 42 s, so
-they overstate an idle machine's times.
+they overstate an idle machine's times. The two ``reset_pulse`` cases were
+timed apart from CI, three cases at a time on eight cores.
 The cases of the covergroups, the corner cases, the skewed-traffic
 comparison, the review and the cache's one-way and keep rules
 (``top_cover_*``, ``top_corner_*``, ``top_zipf_rate_*``, ``top_review_*``,
@@ -1620,6 +1624,16 @@ seed of its ``make test`` line. The cases on the RAM macro models
      - 0
      - coverage 1
      - 12 s
+   * - ``reset_pulse``
+     - 1
+     - 0
+     - test-verilator 1
+     - 13 s
+   * - ``reset_pulse_lengths``
+     - 2
+     - 0
+     - coverage 1, smallest corner 1
+     - 13 s
    * - ``coalesce``
      - 1
      - 0
