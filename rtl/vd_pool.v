@@ -102,14 +102,15 @@ module vd_pool #(
 
   // INT4 PASSES
   // An INT4 record enters the return FIFO as two passes, each a FIFO entry, and pb_ready
-  // stays low for the first, so the source holds the record for the second.
+  // stays low for the first, so the source holds the record for the second. The format is
+  // read only with a record offered, because the fields of an empty source are unknown.
   reg                   second_pass_reg;
   wire                  ret_in_ready;
   wire                  in_nibble = pb_fmt[`VD_FMT_NIBBLE];
   wire [`VD_BEAT_W-1:0] in_word = in_nibble ? {pb_beat[`VD_BEAT_W-2:0], second_pass_reg} : pb_beat;
   wire                  in_last = pb_last && (!in_nibble || second_pass_reg);
 
-  assign pb_ready = ret_in_ready && (!in_nibble || second_pass_reg);
+  assign pb_ready = ret_in_ready && !(pb_valid && in_nibble && !second_pass_reg);
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin

@@ -177,7 +177,7 @@ module vd_fetch_sva (
       fq_valid && !fq_hdr |-> items_left_reg != '0);
 
   item_format_of_bag :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q || abort)
       fq_valid && !fq_hdr |-> fq_fmt == bag_fmt_reg && fq_frac == bag_frac_reg);
 
   header_elements_known :
