@@ -1411,7 +1411,7 @@ Bounds
   the hash unit or joins a read, a beat of a read serving the bag is accepted
   on the row port, or a timeout walk of such a read starts. With
   ``W = 3 * MAX_FANOUT + 3``, with the cache ``H = 11 * R + 6``, and
-  ``D = 4``:
+  ``Q = 6``:
 
   .. list-table::
      :header-rows: 1
@@ -1421,13 +1421,13 @@ Bounds
        - At R = 2
        - At R = 2, INT4 formats
      * - 0
-       - ``2 * (W + 16) + 32 + D``
-       - 266
-       - 496
+       - ``2 * (W + 16) + 32 + Q``
+       - 268
+       - 498
      * - 64 or 256
-       - ``2 * (W + H + max(W, H) + 16) + 108 + D``
-       - 596
-       - 1,080
+       - ``2 * (W + H + max(W, H) + 16) + 108 + Q``
+       - 598
+       - 1,082
 
   W counts the walker's records that can come first: the job it is on, one
   timeout walk it may take before the next beat, the held beat's own
@@ -1451,7 +1451,8 @@ Bounds
   (the walker term becomes ``MAX_FANOUT * R * 2`` cycles for a row that
   ``MAX_FANOUT`` bags requested).
 
-  The constant covers the pool's stages (32, and D for dequantization) and,
+  The constant covers the pool's stages (32) and its three dequantization
+  stages, each of which can hold a pass for one readout cycle (Q), and,
   with the cache, the cycles in which the cache's input stage holds the
   bag's last lookup: a keep decision at the job's first lookup (70) and the
   tag writes of allocations (6). The keep decision is longest when an early
