@@ -6,17 +6,19 @@ root="$(cd "$here/../.." && pwd)"
 table="dv/mutants/table.tsv"
 count=""
 fill=()
-while getopts "t:n:f" option; do
+since=()
+while getopts "t:n:fc:" option; do
   case "$option" in
     t) table="$OPTARG" ;;
     n) count="$OPTARG" ;;
     f) fill=(--fill) ;;
+    c) since=(--changed-since "$OPTARG") ;;
     *) exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
 if [ -z "$count" ] || [ $# -eq 0 ]; then
-  echo "usage: $0 [-t TABLE] [-f] -n COUNT UNIT... or UNIT=FILE..." >&2
+  echo "usage: $0 [-t TABLE] [-f] [-c REVISION] -n COUNT UNIT... or UNIT=FILE..." >&2
   exit 2
 fi
 
@@ -49,7 +51,7 @@ work="$(mktemp -d)"
 trap 'rm -rf "$work"' EXIT
 
 # CANDIDATES
-python3 "$here/mutate.py" candidates --table "$table" "${sources[@]}" >"$work/all.tsv"
+python3 "$here/mutate.py" candidates --table "$table" "${since[@]}" "${sources[@]}" >"$work/all.tsv"
 
 # SHUFFLE, control and data apart
 for kind in control data; do

@@ -2,6 +2,7 @@
 """Find the logic lines of RTL files, mutate them and keep the mutant table."""
 
 import argparse
+import subprocess
 import collections
 import hashlib
 import math
@@ -185,12 +186,31 @@ def names_in(path):
         return set(re.findall(r"\b\w+\b", handle.read()))
 
 
+def changed_lines(path, revision):
+    """Line numbers of the file that differ from the given revision."""
+    diff = subprocess.run(
+        ["git", "diff", "-U0", revision, "--", path], capture_output=True, text=True, check=True
+    ).stdout
+    if not diff:
+        # a file that the revision lacks is new throughout
+        known = subprocess.run(["git", "cat-file", "-e", f"{revision}:{path}"], capture_output=True)
+        return None if known.returncode else set()
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, length = int(match.group(1)), int(match.group(2) or "1")
+        lines.update(range(start, start + length))
+    return lines
+
+
 def command_candidates(args):
     taken = {(row["file"], row["old"]) for row in read_table(args.table)}
     for pair in args.files:
         unit, path = pair.split("=", 1)
         names = names_in(path)
+        changed = changed_lines(path, args.changed_since) if args.changed_since else None
         for number, text, code in logic_lines(path):
+            if changed is not None and number not in changed:
+                continue
             if (path, text) in taken or not mutations(code, names):
                 continue
             kind = "control" if is_control(code) else "data"
@@ -298,6 +318,7 @@ def main():
 
     candidates = commands.add_parser("candidates", help="list the logic lines not yet drawn")
     candidates.add_argument("--table", required=True)
+    candidates.add_argument("--changed-since", help="only lines changed since this git revision")
     candidates.add_argument("files", nargs="+", help="UNIT=FILE")
     candidates.set_defaults(run=command_candidates)
 
