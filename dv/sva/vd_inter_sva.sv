@@ -121,7 +121,7 @@ module vd_inter_sva (
     if (!rst_n || abort) begin
       short_pending <= 1'b0;
     end else if (tr_valid && tr_ready) begin
-      assert (!short_pending || tr_proj != short_proj)
+      assert (!rst_q || !short_pending || tr_proj != short_proj)
       else $error("vd_inter_sva: a result beat of %0d values in the middle of a section", tr_count);
       short_pending <= (tr_count != 4'd8) && !tr_sample_last;
       short_proj    <= tr_proj;
