@@ -78,9 +78,10 @@ Units
    * - ``vd_beat_arb``
      - Round robin between the walker's beats and the cache's hit beats into
        the pool, one beat per cycle.
-   * - ``vd_pool``
-     - Return FIFO, weight multiply, RMW accumulation with forwarding,
-       first-write bits, contribution reports, readout.
+   * - ``vd_pool``, ``vd_pool_deq``, ``vd_pool_read``
+     - Return FIFO, INT4 passes, dequantization and weight multiply, RMW
+       accumulation with forwarding, first-write bits, contribution reports,
+       readout with the row-wise realignment.
    * - ``vd_requant``, ``vd_requant_lane``, ``vd_srdhm``
      - Per-bag effective multiplier, 32 lanes per cycle, saturation counts,
        status word. The interaction path uses the same lane.
@@ -112,8 +113,10 @@ Table and feature broadcast (push)
   bank is in flight, and completes every write of a job before its job record
   is offered on ``job_*``. The record's valid bit is zero for an invalid table.
   The feature record's ok bit is one only when the table number is below the
-  job's table count, the table record is valid, and the table's row beats equal
-  the feature's output beats.
+  job's table count, the table record is valid, the table's output beats (R,
+  or 2R for the INT4 formats) equal the feature's, and the feature's element
+  count fits the row. The record carries the table's format and F, and its
+  element count with 0 already resolved to the row's capacity.
 
 Job start (``job_*``)
   One transfer per job with the bank and the job record (offsets, IDs and
@@ -179,7 +182,8 @@ Row AR and R (``ar_*``, ``rb_*``)
 
 Fan-out beats (``wb_*``, ``hb_*``, ``pb_*``)
   One record per (beat, node): slot, generation, beat index, data, weight,
-  mode. The walker's records (``wb_*``) and the cache's hit beats
+  mode, the row format and F of the request, and the row's header
+  (``*_qhdr``, the low 32 bits of its first beat). The walker's records (``wb_*``) and the cache's hit beats
   (``hb_*``, same fields) meet in ``vd_beat_arb``, which passes one of them
   a cycle to the pool on ``pb_*``. A hit beat always has cause zero. ``pb_cause`` zero means data. A nonzero cause (ROW_ERR or
   ROW_TIMEOUT) is a flagged contribution without data, sent once per node with
@@ -279,10 +283,21 @@ Pipelines and budgets
        append is one node write and an entry keeps only its newest node and
        a count.
    * - Accumulate
-     - Return FIFO (16 beats), head register, weight multiply, RAM read,
-       registered read data with forwarding from every stage up to the
-       write, add or max, write. The sum and done matches are computed a
-       stage early from the registered addresses. A word that the add stage
+     - Return FIFO (16 passes), three dequantization stages, head register
+       with the weight multiply and its clamp, RAM read, registered read data
+       with forwarding from every stage up to the write, add or max, write.
+       An INT4 record enters the FIFO as two passes, one per accumulator
+       word, with ``pb_ready`` low for the first. The dequantization stages
+       are the FP16 conversion of the record's scale and bias beside the
+       element select, the multiply of each element by the scale, and the
+       add of the bias with rounding and the clamp to 22 bits. Formats
+       without a header take the same stages with a scale of 1.0 and no
+       bias, so every pass sees the same latency. The three stages and the
+       head advance together, so a readout read that holds the head holds
+       them too.
+
+       The sum and done matches are computed a stage early from the
+       registered addresses. A word that the add stage
        is forming for the same address is registered as the next
        operation's old value, so the add stage starts from one register.
        Sums keep each 32-bit lane as two halves and the carry out of the
@@ -311,6 +326,14 @@ Pipelines and budgets
        later than with a combinational request. ``rt_free_*`` is raised in
        the cycle the bag's last read is on the port, at the same distance from
        the ``rt_*`` handshake as before.
+
+       A row-wise bag's output word k is formed as accumulator word k+1
+       arrives, from the upper lanes of word k kept in a carry register and
+       the lowest four or eight lanes of word k+1. Its last word is formed
+       by a flush step that reads nothing and may follow the last read at
+       once, so such a bag holds the readout one cycle longer. Lanes at or
+       above the bag's element count are forced to zero as the word is
+       formed.
    * - Requantize
      - Per-bag multiplier lookup while the previous word drains (mean adds
        the recip ROM and one doubling multiply, about 4 cycles). The ROM
@@ -625,6 +648,17 @@ Miss tracker
   its stamp still matches, so a request queued behind two epoch changes
   cannot start a fill of an old epoch.
 
+  Each request's format and F travel in its fan-out node, so every record
+  carries its own. The walker keeps each entry's header in a 1R1W RAM of
+  ``NUM_READS`` x 32 bits. A first beat writes its entry's word and every
+  later beat reads it as the beat is taken, so no word is read in the cycle
+  it is written, and a second beat right behind the first already sees the
+  new word. The read word holds until the next beat is taken, which comes
+  no earlier than the job's last node read. Records of a first beat take
+  the header from the beat itself, and flagged records carry zero. Beats of
+  one read return in order under one ID, also across a 4 KB split, so the
+  first beat is always taken first.
+
 Beat arbiter
   A stalled offer keeps its source while that source still offers, so the
   pool sees a stable beat. Otherwise the side that did not transfer last
@@ -691,6 +725,66 @@ Interaction path
   as a burst of its own, once the saturation count is complete. The next
   sample's base is added in two 32-bit halves while the current sample
   runs.
+
+Row formats
+-----------
+
+The four row formats share everything up to the walker: rows are R beats at
+the same addresses, so the fetcher's streams, the hash unit, the cache's
+lines, the miss tracker's key match and the read master do not know the
+format. The walker's and the hit path's header handling, the pool, the
+readout and the command processor's checks depend on it.
+
+Format and F travel with the work
+  The fetcher copies the feature record's format and F into the bag header
+  and every item, beside the mode, and the hash unit passes them to the
+  request. A miss entry keeps the format and F of its allocating request.
+  Its key holds the table bank and table, so every request that merges into
+  it has the same two. A hit carries them from its own request. The element
+  count and the header positions h go with the bag header to the sequencer,
+  which returns them on ``rt_*``.
+
+Header store in the walker
+  Beats of a read arrive in row order, so beat 0 reaches the walker first.
+  For a row-wise entry the walker writes the first 32 bits of beat 0 into a
+  header store of one word per miss entry and checks both exponents there.
+  Every record of the entry's beats carries the header from the store. An
+  entry whose header is not finite sends no data records. At its last beat
+  it sends one flagged record per node with cause ROW_QPARAM, unless an
+  error beat came first, which sends ROW_ERR as in any other read. An
+  expiry sends ROW_TIMEOUT and never looks at the store. The INT8 and INT4
+  formats skip the store and the check.
+
+Header on the hit path
+  The hit queue reads a line's beats in order, so the hit output registers
+  the header from the head hit's beat 0 and carries it on the later beats
+  of that hit. The cache holds only the row's bytes, which keeps a hit equal
+  to a read and leaves the keep decision without the format. A hit of a row
+  whose header is not finite sends one ROW_QPARAM record with its last beat,
+  in place of the data beats.
+
+Pool passes and dequantization
+  An INT8 format beat takes one pass of the read-modify-write and an INT4
+  format beat two, on consecutive cycles: nibbles 0 to 63 into word 2b and
+  nibbles 64 to 127 into word 2b + 1. The head register holds an INT4 beat
+  for both passes. The D dequantization stages (four) sit between the head
+  and the RAM read. They convert the scale and bias to fixed point, form the
+  64 products with the bias, round and clamp, apply the weight with the
+  second clamp, and count the pass's clamped terms. Header lanes and the
+  INT8 and INT4 formats pass the clamps untouched. Because the
+  stages come ahead of the read, a beat still reads three cycles before its
+  write and the forwarding distances are unchanged. The clamp count of each
+  pass goes to ``CNT_DQ_CLAMP``, which is kept in 16-bit halves like
+  ``ERR_INTER_SAT``.
+
+Readout carry and element mask
+  The readout reads the bag's Rf words in order. For a row-wise format it
+  keeps lanes h to 63 of each word in a carry register and completes them
+  with the first h lanes of the next word, so output word i leaves one read
+  later than word i, and the last output word ends in h zero lanes. A
+  lane mask built from the element count forces the elements at or above
+  Df to 0 before the requantizer, so they never count as saturated. The
+  requantizer and the tile see a plain embedding of Rf words.
 
 Interaction tile
 ----------------
@@ -991,7 +1085,9 @@ way's own request registers, which drive the bank in the next, so the read
 data follows the read issue by two cycles. A hit is unpinned when the read
 of its last beat is issued, and a four-beat output buffer holds the beats
 for the beat arbiter. The buffer's room counts the beats in both read
-stages.
+stages. A hit's beats reach the buffer in order, so one register beside the
+bank's read data keeps the row's header from its first beat for the beats
+that follow, and each beat carries the format and F of its lookup.
 
 Fill
 ~~~~
@@ -1332,7 +1428,10 @@ RAMs
      - NUM_SLOTS x 8 words x 2,048 bits
      - ``vd_ram_1r1w``
    * - Fan-out nodes
-     - 2 x NUM_READS x 28 bits
+     - 2 x NUM_READS x 35 bits
+     - ``vd_ram_1r1w``
+   * - Row headers
+     - NUM_READS x 32 bits
      - ``vd_ram_1r1w``
    * - Entry data (address, beats)
      - NUM_READS x 68 bits
@@ -1483,12 +1582,19 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      - 1
      - 59,924.5
    * - ``u_mshr.u_walk.u_node_ram``
-     - 512 x 28
+     - 512 x 35
      - fakeregfile_64x64
      - 8 x 1
      - 8
      - 1
      - 1,872.6
+   * - ``u_mshr.u_walk.u_hdr_ram``
+     - 256 x 32
+     - fakeregfile_64x64
+     - 4 x 1
+     - 4
+     - 1
+     - 936.3
    * - ``u_mshr.u_entry_ram``
      - 256 x 68
      - fakeregfile_64x64
@@ -1571,7 +1677,7 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      - fakeregfile_64x64
      - 8 x 4
      - 64
-     - 4
+     - 8
      - 14,981.1
    * - ``g_cache.u_cache.u_keep.g_copy[0..2].u_copy``
      - 64 x 170 each
@@ -1619,9 +1725,9 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      -
      -
      -
-     - 476
+     - 480
      -
-     - 109,047.2
+     - 109,983.5
    * - SRAMs
      -
      -
@@ -1633,9 +1739,9 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      -
      -
      -
-     - 528
+     - 532
      -
-     - 256,659.1
+     - 257,595.4
 
 The free entry and timeout queues (256 x 8) and the feature map summary
 (64 x 7) stay in flops.
@@ -1666,7 +1772,7 @@ Notes on the plan:
   kept apart. The ring is now two lane-masked banks of 512 x 256, each read
   and written once a cycle, so it keeps the rates of the drain and the
   reader in 64 register files with every bit used.
-- The node RAM (512 x 28), the entry RAM (256 x 68) and the free node queue
+- The node RAM (512 x 35), the entry RAM (256 x 68) and the free node queue
   (512 x 9) are deeper than any register file and are stacked from 64-word
   macros.
 - A cache tag bank of 1,024 words fills half of a fakeram7_2048x39, which is
@@ -1921,6 +2027,19 @@ reset registered in each region of the die, in a few flops behind
 at the ports, which the specification's section Reset would have to state.
 Hold misses by 0.1 ps at BC at an accumulator macro's data pin, after repair
 put in 50,801 hold buffers.
+
+The reset is now registered inside the block. ``rst_n`` loads one first-stage
+flop, and the top level builds from it one copy for each unit and for the tile
+array, the tile's feature banks and each cache way (21 copies at default
+parameters, 16 without the cache). Each copy is written in a kept always block,
+so synthesis does not join the equal copies. The feature banks gate their
+bank requests with their own copy, and the tile's control no longer gates the
+read it hands them. The pin itself loads only the first stage and the flops
+behind the ports' ready and valid outputs, which are held while the pin, the
+first stage or their unit's copy is low. Holding them, rather than resetting
+them from the pin alone, keeps a slice from leaving a short reset before its
+unit and issuing a request that the unit then forgets, such as a pending row
+read whose late response would later land in a reused miss entry.
 
 ``make pnr-eq`` proves the routed netlist equal to the RTL, with macros
 compared at their pins. It passed on ``vd_regs``, ``vd_seq`` and

@@ -83,6 +83,60 @@ module vd_top #(
   localparam NUM_RD = `VD_NUM_RD_ALL;
   localparam FEATURE_BANKS = 4;  // samples the tile holds, each with its dense entry
 
+  // RESET DISTRIBUTION
+  // The pin loads the first stage and the port handshake flops alone. Every unit and every region
+  // that one copy cannot reach within a period takes its own copy of the first stage, so each
+  // reset is two flops from the pin. The copies are equal from reset on, so they are kept apart.
+  reg first_rst_n_reg;
+  reg regs_rst_n_reg;
+  reg cmd_rst_n_reg;
+  reg fetch_rst_n_reg;
+  reg seq_rst_n_reg;
+  reg hash_rst_n_reg;
+  reg mshr_rst_n_reg;
+  reg beat_arb_rst_n_reg;
+  reg axi_rd_rst_n_reg;
+  reg pool_rst_n_reg;
+  reg requant_rst_n_reg;
+  reg writer_rst_n_reg;
+  reg inter_rst_n_reg;
+  reg tile_rst_n_reg;
+  reg tile_array_rst_n_reg;
+  reg tile_bank_rst_n_reg;
+  reg axi_mux_rst_n_reg;
+
+  always @(posedge clk) begin
+    first_rst_n_reg <= rst_n;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    regs_rst_n_reg       <= first_rst_n_reg;
+    cmd_rst_n_reg        <= first_rst_n_reg;
+    fetch_rst_n_reg      <= first_rst_n_reg;
+    seq_rst_n_reg        <= first_rst_n_reg;
+    hash_rst_n_reg       <= first_rst_n_reg;
+    mshr_rst_n_reg       <= first_rst_n_reg;
+    beat_arb_rst_n_reg   <= first_rst_n_reg;
+    axi_rd_rst_n_reg     <= first_rst_n_reg;
+    pool_rst_n_reg       <= first_rst_n_reg;
+    requant_rst_n_reg    <= first_rst_n_reg;
+    writer_rst_n_reg     <= first_rst_n_reg;
+    inter_rst_n_reg      <= first_rst_n_reg;
+    tile_rst_n_reg       <= first_rst_n_reg;
+    tile_array_rst_n_reg <= first_rst_n_reg;
+    tile_bank_rst_n_reg  <= first_rst_n_reg;
+    axi_mux_rst_n_reg    <= first_rst_n_reg;
+  end
+
+  // The port handshake flops reset from the edge that first samples the pin low and stay in
+  // reset until their unit leaves it. A port that left reset before its unit could issue a
+  // request that the unit then forgets.
+  wire                 regs_port_rst_n = rst_n && first_rst_n_reg && regs_rst_n_reg;
+  wire                 axi_rd_port_rst_n = rst_n && first_rst_n_reg && axi_rd_rst_n_reg;
+  wire                 writer_port_rst_n = rst_n && first_rst_n_reg && writer_rst_n_reg;
+  wire                 axi_mux_port_rst_n = rst_n && first_rst_n_reg && axi_mux_rst_n_reg;
+
   // RESET AND ABORT
   wire                 abort;
   wire [`VD_GEN_W-1:0] cur_gen;
@@ -155,7 +209,10 @@ module vd_top #(
   wire                         fq_bank;
   wire [        `VD_TBL_W-1:0] fq_table;
   wire [       `VD_MODE_W-1:0] fq_mode;
+  wire [        `VD_FMT_W-1:0] fq_fmt;
+  wire [       `VD_FRAC_W-1:0] fq_frac;
   wire [      `VD_BEATS_W-1:0] fq_beats;
+  wire [      `VD_ELEMS_W-1:0] fq_elems;
   wire [      `VD_CAUSE_W-1:0] fq_cause;
   wire [        `VD_LEN_W-1:0] fq_count;
   wire [       `VD_ADDR_W-1:0] fq_emb_addr;
@@ -173,6 +230,8 @@ module vd_top #(
   wire                         hq_bank;
   wire [        `VD_TBL_W-1:0] hq_table;
   wire [       `VD_MODE_W-1:0] hq_mode;
+  wire [        `VD_FMT_W-1:0] hq_fmt;
+  wire [       `VD_FRAC_W-1:0] hq_frac;
   wire [        `VD_KEY_W-1:0] hq_key;
   wire [        `VD_WGT_W-1:0] hq_weight;
   wire                         hq_flag;
@@ -189,6 +248,8 @@ module vd_top #(
   wire [      `VD_BEATS_W-1:0] rq_beats;
   wire [        `VD_WGT_W-1:0] rq_weight;
   wire [       `VD_MODE_W-1:0] rq_mode;
+  wire [        `VD_FMT_W-1:0] rq_fmt;
+  wire [       `VD_FRAC_W-1:0] rq_frac;
   wire [        `VD_SET_W-1:0] rq_set;
 
   // CACHE TO MISS TRACKER
@@ -203,6 +264,8 @@ module vd_top #(
   wire [      `VD_BEATS_W-1:0] mq_beats;
   wire [        `VD_WGT_W-1:0] mq_weight;
   wire [       `VD_MODE_W-1:0] mq_mode;
+  wire [        `VD_FMT_W-1:0] mq_fmt;
+  wire [       `VD_FRAC_W-1:0] mq_frac;
   wire                         mq_fill;
   wire [       `VD_FCTX_W-1:0] mq_fctx;
   wire                         mq_epoch;
@@ -261,6 +324,9 @@ module vd_top #(
   wire [    `VD_ROWDATA_W-1:0] wb_data;
   wire [        `VD_WGT_W-1:0] wb_weight;
   wire [       `VD_MODE_W-1:0] wb_mode;
+  wire [        `VD_FMT_W-1:0] wb_fmt;
+  wire [       `VD_FRAC_W-1:0] wb_frac;
+  wire [       `VD_QHDR_W-1:0] wb_qhdr;
   wire [      `VD_CAUSE_W-1:0] wb_cause;
   wire                         wb_last;
 
@@ -273,6 +339,9 @@ module vd_top #(
   wire [    `VD_ROWDATA_W-1:0] hb_data;
   wire [        `VD_WGT_W-1:0] hb_weight;
   wire [       `VD_MODE_W-1:0] hb_mode;
+  wire [        `VD_FMT_W-1:0] hb_fmt;
+  wire [       `VD_FRAC_W-1:0] hb_frac;
+  wire [       `VD_QHDR_W-1:0] hb_qhdr;
   wire [      `VD_CAUSE_W-1:0] hb_cause;
   wire                         hb_last;
 
@@ -285,6 +354,9 @@ module vd_top #(
   wire [    `VD_ROWDATA_W-1:0] pb_data;
   wire [        `VD_WGT_W-1:0] pb_weight;
   wire [       `VD_MODE_W-1:0] pb_mode;
+  wire [        `VD_FMT_W-1:0] pb_fmt;
+  wire [       `VD_FRAC_W-1:0] pb_frac;
+  wire [       `VD_QHDR_W-1:0] pb_qhdr;
   wire [      `VD_CAUSE_W-1:0] pb_cause;
   wire                         pb_last;
 
@@ -301,7 +373,9 @@ module vd_top #(
   wire                         rt_bank;
   wire [        `VD_TBL_W-1:0] rt_table;
   wire [       `VD_MODE_W-1:0] rt_mode;
+  wire [        `VD_FMT_W-1:0] rt_fmt;
   wire [      `VD_BEATS_W-1:0] rt_beats;
+  wire [      `VD_ELEMS_W-1:0] rt_elems;
   wire [      `VD_CAUSE_W-1:0] rt_cause;
   wire [        `VD_LEN_W-1:0] rt_count;
   wire                         rt_zero_seen;
@@ -421,6 +495,7 @@ module vd_top #(
   wire                         evt_tile_stall;
   wire                         evt_sample;
   wire [                 15:0] evt_sample_sat;
+  wire [      `VD_CLAMP_W-1:0] evt_dq_clamp;
   wire                         evt_cache_hit;
   wire                         evt_cache_miss;
   wire                         evt_cache_fill;
@@ -435,7 +510,8 @@ module vd_top #(
       .TILE_DIM (TILE_DIM)
   ) u_regs (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (regs_rst_n_reg),
+      .port_rst_n     (regs_port_rst_n),
       .s_axil_awaddr  (s_axil_awaddr),
       .s_axil_awprot  (s_axil_awprot),
       .s_axil_awvalid (s_axil_awvalid),
@@ -487,13 +563,14 @@ module vd_top #(
       .evt_tile_stall (evt_tile_stall),
       .evt_sample     (evt_sample),
       .evt_sample_sat (evt_sample_sat),
+      .evt_dq_clamp   (evt_dq_clamp),
       .irq            (irq)
   );
 
   // COMMAND PROCESSOR
   vd_cmd u_cmd (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (cmd_rst_n_reg),
       .cfg_enable       (cfg_enable),
       .cfg_ring_base    (cfg_ring_base),
       .cfg_ring_log2    (cfg_ring_log2),
@@ -560,7 +637,7 @@ module vd_top #(
   // DESCRIPTOR AND INDEX FETCHER
   vd_fetch u_fetch (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (fetch_rst_n_reg),
       .abort        (abort),
       .idle         (fetch_idle),
       .job_valid    (job_valid),
@@ -585,7 +662,10 @@ module vd_top #(
       .fq_bank      (fq_bank),
       .fq_table     (fq_table),
       .fq_mode      (fq_mode),
+      .fq_fmt       (fq_fmt),
+      .fq_frac      (fq_frac),
       .fq_beats     (fq_beats),
+      .fq_elems     (fq_elems),
       .fq_cause     (fq_cause),
       .fq_count     (fq_count),
       .fq_emb_addr  (fq_emb_addr),
@@ -601,7 +681,7 @@ module vd_top #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_seq (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (seq_rst_n_reg),
       .abort        (abort),
       .idle         (seq_idle),
       .cur_gen      (cur_gen),
@@ -611,7 +691,10 @@ module vd_top #(
       .fq_bank      (fq_bank),
       .fq_table     (fq_table),
       .fq_mode      (fq_mode),
+      .fq_fmt       (fq_fmt),
+      .fq_frac      (fq_frac),
       .fq_beats     (fq_beats),
+      .fq_elems     (fq_elems),
       .fq_cause     (fq_cause),
       .fq_count     (fq_count),
       .fq_emb_addr  (fq_emb_addr),
@@ -627,6 +710,8 @@ module vd_top #(
       .hq_bank      (hq_bank),
       .hq_table     (hq_table),
       .hq_mode      (hq_mode),
+      .hq_fmt       (hq_fmt),
+      .hq_frac      (hq_frac),
       .hq_key       (hq_key),
       .hq_weight    (hq_weight),
       .hq_flag      (hq_flag),
@@ -647,7 +732,9 @@ module vd_top #(
       .rt_bank      (rt_bank),
       .rt_table     (rt_table),
       .rt_mode      (rt_mode),
+      .rt_fmt       (rt_fmt),
       .rt_beats     (rt_beats),
+      .rt_elems     (rt_elems),
       .rt_cause     (rt_cause),
       .rt_count     (rt_count),
       .rt_zero_seen (rt_zero_seen),
@@ -663,7 +750,7 @@ module vd_top #(
       .CACHE_KB(CACHE_KB)
   ) u_hash (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (hash_rst_n_reg),
       .abort       (abort),
       .idle        (hash_idle),
       .tbl_wr_valid(tbl_wr_valid),
@@ -677,6 +764,8 @@ module vd_top #(
       .hq_bank     (hq_bank),
       .hq_table    (hq_table),
       .hq_mode     (hq_mode),
+      .hq_fmt      (hq_fmt),
+      .hq_frac     (hq_frac),
       .hq_key      (hq_key),
       .hq_weight   (hq_weight),
       .hq_flag     (hq_flag),
@@ -691,6 +780,8 @@ module vd_top #(
       .rq_beats    (rq_beats),
       .rq_weight   (rq_weight),
       .rq_mode     (rq_mode),
+      .rq_fmt      (rq_fmt),
+      .rq_frac     (rq_frac),
       .rq_set      (rq_set),
       .hc_valid    (hc_valid),
       .hc_slot     (hc_slot),
@@ -707,11 +798,22 @@ module vd_top #(
       wire [`VD_SET_W-1:0] mq_set;
       /* verilator lint_on UNUSEDSIGNAL */
 
+      // The cache core and each way's tag and data banks take their own copies.
+      reg                  cache_rst_n_reg;
+      reg  [ `VD_WAYS-1:0] cache_way_rst_n_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        cache_rst_n_reg     <= first_rst_n_reg;
+        cache_way_rst_n_reg <= {`VD_WAYS{first_rst_n_reg}};
+      end
+
       vd_cache #(
           .CACHE_KB(CACHE_KB)
       ) u_cache (
           .clk            (clk),
-          .rst_n          (rst_n),
+          .rst_n          (cache_rst_n_reg),
+          .way_rst_n      (cache_way_rst_n_reg),
           .abort          (abort),
           .idle           (cache_idle),
           .tbl_wr_valid   (tbl_wr_valid),
@@ -732,6 +834,8 @@ module vd_top #(
           .rq_beats       (rq_beats),
           .rq_weight      (rq_weight),
           .rq_mode        (rq_mode),
+          .rq_fmt         (rq_fmt),
+          .rq_frac        (rq_frac),
           .rq_set         (rq_set),
           .mq_valid       (mq_valid),
           .mq_ready       (mq_ready),
@@ -744,6 +848,8 @@ module vd_top #(
           .mq_beats       (mq_beats),
           .mq_weight      (mq_weight),
           .mq_mode        (mq_mode),
+          .mq_fmt         (mq_fmt),
+          .mq_frac        (mq_frac),
           .mq_set         (mq_set),
           .mq_fill        (mq_fill),
           .mq_fctx        (mq_fctx),
@@ -765,6 +871,9 @@ module vd_top #(
           .hb_data        (hb_data),
           .hb_weight      (hb_weight),
           .hb_mode        (hb_mode),
+          .hb_fmt         (hb_fmt),
+          .hb_frac        (hb_frac),
+          .hb_qhdr        (hb_qhdr),
           .hb_cause       (hb_cause),
           .hb_last        (hb_last),
           .evt_cache_hit  (evt_cache_hit),
@@ -787,6 +896,8 @@ module vd_top #(
       assign mq_beats        = rq_beats;
       assign mq_weight       = rq_weight;
       assign mq_mode         = rq_mode;
+      assign mq_fmt          = rq_fmt;
+      assign mq_frac         = rq_frac;
       assign mq_fill         = 1'b0;
       assign mq_fctx         = {`VD_FCTX_W{1'b0}};
       assign mq_epoch        = 1'b0;
@@ -797,6 +908,9 @@ module vd_top #(
       assign hb_data         = {`VD_ROWDATA_W{1'b0}};
       assign hb_weight       = {`VD_WGT_W{1'b0}};
       assign hb_mode         = {`VD_MODE_W{1'b0}};
+      assign hb_fmt          = {`VD_FMT_W{1'b0}};
+      assign hb_frac         = {`VD_FRAC_W{1'b0}};
+      assign hb_qhdr         = {`VD_QHDR_W{1'b0}};
       assign hb_cause        = {`VD_CAUSE_W{1'b0}};
       assign hb_last         = 1'b0;
       assign evt_cache_hit   = 1'b0;
@@ -818,7 +932,7 @@ module vd_top #(
       .NUM_READS(NUM_READS)
   ) u_mshr (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (mshr_rst_n_reg),
       .abort          (abort),
       .idle           (mshr_idle),
       .init_done      (mshr_init_done),
@@ -836,6 +950,8 @@ module vd_top #(
       .mq_beats       (mq_beats),
       .mq_weight      (mq_weight),
       .mq_mode        (mq_mode),
+      .mq_fmt         (mq_fmt),
+      .mq_frac        (mq_frac),
       .mq_fill        (mq_fill),
       .mq_fctx        (mq_fctx),
       .mq_epoch       (mq_epoch),
@@ -864,6 +980,9 @@ module vd_top #(
       .pb_data        (wb_data),
       .pb_weight      (wb_weight),
       .pb_mode        (wb_mode),
+      .pb_fmt         (wb_fmt),
+      .pb_frac        (wb_frac),
+      .pb_qhdr        (wb_qhdr),
       .pb_cause       (wb_cause),
       .pb_last        (wb_last),
       .fb_valid       (fb_valid),
@@ -882,7 +1001,7 @@ module vd_top #(
   // BEAT ARBITER
   vd_beat_arb u_beat_arb (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (beat_arb_rst_n_reg),
       .abort    (abort),
       .wb_valid (wb_valid),
       .wb_ready (wb_ready),
@@ -892,6 +1011,9 @@ module vd_top #(
       .wb_data  (wb_data),
       .wb_weight(wb_weight),
       .wb_mode  (wb_mode),
+      .wb_fmt   (wb_fmt),
+      .wb_frac  (wb_frac),
+      .wb_qhdr  (wb_qhdr),
       .wb_cause (wb_cause),
       .wb_last  (wb_last),
       .hb_valid (hb_valid),
@@ -902,6 +1024,9 @@ module vd_top #(
       .hb_data  (hb_data),
       .hb_weight(hb_weight),
       .hb_mode  (hb_mode),
+      .hb_fmt   (hb_fmt),
+      .hb_frac  (hb_frac),
+      .hb_qhdr  (hb_qhdr),
       .hb_cause (hb_cause),
       .hb_last  (hb_last),
       .pb_valid (pb_valid),
@@ -912,6 +1037,9 @@ module vd_top #(
       .pb_data  (pb_data),
       .pb_weight(pb_weight),
       .pb_mode  (pb_mode),
+      .pb_fmt   (pb_fmt),
+      .pb_frac  (pb_frac),
+      .pb_qhdr  (pb_qhdr),
       .pb_cause (pb_cause),
       .pb_last  (pb_last)
   );
@@ -921,7 +1049,8 @@ module vd_top #(
       .NUM_READS(NUM_READS)
   ) u_axi_rd (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (axi_rd_rst_n_reg),
+      .port_rst_n       (axi_rd_port_rst_n),
       .ar_valid         (ar_valid),
       .ar_ready         (ar_ready),
       .ar_entry         (ar_entry),
@@ -961,7 +1090,7 @@ module vd_top #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_pool (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (pool_rst_n_reg),
       .abort        (abort),
       .idle         (pool_idle),
       .cur_gen      (cur_gen),
@@ -975,10 +1104,14 @@ module vd_top #(
       .pb_mode      (pb_mode),
       .pb_cause     (pb_cause),
       .pb_last      (pb_last),
+      .pb_fmt       (pb_fmt),
+      .pb_frac      (pb_frac),
+      .pb_qhdr      (pb_qhdr),
       .pc_valid     (pc_valid),
       .pc_slot      (pc_slot),
       .pc_gen       (pc_gen),
       .pc_cause     (pc_cause),
+      .evt_dq_clamp (evt_dq_clamp),
       .rt_valid     (rt_valid),
       .rt_ready     (rt_ready),
       .rt_slot      (rt_slot),
@@ -986,6 +1119,8 @@ module vd_top #(
       .rt_table     (rt_table),
       .rt_mode      (rt_mode),
       .rt_beats     (rt_beats),
+      .rt_fmt       (rt_fmt),
+      .rt_elems     (rt_elems),
       .rt_cause     (rt_cause),
       .rt_count     (rt_count),
       .rt_zero_seen (rt_zero_seen),
@@ -1014,7 +1149,7 @@ module vd_top #(
   // REQUANTIZER
   vd_requant u_requant (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (requant_rst_n_reg),
       .abort        (abort),
       .idle         (requant_idle),
       .tbl_wr_valid (tbl_wr_valid),
@@ -1052,7 +1187,8 @@ module vd_top #(
   // RESULT WRITER
   vd_writer u_writer (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (writer_rst_n_reg),
+      .port_rst_n       (writer_port_rst_n),
       .abort            (abort),
       .idle             (writer_idle),
       .wq_valid         (ww_valid),
@@ -1112,7 +1248,7 @@ module vd_top #(
       .FEATURE_BANKS(FEATURE_BANKS)
   ) u_inter (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (inter_rst_n_reg),
       .abort         (abort),
       .idle          (inter_idle),
       .ij_valid      (ij_valid),
@@ -1190,7 +1326,9 @@ module vd_top #(
       .FEATURE_BANKS(FEATURE_BANKS)
   ) u_tile (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (tile_rst_n_reg),
+      .array_rst_n   (tile_array_rst_n_reg),
+      .bank_rst_n    (tile_bank_rst_n_reg),
       .abort         (abort),
       .idle          (tile_idle),
       .tj_valid      (tj_valid),
@@ -1235,7 +1373,8 @@ module vd_top #(
       .NUM_PORTS(NUM_RD)
   ) u_axi_mux (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (axi_mux_rst_n_reg),
+      .port_rst_n   (axi_mux_port_rst_n),
       .idle         (mux_idle),
       .rd_req_valid (rd_req_valid),
       .rd_req_ready (rd_req_ready),
