@@ -17,6 +17,7 @@ module vd_top_sva #(
     input logic                    fq_hdr,
     input logic [            10:0] fq_count,
     input logic [ `VD_BEATS_W-1:0] fq_beats,
+    input logic [   `VD_FMT_W-1:0] fq_fmt,
     input logic [  `VD_ADDR_W-1:0] fq_emb_addr,
     input logic [ `VD_CAUSE_W-1:0] fq_cause,
     input logic                    rq_valid,
@@ -103,7 +104,8 @@ module vd_top_sva #(
     logic [`VD_ADDR_W-1:0] emb_addr;
     logic [`VD_CAUSE_W-1:0] cause;
     int unsigned slot;
-    int unsigned beats;
+    int unsigned beats;  // row beats R, half the output beats for the INT4 formats
+    bit int4;
   } bag_t;
 
   bag_t bags_q[$];
@@ -141,7 +143,8 @@ module vd_top_sva #(
       cycle <= cycle + 1;
       if (hdr_fire) begin
         bags_q.push_back('{count: fq_count, emb_addr: fq_emb_addr, cause: fq_cause,
-                         slot: next_slot, beats: 32'(fq_beats)});
+                         slot: next_slot, beats: fq_fmt[0] ? 32'(fq_beats) / 2 : 32'(fq_beats),
+                         int4: fq_fmt[0]});
         next_slot <= (next_slot + 1) % NUM_SLOTS;
       end
       if (rq_fire && rq_gen == cur_gen) begin
@@ -256,19 +259,27 @@ module vd_top_sva #(
   // the bag is accepted on the row port, and a timeout walk of such a read starts. It ends
   // when the bag's last outcome is counted.
   localparam int WALK_RECORDS = 3 * MAX_FANOUT + 3;
+  localparam int RETURN_FIFO = 16;
   localparam int POOL_STAGES = 32;
+  localparam int DEQ_STAGES = 4;
   localparam int KEEP_DECISION = 70;  // cancelled early walk, then a full walk of 64 tables
   localparam int TAG_WRITES = 6;  // first beats between the row port and fill stage 3
 
   // Readout takes every other cycle of the accumulator port while bags ahead of the oldest
   // retire, so the beats to deliver are counted twice. R is the longest row of the bags in
-  // flight, because hit rows of younger bags can be ahead of the bag's own.
-  function automatic int unsigned oldest_bound(int unsigned beats);
+  // flight, because hit rows of younger bags can be ahead of the bag's own. An INT4 beat takes
+  // two pool passes, so while any bag in flight reads an INT4 table the walker's records, the
+  // hit beats and the return FIFO count twice.
+  function automatic int unsigned oldest_bound(int unsigned beats, bit int4);
+    int unsigned walk;
     int unsigned hits;
-    if (CACHE_KB == 0) return 2 * (WALK_RECORDS + 16) + POOL_STAGES;
-    hits = 11 * beats + 6;
-    return 2 * (WALK_RECORDS + hits + ((WALK_RECORDS > hits) ? WALK_RECORDS : hits) + 16) +
-        POOL_STAGES + KEEP_DECISION + TAG_WRITES;
+    int unsigned fifo;
+    walk = int4 ? 2 * WALK_RECORDS : WALK_RECORDS;
+    fifo = int4 ? 2 * RETURN_FIFO : RETURN_FIFO;
+    if (CACHE_KB == 0) return 2 * (walk + fifo) + POOL_STAGES + DEQ_STAGES;
+    hits = (11 * beats + 6) * (int4 ? 2 : 1);
+    return 2 * (walk + hits + ((walk > hits) ? walk : hits) + fifo) + POOL_STAGES + DEQ_STAGES +
+        KEEP_DECISION + TAG_WRITES;
   endfunction
 
   logic [63:0] entry_slots[2**INDEX_W];  // slots each miss entry serves in the current generation
@@ -276,6 +287,7 @@ module vd_top_sva #(
   int unsigned oldest_since[64];
   int prev_oldest;
   int unsigned prev_beats;
+  bit prev_int4;
   int unsigned worst_oldest;
   int unsigned worst_bound;
   int smallest_margin;
@@ -301,6 +313,7 @@ module vd_top_sva #(
     end else begin
       automatic int oldest = -1;
       automatic int unsigned beats = 0;
+      automatic bit int4 = 0;
       if (rq_now) last_event[rq_slot] <= cycle;
       if (hc_valid && hc_gen == cur_gen) last_event[hc_slot] <= cycle;
       if (cam_alloc && cam_gen == cur_gen) begin
@@ -322,6 +335,7 @@ module vd_top_sva #(
         if (!bag_complete(bags_q[i])) begin
           oldest = bags_q[i].slot;
           beats  = bags_q[i].beats;
+          int4   = bags_q[i].int4;
           break;
         end
       end
@@ -336,9 +350,13 @@ module vd_top_sva #(
               oldest_since[prev_oldest] : last_event[prev_oldest];
           automatic int unsigned age = cycle - start;
           automatic int unsigned longest = prev_beats;
+          automatic bit any_int4 = prev_int4;
           automatic int unsigned bound;
-          foreach (bags_q[i]) if (bags_q[i].beats > longest) longest = bags_q[i].beats;
-          bound = oldest_bound(longest);
+          foreach (bags_q[i]) begin
+            if (bags_q[i].beats > longest) longest = bags_q[i].beats;
+            any_int4 |= bags_q[i].int4;
+          end
+          bound = oldest_bound(longest, any_int4);
           if (age > worst_oldest) worst_oldest <= age;
           if (int'(bound) - int'(age) < smallest_margin) begin
             smallest_margin <= int'(bound) - int'(age);
@@ -357,6 +375,7 @@ module vd_top_sva #(
       end
       prev_oldest <= oldest;
       prev_beats  <= beats;
+      prev_int4   <= int4;
     end
   end
 
@@ -577,6 +596,7 @@ bind vd_top vd_top_sva #(
     .fq_hdr        (fq_hdr),
     .fq_count      (fq_count),
     .fq_beats      (fq_beats),
+    .fq_fmt        (fq_fmt),
     .fq_emb_addr   (fq_emb_addr),
     .fq_cause      (fq_cause),
     .rq_valid      (rq_valid),
