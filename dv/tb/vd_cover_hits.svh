@@ -4,6 +4,7 @@
 class vd_cover_hits;
   static longint unsigned hits[string];
   static bit levels[string];  // states that cases wait for, as of the last edge
+  static longint unsigned tallies[string];  // cycles a measured signal was high
 
   static function void hit(string name);
     if (hits.exists(name)) hits[name]++;
@@ -16,6 +17,10 @@ class vd_cover_hits;
 
   static function longint unsigned count(string name);
     return hits.exists(name) ? hits[name] : 0;
+  endfunction
+
+  static function longint unsigned tally(string name);
+    return tallies.exists(name) ? tallies[name] : 0;
   endfunction
 
   static function void require(string name);

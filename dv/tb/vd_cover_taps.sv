@@ -44,6 +44,24 @@ module vd_level_tap #(
   always @(posedge clk) vd_cover_hits::levels[NAME] = level === 1'b1;
 endmodule
 
+// Cycles in which a signal is high, for the cases that measure a rate
+module vd_count_tap #(
+    parameter string NAME = ""
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic hit
+);
+  import vd_tb_pkg::*;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && hit === 1'b1) begin
+      if (vd_cover_hits::tallies.exists(NAME)) vd_cover_hits::tallies[NAME]++;
+      else vd_cover_hits::tallies[NAME] = 1;
+    end
+  end
+endmodule
+
 // ABORT WITH INTERACTION WORK
 bind vd_top vd_cover_tap #(
     .NAME("vd_top_sva.c_abort_interaction")
@@ -108,4 +126,13 @@ bind vd_regs vd_cover_tap_after #(
     .rst_n (rst_n),
     .first (wr_fire),
     .second(rd_sample_reg)
+);
+
+// POOL PASSES
+bind vd_top vd_count_tap #(
+    .NAME("vd_pool.pass_taken")
+) u_tap_pass_taken (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  (u_pool.pass_taken)
 );

@@ -240,5 +240,6 @@ package vd_tb_pkg;
   `include "vd_tests_abort.svh"
   `include "vd_tests_counters.svh"
   `include "vd_tests_format.svh"
+  `include "vd_tests_format_err.svh"
 
 endpackage

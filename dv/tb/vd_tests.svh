@@ -1415,6 +1415,11 @@ function vd_test make_test(string name, vd_env env);
   if (name.substr(0, 4) == "zipf_") return make_zipf_test(name, env);
   if (name.substr(0, 6) == "review_") return make_review_test(name, env);
   if (name.substr(0, 5) == "stall_") return make_stall_test(name, env);
+  if (name inside {"format_cross4k", "format_row_err", "format_wdog", "format_abort",
+                   "format_reset", "format_int4_repeat", "format_int4_one_row",
+                   "format_error_workload", "format_bandwidth"}) begin
+    return make_format_err_test(name, env);
+  end
   if (name.substr(0, 6) == "format_") return make_format_test(name, env);
   if (name inside {"corner_merged_error", "corner_bag_extremes", "corner_abort_full",
                    "corner_abort_full_oldest", "corner_evict_race", "cover_tables"}) begin
