@@ -613,6 +613,55 @@ line adjust latency, backpressure and the job mix.
      - interaction jobs whose features draw every format and Df below
        Rf * 64
      -
+   * - ``format_cross4k``
+     - two direct tables of each of INT4, INT8 row-wise and INT4 row-wise
+       with row 0 one to four beats below a 4 KB boundary, so a row-wise
+       header beat can make the first half alone; it fails unless a row of
+       each format was read across the boundary
+     -
+   * - ``format_row_err``
+     - row-wise tables of few rows so most rows serve several bags; SLVERR
+       or DECERR on the header beat of five shared rows and on a later beat
+       of five more, half of them with a non-finite header too, and four
+       shared rows with a non-finite header alone. It fails without a merged
+       read of a failed row, a ROW_ERR bag or a ROW_QPARAM bag.
+     -
+   * - ``format_wdog``
+     - a 400-cycle watchdog against latencies of 340 to 480 cycles on INT4
+       and row-wise tables, one row in eight at three times the watchdog and
+       half of the slow row-wise rows with a NaN bias; it fails without a
+       ROW_TIMEOUT bag
+     -
+   * - ``format_abort``
+     - the ``abort`` case on INT4 and row-wise tables: an abort with almost
+       every read outstanding, then a job that must be checked bag by bag;
+       it fails without an ABORTED record
+     -
+   * - ``format_reset``
+     - a reset with half the read IDs outstanding on INT4 and row-wise
+       tables, then a new ring and a job checked bag by bag
+     -
+   * - ``format_int4_repeat``
+     - bags of one ID on an INT4 table of R = 4, so every read serves up to
+       32 bags and the walker takes two passes a beat for each; it fails
+       unless the requests reach MAX_FANOUT a read. Run at the default
+       parameters and at ``CACHE_KB`` 0, where the bound is tightest.
+     - F3
+   * - ``format_int4_one_row``
+     - bags of one INT4 or INT4 row-wise row of R = 1 to 4. It counts the
+       pool's passes against 2R for each good bag and the embedding beats
+       against 2 * Rf a bag, and fails if the pool takes a pass in more than
+       half of the cycles or the row port is busy in more than a quarter.
+     - F3
+   * - ``format_error_workload``
+     - ``error_workload`` with every format drawn, every header class, 1% of
+       row-wise rows with a non-finite header and 20% of features with a Df
+       below C; it fails without a malformed, a ROW_ERR or a ROW_QPARAM bag
+     -
+   * - ``format_bandwidth``
+     - the ``bandwidth`` workload on INT8 row-wise rows of R = 2
+       (``+FMT=2``) or INT4 row-wise rows of R = 1 (``+FMT=3``)
+     -
    * - ``stall_mix``
      - six jobs, every third an embedding job and the others interaction
        jobs with a projection of up to 32 columns, 4 to 8 samples of 2 to
@@ -874,6 +923,16 @@ beats, so by Little's law ``NUM_READS`` IDs carry at most ``NUM_READS * R /
 and only 256 can reach 80% at 480. The case fails a share above the bound,
 and below the target wherever the bound reaches the target.
 
+The ``format_bandwidth`` case runs the same five jobs on INT8 row-wise rows of
+R = 2 (``top_bw_rw8_*``) or INT4 row-wise rows of R = 1 (``top_bw_rw4_*``).
+It prints ``MEASURE row_busy_rwN_pP_lL`` and ``MEASURE pool_pass_rwN_pP_lL``
+over the same window. The pool's figure counts the cycles in which
+``vd_pool.pass_taken`` is high, tallied by a tap in ``vd_cover_taps.sv``. The
+INT8 row-wise runs fail on the row port's figure and the INT4 row-wise runs
+on the pool's, below 0.88 at 192 cycles or 0.80 at 480. Both fail a pool
+share above L/(L+1) and a row port share above that bound, halved for INT4
+rows. Pooling 20 and 32 run in ``make test``.
+
 The same workload runs with the cache on and all ways allowed
 (``top_cache_bw_p20_l192`` in ``make test``, the other three in
 ``make test-long``) and must meet the same targets. ``cache_zipf`` runs it
@@ -1002,6 +1061,10 @@ feature inside the design in every run.
      - ``model_vectors`` against NumPy, ``format_*``; every case checks
        ``ERR_QPARAM`` and ``CNT_DQ_CLAMP`` once a job of its run used a
        format
+   * - row formats under row errors, the watchdog, abort, reset and 4 KB
+       splits
+     - ``format_row_err``, ``format_wdog``, ``format_abort``,
+       ``format_reset``, ``format_cross4k``, ``format_error_workload``
 
 ``make lint-header`` compiles the C header with its layout checks and then
 compares the specification's register map with the header and with the RTL
@@ -1169,9 +1232,23 @@ side by side.
        above Df, never saturated
      - ``model_vectors``, ``format_df``, ``format_modes``
    * - ROW_QPARAM only from a good read, never with bits 0 to 2, on every
-       bag of a merged read or a hit
-     - ``format_headers``, ``format_cache``; the status word check of the
-       scoreboard
+       bag of a merged read or a hit; ROW_ERR or ROW_TIMEOUT alone when the
+       read failed or expired
+     - ``format_headers``, ``format_cache``, ``format_row_err``,
+       ``format_wdog``, ``format_error_workload``; the status word check of
+       the scoreboard
+   * - oldest bag within ``B`` with W, H and the return FIFO counted twice
+       while an INT4 bag is in flight, and D added (Bounds)
+     - ``vd_top_sva.a_oldest_bound``; ``format_int4_repeat`` at both cache
+       sizes
+   * - bags of one INT4 row: the pool takes a pass in at most half of the
+       cycles and the row port is busy in at most a quarter, with 2 * Rf
+       256-bit beats written a bag (Bounds, write port)
+     - ``format_int4_one_row``
+   * - row port busy at least 88% at 192 cycles and 80% at 480 on INT8
+       row-wise rows, and the pool taking a pass in as many cycles on INT4
+       row-wise rows (Performance targets)
+     - ``format_bandwidth`` (``top_bw_rw8_*``, ``top_bw_rw4_*``)
 
 After an abort at most five row ARs may still go out: two in the row port's
 address slice, the second half of a split read, and the read in the miss
