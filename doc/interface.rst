@@ -1410,7 +1410,7 @@ Bounds
   oldest bag whose contributions are not all in, a request of the bag leaves
   the hash unit or joins a read, a beat of a read serving the bag is accepted
   on the row port, or a timeout walk of such a read starts. With
-  ``W = 3 * MAX_FANOUT + 3``, with the cache ``H = 11 * R + 6``, and
+  ``W = 7 * MAX_FANOUT + 3``, with the cache ``H = 11 * R + 6``, and
   ``Q = 6``:
 
   .. list-table::
@@ -1422,27 +1422,31 @@ Bounds
        - At R = 2, INT4 formats
      * - 0
        - ``2 * (W + 16) + 32 + Q``
-       - 268
-       - 498
+       - 524
+       - 1,010
      * - 64 or 256
        - ``2 * (W + H + max(W, H) + 16) + 108 + Q``
-       - 598
-       - 1,082
+       - 1,110
+       - 2,106
 
-  W counts the walker's records that can come first: the job it is on, one
-  timeout walk it may take before the next beat, the held beat's own
-  records and the three records already past its node read. H counts the hit
-  beats that can come first: the lookups in the cache's input, its two
-  compare stages and its hit queue of 8 (each a whole row) and the six
-  beats of its output (two data bank read stages and a buffer of four).
-  Older bags still in flight have all their contributions, so these beats
-  are the bag's own or those of younger bags. Where bags in flight read rows
-  of several lengths, R is the longest. The beat arbiter lets neither side
-  pass more than one beat of the other,
-  so the later of the two streams waits behind at most ``max(W, H)`` beats
-  of the other, and 16 more may sit in the return FIFO. Complete bags ahead
-  of the bag retire meanwhile, and their readout takes every other cycle of
-  the accumulator port, so every beat is counted twice.
+  W counts the walker's records that can come first: the job it is on, the
+  three beats waiting for it, one timeout walk it may take before each of
+  these beats and the three records already past its node read. The waiting
+  beats are the one held in the read master's beat register and two in the
+  row port's register slice. A bag can become the oldest while the last
+  beats of its own read fill both, so all three come before its last record.
+  Beats and timeout walks take turns, so a timeout walk can go ahead of each
+  waiting beat. H counts the hit beats that can come first: the lookups in
+  the cache's input, its two compare stages and its hit queue of 8 (each a
+  whole row) and the six beats of its output (two data bank read stages and
+  a buffer of four). Older bags still in flight have all their
+  contributions, so these beats are the bag's own or those of younger bags.
+  Where bags in flight read rows of several lengths, R is the longest. The
+  beat arbiter lets neither side pass more than one beat of the other, so
+  the later of the two streams waits behind at most ``max(W, H)`` beats of
+  the other, and 16 more may sit in the return FIFO. Complete bags ahead of
+  the bag retire meanwhile, and their readout takes every other cycle of the
+  accumulator port, so every beat is counted twice.
 
   A beat of an INT4 format takes two pool passes on consecutive cycles, so
   the walker holds it two cycles a node and a hit beat or a beat of the

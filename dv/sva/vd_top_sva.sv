@@ -321,7 +321,7 @@ module vd_top_sva #(
   // a request of the bag leaves the hash unit or merges into a read, a beat of a read serving
   // the bag is accepted on the row port, and a timeout walk of such a read starts. It ends
   // when the bag's last outcome is counted.
-  localparam int WALK_RECORDS = 3 * MAX_FANOUT + 3;
+  localparam int WALK_RECORDS = 7 * MAX_FANOUT + 3;  // job, 3 waiting beats, a timeout walk each
   localparam int RETURN_FIFO = 16;
   localparam int POOL_STAGES = 32;
   localparam int DEQ_STAGES = 6;  // Q, three stages that can each wait a readout cycle
