@@ -17,7 +17,7 @@ module vd_top_sva #(
     input logic                    fq_hdr,
     input logic [            10:0] fq_count,
     input logic [ `VD_BEATS_W-1:0] fq_beats,
-    input logic [   `VD_FMT_W-1:0] fq_fmt,
+    input logic                    fq_nibble,          // the bag's table holds INT4 rows
     input logic [  `VD_ADDR_W-1:0] fq_emb_addr,
     input logic [ `VD_CAUSE_W-1:0] fq_cause,
     input logic                    rq_valid,
@@ -206,8 +206,8 @@ module vd_top_sva #(
       cycle <= cycle + 1;
       if (hdr_fire) begin
         bags_q.push_back('{count: fq_count, emb_addr: fq_emb_addr, cause: fq_cause,
-                         slot: next_slot, beats: fq_fmt[0] ? 32'(fq_beats) / 2 : 32'(fq_beats),
-                         int4: fq_fmt[0]});
+                         slot: next_slot, beats: fq_nibble ? 32'(fq_beats) / 2 : 32'(fq_beats),
+                         int4: fq_nibble});
         next_slot <= (next_slot + 1) % NUM_SLOTS;
       end
       if (rq_fire && rq_gen == cur_gen) begin
@@ -659,7 +659,7 @@ bind vd_top vd_top_sva #(
     .fq_hdr           (fq_hdr),
     .fq_count         (fq_count),
     .fq_beats         (fq_beats),
-    .fq_fmt           (fq_fmt),
+    .fq_nibble        (fq_fmt[`VD_FMT_NIBBLE]),
     .fq_emb_addr      (fq_emb_addr),
     .fq_cause         (fq_cause),
     .rq_valid         (rq_valid),
