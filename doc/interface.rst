@@ -400,8 +400,8 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
    * - 0x00C
      - ``VERSION``
      - RO
-     - 0x00010000
-     - [31:16] major, [15:0] minor
+     - 0x00010100
+     - [31:16] major, [15:8] minor, [7:0] patch
    * - 0x010
      - ``CONTROL``
      - RW, W1S

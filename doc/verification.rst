@@ -1108,7 +1108,7 @@ compares the specification's register map with the header and with the RTL
 defines. It reads the offset, reset value and field positions of each
 register from the table and fails on a register, field or value that is
 missing or differs. The header has no access types, so those are checked by
-``regs``, which also reads ``VERSION`` (0x00010000) through the register
+``regs``, which also reads ``VERSION`` (0x00010100) through the register
 slave at three parameter points. ``gate_reset`` reads it on the netlist.
 
 The port flop check of ``make lint`` elaborates the top at both parameter

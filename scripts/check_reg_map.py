@@ -109,7 +109,7 @@ def spec_registers(path, errors):
             high = int(match.group(1))
             low = int(match.group(2)) if match.group(2) else high
             field = match.group(4)
-            if field is None and match.group(3) in ("major", "minor"):
+            if field is None and match.group(3) in ("major", "minor", "patch"):
                 field = match.group(3).upper()
             fields.append((high, low, field))
         registers.append(Register(int(offset_text, 16), name, access, reset, fields))

@@ -99,7 +99,7 @@ package vd_tb_pkg;
   localparam bit [11:0] REG_CNT_DQ_CLAMP = 12'h0B8;
 
   localparam bit [31:0] ID_VALUE = 32'h5644_454D;
-  localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam bit [31:0] VERSION_VALUE = 32'h0001_0100;
 
   // CONTROL, STATUS AND INTERRUPT BITS
   localparam int CONTROL_ENABLE = 0;
