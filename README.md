@@ -6,7 +6,8 @@ each job the engine reads the table set, the bag offsets, 64-bit categorical
 IDs and optional per-ID weights, gathers rows from a 512-bit AXI4 read port
 with up to 256 reads in flight and a 256 KB hot-row cache, pools them in
 INT32 lanes, requantizes to INT8 and writes one embedding and one status word
-per bag and a status record per job. Interaction jobs also get the Gram
+per bag and a status record per job. Tables hold INT8 or INT4 rows, either
+plain or with an FP16 scale and bias per row. Interaction jobs also get the Gram
 matrix of each sample's dense vector and embeddings on a 16x16 INT8 tile,
 with an optional projection. Malformed bags, bad tables and memory errors
 are contained to the bag or job that caused them.
@@ -43,6 +44,9 @@ class-based SystemVerilog.
 - AXI4-Lite register file: ring, doorbell, consumer index, abort, interrupt
   with coalescing by count and timer, watchdog, performance, cache, tile and
   error counters. The C register header is `include/vd_regs.h`.
+- A registered reset with one copy for each unit and each large region of
+  the die, every copy two flops from the pin. The ports' ready and valid
+  flops go low with the pin and stay low until the core has left reset.
 - Every output port driven from a flop. Every channel of the row port and
   the 256-bit port passes a full-rate register slice with a skid register at
   the pins, and the register slave's handshakes and read address are
@@ -67,6 +71,14 @@ class-based SystemVerilog.
 - Sum, weighted sum, mean and max pooling into a 1R1W accumulator with
   read-modify-write forwarding; gemmlowp-style requantization with a
   generated reciprocal table and saturation counts.
+- Four row formats per table: INT8, INT4 (each beat pooled in two passes),
+  and INT8 or INT4 row-wise with an FP16 scale and bias at the front of the
+  row. The pool converts the scale and bias of each row to fixed point with
+  a per-table fraction, so every term is an integer and the sum does not
+  depend on the order in which rows return. A per-feature element count
+  zeroes the padding past the row's data, a NaN or infinite scale or bias
+  flags only the bags that used the row (ROW_QPARAM), and clamped terms are
+  counted.
 - Feature interaction per sample: the Gram triangle of the dense vector and
   the sample's embeddings (up to 32 rows), in INT32 or requantized INT8, and
   an optional INT32 projection from a 64 KB weight scratchpad, on a 16x16
