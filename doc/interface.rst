@@ -312,7 +312,8 @@ after their handshake.
 The register slave registers ``araddr`` when AR is accepted. A read samples
 the registers in the cycle after its AR handshake, and RVALID rises in the
 cycle after that. No second AR is accepted until the R handshake of the
-first.
+first, and ARREADY is high again in the cycle after that handshake, so reads
+can follow each other every three cycles.
 
 Every input except ``rst_n`` reaches its first flop directly or through a
 few gates into the flop's data or load enable, and no input meets a decode, a

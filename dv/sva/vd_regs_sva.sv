@@ -121,6 +121,10 @@ module vd_regs_sva (
   assert property (@(posedge clk) disable iff (!rst_n || !rst_q) vd_regs.rd_sample_reg || s_axil_rvalid |->
       !s_axil_arready);
 
+  ready_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) s_axil_rvalid && s_axil_rready |=>
+      s_axil_arready);
+
   one_write :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_q) s_axil_bvalid |-> !wr_fire);
 
