@@ -2041,6 +2041,19 @@ them from the pin alone, keeps a slice from leaving a short reset before its
 unit and issuing a request that the unit then forgets, such as a pending row
 read whose late response would later land in a reused miss entry.
 
+With the registered reset the default-size layout meets the clock: +136.1 ps
+of setup at WC and +4.2 ps of hold at BC, +186.9 ps flop to flop, and no
+routing DRC. We also raised the hold repair margin from 20 to 30 ps, because
+detailed routing took 20.1 ps of hold from the accumulator macro's data pin
+after repair, and the flow repairs hold no later than global routing. That
+layout was of the RTL before the row formats. The smallest corner, laid out
+from the RTL with the row formats, meets the clock too (+200.2 ps of setup
+at WC, +3.5 ps of hold at BC). Its worst setup endpoints are the row
+port's R slice, timed from the port's input budget, its worst flop-to-flop
+path is the pool's dequantization multiply (+226.6 ps), and its worst hold
+endpoint a result ring macro's data pin. The README's layout table gives
+both runs in full.
+
 ``make pnr-eq`` proves the routed netlist equal to the RTL, with macros
 compared at their pins. It passed on ``vd_regs``, ``vd_seq`` and
 ``vd_tile_array`` laid out alone, and on the release's tops at the smallest
