@@ -2046,9 +2046,9 @@ of setup at WC and +4.2 ps of hold at BC, +186.9 ps flop to flop, and no
 routing DRC. We also raised the hold repair margin from 20 to 30 ps, because
 detailed routing took 20.1 ps of hold from the accumulator macro's data pin
 after repair, and the flow repairs hold no later than global routing. That
-layout was of the RTL before the row formats. The smallest corner, laid out
-from the RTL with the row formats, meets the clock too (+200.2 ps of setup
-at WC, +3.5 ps of hold at BC). Its worst setup endpoints are the row
+layout was of the RTL before the row formats. With the row formats the
+default size meets the clock with +145.7 ps of setup at WC and +4.9 ps of
+hold at BC, and the smallest corner with +200.2 ps and +3.5 ps. Its worst setup endpoints are the row
 port's R slice, timed from the port's input budget, its worst flop-to-flop
 path is the pool's dequantization multiply (+226.6 ps), and its worst hold
 endpoint a result ring macro's data pin. The README's layout table gives
