@@ -17,7 +17,7 @@
 `define VD_LEN_W 11          // bag length, 0 to 1024
 `define VD_BAG_W 22          // bag number in a job
 `define VD_WGT_W 8           // per-ID weight
-`define VD_CAUSE_W 8         // status word cause bits
+`define VD_CAUSE_W 9         // status word cause bits
 `define VD_SAT_W 10          // saturated lanes of one bag, 0 to 512
 `define VD_SET_W 10          // cache set index
 `define VD_SETS_W 11         // cache set count
@@ -31,9 +31,12 @@
 `define VD_ELEMS_W 10        // output element count Df, 1 to 512 once resolved
 `define VD_QHDR_W 32         // row-wise header, FP16 scale in 15:0 and FP16 bias in 31:16
 `define VD_CLAMP_W 7         // clamped terms of one pass, 0 to 64
+`define VD_BYTES_W 14        // byte length of a packed bag's range, 0 to 10240
+`define VD_IFLAG_W 2         // item flags
 
 // LIMITS
 `define VD_MAX_BAG_LEN 1024
+`define VD_MAX_VARINT 10     // bytes of the longest varint
 `define VD_MAX_FANOUT 32
 `define VD_CREDIT_RESERVE 8
 `define VD_RET_FIFO_DEPTH 16
@@ -74,9 +77,14 @@
 `define VD_CAUSE_ROW_ERR 5
 `define VD_CAUSE_ROW_TIMEOUT 6
 `define VD_CAUSE_ROW_QPARAM 7
+`define VD_CAUSE_BAD_IDS 8
+
+// ITEM FLAGS (an item that reads no row)
+`define VD_IFLAG_FETCH 0
+`define VD_IFLAG_BAD_IDS 1
 
 // STATUS WORD FIELDS
-`define VD_SW_CAUSE 7:0
+`define VD_SW_CAUSE 8:0
 `define VD_SW_SAT 31:16
 
 // JOB RESULT CODES (status record)
@@ -193,7 +201,7 @@
 `define VD_FM_ELEMS 61:52    // Df, with 0 resolved to the row's element capacity
 
 // JOB RECORD (command processor to fetcher)
-`define VD_JOB_W 407
+`define VD_JOB_W 440
 `define VD_JOB_OFFSETS_ADDR 63:0
 `define VD_JOB_IDS_ADDR 127:64
 `define VD_JOB_WEIGHTS_ADDR 191:128
@@ -203,6 +211,8 @@
 `define VD_JOB_EMB_ADDR 310:247
 `define VD_JOB_STRIDE 342:311
 `define VD_JOB_STATUS_ADDR 406:343
+`define VD_JOB_PACKED 407         // delta-varint ID stream
+`define VD_JOB_ID_BYTES 439:408   // packed stream length L in bytes
 
 // INTERACTION JOB RECORD (command processor to interaction path)
 `define VD_IJ_W 267
@@ -290,6 +300,7 @@
 `define VD_REG_ERR_INTER_SAT 12'h0B0
 `define VD_REG_ERR_QPARAM 12'h0B4
 `define VD_REG_CNT_DQ_CLAMP 12'h0B8
+`define VD_REG_ERR_BAD_IDS 12'h0BC
 
 // REGISTER FIELDS
 `define VD_ID_VALUE 32'h5644_454D        // "VDEM"
