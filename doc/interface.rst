@@ -401,7 +401,7 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
    * - 0x00C
      - ``VERSION``
      - RO
-     - 0x00010100
+     - 0x00010200
      - [31:16] major, [15:8] minor, [7:0] patch
    * - 0x010
      - ``CONTROL``
@@ -627,6 +627,11 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
      - 0
      - clamped dequantization terms, counted as the pool forms them (section
        Dequantization)
+   * - 0x0BC
+     - ``ERR_BAD_IDS``
+     - RO
+     - 0
+     - bags with cause BAD_IDS
 
 A bag with several cause bits counts once in each matching counter. Every
 completion counts toward ``COAL_COUNT``, error results included. The
@@ -685,7 +690,8 @@ Little-endian, 128 bytes. Addresses are byte addresses.
      - u32
      - ``control``
      - [0] interaction, [1] projection, [2] INT32 interaction output, [3] keep
-       cache, [4] Gram diagonal. Other bits must be zero. The interaction
+       cache, [4] Gram diagonal, [5] ``packed_ids`` (section Packed ID
+       streams). Other bits must be zero. The interaction
        fields below are ignored while bits 0 and 1 are clear, and their rules
        are given in the section Interaction and projection.
    * - 0x04
@@ -720,11 +726,13 @@ Little-endian, 128 bytes. Addresses are byte addresses.
    * - 0x20
      - u64
      - ``offsets_addr``
-     - B*F + 1 offsets (u32), 4-byte aligned
+     - B*F + 1 offsets (u32), 4-byte aligned; with ``packed_ids``, B*F + 1
+       offset pairs of 8 bytes, 8-byte aligned
    * - 0x28
      - u64
      - ``ids_addr``
-     - IDs (u64), 8-byte aligned
+     - IDs (u64), 8-byte aligned; with ``packed_ids``, the packed stream at
+       any byte alignment
    * - 0x30
      - u64
      - ``weights_addr``
@@ -734,6 +742,11 @@ Little-endian, 128 bytes. Addresses are byte addresses.
      - u32
      - ``num_ids``
      - N, length of the ID array (and of the weight array)
+   * - 0x3C
+     - u32
+     - ``id_bytes``
+     - L, length of the packed stream in bytes; read only with
+       ``packed_ids``
    * - 0x40
      - u64
      - ``emb_addr``
@@ -772,7 +785,8 @@ Little-endian, 128 bytes. Addresses are byte addresses.
      - ``tag``
      - copied into the status record
 
-Offsets 0x3C, 0x75 to 0x77 and 0x7C to 0x7F are reserved and ignored.
+Offsets 0x75 to 0x77 and 0x7C to 0x7F are reserved and ignored, and so is
+0x3C in a job without ``packed_ids``.
 A descriptor that breaks any rule above, or whose feature map breaks a rule
 below, is a bad descriptor: no stream is read, nothing is written but the
 status record, and the result is BAD_DESC. An error response while reading
@@ -995,6 +1009,93 @@ is an aligned 32-byte block of the array, and an element's outcome is that of
 the beat that delivered it. A block shared by two bags may be read once for
 both or once for each.
 
+Packed ID streams
+~~~~~~~~~~~~~~~~~
+
+A job with ``control`` bit 5 (``packed_ids``) set codes the IDs of every bag
+as delta varints in a byte stream of ``id_bytes`` (L) bytes at ``ids_addr``.
+The engine hands the rest of the pipeline the same bag headers and ID items
+as for the ID array, so pooling, weights, hashing, the cache and the results
+are those of a raw job with the decoded IDs.
+
+Offset pair k (8 bytes at ``offsets_addr + 8k``, k = 0 to B*F) holds the ID
+offset ``o[k]`` in bits 31:0 and the byte offset ``b[k]`` in bits 63:32.
+Bag k has n = ``o[k+1] - o[k]`` IDs, takes its weights from
+``weights[o[k] .. o[k+1] - 1]`` as in a raw job, and its IDs are coded in
+stream bytes ``b[k]`` to ``b[k+1] - 1`` (its range), byte i being at
+``ids_addr + i``.
+
+Each ID is one varint: 1 to 10 bytes, 7 value bits a byte, least
+significant group first, with bit 7 set on every byte but the last. The
+tenth byte may only be 0x00 or 0x01, so the value v fits in 64 bits.
+Redundant forms are legal (0x80 0x00 codes 0). The varint codes the zigzag
+difference d = (v >> 1) XOR -(v AND 1), and ID j of the bag is
+ID j-1 + d modulo 2^64, with ID -1 = 0 at the start of every bag. The bag's
+IDs therefore depend on its own bytes alone.
+
+Validation of a packed bag follows the rules of section Streams, with the
+pair in place of the offset:
+
+1. A bag of a feature with a bad table has cause BAD_TABLE.
+2. If an offset beat holding pair k or pair k+1 got an error response, the
+   bag has cause FETCH, unless it already has BAD_TABLE.
+3. Otherwise, if ``o[k+1] < o[k]``, ``b[k+1] < b[k]``, ``o[k+1] > N`` or
+   ``b[k+1] > L``, the bag has cause BAD_OFFSETS.
+4. Otherwise, if n > 1024, the bag has cause BAD_LEN.
+5. Otherwise, if the byte length ``b[k+1] - b[k]`` is below n or above 10n,
+   the bag has cause BAD_IDS.
+
+A bag with any of these causes reads no IDs and has no items. A good bag
+with n = 0 has an empty range and reads nothing.
+
+A good bag's range is decoded in byte order from ``b[k]``. The first of the
+following events, taken in byte order, decides the rest of the bag, and
+nothing after it is examined:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Event
+     - Items flagged
+   * - a byte from a beat that got an error response (its value is never
+       examined)
+     - FETCH on the item of the varint that holds the byte and on every
+       later item; for a byte after the n-th varint, FETCH on the n-th item
+   * - a tenth byte above 0x01 (so also a varint of more than 10 bytes)
+     - BAD_IDS on the varint's item and every later item
+   * - the range ends inside a varint (its last byte has bit 7 set), or
+       before the n-th varint starts
+     - BAD_IDS on the item of the unfinished or missing varint and every
+       later item
+   * - a byte is left after the n-th varint
+     - BAD_IDS on the n-th item
+
+Items before the event are issued as usual. A flagged item reads no row and
+counts as a contribution without data, as an ID with an error response does
+in a raw job, and its cause is set in the bag's status word. The status word
+therefore depends on the stream's bytes and responses alone, never on when
+beats return. A weight whose beat got an error response gives its item FETCH
+as in a raw job, whatever the item's decoding, so an item can carry FETCH and
+BAD_IDS.
+
+A beat of the stream is an aligned 32-byte block of memory. Ranges are read
+in bursts of up to 32 beats that never cross a 4 KB boundary. A good bag
+whose range starts inside the last beat read for the previous good bag of
+the job uses that beat without reading it again, so a run of good bags with
+adjacent ranges reads each beat once. Any other start begins a new read, so
+a beat is read again only when a good bag's range starts before the last
+beat read for the previous good bag. Each bag takes its bytes from the reads
+made for it or shared with it, so two reads of one beat may get different
+responses, and each bag sees its own.
+
+The decoder forms one varint a cycle whatever its length, and a run of good
+bags with adjacent ranges decodes without an idle cycle between bags. A bag
+whose range starts elsewhere may cost one cycle. A bag decided by an event
+still issues its n items, flagged from the event on, one a cycle, while the
+rest of its range is read and skipped. An abort clears the decoder with the
+rest of the fetcher.
+
 Output addresses
 ----------------
 
@@ -1052,7 +1153,10 @@ Status word
    * - 7
      - ROW_QPARAM
      - the scale or bias of a row-wise row the bag used is not finite
-   * - 15:8
+   * - 8
+     - BAD_IDS
+     - the bag's packed IDs are malformed (section Packed ID streams)
+   * - 15:9
      - reserved
      - zero
    * - 31:16
@@ -1060,8 +1164,9 @@ Status word
      - lanes that saturated in requantization (0 when a cause is set)
 
 A word of all zeros except ``sat`` is a good bag. BAD_TABLE can be set
-together with BAD_OFFSETS or BAD_LEN. RANGE, FETCH, ROW_ERR, ROW_TIMEOUT and
-ROW_QPARAM can be set together in any combination, never with bits 0 to 2.
+together with BAD_OFFSETS, BAD_LEN or a BAD_IDS found in validation. RANGE,
+FETCH, ROW_ERR, ROW_TIMEOUT, ROW_QPARAM and a BAD_IDS found in decoding can
+be set together in any combination, never with bits 0 to 2.
 
 Status record
 ~~~~~~~~~~~~~
@@ -1303,7 +1408,11 @@ Errors and containment
      - every bag of the feature
    * - FETCH
      - an error response on an offset, ID or weight beat
-     - every bag with a bound, ID or weight in the beat
+     - every bag with a bound, ID or weight in the beat; in a packed job, the
+       bag whose decoding reaches a byte of the beat first
+   * - BAD_IDS
+     - a packed bag's byte length is validated, or its bytes are decoded
+     - the bag
    * - RANGE
      - a direct index at or above ``rows`` under the error policy
      - the bag of the ID
@@ -1505,6 +1614,10 @@ Bounds
   and Rf readout reads, so the pool takes a pass in at most L/(L+1) of
   cycles. That bounds the row port at L/(L+1) of its beats for the INT8
   formats and at half of that for the INT4 formats.
+- Packed jobs: the fetcher hands on the items of a raw job, so the bounds
+  above hold for packed jobs unchanged. A bag decided by an event issues its
+  items at one a cycle, like a good bag, and its reads are those of its
+  range, at most 32 beats each.
 - Tile: with ``N = ceil((F+1)/TILE_DIM)``, the Gram matrix of a sample at
   D = 64*R0 elements takes ``N * (N+1) / 2`` block passes of D cycles plus
   about 100 cycles of fill and drain, and a projection of P columns adds
@@ -1722,6 +1835,11 @@ Performance targets
        row-wise format (R = 1, Rf = 2)
    * - at least 80% of cycles in which the pool takes a pass
      - the same at 480 +/- 64 cycles
+   * - the same two targets
+     - the bandwidth workloads above with packed IDs (``packed_ids``)
+   * - within one percentage point of the same job with raw IDs
+     - 64-byte rows, latency 192 +/- 64 cycles, packed jobs whose IDs are all
+       coded in 3-byte varints, and separately in 10-byte varints
    * - interaction tile stalls the embedding path in under 2% of cycles
      - 26 tables, pooling 20 and 32, Zipf (alpha 1.05) rows over 1M rows,
        Gram matrix alone and with a projection of P = 16
