@@ -136,3 +136,20 @@ bind vd_top vd_count_tap #(
     .rst_n(rst_n),
     .hit  (u_pool.pass_taken)
 );
+
+// INTERACTION RESULT QUEUE
+bind vd_inter_out vd_cover_tap #(
+    .NAME("vd_inter_out_sva.c_data_fifo_full")
+) u_tap_data_fifo_full (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  (!data_in_ready)
+);
+
+bind vd_inter_out vd_cover_tap #(
+    .NAME("vd_inter_out_sva.c_meta_fifo_full")
+) u_tap_meta_fifo_full (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  (!meta_in_ready)
+);

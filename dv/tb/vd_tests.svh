@@ -1418,6 +1418,9 @@ function vd_test make_test(string name, vd_env env);
                    "inter_abort_ring"}) begin
     return make_abort_test(name, env);
   end
+  if (name inside {"format_merged_nonfinite", "format_qparam_causes", "inter_out_full"}) begin
+    return make_carry_test(name, env);
+  end
   if (name.substr(0, 12) == "counter_wrap_" || name == "read_write_race") begin
     return make_counter_test(name, env);
   end
