@@ -611,6 +611,14 @@ line adjust latency, backpressure and the job mix.
    * - ``inter_random``
      - interaction and projection jobs with row and stream errors at a rate
      -
+   * - ``inter_out_full``
+     - four Gram jobs of F = 2, one for each diagonal and output width, so a
+       sample is one result beat and its status word. AWREADY and WREADY
+       are held low for 1,000 cycles at a time, each hold starting one cycle
+       later after an interaction burst than the last, until the result
+       queue's data and meta FIFOs were both seen full. It fails if they
+       never were.
+     -
    * - ``format_modes``
      - a job of 48 direct tables and one of 48 hashed tables, each with
        every format, pooling mode and policy once, and every legal R of
@@ -698,6 +706,22 @@ line adjust latency, backpressure and the job mix.
    * - ``format_bandwidth``
      - the ``bandwidth`` workload on INT8 row-wise rows of R = 2
        (``+FMT=2``) or INT4 row-wise rows of R = 1 (``+FMT=3``)
+     -
+   * - ``format_merged_nonfinite``
+     - four direct row-wise tables of six rows, three of them with NaN or
+       an infinity in the scale or the bias. The bags of even samples read
+       all three and those of odd samples only finite rows, and reads take
+       400 to 500 cycles, so two bags of a sample meet on each open read. It
+       fails unless every flagged row was read fewer times than bags asked
+       for it.
+     -
+   * - ``format_qparam_causes``
+     - two direct row-wise tables under the error policy with a 400-cycle
+       watchdog. Every bag of eight IDs reads a row with a non-finite header
+       and, by its place in the job, an ID out of range, a row answered with
+       SLVERR, a row three watchdogs late, an ID beat answered with SLVERR,
+       all four or none. It fails unless the model gives ROW_QPARAM alone,
+       with each of RANGE, FETCH, ROW_ERR and ROW_TIMEOUT, and with all four.
      -
    * - ``stall_mix``
      - six jobs, every third an embedding job and the others interaction
@@ -862,6 +886,9 @@ enough for the engine to back up.
    * - ``cmin_stall_emb``
      - ``random`` without errors, W 1% (up to 3,000)
      - fetcher's bag FIFO at the smallest corner
+   * - ``top_min_inter_out_full``, ``cmin_inter_out_full``
+     - ``inter_out_full``: AW and W held for 1,000 cycles at a time
+     - interaction output's data and meta FIFOs at the smallest corner
    * - ``top_b_hold_*``, ``cov_b_hold_*``, ``cmin_b_hold_*``
      - B of chosen write IDs held for long stretches
      - writer's B queues and interaction command FIFO, tile's descriptor
@@ -1278,7 +1305,8 @@ side by side.
    * - ROW_QPARAM only from a good read, never with bits 0 to 2, on every
        bag of a merged read or a hit; ROW_ERR or ROW_TIMEOUT alone when the
        read failed or expired
-     - ``format_headers``, ``format_cache``, ``format_row_err``,
+     - ``format_headers``, ``format_merged_nonfinite``,
+       ``format_qparam_causes``, ``format_cache``, ``format_row_err``,
        ``format_wdog``, ``format_error_workload``; the status word check of
        the scoreboard
    * - oldest bag within ``B`` with W, H and the return FIFO counted twice
@@ -2676,7 +2704,7 @@ Every point missed is listed by name in
      - ``cmin_stall_write``, ``cmin_b_hold_status_inter``
    * - ``vd_inter_out_sva.c_data_fifo_full``, ``c_meta_fifo_full``
      - earlier cases
-     - ``cmin_stall_write``
+     - ``cmin_inter_out_full``
    * - ``vd_inter_rd_sva.c_sample_beats_full``
      - ``cov_stall_dense``
      - ``cmin_stall_dense``
@@ -2742,6 +2770,22 @@ unreachable, because the cache's stages 1 and 2 never hold a lookup and the
 epoch changes two cycles after the keep decision starts; ``cache_keep_race``
 runs the race and checks both jobs and the counters. The last ``.ci/run``
 ran ``make coverage`` in full (see Coverage).
+
+Three directed cases aim at the points that the smallest corner's list
+missed in that run. In a Verilator build of the current design at that
+corner, ``cmin_format_qparam_causes`` reaches
+``cg_qparam.cp_qparam.with_other_causes`` (20 bags) and
+``cmin_inter_out_full`` reaches ``vd_inter_out_sva.c_data_fifo_full`` and
+``c_meta_fifo_full`` (813 cycles each). In those runs the result queue took
+no more results at seven entries and took the eighth only for a status word,
+so it fills only when a hold finds a sample's last result in the seventh
+entry. The random stall runs no longer meet that phase, and
+``inter_out_full`` steps the start of its holds instead.
+``cmin_format_merged_nonfinite`` serves each of its twelve rows with a NaN or
+infinite header by 3 reads for 6 bags, the merged read that
+``cmin_format_headers`` misses under Verilator. A run of the whole list in
+the same build hit 536 of 557 user points, and every point it missed is a
+known issue.
 
 Protocol models
 ---------------
