@@ -10,6 +10,7 @@
 /* LIMITS */
 #define VD_MAX_FANOUT 32u
 #define VD_MAX_BAG_LEN 1024u
+#define VD_MAX_VARINT_BYTES 10u
 #define VD_MAX_TABLES 64u
 #define VD_MAX_FEATURES 64u
 #define VD_MAX_SAMPLES 65535u
@@ -66,10 +67,11 @@
 #define VD_REG_ERR_INTER_SAT 0x0B0u
 #define VD_REG_ERR_QPARAM 0x0B4u
 #define VD_REG_CNT_DQ_CLAMP 0x0B8u
+#define VD_REG_ERR_BAD_IDS 0x0BCu
 
 /* RESET AND FIXED VALUES */
 #define VD_ID_VALUE 0x5644454Du
-#define VD_VERSION_VALUE 0x00010100u
+#define VD_VERSION_VALUE 0x00010200u
 #define VD_COAL_COUNT_RESET 1u
 #define VD_WDOG_CYCLES_RESET 100000u
 
@@ -157,6 +159,7 @@
 #define VD_JD_IDS_ADDR 0x28u
 #define VD_JD_WEIGHTS_ADDR 0x30u
 #define VD_JD_NUM_IDS 0x38u
+#define VD_JD_ID_BYTES 0x3Cu
 #define VD_JD_EMB_ADDR 0x40u
 #define VD_JD_STATUS_ADDR 0x48u
 #define VD_JD_RECORD_ADDR 0x50u
@@ -178,7 +181,9 @@
 #define VD_JD_CONTROL_KEEP_CACHE_MASK 0x00000008u
 #define VD_JD_CONTROL_GRAM_DIAG_SHIFT 4
 #define VD_JD_CONTROL_GRAM_DIAG_MASK 0x00000010u
-#define VD_JD_CONTROL_DEFINED_MASK 0x0000001Fu
+#define VD_JD_CONTROL_PACKED_IDS_SHIFT 5
+#define VD_JD_CONTROL_PACKED_IDS_MASK 0x00000020u
+#define VD_JD_CONTROL_DEFINED_MASK 0x0000003Fu
 
 /* Reserved words are ignored by the engine and kept here to hold the layout. */
 struct vd_job_desc {
@@ -194,7 +199,7 @@ struct vd_job_desc {
   uint64_t ids_addr;
   uint64_t weights_addr;
   uint32_t num_ids;
-  uint32_t reserved_3c;
+  uint32_t id_bytes;
   uint64_t emb_addr;
   uint64_t status_addr;
   uint64_t record_addr;
@@ -307,11 +312,13 @@ struct vd_table_desc {
 #define VD_SW_ROW_TIMEOUT_MASK 0x00000040u
 #define VD_SW_ROW_QPARAM_SHIFT 7
 #define VD_SW_ROW_QPARAM_MASK 0x00000080u
-#define VD_SW_RESERVED_SHIFT 8
-#define VD_SW_RESERVED_MASK 0x0000FF00u
+#define VD_SW_BAD_IDS_SHIFT 8
+#define VD_SW_BAD_IDS_MASK 0x00000100u
+#define VD_SW_RESERVED_SHIFT 9
+#define VD_SW_RESERVED_MASK 0x0000FE00u
 #define VD_SW_SAT_SHIFT 16
 #define VD_SW_SAT_MASK 0xFFFF0000u
-#define VD_SW_CAUSE_MASK 0x000000FFu
+#define VD_SW_CAUSE_MASK 0x000001FFu
 
 /* STATUS RECORD, byte offsets */
 #define VD_SR_BYTES 32u

@@ -134,6 +134,7 @@
 `define VD_JD_IDS_ADDR 8'h28
 `define VD_JD_WEIGHTS_ADDR 8'h30
 `define VD_JD_NUM_IDS 8'h38
+`define VD_JD_ID_BYTES 8'h3C
 `define VD_JD_EMB_ADDR 8'h40
 `define VD_JD_STATUS_ADDR 8'h48
 `define VD_JD_RECORD_ADDR 8'h50
@@ -150,7 +151,8 @@
 `define VD_JC_INTER_INT32 2
 `define VD_JC_KEEP_CACHE 3
 `define VD_JC_GRAM_DIAG 4
-`define VD_JC_DEFINED_MASK 32'h0000_001F
+`define VD_JC_PACKED_IDS 5
+`define VD_JC_DEFINED_MASK 32'h0000_003F
 
 // TABLE DESCRIPTOR IN MEMORY (32 bytes, bit positions in the 256-bit beat)
 `define VD_TDM_BASE 63:0
@@ -304,7 +306,7 @@
 
 // REGISTER FIELDS
 `define VD_ID_VALUE 32'h5644_454D        // "VDEM"
-`define VD_VERSION_VALUE 32'h0001_0100
+`define VD_VERSION_VALUE 32'h0001_0200
 `define VD_CTRL_ENABLE 0
 `define VD_CTRL_ABORT 1
 `define VD_CTRL_CLR_COUNTERS 2
