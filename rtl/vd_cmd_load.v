@@ -110,6 +110,8 @@ module vd_cmd_load (
   localparam WEIGHTS_LSB = lsb_of(`VD_JD_WEIGHTS_ADDR);
   localparam NUM_IDS_BEAT = beat_of(`VD_JD_NUM_IDS);
   localparam NUM_IDS_LSB = lsb_of(`VD_JD_NUM_IDS);
+  localparam ID_BYTES_BEAT = beat_of(`VD_JD_ID_BYTES);
+  localparam ID_BYTES_LSB = lsb_of(`VD_JD_ID_BYTES);
   localparam EMB_BEAT = beat_of(`VD_JD_EMB_ADDR);
   localparam EMB_LSB = lsb_of(`VD_JD_EMB_ADDR);
   localparam STATUS_BEAT = beat_of(`VD_JD_STATUS_ADDR);
@@ -176,6 +178,8 @@ module vd_cmd_load (
   reg [`VD_ADDR_W-1:0] ids_addr_reg;
   reg [`VD_ADDR_W-1:0] weights_addr_reg;
   reg [31:0] num_ids_reg;
+  reg packed_reg;
+  reg [31:0] id_bytes_reg;
   reg [15:0] samples_reg;
   reg [COUNT_W-1:0] features_reg;
   reg [COUNT_W-1:0] tables_reg;
@@ -435,6 +439,8 @@ module vd_cmd_load (
   wire [7:0] beat_shift = resp_beat[SHIFT_LSB+:8];
   wire beat_interact = beat_control[`VD_JC_INTERACT];
   wire beat_project = beat_control[`VD_JC_PROJECT];
+  wire [2:0] beat_offsets_low = resp_beat[OFFSETS_LSB+:3];
+  wire [2:0] beat_ids_low = resp_beat[IDS_LSB+:3];
 
   function in_range;
     input [7:0] value;
@@ -490,11 +496,13 @@ module vd_cmd_load (
     if (desc_index == FMAP_ADDR_BEAT) begin
       desc_rule_broken = desc_rule_broken || (resp_beat[FMAP_ADDR_LSB+:5] != 5'd0);
     end
+    // Packed offsets come in 8-byte pairs, and a packed ID stream may start at any byte.
     if (desc_index == OFFSETS_BEAT) begin
-      desc_rule_broken = desc_rule_broken || (resp_beat[OFFSETS_LSB+:2] != 2'd0);
+      desc_rule_broken = desc_rule_broken || (beat_offsets_low[1:0] != 2'd0) ||
+          (packed_reg && beat_offsets_low[2]);
     end
     if (desc_index == IDS_BEAT) begin
-      desc_rule_broken = desc_rule_broken || (resp_beat[IDS_LSB+:3] != 3'd0);
+      desc_rule_broken = desc_rule_broken || (!packed_reg && (beat_ids_low != 3'd0));
     end
     if (desc_index == EMB_BEAT) begin
       desc_rule_broken = desc_rule_broken || (resp_beat[EMB_LSB+:6] != 6'd0);
@@ -565,6 +573,9 @@ module vd_cmd_load (
       if (desc_index == NUM_IDS_BEAT) begin
         num_ids_reg <= resp_beat[NUM_IDS_LSB+:32];
       end
+      if (desc_index == ID_BYTES_BEAT) begin
+        id_bytes_reg <= resp_beat[ID_BYTES_LSB+:32];
+      end
       if (desc_index == EMB_BEAT) begin
         emb_addr_reg <= resp_beat[EMB_LSB+:64];
       end
@@ -582,6 +593,7 @@ module vd_cmd_load (
         project_reg  <= beat_project;
         int32_reg    <= beat_control[`VD_JC_INTER_INT32];
         diag_reg     <= beat_control[`VD_JC_GRAM_DIAG];
+        packed_reg   <= beat_control[`VD_JC_PACKED_IDS];
       end
       if (desc_index == COLS_BEAT) begin
         cols_reg <= beat_cols[8:0];
@@ -716,6 +728,8 @@ module vd_cmd_load (
     job_record[`VD_JOB_EMB_ADDR]     = emb_addr_reg;
     job_record[`VD_JOB_STRIDE]       = stride_reg;
     job_record[`VD_JOB_STATUS_ADDR]  = status_addr_reg;
+    job_record[`VD_JOB_PACKED]       = packed_reg;
+    job_record[`VD_JOB_ID_BYTES]     = id_bytes_reg;
   end
 
   assign job_valid = job_valid_reg;
