@@ -107,7 +107,8 @@ module vd_regs #(
   localparam C_TILE_STALL = 24;
   localparam C_SAMPLES = 25;
   localparam C_QPARAM = 26;
-  localparam NUM_EVENTS = 27;
+  localparam C_BAD_IDS = 27;
+  localparam NUM_EVENTS = 28;
 
   localparam [31:0] CONFIG0_VALUE = (NUM_SLOTS << 16) | NUM_READS;
   localparam [31:0] CONFIG1_VALUE = (`VD_MAX_FANOUT << 24) | (TILE_DIM << 16) | CACHE_KB;
@@ -119,7 +120,7 @@ module vd_regs #(
   // Protection, byte lanes, expiries and the bits above a short field are not used.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_bits = &{1'b0, s_axil_awprot, s_axil_arprot, s_axil_awaddr[1:0],
-                       s_axil_araddr[1:0], evt_expire, evt_bag_status[15:8],
+                       s_axil_araddr[1:0], evt_expire, evt_bag_status[15:`VD_CAUSE_W],
                        ring_lo_merged[6:0], doorbell_merged[31:16], coal_count_merged[31:16]};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -298,7 +299,7 @@ module vd_regs #(
   assign cfg_wdog_cycles = wdog_reg;
 
   // EVENT COUNTERS
-  wire [`VD_CAUSE_ROW_QPARAM:0] bag_cause = evt_bag_status[`VD_CAUSE_ROW_QPARAM:0];
+  wire [`VD_CAUSE_W-1:0] bag_cause = evt_bag_status[`VD_SW_CAUSE];
   wire job_bad_desc = evt_job_valid && (evt_job_result == `VD_JOB_BAD_DESC);
   wire job_desc_fetch = evt_job_valid && (evt_job_result == `VD_JOB_DESC_FETCH);
   wire job_write_err = evt_job_valid && (evt_job_result == `VD_JOB_WRITE_ERR);
@@ -358,6 +359,7 @@ module vd_regs #(
     events[C_TILE_STALL]  = evt_tile_stall;
     events[C_SAMPLES]     = evt_sample;
     events[C_QPARAM]      = evt_bag_valid && bag_cause[`VD_CAUSE_ROW_QPARAM];
+    events[C_BAD_IDS]     = evt_bag_valid && bag_cause[`VD_CAUSE_BAD_IDS];
   end
 
   // A clear drops the events of its own cycle.
@@ -542,6 +544,7 @@ module vd_regs #(
       `VD_REG_ERR_INTER_SAT:   read_value = inter_sat_value;
       `VD_REG_ERR_QPARAM:      read_value = count_reg[C_QPARAM];
       `VD_REG_CNT_DQ_CLAMP:    read_value = dq_clamp_value;
+      `VD_REG_ERR_BAD_IDS:     read_value = count_reg[C_BAD_IDS];
       default:                 read_value = 32'd0;
     endcase
   end

@@ -414,7 +414,7 @@ module vd_requant (
   assign wq_status = {
     {(16 - `VD_SAT_W) {1'b0}},
     out_data[`VD_BUSDATA_W+:`VD_SAT_W],
-    8'h00,
+    {(16 - `VD_CAUSE_W) {1'b0}},
     hdr_out_data[HDR_CAUSE+:`VD_CAUSE_W]
   };
 
