@@ -22,18 +22,18 @@ module vd_hash #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // stamped items
-    input  wire                  hq_valid,
-    output wire                  hq_ready,
-    input  wire [`VD_SLOT_W-1:0] hq_slot,
-    input  wire [ `VD_GEN_W-1:0] hq_gen,
-    input  wire                  hq_bank,
-    input  wire [ `VD_TBL_W-1:0] hq_table,
-    input  wire [`VD_MODE_W-1:0] hq_mode,
-    input  wire [ `VD_FMT_W-1:0] hq_fmt,
-    input  wire [`VD_FRAC_W-1:0] hq_frac,
-    input  wire [ `VD_KEY_W-1:0] hq_key,
-    input  wire [ `VD_WGT_W-1:0] hq_weight,
-    input  wire                  hq_flag,
+    input  wire                   hq_valid,
+    output wire                   hq_ready,
+    input  wire [ `VD_SLOT_W-1:0] hq_slot,
+    input  wire [  `VD_GEN_W-1:0] hq_gen,
+    input  wire                   hq_bank,
+    input  wire [  `VD_TBL_W-1:0] hq_table,
+    input  wire [ `VD_MODE_W-1:0] hq_mode,
+    input  wire [  `VD_FMT_W-1:0] hq_fmt,
+    input  wire [ `VD_FRAC_W-1:0] hq_frac,
+    input  wire [  `VD_KEY_W-1:0] hq_key,
+    input  wire [  `VD_WGT_W-1:0] hq_weight,
+    input  wire [`VD_IFLAG_W-1:0] hq_flag,
 
     // row reads
     output wire                   rq_valid,
@@ -233,17 +233,17 @@ module vd_hash #(
   end
 
   // STAGE 1 TABLE READ
-  reg                  s1_valid_reg;
-  reg [`VD_SLOT_W-1:0] s1_slot_reg;
-  reg [ `VD_GEN_W-1:0] s1_gen_reg;
-  reg                  s1_bank_reg;
-  reg [ `VD_TBL_W-1:0] s1_table_reg;
-  reg [`VD_MODE_W-1:0] s1_mode_reg;
-  reg [ `VD_FMT_W-1:0] s1_fmt_reg;
-  reg [`VD_FRAC_W-1:0] s1_frac_reg;
-  reg [ `VD_KEY_W-1:0] s1_key_reg;
-  reg [ `VD_WGT_W-1:0] s1_weight_reg;
-  reg                  s1_flag_reg;
+  reg                   s1_valid_reg;
+  reg [ `VD_SLOT_W-1:0] s1_slot_reg;
+  reg [  `VD_GEN_W-1:0] s1_gen_reg;
+  reg                   s1_bank_reg;
+  reg [  `VD_TBL_W-1:0] s1_table_reg;
+  reg [ `VD_MODE_W-1:0] s1_mode_reg;
+  reg [  `VD_FMT_W-1:0] s1_fmt_reg;
+  reg [ `VD_FRAC_W-1:0] s1_frac_reg;
+  reg [  `VD_KEY_W-1:0] s1_key_reg;
+  reg [  `VD_WGT_W-1:0] s1_weight_reg;
+  reg [`VD_IFLAG_W-1:0] s1_flag_reg;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -269,21 +269,21 @@ module vd_hash #(
   end
 
   // STAGE 2 SEED FOLD AND RANGE
-  wire [          63:0] seeded = s1_key_reg ^ rec_seed;
+  wire [           63:0] seeded = s1_key_reg ^ rec_seed;
 
-  reg                   s2_valid_reg;
-  reg  [    ITEM_W-1:0] s2_item_reg;
-  reg  [          63:0] s2_fold_reg;
-  reg                   s2_in_range_reg;
-  reg  [ `VD_ROW_W-1:0] s2_key_row_reg;
-  reg  [ `VD_ROW_W-1:0] s2_last_row_reg;
-  reg  [`VD_RCNT_W-1:0] s2_rows_reg;
-  reg                   s2_table_ok_reg;
-  reg                   s2_hashed_reg;
-  reg  [ `VD_POL_W-1:0] s2_policy_reg;
-  reg                   s2_flag_reg;
-  reg  [    BASE_W-1:0] s2_base_reg;
-  reg  [`VD_SETS_W-1:0] s2_sets_reg;
+  reg                    s2_valid_reg;
+  reg  [     ITEM_W-1:0] s2_item_reg;
+  reg  [           63:0] s2_fold_reg;
+  reg                    s2_in_range_reg;
+  reg  [  `VD_ROW_W-1:0] s2_key_row_reg;
+  reg  [  `VD_ROW_W-1:0] s2_last_row_reg;
+  reg  [ `VD_RCNT_W-1:0] s2_rows_reg;
+  reg                    s2_table_ok_reg;
+  reg                    s2_hashed_reg;
+  reg  [  `VD_POL_W-1:0] s2_policy_reg;
+  reg  [`VD_IFLAG_W-1:0] s2_flag_reg;
+  reg  [     BASE_W-1:0] s2_base_reg;
+  reg  [ `VD_SETS_W-1:0] s2_sets_reg;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -322,7 +322,8 @@ module vd_hash #(
   end
 
   // CLASSIFY
-  wire s2_read = s2_table_ok_reg && !s2_flag_reg &&
+  wire s2_flagged = (s2_flag_reg != {`VD_IFLAG_W{1'b0}});
+  wire s2_read = s2_table_ok_reg && !s2_flagged &&
       (s2_hashed_reg || s2_in_range_reg || (s2_policy_reg == `VD_POL_CLAMP));
   wire [`VD_ROW_W-1:0] s2_direct_row = s2_in_range_reg ? s2_key_row_reg : s2_last_row_reg;
 
@@ -334,8 +335,9 @@ module vd_hash #(
     s2_zero  = 1'b0;
     if (!s2_table_ok_reg) begin
       s2_cause[`VD_CAUSE_BAD_TABLE] = 1'b1;
-    end else if (s2_flag_reg) begin
-      s2_cause[`VD_CAUSE_FETCH] = 1'b1;
+    end else if (s2_flagged) begin
+      s2_cause[`VD_CAUSE_FETCH]   = s2_flag_reg[`VD_IFLAG_FETCH];
+      s2_cause[`VD_CAUSE_BAD_IDS] = s2_flag_reg[`VD_IFLAG_BAD_IDS];
     end else if (s2_policy_reg == `VD_POL_ZERO) begin
       s2_zero = 1'b1;
     end else begin

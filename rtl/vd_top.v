@@ -220,7 +220,7 @@ module vd_top #(
   wire                         fq_job_last;
   wire [        `VD_KEY_W-1:0] fq_key;
   wire [        `VD_WGT_W-1:0] fq_weight;
-  wire                         fq_flag;
+  wire [      `VD_IFLAG_W-1:0] fq_flag;
 
   // SEQUENCER TO HASH
   wire                         hq_valid;
@@ -234,7 +234,7 @@ module vd_top #(
   wire [       `VD_FRAC_W-1:0] hq_frac;
   wire [        `VD_KEY_W-1:0] hq_key;
   wire [        `VD_WGT_W-1:0] hq_weight;
-  wire                         hq_flag;
+  wire [      `VD_IFLAG_W-1:0] hq_flag;
 
   // HASH TO MISS TRACKER
   wire                         rq_valid;

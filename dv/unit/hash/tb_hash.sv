@@ -32,7 +32,7 @@ module tb_hash #(
   reg  [ `VD_FRAC_W-1:0] hq_frac;
   reg  [  `VD_KEY_W-1:0] hq_key;
   reg  [  `VD_WGT_W-1:0] hq_weight;
-  reg                    hq_flag;
+  reg  [`VD_IFLAG_W-1:0] hq_flag;
 
   wire                   rq_valid;
   reg                    rq_ready;

@@ -35,7 +35,7 @@ module tb_seq #(
   reg                    fq_job_last;
   reg  [  `VD_KEY_W-1:0] fq_key;
   reg  [  `VD_WGT_W-1:0] fq_weight;
-  reg                    fq_flag;
+  reg  [`VD_IFLAG_W-1:0] fq_flag;
 
   wire                   hq_valid;
   reg                    hq_ready;
@@ -48,7 +48,7 @@ module tb_seq #(
   wire [ `VD_FRAC_W-1:0] hq_frac;
   wire [  `VD_KEY_W-1:0] hq_key;
   wire [  `VD_WGT_W-1:0] hq_weight;
-  wire                   hq_flag;
+  wire [`VD_IFLAG_W-1:0] hq_flag;
 
   reg                    hc_valid;
   reg  [ `VD_SLOT_W-1:0] hc_slot;
