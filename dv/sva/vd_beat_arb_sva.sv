@@ -14,7 +14,7 @@ module vd_beat_arb_sva (
     input logic [  1:0] wb_fmt,
     input logic [  4:0] wb_frac,
     input logic [ 31:0] wb_qhdr,
-    input logic [  7:0] wb_cause,
+    input logic [  8:0] wb_cause,
     input logic         wb_last,
     input logic         hb_valid,
     input logic         hb_ready,
@@ -27,7 +27,7 @@ module vd_beat_arb_sva (
     input logic [  1:0] hb_fmt,
     input logic [  4:0] hb_frac,
     input logic [ 31:0] hb_qhdr,
-    input logic [  7:0] hb_cause,
+    input logic [  8:0] hb_cause,
     input logic         hb_last,
     input logic         pb_valid,
     input logic         pb_ready,
@@ -40,7 +40,7 @@ module vd_beat_arb_sva (
     input logic [  1:0] pb_fmt,
     input logic [  4:0] pb_frac,
     input logic [ 31:0] pb_qhdr,
-    input logic [  7:0] pb_cause,
+    input logic [  8:0] pb_cause,
     input logic         pb_last
 );
 
@@ -71,7 +71,7 @@ module vd_beat_arb_sva (
   wire wb_fire = wb_valid && wb_ready;
   wire hb_fire = hb_valid && hb_ready;
   wire pb_fire = pb_valid && pb_ready;
-  wire [581:0] wb_fields = {
+  wire [582:0] wb_fields = {
     wb_fmt,
     wb_frac,
     wb_qhdr,
@@ -84,7 +84,7 @@ module vd_beat_arb_sva (
     wb_cause,
     wb_last
   };
-  wire [581:0] hb_fields = {
+  wire [582:0] hb_fields = {
     hb_fmt,
     hb_frac,
     hb_qhdr,
@@ -97,7 +97,7 @@ module vd_beat_arb_sva (
     hb_cause,
     hb_last
   };
-  wire [581:0] pb_fields = {
+  wire [582:0] pb_fields = {
     pb_fmt,
     pb_frac,
     pb_qhdr,

@@ -24,7 +24,7 @@ module vd_cache_sva #(
     input logic [       1:0] hb_fmt,
     input logic [       4:0] hb_frac,
     input logic [      31:0] hb_qhdr,
-    input logic [       7:0] hb_cause,
+    input logic [       8:0] hb_cause,
 
     input logic                 s0_valid_reg,
     input logic                 s0_advance,
@@ -293,7 +293,7 @@ module vd_cache_sva #(
   else report("a_hb_header_later");
 
   a_hb_cause :
-  assert property (disable iff (!rst_n || !rst_q) hb_valid |-> hb_cause == 8'd0)
+  assert property (disable iff (!rst_n || !rst_q) hb_valid |-> hb_cause == '0)
   else report("a_hb_cause");
 
   // ABORT AND IDLE

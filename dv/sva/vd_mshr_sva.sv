@@ -98,8 +98,8 @@ module vd_mshr_sva #(
 
   localparam int NODE_COUNT = 2 * NUM_READS;
   localparam int RESERVE = 8;
-  localparam logic [7:0] CAUSE_ROW_ERR = 8'h20;
-  localparam logic [7:0] CAUSE_TIMEOUT = 8'h40;
+  localparam logic [`VD_CAUSE_W-1:0] CAUSE_ROW_ERR = 1 << `VD_CAUSE_ROW_ERR;
+  localparam logic [`VD_CAUSE_W-1:0] CAUSE_TIMEOUT = 1 << `VD_CAUSE_ROW_TIMEOUT;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -166,11 +166,11 @@ module vd_mshr_sva #(
   // RECORDS
   a_pb_cause :
   assert property (disable iff (!rst_n || !rst_q)
-                   pb_valid |-> pb_cause == 8'd0 || pb_cause == CAUSE_ROW_ERR || pb_cause == CAUSE_TIMEOUT)
+                   pb_valid |-> pb_cause == '0 || pb_cause == CAUSE_ROW_ERR || pb_cause == CAUSE_TIMEOUT)
   else report("a_pb_cause");
 
   a_flagged_last :
-  assert property (disable iff (!rst_n || !rst_q) pb_valid && pb_cause != 8'd0 |-> pb_last)
+  assert property (disable iff (!rst_n || !rst_q) pb_valid && pb_cause != '0 |-> pb_last)
   else report("a_flagged_last");
 
   // QUEUES
@@ -338,7 +338,7 @@ module vd_mshr_sva #(
 
   wire mq_current = mq_valid && mq_ready && !abort && (mq_gen == book_gen);
   wire pb_current = pb_valid && pb_ready && !abort && (pb_gen == book_gen);
-  wire pb_data_record = pb_current && (pb_cause == 8'd0);
+  wire pb_data_record = pb_current && (pb_cause == '0);
   wire pb_ended = pb_current && pb_last;
   wire mq_fire = mq_valid && mq_ready;
 
@@ -423,7 +423,7 @@ module vd_mshr_sva #(
   else report("a_book_format");
 
   a_book_flagged_last :
-  assert property (disable iff (!rst_n || !rst_q) pb_current && pb_cause != 8'd0 |-> pb_last)
+  assert property (disable iff (!rst_n || !rst_q) pb_current && pb_cause != '0 |-> pb_last)
   else report("a_book_flagged_last");
 
   // The idle flag is registered, so a request taken in the cycle before is not yet part of it.

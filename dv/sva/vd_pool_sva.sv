@@ -154,7 +154,7 @@ module vd_pool_sva #(
       !pb_ready |-> ret_count == 5'd16 || (pb_fmt[`VD_FMT_NIBBLE] && !second_pass_reg));
 
   a_flagged_is_last :
-  assert property (disable iff (!rst_n || !rst_q) pb_valid && pb_cause != 8'h00 |-> pb_last);
+  assert property (disable iff (!rst_n || !rst_q) pb_valid && pb_cause != '0 |-> pb_last);
 
   // INT4 PASSES
   a_first_pass_holds :

@@ -1,42 +1,44 @@
 // Checker for the requantizer's handshakes, queues and bag context.
+`include "vd_defines.vh"
+
 module vd_requant_sva (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         abort,
-    input logic         idle,
-    input logic         tbl_wr_valid,
-    input logic         tbl_wr_bank,
-    input logic [  5:0] tbl_wr_index,
-    input logic         ro_valid,
-    input logic         ro_ready,
-    input logic [  2:0] ro_beat,
-    input logic         ro_last,
-    input logic         ro_bank,
-    input logic [  5:0] ro_table,
-    input logic [ 10:0] ro_count,
-    input logic [  9:0] ro_recip_addr,
-    input logic [  7:0] ro_cause,
-    input logic         wq_valid,
-    input logic         wq_ready,
-    input logic [255:0] wq_data,
-    input logic         wq_first,
-    input logic         wq_last,
-    input logic         wq_bank,
-    input logic [ 63:0] wq_emb_addr,
-    input logic [ 63:0] wq_stat_addr,
-    input logic [ 31:0] wq_status,
-    input logic         wq_job_last,
-    input logic         table_rd_en,
-    input logic         lanes_valid,
-    input logic         out_in_ready,
-    input logic [  3:0] out_used_reg,
-    input logic         hdr_push,
-    input logic         hdr_in_ready,
-    input logic         hdr_pop,
-    input logic         hdr_out_valid,
-    input logic         pend_take,
-    input logic         pend_valid_reg,
-    input logic         word_half_reg
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   abort,
+    input logic                   idle,
+    input logic                   tbl_wr_valid,
+    input logic                   tbl_wr_bank,
+    input logic [            5:0] tbl_wr_index,
+    input logic                   ro_valid,
+    input logic                   ro_ready,
+    input logic [            2:0] ro_beat,
+    input logic                   ro_last,
+    input logic                   ro_bank,
+    input logic [            5:0] ro_table,
+    input logic [           10:0] ro_count,
+    input logic [            9:0] ro_recip_addr,
+    input logic [`VD_CAUSE_W-1:0] ro_cause,
+    input logic                   wq_valid,
+    input logic                   wq_ready,
+    input logic [          255:0] wq_data,
+    input logic                   wq_first,
+    input logic                   wq_last,
+    input logic                   wq_bank,
+    input logic [           63:0] wq_emb_addr,
+    input logic [           63:0] wq_stat_addr,
+    input logic [           31:0] wq_status,
+    input logic                   wq_job_last,
+    input logic                   table_rd_en,
+    input logic                   lanes_valid,
+    input logic                   out_in_ready,
+    input logic [            3:0] out_used_reg,
+    input logic                   hdr_push,
+    input logic                   hdr_in_ready,
+    input logic                   hdr_pop,
+    input logic                   hdr_out_valid,
+    input logic                   pend_take,
+    input logic                   pend_valid_reg,
+    input logic                   word_half_reg
 );
 
   // rst_n at the last edge, low until the first reset. A disable condition reads rst_n after the
@@ -114,11 +116,11 @@ module vd_requant_sva (
 
   // STATUS WORD
   a_status_reserved_zero :
-  assert property (disable iff (!rst_n || !rst_q) wq_valid && wq_last |-> wq_status[15:8] == 8'h00);
+  assert property (disable iff (!rst_n || !rst_q) wq_valid && wq_last |-> wq_status[15:`VD_CAUSE_W] == '0);
 
   a_flagged_bag_unsaturated :
   assert property (disable iff (!rst_n || !rst_q)
-      wq_valid && wq_last && wq_status[7:0] != 8'h00 |-> wq_status[31:16] == 16'h0000);
+      wq_valid && wq_last && wq_status[`VD_SW_CAUSE] != '0 |-> wq_status[`VD_SW_SAT] == 16'h0000);
 
   a_sat_bound :
   assert property (disable iff (!rst_n || !rst_q) wq_valid && wq_last |-> wq_status[31:16] <= 16'd512);

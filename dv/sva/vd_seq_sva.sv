@@ -28,18 +28,18 @@ module vd_seq_sva #(
     input wire [ `VD_ADDR_W-1:0] fq_stat_addr,
     input wire                   fq_job_last,
 
-    input wire                  hq_valid,
-    input wire                  hq_ready,
-    input wire [`VD_SLOT_W-1:0] hq_slot,
-    input wire [ `VD_GEN_W-1:0] hq_gen,
-    input wire                  hq_bank,
-    input wire [ `VD_TBL_W-1:0] hq_table,
-    input wire [`VD_MODE_W-1:0] hq_mode,
-    input wire [ `VD_FMT_W-1:0] hq_fmt,
-    input wire [`VD_FRAC_W-1:0] hq_frac,
-    input wire [ `VD_KEY_W-1:0] hq_key,
-    input wire [ `VD_WGT_W-1:0] hq_weight,
-    input wire                  hq_flag,
+    input wire                   hq_valid,
+    input wire                   hq_ready,
+    input wire [ `VD_SLOT_W-1:0] hq_slot,
+    input wire [  `VD_GEN_W-1:0] hq_gen,
+    input wire                   hq_bank,
+    input wire [  `VD_TBL_W-1:0] hq_table,
+    input wire [ `VD_MODE_W-1:0] hq_mode,
+    input wire [  `VD_FMT_W-1:0] hq_fmt,
+    input wire [ `VD_FRAC_W-1:0] hq_frac,
+    input wire [  `VD_KEY_W-1:0] hq_key,
+    input wire [  `VD_WGT_W-1:0] hq_weight,
+    input wire [`VD_IFLAG_W-1:0] hq_flag,
 
     input wire                   hc_valid,
     input wire [ `VD_SLOT_W-1:0] hc_slot,
@@ -113,7 +113,7 @@ module vd_seq_sva #(
   localparam HDR_W = 1 + `VD_TBL_W + `VD_MODE_W + `VD_FMT_W + `VD_BEATS_W + `VD_ELEMS_W +
       `VD_LEN_W + 2 * `VD_ADDR_W + 1;
   localparam PAYLOAD_HQ_W = `VD_SLOT_W + `VD_GEN_W + 1 + `VD_TBL_W + `VD_MODE_W + `VD_FMT_W +
-      `VD_FRAC_W + `VD_KEY_W + `VD_WGT_W + 1;
+      `VD_FRAC_W + `VD_KEY_W + `VD_WGT_W + `VD_IFLAG_W;
   localparam PAYLOAD_RT_W = `VD_SLOT_W + 1 + `VD_TBL_W + `VD_MODE_W + `VD_FMT_W + `VD_BEATS_W +
       `VD_ELEMS_W + `VD_CAUSE_W + `VD_LEN_W + 1 + 2 * `VD_ADDR_W + 1;
 

@@ -553,7 +553,7 @@ module vd_top_sva #(
   end
 
   a_hit_data :
-  assert property (@(posedge clk) disable iff (checks_off) hb_valid |-> hb_cause == 8'd0)
+  assert property (@(posedge clk) disable iff (checks_off) hb_valid |-> hb_cause == '0)
   else $error("vd_top_sva: hit beat with a cause");
 
   a_rt_valid_known :
