@@ -16,8 +16,9 @@ module vd_hash_sva #(
     input wire                 table_rd_en,
     input wire [  `VD_TBL_W:0] table_rd_addr,
 
-    input wire hq_valid,
-    input wire hq_ready,
+    input wire                   hq_valid,
+    input wire                   hq_ready,
+    input wire [`VD_IFLAG_W-1:0] hq_flag,
 
     input wire                   rq_valid,
     input wire                   rq_ready,
@@ -59,7 +60,11 @@ module vd_hash_sva #(
   end
 
   localparam [`VD_CAUSE_W-1:0] OUTCOME_CAUSES = (1 << `VD_CAUSE_BAD_TABLE) |
-      (1 << `VD_CAUSE_RANGE) | (1 << `VD_CAUSE_FETCH);
+      (1 << `VD_CAUSE_RANGE) | (1 << `VD_CAUSE_FETCH) | (1 << `VD_CAUSE_BAD_IDS);
+  localparam [`VD_CAUSE_W-1:0] BAD_TABLE_CAUSE = 1 << `VD_CAUSE_BAD_TABLE;
+  localparam [`VD_CAUSE_W-1:0] FETCH_CAUSE = 1 << `VD_CAUSE_FETCH;
+  localparam [`VD_CAUSE_W-1:0] BAD_IDS_CAUSE = 1 << `VD_CAUSE_BAD_IDS;
+  localparam ITEM_TO_OUTCOME = 3;  // cycles from acceptance to hc_valid
   localparam [PEND_W:0] CREDITS = OUT_DEPTH;
 
   // PAYLOAD AND HELPERS
@@ -69,6 +74,7 @@ module vd_hash_sva #(
   wire rq_waiting;
   wire cause_single;
   wire zero_single;
+  wire [`VD_CAUSE_W-1:0] flag_causes;
 
   assign rq_payload = {
     rq_slot,
@@ -86,8 +92,13 @@ module vd_hash_sva #(
   };
   assign credits_used = {1'b0, inflight_reg} + {1'b0, fifo_count};
   assign rq_waiting = rq_valid && !rq_ready && !abort;
-  assign cause_single = !hc_zero && $onehot(hc_cause) && (hc_cause & ~OUTCOME_CAUSES) == '0;
+  // An item flagged both ways carries FETCH and BAD_IDS together.
+  assign cause_single = !hc_zero && (hc_cause & ~OUTCOME_CAUSES) == '0 && ($onehot(
+      hc_cause
+  ) || hc_cause == (FETCH_CAUSE | BAD_IDS_CAUSE));
   assign zero_single = hc_zero && hc_cause == '0;
+  assign flag_causes = (hq_flag[`VD_IFLAG_FETCH] ? FETCH_CAUSE : '0) |
+      (hq_flag[`VD_IFLAG_BAD_IDS] ? BAD_IDS_CAUSE : '0);
 
   // READ HANDSHAKE
   // An abort flushes the FIFO, so it is the one legal way for a read to disappear.
@@ -122,6 +133,15 @@ module vd_hash_sva #(
   outcome_single :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_q) hc_valid |-> zero_single || cause_single);
 
+  // A flagged item reads no row and ends as an outcome with its flags' causes, unless its table
+  // is bad.
+  flagged_item_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q || abort)
+      hq_valid && hq_ready && hq_flag != '0 |-> ##ITEM_TO_OUTCOME hc_valid &&
+      (hc_cause == BAD_TABLE_CAUSE || hc_cause == $past(
+      flag_causes, ITEM_TO_OUTCOME
+  )));
+
   // TABLE COPY
   // A bank is rewritten only while none of its items is in flight.
   table_no_collision :
@@ -142,6 +162,10 @@ module vd_hash_sva #(
   c_out_of_range :
   cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
                 vd_hash.s2_valid_reg && !vd_hash.s2_in_range_reg);
+
+  c_flagged_bad_ids :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
+                hc_valid && hc_cause[`VD_CAUSE_BAD_IDS]);
 
   c_zero_row :
   cover property (@(posedge clk) disable iff (!rst_n || !rst_q) vd_hash.hc_valid_reg && vd_hash.hc_zero_reg);
