@@ -6,6 +6,7 @@ dv/sva/vd_cache_sva.sv
 dv/sva/vd_cmd_fmap_sva.sv
 dv/sva/vd_cmd_load_sva.sv
 dv/sva/vd_cmd_sva.sv
+dv/sva/vd_fetch_check_sva.sv
 dv/sva/vd_fetch_stream_sva.sv
 dv/sva/vd_fetch_sva.sv
 dv/sva/vd_fifo_sva.sv
