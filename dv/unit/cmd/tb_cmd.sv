@@ -1152,7 +1152,7 @@ module tb_cmd #(
         sat = (cause == 0) ? 16'($urandom_range(0, 512)) : 16'd0;
         bag_done_valid = 1;
         bag_done_bank = job.bank[0];
-        bag_done_status = {sat, 8'd0, cause};
+        bag_done_status = {sat, {(16 - `VD_CAUSE_W) {1'b0}}, cause};
         job.bags++;
         job.bad_bags += (cause != 0);
         job.sat += sat;
