@@ -2,16 +2,20 @@
 `include "vd_defines.vh"
 
 module vd_cmd_load_sva (
-    input wire       clk,
-    input wire       rst_n,
-    input wire       rd_resp_valid,
-    input wire [7:0] outstanding_reg,
-    input wire       req_valid_reg,
-    input wire [3:0] state_reg,
-    input wire       job_valid,
-    input wire       quiet,
-    input wire       tbl_wr_valid,
-    input wire       fm_wr_valid
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire                 rd_resp_valid,
+    input wire [          7:0] outstanding_reg,
+    input wire                 req_valid_reg,
+    input wire [          3:0] state_reg,
+    input wire                 job_valid,
+    // only the packed flag and the two stream addresses are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`VD_JOB_W-1:0] job_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire                 quiet,
+    input wire                 tbl_wr_valid,
+    input wire                 fm_wr_valid
 );
 
   // rst_n at the last edge, low until the first reset. A disable condition reads rst_n after the
@@ -43,6 +47,13 @@ module vd_cmd_load_sva (
   assert property (@(posedge clk) disable iff (!rst_n || !rst_q) job_valid |->
       quiet && !tbl_wr_valid && !fm_wr_valid);
 
+  // A packed job's offsets are 8-byte pairs and its ID stream has any alignment, while a raw
+  // job has 4-byte offsets and 8-byte IDs.
+  offer_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) job_valid |->
+      (job_data[`VD_JOB_PACKED] ? job_data[`VD_JOB_OFFSETS_ADDR] % 8 == 0 :
+       job_data[`VD_JOB_OFFSETS_ADDR] % 4 == 0 && job_data[`VD_JOB_IDS_ADDR] % 8 == 0));
+
   // COVER POINTS
   c_request_stalled :
   cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
@@ -53,6 +64,9 @@ module vd_cmd_load_sva (
 
   c_descriptor_bad :
   cover property (@(posedge clk) disable iff (!rst_n || !rst_q) vd_cmd_load.desc_bad_reg);
+
+  c_packed_offer :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) job_valid && job_data[`VD_JOB_PACKED]);
 
 endmodule
 
