@@ -121,7 +121,7 @@ Table and feature broadcast (push)
 Job start (``job_*``)
   One transfer per job with the bank and the job record (offsets, IDs and
   weights addresses, ID count, samples, features, embedding address, sample
-  stride, status address). The fetcher takes the next job only after it has
+  stride, status address, the packed flag and the packed stream's length). The fetcher takes the next job only after it has
   sent the previous job's last bag header and item.
 
 Bag headers and items (``fq_*``)
@@ -129,8 +129,10 @@ Bag headers and items (``fq_*``)
   output beats, the causes known before issue, the number of items that follow
   (zero for a bag with a cause), the embedding and status addresses and the
   last-bag-of-job flag. Exactly ``fq_count`` items follow, each with its 64-bit
-  ID, its weight (0 when the table does not use weights) and ``fq_flag`` when its
-  ID or weight beat came back with an error.
+  ID, its weight (0 when the table does not use weights) and two item flags
+  (``fq_flag``). Bit 0 is set when the item's ID, stream byte or weight beat
+  came back with an error, and bit 1 when the decoding of a packed bag marked
+  the item BAD_IDS. Both can be set.
 
 Hash requests (``hq_*``)
   Items stamped by the sequencer with slot and generation, in order.
@@ -164,7 +166,8 @@ Table set closed (``cj_*``, push)
 Outcomes without a read (``hc_*``, push)
   From the hash unit to the sequencer: a zero row (``hc_zero``), an index out
   of range under the error policy (``hc_cause`` RANGE), or a flagged item
-  (``hc_cause`` FETCH). Each counts as one contribution of its slot.
+  (``hc_cause`` FETCH, BAD_IDS or both, by its flags). Each counts as one
+  contribution of its slot.
 
 Oldest bag (``oldest_*``)
   The slot of the oldest unretired bag, for the credit reserve.
@@ -550,13 +553,19 @@ Command processor
   abort. An offered job or record that has not been accepted is withdrawn
   when an abort starts; an accepted record always completes.
 
+  The loader takes ``packed_ids`` (control bit 5) from the first descriptor
+  beat, so the second beat can apply the alignment rule of its form: 4-byte
+  offsets and 8-byte IDs for a raw job, 8-byte offset pairs and a stream at
+  any byte for a packed job. ``id_bytes`` goes into the job record as read,
+  and the fetcher uses it only in a packed job.
+
 Fetcher
   ``vd_fetch_stream`` is used three times (offsets, IDs, weights). Each
   stream keeps a queue of address runs, merges runs of consecutive good
   bags that share or abut a 32-byte block, and issues a burst only into
   space it has reserved: offsets up to 256 bytes, IDs up to 1 KB into
   8 KB, weights up to 128 bytes into 1 KB. ``vd_fetch_check`` validates
-  bags from two offsets at a time, and ``vd_fetch_emit`` emits headers and
+  bags from two offsets at a time (see below), and ``vd_fetch_emit`` emits headers and
   items, building output addresses by running sums. The next job's offset
   and ID reads start while the current job's last items are emitted.
 
@@ -577,6 +586,24 @@ Fetcher
   emitter registers the open job's sample stride when it loads the job's
   addresses, so the per-bag context select is off the running sum. None of
   these changes moves a request, an element or a header to another cycle.
+
+  In a packed job the offsets stream delivers each pair as two 32-bit
+  elements, o[k] and then b[k]. The checker holds o[k] and closes the pair
+  on b[k], so a packed job validates one bag every two cycles. That rate
+  shows only in runs of empty or bad bags, because a bag with n IDs emits n
+  items at one a cycle. Both halves of both pairs contribute their beats'
+  error flags to FETCH. The byte length is subtracted in halves like n, and
+  the byte offsets join the order rule beside the ID offsets (b[k+1] below
+  b[k] or above L). The BAD_IDS rule (byte length from n to 10n) is decided
+  in the second compare stage from the low 11 bits of n and the low 14 bits
+  of the byte length, with 10n formed as 8n + 2n. The low bits are all of
+  n once BAD_LEN is ruled out, and a byte length of 2^14 or more is always
+  above 10n, so BAD_IDS ranks below FETCH, BAD_OFFSETS and BAD_LEN exactly
+  as the specification orders them. A bag with BAD_IDS, like any bag with a
+  cause, hands on no ID or weight range. A good packed bag hands the ID
+  stream its byte range (``id_start`` = b[k], ``id_count`` = the byte
+  length) with n on ``id_items``, and the weight stream reads by o[k] as in
+  a raw job.
 
   The IDs buffer (256 x 257) is built of 20 register files in the layout.
   Its request comes from two copies of flops, each driving the 10 macros
