@@ -10,7 +10,9 @@ module vd_fetch_stream #(
     parameter RANGE_DEPTH = 8,
     parameter RANGE_ROOM  = 3,    // free range entries behind range_room
     parameter QUEUE_DEPTH = 32,   // ranges between reader and unpacker
-    parameter COPIES      = 1     // request copies of the beat buffer
+    parameter COPIES      = 1,    // request copies of the beat buffer
+    parameter PACKED      = 0,    // byte ranges of packed bags, beats to the decoder
+    parameter ROOM_W      = 3     // decoder room in beats
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -23,8 +25,10 @@ module vd_fetch_stream #(
     input  wire                     range_valid,    // push
     output wire                     range_room,
     input  wire                     range_ctx,
+    input  wire                     range_packed,   // byte range of a packed bag
     input  wire [             31:0] range_start,
     input  wire [        CNT_W-1:0] range_count,    // zero for a bare release
+    input  wire [    `VD_LEN_W-1:0] range_items,    // items of a packed bag
     input  wire                     range_release,  // last range of its job
     output wire                     rd_req_valid,
     input  wire                     rd_req_ready,
@@ -36,7 +40,17 @@ module vd_fetch_stream #(
     output wire                     elem_valid,
     input  wire                     elem_ready,
     output wire [       ELEM_W-1:0] elem_data,
-    output wire                     elem_err
+    output wire                     elem_err,
+    output wire                     rec_valid,      // push
+    input  wire                     rec_ready,
+    output wire [              4:0] rec_lane,
+    output wire [        CNT_W-1:0] rec_bytes,
+    output wire [    `VD_LEN_W-1:0] rec_items,
+    output wire                     rec_shared,
+    output wire                     beat_valid,     // push
+    input  wire [       ROOM_W-1:0] beat_room,
+    output wire [`VD_BUSDATA_W-1:0] beat_data,
+    output wire                     beat_err
 );
 
   localparam LANES = 1 << ELEM_SHIFT;
@@ -45,8 +59,11 @@ module vd_fetch_stream #(
   localparam REL_W = 33 - ELEM_SHIFT;  // beat index inside the array
   localparam LEN_W = 8;
   localparam IDX_W = 33;
-  localparam RANGE_W = 1 + IDX_W + CNT_W + 1;
-  localparam QUEUE_W = 1 + ELEM_SHIFT + CNT_W + 1;
+  localparam LANE_W = PACKED ? 5 : ELEM_SHIFT;  // first lane, in bytes for a packed range
+  localparam ITEM_W = PACKED ? `VD_LEN_W : 1;
+  localparam SPAN_W = PACKED ? CNT_W - 4 : 1;  // beats of a packed range less one
+  localparam RANGE_W = 1 + 1 + IDX_W + CNT_W + ITEM_W + 1;
+  localparam QUEUE_W = 1 + 1 + LANE_W + CNT_W + ITEM_W + SPAN_W + 1;
   localparam BEAT_W = `VD_BUSDATA_W + 1;
   localparam ELEM_DEPTH = 4;
   localparam ELEM_COUNT_W = $clog2(ELEM_DEPTH + 1);
@@ -88,62 +105,116 @@ module vd_fetch_stream #(
   wire [      RANGE_W-1:0] range_out_data;
   wire [RANGE_COUNT_W-1:0] range_fifo_count;
   wire                     in_ctx;
+  wire                     in_packed;
   wire [        IDX_W-1:0] in_first;
   wire [        CNT_W-1:0] in_count;
+  wire [       ITEM_W-1:0] in_items;
   wire                     in_release;
-  wire [   ELEM_SHIFT-1:0] range_lane_base;
+  wire [       LANE_W-1:0] range_lane_base;
+  wire                     range_packed_in;
+  wire [       ITEM_W-1:0] range_items_in;
   wire [        IDX_W-1:0] range_first;
 
   // The lane offset of the array base is added before the queue, which takes it off the
   // queue's read path. The context's base is loaded before any range of it is pushed.
-  assign range_lane_base = ctx_addr[range_ctx*`VD_ADDR_W+5-ELEM_SHIFT+:ELEM_SHIFT];
-  assign range_first = {1'b0, range_start} + {{(IDX_W - ELEM_SHIFT) {1'b0}}, range_lane_base};
+  generate
+    if (PACKED) begin : g_lane_packed
+      assign range_lane_base = range_packed ? ctx_addr[range_ctx*`VD_ADDR_W+:5] :
+          {{(5 - ELEM_SHIFT) {1'b0}}, ctx_addr[range_ctx*`VD_ADDR_W+5-ELEM_SHIFT+:ELEM_SHIFT]};
+      assign range_packed_in = range_packed;
+      assign range_items_in = range_items;
+    end else begin : g_lane_raw
+      assign range_lane_base = ctx_addr[range_ctx*`VD_ADDR_W+5-ELEM_SHIFT+:ELEM_SHIFT];
+      assign range_packed_in = 1'b0;
+      assign range_items_in  = 1'b0;
+      // Only a packed stream takes byte ranges.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_range = ^{range_packed, range_items};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
+  assign range_first = {1'b0, range_start} + {{(IDX_W - LANE_W) {1'b0}}, range_lane_base};
 
   vd_fifo #(
       .WIDTH(RANGE_W),
       .DEPTH(RANGE_DEPTH)
   ) u_range_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear_now),
-      .in_valid (range_valid && !halt),
-      .in_ready (range_in_ready),
-      .in_data  ({range_ctx, range_first, range_count, range_release}),
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear_now),
+      .in_valid(range_valid && !halt),
+      .in_ready(range_in_ready),
+      .in_data({
+        range_ctx, range_packed_in, range_first, range_count, range_items_in, range_release
+      }),
       .out_valid(range_out_valid),
       .out_ready(range_pop),
-      .out_data (range_out_data),
-      .count    (range_fifo_count)
+      .out_data(range_out_data),
+      .count(range_fifo_count)
   );
 
   assign range_room = !abort_reg && (range_fifo_count <= ROOM_LIMIT);
-  assign {in_ctx, in_first, in_count, in_release} = range_out_data;
+  assign {in_ctx, in_packed, in_first, in_count, in_items, in_release} = range_out_data;
 
   // BEAT BOUNDS
-  reg                   prep_valid_reg;
-  reg                   prep_ctx_reg;
-  reg  [     IDX_W-1:0] prep_first_reg;
-  reg  [     CNT_W-1:0] prep_count_reg;
-  reg  [     CNT_W-1:0] prep_span_reg;
-  reg                   prep_release_reg;
-  reg                   bound_valid_reg;
-  reg                   bound_ctx_reg;
-  reg  [     REL_W-1:0] bound_first_reg;
-  reg  [     REL_W-1:0] bound_last_reg;
-  reg  [ELEM_SHIFT-1:0] bound_lane_reg;
-  reg  [     CNT_W-1:0] bound_count_reg;
-  reg                   bound_release_reg;
-  wire                  absorb;
-  wire                  bound_ready;
-  wire                  prep_ready;
+  reg               prep_valid_reg;
+  reg               prep_ctx_reg;
+  reg               prep_packed_reg;
+  reg  [ IDX_W-1:0] prep_first_reg;
+  reg  [ CNT_W-1:0] prep_count_reg;
+  reg  [ CNT_W-1:0] prep_span_reg;
+  reg  [ITEM_W-1:0] prep_items_reg;
+  reg               prep_release_reg;
+  reg               bound_valid_reg;
+  reg               bound_ctx_reg;
+  reg               bound_packed_reg;
+  reg  [ REL_W-1:0] bound_first_reg;
+  reg  [ REL_W-1:0] bound_last_reg;
+  reg  [LANE_W-1:0] bound_lane_reg;
+  reg  [ CNT_W-1:0] bound_count_reg;
+  reg  [ITEM_W-1:0] bound_items_reg;
+  reg  [SPAN_W-1:0] bound_span_reg;
+  reg               bound_release_reg;
+  wire              absorb;
+  wire              bound_ready;
+  wire              prep_ready;
+  wire [ REL_W-1:0] prep_first_beat;
+  wire [ REL_W-1:0] prep_last_beat;
+  wire [LANE_W-1:0] prep_lane;
+  wire [SPAN_W-1:0] prep_span_beats;
   // The lane bits of the last element do not matter.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [     IDX_W-1:0] prep_last;
+  wire [ IDX_W-1:0] prep_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign bound_ready = !bound_valid_reg || absorb;
   assign prep_ready  = !prep_valid_reg || bound_ready;
   assign range_pop   = range_out_valid && prep_ready && !halt;
   assign prep_last   = prep_first_reg + {{(IDX_W - CNT_W) {1'b0}}, prep_span_reg};
+
+  // A packed range counts bytes, so its beat is the index over 32.
+  generate
+    if (PACKED) begin : g_bound_packed
+      // The lane of the range's last byte does not matter.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [CNT_W:0] span_bytes = {{(CNT_W - 4) {1'b0}}, prep_first_reg[4:0]} + {1'b0, prep_span_reg};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign prep_first_beat = prep_packed_reg ?
+          {{(5 - ELEM_SHIFT) {1'b0}}, prep_first_reg[IDX_W-1:5]} : prep_first_reg[IDX_W-1:ELEM_SHIFT];
+      assign prep_last_beat = prep_packed_reg ?
+          {{(5 - ELEM_SHIFT) {1'b0}}, prep_last[IDX_W-1:5]} : prep_last[IDX_W-1:ELEM_SHIFT];
+      assign prep_lane = prep_packed_reg ? prep_first_reg[4:0] :
+          {{(5 - ELEM_SHIFT) {1'b0}}, prep_first_reg[ELEM_SHIFT-1:0]};
+      assign prep_span_beats = span_bytes[CNT_W:5];
+    end else begin : g_bound_raw
+      assign prep_first_beat = prep_first_reg[IDX_W-1:ELEM_SHIFT];
+      assign prep_last_beat  = prep_last[IDX_W-1:ELEM_SHIFT];
+      assign prep_lane       = prep_first_reg[ELEM_SHIFT-1:0];
+      assign prep_span_beats = 1'b0;
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (ctrl_rst) begin
@@ -162,17 +233,22 @@ module vd_fetch_stream #(
   always @(posedge clk) begin
     if (range_pop) begin
       prep_ctx_reg     <= in_ctx;
+      prep_packed_reg  <= in_packed;
       prep_first_reg   <= in_first;
       prep_count_reg   <= in_count;
       prep_span_reg    <= in_count - 1'b1;
+      prep_items_reg   <= in_items;
       prep_release_reg <= in_release;
     end
     if (prep_valid_reg && bound_ready && !halt) begin
       bound_ctx_reg     <= prep_ctx_reg;
-      bound_first_reg   <= prep_first_reg[IDX_W-1:ELEM_SHIFT];
-      bound_last_reg    <= prep_last[IDX_W-1:ELEM_SHIFT];
-      bound_lane_reg    <= prep_first_reg[ELEM_SHIFT-1:0];
+      bound_packed_reg  <= prep_packed_reg;
+      bound_first_reg   <= prep_first_beat;
+      bound_last_reg    <= prep_last_beat;
+      bound_lane_reg    <= prep_lane;
       bound_count_reg   <= prep_count_reg;
+      bound_items_reg   <= prep_items_reg;
+      bound_span_reg    <= prep_span_beats;
       bound_release_reg <= prep_release_reg;
     end
   end
@@ -455,56 +531,102 @@ module vd_fetch_stream #(
   wire                                 load;
   wire [$clog2(QUEUE_DEPTH + 1) - 1:0] queue_count;
   wire                                 queue_share;
-  wire [               ELEM_SHIFT-1:0] queue_lane;
+  wire                                 queue_packed;
+  wire [                   LANE_W-1:0] queue_lane;
   wire [                    CNT_W-1:0] queue_elems;
+  wire [                   ITEM_W-1:0] queue_items;
+  wire [                   SPAN_W-1:0] queue_span;
   wire                                 queue_release;
   wire                                 queue_bare;
+  wire                                 queue_quiet;  // nothing to unpack
+  wire [                    CNT_W-1:0] queue_beats;  // beats a packed range sends
 
   vd_fifo #(
       .WIDTH(QUEUE_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear_now),
-      .in_valid (absorb),
-      .in_ready (queue_in_ready),
-      .in_data  ({share, bound_lane_reg, bound_count_reg, bound_release_reg}),
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear_now),
+      .in_valid(absorb),
+      .in_ready(queue_in_ready),
+      .in_data({
+        share,
+        bound_packed_reg,
+        bound_lane_reg,
+        bound_count_reg,
+        bound_items_reg,
+        bound_span_reg,
+        bound_release_reg
+      }),
       .out_valid(queue_out_valid),
       .out_ready(load),
-      .out_data (queue_out_data),
-      .count    (queue_count)
+      .out_data(queue_out_data),
+      .count(queue_count)
   );
 
-  assign {queue_share, queue_lane, queue_elems, queue_release} = queue_out_data;
+  assign {queue_share, queue_packed, queue_lane, queue_elems, queue_items, queue_span,
+          queue_release} = queue_out_data;
   assign queue_bare = (queue_elems == {CNT_W{1'b0}});
 
+  // A shared first beat went to the decoder with the previous range.
+  generate
+    if (PACKED) begin : g_beats_packed
+      assign queue_beats = {{(CNT_W - SPAN_W) {1'b0}}, queue_span} +
+          {{(CNT_W - 1) {1'b0}}, !queue_share};
+      assign queue_quiet = queue_bare ||
+          (queue_packed && queue_share && (queue_span == {SPAN_W{1'b0}}));
+      assign rec_lane = queue_lane;
+      assign rec_items = queue_items;
+    end else begin : g_beats_raw
+      assign queue_beats = {CNT_W{1'b0}};
+      assign queue_quiet = queue_bare;
+      assign rec_lane = 5'd0;
+      assign rec_items = {`VD_LEN_W{1'b0}};
+      // A raw stream has no packed ranges.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_queue = ^{queue_lane, queue_items, queue_span, rec_ready, beat_room};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
   // UNPACKER
-  // The beat of a range's last element is held until the next range shows whether it starts there.
+  // The beat of a raw range's last element is held until the next range shows whether it starts
+  // there. A packed range hands each beat to the decoder, which keeps its own copy, and releases
+  // it at once.
   reg                     active_reg;
   reg                     holding_reg;
+  reg                     packed_reg;  // the range being unpacked is packed
   reg  [  ELEM_SHIFT-1:0] lane_reg;
   reg  [       CNT_W-1:0] remaining_reg;
   reg                     release_cur_reg;
   reg                     unpack_valid_reg;
+  reg                     unpack_packed_reg;
   reg  [  ELEM_SHIFT-1:0] unpack_lane_reg;
   wire [ELEM_COUNT_W-1:0] elem_count;
   wire                    credit;
+  wire                    beat_credit;
   wire                    emit_last;
   wire                    emit_wrap;
+  wire                    emit_pass;
   wire                    hold_now;
   wire                    load_release;
 
   assign credit = ({1'b0, elem_count} + {{ELEM_COUNT_W{1'b0}}, unpack_valid_reg}) < ELEM_DEPTH;
-  assign emit = active_reg && !halt && (avail_reg != {FREE_W{1'b0}}) && credit;
+  assign beat_credit = (beat_room > {{(ROOM_W - 1) {1'b0}}, unpack_valid_reg && unpack_packed_reg});
+  assign emit = active_reg && !halt && (avail_reg != {FREE_W{1'b0}}) &&
+      (packed_reg ? beat_credit : credit);
   assign emit_last = emit && (remaining_reg == {{(CNT_W - 1) {1'b0}}, 1'b1});
-  assign emit_wrap = emit && !emit_last && (lane_reg == LANES - 1);
-  assign hold_now = holding_reg || (emit_last && !release_cur_reg);
-  assign load = queue_out_valid && !halt && (!active_reg || emit_last);
+  assign emit_wrap = emit && !packed_reg && !emit_last && (lane_reg == LANES - 1);
+  assign emit_pass = emit && packed_reg;
+  assign hold_now = holding_reg || (emit_last && !release_cur_reg && !packed_reg);
+  assign load = queue_out_valid && !halt && (!active_reg || emit_last) &&
+      (!queue_packed || rec_ready);
   assign load_release = load && hold_now && (queue_bare || !queue_share);
-  assign release_beat = emit_wrap || (emit_last && release_cur_reg) || load_release;
+  assign release_beat = emit_pass || emit_wrap || (emit_last && release_cur_reg && !packed_reg) ||
+      load_release;
   assign head_next = ctrl_rst ? {SLOT_W{1'b0}} : head_reg + {{(SLOT_W - 1) {1'b0}}, release_beat};
-  assign active_next = !ctrl_rst && (load ? !queue_bare : active_reg && !emit_last);
+  assign active_next = !ctrl_rst && (load ? !queue_quiet : active_reg && !emit_last);
 
   always @(posedge clk) begin
     head_reg   <= head_next;
@@ -513,23 +635,29 @@ module vd_fetch_stream #(
 
   always @(posedge clk) begin
     if (ctrl_rst) begin
-      holding_reg      <= 1'b0;
-      lane_reg         <= {ELEM_SHIFT{1'b0}};
-      remaining_reg    <= {CNT_W{1'b0}};
-      release_cur_reg  <= 1'b0;
-      unpack_valid_reg <= 1'b0;
+      holding_reg       <= 1'b0;
+      packed_reg        <= 1'b0;
+      lane_reg          <= {ELEM_SHIFT{1'b0}};
+      remaining_reg     <= {CNT_W{1'b0}};
+      release_cur_reg   <= 1'b0;
+      unpack_valid_reg  <= 1'b0;
+      unpack_packed_reg <= 1'b0;
     end else begin
       unpack_valid_reg <= emit;
+      if (emit) begin
+        unpack_packed_reg <= packed_reg;
+      end
       if (load) begin
         holding_reg     <= 1'b0;
-        lane_reg        <= queue_lane;
-        remaining_reg   <= queue_elems;
+        packed_reg      <= queue_packed;
+        lane_reg        <= queue_lane[ELEM_SHIFT-1:0];
+        remaining_reg   <= queue_packed ? queue_beats : queue_elems;
         release_cur_reg <= queue_release;
       end else if (emit) begin
         lane_reg      <= lane_reg + 1'b1;
         remaining_reg <= remaining_reg - 1'b1;
         if (emit_last) begin
-          holding_reg <= !release_cur_reg;
+          holding_reg <= !release_cur_reg && !packed_reg;
         end
       end
     end
@@ -540,6 +668,14 @@ module vd_fetch_stream #(
       unpack_lane_reg <= lane_reg;
     end
   end
+
+  // RECORDS AND BEATS
+  assign rec_valid  = load && queue_packed && !queue_bare;
+  assign rec_bytes  = queue_elems;
+  assign rec_shared = queue_share;
+  assign beat_valid = unpack_valid_reg && unpack_packed_reg;
+  assign beat_data  = beat_rd_data[`VD_BUSDATA_W-1:0];
+  assign beat_err   = beat_rd_data[BEAT_W-1];
 
   // ELEMENT QUEUE
   wire              elem_out_valid;
@@ -559,7 +695,7 @@ module vd_fetch_stream #(
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear_now),
-      .in_valid (unpack_valid_reg),
+      .in_valid (unpack_valid_reg && !unpack_packed_reg),
       .in_ready (elem_in_ready),
       .in_data  ({beat_rd_data[BEAT_W-1], lane_data}),
       .out_valid(elem_out_valid),
