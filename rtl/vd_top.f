@@ -12,6 +12,7 @@ rtl/vd_cmd.v
 rtl/vd_fetch_stream.v
 rtl/vd_fetch_check.v
 rtl/vd_fetch_emit.v
+rtl/vd_fetch_varint.v
 rtl/vd_fetch.v
 rtl/vd_seq.v
 rtl/vd_hash.v

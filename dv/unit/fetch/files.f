@@ -4,6 +4,7 @@ rtl/vd_ram_1r1w.v
 rtl/vd_fetch_stream.v
 rtl/vd_fetch_check.v
 rtl/vd_fetch_emit.v
+rtl/vd_fetch_varint.v
 rtl/vd_fetch.v
 rtl/vd_axi_slice.v
 rtl/vd_axi_mux.v
