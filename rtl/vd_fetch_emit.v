@@ -29,11 +29,16 @@ module vd_fetch_emit (
     input  wire                    bag_job_last,
     input  wire                    bag_sample_end,
     input  wire                    bag_weighted,
+    input  wire                    bag_packed,
     input  wire [            25:0] bag_offset,
     input  wire                    id_valid,
     output wire                    id_ready,
     input  wire [   `VD_KEY_W-1:0] id_data,
     input  wire                    id_err,
+    input  wire                    dec_valid,
+    output wire                    dec_ready,
+    input  wire [   `VD_KEY_W-1:0] dec_key,
+    input  wire [ `VD_IFLAG_W-1:0] dec_flag,
     input  wire                    wt_valid,
     output wire                    wt_ready,
     input  wire [   `VD_WGT_W-1:0] wt_data,
@@ -55,11 +60,12 @@ module vd_fetch_emit (
     output wire                    fq_job_last,
     output wire [   `VD_KEY_W-1:0] fq_key,
     output wire [   `VD_WGT_W-1:0] fq_weight,
-    output wire                    fq_flag
+    output wire [ `VD_IFLAG_W-1:0] fq_flag
 );
 
   localparam OUT_W = 2 + 1 + `VD_TBL_W + `VD_MODE_W + `VD_FMT_W + `VD_FRAC_W + `VD_BEATS_W +
-      `VD_ELEMS_W + `VD_CAUSE_W + `VD_LEN_W + 2 * `VD_ADDR_W + 1 + `VD_KEY_W + `VD_WGT_W + 1;
+      `VD_ELEMS_W + `VD_CAUSE_W + `VD_LEN_W + 2 * `VD_ADDR_W + 1 + `VD_KEY_W + `VD_WGT_W +
+      `VD_IFLAG_W;
   localparam OUT_DEPTH = 2;
 
   // NEXT BAG
@@ -77,6 +83,7 @@ module vd_fetch_emit (
   reg                    next_job_last_reg;
   reg                    next_sample_end_reg;
   reg                    next_weighted_reg;
+  reg                    next_packed_reg;
   reg  [           25:0] next_offset_reg;
   reg  [  `VD_FMT_W-1:0] item_fmt_reg;  // format and F of the open bag, for its items
   reg  [ `VD_FRAC_W-1:0] item_frac_reg;
@@ -107,6 +114,7 @@ module vd_fetch_emit (
       next_job_last_reg   <= bag_job_last;
       next_sample_end_reg <= bag_sample_end;
       next_weighted_reg   <= bag_weighted;
+      next_packed_reg     <= bag_packed;
       next_offset_reg     <= bag_offset;
     end
   end
@@ -156,21 +164,28 @@ module vd_fetch_emit (
   assign stat_next = add_low(stat, 32'd4);
 
   // HEADERS AND ITEMS
-  reg                  items_reg;
-  reg  [`VD_LEN_W-1:0] remaining_reg;
-  reg                  weighted_reg;
-  reg                  job_last_reg;
-  wire                 out_in_ready;
-  wire                 item_go;
-  wire                 item_last;
-  wire                 push;
-  wire [    OUT_W-1:0] header_word;
-  wire [    OUT_W-1:0] item_word;
+  reg                    items_reg;
+  reg  [  `VD_LEN_W-1:0] remaining_reg;
+  reg                    weighted_reg;
+  reg                    packed_reg;  // items come from the decoder
+  reg                    job_last_reg;
+  wire                   out_in_ready;
+  wire                   item_go;
+  wire                   item_last;
+  wire                   push;
+  wire [      OUT_W-1:0] header_word;
+  wire [      OUT_W-1:0] item_word;
+  wire                   key_valid;
+  wire [  `VD_KEY_W-1:0] key;
+  wire [`VD_IFLAG_W-1:0] key_flag;
+  wire [`VD_IFLAG_W-1:0] weight_flag;
 
   assign header_go = !items_reg && next_valid_reg && out_in_ready && !abort && job_open_reg;
-  assign item_go = items_reg && out_in_ready && !abort && id_valid && (!weighted_reg || wt_valid);
+  assign key_valid = packed_reg ? dec_valid : id_valid;
+  assign item_go = items_reg && out_in_ready && !abort && key_valid && (!weighted_reg || wt_valid);
   assign item_last = (remaining_reg == {{(`VD_LEN_W - 1) {1'b0}}, 1'b1});
-  assign id_ready = item_go;
+  assign id_ready = item_go && !packed_reg;
+  assign dec_ready = item_go && packed_reg;
   assign wt_ready = item_go && weighted_reg;
   assign push = header_go || item_go;
 
@@ -192,6 +207,7 @@ module vd_fetch_emit (
         items_reg       <= (next_count_reg != {`VD_LEN_W{1'b0}});
         remaining_reg   <= next_count_reg;
         weighted_reg    <= next_weighted_reg;
+        packed_reg      <= next_packed_reg;
         item_fmt_reg    <= next_fmt_reg;
         item_frac_reg   <= next_frac_reg;
         job_last_reg    <= next_job_last_reg;
@@ -221,8 +237,15 @@ module vd_fetch_emit (
     next_job_last_reg,
     {`VD_KEY_W{1'b0}},
     {`VD_WGT_W{1'b0}},
-    1'b0
+    {`VD_IFLAG_W{1'b0}}
   };
+
+  // A weight's error response flags its item FETCH whatever the item's decoding.
+  assign key = packed_reg ? dec_key : id_data;
+  assign key_flag[`VD_IFLAG_FETCH] = packed_reg ? dec_flag[`VD_IFLAG_FETCH] : id_err;
+  assign key_flag[`VD_IFLAG_BAD_IDS] = packed_reg && dec_flag[`VD_IFLAG_BAD_IDS];
+  assign weight_flag[`VD_IFLAG_FETCH] = weighted_reg && wt_err;
+  assign weight_flag[`VD_IFLAG_BAD_IDS] = 1'b0;
 
   assign item_word = {
     job_last_reg && item_last,
@@ -239,9 +262,9 @@ module vd_fetch_emit (
     {`VD_ADDR_W{1'b0}},
     {`VD_ADDR_W{1'b0}},
     1'b0,
-    id_data,
+    key,
     weighted_reg ? wt_data : {`VD_WGT_W{1'b0}},
-    id_err || (weighted_reg && wt_err)
+    key_flag | weight_flag
   };
 
   // OUTPUT QUEUE
