@@ -45,12 +45,13 @@ module vd_fetch (
     output wire                     fq_job_last,
     output wire [    `VD_KEY_W-1:0] fq_key,
     output wire [    `VD_WGT_W-1:0] fq_weight,
-    output wire                     fq_flag
+    output wire [  `VD_IFLAG_W-1:0] fq_flag
 );
 
-  localparam OFF_CNT_W = `VD_BAG_W + 1;  // offsets of one job, B*F + 1
+  localparam BAGS_W = `VD_BAG_W + 1;  // bags of one job
+  localparam OFF_CNT_W = `VD_BAG_W + 2;  // offset words of one job, two for each packed pair
   localparam BAG_W = 1 + 1 + `VD_TBL_W + `VD_MODE_W + `VD_FMT_W + `VD_FRAC_W + `VD_BEATS_W +
-      `VD_ELEMS_W + `VD_CAUSE_W + `VD_LEN_W + 3 + 26;
+      `VD_ELEMS_W + `VD_CAUSE_W + `VD_LEN_W + 4 + 26;
   localparam BAG_DEPTH = 64;
   localparam BAG_COUNT_W = $clog2(BAG_DEPTH + 1);
   localparam [BAG_COUNT_W-1:0] BAG_LIMIT = BAG_DEPTH - 3;  // room for the two compare stages
@@ -71,6 +72,8 @@ module vd_fetch (
   reg  [2*`VD_ADDR_W-1:0] ctx_status;
   reg  [        2*32-1:0] ctx_stride;
   reg  [        2*32-1:0] ctx_num_ids;
+  reg  [             1:0] ctx_packed;
+  reg  [        2*32-1:0] ctx_id_bytes;
   reg  [        2*16-1:0] ctx_last_sample;
   reg  [2*`VD_FEAT_W-1:0] ctx_last_feature;
   reg  [             1:0] ctx_bank;
@@ -79,7 +82,7 @@ module vd_fetch (
   reg  [             1:0] ctx_taken;
   reg  [      PEEK_W-1:0] peek_state_reg;
   reg                     peek_ctx_reg;
-  reg  [   OFF_CNT_W-1:0] bags_reg;
+  reg  [      BAGS_W-1:0] bags_reg;
   reg  [            19:0] bags_low_reg;  // samples times features 3:0
   reg  [            18:0] bags_high_reg;  // samples times features 6:4
   reg                     job_open_reg;
@@ -95,6 +98,7 @@ module vd_fetch (
   wire [            15:0] job_samples;
   wire [             6:0] job_features;
   wire [             2:0] stream_idle;
+  wire [      BAGS_W-1:0] offsets_count;
 
   assign job_samples = job_data[`VD_JOB_SAMPLES];
   assign job_features = job_data[`VD_JOB_FEATURES];
@@ -166,6 +170,8 @@ module vd_fetch (
       ctx_status[peek_ctx_reg*`VD_ADDR_W+:`VD_ADDR_W]       <= job_data[`VD_JOB_STATUS_ADDR];
       ctx_stride[peek_ctx_reg*32+:32]                       <= job_data[`VD_JOB_STRIDE];
       ctx_num_ids[peek_ctx_reg*32+:32]                      <= job_data[`VD_JOB_NUM_IDS];
+      ctx_packed[peek_ctx_reg]                              <= job_data[`VD_JOB_PACKED];
+      ctx_id_bytes[peek_ctx_reg*32+:32]                     <= job_data[`VD_JOB_ID_BYTES];
       ctx_last_sample[peek_ctx_reg*16+:16]                  <= job_samples - 1'b1;
       ctx_last_feature[peek_ctx_reg*`VD_FEAT_W+:`VD_FEAT_W] <= job_features[5:0] - 1'b1;
       ctx_bank[peek_ctx_reg]                                <= job_bank;
@@ -190,11 +196,18 @@ module vd_fetch (
   end
 
   // OFFSETS STREAM
-  wire        off_valid;
-  wire        off_ready;
-  wire [31:0] off_data;
-  wire        off_err;
+  // A packed job's offset pairs come as two words each, the ID offset first.
+  wire                 off_valid;
+  wire                 off_ready;
+  wire [         31:0] off_data;
+  wire                 off_err;
+  wire [OFF_CNT_W-1:0] off_words;
 
+  assign offsets_count = bags_reg + 1'b1;
+  assign off_words = ctx_packed[peek_ctx_reg] ? {offsets_count, 1'b0} : {1'b0, offsets_count};
+
+  // The offsets and weights streams take no packed ranges, so their decoder ports stay open.
+  /* verilator lint_off PINCONNECTEMPTY */
   vd_fetch_stream #(
       .ELEM_W     (32),
       .ELEM_SHIFT (3),
@@ -213,8 +226,10 @@ module vd_fetch (
       .range_valid  (peek_push),
       .range_room   (off_room),
       .range_ctx    (peek_ctx_reg),
+      .range_packed (1'b0),
       .range_start  (32'd0),
-      .range_count  (bags_reg + 1'b1),
+      .range_count  (off_words),
+      .range_items  ({`VD_LEN_W{1'b0}}),
       .range_release(1'b1),
       .rd_req_valid (rd_req_valid[0]),
       .rd_req_ready (rd_req_ready[0]),
@@ -226,8 +241,19 @@ module vd_fetch (
       .elem_valid   (off_valid),
       .elem_ready   (off_ready),
       .elem_data    (off_data),
-      .elem_err     (off_err)
+      .elem_err     (off_err),
+      .rec_valid    (),
+      .rec_ready    (1'b0),
+      .rec_lane     (),
+      .rec_bytes    (),
+      .rec_items    (),
+      .rec_shared   (),
+      .beat_valid   (),
+      .beat_room    (3'd0),
+      .beat_data    (),
+      .beat_err     ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // VALIDATION
   wire                   bag_room;
@@ -245,12 +271,15 @@ module vd_fetch (
   wire                   bag_job_last;
   wire                   bag_sample_end;
   wire                   bag_weighted;
+  wire                   bag_packed;
   wire [           25:0] bag_offset;
   wire                   id_room;
   wire                   id_range_valid;
   wire                   id_range_ctx;
+  wire                   id_range_packed;
   wire [           31:0] id_range_start;
-  wire [  `VD_LEN_W-1:0] id_range_count;
+  wire [`VD_BYTES_W-1:0] id_range_count;
+  wire [  `VD_LEN_W-1:0] id_range_items;
   wire                   id_range_release;
   wire                   wt_room;
   wire                   wt_range_valid;
@@ -272,6 +301,8 @@ module vd_fetch (
       .ctx_ready       (ctx_loaded & ~ctx_validated),
       .ctx_bank        (ctx_bank),
       .ctx_num_ids     (ctx_num_ids),
+      .ctx_packed      (ctx_packed),
+      .ctx_id_bytes    (ctx_id_bytes),
       .ctx_last_sample (ctx_last_sample),
       .ctx_last_feature(ctx_last_feature),
       .done_valid      (check_done),
@@ -295,12 +326,15 @@ module vd_fetch (
       .bag_job_last    (bag_job_last),
       .bag_sample_end  (bag_sample_end),
       .bag_weighted    (bag_weighted),
+      .bag_packed      (bag_packed),
       .bag_offset      (bag_offset),
       .id_room         (id_room),
       .id_valid        (id_range_valid),
       .id_ctx          (id_range_ctx),
+      .id_packed       (id_range_packed),
       .id_start        (id_range_start),
       .id_count        (id_range_count),
+      .id_items        (id_range_items),
       .id_release      (id_range_release),
       .wt_room         (wt_room),
       .wt_valid        (wt_range_valid),
@@ -332,6 +366,7 @@ module vd_fetch (
   wire                   next_job_last;
   wire                   next_sample_end;
   wire                   next_weighted;
+  wire                   next_packed;
   wire [           25:0] next_offset;
 
   vd_fifo #(
@@ -357,6 +392,7 @@ module vd_fetch (
         bag_job_last,
         bag_sample_end,
         bag_weighted,
+        bag_packed,
         bag_offset
       }),
       .out_valid(bag_out_valid),
@@ -367,25 +403,42 @@ module vd_fetch (
 
   assign bag_room = (bag_fifo_count <= BAG_LIMIT);
   assign {next_ctx, next_bank, next_table, next_mode, next_fmt, next_frac, next_beats, next_elems,
-          next_cause, next_count, next_job_last, next_sample_end, next_weighted, next_offset} =
-      bag_out_data;
+          next_cause, next_count, next_job_last, next_sample_end, next_weighted, next_packed,
+          next_offset} = bag_out_data;
 
   // ID STREAM
-  wire                 id_valid;
-  wire                 id_ready;
-  wire [`VD_KEY_W-1:0] id_data;
-  wire                 id_err;
+  // Raw ranges count IDs and packed ranges count bytes. The beats of a packed range go to the
+  // decoder with a record of each bag.
+  localparam WINDOW_SLOTS = 4;
+  localparam ROOM_W = $clog2(WINDOW_SLOTS) + 1;
+
+  wire                     id_valid;
+  wire                     id_ready;
+  wire [    `VD_KEY_W-1:0] id_data;
+  wire                     id_err;
+  wire                     rec_valid;
+  wire                     rec_ready;
+  wire [              4:0] rec_lane;
+  wire [  `VD_BYTES_W-1:0] rec_bytes;
+  wire [    `VD_LEN_W-1:0] rec_items;
+  wire                     rec_shared;
+  wire                     beat_valid;
+  wire [       ROOM_W-1:0] beat_room;
+  wire [`VD_BUSDATA_W-1:0] beat_data;
+  wire                     beat_err;
 
   vd_fetch_stream #(
       .ELEM_W     (`VD_KEY_W),
       .ELEM_SHIFT (2),
       .BUF_BEATS  (256),
       .MAX_BURST  (32),
-      .CNT_W      (`VD_LEN_W),
+      .CNT_W      (`VD_BYTES_W),
       .RANGE_DEPTH(8),
       .RANGE_ROOM (3),
       .QUEUE_DEPTH(32),
-      .COPIES     (2)
+      .COPIES     (2),
+      .PACKED     (1),
+      .ROOM_W     (ROOM_W)
   ) u_ids (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -395,8 +448,10 @@ module vd_fetch (
       .range_valid  (id_range_valid),
       .range_room   (id_room),
       .range_ctx    (id_range_ctx),
+      .range_packed (id_range_packed),
       .range_start  (id_range_start),
       .range_count  (id_range_count),
+      .range_items  (id_range_items),
       .range_release(id_range_release),
       .rd_req_valid (rd_req_valid[1]),
       .rd_req_ready (rd_req_ready[1]),
@@ -408,7 +463,47 @@ module vd_fetch (
       .elem_valid   (id_valid),
       .elem_ready   (id_ready),
       .elem_data    (id_data),
-      .elem_err     (id_err)
+      .elem_err     (id_err),
+      .rec_valid    (rec_valid),
+      .rec_ready    (rec_ready),
+      .rec_lane     (rec_lane),
+      .rec_bytes    (rec_bytes),
+      .rec_items    (rec_items),
+      .rec_shared   (rec_shared),
+      .beat_valid   (beat_valid),
+      .beat_room    (beat_room),
+      .beat_data    (beat_data),
+      .beat_err     (beat_err)
+  );
+
+  // DECODER
+  wire                   dec_valid;
+  wire                   dec_ready;
+  wire [  `VD_KEY_W-1:0] dec_key;
+  wire [`VD_IFLAG_W-1:0] dec_flag;
+  wire                   dec_idle;
+
+  vd_fetch_varint #(
+      .SLOTS(WINDOW_SLOTS)
+  ) u_varint (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .abort     (abort),
+      .idle      (dec_idle),
+      .rec_valid (rec_valid),
+      .rec_ready (rec_ready),
+      .rec_lane  (rec_lane),
+      .rec_bytes (rec_bytes),
+      .rec_items (rec_items),
+      .rec_shared(rec_shared),
+      .beat_valid(beat_valid),
+      .beat_room (beat_room),
+      .beat_data (beat_data),
+      .beat_err  (beat_err),
+      .dec_valid (dec_valid),
+      .dec_ready (dec_ready),
+      .dec_key   (dec_key),
+      .dec_flag  (dec_flag)
   );
 
   // WEIGHT STREAM
@@ -417,6 +512,7 @@ module vd_fetch (
   wire [`VD_WGT_W-1:0] wt_data;
   wire                 wt_err;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   vd_fetch_stream #(
       .ELEM_W     (`VD_WGT_W),
       .ELEM_SHIFT (5),
@@ -435,8 +531,10 @@ module vd_fetch (
       .range_valid  (wt_range_valid),
       .range_room   (wt_room),
       .range_ctx    (wt_range_ctx),
+      .range_packed (1'b0),
       .range_start  (wt_range_start),
       .range_count  (wt_range_count),
+      .range_items  ({`VD_LEN_W{1'b0}}),
       .range_release(wt_range_release),
       .rd_req_valid (rd_req_valid[2]),
       .rd_req_ready (rd_req_ready[2]),
@@ -448,8 +546,19 @@ module vd_fetch (
       .elem_valid   (wt_valid),
       .elem_ready   (wt_ready),
       .elem_data    (wt_data),
-      .elem_err     (wt_err)
+      .elem_err     (wt_err),
+      .rec_valid    (),
+      .rec_ready    (1'b0),
+      .rec_lane     (),
+      .rec_bytes    (),
+      .rec_items    (),
+      .rec_shared   (),
+      .beat_valid   (),
+      .beat_room    (3'd0),
+      .beat_data    (),
+      .beat_err     ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // EMITTER
   wire emit_idle;
@@ -479,11 +588,16 @@ module vd_fetch (
       .bag_job_last  (next_job_last),
       .bag_sample_end(next_sample_end),
       .bag_weighted  (next_weighted),
+      .bag_packed    (next_packed),
       .bag_offset    (next_offset),
       .id_valid      (id_valid),
       .id_ready      (id_ready),
       .id_data       (id_data),
       .id_err        (id_err),
+      .dec_valid     (dec_valid),
+      .dec_ready     (dec_ready),
+      .dec_key       (dec_key),
+      .dec_flag      (dec_flag),
       .wt_valid      (wt_valid),
       .wt_ready      (wt_ready),
       .wt_data       (wt_data),
@@ -509,6 +623,6 @@ module vd_fetch (
   );
 
   assign idle = (peek_state_reg == PEEK_IDLE) && (ctx_loaded == 2'b00) && !job_open_reg &&
-      !aborting_reg && check_idle && emit_idle && !bag_out_valid && (&stream_idle);
+      !aborting_reg && check_idle && emit_idle && dec_idle && !bag_out_valid && (&stream_idle);
 
 endmodule

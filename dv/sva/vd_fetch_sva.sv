@@ -34,7 +34,7 @@ module vd_fetch_sva (
     input wire                    fq_job_last,
     input wire [   `VD_KEY_W-1:0] fq_key,
     input wire [   `VD_WGT_W-1:0] fq_weight,
-    input wire                    fq_flag,
+    input wire [ `VD_IFLAG_W-1:0] fq_flag,
     input wire                    job_open_reg,
     input wire                    open_ctx_reg,
     input wire                    sent,
@@ -65,6 +65,7 @@ module vd_fetch_sva (
   localparam [`VD_CAUSE_W-1:0] TABLE_CAUSES = (1 << `VD_CAUSE_BAD_LEN) |
       (1 << `VD_CAUSE_BAD_OFFSETS) | (1 << `VD_CAUSE_BAD_TABLE);
   localparam [`VD_CAUSE_W-1:0] FETCH_CAUSE = 1 << `VD_CAUSE_FETCH;
+  localparam [`VD_CAUSE_W-1:0] IDS_CAUSE = 1 << `VD_CAUSE_BAD_IDS;
 
   wire fq_done = fq_valid && fq_ready;
   wire [`VD_CAUSE_W-1:0] offset_causes = fq_cause & TABLE_CAUSES;
@@ -139,13 +140,16 @@ module vd_fetch_sva (
       {fq_hdr, fq_cause, fq_count, fq_job_last, fq_flag}
   ));
 
+  // A header carries the causes of validation alone, and BAD_IDS only after the length checks.
   header_shape :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       fq_valid && fq_hdr |-> fq_count <= `VD_MAX_BAG_LEN &&
-      (fq_cause == 8'd0 || fq_count == '0) &&
-      (fq_cause & ~(TABLE_CAUSES | FETCH_CAUSE)) == 8'd0 &&
-      !(offset_causes != 8'd0 && (fq_cause & FETCH_CAUSE) != 8'd0) &&
+      (fq_cause == '0 || fq_count == '0) &&
+      (fq_cause & ~(TABLE_CAUSES | FETCH_CAUSE | IDS_CAUSE)) == '0 &&
+      !(offset_causes != '0 && (fq_cause & FETCH_CAUSE) != '0) &&
       !(fq_cause[`VD_CAUSE_BAD_LEN] && fq_cause[`VD_CAUSE_BAD_OFFSETS]) &&
+      !(fq_cause[`VD_CAUSE_BAD_IDS] && (fq_cause[`VD_CAUSE_FETCH] ||
+      fq_cause[`VD_CAUSE_BAD_OFFSETS] || fq_cause[`VD_CAUSE_BAD_LEN])) &&
       fq_emb_addr[5:0] == 6'd0);
 
   // Exactly fq_count items follow each header.
