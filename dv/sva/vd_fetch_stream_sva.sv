@@ -6,15 +6,19 @@ module vd_fetch_stream_sva #(
     parameter ELEM_SHIFT = 2,
     parameter BUF_BEATS  = 256,
     parameter MAX_BURST  = 32,
-    parameter COPIES     = 1
+    parameter COPIES     = 1,
+    parameter PACKED     = 0,
+    parameter ROOM_W     = 3
 ) (
     input wire                                clk,
     input wire                                rst_n,
     input wire                                clear_now,
     input wire [            2*`VD_ADDR_W-1:0] ctx_addr,
     input wire [                        31:0] range_start,
+    input wire                                range_packed,
     input wire                                range_pop,
     input wire                                in_ctx,
+    input wire                                in_packed,
     input wire [                        32:0] in_first,
     input wire [                        58:0] run_base_reg,
     input wire [                        26:0] run_high_up_reg,
@@ -52,7 +56,10 @@ module vd_fetch_stream_sva #(
     input wire                                load,
     input wire                                queue_out_valid,
     input wire                                queue_share,
+    input wire                                queue_packed,
     input wire                                queue_bare,
+    input wire                                packed_reg,
+    input wire                                emit_pass,
     input wire                                hold_now,
     input wire                                emit,
     input wire                                emit_wrap,
@@ -61,6 +68,7 @@ module vd_fetch_stream_sva #(
     input wire                                load_release,
     input wire                                release_beat,
     input wire                                unpack_valid_reg,
+    input wire                                unpack_packed_reg,
     input wire                                elem_in_ready,
     input wire                                issue,
     input wire [                         7:0] issue_len,
@@ -75,7 +83,11 @@ module vd_fetch_stream_sva #(
     input wire                                elem_valid,
     input wire                                elem_ready,
     input wire [                  ELEM_W-1:0] elem_data,
-    input wire                                elem_err
+    input wire                                elem_err,
+    input wire                                rec_valid,
+    input wire                                rec_ready,
+    input wire                                beat_valid,
+    input wire [                  ROOM_W-1:0] beat_room
 );
 
   // rst_n at the last edge, low until the first reset. A disable condition reads rst_n after the
@@ -120,7 +132,8 @@ module vd_fetch_stream_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || !rst_q) load |-> queue_out_valid);
 
   elem_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) unpack_valid_reg |-> elem_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
+      unpack_valid_reg && !unpack_packed_reg |-> elem_in_ready);
 
   // SPACE
   space_bounded :
@@ -137,7 +150,8 @@ module vd_fetch_stream_sva #(
 
   // PRECOMPUTED VALUES
   // A shadow of the queued range starts gives the lane sum as the queue's reader would form it.
-  logic [31:0] shadow_start[0:SHADOW_DEPTH-1];
+  logic [31:0] shadow_start [0:SHADOW_DEPTH-1];
+  logic        shadow_packed[0:SHADOW_DEPTH-1];
   logic [ 3:0] shadow_wr;
   logic [ 3:0] shadow_rd;
 
@@ -148,6 +162,7 @@ module vd_fetch_stream_sva #(
     end else begin
       if (range_valid && !halt) begin
         shadow_start[shadow_wr] <= range_start;
+        shadow_packed[shadow_wr] <= PACKED != 0 && range_packed;
         shadow_wr <= shadow_wr + 4'd1;
       end
       if (range_pop) begin
@@ -156,10 +171,12 @@ module vd_fetch_stream_sva #(
     end
   end
 
+  // A packed range's start is a byte offset, so the whole lane offset of the base is added.
   range_first_late :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
-      range_pop |-> in_first == {1'b0, shadow_start[shadow_rd]} +
-      33'(ctx_addr[in_ctx*`VD_ADDR_W+5-ELEM_SHIFT+:ELEM_SHIFT]));
+      range_pop |-> in_packed == shadow_packed[shadow_rd] && in_first ==
+      {1'b0, shadow_start[shadow_rd]} + (in_packed ? 33'(ctx_addr[in_ctx*`VD_ADDR_W+:5]) :
+      33'(ctx_addr[in_ctx*`VD_ADDR_W+5-ELEM_SHIFT+:ELEM_SHIFT])));
 
   run_next_sums :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
@@ -215,12 +232,27 @@ module vd_fetch_stream_sva #(
 
   share_has_beat :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
-      load && queue_share && !queue_bare |-> hold_now);
+      load && queue_share && !queue_bare && !queue_packed |-> hold_now);
 
   one_release :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_q) $onehot0(
-      {emit_wrap, emit_last && release_cur_reg, load_release}
+      {emit_wrap, emit_last && release_cur_reg && !packed_reg, load_release, emit_pass}
   ));
+
+  // A packed range never holds a beat, so a raw range after it never waits for one.
+  packed_holds_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) emit && packed_reg |-> !hold_now);
+
+  // DECODER PORTS
+  record_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) rec_valid |-> rec_ready);
+
+  beat_room_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) beat_valid |-> beat_room != '0);
+
+  record_packed_only :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
+      rec_valid |-> PACKED != 0 && queue_packed && !queue_bare);
 
   release_has_beat :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_q) release_beat |-> avail_reg != 9'd0);
@@ -268,5 +300,7 @@ bind vd_fetch_stream vd_fetch_stream_sva #(
     .ELEM_SHIFT(ELEM_SHIFT),
     .BUF_BEATS (BUF_BEATS),
     .MAX_BURST (MAX_BURST),
-    .COPIES    (COPIES)
+    .COPIES    (COPIES),
+    .PACKED    (PACKED),
+    .ROOM_W    (ROOM_W)
 ) u_sva (.*);
