@@ -9,6 +9,7 @@ dv/sva/vd_cmd_sva.sv
 dv/sva/vd_fetch_check_sva.sv
 dv/sva/vd_fetch_stream_sva.sv
 dv/sva/vd_fetch_sva.sv
+dv/sva/vd_fetch_varint_sva.sv
 dv/sva/vd_fifo_sva.sv
 dv/sva/vd_hash_sva.sv
 dv/sva/vd_inter_out_sva.sv

@@ -281,6 +281,25 @@ module vd_fetch_sva (
   c_weight_ranges_full :
   cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_fetch.u_weights.u_range_fifo.in_ready);
 
+  // A packed bag's range after a gap or behind the last beat read starts a new run.
+  c_packed_run_gap :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
+      vd_fetch.u_ids.run_start && vd_fetch.u_ids.bound_packed_reg && vd_fetch.u_ids.same_job &&
+      vd_fetch.u_ids.bound_first_reg > vd_fetch.u_ids.run_after_reg);
+
+  c_packed_run_back :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
+      vd_fetch.u_ids.run_start && vd_fetch.u_ids.bound_packed_reg && vd_fetch.u_ids.same_job &&
+      vd_fetch.u_ids.bound_first_reg < vd_fetch.u_ids.run_end_reg);
+
+  c_packed_share :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
+      vd_fetch.u_ids.absorb && vd_fetch.u_ids.bound_packed_reg && vd_fetch.u_ids.share);
+
+  c_packed_abut :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
+      vd_fetch.u_ids.absorb && vd_fetch.u_ids.bound_packed_reg && vd_fetch.u_ids.abut);
+
   c_id_elements_full :
   cover property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_fetch.u_ids.u_elem_fifo.in_ready);
 

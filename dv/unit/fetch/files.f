@@ -12,4 +12,5 @@ dv/sva/vd_axi_mux_sva.sv
 dv/sva/vd_axi_slice_sva.sv
 dv/sva/vd_fetch_stream_sva.sv
 dv/sva/vd_fetch_sva.sv
+dv/sva/vd_fetch_varint_sva.sv
 dv/unit/fetch/tb_fetch.sv
