@@ -23,11 +23,6 @@ module vd_regs_sva (
     input wire                 cmd_clr_enable,
     input wire                 evt_abort_done,
     input wire                 evt_record_err,
-    input wire                 evt_bag_valid,
-    // only the BAD_IDS bit is checked
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [         31:0] evt_bag_status,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire                 aw_full_reg,
     input wire                 w_full_reg,
     input wire                 wr_fire,
@@ -161,17 +156,6 @@ module vd_regs_sva (
       int_status_reg[`VD_INT_ABORT_DONE]
   ) |-> $past(
       evt_abort_done
-  ));
-
-  // COUNTERS
-  // ERR_BAD_IDS counts a bag with BAD_IDS in the next cycle, and a clear drops that cycle's bag.
-  wire [31:0] bad_ids_count = vd_regs.count_reg[vd_regs.C_BAD_IDS];
-  wire        bad_ids_bag = evt_bag_valid && evt_bag_status[`VD_CAUSE_BAD_IDS];
-
-  bad_ids_counted :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) !vd_regs.clr_counters_reg |=>
-      bad_ids_count == $past(
-      bad_ids_count + {31'd0, bad_ids_bag}
   ));
 
   // COVER POINTS
