@@ -31,7 +31,7 @@ module tb_beat_arb;
 
   // Each beat carries its source and serial number in the data, and the other fields are
   // derived from them, so a beat mixed from both sources is caught.
-  function automatic bit [581:0] fields_of(bit [63:0] tag);
+  function automatic bit [582:0] fields_of(bit [63:0] tag);
     bit [`VD_ROWDATA_W-1:0] data;
     data = {8{tag ^ 64'h5A5A_0F0F_3C3C_9696}};
     data[63:0] = tag;
@@ -45,13 +45,13 @@ module tb_beat_arb;
       data,
       tag[19:12],
       tag[21:20],
-      tag[29:22],
-      tag[30]
+      tag[30:22],
+      tag[31]
     };
   endfunction
 
-  wire [581:0] wb_fields = fields_of(wb_tag);
-  wire [581:0] hb_fields = fields_of(hb_tag);
+  wire [582:0] wb_fields = fields_of(wb_tag);
+  wire [582:0] hb_fields = fields_of(hb_tag);
 
   vd_beat_arb u_arb (
       .clk      (clk),
@@ -59,29 +59,29 @@ module tb_beat_arb;
       .abort    (abort),
       .wb_valid (wb_valid),
       .wb_ready (wb_ready),
-      .wb_slot  (wb_fields[542:537]),
-      .wb_gen   (wb_fields[536:534]),
-      .wb_beat  (wb_fields[533:531]),
-      .wb_data  (wb_fields[530:19]),
-      .wb_weight(wb_fields[18:11]),
-      .wb_mode  (wb_fields[10:9]),
-      .wb_fmt   (wb_fields[581:580]),
-      .wb_frac  (wb_fields[579:575]),
-      .wb_qhdr  (wb_fields[574:543]),
-      .wb_cause (wb_fields[8:1]),
+      .wb_slot  (wb_fields[543:538]),
+      .wb_gen   (wb_fields[537:535]),
+      .wb_beat  (wb_fields[534:532]),
+      .wb_data  (wb_fields[531:20]),
+      .wb_weight(wb_fields[19:12]),
+      .wb_mode  (wb_fields[11:10]),
+      .wb_fmt   (wb_fields[582:581]),
+      .wb_frac  (wb_fields[580:576]),
+      .wb_qhdr  (wb_fields[575:544]),
+      .wb_cause (wb_fields[9:1]),
       .wb_last  (wb_fields[0]),
       .hb_valid (hb_valid),
       .hb_ready (hb_ready),
-      .hb_slot  (hb_fields[542:537]),
-      .hb_gen   (hb_fields[536:534]),
-      .hb_beat  (hb_fields[533:531]),
-      .hb_data  (hb_fields[530:19]),
-      .hb_weight(hb_fields[18:11]),
-      .hb_mode  (hb_fields[10:9]),
-      .hb_fmt   (hb_fields[581:580]),
-      .hb_frac  (hb_fields[579:575]),
-      .hb_qhdr  (hb_fields[574:543]),
-      .hb_cause (hb_fields[8:1]),
+      .hb_slot  (hb_fields[543:538]),
+      .hb_gen   (hb_fields[537:535]),
+      .hb_beat  (hb_fields[534:532]),
+      .hb_data  (hb_fields[531:20]),
+      .hb_weight(hb_fields[19:12]),
+      .hb_mode  (hb_fields[11:10]),
+      .hb_fmt   (hb_fields[582:581]),
+      .hb_frac  (hb_fields[580:576]),
+      .hb_qhdr  (hb_fields[575:544]),
+      .hb_cause (hb_fields[9:1]),
       .hb_last  (hb_fields[0]),
       .pb_valid (pb_valid),
       .pb_ready (pb_ready),
