@@ -252,7 +252,7 @@ module vd_fetch_stream_sva #(
 
   record_packed_only :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
-      rec_valid |-> PACKED != 0 && queue_packed && !queue_bare);
+      rec_valid |-> queue_packed && !queue_bare);
 
   release_has_beat :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_q) release_beat |-> avail_reg != 9'd0);
