@@ -61,7 +61,8 @@ Units
        status records, abort sequencing, post-reset sweep wait.
    * - ``vd_fetch``
      - Offsets, ID and weight streams on the 256-bit port, offset lookahead and
-       bag validation, output addresses, bag headers and ID items.
+       bag validation, packed ID decoding, output addresses, bag headers and ID
+       items.
    * - ``vd_seq``
      - Slot allocation in bag order, per-slot counts and causes, the oldest
        slot, in-order retirement, the abort generation.
@@ -271,6 +272,13 @@ Pipelines and budgets
        a read leave at stage 3. The pipeline never stalls: an output FIFO of
        26 entries, the 25 stages and one more for full rate, and a credit
        count gate the input.
+   * - Varint decode
+     - Pointer loop (byte select at the pointer, priority pick of ten stop
+       bits, and the pointer and byte count selected from sums of the
+       registers), token register with the bytes past the varint masked,
+       gather of the 7-bit groups with the zigzag, low half of the running sum
+       with its carry, high half. Items enter a queue of 8 under a credit
+       count, so the stages never stall.
    * - Miss CAM
      - Stage 1 compares the key (table bank, table and row) with every
        open entry and registers a one-hot match, so requests of two jobs on
@@ -559,6 +567,42 @@ Fetcher
   bags from two offsets at a time, and ``vd_fetch_emit`` emits headers and
   items, building output addresses by running sums. The next job's offset
   and ID reads start while the current job's last items are emitted.
+
+  In a packed job the offsets stream reads two words for each offset pair,
+  and the ID stream takes byte ranges. A packed range starts at its byte
+  offset plus bits 4:0 of the stream's address and counts bytes. The run
+  logic is the same for both forms, so a range that starts in the run's
+  last beat shares it, one that starts in the next beat extends the run,
+  and any other starts a new run. For each packed bag the unpacker hands
+  ``vd_fetch_varint`` a record (first byte lane, byte length, item count
+  and whether the first beat is shared) and then the range's beats in
+  order, less a shared first beat. Beats are handed on against a credit of
+  free window slots. The decoder keeps its own copy, so a beat leaves the
+  buffer as it is handed on, and one 8 KB buffer serves both forms. The
+  emitter takes a packed bag's items from the decoder and a raw bag's from
+  the stream, and adds the weight's error to the item's FETCH flag.
+
+  ``vd_fetch_varint`` holds a window of four beats (128 bytes), each with
+  its error flag. Beats enter at the slot after the last one loaded. A slot
+  is released once the pointer has left it, but the slot of a bag's last
+  byte is kept until the next bag starts, because a shared range may start
+  anywhere in it. The pointer loop takes one step a cycle. In a good bag it
+  reads the continuation bits of the ten bytes at the pointer and picks the
+  first byte that ends the varint: a clear continuation bit, an error flag
+  or the bag's last byte, known from the bytes left. The new pointer and
+  byte count are selected from sums of the registers. When a bag's last
+  varint ends at its last byte, the next bag's start (the kept slot or the
+  one after it, at the record's lane) is loaded in the same step, so
+  adjacent good bags decode without an idle cycle. A varint waits until its
+  bytes are loaded and never for a byte past its bag. The last varint also
+  waits for the byte after it, whose error flag decides the flag of a byte
+  left over. Once an event decides a bag, each step issues one flagged item
+  and skips to the end of the pointer's beat, until both the items and the
+  bytes are done. An abort clears the window, the records and the items.
+
+  With 10-byte varints at one a cycle, the 544 cycles of latency hold about
+  5.4 KB of the stream, and with 1 KB bursts and the window about 7.1 KB,
+  inside the 8 KB buffer.
 
   A stream registers the array base of a run's context as the run starts,
   and the base's upper 27 bits plus one a cycle later, before the run's
