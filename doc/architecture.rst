@@ -573,7 +573,7 @@ Fetcher
   bags that share or abut a 32-byte block, and issues a burst only into
   space it has reserved: offsets up to 256 bytes, IDs up to 1 KB into
   8 KB, weights up to 128 bytes into 1 KB. ``vd_fetch_check`` validates
-  bags from two offsets at a time (see below), and ``vd_fetch_emit`` emits headers and
+  bags from two offsets at a time, and ``vd_fetch_emit`` emits headers and
   items, building output addresses by running sums. The next job's offset
   and ID reads start while the current job's last items are emitted.
 
