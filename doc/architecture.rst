@@ -61,7 +61,8 @@ Units
        status records, abort sequencing, post-reset sweep wait.
    * - ``vd_fetch``
      - Offsets, ID and weight streams on the 256-bit port, offset lookahead and
-       bag validation, output addresses, bag headers and ID items.
+       bag validation, packed ID decoding, output addresses, bag headers and ID
+       items.
    * - ``vd_seq``
      - Slot allocation in bag order, per-slot counts and causes, the oldest
        slot, in-order retirement, the abort generation.
@@ -121,7 +122,7 @@ Table and feature broadcast (push)
 Job start (``job_*``)
   One transfer per job with the bank and the job record (offsets, IDs and
   weights addresses, ID count, samples, features, embedding address, sample
-  stride, status address). The fetcher takes the next job only after it has
+  stride, status address, the packed flag and the packed stream's length). The fetcher takes the next job only after it has
   sent the previous job's last bag header and item.
 
 Bag headers and items (``fq_*``)
@@ -129,8 +130,10 @@ Bag headers and items (``fq_*``)
   output beats, the causes known before issue, the number of items that follow
   (zero for a bag with a cause), the embedding and status addresses and the
   last-bag-of-job flag. Exactly ``fq_count`` items follow, each with its 64-bit
-  ID, its weight (0 when the table does not use weights) and ``fq_flag`` when its
-  ID or weight beat came back with an error.
+  ID, its weight (0 when the table does not use weights) and two item flags
+  (``fq_flag``). Bit 0 is set when the item's ID, stream byte or weight beat
+  came back with an error, and bit 1 when the decoding of a packed bag marked
+  the item BAD_IDS. Both can be set.
 
 Hash requests (``hq_*``)
   Items stamped by the sequencer with slot and generation, in order.
@@ -164,7 +167,8 @@ Table set closed (``cj_*``, push)
 Outcomes without a read (``hc_*``, push)
   From the hash unit to the sequencer: a zero row (``hc_zero``), an index out
   of range under the error policy (``hc_cause`` RANGE), or a flagged item
-  (``hc_cause`` FETCH). Each counts as one contribution of its slot.
+  (``hc_cause`` FETCH, BAD_IDS or both, by its flags). Each counts as one
+  contribution of its slot.
 
 Oldest bag (``oldest_*``)
   The slot of the oldest unretired bag, for the credit reserve.
@@ -271,6 +275,13 @@ Pipelines and budgets
        a read leave at stage 3. The pipeline never stalls: an output FIFO of
        26 entries, the 25 stages and one more for full rate, and a credit
        count gate the input.
+   * - Varint decode
+     - Pointer loop (byte select at the pointer, priority pick of ten stop
+       bits, and the pointer and byte count selected from sums of the
+       registers), token register with the bytes past the varint masked,
+       gather of the 7-bit groups with the zigzag, low half of the running sum
+       with its carry, high half. Items enter a queue of 8 under a credit
+       count, so the stages never stall.
    * - Miss CAM
      - Stage 1 compares the key (table bank, table and row) with every
        open entry and registers a one-hot match, so requests of two jobs on
@@ -550,6 +561,12 @@ Command processor
   abort. An offered job or record that has not been accepted is withdrawn
   when an abort starts; an accepted record always completes.
 
+  The loader takes ``packed_ids`` (control bit 5) from the first descriptor
+  beat, so the second beat can apply the alignment rule of its form: 4-byte
+  offsets and 8-byte IDs for a raw job, 8-byte offset pairs and a stream at
+  any byte for a packed job. ``id_bytes`` goes into the job record as read,
+  and the fetcher uses it only in a packed job.
+
 Fetcher
   ``vd_fetch_stream`` is used three times (offsets, IDs, weights). Each
   stream keeps a queue of address runs, merges runs of consecutive good
@@ -559,6 +576,42 @@ Fetcher
   bags from two offsets at a time, and ``vd_fetch_emit`` emits headers and
   items, building output addresses by running sums. The next job's offset
   and ID reads start while the current job's last items are emitted.
+
+  In a packed job the offsets stream reads two words for each offset pair,
+  and the ID stream takes byte ranges. A packed range starts at its byte
+  offset plus bits 4:0 of the stream's address and counts bytes. The run
+  logic is the same for both forms, so a range that starts in the run's
+  last beat shares it, one that starts in the next beat extends the run,
+  and any other starts a new run. For each packed bag the unpacker hands
+  ``vd_fetch_varint`` a record (first byte lane, byte length, item count
+  and whether the first beat is shared) and then the range's beats in
+  order, less a shared first beat. Beats are handed on against a credit of
+  free window slots. The decoder keeps its own copy, so a beat leaves the
+  buffer as it is handed on, and one 8 KB buffer serves both forms. The
+  emitter takes a packed bag's items from the decoder and a raw bag's from
+  the stream, and adds the weight's error to the item's FETCH flag.
+
+  ``vd_fetch_varint`` holds a window of four beats (128 bytes), each with
+  its error flag. Beats enter at the slot after the last one loaded. A slot
+  is released once the pointer has left it, but the slot of a bag's last
+  byte is kept until the next bag starts, because a shared range may start
+  anywhere in it. The pointer loop takes one step a cycle. In a good bag it
+  reads the continuation bits of the ten bytes at the pointer and picks the
+  first byte that ends the varint: a clear continuation bit, an error flag
+  or the bag's last byte, known from the bytes left. The new pointer and
+  byte count are selected from sums of the registers. When a bag's last
+  varint ends at its last byte, the next bag's start (the kept slot or the
+  one after it, at the record's lane) is loaded in the same step, so
+  adjacent good bags decode without an idle cycle. A varint waits until its
+  bytes are loaded and never for a byte past its bag. The last varint also
+  waits for the byte after it, whose error flag decides the flag of a byte
+  left over. Once an event decides a bag, each step issues one flagged item
+  and skips to the end of the pointer's beat, until both the items and the
+  bytes are done. An abort clears the window, the records and the items.
+
+  With 10-byte varints at one a cycle, the 544 cycles of latency hold about
+  5.4 KB of the stream, and with 1 KB bursts and the window about 7.1 KB,
+  inside the 8 KB buffer.
 
   A stream registers the array base of a run's context as the run starts,
   and the base's upper 27 bits plus one a cycle later, before the run's
@@ -577,6 +630,24 @@ Fetcher
   emitter registers the open job's sample stride when it loads the job's
   addresses, so the per-bag context select is off the running sum. None of
   these changes moves a request, an element or a header to another cycle.
+
+  In a packed job the offsets stream delivers each pair as two 32-bit
+  elements, o[k] and then b[k]. The checker holds o[k] and closes the pair
+  on b[k], so a packed job validates one bag every two cycles. That rate
+  shows only in runs of empty or bad bags, because a bag with n IDs emits n
+  items at one a cycle. Both halves of both pairs contribute their beats'
+  error flags to FETCH. The byte length is subtracted in halves like n, and
+  the byte offsets join the order rule beside the ID offsets (b[k+1] below
+  b[k] or above L). The BAD_IDS rule (byte length from n to 10n) is decided
+  in the second compare stage from the low 11 bits of n and the low 14 bits
+  of the byte length, with 10n formed as 8n + 2n. The low bits are all of
+  n once BAD_LEN is ruled out, and a byte length of 2^14 or more is always
+  above 10n, so BAD_IDS ranks below FETCH, BAD_OFFSETS and BAD_LEN exactly
+  as the specification orders them. A bag with BAD_IDS, like any bag with a
+  cause, hands on no ID or weight range. A good packed bag hands the ID
+  stream its byte range (``id_start`` = b[k], ``id_count`` = the byte
+  length) with n on ``id_items``, and the weight stream reads by o[k] as in
+  a raw job.
 
   The IDs buffer (256 x 257) is built of 20 register files in the layout.
   Its request comes from two copies of flops, each driving the 10 macros
