@@ -897,9 +897,16 @@ module tb_pool #(
     @(negedge clk);
     abort = 1'b0;
 
-    // the old generation is gone, though a few of its beats still arrive
-    foreach (records[i]) records[i].stale = 1'b1;
-    if (current_valid) current.stale = 1'b1;
+    // The old generation is gone, though a few of its beats still arrive. A beat made with a
+    // later generation to be dropped would now match, so it takes another.
+    foreach (records[i]) begin
+      records[i].stale = 1'b1;
+      if (records[i].gen == cur_gen) records[i].gen = cur_gen + 3'($urandom_range(7, 1));
+    end
+    if (current_valid) begin
+      current.stale = 1'b1;
+      if (current.gen == cur_gen) current.gen = cur_gen + 3'($urandom_range(7, 1));
+    end
     expected_words.delete();
     expected_counts.delete();
     age_order.delete();
