@@ -71,6 +71,7 @@ module vd_pool #(
   localparam CONTRIB_W = `VD_TERM_W;
   localparam CONTRIB_ALL_W = LANES * CONTRIB_W;
   localparam WEIGHTED_W = CONTRIB_W + `VD_WGT_W;
+  localparam PRODUCT_ALL_W = LANES * WEIGHTED_W;
   localparam [WEIGHTED_W-1:0] WEIGHTED_MAX = (1 << (CONTRIB_W - 1)) - 1;
   localparam [WEIGHTED_W-1:0] WEIGHTED_MIN = {
     {(WEIGHTED_W - CONTRIB_W + 1) {1'b1}}, {(CONTRIB_W - 1) {1'b0}}
@@ -170,7 +171,7 @@ module vd_pool #(
   wire [   `VD_QHDR_W-1:0] ret_qhdr = ret_out_data[RET_QHDR+:`VD_QHDR_W];
 
   // DEQUANTIZATION
-  // The three stages and the head advance together, so a readout read that holds the head
+  // The five stages and the head advance together, so a readout read that holds the head
   // holds them too, and the head still sees one pass a cycle otherwise.
   reg                      head_valid_reg;
   wire                     head_pop;
@@ -190,38 +191,40 @@ module vd_pool #(
   wire [    `VD_GEN_W-1:0] deq_gen;
   wire [CONTRIB_ALL_W-1:0] deq_term;
   wire [        LANES-1:0] deq_clamp;
+  wire [PRODUCT_ALL_W-1:0] deq_product;
 
   assign ret_pop = ret_out_valid && deq_advance && !abort;
 
   vd_pool_deq u_deq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .abort     (abort),
-      .busy      (deq_busy),
-      .advance   (deq_advance),
-      .in_valid  (ret_out_valid),
-      .in_data   (ret_data),
-      .in_fmt    (ret_fmt),
-      .in_frac   (ret_frac),
-      .in_qhdr   (ret_qhdr),
-      .in_word   (ret_word),
-      .in_weight (ret_weight),
-      .in_mode   (ret_mode),
-      .in_cause  (ret_cause),
-      .in_last   (ret_last),
-      .in_slot   (ret_slot),
-      .in_gen    (ret_gen),
-      .out_valid (deq_valid),
-      .out_fmt   (deq_fmt),
-      .out_word  (deq_word),
-      .out_weight(deq_weight),
-      .out_mode  (deq_mode),
-      .out_cause (deq_cause),
-      .out_last  (deq_last),
-      .out_slot  (deq_slot),
-      .out_gen   (deq_gen),
-      .out_term  (deq_term),
-      .out_clamp (deq_clamp)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .abort      (abort),
+      .busy       (deq_busy),
+      .advance    (deq_advance),
+      .in_valid   (ret_out_valid),
+      .in_data    (ret_data),
+      .in_fmt     (ret_fmt),
+      .in_frac    (ret_frac),
+      .in_qhdr    (ret_qhdr),
+      .in_word    (ret_word),
+      .in_weight  (ret_weight),
+      .in_mode    (ret_mode),
+      .in_cause   (ret_cause),
+      .in_last    (ret_last),
+      .in_slot    (ret_slot),
+      .in_gen     (ret_gen),
+      .out_valid  (deq_valid),
+      .out_fmt    (deq_fmt),
+      .out_word   (deq_word),
+      .out_weight (deq_weight),
+      .out_mode   (deq_mode),
+      .out_cause  (deq_cause),
+      .out_last   (deq_last),
+      .out_slot   (deq_slot),
+      .out_gen    (deq_gen),
+      .out_term   (deq_term),
+      .out_clamp  (deq_clamp),
+      .out_product(deq_product)
   );
 
   // HEAD
@@ -232,12 +235,16 @@ module vd_pool #(
   reg  [   `VD_SLOT_W-1:0] head_slot_reg;
   reg  [    `VD_GEN_W-1:0] head_gen_reg;
   reg  [   `VD_BEAT_W-1:0] head_word_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the weight is read by the bound assertions only
   reg  [    `VD_WGT_W-1:0] head_weight_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg  [   `VD_MODE_W-1:0] head_mode_reg;
   reg  [  `VD_CAUSE_W-1:0] head_cause_reg;
   reg                      head_last_reg;
   reg  [CONTRIB_ALL_W-1:0] head_term_reg;
   reg  [        LANES-1:0] head_clamp_reg;
+  reg  [PRODUCT_ALL_W-1:0] head_product_reg;
   wire                     head_stale = (head_gen_reg != cur_gen);
 
   always @(posedge clk) begin
@@ -250,20 +257,21 @@ module vd_pool #(
 
   always @(posedge clk) begin
     if (deq_advance) begin
-      head_fmt_reg    <= deq_fmt;
-      head_slot_reg   <= deq_slot;
-      head_gen_reg    <= deq_gen;
-      head_word_reg   <= deq_word;
-      head_weight_reg <= deq_weight;
-      head_mode_reg   <= deq_mode;
-      head_cause_reg  <= deq_cause;
-      head_last_reg   <= deq_last;
-      head_term_reg   <= deq_term;
-      head_clamp_reg  <= deq_clamp;
+      head_fmt_reg     <= deq_fmt;
+      head_slot_reg    <= deq_slot;
+      head_gen_reg     <= deq_gen;
+      head_word_reg    <= deq_word;
+      head_weight_reg  <= deq_weight;
+      head_mode_reg    <= deq_mode;
+      head_cause_reg   <= deq_cause;
+      head_last_reg    <= deq_last;
+      head_term_reg    <= deq_term;
+      head_clamp_reg   <= deq_clamp;
+      head_product_reg <= deq_product;
     end
   end
 
-  // WEIGHT MULTIPLY
+  // WEIGHT CLAMP AND MODE
   reg     [   CONTRIB_ALL_W-1:0] head_contrib;
   reg     [           LANES-1:0] head_clamped;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -277,7 +285,7 @@ module vd_pool #(
       reg [WEIGHTED_W-1:0] product;
       reg                  over;
       reg                  under;
-      product = $signed(head_term_reg[lane*CONTRIB_W+:CONTRIB_W]) * $signed(head_weight_reg);
+      product = head_product_reg[lane*WEIGHTED_W+:WEIGHTED_W];
       over = !product[WEIGHTED_W-1] &&
           (product[WEIGHTED_W-2:CONTRIB_W-1] != {(WEIGHTED_W - CONTRIB_W) {1'b0}});
       under = product[WEIGHTED_W-1] &&

@@ -1,38 +1,39 @@
-// Dequantization of the pool's passes into signed terms, in three stages that advance together.
+// Dequantization of the pool's passes into signed terms, in five stages that advance together.
 `include "vd_defines.vh"
 
 module vd_pool_deq (
-    input  wire                            clk,
-    input  wire                            rst_n,
+    input  wire                                        clk,
+    input  wire                                        rst_n,
     /* verilator lint_off SYMRSVDWORD */
     // port name shared by every unit of the top level
-    input  wire                            abort,
+    input  wire                                        abort,
     /* verilator lint_on SYMRSVDWORD */
-    output wire                            busy,
-    input  wire                            advance,
-    input  wire                            in_valid,
-    input  wire [       `VD_ROWDATA_W-1:0] in_data,
-    input  wire [           `VD_FMT_W-1:0] in_fmt,
-    input  wire [          `VD_FRAC_W-1:0] in_frac,
-    input  wire [          `VD_QHDR_W-1:0] in_qhdr,
-    input  wire [          `VD_BEAT_W-1:0] in_word,
-    input  wire [           `VD_WGT_W-1:0] in_weight,
-    input  wire [          `VD_MODE_W-1:0] in_mode,
-    input  wire [         `VD_CAUSE_W-1:0] in_cause,
-    input  wire                            in_last,
-    input  wire [          `VD_SLOT_W-1:0] in_slot,
-    input  wire [           `VD_GEN_W-1:0] in_gen,
-    output wire                            out_valid,
-    output wire [           `VD_FMT_W-1:0] out_fmt,
-    output wire [          `VD_BEAT_W-1:0] out_word,
-    output wire [           `VD_WGT_W-1:0] out_weight,
-    output wire [          `VD_MODE_W-1:0] out_mode,
-    output wire [         `VD_CAUSE_W-1:0] out_cause,
-    output wire                            out_last,
-    output wire [          `VD_SLOT_W-1:0] out_slot,
-    output wire [           `VD_GEN_W-1:0] out_gen,
-    output reg  [`VD_LANES*`VD_TERM_W-1:0] out_term,
-    output reg  [           `VD_LANES-1:0] out_clamp
+    output wire                                        busy,
+    input  wire                                        advance,
+    input  wire                                        in_valid,
+    input  wire [                   `VD_ROWDATA_W-1:0] in_data,
+    input  wire [                       `VD_FMT_W-1:0] in_fmt,
+    input  wire [                      `VD_FRAC_W-1:0] in_frac,
+    input  wire [                      `VD_QHDR_W-1:0] in_qhdr,
+    input  wire [                      `VD_BEAT_W-1:0] in_word,
+    input  wire [                       `VD_WGT_W-1:0] in_weight,
+    input  wire [                      `VD_MODE_W-1:0] in_mode,
+    input  wire [                     `VD_CAUSE_W-1:0] in_cause,
+    input  wire                                        in_last,
+    input  wire [                      `VD_SLOT_W-1:0] in_slot,
+    input  wire [                       `VD_GEN_W-1:0] in_gen,
+    output wire                                        out_valid,
+    output wire [                       `VD_FMT_W-1:0] out_fmt,
+    output wire [                      `VD_BEAT_W-1:0] out_word,
+    output wire [                       `VD_WGT_W-1:0] out_weight,
+    output wire [                      `VD_MODE_W-1:0] out_mode,
+    output wire [                     `VD_CAUSE_W-1:0] out_cause,
+    output wire                                        out_last,
+    output wire [                      `VD_SLOT_W-1:0] out_slot,
+    output wire [                       `VD_GEN_W-1:0] out_gen,
+    output wire [            `VD_LANES*`VD_TERM_W-1:0] out_term,
+    output wire [                       `VD_LANES-1:0] out_clamp,
+    output reg  [`VD_LANES*(`VD_TERM_W+`VD_WGT_W)-1:0] out_product
 );
 
   // SIZES
@@ -40,10 +41,13 @@ module vd_pool_deq (
   localparam ELEM_W = 8;
   localparam NIBBLE_W = 4;
   localparam TERM_W = `VD_TERM_W;
+  localparam WGT_W = `VD_WGT_W;
+  localparam WEIGHTED_W = TERM_W + WGT_W;
   localparam FIXED_W = 32;  // S and B
+  localparam SCALE_HALF_W = FIXED_W / 2;
   localparam BIAS_W = FIXED_W + 1;  // B with the rounding constant
-  localparam PROD_W = ELEM_W + FIXED_W - 1;  // q * S, |q| <= 128
-  localparam SUM_W = PROD_W + 1;
+  localparam PART_W = ELEM_W + SCALE_HALF_W;  // q times one half of S
+  localparam SUM_W = ELEM_W + FIXED_W;  // q * S + B
   localparam ROUND_SHIFT = `VD_DQ_GUARD;
   localparam HIGH_W = SUM_W - ROUND_SHIFT;
   localparam HEADER_LANES = 8;
@@ -52,6 +56,16 @@ module vd_pool_deq (
   localparam [BIAS_W-1:0] ROUND_HALF = (1 << (ROUND_SHIFT - 1)) - 1;
   localparam [FIXED_W-1:0] TERM_MAX = (1 << (TERM_W - 1)) - 1;
   localparam [FIXED_W-1:0] TERM_MIN = {{(FIXED_W - TERM_W + 1) {1'b1}}, {(TERM_W - 1) {1'b0}}};
+  localparam [`VD_CAUSE_W-1:0] CAUSE_QPARAM = 1 << `VD_CAUSE_ROW_QPARAM;
+
+  // FLOP COPIES
+  // The scale, bias and weight reach every lane, so each group of lanes takes its own copy.
+  localparam SCALE_LANES = 4;
+  localparam SCALE_COPIES = LANES / SCALE_LANES;
+  localparam BIAS_LANES = 8;
+  localparam BIAS_COPIES = LANES / BIAS_LANES;
+  localparam WEIGHT_LANES = 4;
+  localparam WEIGHT_COPIES = LANES / WEIGHT_LANES;
 
   // SIDE FIELDS
   localparam SIDE_LAST = 0;
@@ -131,6 +145,8 @@ module vd_pool_deq (
   wire raw_header = raw_rowwise && (raw_word == {`VD_BEAT_W{1'b0}});
   wire raw_qparam;
   wire [SIDE_W-1:0] raw_side_next;
+  wire [FIXED_W-1:0] raw_scale;
+  wire [FIXED_W-1:0] raw_bias;
 
   // ELEMENTS
   reg [LANES*ELEM_W-1:0] raw_elems;
@@ -155,19 +171,24 @@ module vd_pool_deq (
       ((raw_qhdr_reg[14:10] == 5'h1f) || (raw_qhdr_reg[30:26] == 5'h1f));
   assign raw_side_next = {
     raw_side_reg[SIDE_W-1:SIDE_CAUSE+`VD_CAUSE_W],
-    raw_qparam ? (8'd1 << `VD_CAUSE_ROW_QPARAM) : raw_cause,
+    raw_qparam ? CAUSE_QPARAM : raw_cause,
     raw_side_reg[SIDE_LAST]
   };
+  assign raw_scale = raw_rowwise ? fixed_point(raw_qhdr_reg[15:0], raw_frac_reg) : UNIT_SCALE;
+  assign raw_bias = raw_rowwise ? fixed_point(raw_qhdr_reg[31:16], raw_frac_reg) : {FIXED_W{1'b0}};
 
   // ELEMENT STAGE
-  reg                     elem_valid_reg;
-  reg  [LANES*ELEM_W-1:0] elem_q_reg;
-  reg  [     FIXED_W-1:0] elem_scale_reg;
-  reg  [     FIXED_W-1:0] elem_bias_reg;
-  reg  [HEADER_LANES-1:0] elem_header_reg;
-  reg  [      SIDE_W-1:0] elem_side_reg;
-  wire [      BIAS_W-1:0] elem_bias_round;
-  reg  [LANES*PROD_W-1:0] elem_prod;
+  // Each half of the scale multiply reads its own copy of the elements.
+  reg                             elem_valid_reg;
+  reg  [        LANES*ELEM_W-1:0] elem_q_reg;
+  reg  [        LANES*ELEM_W-1:0] elem_q_high_reg;
+  reg  [SCALE_COPIES*FIXED_W-1:0] elem_scale_reg;
+  reg  [             FIXED_W-1:0] elem_bias_reg;
+  reg  [        HEADER_LANES-1:0] elem_header_reg;
+  reg  [              SIDE_W-1:0] elem_side_reg;
+  wire [              BIAS_W-1:0] elem_bias_round;
+  reg  [        LANES*PART_W-1:0] elem_part_low;
+  reg  [        LANES*PART_W-1:0] elem_part_high;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -179,11 +200,7 @@ module vd_pool_deq (
 
   always @(posedge clk) begin
     if (advance) begin
-      elem_q_reg <= raw_elems;
-      elem_scale_reg <= raw_rowwise ? fixed_point(raw_qhdr_reg[15:0], raw_frac_reg) : UNIT_SCALE;
-      elem_bias_reg <= raw_rowwise ? fixed_point(
-          raw_qhdr_reg[31:16], raw_frac_reg
-      ) : {FIXED_W{1'b0}};
+      elem_bias_reg <= raw_bias;
       elem_header_reg <= {
         {(HEADER_LANES / 2) {raw_header && raw_nibble}}, {(HEADER_LANES / 2) {raw_header}}
       };
@@ -191,92 +208,199 @@ module vd_pool_deq (
     end
   end
 
-  // SCALE MULTIPLY
-  // The rounding constant joins the bias here, beside the multiply, so the next stage holds
-  // a single add ahead of its rounding.
-  assign elem_bias_round = {elem_bias_reg[FIXED_W-1], elem_bias_reg} + ROUND_HALF;
-
-  always @(*) begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      elem_prod[lane*PROD_W+:PROD_W] = $signed(elem_q_reg[lane*ELEM_W+:ELEM_W]) *
-          $signed(elem_scale_reg);
+  (* keep *)
+  always @(posedge clk) begin
+    if (advance) begin
+      elem_q_reg      <= raw_elems;
+      elem_q_high_reg <= raw_elems;
+      elem_scale_reg  <= {SCALE_COPIES{raw_scale}};
     end
   end
 
-  // PRODUCT STAGE
-  reg [LANES*PROD_W-1:0] prod_reg;
-  reg [      BIAS_W-1:0] prod_bias_reg;
-  reg [HEADER_LANES-1:0] prod_header_reg;
-  reg                    prod_valid_reg;
-  reg [      SIDE_W-1:0] prod_side_reg;
+  // SCALE PARTIAL PRODUCTS
+  // q * S is formed as q times each 16-bit half of S, the lower half unsigned. The rounding
+  // constant joins the bias here, beside the multiplies.
+  assign elem_bias_round = {elem_bias_reg[FIXED_W-1], elem_bias_reg} + ROUND_HALF;
+
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : part_lanes
+      reg [FIXED_W-1:0] scale;
+      scale = elem_scale_reg[(lane/SCALE_LANES)*FIXED_W+:FIXED_W];
+      elem_part_low[lane*PART_W+:PART_W] = $signed(elem_q_reg[lane*ELEM_W+:ELEM_W]) *
+          $signed({1'b0, scale[SCALE_HALF_W-1:0]});
+      elem_part_high[lane*PART_W+:PART_W] = $signed(elem_q_high_reg[lane*ELEM_W+:ELEM_W]) *
+          $signed(scale[FIXED_W-1:SCALE_HALF_W]);
+    end
+  end
+
+  // PART STAGE
+  reg                          part_valid_reg;
+  reg [      LANES*PART_W-1:0] part_low_reg;
+  reg [      LANES*PART_W-1:0] part_high_reg;
+  reg [BIAS_COPIES*BIAS_W-1:0] part_bias_reg;
+  reg [      HEADER_LANES-1:0] part_header_reg;
+  reg [            SIDE_W-1:0] part_side_reg;
+  reg [      LANES*HIGH_W-1:0] part_sum_high;
+  reg [             LANES-1:0] part_sum_ones;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
-      prod_valid_reg <= 1'b0;
+      part_valid_reg <= 1'b0;
     end else if (advance) begin
-      prod_valid_reg <= elem_valid_reg;
+      part_valid_reg <= elem_valid_reg;
     end
   end
 
   always @(posedge clk) begin
     if (advance) begin
-      prod_reg        <= elem_prod;
-      prod_bias_reg   <= elem_bias_round;
-      prod_header_reg <= elem_header_reg;
-      prod_side_reg   <= elem_side_reg;
+      part_low_reg    <= elem_part_low;
+      part_high_reg   <= elem_part_high;
+      part_header_reg <= elem_header_reg;
+      part_side_reg   <= elem_side_reg;
     end
   end
 
-  // BIAS, ROUNDING AND CLAMP
+  (* keep *)
+  always @(posedge clk) begin
+    if (advance) begin
+      part_bias_reg <= {BIAS_COPIES{elem_bias_round}};
+    end
+  end
+
+  // PRODUCT AND BIAS
+  // The upper half's product has 16 zero bits below it, so three terms meet only above bit 15.
+  // The stage keeps the sum above the rounding bits and whether those bits are all ones.
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : sum_lanes
+      reg [PART_W-1:0] lower;
+      reg [PART_W-1:0] upper;
+      reg [BIAS_W-1:0] bias;
+      reg [ SUM_W-1:0] sum;
+      lower = part_low_reg[lane*PART_W+:PART_W];
+      upper = part_high_reg[lane*PART_W+:PART_W];
+      bias = part_bias_reg[(lane/BIAS_LANES)*BIAS_W+:BIAS_W];
+      sum = {upper, {SCALE_HALF_W{1'b0}}} + {{(SUM_W - PART_W) {lower[PART_W-1]}}, lower} +
+          {{(SUM_W - BIAS_W) {bias[BIAS_W-1]}}, bias};
+      part_sum_high[lane*HIGH_W+:HIGH_W] = sum[SUM_W-1:ROUND_SHIFT];
+      part_sum_ones[lane] = (sum[ROUND_SHIFT-1:0] == {ROUND_SHIFT{1'b1}});
+    end
+  end
+
+  // SUM STAGE
+  reg                    sum_valid_reg;
+  reg [LANES*HIGH_W-1:0] sum_high_reg;
+  reg [       LANES-1:0] sum_ones_reg;
+  reg [HEADER_LANES-1:0] sum_header_reg;
+  reg [      SIDE_W-1:0] sum_side_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      sum_valid_reg <= 1'b0;
+    end else if (advance) begin
+      sum_valid_reg <= part_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      sum_high_reg   <= part_sum_high;
+      sum_ones_reg   <= part_sum_ones;
+      sum_header_reg <= part_header_reg;
+      sum_side_reg   <= part_side_reg;
+    end
+  end
+
+  // ROUNDING AND CLAMP
   // The sum already holds 127, so adding one more to its upper part rounds a non-negative
   // value whose low byte is all ones, and a negative value never needs it.
   /* verilator lint_off UNUSEDSIGNAL */
   // the limited terms above bit 21 are read by the bound assertions only
   reg [LANES*FIXED_W-1:0] round_limited;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg [ LANES*TERM_W-1:0] round_term;
+  reg [        LANES-1:0] round_clamp;
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin : round_lanes
-      reg [ SUM_W-1:0] sum;
       reg [HIGH_W-1:0] high;
       reg              carry_in;
       reg              over;
       reg              under;
-      sum = {{(SUM_W - PROD_W) {prod_reg[lane*PROD_W+PROD_W-1]}}, prod_reg[lane*PROD_W+:PROD_W]} +
-          {{(SUM_W - BIAS_W) {prod_bias_reg[BIAS_W-1]}}, prod_bias_reg};
-      high = sum[SUM_W-1:ROUND_SHIFT];
-      carry_in = (sum[ROUND_SHIFT-1:0] == {ROUND_SHIFT{1'b1}}) && !sum[SUM_W-1];
+      high = sum_high_reg[lane*HIGH_W+:HIGH_W];
+      carry_in = sum_ones_reg[lane] && !high[HIGH_W-1];
       over = !high[HIGH_W-1] && ((high[HIGH_W-2:TERM_W-1] != {(HIGH_W - TERM_W) {1'b0}}) ||
                                  ((high[TERM_W-2:0] == {(TERM_W - 1) {1'b1}}) && carry_in));
       under = high[HIGH_W-1] && (high[HIGH_W-2:TERM_W-1] != {(HIGH_W - TERM_W) {1'b1}});
-      if (lane < HEADER_LANES && prod_header_reg[lane%HEADER_LANES]) begin
+      if (lane < HEADER_LANES && sum_header_reg[lane%HEADER_LANES]) begin
         round_limited[lane*FIXED_W+:FIXED_W] = {FIXED_W{1'b0}};
-        out_clamp[lane] = 1'b0;
+        round_clamp[lane] = 1'b0;
       end else if (over) begin
         round_limited[lane*FIXED_W+:FIXED_W] = TERM_MAX;
-        out_clamp[lane] = 1'b1;
+        round_clamp[lane] = 1'b1;
       end else if (under) begin
         round_limited[lane*FIXED_W+:FIXED_W] = TERM_MIN;
-        out_clamp[lane] = 1'b1;
+        round_clamp[lane] = 1'b1;
       end else begin
         round_limited[lane*FIXED_W+:FIXED_W] = high + {{(HIGH_W - 1) {1'b0}}, carry_in};
-        out_clamp[lane] = 1'b0;
+        round_clamp[lane] = 1'b0;
       end
-      out_term[lane*TERM_W+:TERM_W] = round_limited[lane*FIXED_W+:TERM_W];
+      round_term[lane*TERM_W+:TERM_W] = round_limited[lane*FIXED_W+:TERM_W];
+    end
+  end
+
+  // TERM STAGE
+  reg                           term_valid_reg;
+  reg [       LANES*TERM_W-1:0] term_reg;
+  reg [              LANES-1:0] term_clamp_reg;
+  reg [WEIGHT_COPIES*WGT_W-1:0] term_weight_reg;
+  reg [             SIDE_W-1:0] term_side_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      term_valid_reg <= 1'b0;
+    end else if (advance) begin
+      term_valid_reg <= sum_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      term_reg       <= round_term;
+      term_clamp_reg <= round_clamp;
+      term_side_reg  <= sum_side_reg;
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (advance) begin
+      term_weight_reg <= {WEIGHT_COPIES{sum_side_reg[SIDE_WEIGHT+:WGT_W]}};
+    end
+  end
+
+  // WEIGHT PRODUCT
+  // The product is formed for every mode, and the pool clamps and selects it a stage later.
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      out_product[lane*WEIGHTED_W+:WEIGHTED_W] = $signed(term_reg[lane*TERM_W+:TERM_W]) *
+          $signed(term_weight_reg[(lane/WEIGHT_LANES)*WGT_W+:WGT_W]);
     end
   end
 
   // OUTPUTS
-  assign out_valid = prod_valid_reg;
-  assign out_fmt = prod_side_reg[SIDE_FMT+:`VD_FMT_W];
-  assign out_word = prod_side_reg[SIDE_WORD+:`VD_BEAT_W];
-  assign out_weight = prod_side_reg[SIDE_WEIGHT+:`VD_WGT_W];
-  assign out_mode = prod_side_reg[SIDE_MODE+:`VD_MODE_W];
-  assign out_cause = prod_side_reg[SIDE_CAUSE+:`VD_CAUSE_W];
-  assign out_last = prod_side_reg[SIDE_LAST];
-  assign out_slot = prod_side_reg[SIDE_SLOT+:`VD_SLOT_W];
-  assign out_gen = prod_side_reg[SIDE_GEN+:`VD_GEN_W];
+  assign out_valid = term_valid_reg;
+  assign out_fmt = term_side_reg[SIDE_FMT+:`VD_FMT_W];
+  assign out_word = term_side_reg[SIDE_WORD+:`VD_BEAT_W];
+  assign out_weight = term_side_reg[SIDE_WEIGHT+:`VD_WGT_W];
+  assign out_mode = term_side_reg[SIDE_MODE+:`VD_MODE_W];
+  assign out_cause = term_side_reg[SIDE_CAUSE+:`VD_CAUSE_W];
+  assign out_last = term_side_reg[SIDE_LAST];
+  assign out_slot = term_side_reg[SIDE_SLOT+:`VD_SLOT_W];
+  assign out_gen = term_side_reg[SIDE_GEN+:`VD_GEN_W];
+  assign out_term = term_reg;
+  assign out_clamp = term_clamp_reg;
 
-  assign busy = raw_valid_reg || elem_valid_reg || prod_valid_reg;
+  assign busy = raw_valid_reg || elem_valid_reg || part_valid_reg || sum_valid_reg ||
+      term_valid_reg;
 
 endmodule

@@ -1,22 +1,34 @@
 // Checker for the pool's dequantization stages.
 `include "vd_defines.vh"
 module vd_pool_deq_sva (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            abort,
-    input logic                            advance,
-    input logic                            in_valid,
-    input logic                            raw_valid_reg,
-    input logic                            raw_qparam,
-    input logic                            elem_valid_reg,
-    input logic                            prod_valid_reg,
-    input logic [                     7:0] prod_header_reg,
-    input logic [        `VD_LANES*32-1:0] round_limited,
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        abort,
+    input logic                                        advance,
+    input logic                                        in_valid,
+    input logic                                        raw_valid_reg,
+    input logic                                        raw_qparam,
+    input logic                                        elem_valid_reg,
+    input logic [                     `VD_LANES*8-1:0] elem_q_reg,
+    input logic [                     `VD_LANES*8-1:0] elem_q_high_reg,
+    input logic [                  `VD_LANES/4*32-1:0] elem_scale_reg,
+    input logic                                        part_valid_reg,
+    input logic [                    `VD_LANES*24-1:0] part_low_reg,
+    input logic [                    `VD_LANES*24-1:0] part_high_reg,
+    input logic [                  `VD_LANES/8*33-1:0] part_bias_reg,
+    input logic                                        sum_valid_reg,
+    input logic [                                 7:0] sum_header_reg,
+    input logic [                    `VD_LANES*32-1:0] round_limited,
     /* verilator lint_off UNUSEDSIGNAL */
     // the header lanes alone are checked here
-    input logic [`VD_LANES*`VD_TERM_W-1:0] out_term,
+    input logic [            `VD_LANES*`VD_TERM_W-1:0] round_term,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [           `VD_LANES-1:0] out_clamp
+    input logic [                       `VD_LANES-1:0] round_clamp,
+    input logic                                        term_valid_reg,
+    input logic [            `VD_LANES*`VD_TERM_W-1:0] term_reg,
+    input logic [           `VD_LANES/4*`VD_WGT_W-1:0] term_weight_reg,
+    input logic [                       `VD_WGT_W-1:0] out_weight,
+    input logic [`VD_LANES*(`VD_TERM_W+`VD_WGT_W)-1:0] out_product
 );
 
   // rst_n at the last edge, low until the first reset. A disable condition reads rst_n after the
@@ -38,11 +50,12 @@ module vd_pool_deq_sva (
 
   localparam int LANES = `VD_LANES;
   localparam int TERM_W = `VD_TERM_W;
+  localparam int WEIGHTED_W = `VD_TERM_W + `VD_WGT_W;
 
   // STAGES
   a_stages_hold :
   assert property (disable iff (!rst_n || !rst_q) !advance && !abort |=> $stable(
-      {raw_valid_reg, elem_valid_reg, prod_valid_reg}
+      {raw_valid_reg, elem_valid_reg, part_valid_reg, sum_valid_reg, term_valid_reg}
   ));
 
   a_stages_move :
@@ -50,8 +63,83 @@ module vd_pool_deq_sva (
       in_valid
   ) && elem_valid_reg == $past(
       raw_valid_reg
-  ) && prod_valid_reg == $past(
+  ) && part_valid_reg == $past(
       elem_valid_reg
+  ) && sum_valid_reg == $past(
+      part_valid_reg
+  ) && term_valid_reg == $past(
+      sum_valid_reg
+  ));
+
+  // COPIES
+  function automatic logic copies_agree(logic [LANES*8-1:0] elements,
+                                        logic [LANES*8-1:0] elements_high,
+                                        logic [LANES/4*32-1:0] scales);
+    if (elements != elements_high) return 1'b0;
+    for (int copy = 1; copy < LANES / 4; copy++) begin
+      if (scales[copy*32+:32] != scales[31:0]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_elem_copies :
+  assert property (disable iff (!rst_n || !rst_q) elem_valid_reg |-> copies_agree(
+      elem_q_reg, elem_q_high_reg, elem_scale_reg
+  ));
+
+  a_bias_copies :
+  assert property (disable iff (!rst_n || !rst_q) part_valid_reg |->
+      part_bias_reg == {(LANES / 8) {part_bias_reg[32:0]}});
+
+  a_weight_copies :
+  assert property (disable iff (!rst_n || !rst_q) term_valid_reg |->
+      term_weight_reg == {(LANES / 4) {out_weight}});
+
+  // SPLIT PRODUCTS
+  // The two partial products of a lane add up to the whole product of the element stage.
+  function automatic logic [LANES*40-1:0] whole_products(logic [LANES*8-1:0] elements,
+                                                         logic [31:0] scale);
+    logic [LANES*40-1:0] result;
+    for (int lane = 0; lane < LANES; lane++) begin
+      result[lane*40+:40] = 40'(longint'($signed(elements[lane*8+:8])) * longint'($signed(scale)));
+    end
+    return result;
+  endfunction
+
+  function automatic logic [LANES*40-1:0] joined_products(logic [LANES*24-1:0] lower,
+                                                          logic [LANES*24-1:0] upper);
+    logic [LANES*40-1:0] result;
+    for (int lane = 0; lane < LANES; lane++) begin
+      result[lane*40+:40] = 40
+          '((longint'($signed(upper[lane*24+:24])) <<< 16) + longint'($signed(lower[lane*24+:24])));
+    end
+    return result;
+  endfunction
+
+  logic [LANES*40-1:0] expected_products;
+  always_ff @(posedge clk) begin
+    if (advance) expected_products <= whole_products(elem_q_reg, elem_scale_reg[31:0]);
+  end
+
+  a_split_products :
+  assert property (disable iff (!rst_n || !rst_q) part_valid_reg |-> joined_products(
+      part_low_reg, part_high_reg
+  ) == expected_products);
+
+  // The weighted product is exact before the pool clamps it.
+  function automatic logic [LANES*WEIGHTED_W-1:0] weigh_wide(logic [LANES*TERM_W-1:0] terms,
+                                                             logic [`VD_WGT_W-1:0] weight);
+    logic [LANES*WEIGHTED_W-1:0] result;
+    for (int lane = 0; lane < LANES; lane++) begin
+      result[lane*WEIGHTED_W+:WEIGHTED_W] =
+          WEIGHTED_W'(longint'($signed(terms[lane*TERM_W+:TERM_W])) * longint'($signed(weight)));
+    end
+    return result;
+  endfunction
+
+  a_weight_product :
+  assert property (disable iff (!rst_n || !rst_q) term_valid_reg |-> out_product == weigh_wide(
+      term_reg, out_weight
   ));
 
   // TERMS
@@ -65,7 +153,9 @@ module vd_pool_deq_sva (
   endfunction
 
   a_term_range :
-  assert property (disable iff (!rst_n || !rst_q) prod_valid_reg |-> limited_in_range(round_limited));
+  assert property (disable iff (!rst_n || !rst_q) sum_valid_reg |-> limited_in_range(
+      round_limited
+  ));
 
   function automatic logic header_clean(logic [8*TERM_W-1:0] terms, logic [7:0] clamp,
                                         logic [7:0] header);
@@ -77,15 +167,15 @@ module vd_pool_deq_sva (
 
   // header positions give zero and never clamp
   a_header_zero :
-  assert property (disable iff (!rst_n || !rst_q) prod_valid_reg |-> header_clean(
-      out_term[8*TERM_W-1:0], out_clamp[7:0], prod_header_reg
+  assert property (disable iff (!rst_n || !rst_q) sum_valid_reg |-> header_clean(
+      round_term[8*TERM_W-1:0], round_clamp[7:0], sum_header_reg
   ));
 
   c_qparam :
   cover property (@(posedge clk) disable iff (!rst_n || !rst_q) raw_valid_reg && raw_qparam);
 
   c_term_clamped :
-  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) prod_valid_reg && out_clamp != 0);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) sum_valid_reg && round_clamp != 0);
 
 endmodule
 

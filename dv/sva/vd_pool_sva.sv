@@ -257,9 +257,10 @@ module vd_pool_sva #(
     return result;
   endfunction
 
-  // The expected terms travel beside the three stages and the head, which advance together.
-  logic [LANES*TERM_W-1:0] release_stage  [4];
-  logic                    release_rowwise[4];
+  // The expected terms travel beside the five stages and the head, which advance together.
+  localparam int RELEASE_STAGES = 6;
+  logic [LANES*TERM_W-1:0] release_stage  [RELEASE_STAGES];
+  logic                    release_rowwise[RELEASE_STAGES];
 
   always_ff @(posedge clk) begin
     if (deq_advance) begin
@@ -267,7 +268,7 @@ module vd_pool_sva #(
           ret_data, ret_fmt[`VD_FMT_NIBBLE], ret_word[0], ret_weight, ret_mode == MODE_WSUM
       );
       release_rowwise[0] <= ret_fmt[`VD_FMT_ROWWISE];
-      for (int stage = 1; stage < 4; stage++) begin
+      for (int stage = 1; stage < RELEASE_STAGES; stage++) begin
         release_stage[stage]   <= release_stage[stage-1];
         release_rowwise[stage] <= release_rowwise[stage-1];
       end
@@ -277,7 +278,7 @@ module vd_pool_sva #(
   a_release_terms :
   assert property (disable iff (!rst_n || !rst_q)
       head_valid_reg && !head_fmt_reg[`VD_FMT_ROWWISE] |->
-      !release_rowwise[3] && head_contrib == release_stage[3]);
+      !release_rowwise[RELEASE_STAGES-1] && head_contrib == release_stage[RELEASE_STAGES-1]);
 
   a_clamp_count_range :
   assert property (disable iff (!rst_n || !rst_q) evt_dq_clamp <= 7'd64);
