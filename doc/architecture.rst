@@ -283,18 +283,31 @@ Pipelines and budgets
        append is one node write and an entry keeps only its newest node and
        a count.
    * - Accumulate
-     - Return FIFO (16 passes), three dequantization stages, head register
-       with the weight multiply and its clamp, RAM read, registered read data
-       with forwarding from every stage up to the write, add or max, write.
-       An INT4 record enters the FIFO as two passes, one per accumulator
-       word, with ``pb_ready`` low for the first. The dequantization stages
-       are the FP16 conversion of the record's scale and bias beside the
-       element select, the multiply of each element by the scale, and the
-       add of the bias with rounding and the clamp to 22 bits. Formats
-       without a header take the same stages with a scale of 1.0 and no
-       bias, so every pass sees the same latency. The three stages and the
-       head advance together, so a readout read that holds the head holds
-       them too.
+     - Return FIFO (16 passes), five dequantization stages, head register
+       with the weighted product, clamp of the weighted term and mode
+       select, RAM read, registered read data with forwarding from every
+       stage up to the write, add or max, write. An INT4 record enters the
+       FIFO as two passes, one per accumulator word, with ``pb_ready`` low
+       for the first. The dequantization stages are:
+
+       1. the element select beside the FP16 conversion of the record's
+          scale S and bias B,
+       2. the products of each element with the two 16-bit halves of S,
+          the lower half taken as unsigned,
+       3. the sum of the two products and the bias with its rounding
+          constant, of which the stage keeps the bits above the rounding
+          bits and whether those are all ones,
+       4. the rounding and the clamp to 22 bits,
+       5. the product of the term with the weight, which the head holds.
+
+       Formats without a header take the same stages with a scale of 1.0
+       and no bias, and every mode forms the weighted product, so every pass
+       sees the same latency. The five stages and the head advance together,
+       so a readout read that holds the head holds them too.
+
+       The element flops are kept twice, one copy for each half of S, and
+       S, B and the weight have a kept copy for each group of four or eight
+       lanes, because a single flop would drive every lane of the beat.
 
        The sum and done matches are computed a stage early from the
        registered addresses. A word that the add stage
@@ -766,14 +779,16 @@ Header on the hit path
 Pool passes and dequantization
   An INT8 format beat takes one pass of the read-modify-write and an INT4
   format beat two, on consecutive cycles: nibbles 0 to 63 into word 2b and
-  nibbles 64 to 127 into word 2b + 1. The head register holds an INT4 beat
-  for both passes. The D dequantization stages (four) sit between the head
-  and the RAM read. They convert the scale and bias to fixed point, form the
-  64 products with the bias, round and clamp, apply the weight with the
-  second clamp, and count the pass's clamped terms. Header lanes and the
-  INT8 and INT4 formats pass the clamps untouched. Because the
-  stages come ahead of the read, a beat still reads three cycles before its
-  write and the forwarding distances are unchanged. The clamp count of each
+  nibbles 64 to 127 into word 2b + 1. The five dequantization stages sit
+  between the return FIFO and the head, and the clamp of the weighted term
+  between the head and the RAM read. They convert the scale and bias to
+  fixed point, form the 64 products in two halves and add the bias, round
+  and clamp, and apply the weight with the second clamp. Header lanes and
+  the INT8 and INT4 formats pass the clamps untouched. Because the stages
+  come ahead of the read, a beat still reads three cycles before its write
+  and the forwarding distances are unchanged. Each of the five stages can
+  wait one cycle for a readout read, so the oldest-bag bound counts two
+  cycles for each (specification, section Bounds). The clamp count of each
   pass goes to ``CNT_DQ_CLAMP``, which is kept in 16-bit halves like
   ``ERR_INTER_SAT``.
 

@@ -1412,7 +1412,7 @@ Bounds
   the hash unit or joins a read, a beat of a read serving the bag is accepted
   on the row port, or a timeout walk of such a read starts. With
   ``W = 7 * MAX_FANOUT + 3``, with the cache ``H = 11 * R + 6``, and
-  ``Q = 6``:
+  ``Q = 10``:
 
   .. list-table::
      :header-rows: 1
@@ -1423,12 +1423,12 @@ Bounds
        - At R = 2, INT4 formats
      * - 0
        - ``2 * (W + 16) + 32 + Q``
-       - 524
-       - 1,010
+       - 528
+       - 1,014
      * - 64 or 256
        - ``2 * (W + H + max(W, H) + 16) + 108 + Q``
-       - 1,110
-       - 2,106
+       - 1,114
+       - 2,110
 
   W counts the walker's records that can come first: the job it is on, the
   three beats waiting for it, one timeout walk it may take before each of
@@ -1456,7 +1456,7 @@ Bounds
   (the walker term becomes ``MAX_FANOUT * R * 2`` cycles for a row that
   ``MAX_FANOUT`` bags requested).
 
-  The constant covers the pool's stages (32) and its three dequantization
+  The constant covers the pool's stages (32) and its five dequantization
   stages, each of which can hold a pass for one readout cycle (Q), and,
   with the cache, the cycles in which the cache's input stage holds the
   bag's last lookup: a keep decision at the job's first lookup (70) and the

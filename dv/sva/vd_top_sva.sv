@@ -324,7 +324,7 @@ module vd_top_sva #(
   localparam int WALK_RECORDS = 7 * MAX_FANOUT + 3;  // job, 3 waiting beats, a timeout walk each
   localparam int RETURN_FIFO = 16;
   localparam int POOL_STAGES = 32;
-  localparam int DEQ_STAGES = 6;  // Q, three stages that can each wait a readout cycle
+  localparam int DEQ_STAGES = 10;  // Q, five stages that can each wait a readout cycle
   localparam int KEEP_DECISION = 70;  // cancelled early walk, then a full walk of 64 tables
   localparam int TAG_WRITES = 6;  // first beats between the row port and fill stage 3
 
