@@ -110,8 +110,10 @@ module vd_pool_deq_sva (
                                                           logic [LANES*24-1:0] upper);
     logic [LANES*40-1:0] result;
     for (int lane = 0; lane < LANES; lane++) begin
-      result[lane*40+:40] = 40
-          '((longint'($signed(upper[lane*24+:24])) <<< 16) + longint'($signed(lower[lane*24+:24])));
+      longint joined;
+      joined = longint'($signed(upper[lane*24+:24])) * 65536 +
+          longint'($signed(lower[lane*24+:24]));
+      result[lane*40+:40] = 40'(joined);
     end
     return result;
   endfunction
