@@ -59,13 +59,24 @@ module vd_pool_deq (
   localparam [`VD_CAUSE_W-1:0] CAUSE_QPARAM = 1 << `VD_CAUSE_ROW_QPARAM;
 
   // FLOP COPIES
-  // The scale, bias and weight reach every lane, so each group of lanes takes its own copy.
+  // The scale and bias reach every lane, so each group of lanes takes its own copy.
   localparam SCALE_LANES = 4;
   localparam SCALE_COPIES = LANES / SCALE_LANES;
   localparam BIAS_LANES = 8;
   localparam BIAS_COPIES = LANES / BIAS_LANES;
-  localparam WEIGHT_LANES = 4;
-  localparam WEIGHT_COPIES = LANES / WEIGHT_LANES;
+
+  // MULTIPLIERS
+  // Both multiplies take radix-4 Booth digits of an 8-bit operand, registered a stage ahead,
+  // reduce the rows in carry-save form and add the result in two sections with carry select.
+  localparam DIGITS = 4;
+  localparam DIGIT_W = 3;  // sign, magnitude 1, magnitude 2
+  localparam DIGITS_W = DIGITS * DIGIT_W;
+  localparam ROW_W = WEIGHTED_W;  // the wider of the two products
+  localparam SECTION0_W = 14;  // sections of q * S + B
+  localparam SECTION1_W = 14;
+  localparam SECTION2_W = SUM_W - SECTION0_W - SECTION1_W;
+  localparam WEIGHTED_LOW_W = WEIGHTED_W / 2;  // sections of the weighted product
+  localparam WEIGHTED_HIGH_W = WEIGHTED_W - WEIGHTED_LOW_W;
 
   // SIDE FIELDS
   localparam SIDE_LAST = 0;
@@ -85,14 +96,16 @@ module vd_pool_deq (
   function [FIXED_W-1:0] fixed_point;
     input [15:0] half;
     input [`VD_FRAC_W-1:0] frac;
-    reg [ 4:0] exponent;
-    reg [10:0] significand;
-    reg [ 5:0] shift;
+    reg [           4:0] exponent;
+    reg [          10:0] significand;
+    reg [           5:0] shift;
     /* verilator lint_off UNUSEDSIGNAL */
     // the bits below the rounding bit drop out
-    reg [46:0] placed;
+    reg [          46:0] placed;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg        sign;
+    reg                  sign;
+    reg [   FIXED_W-1:0] inverted;
+    reg [SCALE_HALF_W:0] low;
     begin
       sign = half[15];
       exponent = half[14:10];
@@ -103,12 +116,87 @@ module vd_pool_deq (
         shift = {1'b0, exponent} + {1'b0, frac} - 6'd1;
       end
       placed = {36'd0, significand} << shift;
+      inverted = {FIXED_W{sign}} ^ {1'b0, placed[46:16]};
+      low = {1'b0, inverted[SCALE_HALF_W-1:0]} + {{SCALE_HALF_W{1'b0}}, sign ^ placed[15]};
       if (shift > 6'd36) begin
         fixed_point = sign ? 32'h8000_0001 : 32'h7fff_ffff;
+      end else if (low[SCALE_HALF_W]) begin
+        fixed_point = {inverted[FIXED_W-1:SCALE_HALF_W] + 1'b1, low[SCALE_HALF_W-1:0]};
       end else begin
-        fixed_point = ({FIXED_W{sign}} ^ {1'b0, placed[46:16]}) +
-            {{(FIXED_W - 1) {1'b0}}, sign ^ placed[15]};
+        fixed_point = {inverted[FIXED_W-1:SCALE_HALF_W], low[SCALE_HALF_W-1:0]};
       end
+    end
+  endfunction
+
+  // BOOTH DIGITS
+  function [DIGITS_W-1:0] booth_digits;
+    input [ELEM_W-1:0] value;
+    reg     [ELEM_W:0] wide;  // the value with a zero below
+    integer            digit;
+    begin
+      wide = {value, 1'b0};
+      booth_digits = {DIGITS_W{1'b0}};
+      for (digit = 0; digit < DIGITS; digit = digit + 1) begin
+        booth_digits[digit*DIGIT_W+2] = wide[2*digit+2];
+        booth_digits[digit*DIGIT_W+1] = wide[2*digit+1] ^ wide[2*digit];
+        booth_digits[digit*DIGIT_W] = (wide[2*digit+2] && !wide[2*digit+1] && !wide[2*digit]) ||
+            (!wide[2*digit+2] && wide[2*digit+1] && wide[2*digit]);
+      end
+    end
+  endfunction
+
+  // BOOTH ROWS
+  // Each digit gives a row of the extended value, inverted for a negative digit, whose +1 goes
+  // into a fifth row. Three 3:2 levels leave the product, modulo 2^ROW_W, as a sum and a carry.
+  function [2*ROW_W-1:0] booth_product;
+    input [ROW_W-1:0] value;  // the other operand, extended to ROW_W bits
+    input [DIGITS_W-1:0] digits;
+    reg     [DIGITS*ROW_W-1:0] rows;
+    reg     [       ROW_W-1:0] negations;
+    reg     [       ROW_W-1:0] magnitude;
+    reg     [       ROW_W-1:0] sum1;
+    reg     [       ROW_W-1:0] carry1;
+    reg     [       ROW_W-1:0] sum2;
+    reg     [       ROW_W-1:0] carry2;
+    integer                    digit;
+    begin
+      negations = {ROW_W{1'b0}};
+      for (digit = 0; digit < DIGITS; digit = digit + 1) begin
+        magnitude = ({ROW_W{digits[digit*DIGIT_W+1]}} & value) |
+            ({ROW_W{digits[digit*DIGIT_W]}} & {value[ROW_W-2:0], 1'b0});
+        rows[digit*ROW_W+:ROW_W] = (magnitude ^ {ROW_W{digits[digit*DIGIT_W+2]}}) << (2 * digit);
+        negations[2*digit] = digits[digit*DIGIT_W+2];
+      end
+      sum1 = rows[0+:ROW_W] ^ rows[ROW_W+:ROW_W] ^ rows[2*ROW_W+:ROW_W];
+      carry1 = ((rows[0+:ROW_W] & rows[ROW_W+:ROW_W]) | (rows[0+:ROW_W] & rows[2*ROW_W+:ROW_W]) |
+                (rows[ROW_W+:ROW_W] & rows[2*ROW_W+:ROW_W])) << 1;
+      sum2 = sum1 ^ carry1 ^ rows[3*ROW_W+:ROW_W];
+      carry2 = ((sum1 & carry1) | (sum1 & rows[3*ROW_W+:ROW_W]) |
+                (carry1 & rows[3*ROW_W+:ROW_W])) << 1;
+      booth_product = {
+        ((sum2 & carry2) | (sum2 & negations) | (carry2 & negations)) << 1,
+        sum2 ^ carry2 ^ negations
+      };
+    end
+  endfunction
+
+  // PART SECTIONS
+  // The lower section's sum with its carry, and the upper section's sums for both carry-ins.
+  function [PART_W/2+PART_W+1-1:0] section_sums;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // a partial product keeps its low 24 bits
+    input [2*ROW_W-1:0] rows;  // carry and sum
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg [PART_W-1:0] sum;
+    reg [PART_W-1:0] carry;
+    begin
+      sum = rows[0+:PART_W];
+      carry = rows[ROW_W+:PART_W];
+      section_sums = {
+        {1'b0, sum[0+:PART_W/2]} + {1'b0, carry[0+:PART_W/2]},
+        sum[PART_W-1-:PART_W/2] + carry[PART_W-1-:PART_W/2],
+        sum[PART_W-1-:PART_W/2] + carry[PART_W-1-:PART_W/2] + 1'b1
+      };
     end
   endfunction
 
@@ -178,17 +266,28 @@ module vd_pool_deq (
   assign raw_bias = raw_rowwise ? fixed_point(raw_qhdr_reg[31:16], raw_frac_reg) : {FIXED_W{1'b0}};
 
   // ELEMENT STAGE
-  // Each half of the scale multiply reads its own copy of the elements.
+  // Each half of the scale multiply reads its own copy of the elements' Booth digits.
   reg                             elem_valid_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the elements are read by the bound assertions only
   reg  [        LANES*ELEM_W-1:0] elem_q_reg;
-  reg  [        LANES*ELEM_W-1:0] elem_q_high_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [      LANES*DIGITS_W-1:0] elem_digit_low_reg;
+  reg  [      LANES*DIGITS_W-1:0] elem_digit_high_reg;
   reg  [SCALE_COPIES*FIXED_W-1:0] elem_scale_reg;
   reg  [             FIXED_W-1:0] elem_bias_reg;
   reg  [        HEADER_LANES-1:0] elem_header_reg;
   reg  [              SIDE_W-1:0] elem_side_reg;
+  reg  [      LANES*DIGITS_W-1:0] raw_digits;
   wire [              BIAS_W-1:0] elem_bias_round;
   reg  [        LANES*PART_W-1:0] elem_part_low;
   reg  [        LANES*PART_W-1:0] elem_part_high;
+
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      raw_digits[lane*DIGITS_W+:DIGITS_W] = booth_digits(raw_elems[lane*ELEM_W+:ELEM_W]);
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -200,6 +299,7 @@ module vd_pool_deq (
 
   always @(posedge clk) begin
     if (advance) begin
+      elem_q_reg <= raw_elems;
       elem_bias_reg <= raw_bias;
       elem_header_reg <= {
         {(HEADER_LANES / 2) {raw_header && raw_nibble}}, {(HEADER_LANES / 2) {raw_header}}
@@ -211,25 +311,50 @@ module vd_pool_deq (
   (* keep *)
   always @(posedge clk) begin
     if (advance) begin
-      elem_q_reg      <= raw_elems;
-      elem_q_high_reg <= raw_elems;
-      elem_scale_reg  <= {SCALE_COPIES{raw_scale}};
+      elem_digit_low_reg  <= raw_digits;
+      elem_digit_high_reg <= raw_digits;
+      elem_scale_reg      <= {SCALE_COPIES{raw_scale}};
     end
   end
 
   // SCALE PARTIAL PRODUCTS
-  // q * S is formed as q times each 16-bit half of S, the lower half unsigned. The rounding
-  // constant joins the bias here, beside the multiplies.
+  // q * S is formed as q times each 16-bit half of S, the lower half unsigned. Each product is
+  // added in two 12-bit sections. The rounding constant joins the bias here, beside the
+  // multiplies.
   assign elem_bias_round = {elem_bias_reg[FIXED_W-1], elem_bias_reg} + ROUND_HALF;
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin : part_lanes
-      reg [FIXED_W-1:0] scale;
+      reg [ FIXED_W-1:0] scale;
+      reg [ 2*ROW_W-1:0] low_rows;
+      reg [ 2*ROW_W-1:0] high_rows;
+      reg [  PART_W/2:0] low_low;
+      reg [PART_W/2-1:0] low_plain;
+      reg [PART_W/2-1:0] low_inc;
+      reg [  PART_W/2:0] high_low;
+      reg [PART_W/2-1:0] high_plain;
+      reg [PART_W/2-1:0] high_inc;
       scale = elem_scale_reg[(lane/SCALE_LANES)*FIXED_W+:FIXED_W];
-      elem_part_low[lane*PART_W+:PART_W] = $signed(elem_q_reg[lane*ELEM_W+:ELEM_W]) *
-          $signed({1'b0, scale[SCALE_HALF_W-1:0]});
-      elem_part_high[lane*PART_W+:PART_W] = $signed(elem_q_high_reg[lane*ELEM_W+:ELEM_W]) *
-          $signed(scale[FIXED_W-1:SCALE_HALF_W]);
+      low_rows = booth_product(
+        {
+          {(ROW_W - SCALE_HALF_W) {1'b0}}, scale[SCALE_HALF_W-1:0]
+        },
+        elem_digit_low_reg[lane*DIGITS_W+:DIGITS_W]
+      );
+      high_rows = booth_product(
+        {
+          {(ROW_W - SCALE_HALF_W) {scale[FIXED_W-1]}}, scale[FIXED_W-1:SCALE_HALF_W]
+        },
+        elem_digit_high_reg[lane*DIGITS_W+:DIGITS_W]
+      );
+      {low_low, low_plain, low_inc} = section_sums(low_rows);
+      {high_low, high_plain, high_inc} = section_sums(high_rows);
+      elem_part_low[lane*PART_W+:PART_W] = {
+        low_low[PART_W/2] ? low_inc : low_plain, low_low[PART_W/2-1:0]
+      };
+      elem_part_high[lane*PART_W+:PART_W] = {
+        high_low[PART_W/2] ? high_inc : high_plain, high_low[PART_W/2-1:0]
+      };
     end
   end
 
@@ -268,19 +393,47 @@ module vd_pool_deq (
   end
 
   // PRODUCT AND BIAS
-  // The upper half's product has 16 zero bits below it, so three terms meet only above bit 15.
-  // The stage keeps the sum above the rounding bits and whether those bits are all ones.
+  // The two products and the bias meet in one 3:2 level, and the sum is added in three
+  // sections with carry select. The stage keeps the sum above the rounding bits and whether
+  // those bits are all ones.
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin : sum_lanes
       reg [PART_W-1:0] lower;
       reg [PART_W-1:0] upper;
       reg [BIAS_W-1:0] bias;
-      reg [ SUM_W-1:0] sum;
+      reg [SUM_W-1:0] row_upper;
+      reg [SUM_W-1:0] row_lower;
+      reg [SUM_W-1:0] row_bias;
+      reg [SUM_W-1:0] save_sum;
+      reg [SUM_W-1:0] save_carry;
+      reg [SECTION0_W:0] section0;
+      reg [SECTION1_W:0] section1_plain;
+      reg [SECTION1_W:0] section1_inc;
+      reg [SECTION2_W-1:0] section2_plain;
+      reg [SECTION2_W-1:0] section2_inc;
+      reg [SECTION1_W:0] section1;
+      reg [SUM_W-1:0] sum;
       lower = part_low_reg[lane*PART_W+:PART_W];
       upper = part_high_reg[lane*PART_W+:PART_W];
       bias = part_bias_reg[(lane/BIAS_LANES)*BIAS_W+:BIAS_W];
-      sum = {upper, {SCALE_HALF_W{1'b0}}} + {{(SUM_W - PART_W) {lower[PART_W-1]}}, lower} +
-          {{(SUM_W - BIAS_W) {bias[BIAS_W-1]}}, bias};
+      row_upper = {upper, {SCALE_HALF_W{1'b0}}};
+      row_lower = {{(SUM_W - PART_W) {lower[PART_W-1]}}, lower};
+      row_bias = {{(SUM_W - BIAS_W) {bias[BIAS_W-1]}}, bias};
+      save_sum = row_upper ^ row_lower ^ row_bias;
+      save_carry = ((row_upper & row_lower) | (row_upper & row_bias) | (row_lower & row_bias)) << 1;
+      section0 = {1'b0, save_sum[0+:SECTION0_W]} + {1'b0, save_carry[0+:SECTION0_W]};
+      section1_plain = {1'b0, save_sum[SECTION0_W+:SECTION1_W]} +
+          {1'b0, save_carry[SECTION0_W+:SECTION1_W]};
+      section1_inc = {1'b0, save_sum[SECTION0_W+:SECTION1_W]} +
+          {1'b0, save_carry[SECTION0_W+:SECTION1_W]} + 1'b1;
+      section2_plain = save_sum[SUM_W-1-:SECTION2_W] + save_carry[SUM_W-1-:SECTION2_W];
+      section2_inc = save_sum[SUM_W-1-:SECTION2_W] + save_carry[SUM_W-1-:SECTION2_W] + 1'b1;
+      section1 = section0[SECTION0_W] ? section1_inc : section1_plain;
+      sum = {
+        section1[SECTION1_W] ? section2_inc : section2_plain,
+        section1[SECTION1_W-1:0],
+        section0[SECTION0_W-1:0]
+      };
       part_sum_high[lane*HIGH_W+:HIGH_W] = sum[SUM_W-1:ROUND_SHIFT];
       part_sum_ones[lane] = (sum[ROUND_SHIFT-1:0] == {ROUND_SHIFT{1'b1}});
     end
@@ -349,11 +502,13 @@ module vd_pool_deq (
   end
 
   // TERM STAGE
-  reg                           term_valid_reg;
-  reg [       LANES*TERM_W-1:0] term_reg;
-  reg [              LANES-1:0] term_clamp_reg;
-  reg [WEIGHT_COPIES*WGT_W-1:0] term_weight_reg;
-  reg [             SIDE_W-1:0] term_side_reg;
+  // Every lane takes its own copy of the weight's Booth digits.
+  reg                       term_valid_reg;
+  reg  [  LANES*TERM_W-1:0] term_reg;
+  reg  [         LANES-1:0] term_clamp_reg;
+  reg  [LANES*DIGITS_W-1:0] term_digit_reg;
+  reg  [        SIDE_W-1:0] term_side_reg;
+  wire [      DIGITS_W-1:0] sum_weight_digits = booth_digits(sum_side_reg[SIDE_WEIGHT+:WGT_W]);
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -374,16 +529,30 @@ module vd_pool_deq (
   (* keep *)
   always @(posedge clk) begin
     if (advance) begin
-      term_weight_reg <= {WEIGHT_COPIES{sum_side_reg[SIDE_WEIGHT+:WGT_W]}};
+      term_digit_reg <= {LANES{sum_weight_digits}};
     end
   end
 
   // WEIGHT PRODUCT
   // The product is formed for every mode, and the pool clamps and selects it a stage later.
   always @(*) begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      out_product[lane*WEIGHTED_W+:WEIGHTED_W] = $signed(term_reg[lane*TERM_W+:TERM_W]) *
-          $signed(term_weight_reg[(lane/WEIGHT_LANES)*WGT_W+:WGT_W]);
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : weight_lanes
+      reg [        2*ROW_W-1:0] rows;
+      reg [   WEIGHTED_LOW_W:0] low;
+      reg [WEIGHTED_HIGH_W-1:0] high_plain;
+      reg [WEIGHTED_HIGH_W-1:0] high_inc;
+      rows = booth_product(
+        {
+          {(ROW_W - TERM_W) {term_reg[lane*TERM_W+TERM_W-1]}}, term_reg[lane*TERM_W+:TERM_W]
+        },
+        term_digit_reg[lane*DIGITS_W+:DIGITS_W]
+      );
+      low = {1'b0, rows[0+:WEIGHTED_LOW_W]} + {1'b0, rows[ROW_W+:WEIGHTED_LOW_W]};
+      high_plain = rows[ROW_W-1-:WEIGHTED_HIGH_W] + rows[2*ROW_W-1-:WEIGHTED_HIGH_W];
+      high_inc = rows[ROW_W-1-:WEIGHTED_HIGH_W] + rows[2*ROW_W-1-:WEIGHTED_HIGH_W] + 1'b1;
+      out_product[lane*WEIGHTED_W+:WEIGHTED_W] = {
+        low[WEIGHTED_LOW_W] ? high_inc : high_plain, low[WEIGHTED_LOW_W-1:0]
+      };
     end
   end
 

@@ -10,7 +10,8 @@ module vd_pool_deq_sva (
     input logic                                        raw_qparam,
     input logic                                        elem_valid_reg,
     input logic [                     `VD_LANES*8-1:0] elem_q_reg,
-    input logic [                     `VD_LANES*8-1:0] elem_q_high_reg,
+    input logic [                    `VD_LANES*12-1:0] elem_digit_low_reg,
+    input logic [                    `VD_LANES*12-1:0] elem_digit_high_reg,
     input logic [                  `VD_LANES/4*32-1:0] elem_scale_reg,
     input logic                                        part_valid_reg,
     input logic [                    `VD_LANES*24-1:0] part_low_reg,
@@ -26,7 +27,7 @@ module vd_pool_deq_sva (
     input logic [                       `VD_LANES-1:0] round_clamp,
     input logic                                        term_valid_reg,
     input logic [            `VD_LANES*`VD_TERM_W-1:0] term_reg,
-    input logic [           `VD_LANES/4*`VD_WGT_W-1:0] term_weight_reg,
+    input logic [                    `VD_LANES*12-1:0] term_digit_reg,
     input logic [                       `VD_WGT_W-1:0] out_weight,
     input logic [`VD_LANES*(`VD_TERM_W+`VD_WGT_W)-1:0] out_product
 );
@@ -71,11 +72,28 @@ module vd_pool_deq_sva (
       sum_valid_reg
   ));
 
-  // COPIES
-  function automatic logic copies_agree(logic [LANES*8-1:0] elements,
-                                        logic [LANES*8-1:0] elements_high,
-                                        logic [LANES/4*32-1:0] scales);
-    if (elements != elements_high) return 1'b0;
+  // COPIES AND BOOTH DIGITS
+  // Radix-4 digits as sign, magnitude 1 and magnitude 2, four to a lane.
+  function automatic int digits_value(logic [11:0] digits);
+    int value;
+    value = 0;
+    for (int digit = 3; digit >= 0; digit--) begin
+      int magnitude;
+      magnitude = digits[digit*3+1] ? 1 : (digits[digit*3] ? 2 : 0);
+      if (digits[digit*3+1] && digits[digit*3]) magnitude = 3;  // not a digit
+      value = value * 4 + (digits[digit*3+2] ? -magnitude : magnitude);
+    end
+    return value;
+  endfunction
+
+  function automatic logic digits_encode(logic [LANES*12-1:0] digits, logic [LANES*8-1:0] values);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (digits_value(digits[lane*12+:12]) != int'($signed(values[lane*8+:8]))) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic scales_agree(logic [LANES/4*32-1:0] scales);
     for (int copy = 1; copy < LANES / 4; copy++) begin
       if (scales[copy*32+:32] != scales[31:0]) return 1'b0;
     end
@@ -83,17 +101,21 @@ module vd_pool_deq_sva (
   endfunction
 
   a_elem_copies :
-  assert property (disable iff (!rst_n || !rst_q) elem_valid_reg |-> copies_agree(
-      elem_q_reg, elem_q_high_reg, elem_scale_reg
+  assert property (disable iff (!rst_n || !rst_q) elem_valid_reg |->
+      elem_digit_low_reg == elem_digit_high_reg && digits_encode(
+      elem_digit_low_reg, elem_q_reg
+  ) && scales_agree(
+      elem_scale_reg
   ));
 
   a_bias_copies :
   assert property (disable iff (!rst_n || !rst_q) part_valid_reg |->
       part_bias_reg == {(LANES / 8) {part_bias_reg[32:0]}});
 
-  a_weight_copies :
-  assert property (disable iff (!rst_n || !rst_q) term_valid_reg |->
-      term_weight_reg == {(LANES / 4) {out_weight}});
+  a_weight_digits :
+  assert property (disable iff (!rst_n || !rst_q) term_valid_reg |-> digits_encode(
+      term_digit_reg, {LANES{out_weight}}
+  ));
 
   // SPLIT PRODUCTS
   // The two partial products of a lane add up to the whole product of the element stage.
@@ -110,10 +132,8 @@ module vd_pool_deq_sva (
                                                           logic [LANES*24-1:0] upper);
     logic [LANES*40-1:0] result;
     for (int lane = 0; lane < LANES; lane++) begin
-      longint joined;
-      joined = longint'($signed(upper[lane*24+:24])) * 65536 +
-          longint'($signed(lower[lane*24+:24]));
-      result[lane*40+:40] = 40'(joined);
+      result[lane*40+:40] = {upper[lane*24+:24], 16'd0} +
+          {{16{lower[lane*24+23]}}, lower[lane*24+:24]};
     end
     return result;
   endfunction
