@@ -87,6 +87,9 @@ class vd_axi_mem extends vd_stall_model;
   bit [31:0] dut_mask[longint unsigned];
   byte read_seen[longint unsigned];  // block to 1 answered OKAY, 2 answered with an error
   int read_count[longint unsigned];  // beats delivered, keyed by block * 16 + stream ID
+  longint stream_beats[16];  // R handshakes by read ID
+  longint unsigned packed_lo[$];  // packed ID streams, whose random errors follow the address
+  longint unsigned packed_hi[$];
 
   // channels
   axi_burst_t reads[16][$];
@@ -180,6 +183,25 @@ class vd_axi_mem extends vd_stall_model;
     range.on_read = on_read;
     range.on_write = on_write;
     err_ranges.push_back(range);
+  endfunction
+
+  // A random error on a packed stream's beat is drawn from its block address, so every read of
+  // the beat gets the same response and the model can follow each bag by address
+  function void note_packed_stream(longint unsigned lo, longint unsigned hi);
+    packed_lo.push_back(lo);
+    packed_hi.push_back(hi);
+  endfunction
+
+  function bit in_packed_stream(longint unsigned address);
+    foreach (packed_lo[i]) if (address >= packed_lo[i] && address < packed_hi[i]) return 1;
+    return 0;
+  endfunction
+
+  function bit [1:0] address_error(longint unsigned block);
+    longint unsigned draw;
+    draw = vd_ref::mix64(block ^ PACKED_ERR_SALT);
+    if (draw % 1_000_000 >= longint'(r_err_ppm)) return RESP_OKAY;
+    return draw[40] ? RESP_SLVERR : RESP_DECERR;
   endfunction
 
   // CYCLE
@@ -331,7 +353,10 @@ class vd_axi_mem extends vd_stall_model;
     address = (reads[id][0].address & ~64'h1F) + 32 * reads[id][0].sent;
     block = address >> 5;
     resp = range_error(address, 1, 0);
-    if (resp == RESP_OKAY && r_err_ppm != 0 && r_err_id_mask[id] && $urandom_range(
+    if (resp == RESP_OKAY && r_err_ppm != 0 && r_err_id_mask[id] && id == STREAM_IDS &&
+        packed_lo.size() != 0 && in_packed_stream(address)) begin
+      resp = address_error(block);
+    end else if (resp == RESP_OKAY && r_err_ppm != 0 && r_err_id_mask[id] && $urandom_range(
             999_999
         ) < r_err_ppm) begin
       resp = $urandom_range(1) ? RESP_SLVERR : RESP_DECERR;
@@ -353,6 +378,7 @@ class vd_axi_mem extends vd_stall_model;
     if (!read_seen.exists(block)) read_seen[block] = 0;
     read_seen[block] |= (out.rresp == RESP_OKAY) ? 8'd1 : 8'd2;
     read_count[block*16+id]++;
+    stream_beats[id]++;
     if (sb != null) sb.on_stream_beat(id, block, out.rresp, cycle);
     reads[id][0].sent++;
     if (reads[id][0].sent == reads[id][0].beats) begin

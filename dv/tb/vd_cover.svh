@@ -83,6 +83,26 @@ class vd_cover;
     cp_qparam: coverpoint qparam_kind {bins alone = {1}; bins with_other_causes = {2};}
   endgroup
 
+  // PACKED ID STREAMS
+  // Varint lengths of good bags, bin 11 for a tenth byte of 0x01, and the BAD_IDS kinds
+  int varint_length;
+  int bad_ids_kind;  // 1 and 2 in validation, EVENT_* + 1 in decoding
+
+  covergroup cg_packed;
+    cp_varint_length: coverpoint varint_length {
+      bins bytes[] = {[1 : 10]}; bins tenth_byte_one = {11};
+    }
+    cp_bad_ids: coverpoint bad_ids_kind {
+      bins range_below_n = {1};
+      bins range_above_10n = {2};
+      bins tenth_byte_above_one = {EVENT_TENTH + 1};
+      bins varint_of_11_bytes = {EVENT_ELEVEN + 1};
+      bins range_ends_inside = {EVENT_CUT_INSIDE + 1};
+      bins varint_missing = {EVENT_MISSING + 1};
+      bins byte_left_over = {EVENT_LEFTOVER + 1};
+    }
+  endgroup
+
   // BAG LENGTH, CAUSES AND RESULTS
   int bag_length;
   int cause;
@@ -109,6 +129,7 @@ class vd_cover;
       bins row_err = {CAUSE_ROW_ERR};
       bins row_timeout = {CAUSE_ROW_TIMEOUT};
       bins row_qparam = {CAUSE_ROW_QPARAM};
+      bins bad_ids = {CAUSE_BAD_IDS};
     }
   endgroup
 
@@ -278,6 +299,7 @@ class vd_cover;
     cg_format = new();
     cg_clamp = new();
     cg_qparam = new();
+    cg_packed = new();
     cg_bag_length = new();
     cg_status = new();
     cg_result = new();
@@ -392,15 +414,16 @@ class vd_cover;
     vd_job job = bag.job;
     int table_number;
     vd_table table_desc;
+    longint unsigned list[$];
     table_number = job.fmap_table[bag.k%job.features];
     if (table_number >= job.tables) return;
     table_desc = job.tbl[table_number];
     if (table_desc.bad()) return;
-    if (job.offsets[bag.k+1] < job.offsets[bag.k] || job.offsets[bag.k+1] > job.num_ids) return;
-    if (job.offsets[bag.k+1] - job.offsets[bag.k] > MAX_BAG) return;
-    for (int i = job.offsets[bag.k]; i < job.offsets[bag.k+1]; i++) begin
+    if (!job.bounds_ok(bag.k)) return;
+    job.bag_ids(bag.k, list);
+    foreach (list[i]) begin
       longint unsigned address;
-      if (vd_scoreboard::resolve_row(table_desc, job.ids[i], address)) begin
+      if (vd_scoreboard::resolve_row(table_desc, list[i], address)) begin
         if (bag.want.exists(address)) bag.want[address]++;
         else bag.want[address] = 1;
       end
@@ -584,18 +607,59 @@ class vd_cover;
                  "fetch",
                  "row_err",
                  "row_timeout",
-                 "row_qparam"
+                 "row_qparam",
+                 "bad_ids"
              }
              ));
       end
     end
+    if (job.is_packed()) on_packed_bag(job, k, word, expected);
     if (word[NUM_CAUSES-1:0] == 0 && valid_table) begin
       emb_sat = word[31:16] == 0 ? 0 : (word[31:16] >= 64 * table_desc.out_beats() ? 2 : 1);
       cg_emb_sat.sample();
       note("cg_emb_sat", "cp_emb_sat", pick(emb_sat, '{"none", "some_lanes", "all_lanes"}));
-      count_good_requests(table_desc, job, lo, hi);
+      count_good_requests(table_desc, job, k, lo, hi);
       on_format_bag(job, k, table_desc, expected, hi > lo);
     end
+  endfunction
+
+  function void on_packed_bag(vd_job job, int k, bit [31:0] word, vd_bag_result expected);
+    string names[7] = '{
+        "range_below_n",
+        "range_above_10n",
+        "tenth_byte_above_one",
+        "varint_of_11_bytes",
+        "range_ends_inside",
+        "varint_missing",
+        "byte_left_over"
+    };
+    if (word[NUM_CAUSES-1:0] == 0 && expected.outcome != null) begin
+      longint unsigned previous = 0;
+      foreach (expected.outcome.sizes[j]) begin
+        longint unsigned delta;
+        varint_length = expected.outcome.sizes[j];
+        cg_packed.sample();
+        note("cg_packed", "cp_varint_length", $sformatf("bytes[%0d]", varint_length));
+        delta = expected.outcome.ids[j] - previous;
+        previous = expected.outcome.ids[j];
+        if (varint_length == MAX_VARINT && delta[63] != delta[62]) begin
+          varint_length = 11;
+          cg_packed.sample();
+          note("cg_packed", "cp_varint_length", "tenth_byte_one");
+        end
+      end
+    end
+    if (!word[CAUSE_BAD_IDS]) return;
+    bad_ids_kind = 0;
+    if (job.packed_bounds(k) == CAUSE_BAD_IDS) begin
+      bad_ids_kind = (job.byte_offsets[k+1] - job.byte_offsets[k] < job.offsets[k+1] - job.offsets[k]) ?
+          1 : 2;
+    end else if (expected.outcome != null && expected.outcome.cause == CAUSE_BAD_IDS) begin
+      bad_ids_kind = expected.outcome.kind + 1;
+    end
+    if (bad_ids_kind == 0) return;
+    cg_packed.sample();
+    note("cg_packed", "cp_bad_ids", names[bad_ids_kind-1]);
   endfunction
 
   function void on_format_bag(vd_job job, int k, vd_table table_desc, vd_bag_result expected,
@@ -627,7 +691,8 @@ class vd_cover;
   endfunction
 
   // Requests of a good bag were all served by row reads unless a lookup could serve them
-  function void count_good_requests(vd_table table_desc, vd_job job, int lo, int hi);
+  function void count_good_requests(vd_table table_desc, vd_job job, int k, int lo, int hi);
+    longint unsigned list[$];
     if (cache_kb != 0 && table_desc.mask != 0) begin
       looked_up[table_desc.base>>42] = 1;
       return;
@@ -637,9 +702,10 @@ class vd_cover;
       cg_cache.sample();
       note_cache();
     end
-    for (int i = lo; i < hi; i++) begin
+    job.bag_ids(k, list);
+    foreach (list[i]) begin
       longint unsigned address;
-      if (vd_scoreboard::resolve_row(table_desc, job.ids[i], address)) begin
+      if (vd_scoreboard::resolve_row(table_desc, list[i], address)) begin
         if (good_requests.exists(address)) good_requests[address]++;
         else good_requests[address] = 1;
       end
@@ -779,8 +845,9 @@ class vd_cover;
     $display("cover emb_sat %0.1f inter_sat %0.1f abort %0.1f irq %0.1f",
              cg_emb_sat.get_inst_coverage(), cg_inter_sat.get_inst_coverage(),
              cg_abort.get_inst_coverage(), cg_irq.get_inst_coverage());
-    $display("cover format %0.1f clamp %0.1f qparam %0.1f", cg_format.get_inst_coverage(),
-             cg_clamp.get_inst_coverage(), cg_qparam.get_inst_coverage());
+    $display("cover format %0.1f clamp %0.1f qparam %0.1f packed %0.1f",
+             cg_format.get_inst_coverage(), cg_clamp.get_inst_coverage(),
+             cg_qparam.get_inst_coverage(), cg_packed.get_inst_coverage());
     $display("cover bag headers %0d, %0d not matched to a bag", headers, unknown_headers);
     foreach (bin_hits[name]) $display("COVER_BIN %s %0d", name, bin_hits[name]);
     $display(

@@ -122,6 +122,12 @@ class vd_env;
     knobs.elems_over_pct = arg("ELEMS_OVER", knobs.elems_over_pct);
     knobs.nonfinite_pm = arg("NONFINITE", knobs.nonfinite_pm);
     knobs.header_mask = arg("HEADER_MASK", knobs.header_mask);
+    knobs.packed_pct = arg("PACKED", knobs.packed_pct);
+    knobs.varint_lengths = arg("VARINT_LENGTHS", knobs.varint_lengths);
+    knobs.overlong_pct = arg("OVERLONG", knobs.overlong_pct);
+    knobs.wide_delta_pct = arg("WIDE_DELTA", knobs.wide_delta_pct);
+    knobs.range_back_pct = arg("RANGE_BACK", knobs.range_back_pct);
+    knobs.range_gap_pct = arg("RANGE_GAP", knobs.range_gap_pct);
     row.interleave_pct = arg("ROW_INTERLEAVE", row.interleave_pct);
     mem.r_interleave_pct = arg("R_INTERLEAVE", mem.r_interleave_pct);
     row.lat_min = arg("LAT_MIN", row.lat_min);
@@ -337,7 +343,8 @@ class vd_env;
         12'h0AC: "ERR_RECORD",
         12'h0B0: "ERR_INTER_SAT",
         12'h0B4: "ERR_QPARAM",
-        12'h0B8: "CNT_DQ_CLAMP"
+        12'h0B8: "CNT_DQ_CLAMP",
+        12'h0BC: "ERR_BAD_IDS"
     };
     return names.exists(address) ? names[address] : $sformatf("0x%03h", address);
   endfunction
@@ -510,16 +517,31 @@ class vd_env;
       };
       for (int i = 0; i < 8; i++) mem.host_write_byte(job.fmap_addr + 8 * f + i, entry[8*i+:8]);
     end
-    foreach (job.offsets[k]) begin
-      for (int i = 0; i < 4; i++)
-      mem.host_write_byte(job.offsets_addr + 4 * k + i, job.offsets[k][8*i+:8]);
-    end
-    foreach (job.ids[n]) begin
-      for (int i = 0; i < 8; i++) mem.host_write_byte(job.ids_addr + 8 * n + i, job.ids[n][8*i+:8]);
+    if (job.is_packed()) write_packed(job);
+    else begin
+      foreach (job.offsets[k]) begin
+        for (int i = 0; i < 4; i++)
+        mem.host_write_byte(job.offsets_addr + 4 * k + i, job.offsets[k][8*i+:8]);
+      end
+      foreach (job.ids[n]) begin
+        for (int i = 0; i < 8; i++)
+        mem.host_write_byte(job.ids_addr + 8 * n + i, job.ids[n][8*i+:8]);
+      end
     end
     foreach (job.weights[n]) mem.host_write_byte(job.weights_addr + n, job.weights[n]);
     if (job.dense.size() != 0) mem.host_write(job.dense_addr, job.dense);
     if (job.proj_weights.size() != 0) mem.host_write(job.proj_addr, job.proj_weights);
+  endfunction
+
+  // Offset pairs, o[k] in bits 31:0 and b[k] in bits 63:32, and the byte stream
+  function void write_packed(vd_job job);
+    foreach (job.offsets[k]) begin
+      bit [63:0] pair;
+      pair = {job.byte_offsets[k], job.offsets[k]};
+      for (int i = 0; i < 8; i++) mem.host_write_byte(job.offsets_addr + 8 * k + i, pair[8*i+:8]);
+    end
+    foreach (job.id_stream[i]) mem.host_write_byte(job.ids_addr + i, job.id_stream[i]);
+    mem.note_packed_stream(job.ids_addr, job.ids_addr + job.ids_room);
   endfunction
 
   // Ring placement without the doorbell
@@ -606,6 +628,7 @@ class vd_env;
       // Reads of the format counters only in runs with formats, so older cases keep their timing
       for (int c = 0; c < NUM_CAUSES; c++) begin
         if (c == CAUSE_ROW_QPARAM && !sb.formats_seen) continue;
+        if (c == CAUSE_BAD_IDS && !sb.packed_seen) continue;
         expect_reg(cause_register(c), sb.cause_count[c], '1, $sformatf("cause %0d counter", c));
       end
       expect_reg(REG_ERR_SAT, sb.sat_total, '1, "ERR_SAT");
@@ -659,6 +682,10 @@ class vd_env;
                  sb.cause_count[6],
                  sb.sat_total
                  ));
+    if (sb.packed_seen) begin
+      vd_log::info($sformatf("packed jobs: BAD_IDS %0d, ID stream beats %0d", sb.cause_count[
+                             CAUSE_BAD_IDS], mem.stream_beats[STREAM_IDS]));
+    end
     if (sb.cause_count[CAUSE_ROW_QPARAM] != 0 || sb.clamps_max != 0) begin
       vd_log::info($sformatf("ROW_QPARAM %0d, clamped terms %0d to %0d",
                              sb.cause_count[CAUSE_ROW_QPARAM], sb.clamps_min, sb.clamps_max));

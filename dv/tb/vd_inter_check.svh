@@ -161,15 +161,17 @@ class vd_inter_check;
         int k;
         int table_number;
         vd_table table_desc;
+        longint unsigned list[$];
         k = u * job.features + f;
         table_number = job.fmap_table[f];
         if (table_number >= job.tables || job.status_words.size() <= k) continue;
         if (job.status_words[k][NUM_CAUSES-1:0] != 0) continue;
         table_desc = job.tbl[table_number];
         if (sb.cov.cache_kb != 0 && table_desc.mask != 0) continue;
-        for (int i = job.offsets[k]; i < job.offsets[k+1]; i++) begin
+        job.bag_ids(k, list);
+        foreach (list[i]) begin
           longint unsigned address;
-          if (!vd_scoreboard::resolve_row(table_desc, job.ids[i], address)) continue;
+          if (!vd_scoreboard::resolve_row(table_desc, list[i], address)) continue;
           dense_rows_checked++;
           vd_log::check(sb.row.first_return.exists(address
                         ) && sb.row.first_return[address] < first_read[s], $sformatf(

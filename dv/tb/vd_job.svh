@@ -55,6 +55,60 @@ class vd_knobs;
   int zipf_milli = 0;  // Zipf exponent times 1,000; 0 draws IDs uniformly
   longint zipf_rows = 1 << 20;
   vd_table shared_tables[$];  // tables a new job takes instead of drawing its own
+
+  // packed ID streams
+  // Nothing below is drawn while packed_pct is 0, so the random streams of raw jobs stay as
+  // they were.
+  int packed_pct = 0;  // jobs with packed IDs
+  int varint_lengths = 0;  // lengths a varint is padded to, bit n for n bytes; 0 keeps the shortest
+  int overlong_pct = 0;  // varints padded past their shortest form to a random length
+  int wide_delta_pct = 0;  // IDs at least 2^62 away from the previous one, so bit 63 of the zigzag
+  int range_back_pct = 0;  // bags made BAD_OFFSETS by a range that ends before it starts
+  int range_gap_pct = 0;  // bags that read no IDs and get junk bytes as their range
+  int stream_lead_max = 40;  // junk bytes before the first range
+  int stream_tail_max = 8;  // junk bytes after the last range
+endclass
+
+// VARINT CODING
+class vd_varint;
+  static function longint unsigned zigzag(longint unsigned delta);
+    return (delta << 1) ^ (delta[63] ? 64'hFFFF_FFFF_FFFF_FFFF : 64'd0);
+  endfunction
+
+  static function int shortest(longint unsigned value);
+    int length = 1;
+    while (length < MAX_VARINT && (value >> (7 * length)) != 0) length++;
+    return length;
+  endfunction
+
+  // One varint of the given length, padded with empty groups; 0 or a length below the shortest
+  // gives the shortest form
+  static function void append(inout byte code[$], input longint unsigned value, input int length = 0);
+    if (length < shortest(value)) length = shortest(value);
+    for (int i = 0; i < length; i++) begin
+      bit [7:0] group;
+      group = (i < MAX_VARINT - 1) ? 8'((value >> (7 * i)) & 64'h7F) : 8'(value >> 63);
+      if (i < length - 1) group[7] = 1;
+      code.push_back(byte'(group));
+    end
+  endfunction
+
+  // IDs of one bag as zigzag deltas from 0, each varint in the given length or the shortest
+  static function void encode(input longint unsigned ids[$], input int length, inout byte code[$]);
+    longint unsigned previous = 0;
+    foreach (ids[j]) begin
+      append(code, zigzag(ids[j] - previous), length);
+      previous = ids[j];
+    end
+  endfunction
+endclass
+
+// One bag's range in a packed stream. A range with back set ends back bytes before it starts,
+// and the next bag's range starts there.
+class vd_bag_code;
+  byte code[$];
+  int sizes[$];  // byte length of each varint, empty for a range of raw bytes
+  int back;
 endclass
 
 // HOST ADDRESS ALLOCATOR
@@ -312,6 +366,16 @@ class vd_job;
   byte dense[];  // B dense vectors of 64*R0 bytes
   byte proj_weights[];  // W, D x P, row-major
 
+  // packed ID stream, with the pairs' byte offsets b[k] beside offsets[k]
+  bit [31:0] byte_offsets[$];
+  bit [31:0] id_bytes;  // L
+  byte id_stream[$];  // the L bytes at ids_addr, and any beyond L
+  vd_bag_code bag_codes[$];
+  byte stream_lead[$];
+  byte stream_tail[$];
+  longint unsigned ids_room;  // bytes allocated at ids_addr
+  vd_packed_outcome decoded[int];  // each bag's range decoded without error beats
+
   // run state, filled by the scoreboard
   bit fetched;
   longint desc_ar_cycle = -1;
@@ -551,6 +615,7 @@ class vd_job;
     proj_addr = {$urandom, $urandom};
     inter_mult = $urandom;
     inter_shift = 8'($urandom);
+    if (knobs.packed_pct != 0 && $urandom_range(99) < knobs.packed_pct) pack_ids();
   endfunction
 
   // Df of a new feature entry
@@ -616,6 +681,240 @@ class vd_job;
     end
   endfunction
 
+  // PACKED ID STREAM
+  // Codes every bag's IDs as delta varints and places the pairs and the stream. A case can
+  // call it on a raw job, and replace any bag's range through set_bag_code afterwards.
+  function void pack_ids();
+    control[JC_PACKED] = 1;
+    bag_codes.delete();
+    for (int k = 0; k < bags(); k++) begin
+      vd_bag_code entry = new();
+      bag_codes.push_back(entry);
+    end
+    for (int k = 0; k < bags(); k++) code_bag(k);
+    stream_lead.delete();
+    stream_tail.delete();
+    repeat ($urandom_range(knobs.stream_lead_max, 0)) stream_lead.push_back(byte'($urandom));
+    repeat ($urandom_range(knobs.stream_tail_max, 0)) stream_tail.push_back(byte'($urandom));
+    offsets_addr = alloc.take(8 * offsets.size(), 8);
+    layout_stream();
+  endfunction
+
+  function bit bag_reads_ids(int k);
+    if (offsets[k+1] < offsets[k] || offsets[k+1] > num_ids) return 0;
+    if (offsets[k+1] - offsets[k] > MAX_BAG) return 0;
+    return feature_table_ok(k % features);
+  endfunction
+
+  function int draw_length(longint unsigned value);
+    int lengths[$];
+    int shortest;
+    shortest = vd_varint::shortest(value);
+    if (knobs.varint_lengths != 0) begin
+      for (int n = 1; n <= MAX_VARINT; n++) if (knobs.varint_lengths[n]) lengths.push_back(n);
+      return lengths[$urandom_range(lengths.size() - 1)];
+    end
+    if (knobs.overlong_pct != 0 && $urandom_range(99) < knobs.overlong_pct)
+      return $urandom_range(MAX_VARINT, shortest);
+    return shortest;
+  endfunction
+
+  function bit gap_drawn();
+    return knobs.range_gap_pct != 0 && $urandom_range(99) < knobs.range_gap_pct;
+  endfunction
+
+  // The range of bag k: its IDs, junk for a bag that reads none, or the step back
+  function void code_bag(int k);
+    vd_bag_code entry;
+    longint unsigned previous;
+    if (k > 0 && bag_codes[k-1].back != 0) return;  // coded by the step back before it
+    entry = bag_codes[k];
+    entry.code.delete();
+    entry.sizes.delete();
+    entry.back = 0;
+    if (offsets[k+1] < offsets[k] || offsets[k+1] > num_ids) begin
+      if (gap_drawn()) repeat ($urandom_range(40, 1)) entry.code.push_back(byte'($urandom));
+      return;
+    end
+    if (!bag_reads_ids(k) && gap_drawn()) begin
+      repeat ($urandom_range(40, 1)) entry.code.push_back(byte'($urandom));
+      return;
+    end
+
+    // A step back shares the last varints of bag k - 1 with the start of bag k + 1
+    if (knobs.range_back_pct != 0 && k > 0 && k + 1 < bags() &&
+        bag_codes[k-1].sizes.size() != 0 && offsets[k+2] > offsets[k+1] &&
+        offsets[k+2] <= num_ids && $urandom_range(99) < knobs.range_back_pct) begin
+      vd_bag_code earlier;
+      int shared;
+      earlier = bag_codes[k-1];
+      shared = $urandom_range(earlier.sizes.size() < 4 ? earlier.sizes.size() : 4, 1);
+      if (shared > offsets[k+2] - offsets[k+1]) shared = offsets[k+2] - offsets[k+1];
+      for (int v = earlier.sizes.size() - shared; v < earlier.sizes.size(); v++)
+        entry.back += earlier.sizes[v];
+      share_prefix(k + 1, earlier, shared);
+      return;
+    end
+
+    previous = 0;
+    for (int i = offsets[k]; i < offsets[k+1]; i++) begin
+      int size;
+      if (knobs.wide_delta_pct != 0 && $urandom_range(99) < knobs.wide_delta_pct) begin
+        longint unsigned delta;
+        delta = {$urandom, $urandom};
+        delta[62] = !delta[63];
+        ids[i] = previous + delta;
+      end
+      size = entry.code.size();
+      vd_varint::append(entry.code, vd_varint::zigzag(ids[i] - previous), draw_length(
+                        vd_varint::zigzag(ids[i] - previous)));
+      entry.sizes.push_back(entry.code.size() - size);
+      previous = ids[i];
+    end
+  endfunction
+
+  // Bag k starts with the last shared varints of the bag before the step back, whose IDs then
+  // restart from 0, and codes the rest of its IDs after them
+  function void share_prefix(int k, vd_bag_code earlier, int shared);
+    vd_bag_code entry;
+    longint unsigned previous;
+    int start;
+    entry = bag_codes[k];
+    entry.code.delete();
+    entry.sizes.delete();
+    entry.back = 0;
+    start = earlier.code.size();
+    for (int v = earlier.sizes.size() - 1; v >= earlier.sizes.size() - shared; v--)
+      start -= earlier.sizes[v];
+    for (int i = start; i < earlier.code.size(); i++) entry.code.push_back(earlier.code[i]);
+    for (int v = earlier.sizes.size() - shared; v < earlier.sizes.size(); v++)
+      entry.sizes.push_back(earlier.sizes[v]);
+    begin
+      vd_packed_outcome prefix;
+      byte code[];
+      byte state[];
+      code = new[entry.code.size()];
+      state = new[entry.code.size()];
+      foreach (code[i]) begin
+        code[i]  = entry.code[i];
+        state[i] = 1;
+      end
+      prefix = vd_ref::decode_packed(code, state, shared);
+      foreach (prefix.ids[j]) ids[offsets[k]+j] = prefix.ids[j];
+      previous = prefix.ids[shared-1];
+    end
+    for (int i = offsets[k] + shared; i < offsets[k+1]; i++) begin
+      int size;
+      size = entry.code.size();
+      vd_varint::append(entry.code, vd_varint::zigzag(ids[i] - previous), draw_length(
+                        vd_varint::zigzag(ids[i] - previous)));
+      entry.sizes.push_back(entry.code.size() - size);
+      previous = ids[i];
+    end
+  endfunction
+
+  // Byte offsets and stream from the ranges, b[k+1] = b[k] + size - back. The stream keeps
+  // its address unless it outgrows its room.
+  function void layout_stream();
+    int position;
+    byte_offsets.delete();
+    id_stream.delete();
+    foreach (stream_lead[i]) id_stream.push_back(stream_lead[i]);
+    position = stream_lead.size();
+    foreach (bag_codes[k]) begin
+      byte_offsets.push_back(position);
+      foreach (bag_codes[k].code[i]) begin
+        if (position + i < id_stream.size()) id_stream[position+i] = bag_codes[k].code[i];
+        else id_stream.push_back(bag_codes[k].code[i]);
+      end
+      position += bag_codes[k].code.size() - bag_codes[k].back;
+      if (position < 0) position = 0;
+    end
+    byte_offsets.push_back(position);
+    foreach (stream_tail[i]) id_stream.push_back(stream_tail[i]);
+    id_bytes = id_stream.size();
+    if (id_stream.size() + 64 > ids_room) begin
+      ids_room = 2 * id_stream.size() + 256;
+      ids_addr = alloc.take(ids_room, 1);
+    end
+    decoded.delete();
+  endfunction
+
+  // Replace bag k's range with raw bytes, for malformed bags
+  function void set_bag_code(int k, byte code[$], int back = 0);
+    bag_codes[k].code = code;
+    bag_codes[k].sizes.delete();
+    bag_codes[k].back = back;
+    layout_stream();
+  endfunction
+
+  function bit is_packed();
+    return control[JC_PACKED];
+  endfunction
+
+  function int range_start(int k);
+    return byte_offsets[k];
+  endfunction
+
+  // The range of bag k as it stands in the stream, bytes past the stream reading as 0
+  function void range_bytes(int k, output byte code[]);
+    longint length;
+    length = longint'(byte_offsets[k+1]) - longint'(byte_offsets[k]);
+    if (length < 0) length = 0;
+    code = new[length];
+    foreach (code[i]) begin
+      longint position;
+      position = longint'(byte_offsets[k]) + i;
+      code[i] = position < id_stream.size() ? id_stream[position] : 8'd0;
+    end
+  endfunction
+
+  // Validation of a packed bag's pairs and byte length, the table aside: the cause, or -1
+  function int packed_bounds(int k);
+    longint count;
+    longint length;
+    if (offsets[k+1] < offsets[k] || byte_offsets[k+1] < byte_offsets[k] ||
+        offsets[k+1] > num_ids || byte_offsets[k+1] > id_bytes)
+      return CAUSE_BAD_OFFSETS;
+    count = offsets[k+1] - offsets[k];
+    if (count > MAX_BAG) return CAUSE_BAD_LEN;
+    length = byte_offsets[k+1] - byte_offsets[k];
+    if (length < count || length > MAX_VARINT * count) return CAUSE_BAD_IDS;
+    return -1;
+  endfunction
+
+  // Bag k decoded from its bytes alone, for the rows it may ask for
+  function vd_packed_outcome decode_bag(int k);
+    byte code[];
+    byte state[];
+    if (decoded.exists(k)) return decoded[k];
+    range_bytes(k, code);
+    state = new[code.size()];
+    foreach (state[i]) state[i] = 1;
+    decoded[k] = vd_ref::decode_packed(code, state, offsets[k+1] - offsets[k]);
+    return decoded[k];
+  endfunction
+
+  // IDs the items of a validated bag carry when no beat fails: the ID array of a raw job, and
+  // the items before any malformation in a packed one
+  function void bag_ids(int k, output longint unsigned list[$]);
+    list.delete();
+    if (is_packed()) begin
+      vd_packed_outcome outcome;
+      outcome = decode_bag(k);
+      list = outcome.ids;
+      return;
+    end
+    for (int i = offsets[k]; i < offsets[k+1]; i++) list.push_back(ids[i]);
+  endfunction
+
+  // Bounds of a bag pass validation (the table aside)
+  function bit bounds_ok(int k);
+    if (is_packed()) return packed_bounds(k) < 0;
+    return offsets[k+1] >= offsets[k] && offsets[k+1] <= num_ids &&
+        offsets[k+1] - offsets[k] <= MAX_BAG;
+  endfunction
+
   // DESCRIPTOR RULES
   function bit feature_bad(int f);
     return fmap_beats[f] < 1 || fmap_beats[f] > 8 || fmap_offset[f][5:0] != 0 ||
@@ -623,12 +922,13 @@ class vd_job;
   endfunction
 
   function bit desc_bad();
-    if (control[31:5] != 0) return 1;
+    if (control[31:6] != 0) return 1;
     if (samples < 1 || samples > 65535) return 1;
     if (features < 1 || features > 64 || tables < 1 || tables > 64) return 1;
     if (stride == 0 || stride[5:0] != 0) return 1;
     if (table_addr[4:0] != 0 || fmap_addr[4:0] != 0 || offsets_addr[1:0] != 0) return 1;
-    if (ids_addr[2:0] != 0 || emb_addr[5:0] != 0 || status_addr[4:0] != 0) return 1;
+    if (is_packed() && offsets_addr[2:0] != 0) return 1;
+    if ((!is_packed() && ids_addr[2:0] != 0) || emb_addr[5:0] != 0 || status_addr[4:0] != 0) return 1;
     if (record_addr[4:0] != 0) return 1;
     for (int f = 0; f < features; f++) if (feature_bad(f)) return 1;
     return inter_bad();
@@ -651,7 +951,7 @@ class vd_job;
   function string break_rule(int rule);
     case (rule % 15)
       0: begin
-        control[5+$urandom_range(26)] = 1;
+        control[6+$urandom_range(25)] = 1;
         return "control reserved bit";
       end
       1: begin
@@ -694,7 +994,8 @@ class vd_job;
           0: table_addr += 16;
           1: fmap_addr += 8;
           2: offsets_addr += 2;
-          3: ids_addr += 4;
+          3: if (is_packed()) offsets_addr += 4;
+            else ids_addr += 4;
           4: emb_addr += 32;
           default: status_addr += 4;
         endcase
@@ -738,7 +1039,7 @@ class vd_job;
     put64(data, 'h28, ids_addr);
     put64(data, 'h30, weights_addr);
     put32(data, 'h38, num_ids);
-    put32(data, 'h3C, $urandom);  // reserved
+    put32(data, 'h3C, is_packed() ? id_bytes : $urandom);  // reserved in a raw job
     put64(data, 'h40, emb_addr);
     put64(data, 'h48, status_addr);
     put64(data, 'h50, record_addr);
@@ -765,7 +1066,8 @@ class vd_job;
   endfunction
 
   function string describe();
-    return $sformatf(
+    string text;
+    text = $sformatf(
         "job %0d: B %0d F %0d T %0d S %0d N %0d tag 0x%0h",
         index,
         samples,
@@ -775,5 +1077,7 @@ class vd_job;
         num_ids,
         tag
     );
+    if (is_packed()) text = {text, $sformatf(" packed L %0d at 0x%0h", id_bytes, ids_addr)};
+    return text;
   endfunction
 endclass

@@ -6,6 +6,17 @@ class vd_header_area;
   int class_mask = 1 << HDR_RANGE;
 endclass
 
+// Decode outcome of one packed range: the items before the first event carry their IDs, and
+// the event flags its item and every later one
+class vd_packed_outcome;
+  longint unsigned ids[$];
+  int sizes[$];  // byte length of each decoded varint
+  int flagged = -1;  // first flagged item, -1 when every item is issued
+  int cause;  // CAUSE_FETCH or CAUSE_BAD_IDS
+  int kind = EVENT_NONE;
+  int at = -1;  // byte of the event in the range
+endclass
+
 // REFERENCE ARITHMETIC
 class vd_ref;
   static longint unsigned row_salt = ROW_SALT;
@@ -269,6 +280,71 @@ class vd_ref;
     lanes = new[acc.size()];
     foreach (lanes[e]) begin
       lanes[e] = (e < count && e + first_element < acc.size()) ? acc[e+first_element] : 0;
+    end
+  endfunction
+
+  // PACKED ID STREAMS
+  // Decodes a range in byte order. state holds each byte's beat: 2 for an error response,
+  // anything else for data. The first event decides the rest, and nothing after it is
+  // examined.
+  static function vd_packed_outcome decode_packed(byte code[], byte state[], int count);
+    vd_packed_outcome outcome = new();
+    longint unsigned value;
+    longint unsigned previous;
+    int position;
+    int length;
+    value = 0;
+    previous = 0;
+    length = 0;
+    position = 0;
+    while (1) begin
+      bit [7:0] data;
+      if (outcome.ids.size() == count) begin
+        if (position < code.size()) begin
+          outcome.flagged = count - 1;
+          outcome.at = position;
+          if (state[position] == 2) begin
+            outcome.cause = CAUSE_FETCH;
+            outcome.kind  = EVENT_ERROR_BEAT;
+          end else begin
+            outcome.cause = CAUSE_BAD_IDS;
+            outcome.kind  = EVENT_LEFTOVER;
+          end
+        end
+        return outcome;
+      end
+      if (position == code.size()) begin
+        outcome.flagged = outcome.ids.size();
+        outcome.cause = CAUSE_BAD_IDS;
+        outcome.kind = length != 0 ? EVENT_CUT_INSIDE : EVENT_MISSING;
+        outcome.at = position;
+        return outcome;
+      end
+      if (state[position] == 2) begin
+        outcome.flagged = outcome.ids.size();
+        outcome.cause = CAUSE_FETCH;
+        outcome.kind = EVENT_ERROR_BEAT;
+        outcome.at = position;
+        return outcome;
+      end
+      data = code[position];
+      length++;
+      if (length == MAX_VARINT && data > 8'h01) begin
+        outcome.flagged = outcome.ids.size();
+        outcome.cause = CAUSE_BAD_IDS;
+        outcome.kind = data[7] ? EVENT_ELEVEN : EVENT_TENTH;
+        outcome.at = position;
+        return outcome;
+      end
+      value |= longint'(data[6:0]) << (7 * (length - 1));
+      position++;
+      if (!data[7]) begin
+        previous = previous + ((value >> 1) ^ (value[0] ? 64'hFFFF_FFFF_FFFF_FFFF : 64'd0));
+        outcome.ids.push_back(previous);
+        outcome.sizes.push_back(length);
+        value  = 0;
+        length = 0;
+      end
     end
   endfunction
 

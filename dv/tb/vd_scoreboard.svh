@@ -107,15 +107,13 @@ class vd_cache_expect;
     resident.delete();
   endfunction
 
-  // Lookups of one ID: 1 when it reads a row, 0 when it reads none, 2 when either can be
+  // Lookups of one item: 1 when it reads a row, 0 when it reads none, 2 when either can be
   function int id_lookups(vd_scoreboard sb, vd_job job, vd_table table_desc, int i,
-                          output longint unsigned address);
-    byte id_state;
+                          longint unsigned id, byte id_state, output longint unsigned address);
     byte weight_state;
-    id_state = sb.block_state(job.ids_addr + 8 * i);
     weight_state = (table_desc.mode == MODE_WEIGHTED) ? sb.block_state(job.weights_addr + i) : 8'd1;
     if (id_state == 2 || weight_state == 2) return 0;
-    if (!vd_scoreboard::resolve_row(table_desc, job.ids[i], address)) return 0;
+    if (!vd_scoreboard::resolve_row(table_desc, id, address)) return 0;
     if (id_state != 1 || weight_state != 1) return 2;
     return 1;
   endfunction
@@ -125,6 +123,8 @@ class vd_cache_expect;
     longint high;
     bit fills_fit;
     string keys[$];
+    longint unsigned item_ids[$];
+    byte item_state[$];
     aborts_before(jobs_seen);
     jobs_seen++;
     if (cache_kb == 0) return;
@@ -140,15 +140,15 @@ class vd_cache_expect;
       if (table_number >= job.tables) continue;
       table_desc = job.tbl[table_number];
       if (!job.feature_table_ok(k % job.features) || table_desc.mask == 0) continue;
-      if (job.offsets[k+1] < job.offsets[k] || job.offsets[k+1] > job.num_ids) continue;
-      if (job.offsets[k+1] - job.offsets[k] > MAX_BAG) continue;
-      offset_state = vd_scoreboard::combine_bounds(sb.block_state(job.offsets_addr + 4 * k),
-                                                   sb.block_state(job.offsets_addr + 4 * k + 4));
+      if (!job.bounds_ok(k)) continue;
+      offset_state = sb.bounds_state(job, k);
       if (offset_state == 2) continue;
-      for (int i = job.offsets[k]; i < job.offsets[k+1]; i++) begin
+      sb.item_states(job, k, item_ids, item_state);
+      foreach (item_ids[j]) begin
         longint unsigned address;
         int count;
-        count = id_lookups(sb, job, table_desc, i, address);
+        count = id_lookups(sb, job, table_desc, job.offsets[k] + j, item_ids[j], item_state[j],
+                           address);
         if (offset_state != 1 && count == 1) count = 2;
         if (!job.evaluated && count == 1) count = 2;
         if (count == 0) continue;
@@ -261,6 +261,7 @@ class vd_bag_result;
   int clamps_min;  // clamped terms the pool certainly pooled for the bag
   int clamps_max;  // and those it may have pooled
   bit [2:0] clamp_kinds;  // a term clamped high, low, or by the weight
+  vd_packed_outcome outcome;  // a packed bag's decoding, when it got that far
 endclass
 
 class vd_scoreboard;
@@ -299,6 +300,7 @@ class vd_scoreboard;
   longint clamps_max;
   bit clamps_known = 1;  // no aborted job, whose pooled terms are unknown
   bit formats_seen;  // a job used the row formats, so their counters are read
+  bit packed_seen;  // a job had packed IDs, so ERR_BAD_IDS is read
   bit any_error_job;
   bit any_record;
   vd_cache_expect cache = new();
@@ -350,23 +352,24 @@ class vd_scoreboard;
     jobs.push_back(job);
     all_jobs.push_back(job);
     if (job.uses_formats()) formats_seen = 1;
+    if (job.is_packed()) packed_seen = 1;
     if (cov != null) cov.on_job_added(job);
     if (job.desc_bad()) return;
     for (int k = 0; k < job.bags(); k++) begin
       int f;
       int table_number;
       vd_table table_desc;
+      longint unsigned list[$];
       f = k % job.features;
       table_number = job.fmap_table[f];
       if (table_number >= job.tables) continue;
       table_desc = job.tbl[table_number];
       if (!job.feature_table_ok(f)) continue;
-      if (job.offsets[k+1] < job.offsets[k] || job.offsets[k+1] > job.num_ids) continue;
-      if (job.offsets[k+1] - job.offsets[k] > MAX_BAG) continue;
-      for (int i = job.offsets[k]; i < job.offsets[k+1]; i++) begin
+      if (!job.bounds_ok(k)) continue;
+      job.bag_ids(k, list);
+      foreach (list[j]) begin
         longint unsigned address;
-        if (resolve_row(table_desc, job.ids[i], address))
-          row.row_expect[address] = table_desc.beats;
+        if (resolve_row(table_desc, list[j], address)) row.row_expect[address] = table_desc.beats;
       end
     end
   endfunction
@@ -423,8 +426,14 @@ class vd_scoreboard;
             return j;
           end
         end
-        STREAM_OFFSETS: if (overlaps(lo, hi, job.offsets_addr, 4 * (job.bags() + 1))) return j;
-        STREAM_IDS: if (overlaps(lo, hi, job.ids_addr, 8 * job.num_ids)) return j;
+        STREAM_OFFSETS: begin
+          if (overlaps(lo, hi, job.offsets_addr, (job.is_packed() ? 8 : 4) * (job.bags() + 1)))
+            return j;
+        end
+        STREAM_IDS: begin
+          if (overlaps(lo, hi, job.ids_addr, job.is_packed() ? job.id_bytes : 8 * job.num_ids))
+            return j;
+        end
         STREAM_DENSE: if (vd_inter_area::in_dense(job, lo, hi)) return j;
         STREAM_PROJ: if (vd_inter_area::in_weights(job, lo, hi)) return j;
         default: if (overlaps(lo, hi, job.weights_addr, job.num_ids)) return j;
@@ -645,7 +654,6 @@ class vd_scoreboard;
     int hi;
     int count;
     int acc[];
-    int lanes[];
     bit first;
 
     f = k % job.features;
@@ -660,8 +668,7 @@ class vd_scoreboard;
 
     // offsets
     // 2 when a bound's beat only failed, 3 when one was answered both ways
-    offset_state = combine_bounds(block_state(job.offsets_addr + 4 * k),
-                                  block_state(job.offsets_addr + 4 * k + 4));
+    offset_state = bounds_state(job, k);
     if (offset_state == 0) result.unread = 1;
     lo = job.offsets[k];
     hi = job.offsets[k+1];
@@ -673,7 +680,11 @@ class vd_scoreboard;
       return result;
     end
     if (bad_table) result.must[CAUSE_BAD_TABLE] = 1;
-    if (hi < lo || hi > job.num_ids) result.must[CAUSE_BAD_OFFSETS] = 1;
+    if (job.is_packed()) begin
+      int cause;
+      cause = job.packed_bounds(k);
+      if (cause >= 0) result.must[cause] = 1;
+    end else if (hi < lo || hi > job.num_ids) result.must[CAUSE_BAD_OFFSETS] = 1;
     else if (hi - lo > MAX_BAG) result.must[CAUSE_BAD_LEN] = 1;
     if (offset_state == 3) begin
       // An offset beat answered both ways allows FETCH or the normal outcome
@@ -689,6 +700,7 @@ class vd_scoreboard;
       result.good_possible = 0;
       return result;
     end
+    if (job.is_packed()) return evaluate_packed_items(job, k, table_desc, offset_state, result);
 
     // with FETCH possible, the IDs below decide the rest
 
@@ -700,85 +712,228 @@ class vd_scoreboard;
     for (int i = lo; i < hi; i++) begin
       byte id_state;
       byte weight_state;
-      bit maybe;
-      longint unsigned id;
-      longint unsigned address;
-      byte weight;
-      byte row_data[];
-      bit sure;
-      int clamps;
-      longint high;
-      longint low;
-      longint weighted;
       id_state = block_state(job.ids_addr + 8 * i);
       weight_state = (table_desc.mode == MODE_WEIGHTED) ? block_state(job.weights_addr + i) : 8'd1;
-      if (id_state == 0 || weight_state == 0) result.unread = 1;
-      if (id_state == 2 || weight_state == 2) begin
-        result.must[CAUSE_FETCH] = 1;
-        result.good_possible = 0;
-        continue;
-      end
-      maybe = (id_state != 1 || weight_state != 1);
-      if ((id_state | weight_state) & 2) result.may[CAUSE_FETCH] = 1;
-      id = job.ids[i];
-      weight = job.weights[i];
-      if (!resolve_row(table_desc, id, address)) begin
-        if (table_desc.policy == POLICY_ERROR) begin
-          if (maybe) result.may[CAUSE_RANGE] = 1;
-          else begin
-            result.must[CAUSE_RANGE] = 1;
-            result.good_possible = 0;
-          end
-          continue;
-        end
-        row_data = new[64 * table_desc.beats];
-        foreach (row_data[j]) row_data[j] = 0;
-        sure = !maybe;
-      end else begin
-        byte state;
-        state = row.outcome.exists(address) ? row.outcome[address] : 8'd0;
-        if (state == 0) result.unread = 1;
-        if (state & OUTCOME_ERR) begin
-          if (state == OUTCOME_ERR && !maybe) result.must[CAUSE_ROW_ERR] = 1;
-          else result.may[CAUSE_ROW_ERR] = 1;
-        end
-        if (state & OUTCOME_TIMEOUT) begin
-          if (state == OUTCOME_TIMEOUT && !maybe) result.must[CAUSE_ROW_TIMEOUT] = 1;
-          else result.may[CAUSE_ROW_TIMEOUT] = 1;
-        end
-        if (!(state & OUTCOME_GOOD) && !maybe) result.good_possible = 0;
-        vd_ref::row_bytes(address, table_desc.beats, row_data);
-        sure = !maybe && state == OUTCOME_GOOD;
-
-        // A good read of a non-finite header flags the contribution and pools nothing
-        if (vd_ref::row_flagged(table_desc.format, row_data)) begin
-          if (state & OUTCOME_GOOD) begin
-            if (sure) result.must[CAUSE_ROW_QPARAM] = 1;
-            else result.may[CAUSE_ROW_QPARAM] = 1;
-          end
-          if (!maybe) result.good_possible = 0;
-          continue;
-        end
-      end
-      high = vd_ref::clamped_high;
-      low = vd_ref::clamped_low;
-      weighted = vd_ref::clamped_weighted;
-      clamps = vd_ref::accumulate_row(table_desc.format, table_desc.frac, table_desc.mode, row_data,
-                                      weight, first, acc);
-      result.clamp_kinds |= {
-        vd_ref::clamped_weighted != weighted, vd_ref::clamped_low != low, vd_ref::clamped_high != high
-      };
-      if (sure && offset_state == 1) result.clamps_min += clamps;
-      result.clamps_max += clamps;
-      first = 0;
+      contribute(result, table_desc, job.ids[i], job.weights[i], id_state, weight_state,
+                 offset_state, first, acc);
     end
+    finish_bag(job, k, table_desc, count, acc, result);
+    return result;
+  endfunction
+
+  // One item that may read a row: its ID and weight beats, its row's outcomes and header, and
+  // its terms in the accumulator
+  function void contribute(vd_bag_result result, vd_table table_desc, longint unsigned id,
+                           byte weight, byte id_state, byte weight_state, byte offset_state,
+                           inout bit first, inout int acc[]);
+    bit maybe;
+    longint unsigned address;
+    byte row_data[];
+    bit sure;
+    int clamps;
+    longint high;
+    longint low;
+    longint weighted;
+    if (id_state == 0 || weight_state == 0) result.unread = 1;
+    if (id_state == 2 || weight_state == 2) begin
+      result.must[CAUSE_FETCH] = 1;
+      result.good_possible = 0;
+      return;
+    end
+    maybe = (id_state != 1 || weight_state != 1);
+    if ((id_state | weight_state) & 2) result.may[CAUSE_FETCH] = 1;
+    if (!resolve_row(table_desc, id, address)) begin
+      if (table_desc.policy == POLICY_ERROR) begin
+        if (maybe) result.may[CAUSE_RANGE] = 1;
+        else begin
+          result.must[CAUSE_RANGE] = 1;
+          result.good_possible = 0;
+        end
+        return;
+      end
+      row_data = new[64 * table_desc.beats];
+      foreach (row_data[j]) row_data[j] = 0;
+      sure = !maybe;
+    end else begin
+      byte state;
+      state = row.outcome.exists(address) ? row.outcome[address] : 8'd0;
+      if (state == 0) result.unread = 1;
+      if (state & OUTCOME_ERR) begin
+        if (state == OUTCOME_ERR && !maybe) result.must[CAUSE_ROW_ERR] = 1;
+        else result.may[CAUSE_ROW_ERR] = 1;
+      end
+      if (state & OUTCOME_TIMEOUT) begin
+        if (state == OUTCOME_TIMEOUT && !maybe) result.must[CAUSE_ROW_TIMEOUT] = 1;
+        else result.may[CAUSE_ROW_TIMEOUT] = 1;
+      end
+      if (!(state & OUTCOME_GOOD) && !maybe) result.good_possible = 0;
+      vd_ref::row_bytes(address, table_desc.beats, row_data);
+      sure = !maybe && state == OUTCOME_GOOD;
+
+      // A good read of a non-finite header flags the contribution and pools nothing
+      if (vd_ref::row_flagged(table_desc.format, row_data)) begin
+        if (state & OUTCOME_GOOD) begin
+          if (sure) result.must[CAUSE_ROW_QPARAM] = 1;
+          else result.may[CAUSE_ROW_QPARAM] = 1;
+        end
+        if (!maybe) result.good_possible = 0;
+        return;
+      end
+    end
+    high = vd_ref::clamped_high;
+    low = vd_ref::clamped_low;
+    weighted = vd_ref::clamped_weighted;
+    clamps = vd_ref::accumulate_row(table_desc.format, table_desc.frac, table_desc.mode, row_data,
+                                    weight, first, acc);
+    result.clamp_kinds |= {
+      vd_ref::clamped_weighted != weighted, vd_ref::clamped_low != low, vd_ref::clamped_high != high
+    };
+    if (sure && offset_state == 1) result.clamps_min += clamps;
+    result.clamps_max += clamps;
+    first = 0;
+  endfunction
+
+  function void finish_bag(vd_job job, int k, vd_table table_desc, int count, int acc[],
+                           vd_bag_result result);
+    int lanes[];
     if (result.must != 0) result.good_possible = 0;
     if (result.good_possible) begin
-      vd_ref::readout(acc, table_desc.format, job.feature_elems(f), lanes);
+      vd_ref::readout(acc, table_desc.format, job.feature_elems(k % job.features), lanes);
       vd_ref::requant(lanes, table_desc.mode, table_desc.mult, table_desc.shift, count,
                       result.embedding, result.saturated);
     end
-    return result;
+  endfunction
+
+  // PACKED BAGS
+  // The range is decoded from the job's bytes with each byte's beat state. A beat answered
+  // both ways gives two decodings, with the beat good and with it failed, and the bag may show
+  // either outcome.
+  function void packed_decode(vd_job job, int k, output vd_packed_outcome with_data,
+                              output vd_packed_outcome with_error, output bit ambiguous,
+                              output bit unread);
+    byte code[];
+    byte state_data[];
+    byte state_error[];
+    int count;
+    job.range_bytes(k, code);
+    state_data = new[code.size()];
+    state_error = new[code.size()];
+    ambiguous = 0;
+    unread = 0;
+    foreach (code[i]) begin
+      byte state;
+      state = block_state(job.ids_addr + job.byte_offsets[k] + i);
+      if (state == 0) unread = 1;
+      if (state == 3) ambiguous = 1;
+      state_data[i]  = state == 3 ? 8'd1 : state;
+      state_error[i] = state == 3 ? 8'd2 : state;
+    end
+    count = job.offsets[k+1] - job.offsets[k];
+    with_data = vd_ref::decode_packed(code, state_data, count);
+    with_error = ambiguous ? vd_ref::decode_packed(code, state_error, count) : with_data;
+  endfunction
+
+  function vd_bag_result evaluate_packed_items(vd_job job, int k, vd_table table_desc,
+                                               byte offset_state, vd_bag_result checked);
+    vd_packed_outcome with_data;
+    vd_packed_outcome with_error;
+    vd_bag_result first_result;
+    vd_bag_result second_result;
+    bit ambiguous;
+    bit unread;
+    packed_decode(job, k, with_data, with_error, ambiguous, unread);
+    first_result = new checked;
+    pool_packed(job, k, table_desc, offset_state, with_data, first_result);
+    first_result.unread |= unread;
+    first_result.outcome = with_data;
+    if (!ambiguous) return first_result;
+    second_result = new checked;
+    pool_packed(job, k, table_desc, offset_state, with_error, second_result);
+    return merge_results(first_result, second_result);
+  endfunction
+
+  function void pool_packed(vd_job job, int k, vd_table table_desc, byte offset_state,
+                            vd_packed_outcome outcome, vd_bag_result result);
+    int count;
+    int acc[];
+    bit first;
+    count = job.offsets[k+1] - job.offsets[k];
+    acc = new[64 * job.fmap_beats[k%job.features]];
+    foreach (acc[i]) acc[i] = 0;
+    first = 1;
+    for (int j = 0; j < count; j++) begin
+      int i;
+      byte weight_state;
+      i = job.offsets[k] + j;
+      weight_state = (table_desc.mode == MODE_WEIGHTED) ? block_state(job.weights_addr + i) : 8'd1;
+
+      // A flagged item reads no row, and its weight's beat still counts
+      if (outcome.flagged >= 0 && j >= outcome.flagged) begin
+        result.must[outcome.cause] = 1;
+        result.good_possible = 0;
+        if (weight_state == 2) result.must[CAUSE_FETCH] = 1;
+        if (weight_state == 3) result.may[CAUSE_FETCH] = 1;
+        continue;
+      end
+      contribute(result, table_desc, outcome.ids[j], job.weights[i], 8'd1, weight_state,
+                 offset_state, first, acc);
+    end
+    finish_bag(job, k, table_desc, count, acc, result);
+  endfunction
+
+  // Outcomes either of two results allows
+  static function vd_bag_result merge_results(vd_bag_result one, vd_bag_result other);
+    vd_bag_result merged;
+    merged = new one;
+    merged.must = one.must & other.must;
+    merged.may = one.may | other.may | (one.must ^ other.must);
+    merged.good_possible = one.good_possible || other.good_possible;
+    merged.unread = one.unread || other.unread;
+    if (!one.good_possible && other.good_possible) begin
+      merged.embedding = other.embedding;
+      merged.saturated = other.saturated;
+    end
+    merged.clamps_min = one.clamps_min < other.clamps_min ? one.clamps_min : other.clamps_min;
+    merged.clamps_max = one.clamps_max > other.clamps_max ? one.clamps_max : other.clamps_max;
+    merged.clamp_kinds = one.clamp_kinds | other.clamp_kinds;
+    return merged;
+  endfunction
+
+  // State of the two bounds of bag k, offsets or pairs
+  function byte bounds_state(vd_job job, int k);
+    int size;
+    size = job.is_packed() ? 8 : 4;
+    return combine_bounds(block_state(job.offsets_addr + size * k),
+                          block_state(job.offsets_addr + size * (k + 1)));
+  endfunction
+
+  // Each item's ID and the state of its ID: 1 read, 2 failed or flagged, 3 either, 0 unread
+  function void item_states(vd_job job, int k, output longint unsigned ids[$],
+                            output byte states[$]);
+    vd_packed_outcome with_data;
+    vd_packed_outcome with_error;
+    bit ambiguous;
+    bit unread;
+    ids.delete();
+    states.delete();
+    if (!job.is_packed()) begin
+      for (int i = job.offsets[k]; i < job.offsets[k+1]; i++) begin
+        ids.push_back(job.ids[i]);
+        states.push_back(block_state(job.ids_addr + 8 * i));
+      end
+      return;
+    end
+    packed_decode(job, k, with_data, with_error, ambiguous, unread);
+    for (int j = 0; j < job.offsets[k+1] - job.offsets[k]; j++) begin
+      bit issued;
+      bit issued_too;
+      issued = with_data.flagged < 0 || j < with_data.flagged;
+      issued_too = with_error.flagged < 0 || j < with_error.flagged;
+      ids.push_back(j < with_data.ids.size() ? with_data.ids[j] : 64'd0);
+      if (issued && issued_too) states.push_back(unread ? 8'd0 : 8'd1);
+      else if (!issued && !issued_too) states.push_back(8'd2);
+      else states.push_back(8'd3);
+    end
   endfunction
 
   // Inputs of a bag for a failure message
@@ -786,26 +941,36 @@ class vd_scoreboard;
     string text;
     int table_number;
     vd_table table_desc;
+    longint unsigned item_ids[$];
+    byte item_state[$];
+    int size;
+    size = job.is_packed() ? 8 : 4;
     table_number = job.fmap_table[k%job.features];
     text = $sformatf(
         "offsets %0d to %0d (blocks %0d %0d)",
         job.offsets[k],
         job.offsets[k+1],
         block_state(
-            job.offsets_addr + 4 * k
+            job.offsets_addr + size * k
         ),
         block_state(
-            job.offsets_addr + 4 * k + 4
+            job.offsets_addr + size * (k + 1)
         )
     );
+    if (job.is_packed()) text = {text, " ", describe_range(job, k)};
     if (table_number >= job.tables) return {text, ", table number out of range"};
     table_desc = job.tbl[table_number];
     text = {text, ", table ", table_desc.describe()};
-    for (int i = job.offsets[k]; i < job.offsets[k+1] && i < job.offsets[k] + 24; i++) begin
+    if (job.offsets[k+1] < job.offsets[k] || job.offsets[k+1] > job.num_ids) return text;
+    if (job.is_packed() && job.byte_offsets[k+1] < job.byte_offsets[k]) return text;
+    item_states(job, k, item_ids, item_state);
+    foreach (item_ids[j]) begin
       longint unsigned address;
       string row_text;
-      if (i < 0 || i >= job.num_ids) break;
-      if (resolve_row(table_desc, job.ids[i], address)) begin
+      int i;
+      if (j >= 24) break;
+      i = job.offsets[k] + j;
+      if (resolve_row(table_desc, item_ids[j], address)) begin
         row_text = $sformatf("row 0x%0h outcome %0d", address,
                              row.outcome.exists(address) ? row.outcome[address] : 0);
       end else row_text = "no read";
@@ -814,15 +979,33 @@ class vd_scoreboard;
         $sformatf(
             "; ID %0d 0x%0h block %0d weight block %0d %s",
             i,
-            job.ids[i],
-            block_state(
-                job.ids_addr + 8 * i
-            ),
+            item_ids[j],
+            item_state[j],
             block_state(
                 job.weights_addr + i
             ),
             row_text
         )
+      };
+    end
+    return text;
+  endfunction
+
+  // Byte offsets, bytes and beat states of a packed range
+  function string describe_range(vd_job job, int k);
+    string text;
+    byte code[];
+    text = $sformatf("bytes %0d to %0d of %0d:", job.byte_offsets[k], job.byte_offsets[k+1],
+                     job.id_bytes);
+    job.range_bytes(k, code);
+    foreach (code[i]) begin
+      if (i >= 64) begin
+        text = {text, " ..."};
+        break;
+      end
+      text = {
+        text,
+        $sformatf(" %02h/%0d", code[i], block_state(job.ids_addr + job.byte_offsets[k] + i))
       };
     end
     return text;
@@ -1062,8 +1245,10 @@ class vd_scoreboard;
     end
     vd_log::check_eq({name, " status reserved bits"}, word[15:NUM_CAUSES], 0);
     if (causes[2:0] != 0) begin
-      vd_log::check(causes[NUM_CAUSES-1:3] == 0, $sformatf(
+      vd_log::check(causes[CAUSE_ROW_QPARAM:CAUSE_RANGE] == 0, $sformatf(
                     "%s: status 0x%0h mixes validation and later causes", name, word));
+      vd_log::check(!causes[CAUSE_BAD_IDS] || causes[2:0] == 1 << CAUSE_BAD_TABLE, $sformatf(
+                    "%s: status 0x%0h has BAD_IDS with BAD_OFFSETS or BAD_LEN", name, word));
     end
     vd_log::check(!(causes[CAUSE_BAD_OFFSETS] && causes[CAUSE_BAD_LEN]), $sformatf(
                   "%s: status 0x%0h has both BAD_OFFSETS and BAD_LEN", name, word));
@@ -1107,6 +1292,7 @@ class vd_scoreboard;
 
   function void count_requests(vd_job job);
     int requests;
+    longint unsigned list[$];
     cache.add_job(this, job);
     if (!job.evaluated) begin
       // write errors and aborts leave the items of a job unknown
@@ -1124,13 +1310,13 @@ class vd_scoreboard;
       if (table_number >= job.tables) continue;
       table_desc = job.tbl[table_number];
       if (!job.feature_table_ok(f)) continue;
-      if (job.offsets[k+1] < job.offsets[k] || job.offsets[k+1] > job.num_ids) continue;
-      if (job.offsets[k+1] - job.offsets[k] > MAX_BAG) continue;
+      if (!job.bounds_ok(k)) continue;
       items_expected += job.offsets[k+1] - job.offsets[k];
       requests = 0;
-      for (int i = job.offsets[k]; i < job.offsets[k+1]; i++) begin
+      job.bag_ids(k, list);
+      foreach (list[j]) begin
         longint unsigned address;
-        if (resolve_row(table_desc, job.ids[i], address)) requests++;
+        if (resolve_row(table_desc, list[j], address)) requests++;
       end
       requests_max += requests;
       if (job.status_words.size() > k && job.status_words[k][NUM_CAUSES-1:0] == 0) begin

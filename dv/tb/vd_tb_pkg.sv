@@ -6,6 +6,7 @@ package vd_tb_pkg;
   localparam int INT_MAX = 32'sh7FFF_FFFF;
   localparam longint unsigned ROW_SALT = 64'h5DEE_CE66_D1B5_4A32;
   localparam longint unsigned CANARY_SALT = 64'hC0FF_EE00_A5A5_0F0F;
+  localparam longint unsigned PACKED_ERR_SALT = 64'h9E37_79B9_7F4A_7C15;
 
   // POOLING AND POLICIES
   localparam int MODE_SUM = 0;
@@ -17,6 +18,8 @@ package vd_tb_pkg;
   localparam int POLICY_ERROR = 2;
   localparam int MAX_BAG = 1024;
   localparam int MAX_FANOUT = 32;
+  localparam int MAX_VARINT = 10;
+  localparam int JC_PACKED = 5;  // job control bit of a packed ID stream
 
   // ROW FORMATS AND DEQUANTIZATION
   localparam int FMT_INT8 = 0;
@@ -51,7 +54,17 @@ package vd_tb_pkg;
   localparam int CAUSE_ROW_ERR = 5;
   localparam int CAUSE_ROW_TIMEOUT = 6;
   localparam int CAUSE_ROW_QPARAM = 7;
-  localparam int NUM_CAUSES = 8;
+  localparam int CAUSE_BAD_IDS = 8;
+  localparam int NUM_CAUSES = 9;
+
+  // EVENTS THAT DECIDE A PACKED BAG'S DECODING
+  localparam int EVENT_NONE = 0;
+  localparam int EVENT_ERROR_BEAT = 1;  // a byte of a beat answered with an error
+  localparam int EVENT_TENTH = 2;  // a tenth byte of 0x02 to 0x7F
+  localparam int EVENT_ELEVEN = 3;  // a tenth byte with bit 7 set, a varint of 11 bytes or more
+  localparam int EVENT_CUT_INSIDE = 4;  // the range ends inside a varint
+  localparam int EVENT_MISSING = 5;  // the range ends before the n-th varint starts
+  localparam int EVENT_LEFTOVER = 6;  // a byte left after the n-th varint
 
   // RESULT CODES
   localparam int RESULT_OK = 0;
@@ -97,6 +110,7 @@ package vd_tb_pkg;
   localparam bit [11:0] REG_ERR_INTER_SAT = 12'h0B0;
   localparam bit [11:0] REG_ERR_QPARAM = 12'h0B4;
   localparam bit [11:0] REG_CNT_DQ_CLAMP = 12'h0B8;
+  localparam bit [11:0] REG_ERR_BAD_IDS = 12'h0BC;
 
   localparam bit [31:0] ID_VALUE = 32'h5644_454D;
   localparam bit [31:0] VERSION_VALUE = 32'h0001_0100;
@@ -133,8 +147,9 @@ package vd_tb_pkg;
   localparam int WRITE_STATUS = 1;
   localparam int WRITE_RECORD = 2;
 
-  // Counter of a status word cause; ROW_QPARAM's counter stands apart from the others
+  // Counter of a status word cause; those of ROW_QPARAM and BAD_IDS stand apart from the others
   function automatic bit [11:0] cause_register(int cause);
+    if (cause == CAUSE_BAD_IDS) return REG_ERR_BAD_IDS;
     return cause == CAUSE_ROW_QPARAM ? REG_ERR_QPARAM : REG_ERR_BASE + 12'(4 * cause);
   endfunction
 

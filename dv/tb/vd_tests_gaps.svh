@@ -334,6 +334,7 @@ class vd_test_clear_live extends vd_test;
     expect_range(env, REG_ERR_SAT, least.sat, most.sat, "ERR_SAT after a live clear");
     for (int c = 0; c < NUM_CAUSES; c++) begin
       if (c == CAUSE_ROW_QPARAM && !env.sb.formats_seen) continue;
+      if (c == CAUSE_BAD_IDS && !env.sb.packed_seen) continue;
       expect_range(env, cause_register(c), least.causes[c], most.causes[c], $sformatf(
                    "cause %0d counter after a live clear", c));
     end
