@@ -86,6 +86,7 @@ lint-generated:
 	$(PYTHON) scripts/gen_recip_rom.py --check
 	$(PYTHON) dv/onnx/gen_inter_vectors.py --check
 	$(PYTHON) dv/numpy/gen_format_vectors.py --check
+	$(PYTHON) dv/numpy/gen_varint_vectors.py --check
 
 # Each tool runs at both parameter points, JOBS runs at a time.
 LINT_RUN_verilator = $(VERILATOR_LINT) -f $(TOP_F)

@@ -6,6 +6,7 @@ module tb_model_vectors;
   int mismatches;
   int vectors;
   int format_vectors;
+  int varint_vectors;
 
   task automatic check_scalar(string kind, longint got, longint expected, string detail);
     vd_log::checks++;
@@ -129,6 +130,75 @@ module tb_model_vectors;
     check_scalar("ROW_QPARAM", flagged, expected_tail[2], detail);
   endtask
 
+  // One packed range: the model's decoding against the issued IDs and each item's flag
+  task automatic range_vector();
+    int count;
+    int length;
+    int issued;
+    string hex;
+    string errors;
+    string flags;
+    string tag;
+    string detail;
+    byte code[];
+    byte state[];
+    longint unsigned expected[];
+    vd_packed_outcome outcome;
+    void'($fscanf(fd, "%d %d %s %s %s", count, length, hex, errors, flags));
+    void'($fscanf(fd, "%s %d", tag, issued));
+    if (tag != "I") $fatal(1, "vector file: expected I, found %s", tag);
+    expected = new[issued];
+    foreach (expected[j]) void'($fscanf(fd, "%h", expected[j]));
+    code  = new[length];
+    state = new[length];
+    foreach (code[i]) begin
+      code[i]  = byte'(hex.substr(2 * i, 2 * i + 1).atohex());
+      state[i] = errors[i] == "1" ? 8'd2 : 8'd1;
+    end
+    detail = $sformatf("n %0d bytes %s errors %s", count, hex, errors);
+    outcome = vd_ref::decode_packed(code, state, count);
+    for (int j = 0; j < count; j++) begin
+      string flag;
+      flag = (outcome.flagged < 0 || j < outcome.flagged) ? "." :
+          (outcome.cause == CAUSE_FETCH ? "F" : "B");
+      vd_log::checks++;
+      if (flag != flags.substr(j, j)) begin
+        mismatches++;
+        vd_log::error($sformatf("packed item %0d flag: model %s, Python %s; %s", j, flag,
+                                flags.substr(j, j), detail));
+      end
+    end
+    check_scalar("issued items", outcome.flagged < 0 ? count : outcome.flagged, issued, detail);
+    foreach (expected[j]) begin
+      if (j >= outcome.ids.size()) break;
+      vd_log::checks++;
+      if (outcome.ids[j] != expected[j]) begin
+        mismatches++;
+        vd_log::error($sformatf("packed item %0d ID: model 0x%0h, Python 0x%0h; %s", j,
+                                outcome.ids[j], expected[j], detail));
+      end
+    end
+  endtask
+
+  // The testbench's encoder against Python's
+  task automatic varint_vector();
+    longint unsigned value;
+    int length;
+    string hex;
+    string got;
+    byte code[$];
+    void'($fscanf(fd, "%h %d %s", value, length, hex));
+    vd_varint::append(code, value, length);
+    got = "";
+    foreach (code[i]) got = {got, $sformatf("%02h", code[i])};
+    vd_log::checks++;
+    if (got != hex) begin
+      mismatches++;
+      vd_log::error($sformatf("varint of 0x%0h in %0d bytes: encoder %s, Python %s", value, length,
+                              got, hex));
+    end
+  endtask
+
   task automatic read_file(string path);
     string tag;
     string comment;
@@ -198,6 +268,22 @@ module tb_model_vectors;
           format_vectors++;
           format_vector();
         end
+        "K": begin
+          varint_vectors++;
+          range_vector();
+        end
+        "Z": begin
+          varint_vectors++;
+          varint_vector();
+        end
+        "Y": begin
+          longint unsigned delta;
+          longint unsigned value;
+          varint_vectors++;
+          void'($fscanf(fd, "%h %h", delta, value));
+          check_scalar("zigzag", longint'(vd_varint::zigzag(delta)), longint'(value), $sformatf(
+                       "0x%0h", delta));
+        end
         default: $fatal(1, "vector file: unknown line %s", tag);
       endcase
     end
@@ -211,9 +297,12 @@ module tb_model_vectors;
     if (!$value$plusargs("FORMAT_VECTORS=%s", path))
       path = "dv/tests/cases/numpy_format_vectors.txt";
     read_file(path);
-    $display("vectors %0d (%0d of the row formats), checks %0d, mismatches %0d", vectors,
-             format_vectors, vd_log::checks, mismatches);
-    if (vectors > 4000 && format_vectors > 4000 && mismatches == 0 && vd_log::errors == 0)
+    if (!$value$plusargs("VARINT_VECTORS=%s", path)) path = "dv/tests/cases/varint_vectors.txt";
+    read_file(path);
+    $display("vectors %0d (%0d of the row formats, %0d of packed streams), checks %0d, mismatches %0d",
+             vectors, format_vectors, varint_vectors, vd_log::checks, mismatches);
+    if (vectors > 4000 && format_vectors > 4000 && varint_vectors > 2500 && mismatches == 0 &&
+        vd_log::errors == 0)
       $display("TEST PASSED");
     $finish;
   end
