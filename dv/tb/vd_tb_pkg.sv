@@ -262,5 +262,6 @@ package vd_tb_pkg;
   `include "vd_tests_format.svh"
   `include "vd_tests_reset.svh"
   `include "vd_tests_format_err.svh"
+  `include "vd_tests_packed.svh"
 
 endpackage

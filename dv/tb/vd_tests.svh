@@ -1433,6 +1433,11 @@ function vd_test make_test(string name, vd_env env);
     return make_format_err_test(name, env);
   end
   if (name.substr(0, 6) == "format_") return make_format_test(name, env);
+  if (name.substr(0, 6) == "packed_") begin
+    vd_test packed_test;
+    packed_test = make_packed_test(name, env);
+    if (packed_test != null) return packed_test;
+  end
   if (name inside {"corner_merged_error", "corner_bag_extremes", "corner_abort_full",
                    "corner_abort_full_oldest", "corner_evict_race", "cover_tables"}) begin
     return make_corner_test(name, env);
