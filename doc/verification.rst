@@ -41,7 +41,8 @@ the edge. The tests run as class tasks on top of it.
        rate or per address range. B responses of chosen write IDs can be
        held for a stretch of every period (``+B_HOLD``, ``+B_HOLD_PERIOD``,
        ``+B_HOLD_MASK``), and responses of other IDs pass them. It records
-       every byte the engine writes.
+       every byte the engine writes. Random errors on a packed ID stream
+       follow the beat's address (see Packed ID streams below).
    * - register driver
      - AXI4-Lite tasks for reads and writes with random gaps between AW, W
        and BREADY. Accesses queued during reset start in the first cycle
@@ -62,7 +63,10 @@ the edge. The tests run as class tasks on top of it.
        the capacity, of INT4 tables with R above 4 and of broken format
        rules, the per mille of rows with a non-finite header, and the header
        classes. They draw nothing at their defaults (INT8 alone), so older
-       cases keep their random streams.
+       cases keep their random streams. Packed knobs: the share of packed
+       jobs, the varint lengths drawn, overlong forms, IDs at least 2^62 from
+       the one before, ranges that step back and junk ranges for bags that
+       read no IDs. These too draw nothing at their defaults.
    * - reference model
      - Hash, direct indexing, policies, pooling, srdhm, the rounding shift,
        the reciprocal table, saturation, status words, records, counters
@@ -210,6 +214,65 @@ dense and weight errors. ``inter_vectors`` runs the testbench's model on them,
 and ``make lint`` regenerates the file with ``--check`` and fails if it
 differs.
 
+Packed ID streams
+~~~~~~~~~~~~~~~~~
+
+A packed job writes B*F + 1 offset pairs at an 8-byte aligned
+``offsets_addr``, with the ID offset in the low word and the byte offset in
+the high word, and its byte stream at an ``ids_addr`` of any alignment with
+``id_bytes`` at 0x3C. The testbench's encoder codes each bag's IDs as zigzag
+deltas from 0 in varints of the shortest length, of a length drawn from a set
+(``+VARINT_LENGTHS``, a bit per length) or padded to a random length
+(``+OVERLONG``). ``+WIDE_DELTA`` puts IDs at least 2^62 away from the one
+before, so the zigzag value has bit 63 set and the tenth byte is 0x01. A bag
+that reads no IDs can get 1 to 40 junk bytes as its range (``+RANGE_GAP``).
+``+RANGE_BACK`` makes a bag BAD_OFFSETS by a range that ends before it
+starts: the next bag then starts on the last one to four varints of the bag
+before, so their beat is read again for it, and its IDs start from those
+varints. Cases that need malformed bags replace any bag's range with raw
+bytes through ``set_bag_code``, and the stream is laid out again.
+``+PACKED`` gives that share of jobs packed IDs in any case.
+
+The model decodes each good bag from the job's bytes in byte order. A byte
+from a beat that got an error response, a tenth byte above 0x01, a range
+that ends inside a varint or before the n-th varint, and a byte left after
+the n-th varint are the events, and the first one decides the rest of the
+bag. Items before it carry their IDs through the same row, pooling and
+status code as a raw job's IDs. Items from it on carry FETCH or BAD_IDS and
+read no row, and a weight beat with an error still gives its item FETCH.
+Validation comes first, with the pairs in place of the offsets and BAD_IDS
+for a byte length outside n to 10n. The status checks allow BAD_IDS beside
+BAD_TABLE alone among the validation causes. ``ERR_BAD_IDS`` is read in
+every run that had a packed job.
+
+A bag takes its bytes from the reads made for it or shared with the previous
+good bag, so two reads of one beat can answer differently. We made the memory
+model's random errors on a packed ID stream a function of the beat's address,
+so every read of a beat answers alike and the model follows each bag by the
+beat's address. Address error ranges behave this way already. A beat that
+was still answered both ways gives the bag two decodings, one with the beat
+good and one with it failed, and the bag may show either outcome.
+
+The packed cases without stream errors also check the reads of each stream
+beat on ID 2. A good bag whose range starts inside the last beat read for the
+previous good bag reads on from the next beat, and any other start reads its
+first beat again. The specification does not say whether an empty good bag
+ends such a run, so each beat's count must lie between the counts of the two
+readings.
+
+``dv/numpy/gen_varint_vectors.py`` is a second encoder and decoder in Python,
+written from the specification alone. It splits a range into varints first
+and then takes the earliest event, where the model walks the bytes once. It
+writes ``dv/tests/cases/varint_vectors.txt`` (generated with a fixed seed and
+committed): varints of every length with every padding, zigzag values, well
+formed ranges of every length and mix of lengths, tenth bytes of 0x01,
+negative deltas and sums that wrap, tenth bytes of 0x02 to 0x7F and 0x80 to
+0xFF, varints of 11 to 13 bytes, cut ranges, missing and extra varints,
+leftover bytes, and error bytes and 32-byte runs of them before, at and after
+each kind of break and in leftovers. ``model_vectors`` runs the model's
+decoder and the testbench's encoder on it and compares every issued ID and
+every item's flag, and ``make lint`` regenerates the file with ``--check``.
+
 Hot-row cache
 -------------
 
@@ -348,7 +411,8 @@ line adjust latency, backpressure and the job mix.
      - Stimulus
      - Review finding
    * - ``model_vectors``
-     - reference arithmetic against NumPy
+     - reference arithmetic against NumPy, the varint decoder and encoder
+       against Python
      -
    * - ``regs``
      - a reset of three edges with a read of ``STATUS`` and a write in its
@@ -699,6 +763,48 @@ line adjust latency, backpressure and the job mix.
      - the ``bandwidth`` workload on INT8 row-wise rows of R = 2
        (``+FMT=2``) or INT4 row-wise rows of R = 1 (``+FMT=3``)
      -
+   * - ``packed_modes``
+     - packed jobs of every pooling mode and policy on hashed and direct
+       tables with a fifth of the varints overlong; it fails without a good
+       bag of each mode, of each indexing and a weighted item
+     -
+   * - ``packed_formats``
+     - packed jobs on tables of every row format with Df below C; it fails
+       without a good bag of each format
+     -
+   * - ``packed_cache_keep``
+     - eight packed jobs on one table set with all-way masks, hot IDs and
+       keep cache, at 256 and 64 KB
+     -
+   * - ``packed_inter``
+     - ``inter_random`` with packed IDs, row and stream errors at a rate
+     -
+   * - ``packed_lengths``
+     - varints padded to random lengths, IDs far from the one before,
+       repeats and IDs out of range; it fails without a good varint of each
+       length 1 to 10, a tenth byte of 0x01, a negative delta and a sum that
+       wraps
+     -
+   * - ``packed_ten_byte_runs``
+     - 24 to 32 samples of eight bags of one ID in a 10-byte varint on
+       hashed tables; it fails below 100 good bags of one ID or with a
+       shorter varint
+     -
+   * - ``packed_ranges``
+     - ranges that step back, junk ranges of bags that read no IDs, bad
+       tables, malformed offsets and empty bags; it fails without a step
+       back or a junk range
+     -
+   * - ``packed_raw_mix``
+     - raw and packed jobs in turn, so each follows the other
+     -
+   * - ``packed_bandwidth``
+     - the ``bandwidth`` workload with packed IDs
+     -
+   * - ``packed_rate``
+     - five raw and five packed jobs of 64-byte rows with varints of 3
+       bytes (``+VARINT=3``) or 10 bytes on hashed tables (``+VARINT=10``)
+     -
    * - ``stall_mix``
      - six jobs, every third an embedding job and the others interaction
        jobs with a projection of up to 32 columns, 4 to 8 samples of 2 to
@@ -970,6 +1076,19 @@ on the pool's, below 0.88 at 192 cycles or 0.80 at 480. Both fail a pool
 share above L/(L+1) and a row port share above that bound, halved for INT4
 rows. Pooling 20 and 32 run in ``make test``.
 
+The ``packed_bandwidth`` case runs the ``bandwidth`` workload with packed IDs
+and prints ``MEASURE row_busy_packed_pP_lL``, with the same targets, at pooling
+20 and 32 and 192 and 480 cycles (``top_bw_packed_*``). The ``packed_rate``
+case runs five raw jobs and then five packed jobs of 64-byte rows at pooling
+20 and 192 +/- 64 cycles, each set measured over its jobs 2 to 5, and prints
+``MEASURE row_busy_raw_vV_pP_lL`` and ``MEASURE row_busy_packed_vV_pP_lL``.
+It fails when the packed figure is more than one percentage point below the
+raw one. Its varints are all 3 bytes on direct tables of 1M rows, whose
+zigzag deltas fit in 21 bits, or all 10 bytes on hashed tables with 64-bit
+IDs. Both cases print the ID stream's bytes read per ID, the R beats on
+stream ID 2 times 32 over the IDs, as ``MEASURE id_bytes_per_id_*``, and the
+rate case fails unless the packed jobs read fewer than the raw ones.
+
 The same workload runs with the cache on and all ways allowed
 (``top_cache_bw_p20_l192`` in ``make test``, the other three in
 ``make test-long``) and must meet the same targets. ``cache_zipf`` runs it
@@ -1102,6 +1221,10 @@ feature inside the design in every run.
        splits
      - ``format_row_err``, ``format_wdog``, ``format_abort``,
        ``format_reset``, ``format_cross4k``, ``format_error_workload``
+   * - packed ID streams: offset pairs, varints and zigzag deltas, shared
+       beats, BAD_IDS and ``ERR_BAD_IDS``
+     - ``model_vectors`` against Python, ``packed_*``; every case with a
+       packed job checks ``ERR_BAD_IDS``
 
 ``make lint-header`` compiles the C header with its layout checks and then
 compares the specification's register map with the header and with the RTL
@@ -1337,7 +1460,7 @@ bags are relative to the parameters: ``one`` is 1, ``below_half`` 2 to N/2 -
    * - ``cg_status``
      - every cause bit set in a status word
      - bad_len, bad_offsets, bad_table, range, fetch, row_err, row_timeout,
-       row_qparam
+       row_qparam, bad_ids
    * - ``cg_result``
      - every status record read back
      - ok, bags_bad, bad_desc, desc_fetch, write_err, aborted
@@ -1389,6 +1512,13 @@ bags are relative to the parameters: ``one`` is 1, ``below_half`` 2 to N/2 -
    * - ``cg_qparam``
      - every status word with ROW_QPARAM
      - alone, with_other_causes
+   * - ``cg_packed``
+     - every varint of a good packed bag, and every packed status word
+       with BAD_IDS
+     - ``cp_varint_length`` (bytes 1 to 10, tenth_byte_one),
+       ``cp_bad_ids`` (range_below_n, range_above_10n,
+       tenth_byte_above_one, varint_of_11_bytes, range_ends_inside,
+       varint_missing, byte_left_over)
 
 Bags in flight are not visible at the ports. The testbench takes bag headers
 and retirements from the checker bound to the top (the signals it already
