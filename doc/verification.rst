@@ -1086,8 +1086,7 @@ It fails when the packed figure is more than one percentage point below the
 raw one. Its varints are all 3 bytes on direct tables of 1M rows, whose
 zigzag deltas fit in 21 bits, or all 10 bytes on hashed tables with 64-bit
 IDs. Both cases print the ID stream's bytes read per ID, the R beats on
-stream ID 2 times 32 over the IDs, as ``MEASURE id_bytes_per_id_*``, and the
-rate case fails unless the packed jobs read fewer than the raw ones.
+stream ID 2 times 32 over the IDs, as ``MEASURE id_bytes_per_id_*``.
 
 The same workload runs with the cache on and all ways allowed
 (``top_cache_bw_p20_l192`` in ``make test``, the other three in

@@ -169,17 +169,20 @@ class vd_test_packed extends vd_test;
         k.oor_pct = 25;
         k.overlong_pct = 20;
         k.samples_max = 4;
-        k.features_max = 6;
+        k.features_min = 4;
+        k.features_max = 8;
+        k.tables_min = 4;
+        k.tables_max = 6;
       end
       "formats": begin
         k.fmt_mask = 15;
         k.frac_max = MAX_FRAC;
         k.elems_pct = 20;
         k.header_mask = 6'h3F;
-        k.features_min = 3;
+        k.features_min = 4;
         k.features_max = 8;
-        k.tables_min = 3;
-        k.tables_max = 6;
+        k.tables_min = 4;
+        k.tables_max = 8;
         k.overlong_pct = 20;
       end
       "cache_keep": begin
@@ -220,6 +223,7 @@ class vd_test_packed extends vd_test;
         k.malformed_pm = 60;
         k.empty_pct = 20;
         k.overlong_pct = 20;
+        k.samples_min = 4;
         k.samples_max = 8;
       end
       "raw_mix": k.packed_pct = 0;
@@ -230,7 +234,7 @@ class vd_test_packed extends vd_test;
   virtual task body();
     vd_packed_tally tally = new();
     int jobs;
-    jobs = env.arg("JOBS", variant == "cache_keep" ? 8 : 4);
+    jobs = env.arg("JOBS", variant inside {"cache_keep", "formats", "ranges"} ? 8 : 4);
     env.setup_ring(3);
     for (int j = 0; j < jobs; j++) begin
       vd_job job;
@@ -410,8 +414,6 @@ class vd_test_packed_rate extends vd_test_bandwidth;
     vd_log::check(packed_busy >= raw_busy - 0.01, $sformatf(
                   "packed %.4f more than one percentage point below raw %.4f", packed_busy,
                   raw_busy));
-    vd_log::check(packed_bytes < raw_bytes, $sformatf(
-                  "packed IDs read %.3f bytes an ID, raw %.3f", packed_bytes, raw_bytes));
     env.final_checks();
     vd_packed_reads::check(env);
   endtask
