@@ -780,10 +780,10 @@ line adjust latency, backpressure and the job mix.
      - ``inter_random`` with packed IDs, row and stream errors at a rate
      -
    * - ``packed_lengths``
-     - varints padded to random lengths, IDs far from the one before,
-       repeats and IDs out of range; it fails without a good varint of each
-       length 1 to 10, a tenth byte of 0x01, a negative delta and a sum that
-       wraps
+     - varints of random lengths from their shortest to 10 bytes, IDs far
+       from the one before, repeats and IDs out of range under the zero and
+       clamp policies; it fails without a good varint of each length 1 to
+       10, a tenth byte of 0x01, a negative delta and a sum that wraps
      -
    * - ``packed_ten_byte_runs``
      - 24 to 32 samples of eight bags of one ID in a 10-byte varint on
@@ -1415,6 +1415,30 @@ side by side.
        row-wise rows, and the pool taking a pass in as many cycles on INT4
        row-wise rows (Performance targets)
      - ``format_bandwidth`` (``top_bw_rw8_*``, ``top_bw_rw4_*``)
+   * - offset pairs at an 8-byte aligned ``offsets_addr``, the stream at any
+       alignment, ``id_bytes`` read only with ``packed_ids`` (Job
+       descriptor)
+     - every ``packed_*`` case; the stream's first byte and length are
+       drawn for each job, and raw jobs keep a random word at 0x3C
+   * - varints of 1 to 10 bytes with redundant forms, a tenth byte of 0x00
+       or 0x01, zigzag deltas summed modulo 2^64 from 0 in each bag (Packed
+       ID streams)
+     - ``model_vectors`` against Python; ``packed_lengths``,
+       ``packed_ten_byte_runs``
+   * - pairs validated in the order of the raw offsets with BAD_IDS for a
+       byte length outside n to 10n, and the decode outcome in byte order
+       (Packed ID streams)
+     - ``model_vectors`` for every event kind; the scoreboard on every
+       packed bag; ``packed_ranges`` for ranges that step back and junk
+       ranges
+   * - a good bag starting in the last beat read for the previous good bag
+       reads that beat once (Packed ID streams)
+     - the beat read check of the ``packed_*`` cases without stream errors
+   * - the bandwidth targets with packed IDs, and packed jobs of 3-byte and
+       10-byte varints within one percentage point of raw IDs (Performance
+       targets)
+     - ``packed_bandwidth`` (``top_bw_packed_*``), ``packed_rate``
+       (``top_packed_rate_v3``, ``top_packed_rate_v10``)
 
 After an abort at most five row ARs may still go out: two in the row port's
 address slice, the second half of a split read, and the read in the miss

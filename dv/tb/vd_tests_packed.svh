@@ -195,10 +195,12 @@ class vd_test_packed extends vd_test;
       end
       "lengths": begin
         k.hashed_pct = 50;
-        k.overlong_pct = 40;
-        k.wide_delta_pct = 15;
+        k.varint_lengths = 11'h7FE;
+        k.wide_delta_pct = 10;
         k.repeat_pct = 20;
         k.oor_pct = 20;
+        k.policy_mask = 1 << POLICY_ZERO | 1 << POLICY_CLAMP;
+        k.samples_min = 2;
         k.samples_max = 6;
         k.len_max = 40;
       end
@@ -234,7 +236,7 @@ class vd_test_packed extends vd_test;
   virtual task body();
     vd_packed_tally tally = new();
     int jobs;
-    jobs = env.arg("JOBS", variant inside {"cache_keep", "formats", "ranges"} ? 8 : 4);
+    jobs = env.arg("JOBS", variant inside {"cache_keep", "formats", "ranges", "lengths"} ? 8 : 4);
     env.setup_ring(3);
     for (int j = 0; j < jobs; j++) begin
       vd_job job;
