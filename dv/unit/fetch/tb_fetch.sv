@@ -17,6 +17,7 @@ module tb_fetch;
   int              fq_ready_percent;
   int              cmd_percent;
   int              job_count;
+  int              packed_percent;
   int              max_cycles;
   longint unsigned salt;
 
@@ -80,7 +81,7 @@ module tb_fetch;
   wire                         fq_job_last;
   wire [        `VD_KEY_W-1:0] fq_key;
   wire [        `VD_WGT_W-1:0] fq_weight;
-  wire                         fq_flag;
+  wire [       `VD_IFLAG_W-1:0] fq_flag;
   wire [     `VD_BUS_ID_W-1:0] m_axi_arid;
   wire [       `VD_ADDR_W-1:0] m_axi_araddr;
   wire [                  7:0] m_axi_arlen;
@@ -206,6 +207,18 @@ module tb_fetch;
     return (mix64(beat ^ salt) % 1000) < err_permille;
   endfunction
 
+  // ID STREAM READS OF PACKED JOBS
+  // A packed stream's beat may be read more than once, and read_poison fails one read of it
+  // alone (beat * 16 + read number), so each bag must see the answer of its own read.
+  int id_reads_seen [longint unsigned];
+  int id_reads_model[longint unsigned];
+  bit packed_beat   [longint unsigned];
+  bit read_poison   [longint unsigned];
+
+  function automatic bit id_read_err(longint unsigned beat, int number);
+    return beat_err(beat) || read_poison.exists(beat * 16 + number);
+  endfunction
+
   function automatic void write_byte(longint unsigned addr, bit [7:0] value);
     bit [`VD_BUSDATA_W-1:0] data;
     data = beat_data(addr >> 5);
@@ -286,6 +299,11 @@ module tb_fetch;
         if (m_axi_rready !== 1'b1) fail("RREADY low while RVALID");
         r_count++;
         if (m_axi_rid != `VD_RID_CMD) last_stream_beat = cycle;
+        if (m_axi_rid == `VD_RID_IDS) begin
+          longint unsigned beat;
+          beat = pending[m_axi_rid][0].beat;
+          id_reads_seen[beat] = id_reads_seen.exists(beat) ? id_reads_seen[beat] + 1 : 1;
+        end
         pending[m_axi_rid][0].beat++;
         pending[m_axi_rid][0].left--;
         if (pending[m_axi_rid][0].left == 0) begin
@@ -301,8 +319,8 @@ module tb_fetch;
         m_axi_rvalid <= 1'b1;
         m_axi_rid <= pick[`VD_BUS_ID_W-1:0];
         m_axi_rdata <= beat_data(pending[pick][0].beat);
-        m_axi_rresp <= beat_err(
-            pending[pick][0].beat
+        m_axi_rresp <= stream_err(
+            pick, pending[pick][0].beat
         ) ? ($urandom_range(
             1, 0
         ) ? `VD_AXI_SLVERR : `VD_AXI_DECERR) : ($urandom_range(
@@ -314,6 +332,11 @@ module tb_fetch;
       end
     end
   end
+
+  function automatic bit stream_err(int id, longint unsigned beat);
+    if (id != `VD_RID_IDS) return beat_err(beat);
+    return id_read_err(beat, id_reads_seen.exists(beat) ? id_reads_seen[beat] : 0);
+  endfunction
 
   function automatic int stream_bursts_open();
     return bursts_open[`VD_RID_OFFSETS] + bursts_open[`VD_RID_IDS] + bursts_open[`VD_RID_WEIGHTS];
@@ -408,6 +431,11 @@ module tb_fetch;
     int unsigned      poison_count          = 2;
     bit               all_weighted          = 0;
     bit               manual                = 0;
+    bit               packed_ids            = 0;
+    int unsigned      varint_length         = 0;  // 0 draws a length for each varint
+    int unsigned      malformed_percent     = 8;
+    int unsigned      gap_percent           = 3;
+    int unsigned      step_back_percent     = 4;
 
     bit               bank;
     feature_t         fm                [];
@@ -419,6 +447,9 @@ module tb_fetch;
     int unsigned      stride;
     int unsigned      num_ids;
     int unsigned      offsets           [];
+    int unsigned      byte_offsets      [];
+    byte unsigned     stream            [$];
+    int unsigned      id_bytes;
 
     constraint shape_c {
       samples inside {[1 : max_samples]};
@@ -433,6 +464,7 @@ module tb_fetch;
       if (manual) return;
       make_features();
       make_offsets();
+      if (packed_ids) make_stream();
       place();
     endfunction
 
@@ -484,9 +516,159 @@ module tb_fetch;
       end
     endfunction
 
+    // PACKED STREAM
+    // Bags with good bounds take their n varints where the last bag ended. A few ranges are
+    // malformed, padded past 10n so that the next bag starts after a gap, or end before they
+    // start so that the next bag steps back to an earlier varint. The decoder of the model,
+    // not this generator, gives every outcome.
+    int unsigned starts[$];  // varint boundaries of the unbroken run that ends the stream
+
+    function int unsigned varint_size();
+      if (varint_length != 0) return varint_length;
+      case ($urandom_range(9, 0))
+        0, 1, 2, 3: return 1;
+        4, 5: return 2;
+        6: return 3;
+        7: return $urandom_range(9, 4);
+        default: return 10;
+      endcase
+    endfunction
+
+    function void push_varint(int unsigned size);
+      longint unsigned value;
+      value = {$urandom, $urandom};
+      if (size < 10) value = value & ((64'd1 << (7 * size)) - 1);
+      starts.push_back(stream.size());
+      for (int i = 0; i < size; i++)
+        stream.push_back(8'(value >> (7 * i)) & 8'h7F | (i < size - 1 ? 8'h80 : 8'h00));
+    endfunction
+
+    function void push_junk(int unsigned count);
+      repeat (count) stream.push_back($urandom_range(255, 0));
+      starts.delete();
+    endfunction
+
+    function void make_stream();
+      int unsigned position;
+      int unsigned at;
+      bit beyond[];
+      stream.delete();
+      starts.delete();
+      byte_offsets = new[bags() + 1];
+      beyond = new[bags() + 1];
+      push_junk($urandom_range(3, 0));
+      byte_offsets[0] = stream.size();
+      position = stream.size();
+      at = 0;
+      for (int k = 0; k < bags(); k++) begin
+        int unsigned n;
+        int unsigned pick;
+        bit bounded;
+        bounded = offsets[k+1] >= offsets[k] && offsets[k+1] <= num_ids &&
+            offsets[k+1] - offsets[k] <= `VD_MAX_BAG_LEN;
+        n = bounded ? offsets[k+1] - offsets[k] : 0;
+        pick = $urandom_range(99, 0);
+
+        // step back to an earlier varint, which makes this bag BAD_OFFSETS
+        if (pick < step_back_percent && starts.size() != 0 && starts[0] < position) begin
+          int unsigned index;
+          index = $urandom_range(starts.size() - 1, 0);
+          while (starts[index] >= position) index--;
+          byte_offsets[k+1] = starts[index];
+          position = starts[index];
+          at = index;
+          continue;
+        end
+        if (pick < step_back_percent + 3 && k + 1 < bags()) begin
+          beyond[k+1] = 1'b1;
+          byte_offsets[k+1] = position;
+          continue;
+        end
+
+        // inside the stream, behind a step back, bags walk the varints that are there
+        if (position < stream.size()) begin
+          at = at + (bounded ? n : 0);
+          while (at > starts.size()) push_varint(varint_size());
+          position = (at < starts.size()) ? starts[at] : stream.size();
+          byte_offsets[k+1] = position;
+          continue;
+        end
+
+        if (!bounded) begin
+          repeat ($urandom_range(4, 0)) push_varint(varint_size());
+        end else if (pick >= 100 - malformed_percent) begin
+          case ($urandom_range(6, 0))
+            0: begin
+              // short of n bytes
+              if (n != 0) repeat ($urandom_range(n - 1, 0)) push_varint(1);
+            end
+            1: push_junk(10 * n + $urandom_range(20, 1));
+            2: begin
+              // a tenth byte above 0x01, sometimes with bit 7 and an eleventh byte
+              int unsigned bad;
+              bad = $urandom_range(n == 0 ? 0 : n - 1, 0);
+              for (int j = 0; j < bad; j++) push_varint($urandom_range(3, 1));
+              repeat (9) stream.push_back(8'h80 | $urandom_range(127, 0));
+              case ($urandom_range(3, 0))
+                0: stream.push_back(8'h02);
+                1: stream.push_back(8'h80);
+                2: stream.push_back(8'hFF);
+                default: stream.push_back($urandom_range(255, 2));
+              endcase
+              if (stream[stream.size()-1][7]) stream.push_back($urandom_range(127, 0));
+              starts.delete();
+              for (int j = bad + 1; j < n; j++) push_varint(1);
+            end
+            3: begin
+              // the range ends inside its last varint, whose tail starts the next range
+              if (n != 0) begin
+                int unsigned size;
+                for (int j = 0; j + 1 < n; j++) push_varint(varint_size());
+                size = $urandom_range(10, 2);
+                push_varint(size);
+                position = stream.size() - $urandom_range(size - 1, 1);
+                starts.delete();
+                starts.push_back(position);
+                at = 0;
+                byte_offsets[k+1] = position;
+                continue;
+              end
+            end
+            4: begin
+              // one varint fewer than n, the first two bytes long
+              for (int j = 0; j + 1 < n; j++) push_varint(j == 0 ? 2 : varint_size());
+            end
+            5: begin
+              // one varint more than n
+              for (int j = 0; j <= n; j++) push_varint($urandom_range(3, 1));
+            end
+            default: begin
+              // n varints and a stray byte or two
+              for (int j = 0; j < n; j++) push_varint(varint_size());
+              push_junk($urandom_range(2, 1));
+            end
+          endcase
+        end else if (pick >= 100 - malformed_percent - gap_percent) begin
+          // padded past 10n, so the next good bag starts after a gap
+          for (int j = 0; j < n; j++) push_varint(varint_size());
+          push_junk(9 * n + $urandom_range(40, 1));
+        end else begin
+          for (int j = 0; j < n; j++) push_varint(varint_size());
+        end
+        position = stream.size();
+        at = starts.size();
+        byte_offsets[k+1] = position;
+      end
+      id_bytes = stream.size() + $urandom_range(3, 0);
+      push_junk(id_bytes - stream.size());
+      for (int k = 1; k <= bags(); k++) begin
+        if (beyond[k]) byte_offsets[k] = id_bytes + $urandom_range(20, 1);
+      end
+    endfunction
+
     function void place();
-      offsets_addr = next_region(4 * (bags() + 1)) & ~64'd3;
-      ids_addr = next_region(8 * num_ids + 8) & ~64'd7;
+      offsets_addr = next_region((packed_ids ? 8 : 4) * (bags() + 1)) & (packed_ids ? ~64'd7 : ~64'd3);
+      ids_addr = packed_ids ? next_region(id_bytes + 1) : next_region(8 * num_ids + 8) & ~64'd7;
       weights_addr = next_region(num_ids + 1);
       emb_addr = next_region(64) & ~64'd63;
       status_addr = next_region(4) & ~64'd3;
@@ -503,6 +685,8 @@ module tb_fetch;
       data[`VD_JOB_EMB_ADDR] = emb_addr;
       data[`VD_JOB_STRIDE] = stride;
       data[`VD_JOB_STATUS_ADDR] = status_addr;
+      data[`VD_JOB_PACKED] = packed_ids;
+      data[`VD_JOB_ID_BYTES] = packed_ids ? id_bytes : $urandom;
       return data;
     endfunction
   endclass
@@ -539,6 +723,10 @@ module tb_fetch;
 
   // Stream contents go into memory, with a few beats of each array poisoned.
   function automatic void load_memory(fetch_job job);
+    if (job.packed_ids) begin
+      load_packed(job);
+      return;
+    end
     for (int k = 0; k <= job.bags(); k++) write_word(job.offsets_addr + 4 * k, job.offsets[k], 4);
     for (int i = 0; i < job.num_ids; i++) begin
       write_word(job.ids_addr + 8 * i, {$urandom, $urandom}, 8);
@@ -551,6 +739,27 @@ module tb_fetch;
         poisoned[(job.ids_addr+8*$urandom_range(job.num_ids-1, 0))>>5]   = 1'b1;
         poisoned[(job.weights_addr+$urandom_range(job.num_ids-1, 0))>>5] = 1'b1;
       end
+    end
+  endfunction
+
+  function automatic void load_packed(fetch_job job);
+    for (int k = 0; k <= job.bags(); k++) begin
+      write_word(job.offsets_addr + 8 * k, job.offsets[k], 4);
+      write_word(job.offsets_addr + 8 * k + 4, job.byte_offsets[k], 4);
+    end
+    foreach (job.stream[i]) write_byte(job.ids_addr + i, job.stream[i]);
+    for (int i = 0; i < job.num_ids; i++) write_byte(job.weights_addr + i, $urandom_range(255, 0));
+
+    // Beats a little past the stream are watched too, for reads outside it.
+    for (longint unsigned beat = job.ids_addr >> 5; beat <= (job.ids_addr + job.id_bytes + 32) >> 5;
+         beat++)
+      packed_beat[beat] = 1'b1;
+    for (int index = 0; index < job.poison_count; index++) begin
+      if ($urandom_range(3, 0) == 0)
+        poisoned[(job.offsets_addr+8*$urandom_range(job.bags(), 0))>>5] = 1'b1;
+      if (job.id_bytes != 0 && $urandom_range(1, 0) == 0)
+        poisoned[(job.ids_addr+$urandom_range(job.id_bytes-1, 0))>>5] = 1'b1;
+      if (job.num_ids != 0) poisoned[(job.weights_addr+$urandom_range(job.num_ids-1, 0))>>5] = 1'b1;
     end
   endfunction
 
@@ -571,7 +780,7 @@ module tb_fetch;
     bit                   job_last;
     longint unsigned      key;
     bit [`VD_WGT_W-1:0]   weight;
-    bit                   flag;
+    bit [`VD_IFLAG_W-1:0] flag;
     bit                   job_first;
     bit                   job_end;
   } fq_item_t;
@@ -582,6 +791,10 @@ module tb_fetch;
   // since FETCH never shares a status word with bits 0 to 2.
   function automatic void model_job(fetch_job job);
     longint unsigned sample_base;
+    if (job.packed_ids) begin
+      model_packed_job(job);
+      return;
+    end
     sample_base = job.emb_addr;
     for (int k = 0; k < job.bags(); k++) begin
       int unsigned f;
@@ -629,7 +842,7 @@ module tb_fetch;
         weighted = (job.fm[f].mode == `VD_MODE_WSUM);
         item.key = read_word(job.ids_addr + 8 * i, 8);
         item.weight = weighted ? read_byte(job.weights_addr + i) : 8'd0;
-        item.flag = beat_err((job.ids_addr + 8 * i) >> 5) ||
+        item.flag[`VD_IFLAG_FETCH] = beat_err((job.ids_addr + 8 * i) >> 5) ||
             (weighted && beat_err((job.weights_addr + i) >> 5));
         item.job_end = header.job_last && (i == high - 1);
         expected.push_back(item);
@@ -637,6 +850,217 @@ module tb_fetch;
       if (f == job.features - 1) sample_base = sample_base + job.stride;
     end
   endfunction
+
+  // PACKED JOBS
+  // Validation adds BAD_IDS on the byte length. The range of a good bag is then decoded in byte
+  // order, each byte with the answer of the read that served it: a bag whose range starts in
+  // the last beat read for the previous good bag of the job shares that read, and every other
+  // beat is a new read. An empty good bag reads nothing and leaves that beat as it was.
+  localparam bit [`VD_IFLAG_W-1:0] FLAG_FETCH = 1 << `VD_IFLAG_FETCH;
+  localparam bit [`VD_IFLAG_W-1:0] FLAG_BAD_IDS = 1 << `VD_IFLAG_BAD_IDS;
+
+  longint packed_last_beat;
+  int     packed_last_read;
+  int     packed_items;
+  int     packed_bad_ids_items;
+  int     packed_fetch_items;
+  int     packed_bad_ids_bags;
+
+  // outcome of each bag of the last packed job modelled: cause, first flagged item, its flag
+  bit [`VD_CAUSE_W-1:0] outcome_cause[$];
+  int                   outcome_item [$];
+  bit [ `VD_IFLAG_W-1:0] outcome_flag [$];
+
+  function automatic longint unsigned unzigzag(longint unsigned value);
+    return (value >> 1) ^ (-(value & 64'd1));
+  endfunction
+
+  // Items of a good bag: keys, and the flags from the first event in byte order
+  function automatic void decode_bag(fetch_job job, int unsigned low, int unsigned high,
+                                     int unsigned count, ref longint unsigned keys[],
+                                     ref bit [`VD_IFLAG_W-1:0] flags[]);
+    int read_of[longint unsigned];
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned id;
+    int unsigned position;
+    int event_item;
+    bit [`VD_IFLAG_W-1:0] event_flag;
+    bit leftover;
+    keys  = new[count];
+    flags = new[count];
+    foreach (flags[j]) flags[j] = '0;
+    if (count == 0) return;
+
+    first = (job.ids_addr + low) >> 5;
+    last  = (job.ids_addr + high - 1) >> 5;
+    for (longint unsigned beat = first; beat <= last; beat++) begin
+      if (beat == first && longint'(beat) == packed_last_beat) begin
+        read_of[beat] = packed_last_read;
+      end else begin
+        read_of[beat] = id_reads_model.exists(beat) ? id_reads_model[beat] : 0;
+        id_reads_model[beat] = read_of[beat] + 1;
+      end
+    end
+    packed_last_beat = last;
+    packed_last_read = read_of[last];
+
+    position = low;
+    id = 0;
+    event_item = count;
+    leftover = 1'b0;
+    for (int j = 0; j < count && event_item == count; j++) begin
+      longint unsigned value;
+      int size;
+      bit more;
+      value = 0;
+      size  = 0;
+      more  = 1'b1;
+      while (more) begin
+        longint unsigned beat;
+        bit [7:0] data;
+        if (position >= high) begin
+          event_item = j;
+          event_flag = FLAG_BAD_IDS;
+          break;
+        end
+        beat = (job.ids_addr + position) >> 5;
+        if (id_read_err(beat, read_of[beat])) begin
+          event_item = j;
+          event_flag = FLAG_FETCH;
+          break;
+        end
+        data = read_byte(job.ids_addr + position);
+        position++;
+        size++;
+        if (size == `VD_MAX_VARINT && data > 8'h01) begin
+          event_item = j;
+          event_flag = FLAG_BAD_IDS;
+          break;
+        end
+        value = value | (longint'(data[6:0]) << (7 * (size - 1)));
+        more  = data[7];
+      end
+      if (event_item == count) begin
+        id = id + unzigzag(value);
+        keys[j] = id;
+      end
+    end
+    if (event_item == count && position < high) begin
+      event_item = count - 1;
+      leftover = 1'b1;
+      event_flag = id_read_err((job.ids_addr + position) >> 5,
+                               read_of[(job.ids_addr+position)>>5]) ? FLAG_FETCH : FLAG_BAD_IDS;
+    end
+    for (int j = event_item; j < count; j++) begin
+      if (!leftover || j == count - 1) flags[j] = event_flag;
+    end
+    if (event_item < count) begin
+      outcome_item[$]  = event_item;
+      outcome_flag[$]  = event_flag;
+    end
+  endfunction
+
+  function automatic void model_packed_job(fetch_job job);
+    longint unsigned sample_base;
+    sample_base = job.emb_addr;
+    packed_last_beat = -1;
+    outcome_cause.delete();
+    outcome_item.delete();
+    outcome_flag.delete();
+    for (int k = 0; k < job.bags(); k++) begin
+      int unsigned f;
+      int unsigned low;
+      int unsigned high;
+      int unsigned first_byte;
+      int unsigned end_byte;
+      int unsigned count;
+      bit offset_err;
+      bit table_bad;
+      fq_item_t header;
+      longint unsigned keys[];
+      bit [`VD_IFLAG_W-1:0] flags[];
+      f = k % job.features;
+      low = job.offsets[k];
+      high = job.offsets[k+1];
+      first_byte = job.byte_offsets[k];
+      end_byte = job.byte_offsets[k+1];
+      offset_err = beat_err((job.offsets_addr + 8 * k) >> 5) ||
+          beat_err((job.offsets_addr + 8 * (k + 1)) >> 5);
+      table_bad = !job.fm[f].ok;
+      header = '{default: 0};
+      header.hdr = 1'b1;
+      header.bank = job.bank;
+      header.table_number = job.fm[f].table_number;
+      header.mode = job.fm[f].mode;
+      header.beats = job.fm[f].beats;
+      header.fmt = job.fm[f].fmt;
+      header.frac = job.fm[f].frac;
+      header.elems = job.fm[f].elems;
+      if (table_bad) header.cause[`VD_CAUSE_BAD_TABLE] = 1'b1;
+      if (offset_err) begin
+        if (!table_bad) header.cause[`VD_CAUSE_FETCH] = 1'b1;
+      end else if (high < low || end_byte < first_byte || high > job.num_ids ||
+                   end_byte > job.id_bytes) begin
+        header.cause[`VD_CAUSE_BAD_OFFSETS] = 1'b1;
+      end else if (high - low > `VD_MAX_BAG_LEN) begin
+        header.cause[`VD_CAUSE_BAD_LEN] = 1'b1;
+      end else if (end_byte - first_byte < high - low ||
+                   end_byte - first_byte > `VD_MAX_VARINT * (high - low)) begin
+        header.cause[`VD_CAUSE_BAD_IDS] = 1'b1;
+      end
+      count = (header.cause == 0) ? high - low : 0;
+      header.count = count;
+      header.emb_addr = sample_base + job.fm[f].offset;
+      header.stat_addr = job.status_addr + 4 * k;
+      header.job_last = (k == job.bags() - 1);
+      header.job_first = (k == 0);
+      header.job_end = header.job_last && count == 0;
+      expected.push_back(header);
+      outcome_cause.push_back(header.cause);
+      outcome_item.push_back(-1);
+      outcome_flag.push_back('0);
+      decode_bag(job, first_byte, end_byte, count, keys, flags);
+      for (int j = 0; j < count; j++) begin
+        fq_item_t item;
+        bit weighted;
+        item = '{default: 0};
+        item.fmt = job.fm[f].fmt;
+        item.frac = job.fm[f].frac;
+        weighted = (job.fm[f].mode == `VD_MODE_WSUM);
+        item.key = keys[j];
+        item.weight = weighted ? read_byte(job.weights_addr + low + j) : 8'd0;
+        item.flag = flags[j];
+        if (weighted && beat_err((job.weights_addr + low + j) >> 5))
+          item.flag[`VD_IFLAG_FETCH] = 1'b1;
+        item.job_end = header.job_last && (j == count - 1);
+        expected.push_back(item);
+        packed_items++;
+        if (flags[j][`VD_IFLAG_BAD_IDS]) packed_bad_ids_items++;
+        if (flags[j][`VD_IFLAG_FETCH]) packed_fetch_items++;
+      end
+      if (header.cause[`VD_CAUSE_BAD_IDS]) packed_bad_ids_bags++;
+      if (f == job.features - 1) sample_base = sample_base + job.stride;
+    end
+  endfunction
+
+  // Every watched beat of the packed streams read as often as the sharing rule says
+  task automatic check_id_reads();
+    int reported;
+    reported = 0;
+    foreach (packed_beat[beat]) begin
+      int seen;
+      int want;
+      seen = id_reads_seen.exists(beat) ? id_reads_seen[beat] : 0;
+      want = id_reads_model.exists(beat) ? id_reads_model[beat] : 0;
+      checks++;
+      if (seen != want && reported < 8) begin
+        reported++;
+        fail($sformatf("packed stream beat at %h read %0d times, expected %0d", beat << 5, seen,
+                       want));
+      end
+    end
+  endtask
 
   // SCOREBOARD
   int     jobs_done;
@@ -716,15 +1140,15 @@ module tb_fetch;
           // The key and weight of a flagged item carry no data.
           match = !seen.hdr && seen.flag == want.flag && seen.fmt == want.fmt &&
               seen.frac == want.frac &&
-              (want.flag || (seen.key == want.key && seen.weight == want.weight));
+              (want.flag != 0 || (seen.key == want.key && seen.weight == want.weight));
           items_seen++;
-          if (want.flag) flagged_seen++;
+          if (want.flag != 0) flagged_seen++;
           if (first_item_cycle < 0) first_item_cycle = cycle;
           last_item_cycle = cycle;
         end
         if ($isunknown(
                 {fq_hdr, fq_cause, fq_count, fq_flag, fq_key, fq_weight, fq_emb_addr}
-            ) && !want.flag)
+            ) && want.flag == 0)
           match = 1'b0;
         if (!match) fail($sformatf("saw %s, expected %s", describe(seen), describe(want)));
         if (want.job_first && job_end_cycle >= 0 && cycle - job_end_cycle > job_gap)
@@ -782,6 +1206,7 @@ module tb_fetch;
       job = new_job();
       job.max_samples = max_samples;
       job.max_features = max_features;
+      job.packed_ids = ($urandom_range(99, 0) < packed_percent);
       if (!job.randomize()) fail("job randomization failed");
       load_memory(job);
       run_job(job, number);
@@ -922,6 +1347,419 @@ module tb_fetch;
     run_job(job, number++);
   endtask
 
+  // DIRECTED PACKED JOBS
+  // A job is built bag by bag: bag k takes n IDs and its bytes go at the end of the stream,
+  // where its range ends. It starts where bag k-1 ended, unless a case sets the bounds by hand.
+  function automatic fetch_job packed_manual(int unsigned samples, int unsigned features,
+                                             bit weighted);
+    fetch_job job;
+    job = new_job();
+    job.manual = 1;
+    job.packed_ids = 1;
+    job.samples = samples;
+    job.features = features;
+    job.all_weighted = weighted;
+    job.make_features();
+    for (int f = 0; f < features; f++) job.fm[f].ok = 1'b1;
+    job.offsets = new[samples * features + 1];
+    job.byte_offsets = new[samples * features + 1];
+    job.offsets[0] = $urandom_range(7, 0);
+    job.byte_offsets[0] = 0;
+    job.num_ids = job.offsets[0];
+    job.stream.delete();
+    job.poison_count = 0;
+    return job;
+  endfunction
+
+  function automatic void packed_bag(fetch_job job, int k, int unsigned count,
+                                     ref byte unsigned bytes[$]);
+    job.offsets[k+1] = job.offsets[k] + count;
+    if (job.offsets[k+1] > job.num_ids) job.num_ids = job.offsets[k+1];
+    foreach (bytes[i]) job.stream.push_back(bytes[i]);
+    job.byte_offsets[k+1] = job.stream.size();
+    bytes.delete();
+  endfunction
+
+  // L is the stream's length plus extra, and stream byte `index` lands at byte `lane` of a
+  // beat, or just before a 4 KB boundary when lane is 32.
+  function automatic void packed_place(fetch_job job, int unsigned extra, int unsigned index,
+                                       int unsigned lane);
+    longint unsigned base;
+    job.id_bytes = job.stream.size() + extra;
+    while (job.stream.size() < job.id_bytes) job.stream.push_back($urandom_range(255, 0));
+    job.place();
+    base = next_region(job.id_bytes + 8192);
+    if (lane >= 32) job.ids_addr = ((base + index + 4096) & ~64'hFFF) - index - 1;
+    else job.ids_addr = ((base + 64) & ~64'h1F) + lane - index % 32;
+  endfunction
+
+  // Beat of stream byte `index`, once placed
+  function automatic longint unsigned beat_of(fetch_job job, int unsigned index);
+    return (job.ids_addr + index) >> 5;
+  endfunction
+
+  // Varints of random values, each exactly `size` bytes long
+  function automatic void varints(ref byte unsigned bytes[$], input int count, input int size);
+    for (int j = 0; j < count; j++) begin
+      longint unsigned value;
+      value = {$urandom, $urandom};
+      if (size < 10) value = value & ((64'd1 << (7 * size)) - 1);
+      for (int i = 0; i < size; i++)
+        bytes.push_back(8'(value >> (7 * i)) & 8'h7F | (i < size - 1 ? 8'h80 : 8'h00));
+    end
+  endfunction
+
+  // A varint whose tenth byte is `tenth`, followed by `more` when that has bit 7 set
+  function automatic void bad_varint(ref byte unsigned bytes[$], input bit [7:0] tenth,
+                                     input bit [7:0] more = 8'h00);
+    repeat (9) bytes.push_back(8'h80 | $urandom_range(127, 0));
+    bytes.push_back(tenth);
+    if (tenth[7]) bytes.push_back(more);
+  endfunction
+
+  // The model's outcome of a bag against the case's intent
+  task automatic intend(string name, int k, int cause, int item, int flag = 0);
+    checks++;
+    if (k >= outcome_cause.size()) begin
+      fail($sformatf("%s: no bag %0d in the model", name, k));
+      return;
+    end
+    if (outcome_cause[k] != cause || outcome_item[k] != item ||
+        (item >= 0 && outcome_flag[k] != flag))
+      fail($sformatf(
+           "%s: bag %0d modelled with cause %h, flag %0d from item %0d; the case means cause %h, flag %0d from item %0d",
+           name,
+           k,
+           outcome_cause[k],
+           outcome_flag[k],
+           outcome_item[k],
+           cause,
+           flag,
+           item
+           ));
+  endtask
+
+  localparam int CAUSE_OFFSETS = 1 << `VD_CAUSE_BAD_OFFSETS;
+  localparam int CAUSE_IDS = 1 << `VD_CAUSE_BAD_IDS;
+  localparam int CAUSE_LEN = 1 << `VD_CAUSE_BAD_LEN;
+
+  // LIMITS
+  // Bags of 0, 1 and 1,024 IDs, 1,024 ten-byte varints across 1 KB bursts and 4 KB lines,
+  // byte lengths of n - 1, n, 10n and 10n + 1, n of 1,025, and a last range ending at L
+  task automatic packed_limits(inout int number);
+    fetch_job job;
+    byte unsigned bytes[$];
+    job = packed_manual(1, 10, 1'b1);
+    packed_bag(job, 0, 0, bytes);
+    varints(bytes, 1, 1);
+    packed_bag(job, 1, 1, bytes);
+    varints(bytes, 1024, 1);
+    packed_bag(job, 2, 1024, bytes);
+    varints(bytes, 1024, 10);
+    packed_bag(job, 3, 1024, bytes);
+    varints(bytes, 2, 1);
+    packed_bag(job, 4, 3, bytes);
+    varints(bytes, 3, 1);
+    packed_bag(job, 5, 3, bytes);
+    varints(bytes, 3, 10);
+    packed_bag(job, 6, 3, bytes);
+    varints(bytes, 3, 10);
+    bytes.push_back(8'h00);
+    packed_bag(job, 7, 3, bytes);
+    varints(bytes, 1025, 1);
+    packed_bag(job, 8, 1025, bytes);
+    varints(bytes, 2, 3);
+    packed_bag(job, 9, 2, bytes);
+    packed_place(job, 0, job.byte_offsets[3] + 100, 32);
+    load_memory(job);
+    run_job(job, number++);
+    intend("limits, empty bag", 0, 0, -1);
+    intend("limits, 1,024 one-byte varints", 2, 0, -1);
+    intend("limits, 1,024 ten-byte varints", 3, 0, -1);
+    intend("limits, n - 1 bytes", 4, CAUSE_IDS, -1);
+    intend("limits, n bytes", 5, 0, -1);
+    intend("limits, 10n bytes", 6, 0, -1);
+    intend("limits, 10n + 1 bytes", 7, CAUSE_IDS, -1);
+    intend("limits, 1,025 IDs", 8, CAUSE_LEN, -1);
+    intend("limits, range ending at L", 9, 0, -1);
+  endtask
+
+  // One half of the pair monotone and the other not, both ways, a step back to an earlier
+  // range, and b one above L
+  task automatic packed_bounds(inout int number);
+    fetch_job job;
+    byte unsigned bytes[$];
+    job = packed_manual(1, 8, 1'b0);
+    for (int k = 0; k < 3; k++) begin
+      varints(bytes, 2, 2);
+      packed_bag(job, k, 2, bytes);
+    end
+    job.offsets[2] = job.offsets[1] - 1;
+    job.offsets[3] = job.offsets[2] + 2;
+    job.offsets[4] = job.offsets[3] + 2;
+    job.byte_offsets[4] = job.byte_offsets[2];
+    job.offsets[5] = job.offsets[4] + 2;
+    job.byte_offsets[5] = job.byte_offsets[3];
+    varints(bytes, 2, 2);
+    job.offsets[6] = job.offsets[5] + 2;
+    foreach (bytes[i]) job.stream.push_back(bytes[i]);
+    bytes.delete();
+    job.byte_offsets[6] = job.stream.size();
+    job.offsets[7] = job.offsets[6] + 1;
+    job.offsets[8] = job.offsets[7] + 1;
+    job.num_ids = job.offsets[8];
+    packed_place(job, 2, 0, 7);
+    job.byte_offsets[7] = job.id_bytes + 1;
+    job.byte_offsets[8] = job.id_bytes;
+    load_memory(job);
+    run_job(job, number++);
+    intend("bounds, o falls and b rises", 1, CAUSE_OFFSETS, -1);
+    intend("bounds, after o fell", 2, 0, -1);
+    intend("bounds, b falls and o rises", 3, CAUSE_OFFSETS, -1);
+    intend("bounds, stepped back", 4, 0, -1);
+    intend("bounds, b[k+1] one above L", 6, CAUSE_OFFSETS, -1);
+    intend("bounds, b[k] one above L", 7, CAUSE_OFFSETS, -1);
+  endtask
+
+  // V1: a bag of two IDs whose range is 0x80 0x80, ending in the last byte of the last beat any
+  // range needs, at the end of the stream
+  task automatic packed_end_of_stream(inout int number);
+    fetch_job job;
+    byte unsigned bytes[$];
+    job = packed_manual(1, 2, 1'b0);
+    varints(bytes, 5, 2);
+    packed_bag(job, 0, 5, bytes);
+    bytes = '{8'h80, 8'h80};
+    packed_bag(job, 1, 2, bytes);
+    packed_place(job, 0, 11, 31);
+    load_memory(job);
+    run_job(job, number++);
+    intend("V1 0x80 0x80 at the stream end", 1, 0, 0, FLAG_BAD_IDS);
+  endtask
+
+  // V1: ten ten-byte varints that end a bag of 10, at a beat end or inside a beat, a range cut
+  // inside a varint whose tail starts the next bag, fewer and more varints than the count, and
+  // a last range cut inside a varint, at the end of the stream or before it
+  task automatic packed_cut_ranges(inout int number, input int variant);
+    fetch_job job;
+    byte unsigned bytes[$];
+    job = packed_manual(2, 4, 1'b1);
+    varints(bytes, 10, 10);
+    packed_bag(job, 0, 10, bytes);
+    varints(bytes, 2, 1);
+    packed_bag(job, 1, 2, bytes);
+    varints(bytes, 1, 3);
+    varints(bytes, 1, 6);
+    packed_bag(job, 2, 2, bytes);
+    job.byte_offsets[3] -= 4;
+    varints(bytes, 1, 2);
+    packed_bag(job, 3, 2, bytes);
+    varints(bytes, 2, 2);
+    packed_bag(job, 4, 3, bytes);
+    varints(bytes, 4, 2);
+    packed_bag(job, 5, 3, bytes);
+    varints(bytes, 1, 1);
+    packed_bag(job, 6, 1, bytes);
+    varints(bytes, 2, 4);
+    packed_bag(job, 7, 2, bytes);
+    job.byte_offsets[8] -= 2;
+    if (variant == 0) begin
+      void'(job.stream.pop_back());
+      void'(job.stream.pop_back());
+    end
+    packed_place(job, variant == 0 ? 0 : 5, 99, variant == 0 ? 31 : 17);
+    load_memory(job);
+    run_job(job, number++);
+    intend("V1 ten ten-byte varints", 0, 0, -1);
+    intend("V1 after ten ten-byte varints", 1, 0, -1);
+    intend("V1 cut inside a varint", 2, 0, 1, FLAG_BAD_IDS);
+    intend("V1 after a cut", 3, 0, -1);
+    intend("V1 fewer varints", 4, 0, 2, FLAG_BAD_IDS);
+    intend("V1 more varints", 5, 0, 2, FLAG_BAD_IDS);
+    intend("V1 after more varints", 6, 0, -1);
+    intend("V1 last range cut", 7, 0, 1, FLAG_BAD_IDS);
+  endtask
+
+  // V2: bag 0 in bytes 0 and 1, bag 1 of one ID in bytes 2 to 13 (BAD_IDS), bag 2 in byte 14.
+  // Bag 3 has twenty five-byte varints, bag 4 steps back to bag 3's second varint and bag 5
+  // decodes three of them, which reads two beats again. Bag 6 steps back inside the last beat
+  // read for bag 5, so bag 7 shares it. Bag 8 pads past 10n, and 16 bags of one ten-byte varint
+  // follow. `poison` fails the first or the second read of the beat that both bag 3 and bag 5
+  // read.
+  task automatic packed_steps(inout int number, input int poison);
+    fetch_job job;
+    byte unsigned bytes[$];
+    int unsigned start;
+    job = packed_manual(1, 25, 1'b1);
+    varints(bytes, 2, 1);
+    packed_bag(job, 0, 2, bytes);
+    varints(bytes, 1, 10);
+    varints(bytes, 2, 1);
+    packed_bag(job, 1, 1, bytes);
+    varints(bytes, 1, 1);
+    packed_bag(job, 2, 1, bytes);
+    start = job.stream.size();
+    varints(bytes, 20, 5);
+    packed_bag(job, 3, 20, bytes);
+    packed_bag(job, 4, 0, bytes);
+    job.byte_offsets[5] = start + 5;
+    job.offsets[6] = job.offsets[5] + 3;
+    job.byte_offsets[6] = start + 20;
+    job.offsets[7] = job.offsets[6];
+    job.byte_offsets[7] = start + 15;
+    job.offsets[8] = job.offsets[7] + 1;
+    job.byte_offsets[8] = start + 20;
+    job.offsets[9] = job.offsets[8];
+    job.byte_offsets[9] = job.stream.size();
+    for (int k = 9; k < 25; k++) begin
+      varints(bytes, 1, 10);
+      packed_bag(job, k, 1, bytes);
+    end
+    packed_place(job, 3, start, 0);
+    if (poison != 0) read_poison[beat_of(job, start + 5) * 16 + poison - 1] = 1'b1;
+    load_memory(job);
+    run_job(job, number++);
+    intend("V2 before a gap", 0, 0, -1);
+    intend("V2 gap, BAD_IDS", 1, CAUSE_IDS, -1);
+    intend("V2 after a gap", 2, 0, -1);
+    intend("V2 read once", 3, 0, poison == 1 ? 0 : -1, FLAG_FETCH);
+    intend("V2 step back, BAD_OFFSETS", 4, CAUSE_OFFSETS, -1);
+    intend("V2 after a step back", 5, 0, poison == 2 ? 0 : -1, FLAG_FETCH);
+    intend("V2 step back inside the last beat", 6, CAUSE_OFFSETS, -1);
+    intend("V2 sharing the last beat", 7, 0, poison == 2 ? 0 : -1, FLAG_FETCH);
+    intend("V2 padded past 10n", 8, CAUSE_IDS, -1);
+    intend("V2 one-ID bags", 24, 0, -1);
+  endtask
+
+  // V3: a bag of one ID holding 0x02 and one or two more bytes, with an error beat before, at
+  // or after the break, and a varint whose tenth byte is 0x02 likewise. Bag 0 ends in the beat
+  // before, and bag 2 starts in the beat after, so bag 2 shares it.
+  task automatic packed_error_beats(inout int number, input int variant);
+    fetch_job job;
+    byte unsigned bytes[$];
+    int unsigned lane;
+    int unsigned index;
+    int poisoned_byte;
+    job = packed_manual(1, 3, 1'b0);
+    varints(bytes, 2, 1);
+    packed_bag(job, 0, 2, bytes);
+    case (variant)
+      0, 1, 2: begin
+        bytes = '{8'h02, $urandom_range(255, 0)};
+        packed_bag(job, 1, 1, bytes);
+        index = 2;
+        lane = 31;
+      end
+      3: begin
+        bytes = '{8'h02, $urandom_range(255, 0), $urandom_range(255, 0)};
+        packed_bag(job, 1, 1, bytes);
+        index = 3;
+        lane = 31;
+      end
+      default: begin
+        varints(bytes, 1, 1);
+        bad_varint(bytes, 8'h02);
+        packed_bag(job, 1, 2, bytes);
+        index = (variant == 6) ? 12 : 11;
+        lane = 31;
+      end
+    endcase
+    varints(bytes, 2, 1);
+    packed_bag(job, 2, 2, bytes);
+    packed_place(job, 0, index, lane);
+    case (variant)
+      0: poisoned_byte = 2;  // before: the varint's own byte
+      1, 3: poisoned_byte = index + 1;  // at the break, or past the first leftover byte
+      2: poisoned_byte = -1;
+      4: poisoned_byte = 2;  // before: the first varint's byte
+      5: poisoned_byte = 12;  // at: the tenth byte
+      default: poisoned_byte = 13;  // after the tenth byte
+    endcase
+    if (poisoned_byte >= 0) poisoned[beat_of(job, poisoned_byte)] = 1'b1;
+    load_memory(job);
+    run_job(job, number++);
+    case (variant)
+      0: begin
+        intend("V3 error before the break", 0, 0, 0, FLAG_FETCH);
+        intend("V3 error before the break", 1, 0, 0, FLAG_FETCH);
+        intend("V3 error before the break", 2, 0, -1);
+      end
+      1: begin
+        intend("V3 error at the break", 0, 0, -1);
+        intend("V3 error at the break", 1, 0, 0, FLAG_FETCH);
+        intend("V3 error at the break, shared beat", 2, 0, 0, FLAG_FETCH);
+      end
+      2: intend("V3 leftover byte", 1, 0, 0, FLAG_BAD_IDS);
+      3: begin
+        intend("V3 error after the break", 1, 0, 0, FLAG_BAD_IDS);
+        intend("V3 error after the break, shared beat", 2, 0, 0, FLAG_FETCH);
+      end
+      4: intend("V3 tenth byte, error before", 1, 0, 0, FLAG_FETCH);
+      5: intend("V3 tenth byte, error at", 1, 0, 1, FLAG_FETCH);
+      default: intend("V3 tenth byte, error after", 1, 0, 1, FLAG_BAD_IDS);
+    endcase
+  endtask
+
+  // V4: 1,024 ten-byte varints broken at the first, by a tenth byte of 0x02 or an eleventh
+  // byte, then good bags
+  task automatic packed_broken_long(inout int number, input bit eleven);
+    fetch_job job;
+    byte unsigned bytes[$];
+    job = packed_manual(1, 4, 1'b1);
+    varints(bytes, 3, 2);
+    packed_bag(job, 0, 3, bytes);
+    bad_varint(bytes, eleven ? 8'h80 : 8'h02);
+    varints(bytes, 1023, eleven ? 9 : 10);
+    packed_bag(job, 1, 1024, bytes);
+    varints(bytes, 30, 3);
+    packed_bag(job, 2, 30, bytes);
+    varints(bytes, 1, 10);
+    packed_bag(job, 3, 1, bytes);
+    packed_place(job, 0, 0, $urandom_range(31, 0));
+    load_memory(job);
+    run_job(job, number++);
+    intend("V4 broken at the first varint", 1, 0, 0, FLAG_BAD_IDS);
+    intend("V4 after the broken bag", 2, 0, -1);
+  endtask
+
+  // Streams at every alignment modulo 32, each with redundant forms and a zigzag of -1
+  task automatic packed_alignments(inout int number);
+    for (int lane = 0; lane < 32; lane++) begin
+      fetch_job job;
+      byte unsigned bytes[$];
+      int counts[4] = '{1, 3, 4, 4};
+      job = packed_manual(2, 2, lane % 2);
+      for (int k = 0; k < 4; k++) begin
+        varints(bytes, 1 + k, 1 + (lane + k) % 10);
+        if (k == 1) bytes.push_back(8'h01);
+        if (k == 2) begin
+          bytes.push_back(8'h80);
+          bytes.push_back(8'h00);
+        end
+        packed_bag(job, k, counts[k], bytes);
+      end
+      packed_place(job, 1, 0, lane);
+      load_memory(job);
+      run_job(job, number++);
+      for (int k = 0; k < 4; k++) intend($sformatf("alignment %0d", lane), k, 0, -1);
+    end
+  endtask
+
+  task automatic packed_directed_jobs();
+    int number;
+    number = 0;
+    packed_limits(number);
+    packed_bounds(number);
+    packed_end_of_stream(number);
+    packed_cut_ranges(number, 0);
+    packed_cut_ranges(number, 1);
+    for (int poison = 0; poison < 3; poison++) packed_steps(number, poison);
+    for (int variant = 0; variant < 7; variant++) packed_error_beats(number, variant);
+    packed_broken_long(number, 1'b0);
+    packed_broken_long(number, 1'b1);
+    packed_alignments(number);
+  endtask
+
   // ABORT
   task automatic abort_now();
     @(negedge clk);
@@ -950,6 +1788,32 @@ module tb_fetch;
       fail($sformatf("idle %0d cycles after the last stream beat", cycle - last_stream_beat));
     $display("abort drained in %0d cycles, %0d after the last stream beat", cycle - start,
              last_stream_beat > start ? cycle - last_stream_beat : 0);
+  endtask
+
+  // An abort while a bag of 1,024 ten-byte varints is decoded, its range half read
+  task automatic abort_mid_decode();
+    fetch_job job;
+    byte unsigned bytes[$];
+    job = packed_manual(1, 3, 1'b1);
+    varints(bytes, 1024, 10);
+    packed_bag(job, 0, 1024, bytes);
+    varints(bytes, 1024, 10);
+    packed_bag(job, 1, 1024, bytes);
+    varints(bytes, 4, 3);
+    packed_bag(job, 2, 4, bytes);
+    packed_place(job, 0, 0, $urandom_range(31, 0));
+    load_memory(job);
+    items_seen = 0;
+    fork
+      run_job(job, 0);
+      begin
+        while (items_seen < 300 + $urandom_range(400, 0)) @(posedge clk);
+        abort_now();
+      end
+    join
+    check_abort_drain();
+    aborted   = 1'b0;
+    jobs_done = 0;
   endtask
 
   task automatic abort_rounds(int rounds);
@@ -1010,6 +1874,77 @@ module tb_fetch;
     if (rate < goal) fail($sformatf("%s: %0.4f items per cycle, goal %0.4f", name, rate, goal));
   endtask
 
+  // Items per cycle of packed jobs whose varints all have one length, from the first to the
+  // last item with fq_ready high. Ranges are adjacent, so the fetcher must pass a header or an
+  // item in every cycle: items per cycle must reach the header bound.
+  task automatic measure_packed(string name, int unsigned size, int unsigned min_length,
+                                int unsigned max_length);
+    fetch_job job;
+    real rate;
+    real bound;
+    job = new_job();
+    job.packed_ids = 1;
+    job.varint_length = size;
+    job.malformed_percent = 0;
+    job.gap_percent = 0;
+    job.step_back_percent = 0;
+    job.bad_table_percent = 0;
+    job.bad_offset_percent = 0;
+    job.long_percent = 0;
+    job.min_length = min_length;
+    job.max_length = max_length;
+    job.poison_count = 0;
+    if (!job.randomize() with {
+          samples == 16;
+          features == 8;
+        })
+      fail("job randomization failed");
+    for (int f = 0; f < job.features; f++) job.fm[f].ok = 1'b1;
+    load_memory(job);
+    run_measured(job);
+    rate  = real'(items_seen) / real'(last_item_cycle - first_item_cycle + 1);
+    bound = real'(items_seen) / real'(items_seen + headers_seen);
+    $display("MEASURE %s %0.4f", name, rate);
+    $display("%s: %0d items in %0d bags, header bound %0.4f", name, items_seen, headers_seen,
+             bound);
+    checks++;
+    if (rate < bound - 0.01)
+      fail($sformatf("%s: %0.4f items per cycle, header bound %0.4f", name, rate, bound));
+  endtask
+
+  // A bag decided at its first varint issues its flagged items at one a cycle too
+  task automatic measure_decided(string name);
+    fetch_job job;
+    byte unsigned bytes[$];
+    real rate;
+    job = packed_manual(1, 4, 1'b1);
+    for (int k = 0; k < 4; k++) begin
+      bad_varint(bytes, 8'h02);
+      varints(bytes, 1023, 10);
+      packed_bag(job, k, 1024, bytes);
+    end
+    packed_place(job, 0, 0, 0);
+    load_memory(job);
+    run_measured(job);
+    rate = real'(items_seen) / real'(last_item_cycle - first_item_cycle + 1);
+    $display("MEASURE %s %0.4f", name, rate);
+    $display("%s: %0d items, %0d flagged", name, items_seen, flagged_seen);
+    checks++;
+    if (flagged_seen != items_seen) fail($sformatf("%s: %0d of %0d items flagged", name,
+                                                   flagged_seen, items_seen));
+    if (rate < 0.99) fail($sformatf("%s: %0.4f items per cycle", name, rate));
+  endtask
+
+  task automatic run_measured(fetch_job job);
+    first_item_cycle = -1;
+    items_seen = 0;
+    headers_seen = 0;
+    flagged_seen = 0;
+    jobs_done = 0;
+    run_job(job, 0);
+    wait_drained(2_000_000);
+  endtask
+
   // Cycles from one job's last transfer to the next job's header, jobs back to back.
   task automatic measure_job_gap(int count, int goal);
     job_end_cycle = -1;
@@ -1055,6 +1990,7 @@ module tb_fetch;
     if (!$value$plusargs("FQ_READY=%d", fq_ready_percent)) fq_ready_percent = 70;
     if (!$value$plusargs("CMD=%d", cmd_percent)) cmd_percent = 20;
     if (!$value$plusargs("JOBS=%d", job_count)) job_count = 10;
+    if (!$value$plusargs("PACKED=%d", packed_percent)) packed_percent = 0;
     salt = {$urandom, $urandom};
     first_item_cycle = -1;
     cmd_enable = 1'b1;
@@ -1075,12 +2011,21 @@ module tb_fetch;
       "random": begin
         run_jobs(job_count, 6, 8);
         wait_drained(500_000);
+        check_id_reads();
       end
       "directed": begin
         directed_jobs();
         wait_drained(500_000);
       end
+      "packed_directed": begin
+        packed_directed_jobs();
+        wait_drained(500_000);
+        check_id_reads();
+        $display("packed: %0d items, %0d with BAD_IDS, %0d with FETCH; %0d bags BAD_IDS in validation",
+                 packed_items, packed_bad_ids_items, packed_fetch_items, packed_bad_ids_bags);
+      end
       "abort": begin
+        if (packed_percent != 0) abort_mid_decode();
         abort_rounds(job_count);
         run_jobs(3, 4, 8);
         wait_drained(500_000);
@@ -1091,6 +2036,16 @@ module tb_fetch;
         measure("fetch_items_per_cycle_pooling_20", 20, 20, 0.90);
         measure_job_gap(4, 16);
       end
+      "packed_perf": begin
+        cmd_enable = 1'b0;
+        for (int size = 1; size <= `VD_MAX_VARINT; size++) begin
+          measure_packed($sformatf("fetch_packed_items_per_cycle_v%0d", size), size, 1, 40);
+        end
+        measure_packed("fetch_packed_items_per_cycle_v10_one_id", 10, 1, 1);
+        measure_packed("fetch_packed_items_per_cycle_v1_one_id", 1, 1, 1);
+        measure_packed("fetch_packed_items_per_cycle_v10_long", 10, 200, 1024);
+        measure_decided("fetch_packed_items_per_cycle_decided");
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -1099,6 +2054,7 @@ module tb_fetch;
              r_count);
     if (checks == 0) fail("no checks ran");
     if (items_seen == 0) fail("no items seen");
+    if (packed_percent != 0 && packed_items == 0) fail("no packed items modelled");
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
