@@ -113,7 +113,7 @@ package vd_tb_pkg;
   localparam bit [11:0] REG_ERR_BAD_IDS = 12'h0BC;
 
   localparam bit [31:0] ID_VALUE = 32'h5644_454D;
-  localparam bit [31:0] VERSION_VALUE = 32'h0001_0100;
+  localparam bit [31:0] VERSION_VALUE = 32'h0001_0200;
 
   // CONTROL, STATUS AND INTERRUPT BITS
   localparam int CONTROL_ENABLE = 0;
@@ -262,5 +262,6 @@ package vd_tb_pkg;
   `include "vd_tests_format.svh"
   `include "vd_tests_reset.svh"
   `include "vd_tests_format_err.svh"
+  `include "vd_tests_packed_err.svh"
 
 endpackage

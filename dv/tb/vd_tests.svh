@@ -944,7 +944,7 @@ class vd_test_regs extends vd_test;
     env.expect_reg(REG_COAL_COUNT, 1, 32'hFFFF, "COAL_COUNT");
     env.expect_reg(REG_COAL_TIMER, 0, '1, "COAL_TIMER");
     env.expect_reg(REG_WDOG_CYCLES, 100_000, '1, "WDOG_CYCLES");
-    for (bit [11:0] address = REG_CNT_BUSY; address <= REG_CNT_DQ_CLAMP; address += 4) begin
+    for (bit [11:0] address = REG_CNT_BUSY; address <= REG_ERR_BAD_IDS; address += 4) begin
       if (address == REG_UNMAPPED_GAP) continue;
       env.expect_reg(address, 0, '1, $sformatf("counter 0x%03h", address));
     end
@@ -975,7 +975,8 @@ class vd_test_regs extends vd_test;
         REG_ERR_RECORD,
         REG_ERR_INTER_SAT,
         REG_ERR_QPARAM,
-        REG_CNT_DQ_CLAMP
+        REG_CNT_DQ_CLAMP,
+        REG_ERR_BAD_IDS
     };
     foreach (read_only[i]) begin
       env.read_reg(read_only[i], value);
@@ -987,7 +988,7 @@ class vd_test_regs extends vd_test;
     // unmapped addresses
     begin
       bit [11:0] unmapped[$];
-      unmapped = '{REG_UNMAPPED_GAP, 12'h0BC, 12'h100, 12'h800, 12'hFFC};
+      unmapped = '{REG_UNMAPPED_GAP, REG_ERR_BAD_IDS + 12'h4, 12'h100, 12'h800, 12'hFFC};
       foreach (unmapped[i]) begin
         env.write_reg(unmapped[i], 32'hFFFF_FFFF);
         env.expect_reg(unmapped[i], 0, '1, "unmapped");
@@ -1031,7 +1032,7 @@ class vd_test_regs extends vd_test;
     env.final_checks();
     env.write_reg(REG_CONTROL, (1 << CONTROL_ENABLE) | (1 << CONTROL_CLR_COUNTERS));
     env.expect_reg(REG_CONTROL, 1, 32'h7, "CONTROL after CLR_COUNTERS");
-    for (bit [11:0] address = REG_CNT_BUSY; address <= REG_CNT_DQ_CLAMP; address += 4) begin
+    for (bit [11:0] address = REG_CNT_BUSY; address <= REG_ERR_BAD_IDS; address += 4) begin
       if (address == REG_UNMAPPED_GAP) continue;
       env.expect_reg(address, 0, '1, $sformatf("counter 0x%03h after CLR_COUNTERS", address));
     end
@@ -1418,7 +1419,7 @@ function vd_test make_test(string name, vd_env env);
                    "inter_abort_ring"}) begin
     return make_abort_test(name, env);
   end
-  if (name.substr(0, 12) == "counter_wrap_" || name == "read_write_race") begin
+  if (name.substr(0, 12) == "counter_wrap_" || name inside {"read_write_race", "counter_bad_ids"}) begin
     return make_counter_test(name, env);
   end
   if (name.len() > 6 && name.substr(0, 5) == "cache_") return make_cache_test(name, env);
@@ -1433,6 +1434,11 @@ function vd_test make_test(string name, vd_env env);
     return make_format_err_test(name, env);
   end
   if (name.substr(0, 6) == "format_") return make_format_test(name, env);
+  if (name inside {"packed_limits", "packed_validation", "packed_decode", "packed_gaps",
+                   "packed_stream_err", "packed_long_broken", "packed_abort", "packed_reset",
+                   "packed_error_workload"}) begin
+    return make_packed_err_test(name, env);
+  end
   if (name inside {"corner_merged_error", "corner_bag_extremes", "corner_abort_full",
                    "corner_abort_full_oldest", "corner_evict_race", "cover_tables"}) begin
     return make_corner_test(name, env);

@@ -289,10 +289,115 @@ class vd_test_read_write_race extends vd_test;
   endtask
 endclass
 
+// ERR_BAD_IDS
+// Packed jobs whose bags get BAD_IDS in validation (ranges of n - 1 and 10n + 1 bytes) and in
+// decoding (a tenth byte of 0x02, a byte left over), some on bad tables or beside a failed
+// weight beat. ERR_BAD_IDS must equal the model's count of BAD_IDS bags, read from the model's
+// outcomes and not from the status words, before and after CLR_COUNTERS.
+class vd_test_counter_bad_ids extends vd_test;
+  function new(vd_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.knobs.samples_min = 3;
+    env.knobs.samples_max = 4;
+    env.knobs.features_min = 4;
+    env.knobs.features_max = 6;
+    env.knobs.len_min = 1;
+    env.knobs.len_max = 8;
+    env.knobs.empty_pct = 0;
+    env.knobs.hashed_pct = 100;
+    env.knobs.oor_pct = 0;
+    env.knobs.bad_table_num_pct = 15;
+    env.knobs.packed_pct = 100;
+    env.knobs.overlong_pct = 20;
+    env.row.lat_min = 20;
+    env.row.lat_max = 80;
+  endfunction
+
+  function vd_job spoiled_job();
+    vd_job job;
+    longint unsigned block;
+    job = env.make_job();
+    for (int k = 0; k < job.bags(); k++) begin
+      byte code[$];
+      int count;
+      if (job.bag_codes[k].back != 0 || (k > 0 && job.bag_codes[k-1].back != 0)) continue;
+      count = job.offsets[k+1] - job.offsets[k];
+      case (k % 5)
+        0: repeat (count - 1) code.push_back(8'h00);
+        1: repeat (MAX_VARINT * count + 1) code.push_back(8'h00);
+        2: begin
+          repeat (MAX_VARINT - 1) code.push_back(8'h81);
+          code.push_back(8'h02);
+          repeat (count - 1) code.push_back(8'h00);
+        end
+        3: repeat (count + 1) code.push_back(8'h01);
+        default: continue;
+      endcase
+      job.set_bag_code(k, code);
+    end
+    block = (job.weights_addr + job.offsets[$urandom_range(job.bags() - 1)]) & ~64'h1F;
+    env.mem.add_error_range(block, block + 32, 1, 0);
+    return job;
+  endfunction
+
+  // BAD_IDS bags of the model, in validation and in decoding
+  function void model_count(vd_job jobs[$], output int in_validation, output int in_decoding);
+    in_validation = 0;
+    in_decoding = 0;
+    foreach (jobs[j]) begin
+      for (int k = 0; k < jobs[j].bags(); k++) begin
+        vd_bag_result expected;
+        expected = env.sb.evaluate_bag(jobs[j], k, 1);
+        vd_log::check(!expected.may[CAUSE_BAD_IDS], $sformatf(
+                      "job %0d bag %0d: BAD_IDS uncertain in the model", jobs[j].index, k));
+        if (!expected.must[CAUSE_BAD_IDS]) continue;
+        if (jobs[j].packed_bounds(k) == CAUSE_BAD_IDS) in_validation++;
+        else in_decoding++;
+      end
+    end
+  endfunction
+
+  task phase(int count, string when, bit full);
+    vd_job jobs[$];
+    int in_validation;
+    int in_decoding;
+    for (int j = 0; j < count; j++) begin
+      jobs.push_back(spoiled_job());
+      env.submit(jobs[j]);
+    end
+    env.doorbell();
+    env.wait_done();
+    if (full) env.final_checks();
+    else env.check_jobs();
+    model_count(jobs, in_validation, in_decoding);
+    vd_log::info($sformatf("%s: %0d BAD_IDS bags in validation, %0d in decoding", when,
+                           in_validation, in_decoding));
+    vd_log::check(in_validation != 0 && in_decoding != 0, $sformatf(
+                  "%s: BAD_IDS bags of one kind only", when));
+    env.expect_reg(REG_ERR_BAD_IDS, in_validation + in_decoding, '1, {"ERR_BAD_IDS ", when});
+  endtask
+
+  virtual task body();
+    env.setup_ring(3);
+    phase(3, "from reset", 1);
+    env.write_reg(REG_CONTROL, (1 << CONTROL_ENABLE) | (1 << CONTROL_CLR_COUNTERS));
+    env.expect_reg(REG_ERR_BAD_IDS, 0, '1, "ERR_BAD_IDS after CLR_COUNTERS");
+    phase(2, "after CLR_COUNTERS", 0);
+  endtask
+endclass
+
 function vd_test make_counter_test(string name, vd_env env);
   vd_test_counter_wrap counter_wrap;
   vd_test_read_write_race read_write_race;
+  vd_test_counter_bad_ids bad_ids;
   case (name)
+    "counter_bad_ids": begin
+      bad_ids = new(env);
+      return bad_ids;
+    end
     "read_write_race": begin
       read_write_race = new(env);
       return read_write_race;
