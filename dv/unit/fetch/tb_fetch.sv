@@ -212,6 +212,7 @@ module tb_fetch;
   // alone (beat * 16 + read number), so each bag must see the answer of its own read.
   int id_reads_seen [longint unsigned];
   int id_reads_model[longint unsigned];
+  int id_reads_other[longint unsigned];  // the same if an empty good bag ended the shared beat
   bit packed_beat   [longint unsigned];
   bit read_poison   [longint unsigned];
 
@@ -436,6 +437,7 @@ module tb_fetch;
     int unsigned      malformed_percent     = 8;
     int unsigned      gap_percent           = 3;
     int unsigned      step_back_percent     = 4;
+    int unsigned      beyond_percent        = 3;
 
     bit               bank;
     feature_t         fm                [];
@@ -579,7 +581,7 @@ module tb_fetch;
           at = index;
           continue;
         end
-        if (pick < step_back_percent + 3 && k + 1 < bags()) begin
+        if (pick < step_back_percent + beyond_percent && k + 1 < bags()) begin
           beyond[k+1] = 1'b1;
           byte_offsets[k+1] = position;
           continue;
@@ -855,12 +857,15 @@ module tb_fetch;
   // Validation adds BAD_IDS on the byte length. The range of a good bag is then decoded in byte
   // order, each byte with the answer of the read that served it: a bag whose range starts in
   // the last beat read for the previous good bag of the job shares that read, and every other
-  // beat is a new read. An empty good bag reads nothing and leaves that beat as it was.
+  // beat is a new read. The specification leaves open whether an empty good bag ends the
+  // sharing. Errors follow the reading in which it does not, and the read counts may follow
+  // either, so no directed case puts an empty good bag before a shared beat.
   localparam bit [`VD_IFLAG_W-1:0] FLAG_FETCH = 1 << `VD_IFLAG_FETCH;
   localparam bit [`VD_IFLAG_W-1:0] FLAG_BAD_IDS = 1 << `VD_IFLAG_BAD_IDS;
 
   longint packed_last_beat;
   int     packed_last_read;
+  longint other_last_beat;
   int     packed_items;
   int     packed_bad_ids_items;
   int     packed_fetch_items;
@@ -890,11 +895,16 @@ module tb_fetch;
     keys  = new[count];
     flags = new[count];
     foreach (flags[j]) flags[j] = '0;
-    if (count == 0) return;
+    if (count == 0) begin
+      other_last_beat = -1;
+      return;
+    end
 
     first = (job.ids_addr + low) >> 5;
     last  = (job.ids_addr + high - 1) >> 5;
     for (longint unsigned beat = first; beat <= last; beat++) begin
+      if (beat != first || longint'(beat) != other_last_beat)
+        id_reads_other[beat] = id_reads_other.exists(beat) ? id_reads_other[beat] + 1 : 1;
       if (beat == first && longint'(beat) == packed_last_beat) begin
         read_of[beat] = packed_last_read;
       end else begin
@@ -904,6 +914,7 @@ module tb_fetch;
     end
     packed_last_beat = last;
     packed_last_read = read_of[last];
+    other_last_beat  = last;
 
     position = low;
     id = 0;
@@ -965,6 +976,7 @@ module tb_fetch;
     longint unsigned sample_base;
     sample_base = job.emb_addr;
     packed_last_beat = -1;
+    other_last_beat = -1;
     outcome_cause.delete();
     outcome_item.delete();
     outcome_flag.delete();
@@ -1044,22 +1056,30 @@ module tb_fetch;
     end
   endfunction
 
-  // Every watched beat of the packed streams read as often as the sharing rule says
+  // Every watched beat of the packed streams read as often as the sharing rule says, under
+  // either reading of an empty good bag
   task automatic check_id_reads();
     int reported;
+    int differ;
     reported = 0;
+    differ = 0;
     foreach (packed_beat[beat]) begin
       int seen;
       int want;
-      seen = id_reads_seen.exists(beat) ? id_reads_seen[beat] : 0;
-      want = id_reads_model.exists(beat) ? id_reads_model[beat] : 0;
+      int other;
+      seen  = id_reads_seen.exists(beat) ? id_reads_seen[beat] : 0;
+      want  = id_reads_model.exists(beat) ? id_reads_model[beat] : 0;
+      other = id_reads_other.exists(beat) ? id_reads_other[beat] : 0;
       checks++;
-      if (seen != want && reported < 8) begin
+      if (want != other) differ++;
+      if (seen != want && seen != other && reported < 8) begin
         reported++;
-        fail($sformatf("packed stream beat at %h read %0d times, expected %0d", beat << 5, seen,
-                       want));
+        fail($sformatf("packed stream beat at %h read %0d times, expected %0d%s", beat << 5, seen,
+                       want, want == other ? "" : $sformatf(" or %0d", other)));
       end
     end
+    $display("packed stream beats checked %0d, %0d of them read differently by the two readings",
+             packed_beat.size(), differ);
   endtask
 
   // SCOREBOARD
@@ -1867,6 +1887,7 @@ module tb_fetch;
     wait_drained(2_000_000);
     rate  = real'(items_seen) / real'(last_item_cycle - first_item_cycle + 1);
     bound = real'(items_seen) / real'(items_seen + headers_seen);
+    last_rate = rate;
     $display("MEASURE %s %0.4f", name, rate);
     $display("%s: %0d items in %0d bags, header bound %0.4f", name, items_seen, headers_seen,
              bound);
@@ -1876,18 +1897,24 @@ module tb_fetch;
 
   // Items per cycle of packed jobs whose varints all have one length, from the first to the
   // last item with fq_ready high. Ranges are adjacent, so the fetcher must pass a header or an
-  // item in every cycle: items per cycle must reach the header bound.
+  // item in every cycle: items per cycle must reach the header bound, or `floor` where that is
+  // given. Bags of one ID are held by the offset stream, so raw bags of one ID set their floor.
+  real last_rate;
+
   task automatic measure_packed(string name, int unsigned size, int unsigned min_length,
-                                int unsigned max_length);
+                                int unsigned max_length, real floor = -1.0);
     fetch_job job;
     real rate;
     real bound;
     job = new_job();
+    job.max_samples = 16;
+    job.max_features = 8;
     job.packed_ids = 1;
     job.varint_length = size;
     job.malformed_percent = 0;
     job.gap_percent = 0;
     job.step_back_percent = 0;
+    job.beyond_percent = 0;
     job.bad_table_percent = 0;
     job.bad_offset_percent = 0;
     job.long_percent = 0;
@@ -1908,8 +1935,9 @@ module tb_fetch;
     $display("%s: %0d items in %0d bags, header bound %0.4f", name, items_seen, headers_seen,
              bound);
     checks++;
-    if (rate < bound - 0.01)
-      fail($sformatf("%s: %0.4f items per cycle, header bound %0.4f", name, rate, bound));
+    if (floor < 0.0) floor = bound;
+    if (rate < floor - 0.01)
+      fail($sformatf("%s: %0.4f items per cycle, against %0.4f", name, rate, floor));
   endtask
 
   // A bag decided at its first varint issues its flagged items at one a cycle too
@@ -2041,8 +2069,10 @@ module tb_fetch;
         for (int size = 1; size <= `VD_MAX_VARINT; size++) begin
           measure_packed($sformatf("fetch_packed_items_per_cycle_v%0d", size), size, 1, 40);
         end
-        measure_packed("fetch_packed_items_per_cycle_v10_one_id", 10, 1, 1);
-        measure_packed("fetch_packed_items_per_cycle_v1_one_id", 1, 1, 1);
+        measure("fetch_items_per_cycle_one_id_raw", 1, 1, 0.0);
+        measure_packed("fetch_packed_items_per_cycle_v10_one_id", 10, 1, 1, last_rate);
+        measure("fetch_items_per_cycle_one_id_raw", 1, 1, 0.0);
+        measure_packed("fetch_packed_items_per_cycle_v1_one_id", 1, 1, 1, last_rate);
         measure_packed("fetch_packed_items_per_cycle_v10_long", 10, 200, 1024);
         measure_decided("fetch_packed_items_per_cycle_decided");
       end
