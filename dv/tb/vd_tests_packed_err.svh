@@ -203,8 +203,10 @@ class vd_packed_cases extends vd_test;
   endfunction
 
   task run_all(vd_job jobs[$]);
-    foreach (jobs[j]) env.submit(jobs[j]);
-    env.doorbell();
+    foreach (jobs[j]) begin
+      env.submit(jobs[j]);
+      env.doorbell();
+    end
     env.wait_done();
     check_intents();
     env.final_checks();
