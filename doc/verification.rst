@@ -805,6 +805,65 @@ line adjust latency, backpressure and the job mix.
      - five raw and five packed jobs of 64-byte rows with varints of 3
        bytes (``+VARINT=3``) or 10 bytes on hashed tables (``+VARINT=10``)
      -
+   * - ``packed_limits``
+     - bags of 0, 1 and 1,024 IDs, 1,024 ten-byte varints (10,240 bytes)
+       read in many bursts and across 4 KB lines, and a last range that
+       ends at L, or one byte past it in a second job; then 32 small jobs
+       with the stream starting at every byte of a beat
+     -
+   * - ``packed_validation``
+     - byte lengths of n - 1, n, 10n and 10n + 1, BAD_TABLE with BAD_IDS,
+       BAD_OFFSETS over BAD_LEN and BAD_IDS, BAD_LEN over BAD_IDS, o rising
+       while b falls and the reverse, o past N, and an error on a pair beat
+       over a bad byte length (FETCH) and over a bad table (BAD_TABLE),
+       with good bags after each
+     -
+   * - ``packed_decode``
+     - a varint of 11 bytes, tenth bytes of 0x02 and 0xFF, a range cut
+       inside a varint whose tail starts the next bag, one varint fewer
+       and one more than n, a stray byte, ten ten-byte varints that end a
+       bag of 10 at a beat end or inside a beat, and a last range cut inside
+       a varint at the end of the stream or before it, each followed by a
+       good bag. A last bag of two IDs has the range 0x80 0x80, ending in
+       the last byte of the last beat read.
+     - V1
+   * - ``packed_gaps``
+     - bag 0 in bytes 0 and 1, bag 1 of one ID in bytes 2 to 13 (BAD_IDS),
+       bag 2 in byte 14; a BAD_OFFSETS bag that steps back to beats before
+       the last beat read and one that steps back inside it; 16 bags of one
+       ten-byte varint; a bad table, BAD_LEN and BAD_IDS between good bags;
+       random jobs with junk ranges and steps back. It fails without a good
+       bag after a step back and after each of BAD_TABLE, BAD_OFFSETS,
+       BAD_LEN and BAD_IDS.
+     - V2
+   * - ``packed_stream_err``
+     - a bag of one ID holding 0x02 and one or two more bytes, and a bag
+       whose second varint has a tenth byte of 0x02, with the break on a
+       beat boundary and an error beat before it, at it, after it or on
+       leftover bytes only. One of them also has a failed weight beat
+       (BAD_IDS and FETCH). The bags beside them share the failed beats.
+     - V3
+   * - ``packed_long_broken``
+     - a bag of 1,024 ten-byte varints broken at its first by a tenth byte
+       of 0x02 or an eleventh byte, between good bags, with row and stream
+       latency 192 or 480 +/- 64 cycles (``+LAT``)
+     - V4
+   * - ``packed_abort``
+     - an abort once the ID stream has delivered 40 to 160 beats of a range
+       of 1,024 ten-byte varints; it fails without an ABORTED record, and
+       the packed job after it must be exact
+     -
+   * - ``packed_reset``
+     - a reset of one edge while the ID stream delivers ranges of 300 to
+       1,024 ten-byte varints, a read and a write in the first cycle after
+       it, then two packed jobs on a new ring
+     -
+   * - ``packed_error_workload``
+     - ``error_workload`` on packed jobs: 1% malformed bags, half of them
+       malformed varints of five kinds, 1% of row reads and of ID and weight
+       beats failing, an abort under traffic. It fails without a malformed
+       range and without a BAD_IDS, a FETCH and a ROW_ERR bag.
+     -
    * - ``stall_mix``
      - six jobs, every third an embedding job and the others interaction
        jobs with a projection of up to 32 columns, 4 to 8 samples of 2 to
@@ -895,6 +954,11 @@ line adjust latency, backpressure and the job mix.
      - the same with saturating pooling and INT8 interaction, for
        ``ERR_SAT`` and ``ERR_INTER_SAT``
      -
+   * - ``counter_bad_ids``
+     - packed jobs whose bags get BAD_IDS in validation and in decoding,
+       some with a bad table or a failed weight beat; ``ERR_BAD_IDS``
+       against the model's count of both kinds, then after ``CLR_COUNTERS``
+     -
    * - ``cache_keep_race``
      - a job on a moved table set that asks to keep the cache, announced
        once the previous job is resident, so its first lookup follows the
@@ -918,6 +982,20 @@ read. The first job's record must say ABORTED, and the last job must be
 exact. Each case also requires its cover point, counted by a tap bound
 beside the checker (``dv/tb/vd_cover_taps.sv``), and logs it as a
 ``COVER_POINT`` line.
+
+The packed error cases shape each job bag by bag. A bag gets its n, and
+its range is coded from IDs drawn for a varint length or written byte by
+byte, then the stream is moved so that a chosen byte lands at a chosen byte
+of a beat or just before a 4 KB line. Error responses come from address
+ranges, so every read of a failed beat fails. Each case states the outcome
+it means for its key bags (causes, the decoding event and its item), and it
+fails when the model's outcome differs, so a stream built wrongly cannot
+pass unnoticed. ``packed_abort``, ``packed_reset`` and ``packed_long_broken``
+also run at the smallest corner, and ``packed_long_broken`` relies on
+``vd_top_sva.a_oldest_bound``, which every top-level case runs.
+``counter_bad_ids`` takes its expected count from the model's outcomes
+rather than from the status words, and ``ERR_BAD_IDS`` is not in the
+counter backdoor, so no case preloads it.
 
 The ``counter_wrap_*`` cases preload the counters through a testbench
 backdoor on the register file's counter array (``u_regs.count_reg``). A
@@ -1231,7 +1309,7 @@ compares the specification's register map with the header and with the RTL
 defines. It reads the offset, reset value and field positions of each
 register from the table and fails on a register, field or value that is
 missing or differs. The header has no access types, so those are checked by
-``regs``, which also reads ``VERSION`` (0x00010100) through the register
+``regs``, which also reads ``VERSION`` (0x00010200) through the register
 slave at three parameter points. ``gate_reset`` reads it on the netlist.
 
 The port flop check of ``make lint`` elaborates the top at both parameter
@@ -1416,6 +1494,30 @@ side by side.
        row-wise rows, and the pool taking a pass in as many cycles on INT4
        row-wise rows (Performance targets)
      - ``format_bandwidth`` (``top_bw_rw8_*``, ``top_bw_rw4_*``)
+   * - packed bags of 0 to 1,024 IDs in n to 10n bytes, b up to L, a stream
+       at any alignment (Job descriptor, Packed ID streams)
+     - ``packed_limits``, ``packed_validation``; ``fetch_packed_directed``
+   * - validation with the pair in place of the offset, BAD_IDS beside
+       BAD_TABLE alone (Packed ID streams, Status word)
+     - ``packed_validation``; the status word check of the scoreboard
+   * - the first event in byte order decides a packed bag; FETCH on the n-th
+       item for a failed byte after the n-th varint (Packed ID streams)
+     - ``packed_decode``, ``packed_stream_err``, ``fetch_packed_directed``;
+       ``model_vectors`` against Python
+   * - a good bag that starts inside the last beat read for the previous good
+       bag shares that read, and each bag sees its own read's responses
+     - ``fetch_packed_directed`` (a beat read twice, the first or the second
+       read failing), the read counts of the fetcher's bench and of the
+       ``packed_*`` cases without stream errors
+   * - one varint a cycle whatever its length, no idle cycle between
+       adjacent good bags, a decided bag's items one a cycle
+     - ``fetch_packed_perf``, ``fetch_packed_perf_short``
+   * - an abort clears the decoder; the bounds hold for packed jobs (Abort,
+       Bounds)
+     - ``packed_abort``, ``packed_reset``, ``fetch_packed_abort``;
+       ``packed_long_broken`` under ``vd_top_sva.a_oldest_bound``
+   * - ``ERR_BAD_IDS`` counts bags with BAD_IDS of either kind
+     - ``counter_bad_ids``, ``regs``; every case with a packed job
 
 After an abort at most five row ARs may still go out: two in the row port's
 address slice, the second half of a split read, and the read in the miss
@@ -2391,6 +2493,12 @@ expect.
   contribution flagged for ROW_QPARAM pools nothing and counts none.
 - The cache keeps raw row bytes, so the keep rule ignores the format and F,
   and two tables of different formats may share rows and reads.
+- A run of good packed bags with adjacent ranges must pass a header or an
+  item to the hash unit in every cycle. Bags of one ID are held by the
+  offset stream in raw and packed jobs alike (about 0.16 items a cycle at
+  192 +/- 64 cycles of latency, and 0.47 to 0.49 at 4 cycles), so the
+  fetcher's bench holds such runs to the raw jobs' rate at the same latency
+  and longer bags to the header bound.
 
 Unit testbenches
 ----------------
@@ -2420,6 +2528,21 @@ cycles later with its own srdhm and rounding shift. The other units
 (register file and command processor, fetcher and read arbiter, hash unit
 and multiplier, pool, requantizer, writer, FIFO, RAM wrappers and reciprocal
 ROM) have benches of the same kind.
+The fetcher's bench drives packed jobs at the fetcher's ports and checks
+every header and item against its own decoder, written from the
+specification. Its generator lays out offset pairs and streams with
+malformed ranges, padded ranges, steps back to an earlier varint and pairs
+past L, and its directed jobs build streams byte by byte: the limits, each
+validation cause, every decoding event, the cases of the review findings V1
+to V4 and streams at every alignment. Each directed bag's intended outcome
+is checked against the decoder. Errors can fail one read of a beat alone
+(the first or the second), and the decoder follows the sharing rule to give
+each bag the responses of its own reads. At the end every beat of a packed
+stream must have been read as often as that rule says, under either reading
+of an empty good bag. ``fetch_packed_perf`` prints the items per cycle for
+each varint length from 1 to 10 (``MEASURE
+fetch_packed_items_per_cycle_vN``), for bags of one ID and for a decided bag
+of 1,024 items. Aborts come in mid-decode (``fetch_packed_abort``).
 The macro grids' bench (``tb_ram_grid``) compares every grid shape with the
 wrappers' flop arrays, and again with several request copies driven equal,
 where groups split a row or ``COPIES`` does not divide the macro count
