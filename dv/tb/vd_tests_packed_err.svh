@@ -634,7 +634,7 @@ class vd_packed_cases extends vd_test;
           intend("after an error before the break", job, 2, GOOD);
         end
         1: begin
-          fail_byte(job, index + 1, RESP_DECERR);
+          fail_byte(job, index + 1);
           intend("before an error at the break", job, 0, GOOD);
           intend("error at the break, on leftover bytes only", job, 1, FETCH, EVENT_ERROR_BEAT, 0);
           intend("error at the break, bag 2 sharing it", job, 2, FETCH, EVENT_ERROR_BEAT, 0);

@@ -266,7 +266,7 @@ module tb_regs #(
         REG_ID: return 32'h5644454D;
         REG_CONFIG0: return {NUM_SLOTS[15:0], NUM_READS[15:0]};
         REG_CONFIG1: return {8'd32, TILE_DIM[7:0], CACHE_KB[15:0]};
-        REG_VERSION: return 32'h00010100;
+        REG_VERSION: return 32'h00010200;
         REG_CONTROL: return {31'd0, enable};
         REG_STATUS: return {27'd0, enable, state[3:0]};
         REG_RING_BASE_LO: return ring_lo & 32'hFFFF_FF80;
