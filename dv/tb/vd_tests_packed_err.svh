@@ -1,7 +1,6 @@
 // PACKED ID STREAMS UNDER LIMITS, MALFORMED RANGES, ERROR BEATS, ABORT AND RESET
-// Jobs are shaped bag by bag: each bag gets its n, and its range is coded from the IDs or set
-// byte by byte. Each case states the outcome it means for its key bags, and the model's
-// outcome must match that intent before the engine's words are compared with the model.
+// Each case states the outcome it means for its key bags, and the model must agree with it,
+// so a stream built wrongly fails the case instead of testing something else.
 class vd_packed_cases extends vd_test;
   string variant;
   vd_job intents_job[$];
