@@ -780,10 +780,10 @@ line adjust latency, backpressure and the job mix.
      - ``inter_random`` with packed IDs, row and stream errors at a rate
      -
    * - ``packed_lengths``
-     - varints padded to random lengths, IDs far from the one before,
-       repeats and IDs out of range; it fails without a good varint of each
-       length 1 to 10, a tenth byte of 0x01, a negative delta and a sum that
-       wraps
+     - varints of random lengths from their shortest to 10 bytes, IDs far
+       from the one before, repeats and IDs out of range under the zero and
+       clamp policies; it fails without a good varint of each length 1 to
+       10, a tenth byte of 0x01, a negative delta and a sum that wraps
      -
    * - ``packed_ten_byte_runs``
      - 24 to 32 samples of eight bags of one ID in a 10-byte varint on
@@ -1493,21 +1493,35 @@ side by side.
        row-wise rows, and the pool taking a pass in as many cycles on INT4
        row-wise rows (Performance targets)
      - ``format_bandwidth`` (``top_bw_rw8_*``, ``top_bw_rw4_*``)
-   * - packed bags of 0 to 1,024 IDs in n to 10n bytes, b up to L, a stream
-       at any alignment (Job descriptor, Packed ID streams)
+   * - offset pairs at an 8-byte aligned ``offsets_addr``, the stream at any
+       alignment, ``id_bytes`` read only with ``packed_ids`` (Job
+       descriptor)
+     - every ``packed_*`` case; the stream's first byte and length are
+       drawn for each job, and raw jobs keep a random word at 0x3C;
+       ``packed_limits`` at every byte of a beat
+   * - packed bags of 0 to 1,024 IDs in n to 10n bytes, b up to L (Packed ID
+       streams)
      - ``packed_limits``, ``packed_validation``; ``fetch_packed_directed``
-   * - validation with the pair in place of the offset, BAD_IDS beside
-       BAD_TABLE alone (Packed ID streams, Status word)
-     - ``packed_validation``; the status word check of the scoreboard
-   * - the first event in byte order decides a packed bag; FETCH on the n-th
-       item for a failed byte after the n-th varint (Packed ID streams)
-     - ``packed_decode``, ``packed_stream_err``, ``fetch_packed_directed``;
-       ``model_vectors`` against Python
-   * - a good bag that starts inside the last beat read for the previous good
-       bag shares that read, and each bag sees its own read's responses
-     - ``fetch_packed_directed`` (a beat read twice, the first or the second
-       read failing), the read counts of the fetcher's bench and of the
-       ``packed_*`` cases without stream errors
+   * - varints of 1 to 10 bytes with redundant forms, a tenth byte of 0x00
+       or 0x01, zigzag deltas summed modulo 2^64 from 0 in each bag (Packed
+       ID streams)
+     - ``model_vectors`` against Python; ``packed_lengths``,
+       ``packed_ten_byte_runs``
+   * - pairs validated in the order of the raw offsets with BAD_IDS for a
+       byte length outside n to 10n, BAD_IDS beside BAD_TABLE alone, and the
+       decode outcome in byte order (Packed ID streams, Status word)
+     - ``model_vectors`` for every event kind; the scoreboard on every
+       packed bag; ``packed_validation`` for each cause against the later
+       ones; ``packed_ranges`` for ranges that step back and junk ranges
+   * - the first event in byte order decides a packed bag, and a failed byte
+       after the n-th varint gives the n-th item FETCH (Packed ID streams)
+     - ``packed_decode``, ``packed_stream_err``, ``fetch_packed_directed``
+   * - a good bag starting in the last beat read for the previous good bag
+       reads that beat once, and each bag sees the responses of its own
+       reads (Packed ID streams)
+     - the beat read check of the ``packed_*`` cases without stream errors
+       and of the fetcher's bench; ``fetch_packed_directed`` (a beat read
+       twice, its first or its second read failing)
    * - one varint a cycle whatever its length, no idle cycle between
        adjacent good bags, a decided bag's items one a cycle
      - ``fetch_packed_perf``, ``fetch_packed_perf_short``
@@ -1517,6 +1531,11 @@ side by side.
        ``packed_long_broken`` under ``vd_top_sva.a_oldest_bound``
    * - ``ERR_BAD_IDS`` counts bags with BAD_IDS of either kind
      - ``counter_bad_ids``, ``regs``; every case with a packed job
+   * - the bandwidth targets with packed IDs, and packed jobs of 3-byte and
+       10-byte varints within one percentage point of raw IDs (Performance
+       targets)
+     - ``packed_bandwidth`` (``top_bw_packed_*``), ``packed_rate``
+       (``top_packed_rate_v3``, ``top_packed_rate_v10``)
 
 After an abort at most five row ARs may still go out: two in the row port's
 address slice, the second half of a split read, and the read in the miss
