@@ -379,7 +379,7 @@ module tb_cmd #(
     // descriptor rules in their specified order
     function bit desc_ok();
       bit [31:0] ctl = control();
-      if ((ctl & ~32'h1F) != 0) return 0;
+      if ((ctl & ~32'h3F) != 0) return 0;
       if (ctl[1] && !ctl[0]) return 0;
       if (ctl[0] && features() > 31) return 0;
       if (ctl[1] && (cols() == 0 || cols() > 256)) return 0;
@@ -391,7 +391,8 @@ module tb_cmd #(
       if (table_count() == 0 || table_count() > 64) return 0;
       if (stride() == 0 || stride() % 64 != 0) return 0;
       if (table_addr() % 32 != 0 || fmap_addr() % 32 != 0) return 0;
-      if (field('h20, 8) % 4 != 0 || field('h28, 8) % 8 != 0) return 0;
+      if (ctl[5] && field('h20, 8) % 8 != 0) return 0;
+      if (!ctl[5] && (field('h20, 8) % 4 != 0 || field('h28, 8) % 8 != 0)) return 0;
       if (field('h40, 8) % 64 != 0 || field('h48, 8) % 32 != 0 || record_addr() % 32 != 0) begin
         return 0;
       end
@@ -529,6 +530,9 @@ module tb_cmd #(
       record[`VD_JOB_EMB_ADDR] = field('h40, 8);
       record[`VD_JOB_STRIDE] = stride();
       record[`VD_JOB_STATUS_ADDR] = field('h48, 8);
+      record[`VD_JOB_PACKED] = control() [5];
+      // carried in every job, and read by the fetcher in packed jobs only
+      record[`VD_JOB_ID_BYTES] = field('h3C, 4);
       return record;
     endfunction
   endclass
@@ -608,15 +612,20 @@ module tb_cmd #(
       $urandom,
       $urandom
     };
-    job.set_field('h00, 4, $urandom & 32'h1C);
+    job.set_field('h00, 4, $urandom & 32'h3C);
     job.set_field('h04, 4, $urandom_range(1, 65535));
     job.set_field('h08, 1, features);
     job.set_field('h09, 1, table_count);
     job.set_field('h0C, 4, 64 * stride_rows);
     job.set_field('h10, 8, random_area(32 * table_count, 32));
     job.set_field('h18, 8, random_area(8 * features, 32));
-    job.set_field('h20, 8, random64() & ~64'h3);
-    job.set_field('h28, 8, random64() & ~64'h7);
+    if (job.control() [5]) begin
+      job.set_field('h20, 8, random64() & ~64'h7);
+      job.set_field('h28, 8, random64());
+    end else begin
+      job.set_field('h20, 8, random64() & ~64'h3);
+      job.set_field('h28, 8, random64() & ~64'h7);
+    end
     job.set_field('h40, 8, random64() & ~64'h3F);
     job.set_field('h48, 8, random64() & ~64'h1F);
     job.set_field('h50, 8, random64() & ~64'h1F);
@@ -698,7 +707,7 @@ module tb_cmd #(
     job_t job = make_job(index);
     int   f = $urandom_range(job.features() - 1);
     case (rule)
-      0:  job.set_field('h00, 4, job.control() | (32'h20 << $urandom_range(26)));
+      0:  job.set_field('h00, 4, job.control() | (32'h40 << $urandom_range(25)));
       1:  job.set_field('h00, 4, (job.control() & ~32'h1) | 32'h2);
       2: begin
         job.set_field('h00, 4, job.control() | 32'h1);
@@ -714,8 +723,20 @@ module tb_cmd #(
       10: job.set_field('h0C, 4, job.stride() + $urandom_range(1, 63));
       11: job.set_field('h10, 8, job.table_addr() + $urandom_range(1, 31));
       12: job.set_field('h18, 8, job.fmap_addr() + $urandom_range(1, 31));
-      13: job.set_field('h20, 8, job.field('h20, 8) + $urandom_range(1, 3));
-      14: job.set_field('h28, 8, job.field('h28, 8) + $urandom_range(1, 7));
+      13: begin
+        if (chance(50)) begin
+          job.set_field('h20, 8, job.field('h20, 8) + $urandom_range(1, 3));
+        end else begin
+          // offset pairs of a packed job want 8 bytes
+          job.set_field('h00, 4, job.control() | 32'h20);
+          job.set_field('h20, 8, (job.field('h20, 8) & ~64'h7) + 4);
+        end
+      end
+      14: begin
+        // a packed stream may start at any byte, so only a raw job breaks this rule
+        job.set_field('h00, 4, job.control() & ~32'h20);
+        job.set_field('h28, 8, (job.field('h28, 8) & ~64'h7) + $urandom_range(1, 7));
+      end
       15: job.set_field('h40, 8, job.field('h40, 8) + $urandom_range(1, 63));
       16: job.set_field('h48, 8, job.field('h48, 8) + $urandom_range(1, 31));
       17: job.set_field('h50, 8, job.record_addr() + $urandom_range(1, 31));
