@@ -415,3 +415,67 @@ faults below. Each row gives the fix and the cases that cover it.
        The readout term is Rf words, and the write-port bound is given per
        format.
      - ``top_format_int4_repeat``, ``top_format_int4_one_row``
+
+Review of the packed ID streams
+-------------------------------
+
+The plan for delta-varint packed ID streams was reviewed in the same way
+before its specification was written. The faults found and their fixes are
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 9 31 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - A bag of n = 2 whose range is 0x80 0x80, ending in the last byte of
+       the last beat that any range needs. Validation passes (2 bytes within
+       2 to 20), the pointer sees two continuation bits and waits for bytes
+       that no read brings, and the job hangs. A 10-byte varint that ends
+       exactly at the range end of a bag of n = 10 lets the pointer run on
+       into the next bag, which then decodes from the wrong place.
+     - serious
+     - The bag's end is inside the pointer loop. The loop stops at the
+       first clear continuation bit or at the bag's last byte, and loads the
+       next bag's start when a bag ends, breaks or reaches its count.
+     - ``top_packed_decode``, ``fetch_packed_directed``
+   * - V2
+     - Bag 0 (bytes 0 to 1) good, bag 1 (bytes 2 to 13, n = 1) BAD_IDS in
+       validation and not read, bag 2 (byte 14) good. A pointer that only
+       advances decodes bag 2 from byte 2. With ``b`` stepping back in a
+       BAD_OFFSETS bag, the next good range lies before the last beat read,
+       and a reader that only continues never reads it. Reading every range
+       alone costs 20 beats for 16 one-ID bags of 10-byte varints.
+     - serious
+     - Each good bag sends the decoder a record (first byte, length, count,
+       shared first beat), and the pointer loads each bag's start. A bag
+       shares the previous read's last beat only when its range starts
+       inside it, and any other start begins a new read.
+     - ``top_packed_gaps``, ``top_packed_ranges``,
+       ``top_packed_ten_byte_runs``, ``fetch_packed_directed``
+   * - V3
+     - A bag of n = 1 with bytes 0x02 and one more byte from a beat answered
+       with SLVERR. The varint ends at the first byte, so no item holds the
+       error byte, and the bag is written as good or as BAD_IDS alone. With
+       the break early and the error late, the cause depends on when the
+       error beat returns.
+     - minor
+     - The outcome is decided in byte order by the first event (error byte,
+       breaking varint, range end, leftover byte), nothing after it is
+       examined, and every cause rides on an item.
+     - ``top_packed_stream_err``
+   * - V4
+     - A bag of 1,024 ten-byte varints broken at its first varint at latency
+       480 +/- 64. Only 8 KB of its 10 KB range can be buffered or in
+       flight, so skipping it waits for reads and ends near 640 cycles, not
+       320.
+     - minor
+     - A broken bag issues its n flagged items one a cycle like a good bag,
+       and the skip overlaps them. The oldest-bag bound starts at the last
+       item, and an abort clears the decoder, so no bound changes.
+     - ``top_packed_long_broken_l192``, ``top_packed_long_broken_l480``
