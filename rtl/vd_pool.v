@@ -71,7 +71,10 @@ module vd_pool #(
   localparam CONTRIB_W = `VD_TERM_W;
   localparam CONTRIB_ALL_W = LANES * CONTRIB_W;
   localparam WEIGHTED_W = CONTRIB_W + `VD_WGT_W;
-  localparam PRODUCT_ALL_W = LANES * WEIGHTED_W;
+  localparam LOWER_W = WEIGHTED_W / 2;  // lower section of a weighted product
+  localparam UPPER_W = WEIGHTED_W - LOWER_W;
+  localparam LOWER_ALL_W = LANES * (LOWER_W + 1);  // with the carry out of each lower section
+  localparam UPPER_ALL_W = LANES * UPPER_W;
   localparam [WEIGHTED_W-1:0] WEIGHTED_MAX = (1 << (CONTRIB_W - 1)) - 1;
   localparam [WEIGHTED_W-1:0] WEIGHTED_MIN = {
     {(WEIGHTED_W - CONTRIB_W + 1) {1'b1}}, {(CONTRIB_W - 1) {1'b0}}
@@ -191,40 +194,44 @@ module vd_pool #(
   wire [    `VD_GEN_W-1:0] deq_gen;
   wire [CONTRIB_ALL_W-1:0] deq_term;
   wire [        LANES-1:0] deq_clamp;
-  wire [PRODUCT_ALL_W-1:0] deq_product;
+  wire [  LOWER_ALL_W-1:0] deq_product_low;
+  wire [  UPPER_ALL_W-1:0] deq_product_plain;
+  wire [  UPPER_ALL_W-1:0] deq_product_inc;
 
   assign ret_pop = ret_out_valid && deq_advance && !abort;
 
   vd_pool_deq u_deq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .abort      (abort),
-      .busy       (deq_busy),
-      .advance    (deq_advance),
-      .in_valid   (ret_out_valid),
-      .in_data    (ret_data),
-      .in_fmt     (ret_fmt),
-      .in_frac    (ret_frac),
-      .in_qhdr    (ret_qhdr),
-      .in_word    (ret_word),
-      .in_weight  (ret_weight),
-      .in_mode    (ret_mode),
-      .in_cause   (ret_cause),
-      .in_last    (ret_last),
-      .in_slot    (ret_slot),
-      .in_gen     (ret_gen),
-      .out_valid  (deq_valid),
-      .out_fmt    (deq_fmt),
-      .out_word   (deq_word),
-      .out_weight (deq_weight),
-      .out_mode   (deq_mode),
-      .out_cause  (deq_cause),
-      .out_last   (deq_last),
-      .out_slot   (deq_slot),
-      .out_gen    (deq_gen),
-      .out_term   (deq_term),
-      .out_clamp  (deq_clamp),
-      .out_product(deq_product)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .abort            (abort),
+      .busy             (deq_busy),
+      .advance          (deq_advance),
+      .in_valid         (ret_out_valid),
+      .in_data          (ret_data),
+      .in_fmt           (ret_fmt),
+      .in_frac          (ret_frac),
+      .in_qhdr          (ret_qhdr),
+      .in_word          (ret_word),
+      .in_weight        (ret_weight),
+      .in_mode          (ret_mode),
+      .in_cause         (ret_cause),
+      .in_last          (ret_last),
+      .in_slot          (ret_slot),
+      .in_gen           (ret_gen),
+      .out_valid        (deq_valid),
+      .out_fmt          (deq_fmt),
+      .out_word         (deq_word),
+      .out_weight       (deq_weight),
+      .out_mode         (deq_mode),
+      .out_cause        (deq_cause),
+      .out_last         (deq_last),
+      .out_slot         (deq_slot),
+      .out_gen          (deq_gen),
+      .out_term         (deq_term),
+      .out_clamp        (deq_clamp),
+      .out_product_low  (deq_product_low),
+      .out_product_plain(deq_product_plain),
+      .out_product_inc  (deq_product_inc)
   );
 
   // HEAD
@@ -244,7 +251,9 @@ module vd_pool #(
   reg                      head_last_reg;
   reg  [CONTRIB_ALL_W-1:0] head_term_reg;
   reg  [        LANES-1:0] head_clamp_reg;
-  reg  [PRODUCT_ALL_W-1:0] head_product_reg;
+  reg  [  LOWER_ALL_W-1:0] head_product_low_reg;
+  reg  [  UPPER_ALL_W-1:0] head_product_plain_reg;
+  reg  [  UPPER_ALL_W-1:0] head_product_inc_reg;
   wire                     head_stale = (head_gen_reg != cur_gen);
 
   always @(posedge clk) begin
@@ -257,21 +266,24 @@ module vd_pool #(
 
   always @(posedge clk) begin
     if (deq_advance) begin
-      head_fmt_reg     <= deq_fmt;
-      head_slot_reg    <= deq_slot;
-      head_gen_reg     <= deq_gen;
-      head_word_reg    <= deq_word;
-      head_weight_reg  <= deq_weight;
-      head_mode_reg    <= deq_mode;
-      head_cause_reg   <= deq_cause;
-      head_last_reg    <= deq_last;
-      head_term_reg    <= deq_term;
-      head_clamp_reg   <= deq_clamp;
-      head_product_reg <= deq_product;
+      head_fmt_reg           <= deq_fmt;
+      head_slot_reg          <= deq_slot;
+      head_gen_reg           <= deq_gen;
+      head_word_reg          <= deq_word;
+      head_weight_reg        <= deq_weight;
+      head_mode_reg          <= deq_mode;
+      head_cause_reg         <= deq_cause;
+      head_last_reg          <= deq_last;
+      head_term_reg          <= deq_term;
+      head_clamp_reg         <= deq_clamp;
+      head_product_low_reg   <= deq_product_low;
+      head_product_plain_reg <= deq_product_plain;
+      head_product_inc_reg   <= deq_product_inc;
     end
   end
 
   // WEIGHT CLAMP AND MODE
+  // The carry out of the lower section picks the upper section of the product.
   reg     [   CONTRIB_ALL_W-1:0] head_contrib;
   reg     [           LANES-1:0] head_clamped;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -285,7 +297,12 @@ module vd_pool #(
       reg [WEIGHTED_W-1:0] product;
       reg                  over;
       reg                  under;
-      product = head_product_reg[lane*WEIGHTED_W+:WEIGHTED_W];
+      product = {
+        head_product_low_reg[lane*(LOWER_W+1)+LOWER_W] ?
+            head_product_inc_reg[lane*UPPER_W+:UPPER_W] :
+            head_product_plain_reg[lane*UPPER_W+:UPPER_W],
+        head_product_low_reg[lane*(LOWER_W+1)+:LOWER_W]
+      };
       over = !product[WEIGHTED_W-1] &&
           (product[WEIGHTED_W-2:CONTRIB_W-1] != {(WEIGHTED_W - CONTRIB_W) {1'b0}});
       under = product[WEIGHTED_W-1] &&

@@ -2,38 +2,40 @@
 `include "vd_defines.vh"
 
 module vd_pool_deq (
-    input  wire                                        clk,
-    input  wire                                        rst_n,
+    input  wire                                              clk,
+    input  wire                                              rst_n,
     /* verilator lint_off SYMRSVDWORD */
     // port name shared by every unit of the top level
-    input  wire                                        abort,
+    input  wire                                              abort,
     /* verilator lint_on SYMRSVDWORD */
-    output wire                                        busy,
-    input  wire                                        advance,
-    input  wire                                        in_valid,
-    input  wire [                   `VD_ROWDATA_W-1:0] in_data,
-    input  wire [                       `VD_FMT_W-1:0] in_fmt,
-    input  wire [                      `VD_FRAC_W-1:0] in_frac,
-    input  wire [                      `VD_QHDR_W-1:0] in_qhdr,
-    input  wire [                      `VD_BEAT_W-1:0] in_word,
-    input  wire [                       `VD_WGT_W-1:0] in_weight,
-    input  wire [                      `VD_MODE_W-1:0] in_mode,
-    input  wire [                     `VD_CAUSE_W-1:0] in_cause,
-    input  wire                                        in_last,
-    input  wire [                      `VD_SLOT_W-1:0] in_slot,
-    input  wire [                       `VD_GEN_W-1:0] in_gen,
-    output wire                                        out_valid,
-    output wire [                       `VD_FMT_W-1:0] out_fmt,
-    output wire [                      `VD_BEAT_W-1:0] out_word,
-    output wire [                       `VD_WGT_W-1:0] out_weight,
-    output wire [                      `VD_MODE_W-1:0] out_mode,
-    output wire [                     `VD_CAUSE_W-1:0] out_cause,
-    output wire                                        out_last,
-    output wire [                      `VD_SLOT_W-1:0] out_slot,
-    output wire [                       `VD_GEN_W-1:0] out_gen,
-    output wire [            `VD_LANES*`VD_TERM_W-1:0] out_term,
-    output wire [                       `VD_LANES-1:0] out_clamp,
-    output reg  [`VD_LANES*(`VD_TERM_W+`VD_WGT_W)-1:0] out_product
+    output wire                                              busy,
+    input  wire                                              advance,
+    input  wire                                              in_valid,
+    input  wire [                         `VD_ROWDATA_W-1:0] in_data,
+    input  wire [                             `VD_FMT_W-1:0] in_fmt,
+    input  wire [                            `VD_FRAC_W-1:0] in_frac,
+    input  wire [                            `VD_QHDR_W-1:0] in_qhdr,
+    input  wire [                            `VD_BEAT_W-1:0] in_word,
+    input  wire [                             `VD_WGT_W-1:0] in_weight,
+    input  wire [                            `VD_MODE_W-1:0] in_mode,
+    input  wire [                           `VD_CAUSE_W-1:0] in_cause,
+    input  wire                                              in_last,
+    input  wire [                            `VD_SLOT_W-1:0] in_slot,
+    input  wire [                             `VD_GEN_W-1:0] in_gen,
+    output wire                                              out_valid,
+    output wire [                             `VD_FMT_W-1:0] out_fmt,
+    output wire [                            `VD_BEAT_W-1:0] out_word,
+    output wire [                             `VD_WGT_W-1:0] out_weight,
+    output wire [                            `VD_MODE_W-1:0] out_mode,
+    output wire [                           `VD_CAUSE_W-1:0] out_cause,
+    output wire                                              out_last,
+    output wire [                            `VD_SLOT_W-1:0] out_slot,
+    output wire [                             `VD_GEN_W-1:0] out_gen,
+    output wire [                  `VD_LANES*`VD_TERM_W-1:0] out_term,
+    output wire [                             `VD_LANES-1:0] out_clamp,
+    output reg  [`VD_LANES*((`VD_TERM_W+`VD_WGT_W)/2+1)-1:0] out_product_low,
+    output reg  [`VD_LANES*((`VD_TERM_W+`VD_WGT_W+1)/2)-1:0] out_product_plain,
+    output reg  [`VD_LANES*((`VD_TERM_W+`VD_WGT_W+1)/2)-1:0] out_product_inc
 );
 
   // SIZES
@@ -72,6 +74,7 @@ module vd_pool_deq (
   localparam DIGIT_W = 3;  // sign, magnitude 1, magnitude 2
   localparam DIGITS_W = DIGITS * DIGIT_W;
   localparam ROW_W = WEIGHTED_W;  // the wider of the two products
+  localparam ROW_LOW_W = ROW_W / 2;  // row bits that read the lower copy of a digit
   localparam SECTION0_W = 14;  // sections of q * S + B
   localparam SECTION1_W = 14;
   localparam SECTION2_W = SUM_W - SECTION0_W - SECTION1_W;
@@ -148,12 +151,17 @@ module vd_pool_deq (
   // BOOTH ROWS
   // Each digit gives a row of the extended value, inverted for a negative digit, whose +1 goes
   // into a fifth row. Three 3:2 levels leave the product, modulo 2^ROW_W, as a sum and a carry.
+  // The lower and upper halves of the rows may read separate copies of the digits.
   function [2*ROW_W-1:0] booth_product;
     input [ROW_W-1:0] value;  // the other operand, extended to ROW_W bits
-    input [DIGITS_W-1:0] digits;
+    input [DIGITS_W-1:0] digits_low;
+    input [DIGITS_W-1:0] digits_high;
     reg     [DIGITS*ROW_W-1:0] rows;
     reg     [       ROW_W-1:0] negations;
     reg     [       ROW_W-1:0] magnitude;
+    reg     [       ROW_W-1:0] negative;
+    reg     [       ROW_W-1:0] single;
+    reg     [       ROW_W-1:0] double;
     reg     [       ROW_W-1:0] sum1;
     reg     [       ROW_W-1:0] carry1;
     reg     [       ROW_W-1:0] sum2;
@@ -162,10 +170,20 @@ module vd_pool_deq (
     begin
       negations = {ROW_W{1'b0}};
       for (digit = 0; digit < DIGITS; digit = digit + 1) begin
-        magnitude = ({ROW_W{digits[digit*DIGIT_W+1]}} & value) |
-            ({ROW_W{digits[digit*DIGIT_W]}} & {value[ROW_W-2:0], 1'b0});
-        rows[digit*ROW_W+:ROW_W] = (magnitude ^ {ROW_W{digits[digit*DIGIT_W+2]}}) << (2 * digit);
-        negations[2*digit] = digits[digit*DIGIT_W+2];
+        negative = {
+          {(ROW_W - ROW_LOW_W) {digits_high[digit*DIGIT_W+2]}},
+          {ROW_LOW_W{digits_low[digit*DIGIT_W+2]}}
+        };
+        single = {
+          {(ROW_W - ROW_LOW_W) {digits_high[digit*DIGIT_W+1]}},
+          {ROW_LOW_W{digits_low[digit*DIGIT_W+1]}}
+        };
+        double = {
+          {(ROW_W - ROW_LOW_W) {digits_high[digit*DIGIT_W]}}, {ROW_LOW_W{digits_low[digit*DIGIT_W]}}
+        };
+        magnitude = (single & value) | (double & {value[ROW_W-2:0], 1'b0});
+        rows[digit*ROW_W+:ROW_W] = (magnitude ^ negative) << (2 * digit);
+        negations[2*digit] = digits_low[digit*DIGIT_W+2];
       end
       sum1 = rows[0+:ROW_W] ^ rows[ROW_W+:ROW_W] ^ rows[2*ROW_W+:ROW_W];
       carry1 = ((rows[0+:ROW_W] & rows[ROW_W+:ROW_W]) | (rows[0+:ROW_W] & rows[2*ROW_W+:ROW_W]) |
@@ -339,12 +357,14 @@ module vd_pool_deq (
         {
           {(ROW_W - SCALE_HALF_W) {1'b0}}, scale[SCALE_HALF_W-1:0]
         },
+        elem_digit_low_reg[lane*DIGITS_W+:DIGITS_W],
         elem_digit_low_reg[lane*DIGITS_W+:DIGITS_W]
       );
       high_rows = booth_product(
         {
           {(ROW_W - SCALE_HALF_W) {scale[FIXED_W-1]}}, scale[FIXED_W-1:SCALE_HALF_W]
         },
+        elem_digit_high_reg[lane*DIGITS_W+:DIGITS_W],
         elem_digit_high_reg[lane*DIGITS_W+:DIGITS_W]
       );
       {low_low, low_plain, low_inc} = section_sums(low_rows);
@@ -502,11 +522,12 @@ module vd_pool_deq (
   end
 
   // TERM STAGE
-  // Every lane takes its own copy of the weight's Booth digits.
+  // Every lane takes two copies of the weight's Booth digits, one for each half of its rows.
   reg                       term_valid_reg;
   reg  [  LANES*TERM_W-1:0] term_reg;
   reg  [         LANES-1:0] term_clamp_reg;
-  reg  [LANES*DIGITS_W-1:0] term_digit_reg;
+  reg  [LANES*DIGITS_W-1:0] term_digit_low_reg;
+  reg  [LANES*DIGITS_W-1:0] term_digit_high_reg;
   reg  [        SIDE_W-1:0] term_side_reg;
   wire [      DIGITS_W-1:0] sum_weight_digits = booth_digits(sum_side_reg[SIDE_WEIGHT+:WGT_W]);
 
@@ -529,30 +550,31 @@ module vd_pool_deq (
   (* keep *)
   always @(posedge clk) begin
     if (advance) begin
-      term_digit_reg <= {LANES{sum_weight_digits}};
+      term_digit_low_reg  <= {LANES{sum_weight_digits}};
+      term_digit_high_reg <= {LANES{sum_weight_digits}};
     end
   end
 
   // WEIGHT PRODUCT
-  // The product is formed for every mode, and the pool clamps and selects it a stage later.
+  // The product is formed for every mode. It leaves as its lower section with the carry out
+  // and its upper section for both carry-ins, so the pool selects the upper section, clamps
+  // and takes the mode a stage later.
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin : weight_lanes
-      reg [        2*ROW_W-1:0] rows;
-      reg [   WEIGHTED_LOW_W:0] low;
-      reg [WEIGHTED_HIGH_W-1:0] high_plain;
-      reg [WEIGHTED_HIGH_W-1:0] high_inc;
+      reg [2*ROW_W-1:0] rows;
       rows = booth_product(
         {
           {(ROW_W - TERM_W) {term_reg[lane*TERM_W+TERM_W-1]}}, term_reg[lane*TERM_W+:TERM_W]
         },
-        term_digit_reg[lane*DIGITS_W+:DIGITS_W]
+        term_digit_low_reg[lane*DIGITS_W+:DIGITS_W],
+        term_digit_high_reg[lane*DIGITS_W+:DIGITS_W]
       );
-      low = {1'b0, rows[0+:WEIGHTED_LOW_W]} + {1'b0, rows[ROW_W+:WEIGHTED_LOW_W]};
-      high_plain = rows[ROW_W-1-:WEIGHTED_HIGH_W] + rows[2*ROW_W-1-:WEIGHTED_HIGH_W];
-      high_inc = rows[ROW_W-1-:WEIGHTED_HIGH_W] + rows[2*ROW_W-1-:WEIGHTED_HIGH_W] + 1'b1;
-      out_product[lane*WEIGHTED_W+:WEIGHTED_W] = {
-        low[WEIGHTED_LOW_W] ? high_inc : high_plain, low[WEIGHTED_LOW_W-1:0]
-      };
+      out_product_low[lane*(WEIGHTED_LOW_W+1)+:WEIGHTED_LOW_W+1] =
+          {1'b0, rows[0+:WEIGHTED_LOW_W]} + {1'b0, rows[ROW_W+:WEIGHTED_LOW_W]};
+      out_product_plain[lane*WEIGHTED_HIGH_W+:WEIGHTED_HIGH_W] =
+          rows[ROW_W-1-:WEIGHTED_HIGH_W] + rows[2*ROW_W-1-:WEIGHTED_HIGH_W];
+      out_product_inc[lane*WEIGHTED_HIGH_W+:WEIGHTED_HIGH_W] =
+          rows[ROW_W-1-:WEIGHTED_HIGH_W] + rows[2*ROW_W-1-:WEIGHTED_HIGH_W] + 1'b1;
     end
   end
 

@@ -1,35 +1,38 @@
 // Checker for the pool's dequantization stages.
 `include "vd_defines.vh"
 module vd_pool_deq_sva (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic                                        abort,
-    input logic                                        advance,
-    input logic                                        in_valid,
-    input logic                                        raw_valid_reg,
-    input logic                                        raw_qparam,
-    input logic                                        elem_valid_reg,
-    input logic [                     `VD_LANES*8-1:0] elem_q_reg,
-    input logic [                    `VD_LANES*12-1:0] elem_digit_low_reg,
-    input logic [                    `VD_LANES*12-1:0] elem_digit_high_reg,
-    input logic [                  `VD_LANES/4*32-1:0] elem_scale_reg,
-    input logic                                        part_valid_reg,
-    input logic [                    `VD_LANES*24-1:0] part_low_reg,
-    input logic [                    `VD_LANES*24-1:0] part_high_reg,
-    input logic [                  `VD_LANES/8*33-1:0] part_bias_reg,
-    input logic                                        sum_valid_reg,
-    input logic [                                 7:0] sum_header_reg,
-    input logic [                    `VD_LANES*32-1:0] round_limited,
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              abort,
+    input logic                                              advance,
+    input logic                                              in_valid,
+    input logic                                              raw_valid_reg,
+    input logic                                              raw_qparam,
+    input logic                                              elem_valid_reg,
+    input logic [                           `VD_LANES*8-1:0] elem_q_reg,
+    input logic [                          `VD_LANES*12-1:0] elem_digit_low_reg,
+    input logic [                          `VD_LANES*12-1:0] elem_digit_high_reg,
+    input logic [                        `VD_LANES/4*32-1:0] elem_scale_reg,
+    input logic                                              part_valid_reg,
+    input logic [                          `VD_LANES*24-1:0] part_low_reg,
+    input logic [                          `VD_LANES*24-1:0] part_high_reg,
+    input logic [                        `VD_LANES/8*33-1:0] part_bias_reg,
+    input logic                                              sum_valid_reg,
+    input logic [                                       7:0] sum_header_reg,
+    input logic [                          `VD_LANES*32-1:0] round_limited,
     /* verilator lint_off UNUSEDSIGNAL */
     // the header lanes alone are checked here
-    input logic [            `VD_LANES*`VD_TERM_W-1:0] round_term,
+    input logic [                  `VD_LANES*`VD_TERM_W-1:0] round_term,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [                       `VD_LANES-1:0] round_clamp,
-    input logic                                        term_valid_reg,
-    input logic [            `VD_LANES*`VD_TERM_W-1:0] term_reg,
-    input logic [                    `VD_LANES*12-1:0] term_digit_reg,
-    input logic [                       `VD_WGT_W-1:0] out_weight,
-    input logic [`VD_LANES*(`VD_TERM_W+`VD_WGT_W)-1:0] out_product
+    input logic [                             `VD_LANES-1:0] round_clamp,
+    input logic                                              term_valid_reg,
+    input logic [                  `VD_LANES*`VD_TERM_W-1:0] term_reg,
+    input logic [                          `VD_LANES*12-1:0] term_digit_low_reg,
+    input logic [                          `VD_LANES*12-1:0] term_digit_high_reg,
+    input logic [                             `VD_WGT_W-1:0] out_weight,
+    input logic [`VD_LANES*((`VD_TERM_W+`VD_WGT_W)/2+1)-1:0] out_product_low,
+    input logic [`VD_LANES*((`VD_TERM_W+`VD_WGT_W+1)/2)-1:0] out_product_plain,
+    input logic [`VD_LANES*((`VD_TERM_W+`VD_WGT_W+1)/2)-1:0] out_product_inc
 );
 
   // rst_n at the last edge, low until the first reset. A disable condition reads rst_n after the
@@ -113,8 +116,10 @@ module vd_pool_deq_sva (
       part_bias_reg == {(LANES / 8) {part_bias_reg[32:0]}});
 
   a_weight_digits :
-  assert property (disable iff (!rst_n || !rst_q) term_valid_reg |-> digits_encode(
-      term_digit_reg, {LANES{out_weight}}
+  assert property (disable iff (!rst_n || !rst_q) term_valid_reg |->
+      term_digit_low_reg == term_digit_high_reg &&
+      digits_encode(
+      term_digit_low_reg, {LANES{out_weight}}
   ));
 
   // SPLIT PRODUCTS
@@ -148,7 +153,11 @@ module vd_pool_deq_sva (
       part_low_reg, part_high_reg
   ) == expected_products);
 
-  // The weighted product is exact before the pool clamps it.
+  // The weighted product is exact before the pool clamps it. Its lower section's carry picks
+  // one of the two upper sections.
+  localparam int LOWER_W = WEIGHTED_W / 2;
+  localparam int UPPER_W = WEIGHTED_W - LOWER_W;
+
   function automatic logic [LANES*WEIGHTED_W-1:0] weigh_wide(logic [LANES*TERM_W-1:0] terms,
                                                              logic [`VD_WGT_W-1:0] weight);
     logic [LANES*WEIGHTED_W-1:0] result;
@@ -159,9 +168,40 @@ module vd_pool_deq_sva (
     return result;
   endfunction
 
+  function automatic logic [LANES*WEIGHTED_W-1:0] selected_products(
+      logic [LANES*(LOWER_W+1)-1:0] lower, logic [LANES*UPPER_W-1:0] plain,
+      logic [LANES*UPPER_W-1:0] incremented);
+    logic [LANES*WEIGHTED_W-1:0] result;
+    for (int lane = 0; lane < LANES; lane++) begin
+      result[lane*WEIGHTED_W+:WEIGHTED_W] = {
+        lower[lane*(LOWER_W+1)+LOWER_W] ?
+            incremented[lane*UPPER_W+:UPPER_W] : plain[lane*UPPER_W+:UPPER_W],
+        lower[lane*(LOWER_W+1)+:LOWER_W]
+      };
+    end
+    return result;
+  endfunction
+
+  function automatic logic sections_agree(logic [LANES*UPPER_W-1:0] plain,
+                                          logic [LANES*UPPER_W-1:0] incremented);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (incremented[lane*UPPER_W+:UPPER_W] != UPPER_W'(plain[lane*UPPER_W+:UPPER_W] + 1))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   a_weight_product :
-  assert property (disable iff (!rst_n || !rst_q) term_valid_reg |-> out_product == weigh_wide(
+  assert property (disable iff (!rst_n || !rst_q) term_valid_reg |-> selected_products(
+      out_product_low, out_product_plain, out_product_inc
+  ) == weigh_wide(
       term_reg, out_weight
+  ));
+
+  // the upper section for a carry-in is one more than the one without
+  a_weight_sections :
+  assert property (disable iff (!rst_n || !rst_q) term_valid_reg |-> sections_agree(
+      out_product_plain, out_product_inc
   ));
 
   // TERMS
