@@ -75,9 +75,10 @@ module vd_pool_deq (
   localparam DIGITS_W = DIGITS * DIGIT_W;
   localparam ROW_W = WEIGHTED_W;  // the wider of the two products
   localparam ROW_LOW_W = ROW_W / 2;  // row bits that read the lower copy of a digit
-  localparam SECTION0_W = 14;  // sections of q * S + B
-  localparam SECTION1_W = 14;
-  localparam SECTION2_W = SUM_W - SECTION0_W - SECTION1_W;
+  localparam PART_BASE_W = PART_W / 2;  // sections of a partial product
+  localparam PART_TOP_W = PART_W - PART_BASE_W;
+  localparam MIDDLE_W = 16;  // sections of q * S + B above the rounding bits
+  localparam TOP_W = HIGH_W - MIDDLE_W;
   localparam WEIGHTED_LOW_W = WEIGHTED_W / 2;  // sections of the weighted product
   localparam WEIGHTED_HIGH_W = WEIGHTED_W - WEIGHTED_LOW_W;
 
@@ -200,7 +201,7 @@ module vd_pool_deq (
 
   // PART SECTIONS
   // The lower section's sum with its carry, and the upper section's sums for both carry-ins.
-  function [PART_W/2+PART_W+1-1:0] section_sums;
+  function [PART_BASE_W+2*PART_TOP_W:0] section_sums;
     /* verilator lint_off UNUSEDSIGNAL */
     // a partial product keeps its low 24 bits
     input [2*ROW_W-1:0] rows;  // carry and sum
@@ -211,9 +212,9 @@ module vd_pool_deq (
       sum = rows[0+:PART_W];
       carry = rows[ROW_W+:PART_W];
       section_sums = {
-        {1'b0, sum[0+:PART_W/2]} + {1'b0, carry[0+:PART_W/2]},
-        sum[PART_W-1-:PART_W/2] + carry[PART_W-1-:PART_W/2],
-        sum[PART_W-1-:PART_W/2] + carry[PART_W-1-:PART_W/2] + 1'b1
+        {1'b0, sum[0+:PART_BASE_W]} + {1'b0, carry[0+:PART_BASE_W]},
+        sum[PART_W-1-:PART_TOP_W] + carry[PART_W-1-:PART_TOP_W],
+        sum[PART_W-1-:PART_TOP_W] + carry[PART_W-1-:PART_TOP_W] + 1'b1
       };
     end
   endfunction
@@ -285,21 +286,25 @@ module vd_pool_deq (
 
   // ELEMENT STAGE
   // Each half of the scale multiply reads its own copy of the elements' Booth digits.
-  reg                             elem_valid_reg;
+  reg                              elem_valid_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   // the elements are read by the bound assertions only
-  reg  [        LANES*ELEM_W-1:0] elem_q_reg;
+  reg  [         LANES*ELEM_W-1:0] elem_q_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [      LANES*DIGITS_W-1:0] elem_digit_low_reg;
-  reg  [      LANES*DIGITS_W-1:0] elem_digit_high_reg;
-  reg  [SCALE_COPIES*FIXED_W-1:0] elem_scale_reg;
-  reg  [             FIXED_W-1:0] elem_bias_reg;
-  reg  [        HEADER_LANES-1:0] elem_header_reg;
-  reg  [              SIDE_W-1:0] elem_side_reg;
-  reg  [      LANES*DIGITS_W-1:0] raw_digits;
-  wire [              BIAS_W-1:0] elem_bias_round;
-  reg  [        LANES*PART_W-1:0] elem_part_low;
-  reg  [        LANES*PART_W-1:0] elem_part_high;
+  reg  [       LANES*DIGITS_W-1:0] elem_digit_low_reg;
+  reg  [       LANES*DIGITS_W-1:0] elem_digit_high_reg;
+  reg  [ SCALE_COPIES*FIXED_W-1:0] elem_scale_reg;
+  reg  [              FIXED_W-1:0] elem_bias_reg;
+  reg  [         HEADER_LANES-1:0] elem_header_reg;
+  reg  [               SIDE_W-1:0] elem_side_reg;
+  reg  [       LANES*DIGITS_W-1:0] raw_digits;
+  wire [               BIAS_W-1:0] elem_bias_round;
+  reg  [LANES*(PART_BASE_W+1)-1:0] elem_low_base;
+  reg  [     LANES*PART_TOP_W-1:0] elem_low_plain;
+  reg  [     LANES*PART_TOP_W-1:0] elem_low_inc;
+  reg  [LANES*(PART_BASE_W+1)-1:0] elem_high_base;
+  reg  [     LANES*PART_TOP_W-1:0] elem_high_plain;
+  reg  [     LANES*PART_TOP_W-1:0] elem_high_inc;
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -337,21 +342,15 @@ module vd_pool_deq (
 
   // SCALE PARTIAL PRODUCTS
   // q * S is formed as q times each 16-bit half of S, the lower half unsigned. Each product is
-  // added in two 12-bit sections. The rounding constant joins the bias here, beside the
-  // multiplies.
+  // added in two 12-bit sections, and the next stage picks the upper one by the lower one's
+  // carry. The rounding constant joins the bias here, beside the multiplies.
   assign elem_bias_round = {elem_bias_reg[FIXED_W-1], elem_bias_reg} + ROUND_HALF;
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin : part_lanes
-      reg [ FIXED_W-1:0] scale;
-      reg [ 2*ROW_W-1:0] low_rows;
-      reg [ 2*ROW_W-1:0] high_rows;
-      reg [  PART_W/2:0] low_low;
-      reg [PART_W/2-1:0] low_plain;
-      reg [PART_W/2-1:0] low_inc;
-      reg [  PART_W/2:0] high_low;
-      reg [PART_W/2-1:0] high_plain;
-      reg [PART_W/2-1:0] high_inc;
+      reg [FIXED_W-1:0] scale;
+      reg [2*ROW_W-1:0] low_rows;
+      reg [2*ROW_W-1:0] high_rows;
       scale = elem_scale_reg[(lane/SCALE_LANES)*FIXED_W+:FIXED_W];
       low_rows = booth_product(
         {
@@ -367,26 +366,36 @@ module vd_pool_deq (
         elem_digit_high_reg[lane*DIGITS_W+:DIGITS_W],
         elem_digit_high_reg[lane*DIGITS_W+:DIGITS_W]
       );
-      {low_low, low_plain, low_inc} = section_sums(low_rows);
-      {high_low, high_plain, high_inc} = section_sums(high_rows);
-      elem_part_low[lane*PART_W+:PART_W] = {
-        low_low[PART_W/2] ? low_inc : low_plain, low_low[PART_W/2-1:0]
-      };
-      elem_part_high[lane*PART_W+:PART_W] = {
-        high_low[PART_W/2] ? high_inc : high_plain, high_low[PART_W/2-1:0]
-      };
+      {
+        elem_low_base[lane*(PART_BASE_W+1)+:PART_BASE_W+1],
+        elem_low_plain[lane*PART_TOP_W+:PART_TOP_W],
+        elem_low_inc[lane*PART_TOP_W+:PART_TOP_W]
+      } = section_sums(low_rows);
+      {
+        elem_high_base[lane*(PART_BASE_W+1)+:PART_BASE_W+1],
+        elem_high_plain[lane*PART_TOP_W+:PART_TOP_W],
+        elem_high_inc[lane*PART_TOP_W+:PART_TOP_W]
+      } = section_sums(high_rows);
     end
   end
 
   // PART STAGE
-  reg                          part_valid_reg;
-  reg [      LANES*PART_W-1:0] part_low_reg;
-  reg [      LANES*PART_W-1:0] part_high_reg;
-  reg [BIAS_COPIES*BIAS_W-1:0] part_bias_reg;
-  reg [      HEADER_LANES-1:0] part_header_reg;
-  reg [            SIDE_W-1:0] part_side_reg;
-  reg [      LANES*HIGH_W-1:0] part_sum_high;
-  reg [             LANES-1:0] part_sum_ones;
+  reg                             part_valid_reg;
+  reg [LANES*(PART_BASE_W+1)-1:0] part_low_base_reg;
+  reg [     LANES*PART_TOP_W-1:0] part_low_plain_reg;
+  reg [     LANES*PART_TOP_W-1:0] part_low_inc_reg;
+  reg [LANES*(PART_BASE_W+1)-1:0] part_high_base_reg;
+  reg [     LANES*PART_TOP_W-1:0] part_high_plain_reg;
+  reg [     LANES*PART_TOP_W-1:0] part_high_inc_reg;
+  reg [   BIAS_COPIES*BIAS_W-1:0] part_bias_reg;
+  reg [         HEADER_LANES-1:0] part_header_reg;
+  reg [               SIDE_W-1:0] part_side_reg;
+  reg [                LANES-1:0] part_sum_ones;
+  reg [                LANES-1:0] part_sum_carry;
+  reg [   LANES*(MIDDLE_W+1)-1:0] part_middle_plain;
+  reg [   LANES*(MIDDLE_W+1)-1:0] part_middle_inc;
+  reg [          LANES*TOP_W-1:0] part_top_plain;
+  reg [          LANES*TOP_W-1:0] part_top_inc;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -398,10 +407,14 @@ module vd_pool_deq (
 
   always @(posedge clk) begin
     if (advance) begin
-      part_low_reg    <= elem_part_low;
-      part_high_reg   <= elem_part_high;
-      part_header_reg <= elem_header_reg;
-      part_side_reg   <= elem_side_reg;
+      part_low_base_reg   <= elem_low_base;
+      part_low_plain_reg  <= elem_low_plain;
+      part_low_inc_reg    <= elem_low_inc;
+      part_high_base_reg  <= elem_high_base;
+      part_high_plain_reg <= elem_high_plain;
+      part_high_inc_reg   <= elem_high_inc;
+      part_header_reg     <= elem_header_reg;
+      part_side_reg       <= elem_side_reg;
     end
   end
 
@@ -413,58 +426,60 @@ module vd_pool_deq (
   end
 
   // PRODUCT AND BIAS
-  // The two products and the bias meet in one 3:2 level, and the sum is added in three
-  // sections with carry select. The stage keeps the sum above the rounding bits and whether
-  // those bits are all ones.
+  // The two products and the bias meet in one 3:2 level. The rounding bits are added alone,
+  // and the two sections above them for both carry-ins, which the next stage picks.
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin : sum_lanes
-      reg [PART_W-1:0] lower;
-      reg [PART_W-1:0] upper;
-      reg [BIAS_W-1:0] bias;
-      reg [SUM_W-1:0] row_upper;
-      reg [SUM_W-1:0] row_lower;
-      reg [SUM_W-1:0] row_bias;
-      reg [SUM_W-1:0] save_sum;
-      reg [SUM_W-1:0] save_carry;
-      reg [SECTION0_W:0] section0;
-      reg [SECTION1_W:0] section1_plain;
-      reg [SECTION1_W:0] section1_inc;
-      reg [SECTION2_W-1:0] section2_plain;
-      reg [SECTION2_W-1:0] section2_inc;
-      reg [SECTION1_W:0] section1;
-      reg [SUM_W-1:0] sum;
-      lower = part_low_reg[lane*PART_W+:PART_W];
-      upper = part_high_reg[lane*PART_W+:PART_W];
+      reg [   PART_W-1:0] lower;
+      reg [   PART_W-1:0] upper;
+      reg [   BIAS_W-1:0] bias;
+      reg [    SUM_W-1:0] row_upper;
+      reg [    SUM_W-1:0] row_lower;
+      reg [    SUM_W-1:0] row_bias;
+      reg [    SUM_W-1:0] save_sum;
+      reg [    SUM_W-1:0] save_carry;
+      reg [ROUND_SHIFT:0] rounding;
+      lower = {
+        part_low_base_reg[lane*(PART_BASE_W+1)+PART_BASE_W] ?
+            part_low_inc_reg[lane*PART_TOP_W+:PART_TOP_W] :
+            part_low_plain_reg[lane*PART_TOP_W+:PART_TOP_W],
+        part_low_base_reg[lane*(PART_BASE_W+1)+:PART_BASE_W]
+      };
+      upper = {
+        part_high_base_reg[lane*(PART_BASE_W+1)+PART_BASE_W] ?
+            part_high_inc_reg[lane*PART_TOP_W+:PART_TOP_W] :
+            part_high_plain_reg[lane*PART_TOP_W+:PART_TOP_W],
+        part_high_base_reg[lane*(PART_BASE_W+1)+:PART_BASE_W]
+      };
       bias = part_bias_reg[(lane/BIAS_LANES)*BIAS_W+:BIAS_W];
       row_upper = {upper, {SCALE_HALF_W{1'b0}}};
       row_lower = {{(SUM_W - PART_W) {lower[PART_W-1]}}, lower};
       row_bias = {{(SUM_W - BIAS_W) {bias[BIAS_W-1]}}, bias};
       save_sum = row_upper ^ row_lower ^ row_bias;
       save_carry = ((row_upper & row_lower) | (row_upper & row_bias) | (row_lower & row_bias)) << 1;
-      section0 = {1'b0, save_sum[0+:SECTION0_W]} + {1'b0, save_carry[0+:SECTION0_W]};
-      section1_plain = {1'b0, save_sum[SECTION0_W+:SECTION1_W]} +
-          {1'b0, save_carry[SECTION0_W+:SECTION1_W]};
-      section1_inc = {1'b0, save_sum[SECTION0_W+:SECTION1_W]} +
-          {1'b0, save_carry[SECTION0_W+:SECTION1_W]} + 1'b1;
-      section2_plain = save_sum[SUM_W-1-:SECTION2_W] + save_carry[SUM_W-1-:SECTION2_W];
-      section2_inc = save_sum[SUM_W-1-:SECTION2_W] + save_carry[SUM_W-1-:SECTION2_W] + 1'b1;
-      section1 = section0[SECTION0_W] ? section1_inc : section1_plain;
-      sum = {
-        section1[SECTION1_W] ? section2_inc : section2_plain,
-        section1[SECTION1_W-1:0],
-        section0[SECTION0_W-1:0]
-      };
-      part_sum_high[lane*HIGH_W+:HIGH_W] = sum[SUM_W-1:ROUND_SHIFT];
-      part_sum_ones[lane] = (sum[ROUND_SHIFT-1:0] == {ROUND_SHIFT{1'b1}});
+      rounding = {1'b0, save_sum[0+:ROUND_SHIFT]} + {1'b0, save_carry[0+:ROUND_SHIFT]};
+      part_sum_ones[lane] = (rounding[ROUND_SHIFT-1:0] == {ROUND_SHIFT{1'b1}});
+      part_sum_carry[lane] = rounding[ROUND_SHIFT];
+      part_middle_plain[lane*(MIDDLE_W+1)+:MIDDLE_W+1] = {1'b0, save_sum[ROUND_SHIFT+:MIDDLE_W]} +
+          {1'b0, save_carry[ROUND_SHIFT+:MIDDLE_W]};
+      part_middle_inc[lane*(MIDDLE_W+1)+:MIDDLE_W+1] = {1'b0, save_sum[ROUND_SHIFT+:MIDDLE_W]} +
+          {1'b0, save_carry[ROUND_SHIFT+:MIDDLE_W]} + 1'b1;
+      part_top_plain[lane*TOP_W+:TOP_W] = save_sum[SUM_W-1-:TOP_W] + save_carry[SUM_W-1-:TOP_W];
+      part_top_inc[lane*TOP_W+:TOP_W] =
+          save_sum[SUM_W-1-:TOP_W] + save_carry[SUM_W-1-:TOP_W] + 1'b1;
     end
   end
 
   // SUM STAGE
-  reg                    sum_valid_reg;
-  reg [LANES*HIGH_W-1:0] sum_high_reg;
-  reg [       LANES-1:0] sum_ones_reg;
-  reg [HEADER_LANES-1:0] sum_header_reg;
-  reg [      SIDE_W-1:0] sum_side_reg;
+  reg                          sum_valid_reg;
+  reg [             LANES-1:0] sum_ones_reg;
+  reg [             LANES-1:0] sum_carry_reg;
+  reg [LANES*(MIDDLE_W+1)-1:0] sum_middle_plain_reg;
+  reg [LANES*(MIDDLE_W+1)-1:0] sum_middle_inc_reg;
+  reg [       LANES*TOP_W-1:0] sum_top_plain_reg;
+  reg [       LANES*TOP_W-1:0] sum_top_inc_reg;
+  reg [      HEADER_LANES-1:0] sum_header_reg;
+  reg [            SIDE_W-1:0] sum_side_reg;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -476,15 +491,19 @@ module vd_pool_deq (
 
   always @(posedge clk) begin
     if (advance) begin
-      sum_high_reg   <= part_sum_high;
-      sum_ones_reg   <= part_sum_ones;
-      sum_header_reg <= part_header_reg;
-      sum_side_reg   <= part_side_reg;
+      sum_ones_reg         <= part_sum_ones;
+      sum_carry_reg        <= part_sum_carry;
+      sum_middle_plain_reg <= part_middle_plain;
+      sum_middle_inc_reg   <= part_middle_inc;
+      sum_top_plain_reg    <= part_top_plain;
+      sum_top_inc_reg      <= part_top_inc;
+      sum_header_reg       <= part_header_reg;
+      sum_side_reg         <= part_side_reg;
     end
   end
 
   // ROUNDING AND CLAMP
-  // The sum already holds 127, so adding one more to its upper part rounds a non-negative
+  // The carries pick the sections of the sum. The sum already holds 127, so adding one more to its upper part rounds a non-negative
   // value whose low byte is all ones, and a negative value never needs it.
   /* verilator lint_off UNUSEDSIGNAL */
   // the limited terms above bit 21 are read by the bound assertions only
@@ -495,11 +514,18 @@ module vd_pool_deq (
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin : round_lanes
+      reg [MIDDLE_W:0] middle;
       reg [HIGH_W-1:0] high;
       reg              carry_in;
       reg              over;
       reg              under;
-      high = sum_high_reg[lane*HIGH_W+:HIGH_W];
+      middle = sum_carry_reg[lane] ? sum_middle_inc_reg[lane*(MIDDLE_W+1)+:MIDDLE_W+1] :
+          sum_middle_plain_reg[lane*(MIDDLE_W+1)+:MIDDLE_W+1];
+      high = {
+        middle[MIDDLE_W] ? sum_top_inc_reg[lane*TOP_W+:TOP_W] :
+            sum_top_plain_reg[lane*TOP_W+:TOP_W],
+        middle[MIDDLE_W-1:0]
+      };
       carry_in = sum_ones_reg[lane] && !high[HIGH_W-1];
       over = !high[HIGH_W-1] && ((high[HIGH_W-2:TERM_W-1] != {(HIGH_W - TERM_W) {1'b0}}) ||
                                  ((high[TERM_W-2:0] == {(TERM_W - 1) {1'b1}}) && carry_in));

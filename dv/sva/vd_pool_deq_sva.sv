@@ -14,10 +14,20 @@ module vd_pool_deq_sva (
     input logic [                          `VD_LANES*12-1:0] elem_digit_high_reg,
     input logic [                        `VD_LANES/4*32-1:0] elem_scale_reg,
     input logic                                              part_valid_reg,
-    input logic [                          `VD_LANES*24-1:0] part_low_reg,
-    input logic [                          `VD_LANES*24-1:0] part_high_reg,
+    input logic [                          `VD_LANES*13-1:0] part_low_base_reg,
+    input logic [                          `VD_LANES*12-1:0] part_low_plain_reg,
+    input logic [                          `VD_LANES*12-1:0] part_low_inc_reg,
+    input logic [                          `VD_LANES*13-1:0] part_high_base_reg,
+    input logic [                          `VD_LANES*12-1:0] part_high_plain_reg,
+    input logic [                          `VD_LANES*12-1:0] part_high_inc_reg,
     input logic [                        `VD_LANES/8*33-1:0] part_bias_reg,
     input logic                                              sum_valid_reg,
+    input logic [                             `VD_LANES-1:0] sum_ones_reg,
+    input logic [                             `VD_LANES-1:0] sum_carry_reg,
+    input logic [                          `VD_LANES*17-1:0] sum_middle_plain_reg,
+    input logic [                          `VD_LANES*17-1:0] sum_middle_inc_reg,
+    input logic [                          `VD_LANES*16-1:0] sum_top_plain_reg,
+    input logic [                          `VD_LANES*16-1:0] sum_top_inc_reg,
     input logic [                                       7:0] sum_header_reg,
     input logic [                          `VD_LANES*32-1:0] round_limited,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -133,6 +143,27 @@ module vd_pool_deq_sva (
     return result;
   endfunction
 
+  // An upper section for a carry-in is one more than the one without.
+  function automatic logic tops_increment(logic [LANES*12-1:0] plain,
+                                          logic [LANES*12-1:0] incremented);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (incremented[lane*12+:12] != plain[lane*12+:12] + 12'd1) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // a partial product from its lower section, its carry and its upper sections
+  function automatic logic [LANES*24-1:0] resolved_parts(
+      logic [LANES*13-1:0] base, logic [LANES*12-1:0] plain, logic [LANES*12-1:0] incremented);
+    logic [LANES*24-1:0] result;
+    for (int lane = 0; lane < LANES; lane++) begin
+      result[lane*24+:24] = {
+        base[lane*13+12] ? incremented[lane*12+:12] : plain[lane*12+:12], base[lane*13+:12]
+      };
+    end
+    return result;
+  endfunction
+
   function automatic logic [LANES*40-1:0] joined_products(logic [LANES*24-1:0] lower,
                                                           logic [LANES*24-1:0] upper);
     logic [LANES*40-1:0] result;
@@ -148,10 +179,64 @@ module vd_pool_deq_sva (
     if (advance) expected_products <= whole_products(elem_q_reg, elem_scale_reg[31:0]);
   end
 
+  logic [LANES*24-1:0] part_lower;
+  logic [LANES*24-1:0] part_upper;
+  assign part_lower = resolved_parts(part_low_base_reg, part_low_plain_reg, part_low_inc_reg);
+  assign part_upper = resolved_parts(part_high_base_reg, part_high_plain_reg, part_high_inc_reg);
+
   a_split_products :
   assert property (disable iff (!rst_n || !rst_q) part_valid_reg |-> joined_products(
-      part_low_reg, part_high_reg
-  ) == expected_products);
+      part_lower, part_upper
+  ) == expected_products && tops_increment(
+      part_low_plain_reg, part_low_inc_reg
+  ) && tops_increment(
+      part_high_plain_reg, part_high_inc_reg
+  ));
+
+  // SUM SECTIONS
+  // The sections of q * S + B and its rounding bits agree with the whole sum of the part stage.
+  function automatic logic [LANES*40-1:0] biased_sums(logic [LANES*40-1:0] products,
+                                                      logic [32:0] bias);
+    logic [LANES*40-1:0] result;
+    for (int lane = 0; lane < LANES; lane++) begin
+      result[lane*40+:40] = products[lane*40+:40] + {{7{bias[32]}}, bias};
+    end
+    return result;
+  endfunction
+
+  function automatic logic sections_hold(
+      logic [LANES*40-1:0] sums, logic [LANES-1:0] ones, logic [LANES-1:0] carry,
+      logic [LANES*17-1:0] middle_plain, logic [LANES*17-1:0] middle_inc,
+      logic [LANES*16-1:0] top_plain, logic [LANES*16-1:0] top_inc);
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [16:0] middle;
+      logic [31:0] high;
+      middle = carry[lane] ? middle_inc[lane*17+:17] : middle_plain[lane*17+:17];
+      high   = {middle[16] ? top_inc[lane*16+:16] : top_plain[lane*16+:16], middle[15:0]};
+      if (high != sums[lane*40+8+:32] || ones[lane] != (sums[lane*40+:8] == 8'hff)) return 1'b0;
+      if (middle_inc[lane*17+:17] != middle_plain[lane*17+:17] + 17'd1) return 1'b0;
+      if (top_inc[lane*16+:16] != top_plain[lane*16+:16] + 16'd1) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  logic [LANES*40-1:0] expected_sums;
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      expected_sums <= biased_sums(joined_products(part_lower, part_upper), part_bias_reg[32:0]);
+    end
+  end
+
+  a_sum_sections :
+  assert property (disable iff (!rst_n || !rst_q) sum_valid_reg |-> sections_hold(
+      expected_sums,
+      sum_ones_reg,
+      sum_carry_reg,
+      sum_middle_plain_reg,
+      sum_middle_inc_reg,
+      sum_top_plain_reg,
+      sum_top_inc_reg
+  ));
 
   // The weighted product is exact before the pool clamps it. Its lower section's carry picks
   // one of the two upper sections.
