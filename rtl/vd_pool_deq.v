@@ -75,10 +75,16 @@ module vd_pool_deq (
   localparam DIGITS_W = DIGITS * DIGIT_W;
   localparam ROW_W = WEIGHTED_W;  // the wider of the two products
   localparam ROW_LOW_W = ROW_W / 2;  // row bits that read the lower copy of a digit
-  localparam PART_BASE_W = PART_W / 2;  // sections of a partial product
-  localparam PART_TOP_W = PART_W - PART_BASE_W;
+  localparam LOW_PART_W = PART_W + 1;  // q times the lower half, kept one bit wider
+  localparam PART_BASE_W = PART_W / 2;  // lower section of a partial product
+  localparam LOW_TOP_W = LOW_PART_W - PART_BASE_W;
+  localparam HIGH_TOP_W = PART_W - PART_BASE_W;
   localparam MIDDLE_W = 16;  // sections of q * S + B above the rounding bits
   localparam TOP_W = HIGH_W - MIDDLE_W;
+  // The lower product and the bias enter the sum with their sign bits inverted and this
+  // constant in place of their sign extensions.
+  localparam [SUM_W-1:0] SIGN_CONSTANT = -(({{(SUM_W - 1) {1'b0}}, 1'b1} << (LOW_PART_W - 1)) +
+                                           ({{(SUM_W - 1) {1'b0}}, 1'b1} << (BIAS_W - 1)));
   localparam WEIGHTED_LOW_W = WEIGHTED_W / 2;  // sections of the weighted product
   localparam WEIGHTED_HIGH_W = WEIGHTED_W - WEIGHTED_LOW_W;
 
@@ -200,21 +206,36 @@ module vd_pool_deq (
   endfunction
 
   // PART SECTIONS
-  // The lower section's sum with its carry, and the upper section's sums for both carry-ins.
-  function [PART_BASE_W+2*PART_TOP_W:0] section_sums;
+  // The lower section's sum with its carry, and the upper section's sum without it.
+  function [LOW_PART_W:0] section_sums;
     /* verilator lint_off UNUSEDSIGNAL */
-    // a partial product keeps its low 24 bits
+    // a partial product keeps its low 25 bits
     input [2*ROW_W-1:0] rows;  // carry and sum
     /* verilator lint_on UNUSEDSIGNAL */
-    reg [PART_W-1:0] sum;
-    reg [PART_W-1:0] carry;
+    reg [LOW_PART_W-1:0] sum;
+    reg [LOW_PART_W-1:0] carry;
     begin
-      sum = rows[0+:PART_W];
-      carry = rows[ROW_W+:PART_W];
+      sum = rows[0+:LOW_PART_W];
+      carry = rows[ROW_W+:LOW_PART_W];
       section_sums = {
         {1'b0, sum[0+:PART_BASE_W]} + {1'b0, carry[0+:PART_BASE_W]},
-        sum[PART_W-1-:PART_TOP_W] + carry[PART_W-1-:PART_TOP_W],
-        sum[PART_W-1-:PART_TOP_W] + carry[PART_W-1-:PART_TOP_W] + 1'b1
+        sum[LOW_PART_W-1-:LOW_TOP_W] + carry[LOW_PART_W-1-:LOW_TOP_W]
+      };
+    end
+  endfunction
+
+  // SECTION PAIRS
+  // A 16-bit section's sum for carry-in 0 and for carry-in 1, each with its carry out. The
+  // second is formed from other operands, a + b + 1 as (a ^ b ^ 1) + 2 * maj(a, b, 1), so that
+  // synthesis builds two adders side by side rather than an increment after the first.
+  function [2*MIDDLE_W+1:0] section_pair;
+    input [MIDDLE_W-1:0] first;
+    input [MIDDLE_W-1:0] second;
+    begin
+      section_pair = {
+        {1'b0, first} + {1'b0, second},
+        {1'b0, first[MIDDLE_W-1:1] ^ second[MIDDLE_W-1:1], !(first[0] ^ second[0])} +
+            {first[MIDDLE_W-1:1] & second[MIDDLE_W-1:1], first[0] || second[0], 1'b0}
       };
     end
   endfunction
@@ -300,11 +321,9 @@ module vd_pool_deq (
   reg  [       LANES*DIGITS_W-1:0] raw_digits;
   wire [               BIAS_W-1:0] elem_bias_round;
   reg  [LANES*(PART_BASE_W+1)-1:0] elem_low_base;
-  reg  [     LANES*PART_TOP_W-1:0] elem_low_plain;
-  reg  [     LANES*PART_TOP_W-1:0] elem_low_inc;
+  reg  [      LANES*LOW_TOP_W-1:0] elem_low_top;
   reg  [LANES*(PART_BASE_W+1)-1:0] elem_high_base;
-  reg  [     LANES*PART_TOP_W-1:0] elem_high_plain;
-  reg  [     LANES*PART_TOP_W-1:0] elem_high_inc;
+  reg  [     LANES*HIGH_TOP_W-1:0] elem_high_top;
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -342,15 +361,20 @@ module vd_pool_deq (
 
   // SCALE PARTIAL PRODUCTS
   // q * S is formed as q times each 16-bit half of S, the lower half unsigned. Each product is
-  // added in two 12-bit sections, and the next stage picks the upper one by the lower one's
-  // carry. The rounding constant joins the bias here, beside the multiplies.
+  // added as a 12-bit lower section with its carry and the upper section without it, and the
+  // next stage adds the carry. The rounding constant joins the bias here, beside the
+  // multiplies.
   assign elem_bias_round = {elem_bias_reg[FIXED_W-1], elem_bias_reg} + ROUND_HALF;
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin : part_lanes
-      reg [FIXED_W-1:0] scale;
-      reg [2*ROW_W-1:0] low_rows;
-      reg [2*ROW_W-1:0] high_rows;
+      reg [ FIXED_W-1:0] scale;
+      reg [ 2*ROW_W-1:0] low_rows;
+      reg [ 2*ROW_W-1:0] high_rows;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // the upper product keeps 24 bits
+      reg [LOW_PART_W:0] high_sections;
+      /* verilator lint_on UNUSEDSIGNAL */
       scale = elem_scale_reg[(lane/SCALE_LANES)*FIXED_W+:FIXED_W];
       low_rows = booth_product(
         {
@@ -367,26 +391,20 @@ module vd_pool_deq (
         elem_digit_high_reg[lane*DIGITS_W+:DIGITS_W]
       );
       {
-        elem_low_base[lane*(PART_BASE_W+1)+:PART_BASE_W+1],
-        elem_low_plain[lane*PART_TOP_W+:PART_TOP_W],
-        elem_low_inc[lane*PART_TOP_W+:PART_TOP_W]
+        elem_low_base[lane*(PART_BASE_W+1)+:PART_BASE_W+1], elem_low_top[lane*LOW_TOP_W+:LOW_TOP_W]
       } = section_sums(low_rows);
-      {
-        elem_high_base[lane*(PART_BASE_W+1)+:PART_BASE_W+1],
-        elem_high_plain[lane*PART_TOP_W+:PART_TOP_W],
-        elem_high_inc[lane*PART_TOP_W+:PART_TOP_W]
-      } = section_sums(high_rows);
+      high_sections = section_sums(high_rows);
+      elem_high_base[lane*(PART_BASE_W+1)+:PART_BASE_W+1] = high_sections[LOW_PART_W-:PART_BASE_W+1];
+      elem_high_top[lane*HIGH_TOP_W+:HIGH_TOP_W] = high_sections[HIGH_TOP_W-1:0];
     end
   end
 
   // PART STAGE
   reg                             part_valid_reg;
   reg [LANES*(PART_BASE_W+1)-1:0] part_low_base_reg;
-  reg [     LANES*PART_TOP_W-1:0] part_low_plain_reg;
-  reg [     LANES*PART_TOP_W-1:0] part_low_inc_reg;
+  reg [      LANES*LOW_TOP_W-1:0] part_low_top_reg;
   reg [LANES*(PART_BASE_W+1)-1:0] part_high_base_reg;
-  reg [     LANES*PART_TOP_W-1:0] part_high_plain_reg;
-  reg [     LANES*PART_TOP_W-1:0] part_high_inc_reg;
+  reg [     LANES*HIGH_TOP_W-1:0] part_high_top_reg;
   reg [   BIAS_COPIES*BIAS_W-1:0] part_bias_reg;
   reg [         HEADER_LANES-1:0] part_header_reg;
   reg [               SIDE_W-1:0] part_side_reg;
@@ -407,14 +425,12 @@ module vd_pool_deq (
 
   always @(posedge clk) begin
     if (advance) begin
-      part_low_base_reg   <= elem_low_base;
-      part_low_plain_reg  <= elem_low_plain;
-      part_low_inc_reg    <= elem_low_inc;
-      part_high_base_reg  <= elem_high_base;
-      part_high_plain_reg <= elem_high_plain;
-      part_high_inc_reg   <= elem_high_inc;
-      part_header_reg     <= elem_header_reg;
-      part_side_reg       <= elem_side_reg;
+      part_low_base_reg  <= elem_low_base;
+      part_low_top_reg   <= elem_low_top;
+      part_high_base_reg <= elem_high_base;
+      part_high_top_reg  <= elem_high_top;
+      part_header_reg    <= elem_header_reg;
+      part_side_reg      <= elem_side_reg;
     end
   end
 
@@ -426,47 +442,63 @@ module vd_pool_deq (
   end
 
   // PRODUCT AND BIAS
-  // The two products and the bias meet in one 3:2 level. The rounding bits are added alone,
+  // The products, their section carries, the bias and the sign constant meet in two 3:2
+  // levels. Each carry sits in a free bit of another row. The rounding bits are added alone,
   // and the two sections above them for both carry-ins, which the next stage picks.
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin : sum_lanes
-      reg [   PART_W-1:0] lower;
-      reg [   PART_W-1:0] upper;
-      reg [   BIAS_W-1:0] bias;
-      reg [    SUM_W-1:0] row_upper;
-      reg [    SUM_W-1:0] row_lower;
-      reg [    SUM_W-1:0] row_bias;
-      reg [    SUM_W-1:0] save_sum;
-      reg [    SUM_W-1:0] save_carry;
-      reg [ROUND_SHIFT:0] rounding;
-      lower = {
-        part_low_base_reg[lane*(PART_BASE_W+1)+PART_BASE_W] ?
-            part_low_inc_reg[lane*PART_TOP_W+:PART_TOP_W] :
-            part_low_plain_reg[lane*PART_TOP_W+:PART_TOP_W],
-        part_low_base_reg[lane*(PART_BASE_W+1)+:PART_BASE_W]
-      };
-      upper = {
-        part_high_base_reg[lane*(PART_BASE_W+1)+PART_BASE_W] ?
-            part_high_inc_reg[lane*PART_TOP_W+:PART_TOP_W] :
-            part_high_plain_reg[lane*PART_TOP_W+:PART_TOP_W],
-        part_high_base_reg[lane*(PART_BASE_W+1)+:PART_BASE_W]
-      };
+      reg [ PART_BASE_W:0] low_base;
+      reg [ LOW_TOP_W-1:0] low_top;
+      reg [ PART_BASE_W:0] high_base;
+      reg [HIGH_TOP_W-1:0] high_top;
+      reg [    BIAS_W-1:0] bias;
+      reg [     SUM_W-1:0] row_upper;
+      reg [     SUM_W-1:0] row_lower;
+      reg [     SUM_W-1:0] row_bias;
+      reg [     SUM_W-1:0] sum1;
+      reg [     SUM_W-1:0] carry1;
+      reg [     SUM_W-1:0] save_sum;
+      reg [     SUM_W-1:0] save_carry;
+      reg [ ROUND_SHIFT:0] rounding;
+      reg [2*MIDDLE_W+1:0] middle;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // the carries out of the top section drop out
+      reg [2*MIDDLE_W+1:0] top;
+      /* verilator lint_on UNUSEDSIGNAL */
+      low_base = part_low_base_reg[lane*(PART_BASE_W+1)+:PART_BASE_W+1];
+      low_top = part_low_top_reg[lane*LOW_TOP_W+:LOW_TOP_W];
+      high_base = part_high_base_reg[lane*(PART_BASE_W+1)+:PART_BASE_W+1];
+      high_top = part_high_top_reg[lane*HIGH_TOP_W+:HIGH_TOP_W];
       bias = part_bias_reg[(lane/BIAS_LANES)*BIAS_W+:BIAS_W];
-      row_upper = {upper, {SCALE_HALF_W{1'b0}}};
-      row_lower = {{(SUM_W - PART_W) {lower[PART_W-1]}}, lower};
-      row_bias = {{(SUM_W - BIAS_W) {bias[BIAS_W-1]}}, bias};
-      save_sum = row_upper ^ row_lower ^ row_bias;
-      save_carry = ((row_upper & row_lower) | (row_upper & row_bias) | (row_lower & row_bias)) << 1;
+      row_upper = {
+        high_top,
+        high_base[PART_BASE_W-1:0],
+        {(SCALE_HALF_W - PART_BASE_W - 1) {1'b0}},
+        low_base[PART_BASE_W],
+        {PART_BASE_W{1'b0}}
+      };
+      row_lower = {
+        {(SUM_W - SCALE_HALF_W - PART_BASE_W - 1) {1'b0}},
+        high_base[PART_BASE_W],
+        {(SCALE_HALF_W + PART_BASE_W - LOW_PART_W) {1'b0}},
+        !low_top[LOW_TOP_W-1],
+        low_top[LOW_TOP_W-2:0],
+        low_base[PART_BASE_W-1:0]
+      };
+      row_bias = {{(SUM_W - BIAS_W) {1'b0}}, !bias[BIAS_W-1], bias[BIAS_W-2:0]};
+      sum1 = row_upper ^ row_lower ^ row_bias;
+      carry1 = ((row_upper & row_lower) | (row_upper & row_bias) | (row_lower & row_bias)) << 1;
+      save_sum = sum1 ^ carry1 ^ SIGN_CONSTANT;
+      save_carry = ((sum1 & carry1) | (sum1 & SIGN_CONSTANT) | (carry1 & SIGN_CONSTANT)) << 1;
       rounding = {1'b0, save_sum[0+:ROUND_SHIFT]} + {1'b0, save_carry[0+:ROUND_SHIFT]};
+      middle = section_pair(save_sum[ROUND_SHIFT+:MIDDLE_W], save_carry[ROUND_SHIFT+:MIDDLE_W]);
+      top = section_pair(save_sum[SUM_W-1-:TOP_W], save_carry[SUM_W-1-:TOP_W]);
       part_sum_ones[lane] = (rounding[ROUND_SHIFT-1:0] == {ROUND_SHIFT{1'b1}});
       part_sum_carry[lane] = rounding[ROUND_SHIFT];
-      part_middle_plain[lane*(MIDDLE_W+1)+:MIDDLE_W+1] = {1'b0, save_sum[ROUND_SHIFT+:MIDDLE_W]} +
-          {1'b0, save_carry[ROUND_SHIFT+:MIDDLE_W]};
-      part_middle_inc[lane*(MIDDLE_W+1)+:MIDDLE_W+1] = {1'b0, save_sum[ROUND_SHIFT+:MIDDLE_W]} +
-          {1'b0, save_carry[ROUND_SHIFT+:MIDDLE_W]} + 1'b1;
-      part_top_plain[lane*TOP_W+:TOP_W] = save_sum[SUM_W-1-:TOP_W] + save_carry[SUM_W-1-:TOP_W];
-      part_top_inc[lane*TOP_W+:TOP_W] =
-          save_sum[SUM_W-1-:TOP_W] + save_carry[SUM_W-1-:TOP_W] + 1'b1;
+      part_middle_plain[lane*(MIDDLE_W+1)+:MIDDLE_W+1] = middle[2*MIDDLE_W+1-:MIDDLE_W+1];
+      part_middle_inc[lane*(MIDDLE_W+1)+:MIDDLE_W+1] = middle[MIDDLE_W:0];
+      part_top_plain[lane*TOP_W+:TOP_W] = top[2*MIDDLE_W:MIDDLE_W+1];
+      part_top_inc[lane*TOP_W+:TOP_W] = top[TOP_W-1:0];
     end
   end
 
@@ -503,8 +535,10 @@ module vd_pool_deq (
   end
 
   // ROUNDING AND CLAMP
-  // The carries pick the sections of the sum. The sum already holds 127, so adding one more to its upper part rounds a non-negative
-  // value whose low byte is all ones, and a negative value never needs it.
+  // The sum already holds 127, so one more rounds a non-negative value whose low byte is all
+  // ones, and a negative value never needs it. That one and the carry out of the rounding bits
+  // never come together, so either picks the sections for carry-in 1. The sign is taken from
+  // the sections that the carry alone picks.
   /* verilator lint_off UNUSEDSIGNAL */
   // the limited terms above bit 21 are read by the bound assertions only
   reg [LANES*FIXED_W-1:0] round_limited;
@@ -514,21 +548,29 @@ module vd_pool_deq (
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin : round_lanes
+      reg [MIDDLE_W:0] middle_plain;
+      reg [MIDDLE_W:0] middle_inc;
+      reg [ TOP_W-1:0] top_plain;
+      reg [ TOP_W-1:0] top_inc;
+      reg              sign;
+      reg              carry_in;
       reg [MIDDLE_W:0] middle;
       reg [HIGH_W-1:0] high;
-      reg              carry_in;
       reg              over;
       reg              under;
-      middle = sum_carry_reg[lane] ? sum_middle_inc_reg[lane*(MIDDLE_W+1)+:MIDDLE_W+1] :
-          sum_middle_plain_reg[lane*(MIDDLE_W+1)+:MIDDLE_W+1];
-      high = {
-        middle[MIDDLE_W] ? sum_top_inc_reg[lane*TOP_W+:TOP_W] :
-            sum_top_plain_reg[lane*TOP_W+:TOP_W],
-        middle[MIDDLE_W-1:0]
-      };
-      carry_in = sum_ones_reg[lane] && !high[HIGH_W-1];
-      over = !high[HIGH_W-1] && ((high[HIGH_W-2:TERM_W-1] != {(HIGH_W - TERM_W) {1'b0}}) ||
-                                 ((high[TERM_W-2:0] == {(TERM_W - 1) {1'b1}}) && carry_in));
+      middle_plain = sum_middle_plain_reg[lane*(MIDDLE_W+1)+:MIDDLE_W+1];
+      middle_inc = sum_middle_inc_reg[lane*(MIDDLE_W+1)+:MIDDLE_W+1];
+      top_plain = sum_top_plain_reg[lane*TOP_W+:TOP_W];
+      top_inc = sum_top_inc_reg[lane*TOP_W+:TOP_W];
+      if (sum_carry_reg[lane] ? middle_inc[MIDDLE_W] : middle_plain[MIDDLE_W]) begin
+        sign = top_inc[TOP_W-1];
+      end else begin
+        sign = top_plain[TOP_W-1];
+      end
+      carry_in = sum_carry_reg[lane] || (sum_ones_reg[lane] && !sign);
+      middle = carry_in ? middle_inc : middle_plain;
+      high = {middle[MIDDLE_W] ? top_inc : top_plain, middle[MIDDLE_W-1:0]};
+      over = !high[HIGH_W-1] && (high[HIGH_W-2:TERM_W-1] != {(HIGH_W - TERM_W) {1'b0}});
       under = high[HIGH_W-1] && (high[HIGH_W-2:TERM_W-1] != {(HIGH_W - TERM_W) {1'b1}});
       if (lane < HEADER_LANES && sum_header_reg[lane%HEADER_LANES]) begin
         round_limited[lane*FIXED_W+:FIXED_W] = {FIXED_W{1'b0}};
@@ -540,7 +582,7 @@ module vd_pool_deq (
         round_limited[lane*FIXED_W+:FIXED_W] = TERM_MIN;
         round_clamp[lane] = 1'b1;
       end else begin
-        round_limited[lane*FIXED_W+:FIXED_W] = high + {{(HIGH_W - 1) {1'b0}}, carry_in};
+        round_limited[lane*FIXED_W+:FIXED_W] = high;
         round_clamp[lane] = 1'b0;
       end
       round_term[lane*TERM_W+:TERM_W] = round_limited[lane*FIXED_W+:TERM_W];

@@ -15,11 +15,9 @@ module vd_pool_deq_sva (
     input logic [                        `VD_LANES/4*32-1:0] elem_scale_reg,
     input logic                                              part_valid_reg,
     input logic [                          `VD_LANES*13-1:0] part_low_base_reg,
-    input logic [                          `VD_LANES*12-1:0] part_low_plain_reg,
-    input logic [                          `VD_LANES*12-1:0] part_low_inc_reg,
+    input logic [                          `VD_LANES*13-1:0] part_low_top_reg,
     input logic [                          `VD_LANES*13-1:0] part_high_base_reg,
-    input logic [                          `VD_LANES*12-1:0] part_high_plain_reg,
-    input logic [                          `VD_LANES*12-1:0] part_high_inc_reg,
+    input logic [                          `VD_LANES*12-1:0] part_high_top_reg,
     input logic [                        `VD_LANES/8*33-1:0] part_bias_reg,
     input logic                                              sum_valid_reg,
     input logic [                             `VD_LANES-1:0] sum_ones_reg,
@@ -143,33 +141,31 @@ module vd_pool_deq_sva (
     return result;
   endfunction
 
-  // An upper section for a carry-in is one more than the one without.
-  function automatic logic tops_increment(logic [LANES*12-1:0] plain,
-                                          logic [LANES*12-1:0] incremented);
+  // the partial products from their lower sections, carries and upper sections
+  function automatic logic [LANES*25-1:0] resolved_lower(logic [LANES*13-1:0] base,
+                                                         logic [LANES*13-1:0] top);
+    logic [LANES*25-1:0] result;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (incremented[lane*12+:12] != plain[lane*12+:12] + 12'd1) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
-
-  // a partial product from its lower section, its carry and its upper sections
-  function automatic logic [LANES*24-1:0] resolved_parts(
-      logic [LANES*13-1:0] base, logic [LANES*12-1:0] plain, logic [LANES*12-1:0] incremented);
-    logic [LANES*24-1:0] result;
-    for (int lane = 0; lane < LANES; lane++) begin
-      result[lane*24+:24] = {
-        base[lane*13+12] ? incremented[lane*12+:12] : plain[lane*12+:12], base[lane*13+:12]
-      };
+      result[lane*25+:25] = {top[lane*13+:13] + 13'(base[lane*13+12]), base[lane*13+:12]};
     end
     return result;
   endfunction
 
-  function automatic logic [LANES*40-1:0] joined_products(logic [LANES*24-1:0] lower,
+  function automatic logic [LANES*24-1:0] resolved_upper(logic [LANES*13-1:0] base,
+                                                         logic [LANES*12-1:0] top);
+    logic [LANES*24-1:0] result;
+    for (int lane = 0; lane < LANES; lane++) begin
+      result[lane*24+:24] = {top[lane*12+:12] + 12'(base[lane*13+12]), base[lane*13+:12]};
+    end
+    return result;
+  endfunction
+
+  function automatic logic [LANES*40-1:0] joined_products(logic [LANES*25-1:0] lower,
                                                           logic [LANES*24-1:0] upper);
     logic [LANES*40-1:0] result;
     for (int lane = 0; lane < LANES; lane++) begin
       result[lane*40+:40] = {upper[lane*24+:24], 16'd0} +
-          {{16{lower[lane*24+23]}}, lower[lane*24+:24]};
+          {{15{lower[lane*25+24]}}, lower[lane*25+:25]};
     end
     return result;
   endfunction
@@ -179,19 +175,15 @@ module vd_pool_deq_sva (
     if (advance) expected_products <= whole_products(elem_q_reg, elem_scale_reg[31:0]);
   end
 
-  logic [LANES*24-1:0] part_lower;
+  logic [LANES*25-1:0] part_lower;
   logic [LANES*24-1:0] part_upper;
-  assign part_lower = resolved_parts(part_low_base_reg, part_low_plain_reg, part_low_inc_reg);
-  assign part_upper = resolved_parts(part_high_base_reg, part_high_plain_reg, part_high_inc_reg);
+  assign part_lower = resolved_lower(part_low_base_reg, part_low_top_reg);
+  assign part_upper = resolved_upper(part_high_base_reg, part_high_top_reg);
 
   a_split_products :
   assert property (disable iff (!rst_n || !rst_q) part_valid_reg |-> joined_products(
       part_lower, part_upper
-  ) == expected_products && tops_increment(
-      part_low_plain_reg, part_low_inc_reg
-  ) && tops_increment(
-      part_high_plain_reg, part_high_inc_reg
-  ));
+  ) == expected_products);
 
   // SUM SECTIONS
   // The sections of q * S + B and its rounding bits agree with the whole sum of the part stage.
