@@ -291,23 +291,40 @@ Pipelines and budgets
        for the first. The dequantization stages are:
 
        1. the element select beside the FP16 conversion of the record's
-          scale S and bias B,
+          scale S and bias B, and the radix-4 Booth digits of each element,
        2. the products of each element with the two 16-bit halves of S,
-          the lower half taken as unsigned,
-       3. the sum of the two products and the bias with its rounding
-          constant, of which the stage keeps the bits above the rounding
-          bits and whether those are all ones,
-       4. the rounding and the clamp to 22 bits,
-       5. the product of the term with the weight, which the head holds.
+          the lower half taken as unsigned, each added as a 12-bit lower
+          section with its carry and the upper section without it,
+       3. the sum of the two products, their section carries and the bias
+          with its rounding constant, added as the eight rounding bits and
+          two 16-bit sections above them for both carry-ins,
+       4. the choice of the sections by the carry out of the rounding bits
+          or by the rounding, and the clamp to 22 bits,
+       5. the product of the term with the weight, from the weight's Booth
+          digits, as a lower section and the upper section for both
+          carry-ins.
 
-       Formats without a header take the same stages with a scale of 1.0
-       and no bias, and every mode forms the weighted product, so every pass
-       sees the same latency. The five stages and the head advance together,
-       so a readout read that holds the head holds them too.
+       The head picks the upper section of the weighted product before the
+       clamp. Formats without a header take the same stages with a scale of
+       1.0 and no bias, and every mode forms the weighted product, so every
+       pass sees the same latency. The five stages and the head advance
+       together, so a readout read that holds the head holds them too.
 
-       The element flops are kept twice, one copy for each half of S, and
-       S, B and the weight have a kept copy for each group of four or eight
-       lanes, because a single flop would drive every lane of the beat.
+       The multiplies reduce their Booth rows in carry-save form, and their
+       final adds and the add of q * S + B are split into sections of at
+       most 16 bits. A section's carry is added, or picks the next
+       section's sum, only in the following stage, because synthesis turns
+       a carry select within one stage back into a ripple adder when the
+       layout estimate allows it. For the same reason stage 3 forms each
+       section's sum for carry-in 1 from other operands than its sum for
+       carry-in 0, or synthesis would build it as an increment after that
+       sum. Stage 3 also takes the lower product and the bias with their
+       sign bits inverted and one constant in place of both sign
+       extensions, so no sign bit drives a row of copies. The element
+       digits are kept twice, one copy for each half of S, S and B have a
+       kept copy for each group of four or eight lanes, and every lane has
+       two copies of the weight's digits, one for each half of its rows, so
+       that no flop drives more than about 30 gates.
 
        The sum and done matches are computed a stage early from the
        registered addresses. A word that the add stage
