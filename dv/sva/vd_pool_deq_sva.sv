@@ -1,35 +1,46 @@
 // Checker for the pool's dequantization stages.
 `include "vd_defines.vh"
 module vd_pool_deq_sva (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic                                        abort,
-    input logic                                        advance,
-    input logic                                        in_valid,
-    input logic                                        raw_valid_reg,
-    input logic                                        raw_qparam,
-    input logic                                        elem_valid_reg,
-    input logic [                     `VD_LANES*8-1:0] elem_q_reg,
-    input logic [                    `VD_LANES*12-1:0] elem_digit_low_reg,
-    input logic [                    `VD_LANES*12-1:0] elem_digit_high_reg,
-    input logic [                  `VD_LANES/4*32-1:0] elem_scale_reg,
-    input logic                                        part_valid_reg,
-    input logic [                    `VD_LANES*24-1:0] part_low_reg,
-    input logic [                    `VD_LANES*24-1:0] part_high_reg,
-    input logic [                  `VD_LANES/8*33-1:0] part_bias_reg,
-    input logic                                        sum_valid_reg,
-    input logic [                                 7:0] sum_header_reg,
-    input logic [                    `VD_LANES*32-1:0] round_limited,
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              abort,
+    input logic                                              advance,
+    input logic                                              in_valid,
+    input logic                                              raw_valid_reg,
+    input logic                                              raw_qparam,
+    input logic                                              elem_valid_reg,
+    input logic [                           `VD_LANES*8-1:0] elem_q_reg,
+    input logic [                          `VD_LANES*12-1:0] elem_digit_low_reg,
+    input logic [                          `VD_LANES*12-1:0] elem_digit_high_reg,
+    input logic [                        `VD_LANES/4*32-1:0] elem_scale_reg,
+    input logic                                              part_valid_reg,
+    input logic [                          `VD_LANES*13-1:0] part_low_base_reg,
+    input logic [                          `VD_LANES*13-1:0] part_low_top_reg,
+    input logic [                          `VD_LANES*13-1:0] part_high_base_reg,
+    input logic [                          `VD_LANES*12-1:0] part_high_top_reg,
+    input logic [                        `VD_LANES/8*33-1:0] part_bias_reg,
+    input logic                                              sum_valid_reg,
+    input logic [                             `VD_LANES-1:0] sum_ones_reg,
+    input logic [                             `VD_LANES-1:0] sum_carry_reg,
+    input logic [                          `VD_LANES*17-1:0] sum_middle_plain_reg,
+    input logic [                          `VD_LANES*17-1:0] sum_middle_inc_reg,
+    input logic [                          `VD_LANES*16-1:0] sum_top_plain_reg,
+    input logic [                          `VD_LANES*16-1:0] sum_top_inc_reg,
+    input logic [                                       7:0] sum_header_reg,
+    input logic [                          `VD_LANES*32-1:0] round_limited,
     /* verilator lint_off UNUSEDSIGNAL */
     // the header lanes alone are checked here
-    input logic [            `VD_LANES*`VD_TERM_W-1:0] round_term,
+    input logic [                  `VD_LANES*`VD_TERM_W-1:0] round_term,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [                       `VD_LANES-1:0] round_clamp,
-    input logic                                        term_valid_reg,
-    input logic [            `VD_LANES*`VD_TERM_W-1:0] term_reg,
-    input logic [                    `VD_LANES*12-1:0] term_digit_reg,
-    input logic [                       `VD_WGT_W-1:0] out_weight,
-    input logic [`VD_LANES*(`VD_TERM_W+`VD_WGT_W)-1:0] out_product
+    input logic [                             `VD_LANES-1:0] round_clamp,
+    input logic                                              term_valid_reg,
+    input logic [                  `VD_LANES*`VD_TERM_W-1:0] term_reg,
+    input logic [                          `VD_LANES*12-1:0] term_digit_low_reg,
+    input logic [                          `VD_LANES*12-1:0] term_digit_high_reg,
+    input logic [                             `VD_WGT_W-1:0] out_weight,
+    input logic [`VD_LANES*((`VD_TERM_W+`VD_WGT_W)/2+1)-1:0] out_product_low,
+    input logic [`VD_LANES*((`VD_TERM_W+`VD_WGT_W+1)/2)-1:0] out_product_plain,
+    input logic [`VD_LANES*((`VD_TERM_W+`VD_WGT_W+1)/2)-1:0] out_product_inc
 );
 
   // rst_n at the last edge, low until the first reset. A disable condition reads rst_n after the
@@ -113,8 +124,10 @@ module vd_pool_deq_sva (
       part_bias_reg == {(LANES / 8) {part_bias_reg[32:0]}});
 
   a_weight_digits :
-  assert property (disable iff (!rst_n || !rst_q) term_valid_reg |-> digits_encode(
-      term_digit_reg, {LANES{out_weight}}
+  assert property (disable iff (!rst_n || !rst_q) term_valid_reg |->
+      term_digit_low_reg == term_digit_high_reg &&
+      digits_encode(
+      term_digit_low_reg, {LANES{out_weight}}
   ));
 
   // SPLIT PRODUCTS
@@ -128,12 +141,31 @@ module vd_pool_deq_sva (
     return result;
   endfunction
 
-  function automatic logic [LANES*40-1:0] joined_products(logic [LANES*24-1:0] lower,
+  // the partial products from their lower sections, carries and upper sections
+  function automatic logic [LANES*25-1:0] resolved_lower(logic [LANES*13-1:0] base,
+                                                         logic [LANES*13-1:0] top);
+    logic [LANES*25-1:0] result;
+    for (int lane = 0; lane < LANES; lane++) begin
+      result[lane*25+:25] = {top[lane*13+:13] + 13'(base[lane*13+12]), base[lane*13+:12]};
+    end
+    return result;
+  endfunction
+
+  function automatic logic [LANES*24-1:0] resolved_upper(logic [LANES*13-1:0] base,
+                                                         logic [LANES*12-1:0] top);
+    logic [LANES*24-1:0] result;
+    for (int lane = 0; lane < LANES; lane++) begin
+      result[lane*24+:24] = {top[lane*12+:12] + 12'(base[lane*13+12]), base[lane*13+:12]};
+    end
+    return result;
+  endfunction
+
+  function automatic logic [LANES*40-1:0] joined_products(logic [LANES*25-1:0] lower,
                                                           logic [LANES*24-1:0] upper);
     logic [LANES*40-1:0] result;
     for (int lane = 0; lane < LANES; lane++) begin
       result[lane*40+:40] = {upper[lane*24+:24], 16'd0} +
-          {{16{lower[lane*24+23]}}, lower[lane*24+:24]};
+          {{15{lower[lane*25+24]}}, lower[lane*25+:25]};
     end
     return result;
   endfunction
@@ -143,12 +175,66 @@ module vd_pool_deq_sva (
     if (advance) expected_products <= whole_products(elem_q_reg, elem_scale_reg[31:0]);
   end
 
+  logic [LANES*25-1:0] part_lower;
+  logic [LANES*24-1:0] part_upper;
+  assign part_lower = resolved_lower(part_low_base_reg, part_low_top_reg);
+  assign part_upper = resolved_upper(part_high_base_reg, part_high_top_reg);
+
   a_split_products :
   assert property (disable iff (!rst_n || !rst_q) part_valid_reg |-> joined_products(
-      part_low_reg, part_high_reg
+      part_lower, part_upper
   ) == expected_products);
 
-  // The weighted product is exact before the pool clamps it.
+  // SUM SECTIONS
+  // The sections of q * S + B and its rounding bits agree with the whole sum of the part stage.
+  function automatic logic [LANES*40-1:0] biased_sums(logic [LANES*40-1:0] products,
+                                                      logic [32:0] bias);
+    logic [LANES*40-1:0] result;
+    for (int lane = 0; lane < LANES; lane++) begin
+      result[lane*40+:40] = products[lane*40+:40] + {{7{bias[32]}}, bias};
+    end
+    return result;
+  endfunction
+
+  function automatic logic sections_hold(
+      logic [LANES*40-1:0] sums, logic [LANES-1:0] ones, logic [LANES-1:0] carry,
+      logic [LANES*17-1:0] middle_plain, logic [LANES*17-1:0] middle_inc,
+      logic [LANES*16-1:0] top_plain, logic [LANES*16-1:0] top_inc);
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [16:0] middle;
+      logic [31:0] high;
+      middle = carry[lane] ? middle_inc[lane*17+:17] : middle_plain[lane*17+:17];
+      high   = {middle[16] ? top_inc[lane*16+:16] : top_plain[lane*16+:16], middle[15:0]};
+      if (high != sums[lane*40+8+:32] || ones[lane] != (sums[lane*40+:8] == 8'hff)) return 1'b0;
+      if (middle_inc[lane*17+:17] != middle_plain[lane*17+:17] + 17'd1) return 1'b0;
+      if (top_inc[lane*16+:16] != top_plain[lane*16+:16] + 16'd1) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  logic [LANES*40-1:0] expected_sums;
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      expected_sums <= biased_sums(joined_products(part_lower, part_upper), part_bias_reg[32:0]);
+    end
+  end
+
+  a_sum_sections :
+  assert property (disable iff (!rst_n || !rst_q) sum_valid_reg |-> sections_hold(
+      expected_sums,
+      sum_ones_reg,
+      sum_carry_reg,
+      sum_middle_plain_reg,
+      sum_middle_inc_reg,
+      sum_top_plain_reg,
+      sum_top_inc_reg
+  ));
+
+  // The weighted product is exact before the pool clamps it. Its lower section's carry picks
+  // one of the two upper sections.
+  localparam int LOWER_W = WEIGHTED_W / 2;
+  localparam int UPPER_W = WEIGHTED_W - LOWER_W;
+
   function automatic logic [LANES*WEIGHTED_W-1:0] weigh_wide(logic [LANES*TERM_W-1:0] terms,
                                                              logic [`VD_WGT_W-1:0] weight);
     logic [LANES*WEIGHTED_W-1:0] result;
@@ -159,9 +245,40 @@ module vd_pool_deq_sva (
     return result;
   endfunction
 
+  function automatic logic [LANES*WEIGHTED_W-1:0] selected_products(
+      logic [LANES*(LOWER_W+1)-1:0] lower, logic [LANES*UPPER_W-1:0] plain,
+      logic [LANES*UPPER_W-1:0] incremented);
+    logic [LANES*WEIGHTED_W-1:0] result;
+    for (int lane = 0; lane < LANES; lane++) begin
+      result[lane*WEIGHTED_W+:WEIGHTED_W] = {
+        lower[lane*(LOWER_W+1)+LOWER_W] ?
+            incremented[lane*UPPER_W+:UPPER_W] : plain[lane*UPPER_W+:UPPER_W],
+        lower[lane*(LOWER_W+1)+:LOWER_W]
+      };
+    end
+    return result;
+  endfunction
+
+  function automatic logic sections_agree(logic [LANES*UPPER_W-1:0] plain,
+                                          logic [LANES*UPPER_W-1:0] incremented);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (incremented[lane*UPPER_W+:UPPER_W] != UPPER_W'(plain[lane*UPPER_W+:UPPER_W] + 1))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   a_weight_product :
-  assert property (disable iff (!rst_n || !rst_q) term_valid_reg |-> out_product == weigh_wide(
+  assert property (disable iff (!rst_n || !rst_q) term_valid_reg |-> selected_products(
+      out_product_low, out_product_plain, out_product_inc
+  ) == weigh_wide(
       term_reg, out_weight
+  ));
+
+  // the upper section for a carry-in is one more than the one without
+  a_weight_sections :
+  assert property (disable iff (!rst_n || !rst_q) term_valid_reg |-> sections_agree(
+      out_product_plain, out_product_inc
   ));
 
   // TERMS
