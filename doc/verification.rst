@@ -1531,7 +1531,7 @@ Running
      - the deliberate test bugs of ``dv/mutants/table.tsv``, each against
        its catching test (CI)
    * - ``make formal``
-     - the six SymbiYosys jobs of ``dv/formal`` (CI)
+     - the seven SymbiYosys jobs of ``dv/formal`` (CI)
    * - ``make model``
      - the two Murphi protocol models (outside CI)
 
@@ -2427,6 +2427,12 @@ the unit's outputs against that book.
      - k-induction (smtbmc, yices)
      - unbounded, induction depth 4
      - 4 s
+   * - ``vd_fetch_varint``
+     - four window beats, 2 records and 4 items queued, bags of up to
+       10,240 bytes and 1,024 items
+     - k-induction (smtbmc, bitwuzla)
+     - unbounded, induction depth 2
+     - 6 to 9 s
 
 The times are wall-clock times of ``make formal`` and of single runs of
 each job on the shared eight-core machine while other work kept its load
@@ -2582,6 +2588,39 @@ bits match the ring pointers, retirement writes only an empty bank, the tile
 reads only a full bank other than the one being written, ``fe_ready`` falls
 exactly when every bank is full, and the stall event is counted exactly then.
 The tile's bound checker holds the same rules as concurrent SVA.
+
+The fourth job drives the varint decoder. Its wrapper pushes records of 1
+to 10,240 bytes and 1 to 1,024 items, a shared one only after an earlier
+record, and beats of any content and error flag whenever the window has
+room. It keeps the current
+bag's start, length and items still owed, and the items owed over all
+records. The job proves that every item issued belongs to a bag that still
+owes one, that a bag ends with exactly its count issued, that no item
+leaves without a record owing it and none is owed when the decoder is idle,
+that a varint never reaches past its bag's last byte and a skip never past
+it, that every byte the loop reads is in a loaded slot, and that a slot is
+released only once loaded. The induction closes with these invariants:
+
+- The queues' write pointers are their read pointers plus their counts, and
+  the credit count equals the items in the four stages and the output queue.
+- The items owed equal the credit count, the current bag's items still to
+  issue and those of the queued records.
+- While a bag is loaded, the pointer is its start plus the bytes consumed,
+  its last slot is that of its last byte, and a bag not yet decided has
+  items and bytes left.
+- While a bag has bytes left, the pointer's slot is loaded or next to load.
+  Otherwise, once a bag has ended, its last slot is loaded, and before any
+  bag the window is at its reset position.
+- Before the first bag, the first queued record does not share.
+
+The job fails on copies of the decoder that end a bag at its last byte with
+items left, that wait for one loaded byte only, or that release the slot of
+a bag's last byte while the bag still issues items. The window and the byte
+and item ranges are those of the design. At the design's queue depths (four
+records and eight items) the induction did not finish within the
+nine-minute limit, so the job runs at two and four, which change only the
+queues' depths. The decoder's bound checker holds the same rules as
+concurrent SVA, with the item count kept per record at the output.
 
 Coverage
 --------
