@@ -108,19 +108,21 @@ module vd_fetch_varint #(
   // POINTER LOOP
   // One step a cycle. A good bag decodes one varint from the pointer, stopping at the first byte
   // with a clear continuation bit, an error or the bag's last byte, and at most ten bytes on. A
-  // decided bag issues one flagged item and skips up to the end of the pointer's beat. The next
-  // bag's start is loaded as a bag finishes.
+  // decided bag issues one flagged item and skips up to the end of the pointer's beat.
   reg                    bag_reg;  // a bag is loaded
   reg                    decided_reg;  // an event decided the bag
   reg  [      POS_W-1:0] ptr_reg;
+  reg  [      POS_W-1:0] ptr_data_reg;  // copy of ptr_reg for the data bytes
+  reg  [      POS_W-1:0] ptr_next;
   reg  [`VD_BYTES_W-1:0] left_reg;  // bytes of the bag from the pointer on
   reg  [  `VD_LEN_W-1:0] items_reg;  // items still to issue
-  reg  [     SLOT_W-1:0] end_slot_reg;  // slot of the bag's last byte
+  reg  [      POS_W-1:0] end_reg;  // the bag's last byte
   reg                    first_reg;  // next item is the bag's first
   reg  [`VD_IFLAG_W-1:0] kind_reg;  // flag of a decided bag's later items
   reg  [     OWED_W-1:0] owed_reg;  // items issued and not yet taken
   wire                   credit;
   wire [     SLOT_W-1:0] ptr_slot;
+  wire [     SLOT_W-1:0] end_slot;
   wire [     SLOT_W-1:0] ptr_rank;
   wire                   here_loaded;
   wire                   next_loaded;
@@ -133,6 +135,7 @@ module vd_fetch_varint #(
 
   assign credit = (owed_reg < OUT_DEPTH[OWED_W-1:0]);
   assign ptr_slot = ptr_reg[POS_W-1:5];
+  assign end_slot = end_reg[POS_W-1:5];
   assign ptr_rank = ptr_slot - head_slot_reg;
   assign here_loaded = ({1'b0, ptr_rank} < loaded_reg);
   assign next_loaded = ({1'b0, ptr_rank} + 1'b1 < loaded_reg);
@@ -147,26 +150,51 @@ module vd_fetch_varint #(
   assign data_ok = here_loaded && ((need_end <= 6'd32) || next_loaded);
 
   // LOOKAHEAD BYTES
+  // The loop takes the continuation bits by one shift of the window's bit 7s, and the error flags
+  // of the pointer's beat and the next. The data bytes read a copy of the pointer, which keeps
+  // the loop's copy lightly loaded.
+  wire [       WIN_BYTES-1:0] cont_all;
+  // Only the bits at the pointer are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     2*WIN_BYTES-1:0] cont_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [  `VD_MAX_VARINT-1:0] cont;
   wire [`VD_MAX_VARINT*8-1:0] look_byte;
   wire [            LOOK-1:0] look_err;
+  wire                        err_here;
+  wire                        err_next;
 
   genvar byte_index;
   generate
-    for (byte_index = 0; byte_index < LOOK; byte_index = byte_index + 1) begin : g_look
-      // The byte after the longest varint is read for its error flag alone.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [POS_W-1:0] position = ptr_reg + byte_index[POS_W-1:0];
-      /* verilator lint_on UNUSEDSIGNAL */
+    for (byte_index = 0; byte_index < WIN_BYTES; byte_index = byte_index + 1) begin : g_cont
+      assign cont_all[byte_index] = window_reg[byte_index*8+7];
+    end
+  endgenerate
 
+  assign cont_shift = {cont_all, cont_all} >> ptr_reg;
+  assign cont = cont_shift[`VD_MAX_VARINT-1:0];
+  assign err_here = slot_err_reg[ptr_slot];
+  assign err_next = slot_err_reg[ptr_slot+1'b1];
+
+  generate
+    for (byte_index = 0; byte_index < LOOK; byte_index = byte_index + 1) begin : g_look
+      if (byte_index == 0) begin : g_here
+        assign look_err[byte_index] = err_here;
+      end else begin : g_after
+        localparam integer NEXT_FROM_INT = 32 - byte_index;
+        localparam [4:0] NEXT_FROM = NEXT_FROM_INT[4:0];  // first lane whose byte is in the next beat
+
+        assign look_err[byte_index] = (ptr_reg[4:0] >= NEXT_FROM) ? err_next : err_here;
+      end
       if (byte_index < `VD_MAX_VARINT) begin : g_data
+        wire [POS_W-1:0] position = ptr_data_reg + byte_index[POS_W-1:0];
+
         assign look_byte[byte_index*8+:8] = window_reg[position*8+:8];
       end
-      assign look_err[byte_index] = slot_err_reg[position[POS_W-1:5]];
     end
   endgenerate
 
   // STOP PICK
-  wire [`VD_MAX_VARINT-1:0] cont;
   wire [`VD_MAX_VARINT-1:0] mark;  // the bag's last byte
   wire [`VD_MAX_VARINT-2:0] stop;  // the tenth byte ends a varint anyway
   wire [`VD_MAX_VARINT-1:0] reach;  // no stop before this byte
@@ -185,7 +213,6 @@ module vd_fetch_varint #(
     for (stop_index = 0; stop_index < `VD_MAX_VARINT; stop_index = stop_index + 1) begin : g_stop
       localparam [`VD_BYTES_W-1:0] BYTES_TO_END = stop_index + 1;
 
-      assign cont[stop_index] = look_byte[stop_index*8+7];
       assign mark[stop_index] = (left_reg == BYTES_TO_END);
       if (stop_index < `VD_MAX_VARINT - 1) begin : g_stop_bit
         assign stop[stop_index] = look_err[stop_index] || !cont[stop_index] || mark[stop_index];
@@ -193,14 +220,14 @@ module vd_fetch_varint #(
       if (stop_index == 0) begin : g_first
         assign reach[stop_index] = 1'b1;
       end else begin : g_later
-        assign reach[stop_index] = reach[stop_index-1] && !stop[stop_index-1];
+        assign reach[stop_index] = !(|stop[stop_index-1:0]);
       end
     end
   endgenerate
 
   // Ten bytes without a stop end the varint at the tenth, which then breaks it.
   assign pick = {reach[`VD_MAX_VARINT-1], reach[`VD_MAX_VARINT-2:0] & stop[`VD_MAX_VARINT-2:0]};
-  assign at_end = |(pick & mark);
+  assign at_end = |(reach & mark);
   assign stop_err = |(pick & look_err[`VD_MAX_VARINT-1:0]);
   assign stop_cont = |(pick & cont);
   assign tenth_bad = pick[`VD_MAX_VARINT-1] && (look_byte[(`VD_MAX_VARINT-1)*8+1+:6] != 6'd0);
@@ -225,6 +252,10 @@ module vd_fetch_varint #(
   assign left_pick = left_sum;
 
   // STEPS
+  // A bag whose last varint ends at its last byte hands over to the next in the same step when
+  // the next starts at the byte after, as adjacent ranges do, so the pointer moves as for any
+  // varint. Any other start is loaded in the next cycle. The pick reaches each register through
+  // its last select only.
   wire                   varint_go;
   wire                   fill_go;
   wire                   skip_go;
@@ -232,12 +263,15 @@ module vd_fetch_varint #(
   wire                   skip_all;
   wire                   items_end;
   wire                   bytes_end;
+  wire                   take_ready;  // the next record may follow the last varint at once
+  wire                   varint_take;
+  wire                   varint_end;
+  wire                   decided_end;
   wire                   bag_done;
+  wire                   idle_take;  // a record taken with no varint this cycle
+  wire                   next_decided;
   wire [      POS_W-1:0] next_start;
-  // Only the slot of the last byte is kept.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [      POS_W-1:0] next_end;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [`VD_IFLAG_W-1:0] varint_flag;
 
   assign varint_go = bag_reg && !decided_reg && data_ok && credit && !abort;
@@ -248,71 +282,110 @@ module vd_fetch_varint #(
   assign skip_all = (left_reg <= {{(`VD_BYTES_W - 6) {1'b0}}, slot_rest});
   assign items_end = (items_reg == {`VD_LEN_W{1'b0}}) || (last_item && fill_go);
   assign bytes_end = (left_reg == {`VD_BYTES_W{1'b0}}) || (skip_go && skip_all);
-  assign bag_done = varint_go ? (at_end && last_item) :
-      (bag_reg && decided_reg && items_end && bytes_end && !abort);
-  assign next_take = next_valid && !abort && (!bag_reg || bag_done);
-  assign next_start = {next_shared ? end_slot_reg : end_slot_reg + 1'b1, next_lane};
+  assign next_start = {next_shared ? end_slot : end_slot + 1'b1, next_lane};
   assign next_end = next_start + next_bytes[POS_W-1:0] - 1'b1;
+  assign next_decided = (next_items == {`VD_LEN_W{1'b0}}) || (next_bytes == {`VD_BYTES_W{1'b0}});
+  assign take_ready = last_item && next_valid && (next_start == end_reg + 1'b1);
+  assign varint_take = varint_go && at_end && take_ready;
+  assign varint_end = varint_go && at_end && last_item;
+  assign decided_end = bag_reg && decided_reg && items_end && bytes_end && !abort;
+  assign bag_done = varint_end || decided_end;
+  assign idle_take = next_valid && !abort && (!bag_reg || decided_end);
+  assign next_take = idle_take || varint_take;
 
   // The first event in byte order flags its item: an error byte, a tenth byte above 0x01 or a
   // varint cut off by the bag's end. After the last varint, the first byte left decides.
-  assign varint_flag = stop_err ? FLAG_FETCH : (stop_cont || tenth_bad) ? FLAG_BAD :
-      (last_item && !at_end) ? (after_err ? FLAG_FETCH : FLAG_BAD) : FLAG_NONE;
+  assign varint_flag[`VD_IFLAG_FETCH] = stop_err || (!broken && last_item && !at_end && after_err);
+  assign varint_flag[`VD_IFLAG_BAD_IDS] = (!stop_err && (stop_cont || tenth_bad)) ||
+      (!broken && last_item && !at_end && !after_err);
 
-  always @(posedge clk) begin
+  // LOOP REGISTERS
+  reg                   bag_next;
+  reg                   decided_next;
+  reg                   retain_next;
+  reg [      POS_W-1:0] end_next;
+  reg [`VD_BYTES_W-1:0] left_next;
+  reg [  `VD_LEN_W-1:0] items_next;
+  reg                   first_next;
+  reg [`VD_IFLAG_W-1:0] kind_next;
+
+  always @(*) begin
+    bag_next     = bag_reg;
+    decided_next = decided_reg;
+    retain_next  = retain_reg;
+    end_next     = end_reg;
+    left_next    = left_reg;
+    items_next   = items_reg;
+    first_next   = first_reg;
+    kind_next    = kind_reg;
+    ptr_next     = ptr_reg;
     if (!rst_n || abort) begin
-      bag_reg      <= 1'b0;
-      decided_reg  <= 1'b0;
-      retain_reg   <= 1'b0;
-      end_slot_reg <= {SLOT_W{1'b1}};
-      ptr_reg      <= {POS_W{1'b0}};
-      left_reg     <= {`VD_BYTES_W{1'b0}};
-      items_reg    <= {`VD_LEN_W{1'b0}};
-      first_reg    <= 1'b0;
-      kind_reg     <= FLAG_NONE;
-    end else if (next_take) begin
-      bag_reg      <= 1'b1;
-      decided_reg  <= (next_items == {`VD_LEN_W{1'b0}}) || (next_bytes == {`VD_BYTES_W{1'b0}});
-      retain_reg   <= 1'b1;
-      end_slot_reg <= next_end[POS_W-1:5];
-      ptr_reg      <= next_start;
-      left_reg     <= next_bytes;
-      items_reg    <= next_items;
-      first_reg    <= 1'b1;
-      kind_reg     <= FLAG_BAD;
-    end else if (bag_done) begin
-      bag_reg <= 1'b0;
+      bag_next     = 1'b0;
+      decided_next = 1'b0;
+      retain_next  = 1'b0;
+      end_next     = {POS_W{1'b1}};
+      left_next    = {`VD_BYTES_W{1'b0}};
+      items_next   = {`VD_LEN_W{1'b0}};
+      first_next   = 1'b0;
+      kind_next    = FLAG_NONE;
+      ptr_next     = {POS_W{1'b0}};
     end else if (varint_go) begin
-      // A break, a byte left after the last varint or a range ended early decides the bag.
-      decided_reg <= broken || last_item || at_end;
-      ptr_reg     <= ptr_pick;
-      left_reg    <= left_pick;
-      items_reg   <= items_reg - 1'b1;
-      first_reg   <= 1'b0;
-      if (broken) begin
-        kind_reg <= stop_err ? FLAG_FETCH : FLAG_BAD;
-      end
+      // A break, a byte left after the last varint or a range ended early decides the bag. A
+      // missing varint flags BAD_IDS.
+      bag_next     = !varint_end || varint_take;
+      decided_next = varint_take ? next_decided : (broken || last_item || at_end);
+      end_next     = varint_take ? next_end : end_reg;
+      left_next    = varint_take ? next_bytes : left_pick;
+      items_next   = varint_take ? next_items : items_reg - 1'b1;
+      first_next   = varint_take;
+      kind_next    = stop_err ? FLAG_FETCH : FLAG_BAD;
+      ptr_next     = ptr_pick;
+    end else if (idle_take) begin
+      bag_next     = 1'b1;
+      decided_next = next_decided;
+      retain_next  = 1'b1;
+      end_next     = next_end;
+      left_next    = next_bytes;
+      items_next   = next_items;
+      first_next   = 1'b1;
+      kind_next    = FLAG_BAD;
+      ptr_next     = next_start;
+    end else if (bag_done) begin
+      bag_next = 1'b0;
     end else begin
       if (fill_go) begin
-        items_reg <= items_reg - 1'b1;
-        first_reg <= 1'b0;
+        items_next = items_reg - 1'b1;
+        first_next = 1'b0;
       end
       if (skip_go) begin
-        if (skip_all) begin
-          ptr_reg  <= ptr_reg + left_reg[POS_W-1:0];
-          left_reg <= {`VD_BYTES_W{1'b0}};
-        end else begin
-          ptr_reg  <= {ptr_slot + 1'b1, 5'd0};
-          left_reg <= left_reg - {{(`VD_BYTES_W - 6) {1'b0}}, slot_rest};
-        end
+        left_next = skip_all ? {`VD_BYTES_W{1'b0}} :
+            left_reg - {{(`VD_BYTES_W - 6) {1'b0}}, slot_rest};
+        ptr_next = skip_all ? ptr_reg + left_reg[POS_W-1:0] : {ptr_slot + 1'b1, 5'd0};
       end
     end
+  end
+
+  always @(posedge clk) begin
+    bag_reg     <= bag_next;
+    decided_reg <= decided_next;
+    retain_reg  <= retain_next;
+    end_reg     <= end_next;
+    left_reg    <= left_next;
+    items_reg   <= items_next;
+    first_reg   <= first_next;
+    kind_reg    <= kind_next;
+    ptr_reg     <= ptr_next;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    ptr_data_reg <= ptr_next;
   end
 
   // SLOT RELEASE
   // From registers only, one slot a cycle, which keeps the release off the loop.
   assign keep_slot = (bag_reg && (left_reg != {`VD_BYTES_W{1'b0}})) ? ptr_slot :
-      retain_reg ? end_slot_reg : head_slot_reg;
+      retain_reg ? end_slot : head_slot_reg;
   assign drop = (head_slot_reg != keep_slot) && !abort;
 
   // ITEM TOKENS
@@ -332,24 +405,21 @@ module vd_fetch_varint #(
     end
   end
 
-  // Bytes past the varint are masked here, so the gather only shifts.
+  // Bytes past the varint are masked here, so the gather only shifts. The token registers load
+  // in every cycle and count only with tok_valid_reg, which keeps the step's enable lightly
+  // loaded. A flagged item's key carries no data.
   genvar mask_index;
   generate
     for (mask_index = 0; mask_index < `VD_MAX_VARINT; mask_index = mask_index + 1) begin : g_mask
       always @(posedge clk) begin
-        if (tok_go) begin
-          tok_bytes_reg[mask_index*8+:8] <= (varint_go && reach[mask_index]) ?
-              look_byte[mask_index*8+:8] : 8'd0;
-        end
+        tok_bytes_reg[mask_index*8+:8] <= reach[mask_index] ? look_byte[mask_index*8+:8] : 8'd0;
       end
     end
   endgenerate
 
   always @(posedge clk) begin
-    if (tok_go) begin
-      tok_first_reg <= first_reg;
-      tok_flag_reg  <= varint_go ? varint_flag : kind_reg;
-    end
+    tok_first_reg <= first_reg;
+    tok_flag_reg  <= decided_reg ? kind_reg : varint_flag;
   end
 
   // GATHER AND ZIGZAG
@@ -395,12 +465,31 @@ module vd_fetch_varint #(
   reg  [`VD_IFLAG_W-1:0] high_flag_reg;
   reg  [           31:0] high_sum_reg;
   reg  [           31:0] high_low_reg;  // lower half of the sum
+  wire [           16:0] low_low;
+  wire [           16:0] low_high;
+  wire [           16:0] low_high_up;
+  wire [           32:0] low_add;
   wire [           32:0] low_next;
+  wire [           16:0] high_low;
+  wire [           15:0] high_high;
+  wire [           15:0] high_high_up;
+  wire [           31:0] high_add;
   wire [           31:0] high_next;
 
-  assign low_next = {1'b0, delta_first_reg ? 32'd0 : low_sum_reg} + {1'b0, delta_reg[31:0]};
-  assign high_next = (low_first_reg ? 32'd0 : high_sum_reg) + low_high_delta_reg +
-      {31'd0, low_carry_reg};
+  // Each half adds two 16-bit sections, the upper one with and without a carry in, so no carry
+  // runs further than 16 bits. A bag's first item takes its delta alone, selected after the add
+  // so that the adders start from flops.
+  assign low_low = {1'b0, low_sum_reg[15:0]} + {1'b0, delta_reg[15:0]};
+  assign low_high = {1'b0, low_sum_reg[31:16]} + {1'b0, delta_reg[31:16]};
+  assign low_high_up = {1'b0, low_sum_reg[31:16]} + {1'b0, delta_reg[31:16]} + 17'd1;
+  assign low_add = {low_low[16] ? low_high_up : low_high, low_low[15:0]};
+  assign low_next = delta_first_reg ? {1'b0, delta_reg[31:0]} : low_add;
+  assign high_low = {1'b0, high_sum_reg[15:0]} + {1'b0, low_high_delta_reg[15:0]} +
+      {16'd0, low_carry_reg};
+  assign high_high = high_sum_reg[31:16] + low_high_delta_reg[31:16];
+  assign high_high_up = high_sum_reg[31:16] + low_high_delta_reg[31:16] + 16'd1;
+  assign high_add = {high_low[16] ? high_high_up : high_high, high_low[15:0]};
+  assign high_next = low_first_reg ? low_high_delta_reg : high_add;
 
   always @(posedge clk) begin
     if (!rst_n || abort) begin

@@ -187,7 +187,7 @@ module vd_fetch_varint_formal #(
 
   wire    [REC_COUNT_W-1:0] rec_count = dut.u_records.count_reg;
   wire    [OUT_COUNT_W-1:0] out_count = dut.u_items.count_reg;
-  wire    [     SLOT_W-1:0] end_rank = dut.end_slot_reg - dut.head_slot_reg;
+  wire    [     SLOT_W-1:0] end_rank = dut.end_slot - dut.head_slot_reg;
   wire                      reading = dut.bag_reg && (dut.left_reg != 0);
   reg     [    COUNT_W-1:0] queued_items;
   reg     [      REC_W-1:0] head_record;
@@ -226,7 +226,7 @@ module vd_fetch_varint_formal #(
         assert (bag_items_left == {1'b0, dut.items_reg});
         assert ((bag_bytes != 0) && (dut.left_reg <= bag_bytes));
         assert (dut.ptr_reg == bag_start + consumed[POS_W-1:0]);
-        assert (dut.end_slot_reg == bag_last[POS_W-1:5]);
+        assert (dut.end_reg == bag_last);
       end
       if (dut.bag_reg && !dut.decided_reg) begin
         assert ((dut.items_reg != 0) && (dut.left_reg != 0));
@@ -241,7 +241,7 @@ module vd_fetch_varint_formal #(
       end else if (dut.retain_reg) begin
         assert ({1'b0, end_rank} < dut.loaded_reg);
       end else begin
-        assert ((dut.head_slot_reg == 0) && (dut.end_slot_reg == SLOTS - 1));
+        assert ((dut.head_slot_reg == 0) && (dut.end_reg == {POS_W{1'b1}}));
       end
 
       // records in the queue

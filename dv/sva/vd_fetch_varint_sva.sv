@@ -20,7 +20,7 @@ module vd_fetch_varint_sva #(
     input wire [        $clog2(SLOTS):0] loaded_reg,
     input wire [      $clog2(SLOTS)-1:0] head_slot_reg,
     input wire [      $clog2(SLOTS)-1:0] fill_slot,
-    input wire [      $clog2(SLOTS)-1:0] end_slot_reg,
+    input wire [      $clog2(SLOTS)-1:0] end_slot,
     input wire                           retain_reg,
     input wire                           drop,
     input wire                           bag_reg,
@@ -112,7 +112,7 @@ module vd_fetch_varint_sva #(
   end_slot_kept :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_q || abort)
       retain_reg && !(bag_reg && left_reg != '0) |->
-      {1'b0, end_slot_reg - head_slot_reg} < loaded_reg);
+      {1'b0, end_slot - head_slot_reg} < loaded_reg);
 
   // POINTER LOOP
   // The pointer never passes the bag's last byte, and every byte it reads is loaded.
