@@ -273,12 +273,15 @@ Pipelines and budgets
        26 entries, the 25 stages and one more for full rate, and a credit
        count gate the input.
    * - Varint decode
-     - Pointer loop (byte select at the pointer, priority pick of ten stop
-       bits, and the pointer and byte count selected from sums of the
-       registers), token register with the bytes past the varint masked,
-       gather of the 7-bit groups with the zigzag, low half of the running sum
-       with its carry, high half. Items enter a queue of 8 under a credit
-       count, so the stages never stall.
+     - Pointer loop (shift of the continuation bits by the pointer, priority
+       pick of ten stop bits, and the pointer and byte count selected from
+       sums of the registers), token register with the bytes past the varint
+       masked, gather of the 7-bit groups with the zigzag, low half of the
+       running sum with its carry, high half. Each half adds two 16-bit
+       sections, the upper one for both carries, and a bag's first item
+       selects its delta after the add. Items enter a queue of 8 under a
+       credit count, so the stages never stall. Synthesized alone, the
+       decoder met a 1.6 ns clock in the layout estimate.
    * - Miss CAM
      - Stage 1 compares the key (table bank, table and row) with every
        open entry and registers a one-hot match, so requests of two jobs on
@@ -587,13 +590,17 @@ Fetcher
   is released once the pointer has left it, but the slot of a bag's last
   byte is kept until the next bag starts, because a shared range may start
   anywhere in it. The pointer loop takes one step a cycle. In a good bag it
-  reads the continuation bits of the ten bytes at the pointer and picks the
-  first byte that ends the varint: a clear continuation bit, an error flag
-  or the bag's last byte, known from the bytes left. The new pointer and
-  byte count are selected from sums of the registers. When a bag's last
-  varint ends at its last byte, the next bag's start (the kept slot or the
-  one after it, at the record's lane) is loaded in the same step, so
-  adjacent good bags decode without an idle cycle. A varint waits until its
+  shifts the window's continuation bits by the pointer and picks the first
+  of the ten bytes at the pointer that ends the varint: a clear
+  continuation bit, an error flag or the bag's last byte, known from the
+  bytes left. The new pointer and byte count are selected from sums of the
+  registers, and the data bytes are selected from a copy of the pointer
+  register, which keeps the loop's copy lightly loaded. When a bag's last
+  varint ends at its last byte and the next record starts at the byte
+  after, the next bag is loaded in the same step and the pointer moves as
+  for any varint, so adjacent good bags decode without an idle cycle. A bag
+  that starts elsewhere (in the kept slot or the one after it, at the
+  record's lane) is loaded in the next cycle. A varint waits until its
   bytes are loaded and never for a byte past its bag. The last varint also
   waits for the byte after it, whose error flag decides the flag of a byte
   left over. Once an event decides a bag, each step issues one flagged item
