@@ -9,7 +9,8 @@ module m40_check #(
     parameter CNT_W       = 11,
     parameter RANGE_DEPTH = 8,
     parameter RANGE_ROOM  = 3,
-    parameter QUEUE_DEPTH = 32
+    parameter QUEUE_DEPTH = 32,
+    parameter PACKED      = 0
 ) (
     input wire                     clk,
     input wire                     rst_n,
@@ -17,14 +18,18 @@ module m40_check #(
     input wire [ 2*`VD_ADDR_W-1:0] ctx_addr,
     input wire                     range_valid,
     input wire                     range_ctx,
+    input wire                     range_packed,
     input wire [             31:0] range_start,
     input wire [        CNT_W-1:0] range_count,
+    input wire [    `VD_LEN_W-1:0] range_items,
     input wire                     range_release,
     input wire                     rd_req_ready,
     input wire                     rd_resp_valid,
     input wire [`VD_BUSDATA_W-1:0] rd_resp_data,
     input wire                     rd_resp_err,
-    input wire                     elem_ready
+    input wire                     elem_ready,
+    input wire                     rec_ready,
+    input wire [              2:0] beat_room
 );
 
   localparam REL_W = 33 - ELEM_SHIFT;
@@ -38,7 +43,8 @@ module m40_check #(
       .CNT_W      (CNT_W),
       .RANGE_DEPTH(RANGE_DEPTH),
       .RANGE_ROOM (RANGE_ROOM),
-      .QUEUE_DEPTH(QUEUE_DEPTH)
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .PACKED     (PACKED)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -48,8 +54,10 @@ module m40_check #(
       .range_valid  (range_valid),
       .range_room   (),
       .range_ctx    (range_ctx),
+      .range_packed (range_packed),
       .range_start  (range_start),
       .range_count  (range_count),
+      .range_items  (range_items),
       .range_release(range_release),
       .rd_req_valid (),
       .rd_req_ready (rd_req_ready),
@@ -61,7 +69,17 @@ module m40_check #(
       .elem_valid   (),
       .elem_ready   (elem_ready),
       .elem_data    (),
-      .elem_err     ()
+      .elem_err     (),
+      .rec_valid    (),
+      .rec_ready    (rec_ready),
+      .rec_lane     (),
+      .rec_bytes    (),
+      .rec_items    (),
+      .rec_shared   (),
+      .beat_valid   (),
+      .beat_room    (beat_room),
+      .beat_data    (),
+      .beat_err     ()
   );
 
   // MUTANT RUN END
