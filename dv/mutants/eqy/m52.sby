@@ -6,9 +6,9 @@ depth 1
 smtbmc yices
 
 [script]
-read_slang -D FORMAL vd_fifo.v vd_ram_1r1w.v vd_fetch_stream.v vd_fetch_check.v vd_fetch_emit.v vd_fetch.v m52_check.sv --top m52_check
+read_slang -D FORMAL vd_fifo.v vd_ram_1r1w.v vd_fetch_stream.v vd_fetch_check.v vd_fetch_emit.v vd_fetch_varint.v vd_fetch.v m52_check.sv --top m52_check
 hierarchy -top m52_check
-cutpoint vd_fetch/u_ids vd_fetch/u_weights vd_fetch_check/u_features
+cutpoint vd_fetch/u_ids vd_fetch/u_varint vd_fetch/u_weights vd_fetch_check/u_features
 prep -top m52_check
 
 [files]
@@ -18,5 +18,6 @@ rtl/vd_ram_1r1w.v
 rtl/vd_fetch_stream.v
 rtl/vd_fetch_check.v
 rtl/vd_fetch_emit.v
+rtl/vd_fetch_varint.v
 rtl/vd_fetch.v
 dv/mutants/eqy/m52_check.sv

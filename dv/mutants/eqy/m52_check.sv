@@ -138,8 +138,8 @@ module m52_check (
   wire [1:0] out_count = dut.u_emit.u_out_fifo.count_reg;
   wire out_rd = dut.u_emit.u_out_fifo.rd_ptr_reg;
   wire out_wr = dut.u_emit.u_out_fifo.wr_ptr_reg;
-  wire out_end_head = dut.u_emit.u_out_fifo.g_slice[0].mem[out_rd][252];  // job end flag
-  wire out_end_tail = dut.u_emit.u_out_fifo.g_slice[0].mem[!out_rd][252];
+  wire out_end_head = dut.u_emit.u_out_fifo.g_slice[0].mem[out_rd][254];  // job end flag
+  wire out_end_tail = dut.u_emit.u_out_fifo.g_slice[0].mem[!out_rd][254];
   wire [1:0] out_markers = {1'b0, out_count >= 2'd1 && out_end_head} +
       {1'b0, out_count == 2'd2 && out_end_tail};
   wire any_emit_marker = emit_marker || out_markers != 2'd0;
@@ -164,12 +164,12 @@ module m52_check (
     for (k = 0; k < BAG_DEPTH; k = k + 1) begin : g_entry
       wire [5:0] slot = bag_rd + k[5:0];
       // The bag queue is wider than one flop array, so its words span two slices.
-      wire [78:0] entry = {
+      wire [80:0] entry = {
         dut.u_bag_fifo.g_slice[1].mem[slot], dut.u_bag_fifo.g_slice[0].mem[slot]
       };
       wire valid = k < bag_count;
-      wire last = entry[28];  // job_last
-      wire ctx = entry[78];  // bag context
+      wire last = entry[29];  // job_last
+      wire ctx = entry[80];  // bag context
       assign entry_ok[k] = !valid || (ctx == entry_ctx_expected[k]);
       assign entry_ctx_expected[k+1] = (valid && last) ? !entry_ctx_expected[k] :
           entry_ctx_expected[k];
