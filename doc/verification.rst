@@ -1192,6 +1192,33 @@ zigzag deltas fit in 21 bits, or all 10 bytes on hashed tables with 64-bit
 IDs. Both cases print the ID stream's bytes read per ID, the R beats on
 stream ID 2 times 32 over the IDs, as ``MEASURE id_bytes_per_id_*``.
 
+Measured on the current design:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Row port busy
+     - ID bytes read per ID
+   * - ``top_bw_packed_p20_l192``
+     - 0.9522
+     - 2.989
+   * - ``top_bw_packed_p20_l480``
+     - 0.9516
+     - 2.994
+   * - ``top_bw_packed_p32_l192``
+     - 0.9699
+     - 2.990
+   * - ``top_bw_packed_p32_l480``
+     - 0.9693
+     - 2.988
+   * - ``top_packed_rate_v3``, raw and packed
+     - 0.9493 and 0.9490
+     - 8.008 and 3.008
+   * - ``top_packed_rate_v10``, raw and packed
+     - 0.9492 and 0.9488
+     - 8.005 and 10.006
+
 The same workload runs with the cache on and all ways allowed
 (``top_cache_bw_p20_l192`` in ``make test``, the other three in
 ``make test-long``) and must meet the same targets. ``cache_zipf`` runs it
