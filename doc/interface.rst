@@ -1081,11 +1081,12 @@ BAD_IDS.
 
 A beat of the stream is an aligned 32-byte block of memory. Ranges are read
 in bursts of up to 32 beats that never cross a 4 KB boundary. A good bag
-whose range starts inside the last beat read for the previous good bag of
-the job uses that beat without reading it again, so a run of good bags with
-adjacent ranges reads each beat once. Any other start begins a new read, so
+whose range starts inside the last beat read for the job's previous good bag
+with a nonempty range uses that beat without reading it again, so a run of
+good bags with adjacent ranges reads each beat once. Empty and bad bags read
+nothing and leave that beat in place. Any other start begins a new read, so
 a beat is read again only when a good bag's range starts before the last
-beat read for the previous good bag. Each bag takes its bytes from the reads
+beat read for that earlier bag. Each bag takes its bytes from the reads
 made for it or shared with it, so two reads of one beat may get different
 responses, and each bag sees its own.
 
