@@ -457,7 +457,8 @@ below.
        shares the previous read's last beat only when its range starts
        inside it, and any other start begins a new read.
      - ``top_packed_gaps``, ``top_packed_ranges``,
-       ``top_packed_ten_byte_runs``, ``fetch_packed_directed``
+       ``top_packed_ten_byte_runs``, ``fetch_packed_directed``,
+       ``fetch_packed_perf``
    * - V3
      - A bag of n = 1 with bytes 0x02 and one more byte from a beat answered
        with SLVERR. The varint ends at the first byte, so no item holds the
@@ -468,7 +469,7 @@ below.
      - The outcome is decided in byte order by the first event (error byte,
        breaking varint, range end, leftover byte), nothing after it is
        examined, and every cause rides on an item.
-     - ``top_packed_stream_err``
+     - ``top_packed_stream_err``, ``fetch_packed_directed``
    * - V4
      - A bag of 1,024 ten-byte varints broken at its first varint at latency
        480 +/- 64. Only 8 KB of its 10 KB range can be buffered or in
@@ -478,4 +479,5 @@ below.
      - A broken bag issues its n flagged items one a cycle like a good bag,
        and the skip overlaps them. The oldest-bag bound starts at the last
        item, and an abort clears the decoder, so no bound changes.
-     - ``top_packed_long_broken_l192``, ``top_packed_long_broken_l480``
+     - ``top_packed_long_broken_l192``, ``top_packed_long_broken_l480``,
+       ``top_min_packed_long_broken``
