@@ -69,7 +69,8 @@ module vd_pool_deq (
 
   // MULTIPLIERS
   // Both multiplies take radix-4 Booth digits of an 8-bit operand, registered a stage ahead,
-  // reduce the rows in carry-save form and add the result in two sections with carry select.
+  // reduce the rows in carry-save form and add the result in sections whose carries the next
+  // stage takes in.
   localparam DIGITS = 4;
   localparam DIGIT_W = 3;  // sign, magnitude 1, magnitude 2
   localparam DIGITS_W = DIGITS * DIGIT_W;
@@ -102,7 +103,8 @@ module vd_pool_deq (
   // FP16 TO FIXED POINT
   // The significand is placed 16 bits higher than its weight, so one left shift serves both
   // signs of the exponent and bit 15 is the rounding bit. The sign is applied by inverting
-  // and adding one less the rounding bit, so the rounding and the negation share one adder.
+  // and adding one less the rounding bit, so the rounding and the negation share one
+  // increment, taken in two 16-bit halves.
   function [FIXED_W-1:0] fixed_point;
     input [15:0] half;
     input [`VD_FRAC_W-1:0] frac;
