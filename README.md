@@ -3,7 +3,8 @@
 Valdivia-EMB is an INT8 embedding-bag and feature-interaction engine for
 recommendation inference. A host driver posts jobs in a ring in memory. For
 each job the engine reads the table set, the bag offsets, 64-bit categorical
-IDs and optional per-ID weights, gathers rows from a 512-bit AXI4 read port
+IDs (as an array or as a stream of delta varints) and optional per-ID
+weights, gathers rows from a 512-bit AXI4 read port
 with up to 256 reads in flight and a 256 KB hot-row cache, pools them in
 INT32 lanes, requantizes to INT8 and writes one embedding and one status word
 per bag and a status record per job. Tables hold INT8 or INT4 rows, either
@@ -20,7 +21,8 @@ class-based SystemVerilog.
                  |            | job                            |               |
                 irq           v                                v               v
                           vd_fetch --- bags, IDs ---> vd_seq -----------> vd_hash
-                             |                        ^   ^   |               | row requests
+                 (varint     |                        ^   ^   |               | row requests
+                  decoder)   |                        |   |   |               |
    m_axi AR/R <-- vd_axi_mux-+                        |   |   |               v
         ^                                             |   |   |   hits     vd_cache
         |                                             |   |   |  +-------- (4-way) -- misses --+
@@ -56,6 +58,13 @@ class-based SystemVerilog.
 - Offset validation (monotone, length up to 1,024, inside the ID array,
   table, row size) that marks bad bags without stalling good ones; ID and
   weight reads by address range.
+- Packed ID streams: a job can give each bag's IDs as zigzag delta varints
+  (LEB128, 1 to 10 bytes an ID) in a byte range of its own, with offset
+  pairs that bound both the IDs and the bytes. Validation adds a byte-length
+  rule, and a decoder in the fetcher forms one varint a cycle whatever its
+  length. A malformed varint, a cut-off range or leftover bytes flag the bag
+  BAD_IDS from the first such event in byte order, so the status word
+  depends on the bytes alone. Runs of adjacent ranges read each beat once.
 - splitmix64 hashed or direct indexing with zero-row, clamp and error
   policies, in a fixed-latency pipeline of four-stage 64x64 multipliers.
 - Hot-row cache of 64 or 256 KB (or none), 4-way set-associative over
@@ -119,13 +128,13 @@ beside the mutants).
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the design with and without its checkers, and slang on the top-level testbench, at the default and smallest parameters; the C header's layout checks and the specification's register map against the header and the RTL defines; a check that every output of the top comes from a flop or a constant; the generated ROM, the interaction vectors and the row format vectors against their generators |
+| `make lint` | Verilator `-Wall` and slang on the design with and without its checkers, and slang on the top-level testbench, at the default and smallest parameters; the C header's layout checks and the specification's register map against the header and the RTL defines; a check that every output of the top comes from a flop or a constant; the generated ROM, the interaction vectors, the row format vectors and the varint vectors against their generators |
 | `make test` | every unit test and the top-level tests in the simulator, with assertions on, many from a random initial state; the bandwidth, skewed-traffic, cache and tile targets are measured here |
 | `make elab` | the synthesis elaboration check of the whole design at both parameter points (no latch, loop, undriven or multiply driven net) |
 | `make test-verilator` | top-level cases of the testbench built once in Verilator with coverage, at the default parameters |
 | `make coverage` | line, branch, cover property and covergroup coverage under Verilator at the default and smallest parameters, reusing the same builds |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` against their catching tests |
-| `make formal` | the SymbiYosys proofs of the sequencer, the miss tracker (with a short watchdog in a job of its own) and the tile's feature banks, and the cover jobs that show the miss tracker's expiries and stale returns within the proofs' depths |
+| `make formal` | the SymbiYosys proofs of the sequencer, the miss tracker (with a short watchdog in a job of its own), the tile's feature banks and the packed ID decoder's item count and pointer bound, and the cover jobs that show the miss tracker's expiries and stale returns within the proofs' depths |
 | `make test-long` | longer seeds, extreme knobs and the parameter-corner bandwidth runs (not in CI) |
 | `make mutants-find`, `make mutants-top` | the search for a new row's catching test, and whether the top-level list alone kills each row (not in CI) |
 | `make model` | the Murphi protocol models (needs the `rumur` package; not in CI) |
