@@ -154,9 +154,10 @@ report then passed.
 
 Every figure below comes from a run by the make target named with it. The
 `make test` figures come from the test logs of a `make test` of the current
-RTL (release 1.1, with the row formats and the registered reset). We did not
-run `make test-long` on it, so the figures marked `make test-long` are
-release 1.0's.
+RTL (release 1.2, with the packed ID streams and the pool's split
+multiplies). We did not run the whole of `make test-long` on it, so the
+figures marked `make test-long` are those of release 1.0 or 1.1, as each
+says.
 
 Row port read-data beats busy (RVALID and RREADY), measured by the testbench
 on the bus over jobs 2 to 5 of five back-to-back jobs of 208 bags (26 tables,
@@ -164,15 +165,18 @@ on the bus over jobs 2 to 5 of five back-to-back jobs of 208 bags (26 tables,
 
 | Workload | Target | Cache off (`make test`) | Cache on, 256 KB, masks 0xF |
 | --- | --- | --- | --- |
-| pooling 20, latency 192 +/- 64 | 88% | 95.2% | 95.3% (`make test`) |
+| pooling 20, latency 192 +/- 64 | 88% | 94.8% | 95.1% (`make test`) |
 | pooling 32, latency 192 +/- 64 | 88% | 96.9% | 97.0% (`make test-long`) |
 | pooling 20, latency 480 +/- 64 | 80% | 95.2% | 95.2% (`make test-long`) |
 | pooling 32, latency 480 +/- 64 | 80% | 96.9% | 96.9% (`make test-long`) |
 
-Every case is at the accumulator port's bound of L/(L+1) of the beats (95.2%
-and 97.0%) within 0.1%. Bags of one row reach 40.2% against that port's
+Every case but one is at the accumulator port's bound of L/(L+1) of the beats
+(95.2% and 97.0%) within 0.1%. The cache-off figure at pooling 20 and 192
+cycles is 94.8% (`top_bw_p20_l192`), where release 1.1 reached 95.2%, and the
+same run with the cache on gives 95.1% against 95.3%; both moved with the
+pool's two added stages (known issues). Bags of one row reach 40.3% against that port's
 bound of one half (`top_bw_p1_l192`), where release 1.0 reached 41.1%: the
-pool's three dequantization stages keep each of the 64 slots three cycles
+pool's five dequantization stages keep each of the 64 slots five cycles
 longer (known issues).
 
 The same workload with row-wise tables (`top_bw_rw8_*` and `top_bw_rw4_*`,
@@ -183,10 +187,35 @@ and the row port is then at most half busy (47.5% to 48.5% here):
 
 | Workload | Target | INT8 row-wise, row port | INT4 row-wise, pool passes |
 | --- | --- | --- | --- |
-| pooling 20, latency 192 +/- 64 | 88% | 95.1% | 95.0% |
+| pooling 20, latency 192 +/- 64 | 88% | 95.2% | 94.4% |
 | pooling 32, latency 192 +/- 64 | 88% | 97.0% | 97.0% |
-| pooling 20, latency 480 +/- 64 | 80% | 95.2% | 95.2% |
-| pooling 32, latency 480 +/- 64 | 80% | 96.9% | 97.0% | The parameter corners below come from
+| pooling 20, latency 480 +/- 64 | 80% | 95.2% | 95.3% |
+| pooling 32, latency 480 +/- 64 | 80% | 96.9% | 97.0% |
+
+Packed ID streams (`make test`): the same workload with packed IDs
+(`top_bw_packed_*`, cache off). Uniform random IDs over 1M rows give
+deltas that code in three bytes, against eight bytes an ID in the raw
+array:
+
+| Workload | Target | Row port busy | ID stream bytes read per ID |
+| --- | --- | --- | --- |
+| pooling 20, latency 192 +/- 64 | 88% | 95.2% | 2.99 |
+| pooling 32, latency 192 +/- 64 | 88% | 97.0% | 2.99 |
+| pooling 20, latency 480 +/- 64 | 80% | 95.2% | 2.99 |
+| pooling 32, latency 480 +/- 64 | 80% | 96.9% | 2.99 |
+
+With 64-byte rows at pooling 20 and 192 +/- 64 cycles, five raw jobs and
+then five packed jobs in one run (`top_packed_rate_v3`,
+`top_packed_rate_v10`), packed jobs whose IDs all code in 3-byte varints keep
+the row port busy 94.90% against 94.93% with raw IDs, and in 10-byte varints
+94.88% against 94.92%, within the one percentage point aimed at. Their ID
+streams read 3.01 and 10.01 bytes an ID, against 8.01 for the raw array. The
+fetcher's unit test (`fetch_packed_perf`, `make test`) issues 0.950 to 0.957
+items a cycle for each varint length from 1 to 10 bytes in bags of about 20
+IDs, where each bag's header takes one more cycle (0.952 at 20 IDs), and
+0.998 in bags of 1,024 ten-byte varints.
+
+The parameter corners below come from
 the `top_long_bw_s*` runs of `make test-long`. A read holds its ID for at
 least its latency and its two beats, so by Little's law `NUM_READS` IDs carry
 at most `NUM_READS * 2 / (L + 2)` beats a cycle at mean latency L (the bound
@@ -220,29 +249,29 @@ has the cycle breakdown).
 
 | Pooling | Cache | Uniform cycles a job | Zipf cycles a job | Zipf pool busy | Zipf row port busy |
 | --- | --- | --- | --- | --- | --- |
-| 20 | off | 8,834 | 8,823 | 95.2% | 86.2% |
-| 20 | 64 KB | 8,814 | 8,901 | 94.8% | 80.1% |
-| 20 | 256 KB | 8,827 | 8,865 | 95.2% | 71.5% |
+| 20 | off | 8,811 | 8,852 | 94.8% | 85.9% |
+| 20 | 64 KB | 8,815 | 8,873 | 95.0% | 80.3% |
+| 20 | 256 KB | 8,794 | 8,876 | 95.1% | 71.4% |
 | 32 | off | 13,800 | 13,813 | 96.9% | 85.1% |
 | 32 | 64 KB | 13,787 | 13,843 | 97.0% | 81.7% |
 | 32 | 256 KB | 13,801 | 13,867 | 96.9% | 72.6% |
 
 The targets are a pool busy in at least 88% of cycles and Zipf jobs within
-3% of the uniform ones.
+3% of the uniform ones. The pooling 32 rows are release 1.0's
+`make test-long` figures.
 
 One hot row in every bag of a 256-bag job (pooling 20, the row twice in every
-fourth bag): 10,765 cycles at 256 KB, the pool 95.1% busy and the row port
-89.2% (`top_corner_hot_row`, `make test`; release 1.0 took 10,719 cycles),
+fourth bag): 10,687 cycles at 256 KB, the pool 95.8% busy and the row port
+89.7% (`top_corner_hot_row`, `make test`; release 1.0 took 10,719 cycles),
 and 10,777
 cycles with the cache off, the pool 95.0% busy and the row port 89.5%
 (`top_long_corner_hot_row_kb0`, `make test-long`, release 1.0).
 
-At 256 KB the Zipf workload hits 21.0% of lookups at pooling 20 and 19.8% at
-pooling 32 (`top_cache_zipf_*`, `make test`), and leaves 0.34% and 0.16% of
-the misses that could be filled without a line (a row already held in its
-set). A lookup that misses on a valid row because the first beat of a fill
-of its set is in the fill's compare stage cost 4 of 41,600 lookups (0.01%)
-in `top_zipf_rate_p20`, so the fill is not forwarded into the compare.
+At 256 KB the Zipf workload hits 21.0% of lookups at pooling 20 and 20.2% at
+pooling 32 (`top_cache_zipf_*`, `make test`). A lookup that misses on a
+valid row because the first beat of a fill of its set is in the fill's
+compare stage is rare (5 of about 41,600 lookups in `top_zipf_rate_p20`), so
+the fill is not forwarded into the compare.
 
 Interaction tile, Zipf workload as above, share of cycles in which the tile
 stalls the embedding path:
@@ -251,8 +280,8 @@ stalls the embedding path:
 | --- | --- | --- | --- |
 | 16x16, Gram alone | 0.00% | 0.00% (`make test`) | under 2% |
 | 16x16, P = 16 | 0.00% | 0.00% (`make test`) | under 2% |
-| 8x8, Gram alone (reported) | 56.1% | 0.00% (`make test-long`) | |
-| 8x8, P = 16 (reported) | 78.0% | 65.1% (`make test-long`) | |
+| 8x8, Gram alone (reported) | 51.5% | 0.00% (`make test-long`, release 1.0) | |
+| 8x8, P = 16 (reported) | 77.6% | 65.1% (`make test-long`, release 1.0) | |
 
 The tile took 2,563 cycles a sample with P = 16 (budget 2,660) and 9,221 on
 the 8x8 tile (budget 9,316), by `make test` (`top_inter_budget_*`). The 8x8
@@ -260,13 +289,16 @@ tile misses the stall target at pooling 20 (known issue).
 
 With 1% malformed bags and 1% of row reads answered with an error
 (`top_error_workload`, `top_error_workload_2`, `make test`), every good bag
-was bit-exact and every bad bag carried its cause (110,679 and 112,698
-checks, none failed), and the aborts that end both runs reached idle in 50
-and 41 cycles (39 and 40 in release 1.0). The same workload on mixed row
+was bit-exact and every bad bag carried its cause (115,044 and 108,480
+checks, none failed), and the aborts that end both runs reached idle in 40
+and 49 cycles (39 and 40 in release 1.0). The same workload on mixed row
 formats with 1% of row-wise rows holding a NaN or infinite scale or bias
-(`top_format_error_workload`) passed 134,321 checks and reached idle in 41
-cycles. Abort to idle took 25 to 193 cycles in the 46 abort runs of
-`make test`, against the 2,000-cycle bound. With every read outstanding
+(`top_format_error_workload`) passed 136,017 checks and reached idle in 55
+cycles, and with packed IDs, 1% of the bags malformed in their offsets or
+varints (`top_packed_error_workload`), 98,940 checks and 50 cycles. Abort to
+idle took 21 to 252 cycles in the 44 abort runs of `make test`, against the
+2,000-cycle bound (25 to 193 in release 1.1; the longest is
+`top_min_abort_write`, whose write port is held). With every read outstanding
 (`top_corner_abort_full_oldest`), idle came 45 cycles after the last row
 response, and 55 at the smallest corner (45 and 46 in release 1.0).
 
