@@ -422,15 +422,17 @@ sums add their low word and take the upper word or its increment by the
 carry, starting from registers.
 
 ``make synth`` synthesizes the whole design at the slow corner with the RAMs
-as black boxes. On the current design its layout estimate meets 2.08 ns by
-0.5 ps, on the cache fill's commit candidate. Timed before buffering, with
-ideal clocks, the netlist misses by up to 18.2 ps on the fetcher's emitter
-(the sample base from the next sample end, 30 levels with 15 adders) and by
-13.1 ps in the writer. The paths that missed by 127.2 ps (the pool's count
-into the reciprocal table), 99.9 ps (the cache fill's set compares into its
-commit record) and 89.8 ps (the fetcher's request addresses) in the run
-before now have 432.8, 434.2 and 385.7 ps to spare. An edit elsewhere in the design moves these
-figures by up to about 80 ps, because synthesis draws its cells anew.
+as black boxes. On release 1.2 two runs gave the same netlist and figures.
+Its layout estimate meets 2.08 ns by 8.7 ps, on the command processor's
+status record from its consumer index. Timed before buffering, with ideal
+clocks, the netlist misses by up to 161.4 ps in the packed ID decoder's
+pointer loop, where one pointer bit drives 40 pins that layout buffers (26
+levels into the item count), and by 136.9 ps on the record path. The
+decoder's running sum has 563.8 ps to spare. The pool's scale and weight
+multiplies, which led the list in release 1.1 at -265.7 ps, are split over
+more stages and no longer appear among the worst ten. An edit elsewhere in
+the design moves these figures by tens of picoseconds, because synthesis
+draws its cells anew.
 
 Synthesis trades all spare time for area, so splitting a
 path moves the worst slack to another path that ends near the clock rather
