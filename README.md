@@ -317,23 +317,27 @@ are bounded, see the known issues).
 
 Synthesis of the whole design at the ASAP7 slow corner, 480 MHz (see
 `tools/README.rst`; per-unit figures are in its summary), with the RAMs as
-black boxes (`make synth`) and with the RAM macros
-(`make synth TOP_F=rtl/vd_top_macros.f`):
+black boxes (`make synth`, run twice on release 1.2, with the same netlist
+and figures both times) and with the RAM macros
+(`make synth TOP_F=rtl/vd_top_macros.f`, run once):
 
 | Measure | RAMs as black boxes | With the RAM macros |
 | --- | --- | --- |
-| Cells | 819,738 (175,746 registers) | 872,480 (189,937 registers), 532 macros |
-| Area | 120,675 um2 of cells | 382,414 um2 of cells and macros |
-| Worst setup slack, layout estimate (aim +100 ps) | +44.3 ps (the pool's scale multiply, `u_pool.u_deq.elem_scale_reg` to `prod_reg`) | +51.9 ps (the same multiply) |
-| Worst setup slack, netlist before buffering (aim 0 ps) | -265.7 ps (the same multiply from an element flop of fan-out 60) | -241.7 ps (the same multiply from an element flop of fan-out 43) |
+| Cells | 887,281 (192,174 registers) | 950,945 (206,464 registers), 532 macros |
+| Area | 130,680 um2 of cells | 392,783 um2 of cells and macros |
+| Worst setup slack, layout estimate (aim +100 ps) | +8.7 ps (the command processor's status record, `u_cmd.consumer_reg` to `rec_data_reg`) | +7.2 ps (the abort flag into the miss tracker's free node list) |
+| Worst setup slack, netlist before buffering (aim 0 ps) | -161.4 ps (the packed ID decoder's pointer loop, `u_fetch.u_varint.ptr_reg` to `items_reg`, from a pointer bit of fan-out 40) | -213.4 ps (a miss tracker macro row's read register into the read master's second address, fan-out 89); the decoder's loop is third at -177.2 ps |
 | Latches, combinational loops | none | none |
 
 The netlist before buffering leaves every high fan-out net unbuffered, which
-layout buffers. The pool's 8 x 32-bit scale multiply of the row-wise formats
-now leads both runs. Release 1.0 gave +39.1 and +8.1 ps in the estimate and
--20.1 and -340.2 ps before buffering, the last from the result ring's lane
-mask flops, which now drive the mask pins of one macro row a copy. The
-misses against both aims are listed as known issues.
+layout buffers. The pool's scale and weight multiplies, which led release
+1.1's runs (+44.3 ps in that release's estimate, which a later run of the
+same files did not repeat at -15.6 ps, and -265.7 ps before buffering), are now
+split over five dequantization stages ahead of the pool's head (three
+before), the weight product among them, and no pool path is among the worst
+ten. The decoder's running sum, the second
+one-cycle loop of the packed path, has 563.8 ps to spare. The misses
+against both aims are listed as known issues.
 
 Layout (`make pnr`, outside CI) of the whole top at 480 MHz, at the smallest
 corner (`NUM_SLOTS` 16, `NUM_READS` 32, `CACHE_KB` 0, `TILE_DIM` 8) and at
