@@ -175,9 +175,11 @@ module tb_fetch;
   int errors;
   int checks;
 
+  // A broken fetcher can fail every cycle until the watchdog, so the run stops at a hundred.
   task automatic fail(string message);
     errors++;
     $error("%s", message);
+    if (errors >= 100) $fatal(1, "stopped after %0d failures", errors);
   endtask
 
   // MEMORY CONTENTS
