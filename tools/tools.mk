@@ -1,6 +1,6 @@
 # SIMULATOR
 SIM_COMMANDS = poppy
-SIM_RUN = poppy sim -f {filelist} --top {top} --seed {seed} {args}
+SIM_RUN = poppy sim -f {filelist} --top {top} --seed {seed} --stop-after-errors 1000 {args}
 SIM_BUILD_CHECK = poppy sim --lint-only -f {filelist} --top {top} {args}
 SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module {module}
 
