@@ -302,18 +302,23 @@ idle took 21 to 252 cycles in the 44 abort runs of `make test`, against the
 (`top_corner_abort_full_oldest`), idle came 45 cycles after the last row
 response, and 55 at the smallest corner (45 and 46 in release 1.0).
 
-Coverage under Verilator (`make coverage`, the test-verilator runs and the
-coverage lists, one build at each corner, on release 1.1): 98.7% of lines and
-99.2% of branches at the default parameters, 97.9% and 97.8% at the smallest
-corner, against 90%. Of the user cover points (cover properties of the bound
-checkers and covergroup bins), 561 of 570 were hit at the default parameters
-and 533 of 557 at the smallest corner. Every point missed is listed by name
-in `dv/tests/known_issues.txt` with its reason. In the same CI run
-`make mutants` killed all 93 enabled rows of the deliberate test bugs with
-their catching tests, row 111 was enabled after that run and killed by its
-test (`make mutants MUTANT_IDS=111`), 13 rows are proved equivalent and 2
-waived, and the six jobs of `make formal` passed (the miss tracker's proofs
-are bounded, see the known issues).
+Coverage under Verilator (`make test-verilator coverage`, the test-verilator
+runs and the coverage lists, one build at each corner, on release 1.2): 98.7%
+of lines and 99.3% of branches at the default parameters, 98.0% and 98.0% at
+the smallest corner, against 90%. Of the user cover points (cover properties
+of the bound checkers and covergroup bins), 615 of 624 were hit at the
+default parameters and 590 of 611 at the smallest corner, 13 of them in the
+cache, which that corner leaves out. Every point missed is listed by name in
+`dv/tests/known_issues.txt` with its reason. The packed path's points (each
+varint length, each BAD_IDS kind, FETCH before and after a break, starts
+after a gap and stepping back, shared beats, the window's refill edge) are
+hit at both corners. `make mutants` killed all 109 enabled rows of the
+deliberate test bugs with their catching tests (run on the release's RTL
+before the tests' last edits, which only stop a run early), 16 rows are
+proved equivalent and 2 waived, and the seven jobs of `make formal` passed,
+among them the packed ID decoder's item count and pointer bound, proved by
+induction with the decoder's queues cut to 2 records and 4 items (the miss
+tracker's proofs are bounded, see the known issues).
 
 Synthesis of the whole design at the ASAP7 slow corner, 480 MHz (see
 `tools/README.rst`; per-unit figures are in its summary), with the RAMs as
