@@ -434,15 +434,22 @@ found by reasoning. The test runner and the coverage report read it by name.
 No known issue corrupts data or hangs the engine in simulation. The main
 misses are:
 
-- Synthesis meets the clock by 44.3 ps in the layout estimate against the
-  100 ps we aim at, and misses by 265.7 ps before buffering (`make synth`),
-  both in the pool's scale multiply of the row-wise formats, whose element
-  flops drive up to 60 pins before layout buffers them.
-- Bags of one row keep the row port busy 40.2% of cycles against release
-  1.0's 41.1% (no target), and a few other release 1.0 figures that are no
-  target moved, because every pooled beat now passes three dequantization
-  stages.
-- The 8x8 tile stalls the embedding path in 56.1% of cycles at pooling 20
+- Synthesis meets the clock by 8.7 ps in the layout estimate against the
+  100 ps we aim at, and misses by 161.4 ps before buffering (`make synth`),
+  in the packed ID decoder's pointer loop, whose pointer bits drive up to 40
+  pins before layout buffers them.
+- A few release 1.1 figures that are no target moved down with the pool's
+  two added stages: pooling 20 at 192 cycles keeps the row port busy 94.8%
+  against 95.2% with the cache off, INT4 row-wise rows keep the pool taking
+  a pass in 94.4% of cycles against 95.0%, and the longest abort in
+  `make test` takes 252 cycles against 193 (bound 2,000). Bags of one row
+  reach 40.3% against release 1.0's 41.1%.
+- Runs of bags of one ID reach about 0.16 items a cycle in the fetcher's
+  unit test at 192 cycles of latency, raw and packed alike, and about 0.5 at
+  a short latency, where each bag's header takes a cycle
+  (`fetch_packed_perf`, `fetch_packed_perf_short`). The limit lies ahead of
+  the decoder, in the stream reads that raw jobs share.
+- The 8x8 tile stalls the embedding path in 51.5% of cycles at pooling 20
   (the target is for the default 16x16 tile).
 - At `NUM_SLOTS` 16 with 256 reads, pooling 20 keeps the row port busy
   82.7% and 71.8% of cycles against 88% and 80% (release 1.0's
