@@ -375,14 +375,41 @@ met the clock too (+136.1 ps of setup at WC, +4.2 ps of hold at BC, 0 DRC),
 was proved equal to its RTL (`make pnr-eq`) and passed `make pnr-sim`
 (5 of 5). The architecture note's Layout section has the paths.
 
+## Release 1.2
+
+Release 1.2 adds packed ID streams to release 1.1: a job with `control` bit
+5 set gives each bag's IDs as zigzag delta varints in a byte range of its
+own, with offset pairs, a byte-length rule and the cause BAD_IDS (status
+word bit 8, counted by `ERR_BAD_IDS`). It also splits the pool's
+dequantization multiplies over two more stages, which took the pool off the
+top of the synthesis timing list. `VERSION` reads 0x00010200, which
+`top_regs` reads through the register slave. Raw-ID jobs run as before. Its
+figures are those of Measured results:
+
+- The packed bandwidth targets are met: packed IDs keep the row port busy
+  95.2% to 97.0% of cycles against 88% and 80%, and with 64-byte rows packed
+  jobs of 3-byte and of 10-byte varints stay within 0.04 of a percentage
+  point of raw IDs. The ID stream reads 2.99 bytes an ID for uniform IDs
+  over 1M rows, against 8 raw.
+- Every earlier target is still met. A few release 1.1 figures that are no
+  target moved down with the pool's two added stages (known issues).
+- LAYOUT_SUMMARY
+- The CI steps passed on the release's RTL and testbench, each run on its
+  own: lint, 449 tests, elaboration, the 109 enabled deliberate test bugs
+  killed, seven formal jobs, and coverage. We did not run `.ci/run` as a
+  whole on a clean clone for this release, so its time on eight idle cores
+  is not measured. Of `make test-long` we ran only its four new packed
+  cases, which passed, so its other figures are from earlier releases.
+
+No known issue corrupts data or hangs the engine.
+
 ## Release 1.1
 
 Release 1.1 adds two features to release 1.0: the row formats (INT4 rows,
 and INT8 or INT4 rows with an FP16 scale and bias per row), and the
 registered reset with its copies per unit and region. `VERSION` reads
 0x00010100, which `top_regs` reads through the register slave. A descriptor
-and feature map of release 1.0 run exactly as before. Its figures are those
-of Measured results:
+and feature map of release 1.0 run exactly as before. Its figures were:
 
 - The row-wise bandwidth targets are met: INT8 row-wise rows keep the row
   port busy 95.1% to 97.0% of cycles and INT4 row-wise rows keep the pool
@@ -402,11 +429,11 @@ No known issue corrupts data or hangs the engine.
 
 ## Release 1.0
 
-Release 1.0 holds every feature of the list above, with the specification,
+Release 1.0 holds every feature of the list above but the row formats, the
+registered reset and packed ID streams, with the specification,
 the architecture note, the test plan, the C register header and the layout
 settings of this repository. `VERSION` reads 0x00010000, which
-`top_regs` reads through the register slave. Its figures are those of
-Measured results:
+`top_regs` reads through the register slave. Its figures were:
 
 - Every bandwidth, skewed-traffic and 16x16 tile target is met, at default
   parameters and at the parameter corners that have the slots and reads for
