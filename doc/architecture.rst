@@ -2089,6 +2089,17 @@ current RTL avoid:
   default parameters, the 256-bit port's by 51.5 ps at the smallest corner.
   The ports are now timed from the clock at their slices.
 
+Release 1.2, with the packed ID decoder and the pool's split multiplies, was
+laid out at both sizes from the shipped settings, the two runs side by side.
+At the smallest corner setup is met by 193.2 ps at WC, on the row read
+master's second address, and hold by 4.3 ps at BC, on the write data pin of
+a feature bank macro. At default parameters setup is met by 159.6 ps, on the
+row port's R slice, and hold by 1.9 ps, on the write data pin of a hit queue
+data macro. Neither has a routing DRC or antenna violation. The default-size
+run was ended by the out-of-memory killer in clock tree synthesis while the
+other run used the rest of the machine's memory, and was resumed from its
+placed database. The figures are in the README's Measured results.
+
 Release 1.0 was laid out at both sizes from the shipped settings, on a
 machine shared with other runs:
 

@@ -346,34 +346,32 @@ against both aims are listed as known issues.
 
 Layout (`make pnr`, outside CI) of the whole top at 480 MHz, at the smallest
 corner (`NUM_SLOTS` 16, `NUM_READS` 32, `CACHE_KB` 0, `TILE_DIM` 8) and at
-default parameters, from release 1.1's RTL and the shipped `syn/config.mk`
+default parameters, from release 1.2's RTL and the shipped `syn/config.mk`
 and `syn/vd_top.sdc`, on a machine shared with other runs:
 
 | Measure | Smallest corner | Default parameters |
 | --- | --- | --- |
-| Setup slack at WC (at BC) | +200.2 ps (+290.5 ps) | +145.7 ps (+248.7 ps) |
-| Setup slack at WC, flop to flop | +226.6 ps | +149.9 ps |
-| Hold slack at BC (at WC) | +3.5 ps (+47.7 ps) | +4.9 ps (+49.0 ps) |
+| Setup slack at WC (at BC) | +193.2 ps (+286.6 ps) | +159.6 ps (+252.5 ps) |
+| Setup slack at WC, flop to flop | +193.2 ps | +235.4 ps |
+| Hold slack at BC (at WC) | +4.3 ps (+48.4 ps) | +1.9 ps (+45.2 ps) |
 | Routing DRC, antenna violations | 0, 0 | 0, 0 |
-| Cells after synthesis, macros | 588,983 (123,938 registers), 164 | 872,480 (189,937 registers), 532 |
-| Standard-cell area, core, utilization | 101,657 um2, 468,583 um2, 38.1% | 157,907 um2, 1,105,630 um2, 37.6% |
-| Clock insertion at WC, at BC | 492 to 591 ps, 305 to 374 ps | 718 to 846 ps, 449 to 536 ps |
-| Synthesis, layout, peak memory | 9 min, 66 min, 8.3 GB | 17 min, 74 min, 13.0 GB |
-| `make pnr-eq` | equivalent, 164 macros at their pins (7 min, 9.9 GB) | equivalent, 532 macros at their pins (8 min, 11.2 GB) |
-| `make pnr-sim`, from unknown values | 5 of 5 passed (104 s) | 5 of 5 passed (214 s) |
+| Cells after synthesis, macros | 650,329 (140,323 registers), 164 | 950,945 (206,464 registers), 532 |
+| Standard-cell area, core, utilization | 113,371 um2, 497,478 um2, 38.3% | 168,317 um2, 1,135,290 um2, 37.5% |
+| Clock insertion at WC, at BC | 512 to 600 ps, 313 to 383 ps | 749 to 877 ps, 466 to 552 ps |
+| Synthesis, layout, peak memory | 19 min, 36 min, 8.9 GB | 29 min, 23 + 17 min, 13.4 GB |
+| `make pnr-eq` | PNR_EQ_MIN | PNR_EQ_DEF |
+| `make pnr-sim`, from unknown values | 5 of 5 passed (146 s) | PNR_SIM_DEF |
 
-Both layouts meet the clock at both corners with no routing DRC. The
-default-size run ran out of disk space while it wrote the final database, so
-its last two steps (the final report and the GDS merge) were rerun from the
-routed database and `make pnr-report` still reads the first run's failed
-exit. The default size meets the clock since the reset was registered per
-unit and region: release 1.0's layout missed setup by 207.3 ps on `rst_n`
-and hold by 0.1 ps. We also raised the hold repair margin from 20 to 30 ps,
-because detailed routing had taken 20 ps of hold from an accumulator macro's
-data pin. A first layout with the registered reset, before the row formats,
-met the clock too (+136.1 ps of setup at WC, +4.2 ps of hold at BC, 0 DRC),
-was proved equal to its RTL (`make pnr-eq`) and passed `make pnr-sim`
-(5 of 5). The architecture note's Layout section has the paths.
+Both layouts meet the clock at both corners with no routing DRC. The two ran
+side by side, and the out-of-memory killer ended the default-size run in
+clock tree synthesis after 23 minutes of layout. We resumed it from its
+placed database with the same settings (the flow's own make targets, six
+threads instead of four), and it ran to its end in 17 minutes. `make
+pnr-report` therefore reads the killed run's exit 2 beside the resumed
+run's exit 0 and fails on it, though every slack, DRC and antenna figure
+above is met. The equivalence checks read release 1.2's RTL files, whose
+only difference from the files laid out is two comments in the pool. The
+architecture note's Layout section has the paths.
 
 ## Release 1.2
 
