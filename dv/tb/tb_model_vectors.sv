@@ -85,8 +85,9 @@ module tb_model_vectors;
     bit flagged;
     bit first;
     string detail;
-    void'($fscanf(fd, "%d %d %d %d %d %d %d %d", format, frac, mode, mult, shift, count, beats,
-                  elems));
+    void'($fscanf(
+        fd, "%d %d %d %d %d %d %d %d", format, frac, mode, mult, shift, count, beats, elems
+    ));
     detail = $sformatf("format %0d F %0d mode %0d n %0d R %0d Df %0d", format, frac, mode, count,
                        beats, elems);
     read_values("W", count, weights);
@@ -98,7 +99,7 @@ module tb_model_vectors;
     for (int n = 0; n < count; n++) begin
       string kind;
       string hex;
-      byte row[];
+      byte   row  [];
       void'($fscanf(fd, "%s", kind));
       if (kind == "B") begin
         void'($fscanf(fd, "%s", hex));
@@ -155,7 +156,7 @@ module tb_model_vectors;
       code[i]  = byte'(hex.substr(2 * i, 2 * i + 1).atohex());
       state[i] = errors[i] == "1" ? 8'd2 : 8'd1;
     end
-    detail = $sformatf("n %0d bytes %s errors %s", count, hex, errors);
+    detail  = $sformatf("n %0d bytes %s errors %s", count, hex, errors);
     outcome = vd_ref::decode_packed(code, state, count);
     for (int j = 0; j < count; j++) begin
       string flag;
@@ -164,8 +165,9 @@ module tb_model_vectors;
       vd_log::checks++;
       if (flag != flags.substr(j, j)) begin
         mismatches++;
-        vd_log::error($sformatf("packed item %0d flag: model %s, Python %s; %s", j, flag,
-                                flags.substr(j, j), detail));
+        vd_log::error(
+            $sformatf(
+            "packed item %0d flag: model %s, Python %s; %s", j, flag, flags.substr(j, j), detail));
       end
     end
     check_scalar("issued items", outcome.flagged < 0 ? count : outcome.flagged, issued, detail);
@@ -174,8 +176,13 @@ module tb_model_vectors;
       vd_log::checks++;
       if (outcome.ids[j] != expected[j]) begin
         mismatches++;
-        vd_log::error($sformatf("packed item %0d ID: model 0x%0h, Python 0x%0h; %s", j,
-                                outcome.ids[j], expected[j], detail));
+        vd_log::error($sformatf(
+                      "packed item %0d ID: model 0x%0h, Python 0x%0h; %s",
+                      j,
+                      outcome.ids[j],
+                      expected[j],
+                      detail
+                      ));
       end
     end
   endtask
@@ -194,8 +201,9 @@ module tb_model_vectors;
     vd_log::checks++;
     if (got != hex) begin
       mismatches++;
-      vd_log::error($sformatf("varint of 0x%0h in %0d bytes: encoder %s, Python %s", value, length,
-                              got, hex));
+      vd_log::error($sformatf(
+                    "varint of 0x%0h in %0d bytes: encoder %s, Python %s", value, length, got, hex
+                    ));
     end
   endtask
 
@@ -256,11 +264,12 @@ module tb_model_vectors;
           int clamped;
           bit seen;
           format_vectors++;
-          void'($fscanf(fd, "%d %d %d %d %d %d %d", q, scale, bias, mode, weight, expected, clamped
-                ));
+          void'($fscanf(
+              fd, "%d %d %d %d %d %d %d", q, scale, bias, mode, weight, expected, clamped
+          ));
           check_scalar("term", vd_ref::dequant_term(q, scale, bias, mode, byte'(weight), seen),
-                       expected, $sformatf("q %0d S %0d B %0d mode %0d w %0d", q, scale, bias, mode,
-                                           weight));
+                       expected, $sformatf(
+                       "q %0d S %0d B %0d mode %0d w %0d", q, scale, bias, mode, weight));
           check_scalar("term clamped", seen, clamped, $sformatf(
                        "q %0d S %0d B %0d mode %0d w %0d", q, scale, bias, mode, weight));
         end
@@ -299,8 +308,9 @@ module tb_model_vectors;
     read_file(path);
     if (!$value$plusargs("VARINT_VECTORS=%s", path)) path = "dv/tests/cases/varint_vectors.txt";
     read_file(path);
-    $display("vectors %0d (%0d of the row formats, %0d of packed streams), checks %0d, mismatches %0d",
-             vectors, format_vectors, varint_vectors, vd_log::checks, mismatches);
+    $display(
+        "vectors %0d (%0d of the row formats, %0d of packed streams), checks %0d, mismatches %0d",
+        vectors, format_vectors, varint_vectors, vd_log::checks, mismatches);
     if (vectors > 4000 && format_vectors > 4000 && varint_vectors > 2500 && mismatches == 0 &&
         vd_log::errors == 0)
       $display("TEST PASSED");

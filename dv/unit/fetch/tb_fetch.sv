@@ -81,7 +81,7 @@ module tb_fetch;
   wire                         fq_job_last;
   wire [        `VD_KEY_W-1:0] fq_key;
   wire [        `VD_WGT_W-1:0] fq_weight;
-  wire [       `VD_IFLAG_W-1:0] fq_flag;
+  wire [      `VD_IFLAG_W-1:0] fq_flag;
   wire [     `VD_BUS_ID_W-1:0] m_axi_arid;
   wire [       `VD_ADDR_W-1:0] m_axi_araddr;
   wire [                  7:0] m_axi_arlen;
@@ -424,22 +424,22 @@ module tb_fetch;
   class fetch_job;
     rand int unsigned samples;
     rand int unsigned features;
-    int unsigned      max_samples           = 6;
-    int unsigned      max_features          = 8;
-    int unsigned      bad_table_percent     = 10;
-    int unsigned      bad_offset_percent    = 3;
-    int unsigned      long_percent          = 3;
-    int unsigned      min_length            = 0;
-    int unsigned      max_length            = 40;
-    int unsigned      poison_count          = 2;
-    bit               all_weighted          = 0;
-    bit               manual                = 0;
-    bit               packed_ids            = 0;
-    int unsigned      varint_length         = 0;  // 0 draws a length for each varint
-    int unsigned      malformed_percent     = 8;
-    int unsigned      gap_percent           = 3;
-    int unsigned      step_back_percent     = 4;
-    int unsigned      beyond_percent        = 3;
+    int unsigned      max_samples             = 6;
+    int unsigned      max_features            = 8;
+    int unsigned      bad_table_percent       = 10;
+    int unsigned      bad_offset_percent      = 3;
+    int unsigned      long_percent            = 3;
+    int unsigned      min_length              = 0;
+    int unsigned      max_length              = 40;
+    int unsigned      poison_count            = 2;
+    bit               all_weighted            = 0;
+    bit               manual                  = 0;
+    bit               packed_ids              = 0;
+    int unsigned      varint_length           = 0;  // 0 draws a length for each varint
+    int unsigned      malformed_percent       = 8;
+    int unsigned      gap_percent             = 3;
+    int unsigned      step_back_percent       = 4;
+    int unsigned      beyond_percent          = 3;
 
     bit               bank;
     feature_t         fm                [];
@@ -452,7 +452,7 @@ module tb_fetch;
     int unsigned      num_ids;
     int unsigned      offsets           [];
     int unsigned      byte_offsets      [];
-    byte unsigned     stream            [$];
+    byte unsigned     stream            [$ ];
     int unsigned      id_bytes;
 
     constraint shape_c {
@@ -529,7 +529,9 @@ module tb_fetch;
 
     function int unsigned varint_size();
       if (varint_length != 0) return varint_length;
-      case ($urandom_range(9, 0))
+      case ($urandom_range(
+          9, 0
+      ))
         0, 1, 2, 3: return 1;
         4, 5: return 2;
         6: return 3;
@@ -544,7 +546,7 @@ module tb_fetch;
       if (size < 10) value = value & ((64'd1 << (7 * size)) - 1);
       starts.push_back(stream.size());
       for (int i = 0; i < size; i++)
-        stream.push_back(8'(value >> (7 * i)) & 8'h7F | (i < size - 1 ? 8'h80 : 8'h00));
+      stream.push_back(8'(value >> (7 * i)) & 8'h7F | (i < size - 1 ? 8'h80 : 8'h00));
     endfunction
 
     function void push_junk(int unsigned count);
@@ -601,7 +603,9 @@ module tb_fetch;
         if (!bounded) begin
           repeat ($urandom_range(4, 0)) push_varint(varint_size());
         end else if (pick >= 100 - malformed_percent) begin
-          case ($urandom_range(6, 0))
+          case ($urandom_range(
+              6, 0
+          ))
             0: begin
               // short of n bytes
               if (n != 0) repeat ($urandom_range(n - 1, 0)) push_varint(1);
@@ -613,7 +617,9 @@ module tb_fetch;
               bad = $urandom_range(n == 0 ? 0 : n - 1, 0);
               for (int j = 0; j < bad; j++) push_varint($urandom_range(3, 1));
               repeat (9) stream.push_back(8'h80 | $urandom_range(127, 0));
-              case ($urandom_range(3, 0))
+              case ($urandom_range(
+                  3, 0
+              ))
                 0: stream.push_back(8'h02);
                 1: stream.push_back(8'h80);
                 2: stream.push_back(8'hFF);
@@ -671,7 +677,8 @@ module tb_fetch;
     endfunction
 
     function void place();
-      offsets_addr = next_region((packed_ids ? 8 : 4) * (bags() + 1)) & (packed_ids ? ~64'd7 : ~64'd3);
+      offsets_addr = next_region((packed_ids ? 8 : 4) * (bags() + 1)) &
+          (packed_ids ? ~64'd7 : ~64'd3);
       ids_addr = packed_ids ? next_region(id_bytes + 1) : next_region(8 * num_ids + 8) & ~64'd7;
       weights_addr = next_region(num_ids + 1);
       emb_addr = next_region(64) & ~64'd63;
@@ -755,9 +762,12 @@ module tb_fetch;
     for (int i = 0; i < job.num_ids; i++) write_byte(job.weights_addr + i, $urandom_range(255, 0));
 
     // Beats a little past the stream are watched too, for reads outside it.
-    for (longint unsigned beat = job.ids_addr >> 5; beat <= (job.ids_addr + job.id_bytes + 32) >> 5;
-         beat++)
-      packed_beat[beat] = 1'b1;
+    for (
+        longint unsigned beat = job.ids_addr >> 5;
+        beat <= (job.ids_addr + job.id_bytes + 32) >> 5;
+        beat++
+    )
+    packed_beat[beat] = 1'b1;
     for (int index = 0; index < job.poison_count; index++) begin
       if ($urandom_range(3, 0) == 0)
         poisoned[(job.offsets_addr+8*$urandom_range(job.bags(), 0))>>5] = 1'b1;
@@ -865,18 +875,18 @@ module tb_fetch;
   localparam bit [`VD_IFLAG_W-1:0] FLAG_FETCH = 1 << `VD_IFLAG_FETCH;
   localparam bit [`VD_IFLAG_W-1:0] FLAG_BAD_IDS = 1 << `VD_IFLAG_BAD_IDS;
 
-  longint packed_last_beat;
-  int     packed_last_read;
-  longint other_last_beat;
-  int     packed_items;
-  int     packed_bad_ids_items;
-  int     packed_fetch_items;
-  int     packed_bad_ids_bags;
+  longint                   packed_last_beat;
+  int                       packed_last_read;
+  longint                   other_last_beat;
+  int                       packed_items;
+  int                       packed_bad_ids_items;
+  int                       packed_fetch_items;
+  int                       packed_bad_ids_bags;
 
   // outcome of each bag of the last packed job modelled: cause, first flagged item, its flag
-  bit [`VD_CAUSE_W-1:0] outcome_cause[$];
-  int                   outcome_item [$];
-  bit [ `VD_IFLAG_W-1:0] outcome_flag [$];
+  bit     [`VD_CAUSE_W-1:0] outcome_cause        [$];
+  int                       outcome_item         [$];
+  bit     [`VD_IFLAG_W-1:0] outcome_flag         [$];
 
   function automatic longint unsigned unzigzag(longint unsigned value);
     return (value >> 1) ^ (-(value & 64'd1));
@@ -916,7 +926,7 @@ module tb_fetch;
     end
     packed_last_beat = last;
     packed_last_read = read_of[last];
-    other_last_beat  = last;
+    other_last_beat = last;
 
     position = low;
     id = 0;
@@ -969,8 +979,8 @@ module tb_fetch;
       if (!leftover || j == count - 1) flags[j] = event_flag;
     end
     if (event_item < count) begin
-      outcome_item[$]  = event_item;
-      outcome_flag[$]  = event_flag;
+      outcome_item[$] = event_item;
+      outcome_flag[$] = event_flag;
     end
   endfunction
 
@@ -1064,7 +1074,7 @@ module tb_fetch;
     int reported;
     int differ;
     reported = 0;
-    differ = 0;
+    differ   = 0;
     foreach (packed_beat[beat]) begin
       int seen;
       int want;
@@ -1076,8 +1086,15 @@ module tb_fetch;
       if (want != other) differ++;
       if (seen != want && seen != other && reported < 8) begin
         reported++;
-        fail($sformatf("packed stream beat at %h read %0d times, expected %0d%s", beat << 5, seen,
-                       want, want == other ? "" : $sformatf(" or %0d", other)));
+        fail($sformatf(
+             "packed stream beat at %h read %0d times, expected %0d%s",
+             beat << 5,
+             seen,
+             want,
+             want == other ? "" : $sformatf(
+                 " or %0d", other
+             )
+             ));
       end
     end
     $display("packed stream beats checked %0d, %0d of them read differently by the two readings",
@@ -1427,7 +1444,7 @@ module tb_fetch;
       value = {$urandom, $urandom};
       if (size < 10) value = value & ((64'd1 << (7 * size)) - 1);
       for (int i = 0; i < size; i++)
-        bytes.push_back(8'(value >> (7 * i)) & 8'h7F | (i < size - 1 ? 8'h80 : 8'h00));
+      bytes.push_back(8'(value >> (7 * i)) & 8'h7F | (i < size - 1 ? 8'h80 : 8'h00));
     end
   endfunction
 
@@ -1638,7 +1655,7 @@ module tb_fetch;
       packed_bag(job, k, 1, bytes);
     end
     packed_place(job, 3, start, 0);
-    if (poison != 0) read_poison[beat_of(job, start + 5) * 16 + poison - 1] = 1'b1;
+    if (poison != 0) read_poison[beat_of(job, start+5)*16+poison-1] = 1'b1;
     load_memory(job);
     run_job(job, number++);
     intend("V2 before a gap", 0, 0, -1);
@@ -1670,20 +1687,20 @@ module tb_fetch;
         bytes = '{8'h02, $urandom_range(255, 0)};
         packed_bag(job, 1, 1, bytes);
         index = 2;
-        lane = 31;
+        lane  = 31;
       end
       3: begin
         bytes = '{8'h02, $urandom_range(255, 0), $urandom_range(255, 0)};
         packed_bag(job, 1, 1, bytes);
         index = 3;
-        lane = 31;
+        lane  = 31;
       end
       default: begin
         varints(bytes, 1, 1);
         bad_varint(bytes, 8'h02);
         packed_bag(job, 1, 2, bytes);
         index = (variant == 6) ? 12 : 11;
-        lane = 31;
+        lane  = 31;
       end
     endcase
     varints(bytes, 2, 1);
@@ -1887,7 +1904,7 @@ module tb_fetch;
     jobs_done = 0;
     run_job(job, 0);
     wait_drained(2_000_000);
-    rate  = real'(items_seen) / real'(last_item_cycle - first_item_cycle + 1);
+    rate = real'(items_seen) / real'(last_item_cycle - first_item_cycle + 1);
     bound = real'(items_seen) / real'(items_seen + headers_seen);
     last_rate = rate;
     $display("MEASURE %s %0.4f", name, rate);
@@ -1960,8 +1977,8 @@ module tb_fetch;
     $display("MEASURE %s %0.4f", name, rate);
     $display("%s: %0d items, %0d flagged", name, items_seen, flagged_seen);
     checks++;
-    if (flagged_seen != items_seen) fail($sformatf("%s: %0d of %0d items flagged", name,
-                                                   flagged_seen, items_seen));
+    if (flagged_seen != items_seen)
+      fail($sformatf("%s: %0d of %0d items flagged", name, flagged_seen, items_seen));
     if (rate < 0.99) fail($sformatf("%s: %0.4f items per cycle", name, rate));
   endtask
 
@@ -2051,8 +2068,9 @@ module tb_fetch;
         packed_directed_jobs();
         wait_drained(500_000);
         check_id_reads();
-        $display("packed: %0d items, %0d with BAD_IDS, %0d with FETCH; %0d bags BAD_IDS in validation",
-                 packed_items, packed_bad_ids_items, packed_fetch_items, packed_bad_ids_bags);
+        $display(
+            "packed: %0d items, %0d with BAD_IDS, %0d with FETCH; %0d bags BAD_IDS in validation",
+            packed_items, packed_bad_ids_items, packed_fetch_items, packed_bad_ids_bags);
       end
       "abort": begin
         if (packed_percent != 0) abort_mid_decode();
