@@ -2986,12 +2986,14 @@ fill table full, the tile's result ring full, pool forwarding at distances 1,
 for its data, stalls on every AXI channel, interleaved read data and aborts
 with reads, writes or interaction work outstanding.
 
-The last ``make coverage``, in the last ``.ci/run`` on a clean clone, gave
-98.6% of lines (773 of 784) and 99.1% of branches (1,491 of 1,504) at the
-default parameters, and 97.8% (653 of 668) and 97.9% (1,234 of 1,260) at the
-smallest corner. Of the user points, 409 of 417 were hit at the default
-parameters and 384 of 404 at the smallest corner. ``cov_counter_wrap_bags``
-joined the default list for the bin of a bag with every lane saturated.
+The last ``make test-verilator coverage``, on release 1.2, gave 98.7% of
+lines (867 of 878) and 99.3% of branches (1,677 of 1,688) at the default
+parameters, and 98.0% (745 of 760) and 98.0% (1,411 of 1,440) at the
+smallest corner. Of the user points, 615 of 624 were hit at the default
+parameters and 590 of 611 at the smallest corner, where 13 points of the
+cache are not built. ``cov_counter_wrap_bags`` joined the default list for
+the bin of a bag with every lane saturated, and the packed cases joined both
+lists for the decoder's points.
 Every point missed is listed by name in
 ``dv/tests/known_issues.txt`` with its reason:
 
