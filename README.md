@@ -359,8 +359,8 @@ and `syn/vd_top.sdc`, on a machine shared with other runs:
 | Standard-cell area, core, utilization | 113,371 um2, 497,478 um2, 38.3% | 168,317 um2, 1,135,290 um2, 37.5% |
 | Clock insertion at WC, at BC | 512 to 600 ps, 313 to 383 ps | 749 to 877 ps, 466 to 552 ps |
 | Synthesis, layout, peak memory | 19 min, 36 min, 8.9 GB | 29 min, 23 + 17 min, 13.4 GB |
-| `make pnr-eq` | PNR_EQ_MIN | PNR_EQ_DEF |
-| `make pnr-sim`, from unknown values | 5 of 5 passed (146 s) | PNR_SIM_DEF |
+| `make pnr-eq` | equivalent, 164 macros at their pins (5 min, 13.1 GB) | equivalent, 532 macros at their pins (8 min, 16.2 GB) |
+| `make pnr-sim`, from unknown values | 5 of 5 passed (146 s) | 5 of 5 passed (221 s) |
 
 Both layouts meet the clock at both corners with no routing DRC. The two ran
 side by side, and the out-of-memory killer ended the default-size run in
@@ -391,7 +391,11 @@ figures are those of Measured results:
   over 1M rows, against 8 raw.
 - Every earlier target is still met. A few release 1.1 figures that are no
   target moved down with the pool's two added stages (known issues).
-- LAYOUT_SUMMARY
+- Both layouts, at the smallest corner and at default parameters, meet
+  480 MHz at both corners with 0 routing DRC, are proved equal to the RTL
+  and pass the netlist runs (`make pnr`, `make pnr-eq`, `make pnr-sim`). The
+  default-size layout was ended by the out-of-memory killer once and resumed
+  from its placed database, so `make pnr-report` reads that exit and fails.
 - The CI steps passed on the release's RTL and testbench, each run on its
   own: lint, 449 tests, elaboration, the 109 enabled deliberate test bugs
   killed, seven formal jobs, and coverage. We did not run `.ci/run` as a
