@@ -300,7 +300,8 @@ idle took 21 to 252 cycles in the 44 abort runs of `make test`, against the
 response, and 55 at the smallest corner (45 and 46 in release 1.0).
 
 Coverage under Verilator (`make test-verilator coverage`, the test-verilator
-runs and the coverage lists, one build at each corner, on release 1.2): 98.7%
+runs and the coverage lists, one build at each corner, in the CI run of
+release 1.2 above): 98.7%
 of lines and 99.3% of branches at the default parameters, 98.0% and 98.0% at
 the smallest corner, against 90%. Of the user cover points (cover properties
 of the bound checkers and covergroup bins), 615 of 624 were hit at the
