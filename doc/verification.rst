@@ -1689,7 +1689,7 @@ bags are relative to the parameters: ``one`` is 1, ``below_half`` 2 to N/2 -
    * - ``cg_packed``
      - every varint of a good packed bag, and every packed status word
        with BAD_IDS
-     - ``cp_varint_length`` (bytes 1 to 10, tenth_byte_one),
+     - ``cp_varint_length`` (bytes_1 to bytes_10, tenth_byte_one),
        ``cp_bad_ids`` (range_below_n, range_above_10n,
        tenth_byte_above_one, varint_of_11_bytes, range_ends_inside,
        varint_missing, byte_left_over)

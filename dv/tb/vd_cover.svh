@@ -84,13 +84,24 @@ class vd_cover;
   endgroup
 
   // PACKED ID STREAMS
-  // Varint lengths of good bags, bin 11 for a tenth byte of 0x01, and the BAD_IDS kinds
+  // Varint lengths of good bags, 11 for a tenth byte of 0x01, and the BAD_IDS kinds. Each
+  // sample leaves the other point at 0, outside its bins.
   int varint_length;
   int bad_ids_kind;  // 1 and 2 in validation, EVENT_* + 1 in decoding
 
   covergroup cg_packed;
     cp_varint_length: coverpoint varint_length {
-      bins bytes[] = {[1 : 10]}; bins tenth_byte_one = {11};
+      bins bytes_1 = {1};
+      bins bytes_2 = {2};
+      bins bytes_3 = {3};
+      bins bytes_4 = {4};
+      bins bytes_5 = {5};
+      bins bytes_6 = {6};
+      bins bytes_7 = {7};
+      bins bytes_8 = {8};
+      bins bytes_9 = {9};
+      bins bytes_10 = {10};
+      bins tenth_byte_one = {11};
     }
     cp_bad_ids: coverpoint bad_ids_kind {
       bins range_below_n = {1};
@@ -635,11 +646,12 @@ class vd_cover;
     };
     if (word[NUM_CAUSES-1:0] == 0 && expected.outcome != null) begin
       longint unsigned previous = 0;
+      bad_ids_kind = 0;
       foreach (expected.outcome.sizes[j]) begin
         longint unsigned delta;
         varint_length = expected.outcome.sizes[j];
         cg_packed.sample();
-        note("cg_packed", "cp_varint_length", $sformatf("bytes[%0d]", varint_length));
+        note("cg_packed", "cp_varint_length", $sformatf("bytes_%0d", varint_length));
         delta = expected.outcome.ids[j] - previous;
         previous = expected.outcome.ids[j];
         if (varint_length == MAX_VARINT && delta[63] != delta[62]) begin
@@ -658,6 +670,7 @@ class vd_cover;
       bad_ids_kind = expected.outcome.kind + 1;
     end
     if (bad_ids_kind == 0) return;
+    varint_length = 0;
     cg_packed.sample();
     note("cg_packed", "cp_bad_ids", names[bad_ids_kind-1]);
   endfunction
