@@ -276,12 +276,15 @@ Pipelines and budgets
        26 entries, the 25 stages and one more for full rate, and a credit
        count gate the input.
    * - Varint decode
-     - Pointer loop (byte select at the pointer, priority pick of ten stop
-       bits, and the pointer and byte count selected from sums of the
-       registers), token register with the bytes past the varint masked,
-       gather of the 7-bit groups with the zigzag, low half of the running sum
-       with its carry, high half. Items enter a queue of 8 under a credit
-       count, so the stages never stall.
+     - Pointer loop (shift of the continuation bits by the pointer, priority
+       pick of ten stop bits, and the pointer and byte count selected from
+       sums of the registers), token register with the bytes past the varint
+       masked, gather of the 7-bit groups with the zigzag, low half of the
+       running sum with its carry, high half. Each half adds two 16-bit
+       sections, the upper one for both carries, and a bag's first item
+       selects its delta after the add. Items enter a queue of 8 under a
+       credit count, so the stages never stall. Synthesized alone, the
+       decoder met a 1.6 ns clock in the layout estimate.
    * - Miss CAM
      - Stage 1 compares the key (table bank, table and row) with every
        open entry and registers a one-hot match, so requests of two jobs on
@@ -302,23 +305,40 @@ Pipelines and budgets
        for the first. The dequantization stages are:
 
        1. the element select beside the FP16 conversion of the record's
-          scale S and bias B,
+          scale S and bias B, and the radix-4 Booth digits of each element,
        2. the products of each element with the two 16-bit halves of S,
-          the lower half taken as unsigned,
-       3. the sum of the two products and the bias with its rounding
-          constant, of which the stage keeps the bits above the rounding
-          bits and whether those are all ones,
-       4. the rounding and the clamp to 22 bits,
-       5. the product of the term with the weight, which the head holds.
+          the lower half taken as unsigned, each added as a 12-bit lower
+          section with its carry and the upper section without it,
+       3. the sum of the two products, their section carries and the bias
+          with its rounding constant, added as the eight rounding bits and
+          two 16-bit sections above them for both carry-ins,
+       4. the choice of the sections by the carry out of the rounding bits
+          or by the rounding, and the clamp to 22 bits,
+       5. the product of the term with the weight, from the weight's Booth
+          digits, as a lower section and the upper section for both
+          carry-ins.
 
-       Formats without a header take the same stages with a scale of 1.0
-       and no bias, and every mode forms the weighted product, so every pass
-       sees the same latency. The five stages and the head advance together,
-       so a readout read that holds the head holds them too.
+       The head picks the upper section of the weighted product before the
+       clamp. Formats without a header take the same stages with a scale of
+       1.0 and no bias, and every mode forms the weighted product, so every
+       pass sees the same latency. The five stages and the head advance
+       together, so a readout read that holds the head holds them too.
 
-       The element flops are kept twice, one copy for each half of S, and
-       S, B and the weight have a kept copy for each group of four or eight
-       lanes, because a single flop would drive every lane of the beat.
+       The multiplies reduce their Booth rows in carry-save form, and their
+       final adds and the add of q * S + B are split into sections of at
+       most 16 bits. A section's carry is added, or picks the next
+       section's sum, only in the following stage, because synthesis turns
+       a carry select within one stage back into a ripple adder when the
+       layout estimate allows it. For the same reason stage 3 forms each
+       section's sum for carry-in 1 from other operands than its sum for
+       carry-in 0, or synthesis would build it as an increment after that
+       sum. Stage 3 also takes the lower product and the bias with their
+       sign bits inverted and one constant in place of both sign
+       extensions, so no sign bit drives a row of copies. The element
+       digits are kept twice, one copy for each half of S, S and B have a
+       kept copy for each group of four or eight lanes, and every lane has
+       two copies of the weight's digits, one for each half of its rows, so
+       that no flop drives more than about 30 gates.
 
        The sum and done matches are computed a stage early from the
        registered addresses. A word that the add stage
@@ -609,13 +629,17 @@ Fetcher
   is released once the pointer has left it, but the slot of a bag's last
   byte is kept until the next bag starts, because a shared range may start
   anywhere in it. The pointer loop takes one step a cycle. In a good bag it
-  reads the continuation bits of the ten bytes at the pointer and picks the
-  first byte that ends the varint: a clear continuation bit, an error flag
-  or the bag's last byte, known from the bytes left. The new pointer and
-  byte count are selected from sums of the registers. When a bag's last
-  varint ends at its last byte, the next bag's start (the kept slot or the
-  one after it, at the record's lane) is loaded in the same step, so
-  adjacent good bags decode without an idle cycle. A varint waits until its
+  shifts the window's continuation bits by the pointer and picks the first
+  of the ten bytes at the pointer that ends the varint: a clear
+  continuation bit, an error flag or the bag's last byte, known from the
+  bytes left. The new pointer and byte count are selected from sums of the
+  registers, and the data bytes are selected from a copy of the pointer
+  register, which keeps the loop's copy lightly loaded. When a bag's last
+  varint ends at its last byte and the next record starts at the byte
+  after, the next bag is loaded in the same step and the pointer moves as
+  for any varint, so adjacent good bags decode without an idle cycle. A bag
+  that starts elsewhere (in the kept slot or the one after it, at the
+  record's lane) is loaded in the next cycle. A varint waits until its
   bytes are loaded and never for a byte past its bag. The last varint also
   waits for the byte after it, whose error flag decides the flag of a byte
   left over. Once an event decides a bag, each step issues one flagged item
