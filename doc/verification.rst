@@ -253,12 +253,11 @@ beat's address. Address error ranges behave this way already. A beat that
 was still answered both ways gives the bag two decodings, one with the beat
 good and one with it failed, and the bag may show either outcome.
 
-The packed cases without stream errors also check the reads of each stream
-beat on ID 2. A good bag whose range starts inside the last beat read for the
-previous good bag reads on from the next beat, and any other start reads its
-first beat again. The specification does not say whether an empty good bag
-ends such a run, so each beat's count must lie between the counts of the two
-readings.
+The packed cases without pair errors also check how often each stream beat
+was read on ID 2. A good bag whose range starts inside the last beat read for
+the previous good bag with a nonempty range reads on from the next beat, and
+any other start reads its first beat again. Empty and bad bags read nothing
+and leave that beat in place. Each beat's count must equal the model's.
 
 ``dv/numpy/gen_varint_vectors.py`` is a second encoder and decoder in Python,
 written from the specification alone. It splits a range into varints first
@@ -1573,7 +1572,7 @@ side by side.
    * - a good bag starting in the last beat read for the previous good bag
        reads that beat once, and each bag sees the responses of its own
        reads (Packed ID streams)
-     - the beat read check of the ``packed_*`` cases without stream errors
+     - the beat read check of the ``packed_*`` cases
        and of the fetcher's bench; ``fetch_packed_directed`` (a beat read
        twice, its first or its second read failing)
    * - one varint a cycle whatever its length, no idle cycle between

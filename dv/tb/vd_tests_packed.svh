@@ -1,84 +1,66 @@
 // PACKED ID STREAMS
 // Reads of a packed stream's beats as the specification places them. A good bag whose range
-// starts inside the last beat read for the previous good bag reads on from the next beat, and
-// any other start reads its first beat again. The specification does not say whether an empty
-// good bag ends such a run, so each beat's count is checked against both readings.
+// starts inside the last beat read for the previous good bag with a nonempty range reads on from
+// the next beat, and any other start reads its first beat again. Empty and bad bags leave the
+// last beat in place.
 class vd_packed_reads;
   static function bit bag_reads(vd_scoreboard sb, vd_job job, int k);
     if (!job.feature_table_ok(k % job.features) || job.packed_bounds(k) >= 0) return 0;
-    return sb.bounds_state(job, k) == 1;
+    return sb.bounds_state(job, k) == 1 && job.byte_offsets[k+1] != job.byte_offsets[k];
   endfunction
 
-  static function void expect_reads(vd_scoreboard sb, vd_job job, ref int low[longint unsigned],
-                                    ref int high[longint unsigned]);
-    longint last_kept;
-    longint last_ended;
-    last_kept  = -1;
-    last_ended = -1;
+  static function void expect_reads(vd_scoreboard sb, vd_job job, ref int reads[longint unsigned]);
+    longint last_read;
+    last_read = -1;
     for (int k = 0; k < job.bags(); k++) begin
       longint unsigned first;
       longint unsigned last;
       if (!bag_reads(sb, job, k)) continue;
-      if (job.byte_offsets[k+1] == job.byte_offsets[k]) begin
-        last_ended = -1;
-        continue;
-      end
       first = (job.ids_addr + job.byte_offsets[k]) >> 5;
       last  = (job.ids_addr + job.byte_offsets[k+1] - 1) >> 5;
       for (longint unsigned block = first; block <= last; block++) begin
-        if (block != first || longint'(first) != last_kept)
-          low[block] = low.exists(block) ? low[block] + 1 : 1;
-        if (block != first || longint'(first) != last_ended)
-          high[block] = high.exists(block) ? high[block] + 1 : 1;
+        if (block != first || longint'(first) != last_read)
+          reads[block] = reads.exists(block) ? reads[block] + 1 : 1;
       end
-      last_kept  = last;
-      last_ended = last;
+      last_read = last;
     end
   endfunction
 
-  // Every packed job of the run, which must have had no stream error, abort or reset
+  // Every packed job of the run, which must have had no pair error, abort or reset
   static function void check(vd_env env);
-    int low[longint unsigned];
-    int high[longint unsigned];
+    int reads[longint unsigned];
     bit blocks[longint unsigned];
     longint beats;
-    longint low_total;
-    longint high_total;
+    longint expected_total;
     int reported;
     foreach (env.sb.jobs[j]) begin
       vd_job job = env.sb.jobs[j];
       if (!job.is_packed() || job.desc_bad() || !job.fetched) continue;
-      expect_reads(env.sb, job, low, high);
+      expect_reads(env.sb, job, reads);
       for (longint unsigned block = job.ids_addr >> 5;
            block <= (job.ids_addr + job.id_stream.size()) >> 5; block++)
         blocks[block] = 1;
     end
-    foreach (low[block]) blocks[block] = 1;
     beats = 0;
-    low_total = 0;
-    high_total = 0;
+    expected_total = 0;
     reported = 0;
     foreach (blocks[block]) begin
       int seen;
-      int least;
-      int most;
+      int expected;
       seen = env.mem.read_count.exists(block * 16 + STREAM_IDS) ?
           env.mem.read_count[block*16+STREAM_IDS] : 0;
-      least = low.exists(block) ? low[block] : 0;
-      most = high.exists(block) ? high[block] : 0;
+      expected = reads.exists(block) ? reads[block] : 0;
       beats += seen;
-      low_total += least;
-      high_total += most;
+      expected_total += expected;
       vd_log::checks++;
-      if ((seen < least || seen > most) && reported < 8) begin
+      if (seen != expected && reported < 8) begin
         reported++;
         vd_log::error($sformatf(
-                      "ID stream beat 0x%0h read %0d times, expected %0d to %0d", block << 5, seen,
-                      least, most));
+                      "ID stream beat 0x%0h read %0d times, expected %0d", block << 5, seen, expected
+                      ));
       end
     end
-    vd_log::info($sformatf("packed ID stream beats read %0d, expected %0d to %0d", beats,
-                           low_total, high_total));
+    vd_log::info($sformatf("packed ID stream beats read %0d, expected %0d", beats, expected_total));
   endfunction
 endclass
 
