@@ -144,8 +144,11 @@ beside the mutants).
 We ran `.ci/run` on release 1.2 on a clean clone with an empty `HOME`. It
 passed every step in 12.7 minutes on eight idle cores: lint, 449 tests,
 elaboration, 109 of 109 enabled deliberate test bugs killed, seven formal
-jobs and coverage. We did not time it on two cores (release 1.0's run took
-73.0 minutes there).
+jobs and coverage. A last testbench change after that run (an exact count
+of each packed stream beat's reads, and named varint length bins) was
+checked by its 33 packed cases and a rerun of `make test-verilator coverage`,
+with the same figures. We did not time `.ci/run` on two cores (release 1.0's
+run took 73.0 minutes there).
 
 ## Measured results
 
