@@ -51,7 +51,10 @@ COVERAGE_LIST ?= dv/tests/coverage.list
 COVERAGE_MIN_LIST ?= dv/tests/coverage_min.list
 COVERAGE_MIN ?= 90
 
-RUN_TESTS := $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --known-issues $(KNOWN_ISSUES) --build-timeout 2400
+# ONLY names tests to run alone, separated by commas
+ONLY ?=
+RUN_TESTS := $(PYTHON) scripts/run_tests.py --jobs $(JOBS) --known-issues $(KNOWN_ISSUES) --build-timeout 2400 \
+  $(addprefix --only ,$(ONLY))
 
 .PHONY: all lint lint-rtl lint-header lint-generated lint-ports test test-long test-verilator verilator-build \
 	verilator-build-default coverage elab model \

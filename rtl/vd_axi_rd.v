@@ -34,25 +34,25 @@ module vd_axi_rd #(
     output wire evt_row_beat,
 
     // AXI4 row read port
-    output wire [  `VD_ENTRY_W-1:0] m_axi_row_arid,
-    output wire [   `VD_ADDR_W-1:0] m_axi_row_araddr,
-    output wire [              7:0] m_axi_row_arlen,
-    output wire [              2:0] m_axi_row_arsize,
-    output wire [              1:0] m_axi_row_arburst,
-    output wire                     m_axi_row_arvalid,
-    input  wire                     m_axi_row_arready,
+    output wire [  `VD_ENTRY_W-1:0] m_axi_row0_arid,
+    output wire [   `VD_ADDR_W-1:0] m_axi_row0_araddr,
+    output wire [              7:0] m_axi_row0_arlen,
+    output wire [              2:0] m_axi_row0_arsize,
+    output wire [              1:0] m_axi_row0_arburst,
+    output wire                     m_axi_row0_arvalid,
+    input  wire                     m_axi_row0_arready,
     // IDs at or above NUM_READS are never issued, which leaves the top bits unused.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [  `VD_ENTRY_W-1:0] m_axi_row_rid,
+    input  wire [  `VD_ENTRY_W-1:0] m_axi_row0_rid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [`VD_ROWDATA_W-1:0] m_axi_row_rdata,
+    input  wire [`VD_ROWDATA_W-1:0] m_axi_row0_rdata,
     // Bit 1 of RRESP alone tells SLVERR and DECERR from OKAY and EXOKAY.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [              1:0] m_axi_row_rresp,
+    input  wire [              1:0] m_axi_row0_rresp,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                     m_axi_row_rlast,
-    input  wire                     m_axi_row_rvalid,
-    output wire                     m_axi_row_rready
+    input  wire                     m_axi_row0_rlast,
+    input  wire                     m_axi_row0_rvalid,
+    output wire                     m_axi_row0_rready
 );
 
   localparam INDEX_W = $clog2(NUM_READS);
@@ -105,7 +105,7 @@ module vd_axi_rd #(
   wire [ `VD_ADDR_W-1:0] burst_addr = second_valid_reg ? second_addr_reg : ar_addr;
   wire [            7:0] burst_len = {{(8 - `VD_BEATS_W) {1'b0}}, burst_beats - 1'b1};
   wire                   port_first;
-  wire                   port_ar_fire = m_axi_row_arvalid && m_axi_row_arready;
+  wire                   port_ar_fire = m_axi_row0_arvalid && m_axi_row0_arready;
 
   vd_axi_slice #(
       .WIDTH(AR_W)
@@ -115,13 +115,13 @@ module vd_axi_rd #(
       .in_valid (second_valid_reg || ar_valid),
       .in_ready (ar_slice_ready),
       .in_data  ({burst_first, burst_entry, burst_addr, burst_len}),
-      .out_valid(m_axi_row_arvalid),
-      .out_ready(m_axi_row_arready),
-      .out_data ({port_first, m_axi_row_arid, m_axi_row_araddr, m_axi_row_arlen})
+      .out_valid(m_axi_row0_arvalid),
+      .out_ready(m_axi_row0_arready),
+      .out_data ({port_first, m_axi_row0_arid, m_axi_row0_araddr, m_axi_row0_arlen})
   );
 
-  assign m_axi_row_arsize  = `VD_AXI_SIZE_64B;
-  assign m_axi_row_arburst = `VD_AXI_BURST_INCR;
+  assign m_axi_row0_arsize  = `VD_AXI_SIZE_64B;
+  assign m_axi_row0_arburst = `VD_AXI_BURST_INCR;
 
   // AGE START
   reg                   start_reg;
@@ -136,7 +136,7 @@ module vd_axi_rd #(
   end
 
   always @(posedge clk) begin
-    start_entry_reg <= m_axi_row_arid;
+    start_entry_reg <= m_axi_row0_arid;
   end
 
   assign ar_start       = start_reg;
@@ -155,9 +155,9 @@ module vd_axi_rd #(
   ) u_r_slice (
       .clk      (clk),
       .rst_n    (port_rst_n),
-      .in_valid (m_axi_row_rvalid),
-      .in_ready (m_axi_row_rready),
-      .in_data  ({m_axi_row_rid, m_axi_row_rdata, m_axi_row_rresp[1], m_axi_row_rlast}),
+      .in_valid (m_axi_row0_rvalid),
+      .in_ready (m_axi_row0_rready),
+      .in_data  ({m_axi_row0_rid, m_axi_row0_rdata, m_axi_row0_rresp[1], m_axi_row0_rlast}),
       .out_valid(r_valid),
       .out_ready(r_ready),
       .out_data ({r_id, r_data, r_resp_err, r_last})
@@ -239,9 +239,9 @@ module vd_axi_rd #(
       row_ar_reg   <= 1'b0;
       row_beat_reg <= 1'b0;
     end else begin
-      row_hold_reg <= m_axi_row_rvalid && !m_axi_row_rready;
+      row_hold_reg <= m_axi_row0_rvalid && !m_axi_row0_rready;
       row_ar_reg   <= port_ar_fire;
-      row_beat_reg <= m_axi_row_rvalid && m_axi_row_rready;
+      row_beat_reg <= m_axi_row0_rvalid && m_axi_row0_rready;
     end
   end
 

@@ -639,7 +639,8 @@ module vd_cmd_load (
   wire frac_ok = (table_frac <= `VD_MAX_FRAC);
   wire table_ok = !resp_err_reg && (resp_beat[5:0] == 6'd0) && rows_ok &&
       (shift_raw[7:5] == 3'd0) && beats_ok && (table_policy != 2'd3) &&
-      !resp_beat[`VD_TDM_RSVD0] && format_ok && frac_ok && (resp_beat[`VD_TDM_RSVD2] == 3'd0);
+      !resp_beat[`VD_TDM_RSVD0] && format_ok && frac_ok && !resp_beat[`VD_TDM_RSVD2] &&
+      (resp_beat[`VD_TDM_PLACE] == `VD_PLACE_PORT0);
 
   reg [`VD_TD_W-1:0] table_record;
   always @(*) begin

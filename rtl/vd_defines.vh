@@ -33,6 +33,8 @@
 `define VD_CLAMP_W 7         // clamped terms of one pass, 0 to 64
 `define VD_BYTES_W 14        // byte length of a packed bag's range, 0 to 10240
 `define VD_IFLAG_W 2         // item flags
+`define VD_ROW1_W 32         // port-1 offset of a job, in 4 KB units
+`define VD_PLACE_W 2         // table placement on the row ports
 
 // LIMITS
 `define VD_MAX_BAG_LEN 1024
@@ -61,6 +63,12 @@
 `define VD_FMT_INT4_RW 2'd3
 `define VD_FMT_NIBBLE 0      // format bit set for the INT4 formats
 `define VD_FMT_ROWWISE 1     // format bit set for the formats with scale and bias
+
+// TABLE PLACEMENT
+`define VD_PLACE_PORT0 2'd0
+`define VD_PLACE_PORT1 2'd1
+`define VD_PLACE_STRIPED 2'd2
+`define VD_PLACE_BAD 2'd3
 
 // OUT-OF-RANGE POLICIES
 `define VD_POL_W 2
@@ -144,6 +152,7 @@
 `define VD_JD_INTER_MULT 8'h70
 `define VD_JD_INTER_SHIFT 8'h74
 `define VD_JD_TAG 8'h78
+`define VD_JD_ROW1_OFFSET 8'h7C
 
 // JOB CONTROL FLAGS
 `define VD_JC_INTERACT 0
@@ -168,7 +177,8 @@
 `define VD_TDM_FORMAT 243:242
 `define VD_TDM_MASK 247:244
 `define VD_TDM_FRAC 252:248
-`define VD_TDM_RSVD2 255:253
+`define VD_TDM_RSVD2 255
+`define VD_TDM_PLACE 254:253
 
 // FEATURE MAP ENTRY IN MEMORY (8 bytes)
 `define VD_FMM_TABLE 7:0
@@ -178,7 +188,7 @@
 `define VD_FMM_OFFSET 63:32
 
 // PARSED TABLE RECORD (table RAM copies, broadcast by the command processor)
-`define VD_TD_W 212
+`define VD_TD_W 214
 `define VD_TD_BASE 63:0
 `define VD_TD_ROWS 96:64
 `define VD_TD_SEED 160:97
@@ -190,6 +200,7 @@
 `define VD_TD_MODE 206:205
 `define VD_TD_MASK 210:207
 `define VD_TD_VALID 211
+`define VD_TD_PLACE 213:212
 
 // PARSED FEATURE RECORD (broadcast to the fetcher)
 `define VD_FM_W 62

@@ -5,7 +5,10 @@ module vd_top #(
     parameter NUM_SLOTS = 64,   // bags in flight, 16 to 64
     parameter NUM_READS = 256,  // row reads in flight, 32 to 256
     parameter CACHE_KB  = 256,  // 0 (no cache), 64 or 256
-    parameter TILE_DIM  = 16    // 8 or 16
+    parameter TILE_DIM  = 16,   // 8 or 16
+    /* verilator lint_off UNUSEDPARAM */
+    parameter ROW_PORTS = 2     // row read ports, 1 or 2
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input wire clk,
     input wire rst_n, // synchronous, also the AXI interfaces' reset
@@ -31,20 +34,37 @@ module vd_top #(
     output wire        s_axil_rvalid,
     input  wire        s_axil_rready,
 
-    // AXI4 512-bit row read master
-    output wire [  7:0] m_axi_row_arid,
-    output wire [ 63:0] m_axi_row_araddr,
-    output wire [  7:0] m_axi_row_arlen,
-    output wire [  2:0] m_axi_row_arsize,   // always 3'b110 (64 bytes)
-    output wire [  1:0] m_axi_row_arburst,  // always INCR
-    output wire         m_axi_row_arvalid,
-    input  wire         m_axi_row_arready,
-    input  wire [  7:0] m_axi_row_rid,
-    input  wire [511:0] m_axi_row_rdata,
-    input  wire [  1:0] m_axi_row_rresp,
-    input  wire         m_axi_row_rlast,
-    input  wire         m_axi_row_rvalid,
-    output wire         m_axi_row_rready,
+    // AXI4 512-bit row read master, port 0
+    output wire [  7:0] m_axi_row0_arid,
+    output wire [ 63:0] m_axi_row0_araddr,
+    output wire [  7:0] m_axi_row0_arlen,
+    output wire [  2:0] m_axi_row0_arsize,   // always 3'b110 (64 bytes)
+    output wire [  1:0] m_axi_row0_arburst,  // always INCR
+    output wire         m_axi_row0_arvalid,
+    input  wire         m_axi_row0_arready,
+    input  wire [  7:0] m_axi_row0_rid,
+    input  wire [511:0] m_axi_row0_rdata,
+    input  wire [  1:0] m_axi_row0_rresp,
+    input  wire         m_axi_row0_rlast,
+    input  wire         m_axi_row0_rvalid,
+    output wire         m_axi_row0_rready,
+
+    // AXI4 512-bit row read master, port 1
+    output wire [  7:0] m_axi_row1_arid,
+    output wire [ 63:0] m_axi_row1_araddr,
+    output wire [  7:0] m_axi_row1_arlen,
+    output wire [  2:0] m_axi_row1_arsize,   // always 3'b110 (64 bytes)
+    output wire [  1:0] m_axi_row1_arburst,  // always INCR
+    output wire         m_axi_row1_arvalid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire         m_axi_row1_arready,
+    input  wire [  7:0] m_axi_row1_rid,
+    input  wire [511:0] m_axi_row1_rdata,
+    input  wire [  1:0] m_axi_row1_rresp,
+    input  wire         m_axi_row1_rlast,
+    input  wire         m_axi_row1_rvalid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire         m_axi_row1_rready,
 
     // AXI4 256-bit master
     output wire [  3:0] m_axi_awid,
@@ -1070,20 +1090,30 @@ module vd_top #(
       .row_hold         (evt_row_hold),
       .evt_row_ar       (evt_row_ar),
       .evt_row_beat     (evt_row_beat),
-      .m_axi_row_arid   (m_axi_row_arid),
-      .m_axi_row_araddr (m_axi_row_araddr),
-      .m_axi_row_arlen  (m_axi_row_arlen),
-      .m_axi_row_arsize (m_axi_row_arsize),
-      .m_axi_row_arburst(m_axi_row_arburst),
-      .m_axi_row_arvalid(m_axi_row_arvalid),
-      .m_axi_row_arready(m_axi_row_arready),
-      .m_axi_row_rid    (m_axi_row_rid),
-      .m_axi_row_rdata  (m_axi_row_rdata),
-      .m_axi_row_rresp  (m_axi_row_rresp),
-      .m_axi_row_rlast  (m_axi_row_rlast),
-      .m_axi_row_rvalid (m_axi_row_rvalid),
-      .m_axi_row_rready (m_axi_row_rready)
+      .m_axi_row0_arid   (m_axi_row0_arid),
+      .m_axi_row0_araddr (m_axi_row0_araddr),
+      .m_axi_row0_arlen  (m_axi_row0_arlen),
+      .m_axi_row0_arsize (m_axi_row0_arsize),
+      .m_axi_row0_arburst(m_axi_row0_arburst),
+      .m_axi_row0_arvalid(m_axi_row0_arvalid),
+      .m_axi_row0_arready(m_axi_row0_arready),
+      .m_axi_row0_rid    (m_axi_row0_rid),
+      .m_axi_row0_rdata  (m_axi_row0_rdata),
+      .m_axi_row0_rresp  (m_axi_row0_rresp),
+      .m_axi_row0_rlast  (m_axi_row0_rlast),
+      .m_axi_row0_rvalid (m_axi_row0_rvalid),
+      .m_axi_row0_rready (m_axi_row0_rready)
   );
+
+  // ROW PORT 1
+  // Port 1 carries no reads yet, so its outputs are held low and its inputs are ignored.
+  assign m_axi_row1_arid    = 8'd0;
+  assign m_axi_row1_araddr  = 64'd0;
+  assign m_axi_row1_arlen   = 8'd0;
+  assign m_axi_row1_arsize  = `VD_AXI_SIZE_64B;
+  assign m_axi_row1_arburst = `VD_AXI_BURST_INCR;
+  assign m_axi_row1_arvalid = 1'b0;
+  assign m_axi_row1_rready  = 1'b0;
 
   // POOLING UNIT
   vd_pool #(

@@ -52,14 +52,14 @@ proc reference_options {pattern} {
 # ports from the ideal clock.
 set handshake_names {
   s_axil_awvalid s_axil_wvalid s_axil_arvalid s_axil_bready s_axil_rready
-  m_axi_row_arready m_axi_row_rvalid m_axi_arready m_axi_rvalid m_axi_awready m_axi_wready
+  m_axi_row0_arready m_axi_row0_rvalid m_axi_arready m_axi_rvalid m_axi_awready m_axi_wready
   m_axi_bvalid rst_n
 }
 set input_min 0.05
 set output_max 0.60
 set taken_names(clk) 1
 foreach {patterns reference} {
-  {m_axi_row_*}
+  {m_axi_row0_*}
   {u_axi_rd.u_r_slice.out_valid_reg*}
 
   {m_axi_aw* m_axi_ar* m_axi_w* m_axi_b* m_axi_rdata* m_axi_rid* m_axi_rresp* m_axi_rlast

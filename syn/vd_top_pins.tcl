@@ -13,7 +13,7 @@ proc pins_named {patterns} {
   return $names
 }
 
-set row_port_pins [pins_named {m_axi_row_*}]
+set row_port_pins [pins_named {m_axi_row0_*}]
 set bus_port_pins [pins_named {
   m_axi_aw* m_axi_w* m_axi_b* m_axi_ar* m_axi_rid* m_axi_rdata* m_axi_rresp* m_axi_rlast
   m_axi_rvalid m_axi_rready

@@ -39,13 +39,15 @@ module tb_gate #(
 
   // MEMORY PORTS
   // The engine stays disabled, so no request is answered.
-  wire [7:0] m_axi_row_arid;
-  wire [63:0] m_axi_row_araddr;
-  wire [7:0] m_axi_row_arlen;
-  wire [2:0] m_axi_row_arsize;
-  wire [1:0] m_axi_row_arburst;
-  wire m_axi_row_arvalid;
-  wire m_axi_row_rready;
+  wire [7:0] m_axi_row0_arid;
+  wire [63:0] m_axi_row0_araddr;
+  wire [7:0] m_axi_row0_arlen;
+  wire [2:0] m_axi_row0_arsize;
+  wire [1:0] m_axi_row0_arburst;
+  wire m_axi_row0_arvalid;
+  wire m_axi_row0_rready;
+  wire m_axi_row1_arvalid;
+  wire m_axi_row1_rready;
   wire [3:0] m_axi_awid;
   wire [63:0] m_axi_awaddr;
   wire [7:0] m_axi_awlen;
@@ -88,19 +90,32 @@ module tb_gate #(
       .s_axil_rresp     (s_axil_rresp),
       .s_axil_rvalid    (s_axil_rvalid),
       .s_axil_rready    (s_axil_rready),
-      .m_axi_row_arid   (m_axi_row_arid),
-      .m_axi_row_araddr (m_axi_row_araddr),
-      .m_axi_row_arlen  (m_axi_row_arlen),
-      .m_axi_row_arsize (m_axi_row_arsize),
-      .m_axi_row_arburst(m_axi_row_arburst),
-      .m_axi_row_arvalid(m_axi_row_arvalid),
-      .m_axi_row_arready(1'b0),
-      .m_axi_row_rid    (8'd0),
-      .m_axi_row_rdata  (512'd0),
-      .m_axi_row_rresp  (2'd0),
-      .m_axi_row_rlast  (1'b0),
-      .m_axi_row_rvalid (1'b0),
-      .m_axi_row_rready (m_axi_row_rready),
+      .m_axi_row0_arid   (m_axi_row0_arid),
+      .m_axi_row0_araddr (m_axi_row0_araddr),
+      .m_axi_row0_arlen  (m_axi_row0_arlen),
+      .m_axi_row0_arsize (m_axi_row0_arsize),
+      .m_axi_row0_arburst(m_axi_row0_arburst),
+      .m_axi_row0_arvalid(m_axi_row0_arvalid),
+      .m_axi_row0_arready(1'b0),
+      .m_axi_row0_rid    (8'd0),
+      .m_axi_row0_rdata  (512'd0),
+      .m_axi_row0_rresp  (2'd0),
+      .m_axi_row0_rlast  (1'b0),
+      .m_axi_row0_rvalid (1'b0),
+      .m_axi_row0_rready (m_axi_row0_rready),
+      .m_axi_row1_arid   (),
+      .m_axi_row1_araddr (),
+      .m_axi_row1_arlen  (),
+      .m_axi_row1_arsize (),
+      .m_axi_row1_arburst(),
+      .m_axi_row1_arvalid(m_axi_row1_arvalid),
+      .m_axi_row1_arready(1'b0),
+      .m_axi_row1_rid    (8'd0),
+      .m_axi_row1_rdata  (512'd0),
+      .m_axi_row1_rresp  (2'd0),
+      .m_axi_row1_rlast  (1'b0),
+      .m_axi_row1_rvalid (1'b0),
+      .m_axi_row1_rready (m_axi_row1_rready),
       .m_axi_awid       (m_axi_awid),
       .m_axi_awaddr     (m_axi_awaddr),
       .m_axi_awlen      (m_axi_awlen),
@@ -134,21 +149,23 @@ module tb_gate #(
   );
 
   // CONTROL OUTPUTS
-  wire [11:0] valid_ready = {
+  wire [13:0] valid_ready = {
     s_axil_awready,
     s_axil_wready,
     s_axil_bvalid,
     s_axil_arready,
     s_axil_rvalid,
-    m_axi_row_arvalid,
-    m_axi_row_rready,
+    m_axi_row0_arvalid,
+    m_axi_row0_rready,
+    m_axi_row1_arvalid,
+    m_axi_row1_rready,
     m_axi_awvalid,
     m_axi_wvalid,
     m_axi_bready,
     m_axi_arvalid,
     m_axi_rready
   };
-  wire [12:0] control = {valid_ready, irq};
+  wire [14:0] control = {valid_ready, irq};
 
   task automatic fail(input string message);
     errors++;

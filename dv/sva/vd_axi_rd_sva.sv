@@ -20,16 +20,16 @@ module vd_axi_rd_sva #(
     input logic [511:0] rb_data,
     input logic         rb_err,
     input logic         rb_last,
-    input logic [  7:0] m_axi_row_arid,
-    input logic [ 63:0] m_axi_row_araddr,
-    input logic [  7:0] m_axi_row_arlen,
-    input logic [  2:0] m_axi_row_arsize,
-    input logic [  1:0] m_axi_row_arburst,
-    input logic         m_axi_row_arvalid,
-    input logic         m_axi_row_arready,
-    input logic [  7:0] m_axi_row_rid,
-    input logic         m_axi_row_rvalid,
-    input logic         m_axi_row_rready
+    input logic [  7:0] m_axi_row0_arid,
+    input logic [ 63:0] m_axi_row0_araddr,
+    input logic [  7:0] m_axi_row0_arlen,
+    input logic [  2:0] m_axi_row0_arsize,
+    input logic [  1:0] m_axi_row0_arburst,
+    input logic         m_axi_row0_arvalid,
+    input logic         m_axi_row0_arready,
+    input logic [  7:0] m_axi_row0_rid,
+    input logic         m_axi_row0_rvalid,
+    input logic         m_axi_row0_rready
 );
 
   // rst_n and port_rst_n at the last edge, low until the first reset. A disable condition reads
@@ -59,10 +59,10 @@ module vd_axi_rd_sva #(
 
   localparam int INDEX_W = $clog2(NUM_READS);
 
-  wire ar_fire = m_axi_row_arvalid && m_axi_row_arready;
-  wire [INDEX_W-1:0] ar_index = m_axi_row_arid[INDEX_W-1:0];
-  wire [INDEX_W-1:0] r_index = m_axi_row_rid[INDEX_W-1:0];
-  wire r_fire = m_axi_row_rvalid && m_axi_row_rready;
+  wire ar_fire = m_axi_row0_arvalid && m_axi_row0_arready;
+  wire [INDEX_W-1:0] ar_index = m_axi_row0_arid[INDEX_W-1:0];
+  wire [INDEX_W-1:0] r_index = m_axi_row0_rid[INDEX_W-1:0];
+  wire r_fire = m_axi_row0_rvalid && m_axi_row0_rready;
 
   // BEATS OUTSTANDING PER ID
   int outstanding[NUM_READS];
@@ -73,8 +73,8 @@ module vd_axi_rd_sva #(
     end else begin
       for (int id = 0; id < NUM_READS; id++) begin
         outstanding[id] <= outstanding[id] +
-            ((ar_fire && int'(m_axi_row_arid) == id) ? int'(m_axi_row_arlen) + 1 : 0) -
-            ((r_fire && int'(m_axi_row_rid) == id) ? 1 : 0);
+            ((ar_fire && int'(m_axi_row0_arid) == id) ? int'(m_axi_row0_arlen) + 1 : 0) -
+            ((r_fire && int'(m_axi_row0_rid) == id) ? 1 : 0);
       end
     end
   end
@@ -93,9 +93,9 @@ module vd_axi_rd_sva #(
     end else begin
       if (ar_fire) begin
         if (second_due) begin
-          if (port_first || m_axi_row_arid != second_id) $error("%m: a_split_follows failed");
+          if (port_first || m_axi_row0_arid != second_id) $error("%m: a_split_follows failed");
           second_due <= 1'b0;
-        end else if (rows.size() == 0 || !port_first || m_axi_row_arid != rows[0][7:0]) begin
+        end else if (rows.size() == 0 || !port_first || m_axi_row0_arid != rows[0][7:0]) begin
           $error("%m: a_row_order failed");
         end else begin
           second_due <= rows[0][8];
@@ -110,31 +110,31 @@ module vd_axi_rd_sva #(
   // AR CHANNEL
   a_ar_no_x :
   assert property (disable iff (!rst_n || !rst_q) !$isunknown(
-      {m_axi_row_arvalid, m_axi_row_rready, rb_valid}
+      {m_axi_row0_arvalid, m_axi_row0_rready, rb_valid}
   ))
   else report("a_ar_no_x");
 
   a_ar_held :
-  assert property (disable iff (!rst_n || !rst_q) m_axi_row_arvalid && !m_axi_row_arready |=> m_axi_row_arvalid)
+  assert property (disable iff (!rst_n || !rst_q) m_axi_row0_arvalid && !m_axi_row0_arready |=> m_axi_row0_arvalid)
   else report("a_ar_held");
 
   a_ar_stable :
-  assert property (disable iff (!rst_n || !rst_q) m_axi_row_arvalid && !m_axi_row_arready |=> $stable(
-      {m_axi_row_arid, m_axi_row_araddr, m_axi_row_arlen, m_axi_row_arsize, m_axi_row_arburst}
+  assert property (disable iff (!rst_n || !rst_q) m_axi_row0_arvalid && !m_axi_row0_arready |=> $stable(
+      {m_axi_row0_arid, m_axi_row0_araddr, m_axi_row0_arlen, m_axi_row0_arsize, m_axi_row0_arburst}
   ))
   else report("a_ar_stable");
 
   a_ar_shape :
   assert property (disable iff (!rst_n || !rst_q)
-                   m_axi_row_arvalid |-> m_axi_row_arsize == 3'b110 && m_axi_row_arburst == 2'b01 &&
-                   m_axi_row_arlen <= 8'd7 && m_axi_row_araddr[5:0] == 6'd0 &&
-                   int'(m_axi_row_arid) < NUM_READS)
+                   m_axi_row0_arvalid |-> m_axi_row0_arsize == 3'b110 && m_axi_row0_arburst == 2'b01 &&
+                   m_axi_row0_arlen <= 8'd7 && m_axi_row0_araddr[5:0] == 6'd0 &&
+                   int'(m_axi_row0_arid) < NUM_READS)
   else report("a_ar_shape");
 
   a_ar_page :
   assert property (disable iff (!rst_n || !rst_q)
-                   m_axi_row_arvalid |-> {1'b0, m_axi_row_araddr[11:0]} +
-                   {1'b0, m_axi_row_arlen[5:0], 6'd0} + 13'd64 <= 13'd4096)
+                   m_axi_row0_arvalid |-> {1'b0, m_axi_row0_araddr[11:0]} +
+                   {1'b0, m_axi_row0_arlen[5:0], 6'd0} + 13'd64 <= 13'd4096)
   else report("a_ar_page");
 
   // The age starts in the cycle after a row's first burst is accepted.
@@ -144,7 +144,7 @@ module vd_axi_rd_sva #(
 
   a_start_entry :
   assert property (disable iff (!rst_n || !rst_q) ar_start |-> ar_start_entry == $past(
-      m_axi_row_arid
+      m_axi_row0_arid
   ))
   else report("a_start_entry");
 
@@ -188,19 +188,19 @@ module vd_axi_rd_sva #(
 
   c_split_second_stalled :
   cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
-                vd_axi_rd.second_valid_reg && !m_axi_row_arready);
+                vd_axi_rd.second_valid_reg && !m_axi_row0_arready);
 
   c_ar_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) m_axi_row_arvalid && !m_axi_row_arready);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) m_axi_row0_arvalid && !m_axi_row0_arready);
 
   c_rb_stalled :
   cover property (@(posedge clk) disable iff (!rst_n || !rst_q) rb_valid && !rb_ready);
 
   c_r_interleaved :
-  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) m_axi_row_rvalid && m_axi_row_rready && $past(
-      m_axi_row_rvalid && m_axi_row_rready && !vd_axi_rd.r_row_last
-  ) && m_axi_row_rid != $past(
-      m_axi_row_rid
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) m_axi_row0_rvalid && m_axi_row0_rready && $past(
+      m_axi_row0_rvalid && m_axi_row0_rready && !vd_axi_rd.r_row_last
+  ) && m_axi_row0_rid != $past(
+      m_axi_row0_rid
   ));
 
 endmodule
@@ -226,14 +226,14 @@ bind vd_axi_rd vd_axi_rd_sva #(
     .rb_data          (rb_data),
     .rb_err           (rb_err),
     .rb_last          (rb_last),
-    .m_axi_row_arid   (m_axi_row_arid),
-    .m_axi_row_araddr (m_axi_row_araddr),
-    .m_axi_row_arlen  (m_axi_row_arlen),
-    .m_axi_row_arsize (m_axi_row_arsize),
-    .m_axi_row_arburst(m_axi_row_arburst),
-    .m_axi_row_arvalid(m_axi_row_arvalid),
-    .m_axi_row_arready(m_axi_row_arready),
-    .m_axi_row_rid    (m_axi_row_rid),
-    .m_axi_row_rvalid (m_axi_row_rvalid),
-    .m_axi_row_rready (m_axi_row_rready)
+    .m_axi_row0_arid   (m_axi_row0_arid),
+    .m_axi_row0_araddr (m_axi_row0_araddr),
+    .m_axi_row0_arlen  (m_axi_row0_arlen),
+    .m_axi_row0_arsize (m_axi_row0_arsize),
+    .m_axi_row0_arburst(m_axi_row0_arburst),
+    .m_axi_row0_arvalid(m_axi_row0_arvalid),
+    .m_axi_row0_arready(m_axi_row0_arready),
+    .m_axi_row0_rid    (m_axi_row0_rid),
+    .m_axi_row0_rvalid (m_axi_row0_rvalid),
+    .m_axi_row0_rready (m_axi_row0_rready)
 );

@@ -101,7 +101,7 @@ module vd_top_sva #(
     input logic                    s_axil_bvalid,
     input logic                    s_axil_arready,
     input logic                    s_axil_rvalid,
-    input logic                    m_axi_row_arvalid,
+    input logic                    m_axi_row0_arvalid,
     input logic                    m_axi_rready,
     input logic                    m_axi_wvalid,
     input logic                    irq
@@ -130,7 +130,7 @@ module vd_top_sva #(
   wire checks_off = !rst_n || |rst_low;
 
   wire port_handshakes = s_axil_awready || s_axil_wready || s_axil_bvalid || s_axil_arready ||
-      s_axil_rvalid || m_axi_row_arvalid || row_rready || m_axi_arvalid || m_axi_rready ||
+      s_axil_rvalid || m_axi_row0_arvalid || row_rready || m_axi_arvalid || m_axi_rready ||
       m_axi_awvalid || m_axi_wvalid || m_axi_bready;
 
   a_reset_ports_quiet :
@@ -641,7 +641,7 @@ module vd_top_sva #(
 
   c_all_channels_busy :
   cover property (@(posedge clk) disable iff (checks_off)
-                vd_top.m_axi_row_rvalid && vd_top.m_axi_rvalid && vd_top.m_axi_wvalid);
+                vd_top.m_axi_row0_rvalid && vd_top.m_axi_rvalid && vd_top.m_axi_wvalid);
 
 endmodule
 
@@ -717,9 +717,9 @@ bind vd_top vd_top_sva #(
     .dn_valid         (dn_valid),
     .dn_last          (dn_last),
     .dn_release       (dn_release),
-    .row_rvalid       (m_axi_row_rvalid),
-    .row_rready       (m_axi_row_rready),
-    .row_rid          (m_axi_row_rid[$clog2(NUM_READS)-1:0]),
+    .row_rvalid       (m_axi_row0_rvalid),
+    .row_rready       (m_axi_row0_rready),
+    .row_rid          (m_axi_row0_rid[$clog2(NUM_READS)-1:0]),
     .cam_alloc        (u_mshr.alloc),
     .cam_append       (u_mshr.append),
     .cam_target       (u_mshr.target),
@@ -743,7 +743,7 @@ bind vd_top vd_top_sva #(
     .s_axil_bvalid    (s_axil_bvalid),
     .s_axil_arready   (s_axil_arready),
     .s_axil_rvalid    (s_axil_rvalid),
-    .m_axi_row_arvalid(m_axi_row_arvalid),
+    .m_axi_row0_arvalid(m_axi_row0_arvalid),
     .m_axi_rready     (m_axi_rready),
     .m_axi_wvalid     (m_axi_wvalid),
     .irq              (irq)

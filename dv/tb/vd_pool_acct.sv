@@ -392,11 +392,11 @@ bind vd_top vd_pool_acct #(
     .rt_free_valid(rt_free_valid),
     .ar_valid     (ar_valid),
     .ar_ready     (ar_ready),
-    .row_arvalid  (m_axi_row_arvalid),
-    .row_arready  (m_axi_row_arready),
-    .row_rvalid   (m_axi_row_rvalid),
-    .row_rready   (m_axi_row_rready),
-    .row_rlast    (m_axi_row_rlast),
+    .row_arvalid  (m_axi_row0_arvalid),
+    .row_arready  (m_axi_row0_arready),
+    .row_rvalid   (m_axi_row0_rvalid),
+    .row_rready   (m_axi_row0_rready),
+    .row_rlast    (m_axi_row0_rlast),
     .free_entries (u_mshr.free_entry_count),
     .free_nodes   (u_mshr.free_node_count)
 );

@@ -96,19 +96,19 @@ module tb_mshr #(
   wire                     evt_expire;
   wire                     evt_row_ar;
   wire                     evt_row_beat;
-  wire [  `VD_ENTRY_W-1:0] m_axi_row_arid;
-  wire [   `VD_ADDR_W-1:0] m_axi_row_araddr;
-  wire [              7:0] m_axi_row_arlen;
-  wire [              2:0] m_axi_row_arsize;
-  wire [              1:0] m_axi_row_arburst;
-  wire                     m_axi_row_arvalid;
-  reg                      m_axi_row_arready;
-  reg  [  `VD_ENTRY_W-1:0] m_axi_row_rid;
-  reg  [`VD_ROWDATA_W-1:0] m_axi_row_rdata;
-  reg  [              1:0] m_axi_row_rresp;
-  reg                      m_axi_row_rlast;
-  reg                      m_axi_row_rvalid;
-  wire                     m_axi_row_rready;
+  wire [  `VD_ENTRY_W-1:0] m_axi_row0_arid;
+  wire [   `VD_ADDR_W-1:0] m_axi_row0_araddr;
+  wire [              7:0] m_axi_row0_arlen;
+  wire [              2:0] m_axi_row0_arsize;
+  wire [              1:0] m_axi_row0_arburst;
+  wire                     m_axi_row0_arvalid;
+  reg                      m_axi_row0_arready;
+  reg  [  `VD_ENTRY_W-1:0] m_axi_row0_rid;
+  reg  [`VD_ROWDATA_W-1:0] m_axi_row0_rdata;
+  reg  [              1:0] m_axi_row0_rresp;
+  reg                      m_axi_row0_rlast;
+  reg                      m_axi_row0_rvalid;
+  wire                     m_axi_row0_rready;
 
   vd_mshr #(
       .NUM_READS(NUM_READS)
@@ -205,19 +205,19 @@ module tb_mshr #(
       .row_hold         (row_hold),
       .evt_row_ar       (evt_row_ar),
       .evt_row_beat     (evt_row_beat),
-      .m_axi_row_arid   (m_axi_row_arid),
-      .m_axi_row_araddr (m_axi_row_araddr),
-      .m_axi_row_arlen  (m_axi_row_arlen),
-      .m_axi_row_arsize (m_axi_row_arsize),
-      .m_axi_row_arburst(m_axi_row_arburst),
-      .m_axi_row_arvalid(m_axi_row_arvalid),
-      .m_axi_row_arready(m_axi_row_arready),
-      .m_axi_row_rid    (m_axi_row_rid),
-      .m_axi_row_rdata  (m_axi_row_rdata),
-      .m_axi_row_rresp  (m_axi_row_rresp),
-      .m_axi_row_rlast  (m_axi_row_rlast),
-      .m_axi_row_rvalid (m_axi_row_rvalid),
-      .m_axi_row_rready (m_axi_row_rready)
+      .m_axi_row0_arid   (m_axi_row0_arid),
+      .m_axi_row0_araddr (m_axi_row0_araddr),
+      .m_axi_row0_arlen  (m_axi_row0_arlen),
+      .m_axi_row0_arsize (m_axi_row0_arsize),
+      .m_axi_row0_arburst(m_axi_row0_arburst),
+      .m_axi_row0_arvalid(m_axi_row0_arvalid),
+      .m_axi_row0_arready(m_axi_row0_arready),
+      .m_axi_row0_rid    (m_axi_row0_rid),
+      .m_axi_row0_rdata  (m_axi_row0_rdata),
+      .m_axi_row0_rresp  (m_axi_row0_rresp),
+      .m_axi_row0_rlast  (m_axi_row0_rlast),
+      .m_axi_row0_rvalid (m_axi_row0_rvalid),
+      .m_axi_row0_rready (m_axi_row0_rready)
   );
 
   // MODEL OBJECTS
@@ -559,34 +559,34 @@ module tb_mshr #(
     read_c  rd;
     burst_c burst;
     row_c   row;
-    id    = int'(m_axi_row_arid);
-    beats = int'(m_axi_row_arlen) + 1;
+    id    = int'(m_axi_row0_arid);
+    beats = int'(m_axi_row0_arlen) + 1;
     checks++;
     if (id >= NUM_READS) begin
       fail($sformatf("ARID %0d beyond the entries", id));
       return;
     end
-    if (m_axi_row_arsize != 3'd6 || m_axi_row_arburst != 2'b01 || m_axi_row_araddr[5:0] != 0)
+    if (m_axi_row0_arsize != 3'd6 || m_axi_row0_arburst != 2'b01 || m_axi_row0_araddr[5:0] != 0)
       fail("AR size, burst or alignment wrong");
-    if (m_axi_row_arlen > 7) fail("AR longer than a row");
-    if ((m_axi_row_araddr & 64'hfff) + 64 * beats > 4096) fail("burst crosses 4 KB");
+    if (m_axi_row0_arlen > 7) fail("AR longer than a row");
+    if ((m_axi_row0_araddr & 64'hfff) + 64 * beats > 4096) fail("burst crosses 4 KB");
 
     burst = new();
     if (split_open[id] != null) begin
       rd = split_open[id];
       split_open[id] = null;
       burst.first_beat = rd.row.beats - beats;
-      if (m_axi_row_araddr != ((rd.row.addr | 64'hfff) + 1) ||
+      if (m_axi_row0_araddr != ((rd.row.addr | 64'hfff) + 1) ||
           64'(burst.first_beat) != ((rd.row.addr | 64'hfff) + 1 - rd.row.addr) / 64)
-        fail($sformatf("second half of ID %0d at %h does not continue its row", id, m_axi_row_araddr
+        fail($sformatf("second half of ID %0d at %h does not continue its row", id, m_axi_row0_araddr
              ));
     end else begin
       if (bursts[id].size() != 0) fail($sformatf("ID %0d reused with beats outstanding", id));
-      if (!row_by_addr.exists(m_axi_row_araddr)) begin
-        fail($sformatf("AR for unknown address %h", m_axi_row_araddr));
+      if (!row_by_addr.exists(m_axi_row0_araddr)) begin
+        fail($sformatf("AR for unknown address %h", m_axi_row0_araddr));
         return;
       end
-      row               = row_by_addr[m_axi_row_araddr];
+      row               = row_by_addr[m_axi_row0_araddr];
       rd                = new();
       rd.serial         = next_serial++;
       rd.row            = row;
@@ -641,7 +641,7 @@ module tb_mshr #(
       burst.first_beat = 0;
       if (beats < row.beats) begin
         cov_split++;
-        if (m_axi_row_araddr + 64 * beats != ((row.addr | 64'hfff) + 1))
+        if (m_axi_row0_araddr + 64 * beats != ((row.addr | 64'hfff) + 1))
           fail("short burst does not end at the 4 KB boundary");
         split_open[id] = rd;
       end else if (beats != row.beats) begin
@@ -691,7 +691,7 @@ module tb_mshr #(
     int     beat;
     burst_c burst;
     if (r_presenting) return;
-    m_axi_row_rvalid = 0;
+    m_axi_row0_rvalid = 0;
     if (freeze || $urandom_range(99, 0) < r_gap_pct) return;
     for (int i = 0; i < NUM_READS; i++) begin
       if (bursts[i].size() != 0 && bursts[i][0].ready_cycle <= cycle) ready_ids.push_back(i);
@@ -700,12 +700,12 @@ module tb_mshr #(
     id    = ready_ids[$urandom_range(ready_ids.size() - 1, 0)];
     burst = bursts[id][0];
     beat  = burst.first_beat + burst.sent;
-    m_axi_row_rvalid = 1;
-    m_axi_row_rid = 8'(id);
-    m_axi_row_rdata = beat_data(burst.rd.serial, beat, burst.rd.row.addr);
-    if (burst.rd.err[beat]) m_axi_row_rdata = ~m_axi_row_rdata;
-    m_axi_row_rresp = burst.rd.resp[beat];
-    m_axi_row_rlast = (burst.sent == burst.beats - 1);
+    m_axi_row0_rvalid = 1;
+    m_axi_row0_rid = 8'(id);
+    m_axi_row0_rdata = beat_data(burst.rd.serial, beat, burst.rd.row.addr);
+    if (burst.rd.err[beat]) m_axi_row0_rdata = ~m_axi_row0_rdata;
+    m_axi_row0_rresp = burst.rd.resp[beat];
+    m_axi_row0_rlast = (burst.sent == burst.beats - 1);
     r_presenting = 1;
     r_id = id;
   endtask
@@ -1021,7 +1021,7 @@ module tb_mshr #(
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
-      if (!(m_axi_row_rvalid && !m_axi_row_rready)) counted++;
+      if (!(m_axi_row0_rvalid && !m_axi_row0_rready)) counted++;
 
       // idle is registered, so it reflects the state left by the edge before the last one
       checks++;
@@ -1037,8 +1037,8 @@ module tb_mshr #(
       if (pb_valid && pb_ready) take_pb();
       if (pb_valid && !pb_ready && second_pass) cov_int4_hold++;
       if (!pb_valid || pb_ready) second_pass = 0;
-      if (m_axi_row_arvalid && m_axi_row_arready) take_ar();
-      if (m_axi_row_rvalid && m_axi_row_rready) take_r();
+      if (m_axi_row0_arvalid && m_axi_row0_arready) take_ar();
+      if (m_axi_row0_rvalid && m_axi_row0_rready) take_r();
       check_fill();
       check_expiry();
       if (rb_valid && rb_ready) take_rb();
@@ -1056,9 +1056,9 @@ module tb_mshr #(
       if (evt_expire) expiries++;
       if (evt_row_ar !== port_ar_last) fail("evt_row_ar wrong");
       if (evt_row_beat !== port_beat_last) fail("evt_row_beat wrong");
-      port_hold_last = m_axi_row_rvalid && !m_axi_row_rready;
-      port_ar_last   = m_axi_row_arvalid && m_axi_row_arready;
-      port_beat_last = m_axi_row_rvalid && m_axi_row_rready;
+      port_hold_last = m_axi_row0_rvalid && !m_axi_row0_rready;
+      port_ar_last   = m_axi_row0_arvalid && m_axi_row0_arready;
+      port_beat_last = m_axi_row0_rvalid && m_axi_row0_rready;
       if (abort) take_abort();
 
       live_history[0]  = live_requests;
@@ -1091,8 +1091,8 @@ module tb_mshr #(
   // DRIVERS
   always @(negedge clk) begin
     if (!rst_n) begin
-      m_axi_row_arready = 0;
-      m_axi_row_rvalid  = 0;
+      m_axi_row0_arready = 0;
+      m_axi_row0_rvalid  = 0;
       mq_valid          = 0;
       mq_fill           = 0;
       mq_fctx           = 0;
@@ -1102,7 +1102,7 @@ module tb_mshr #(
       r_presenting      = 0;
       mq_taken          = 0;
     end else begin
-      m_axi_row_arready = $urandom_range(99, 0) < ar_ready_pct;
+      m_axi_row0_arready = $urandom_range(99, 0) < ar_ready_pct;
       drive_r();
       pb_ready = $urandom_range(99, 0) < pb_ready_pct;
       if (int4_passes && pb_valid && pb_fmt[`VD_FMT_NIBBLE] && pb_cause == 8'd0 && !second_pass)
