@@ -6,8 +6,8 @@ hold INT8 or INT4 elements, optionally with an FP16 scale and bias per row.
 A host driver writes job descriptors into a ring in memory and rings a
 doorbell. For each job the engine reads a table set, a CSR stream of bag
 offsets, 64-bit categorical IDs and optional per-ID weights, gathers the rows
-of every bag from a 512-bit read port with up to ``NUM_READS`` reads in
-flight, pools them in INT32, requantizes to INT8, and writes one embedding and
+of every bag from one or two 512-bit read ports with up to ``NUM_READS`` reads
+in flight, pools them in INT32, requantizes to INT8, and writes one embedding and
 one status word per bag plus a status record per job. Every bad index, bad
 descriptor and memory error is contained to the bag or job that caused it.
 
@@ -19,7 +19,7 @@ Clock, reset and parameters
 ---------------------------
 
 There is one clock, ``clk``, and one synchronous active-low reset, ``rst_n``.
-``rst_n`` is also the reset of the AXI4-Lite slave and of both AXI4 masters,
+``rst_n`` is also the reset of the AXI4-Lite slave and of every AXI4 master,
 so the interconnect or memory on those ports must be reset with the block.
 
 .. list-table:: Parameters
@@ -45,6 +45,10 @@ so the interconnect or memory on those ports must be reset with the block.
      - 16
      - 8, 16
      - interaction tile size (the tile is TILE_DIM x TILE_DIM multipliers)
+   * - ``ROW_PORTS``
+     - 2
+     - 1, 2
+     - row read ports built (section Row ports and placement)
 
 Fixed constants: ``MAX_FANOUT`` = 32 bags per row read, credit reserve = 8
 entries and nodes, return FIFO = 16 beats, maximum bag length = 1,024 IDs,
@@ -92,7 +96,7 @@ slave's AWREADY, WREADY and ARREADY rise at edge m + 2, so they are low in the
 first three cycles after ``rst_n`` rises and high in the fourth. An access
 offered in the first cycle after reset is accepted in the fourth. The slave
 accepts no access from edge n to edge m + 1, so every access that it accepts
-is answered. The row port and the 256-bit port issue no AR, AW or W, and hold
+is answered. The row ports and the 256-bit port issue no AR, AW or W, and hold
 RREADY and BREADY low, from edge n to edge m + 1. RREADY and BREADY of the
 256-bit port rise at edge m + 2 and stay high.
 
@@ -168,7 +172,7 @@ cycle as the later of AW and W therefore returns the value before the write,
 and a read accepted one cycle later returns the new value. Unmapped addresses read as zero and
 ignore writes.
 
-.. list-table:: AXI4 row read master (``m_axi_row_``)
+.. list-table:: AXI4 row read masters (``m_axi_row0_`` and ``m_axi_row1_``)
    :header-rows: 1
 
    * - Signal
@@ -220,12 +224,21 @@ ignore writes.
      - 1
      - handshake; the engine may hold ``rready`` low
 
-The master issues at most one AR per cycle and has at most ``NUM_READS`` row
-reads outstanding, each with a distinct ARID. A row that crosses a 4 KB
-boundary is read with two bursts, both with the same ARID, so AXI ordering
-keeps the halves in order. Beats of different IDs may be interleaved in any
-order. An ARID is not reused before every beat of its previous bursts has been
-accepted.
+The two row ports are identical. Each issues at most one AR per cycle, and
+both can issue in the same cycle. Together they have at most ``NUM_READS``
+row reads outstanding, each with a distinct ARID, so an ARID is outstanding
+on one port at a time. A row is always read whole from one port. A row that
+crosses a 4 KB boundary is read with two bursts on its port, both with the
+same ARID, so AXI ordering keeps the halves in order. Beats of different IDs
+may be interleaved in any order. An ARID is not reused, on either port,
+before every beat of its previous bursts has been accepted.
+
+A build with ``ROW_PORTS`` = 1 has port 0 alone. It drives ``m_axi_row1_``
+outputs low (``arsize`` and ``arburst`` keep their constants), ignores its
+inputs, and treats a table that places rows on port 1 as a bad table. In a
+build with two ports, both ports must reach a slave that answers, as port 0
+must in either build: a read on a port that never answers is only ended by
+the watchdog, and its ARID stays in use.
 
 .. list-table:: AXI4 256-bit master (``m_axi_``)
    :header-rows: 1
@@ -293,13 +306,14 @@ Every output is driven straight from a flop, with no logic between the flop
 and the port. The fixed fields (``arsize``, ``arburst``, ``awsize``,
 ``awburst``, ``bresp`` and ``rresp`` of the register slave) are constants.
 
-Every AXI4 channel of the row port and the 256-bit port passes through a
+Every AXI4 channel of the row ports and the 256-bit port passes through a
 register slice with a skid register at the pins. A slice takes one address or
 beat per cycle with no bubble, and its ready output comes from a flop. Where
 the slice's outputs spread across the die, a second register stage stands
 behind it, so the slice can be placed at its pins:
 
-- Row port read data: the beat register that feeds the miss tracker.
+- Row port read data: a holding register for each port, which feed the
+  beat register of the miss tracker through the port arbiter.
 - 256-bit port read data: the response register that feeds the requesters.
 - 256-bit port AW and W: the writer's AW and W registers, which feed the
   slices from the other side.
@@ -320,18 +334,18 @@ few gates into the flop's data or load enable, and no input meets a decode, a
 compare or an adder before its first flop. Data inputs of a slice
 reach its output register through the 2:1 select of the skid register.
 The handshake inputs are the load enables of a slice's output and skid
-registers (up to 522 bits on the row port's R channel and 289 on the W
+registers (up to 522 bits on each row port's R channel and 289 on the W
 channel), so they need a buffer tree and keep a larger share of the period.
 ``rst_n`` loads only the first stage of the reset and, through one AND gate
 with the first stage and the unit's copy, the flops that drive the ready and
-valid outputs: the row port's AR and R slices, the 256-bit port's AR, R, AW, W
+valid outputs: each row port's AR and R slices, the 256-bit port's AR, R, AW, W
 and B slices, the register slave's AWREADY, WREADY, ARREADY, BVALID and RVALID
 flops, and ``irq``.
 
 The block is constrained on the assumption that the AXI slices around it are
 clocked from the same clock tree as its own flops, and take the share of the
 2,083 ps period below. Delays are counted from the clock edge as it reaches
-the slice behind each interface (the row port's R slice, the 256-bit port's
+the slice behind each interface (each row port's R slice, the 256-bit port's
 R slice, and the register slave's read data register for the register slave,
 ``rst_n`` and ``irq``), at both corners. The block's clock insertion delay
 therefore drops out of every port budget.
@@ -351,7 +365,8 @@ therefore drops out of every port budget.
      - 20%
    * - handshake inputs (``s_axil_awvalid``, ``s_axil_wvalid``,
        ``s_axil_arvalid``, ``s_axil_bready``, ``s_axil_rready``,
-       ``m_axi_row_arready``, ``m_axi_row_rvalid``, ``m_axi_arready``,
+       ``m_axi_row0_arready``, ``m_axi_row0_rvalid``,
+       ``m_axi_row1_arready``, ``m_axi_row1_rvalid``, ``m_axi_arready``,
        ``m_axi_rvalid``, ``m_axi_awready``, ``m_axi_wready``,
        ``m_axi_bvalid``)
      - 60% after the edge
@@ -401,7 +416,7 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
    * - 0x00C
      - ``VERSION``
      - RO
-     - 0x00010200
+     - 0x00010300
      - [31:16] major, [15:8] minor, [7:0] patch
    * - 0x010
      - ``CONTROL``
@@ -480,12 +495,12 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
      - ``CNT_ROW_AR``
      - RO
      - 0
-     - AR handshakes on the row port
+     - AR handshakes on row port 0
    * - 0x048
      - ``CNT_ROW_BEATS``
      - RO
      - 0
-     - R handshakes on the row port
+     - R handshakes on row port 0
    * - 0x04C
      - ``CNT_MERGES``
      - RO
@@ -511,7 +526,7 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
      - ``CNT_ROW_HOLD``
      - RO
      - 0
-     - cycles with row ``rvalid`` high and ``rready`` low
+     - cycles with row port 0 ``rvalid`` high and ``rready`` low
    * - 0x060
      - ``CNT_CACHE_HIT``
      - RO
@@ -632,6 +647,26 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
      - RO
      - 0
      - bags with cause BAD_IDS
+   * - 0x0C0
+     - ``CNT_ROW1_AR``
+     - RO
+     - 0
+     - AR handshakes on row port 1
+   * - 0x0C4
+     - ``CNT_ROW1_BEATS``
+     - RO
+     - 0
+     - R handshakes on row port 1
+   * - 0x0C8
+     - ``CNT_ROW1_HOLD``
+     - RO
+     - 0
+     - cycles with row port 1 ``rvalid`` high and ``rready`` low
+   * - 0x0CC
+     - ``CONFIG2``
+     - RO
+     - 
+     - [7:0] ``ROW_PORTS``
 
 A bag with several cause bits counts once in each matching counter. Every
 completion counts toward ``COAL_COUNT``, error results included. The
@@ -784,9 +819,15 @@ Little-endian, 128 bytes. Addresses are byte addresses.
      - u32
      - ``tag``
      - copied into the status record
+   * - 0x7C
+     - u32
+     - ``row1_offset``
+     - added to every row address on port 1, in 4 KB units (bits 43:12 of
+       the byte offset); used only by tables with ``place`` 1 or 2
 
-Offsets 0x75 to 0x77 and 0x7C to 0x7F are reserved and ignored, and so is
-0x3C in a job without ``packed_ids``.
+Offsets 0x75 to 0x77 are reserved and ignored, and so is 0x3C in a job
+without ``packed_ids``. A descriptor of release 1.2 or earlier places no
+table on port 1, so whatever it holds at 0x7C is never used.
 A descriptor that breaks any rule above, or whose feature map breaks a rule
 below, is a bad descriptor: no stream is read, nothing is written but the
 status record, and the result is BAD_DESC. An error response while reading
@@ -895,7 +936,13 @@ Table descriptor
      - ``frac``
      - dequantization fraction F, 0 to 24; used by the row-wise formats only
    * - 31
-     - 7:5
+     - 6:5
+     - ``place``
+     - row placement: 0 port 0, 1 port 1, 2 striped, 3 illegal; 1 and 2 are
+       illegal in a build with ``ROW_PORTS`` = 1 (section Row ports and
+       placement)
+   * - 31
+     - 7
      - reserved
      - must be zero
 
@@ -907,8 +954,9 @@ exceeds the row's capacity C. Other features of the job are unaffected.
 Row formats
 ~~~~~~~~~~~
 
-A row of every format is R beats of 64 bytes at ``base + row * 64 * R``, so
-the row index, the cache and the row port treat all four formats alike. The
+A row of every format is R beats of 64 bytes at the address given by the
+section Row ports and placement, so the row index, the cache and the row
+ports treat all four formats alike. The
 format gives the elements' width, whether a header holds a scale and bias,
 and the bag's output beats Rf.
 
@@ -1264,7 +1312,62 @@ which is always below ``rows``. For a direct table the row is ``x`` if
 - error: the bag gets cause RANGE, nothing is read, and the ID still counts
   as one contribution.
 
-The row address is ``base + row * 64 * R``.
+The row's port and address are given by the section Row ports and
+placement.
+
+Row ports and placement
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each table's ``place`` field says on which row port its rows live. With
+``row`` from the section Row index, R the table's row size in beats and
+``O1 = row1_offset * 4096`` the job's port-1 offset, a row is read at:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``place``
+     - Port
+     - Address (mod 2^64)
+   * - 0
+     - 0
+     - ``base + row * 64 * R``
+   * - 1
+     - 1
+     - ``base + row * 64 * R + O1``
+   * - 2 (striped)
+     - ``row[0]``
+     - ``base + (row >> 1) * 64 * R``, plus ``O1`` on port 1
+
+A striped table thus holds rows 0, 2, 4 and so on packed at ``base`` in
+port 0's memory, and rows 1, 3, 5 and so on packed at ``base`` in port 1's
+memory (plus ``O1``). The hashed row index is uniform, so a hashed striped
+table splits its reads evenly between the ports. A direct-indexed striped
+table splits them by the parity of the row, so the host's IDs decide the
+split. A clamped ID reads row ``rows - 1`` on port ``(rows - 1)[0]``. A
+striped table of one row reads port 0 alone.
+
+``O1`` is a multiple of 4 KB, so a row crosses a 4 KB boundary on port 1
+exactly where it would without the offset. The offset serves systems in which
+both ports reach one address space and the two halves of the tables must
+live apart. It belongs to the job, so the two jobs in flight each use their
+own. The rows, the miss tracker's merging, the cache and the results do not
+depend on ``place``: only which port and address deliver the row's bytes do.
+
+Reads are issued in the order the miss tracker allocates them, one a cycle,
+into an AR queue for each port. When the queue of a read's port is full, the
+read waits, and so do the reads behind it, whichever port they are for. Each
+port splits its reads at 4 KB boundaries and issues them on its own, so both
+ports can issue an AR in the same cycle. The queues are deep enough that
+issue does not wait while both ports accept ARs and keep up with their
+returns.
+
+The two ports' read data meet in one beat path into the miss tracker, which
+takes at most one beat a cycle. A round-robin arbiter picks between the
+ports' holding registers, so a port with a beat waiting gets the path within
+one beat of the other port. While the path is held (the miss tracker walks a
+beat to the bags that requested it), ``rready`` of a port with a beat
+waiting falls. Beats of one port reach the miss tracker in their order on
+that port.
 
 Cache set hash
 ~~~~~~~~~~~~~~
@@ -1445,8 +1548,11 @@ Watchdog
 ~~~~~~~~
 
 Each row read has a coarse age that counts steps of ``ceil(WDOG_CYCLES / 8)``
-counted cycles. A cycle in which the row port has ``rvalid`` high and
-``rready`` low is not counted. A read expires at its ninth step, so between
+counted cycles. A cycle is not counted when a row port has ``rvalid`` high
+and ``rready`` low and no R handshake takes place on either port, because
+the engine itself is then the cause of the delay. A read waiting on one port
+while the other port's beats are taken is still timed, so a lost read
+expires while the other port streams. A read expires at its ninth step, so between
 ``WDOG_CYCLES`` and ``9 * ceil(WDOG_CYCLES / 8) + NUM_READS`` counted cycles
 after its AR handshake. At
 expiry every bag served by the read gets ROW_TIMEOUT as that request's only
@@ -1459,11 +1565,14 @@ Abort
 Writing ``CONTROL.ABORT`` starts an abort: ``STATUS.ABORTING`` is set, no
 new descriptor, stream read or row read is requested (256-bit reads already
 queued inside the engine, at most six, may still be issued and their data is
-dropped, and so may up to five row ARs already handed towards the row port:
-two in its address slice, the second half of a read split at a 4 KB
-boundary, and the read in the miss tracker's AR register, which may split
-too), every outstanding row read is marked stale, and all bags in flight are dropped without status words.
-Write bursts already issued complete. A burst counts as issued once the
+dropped, and so may up to three row ARs on each row port: two in its
+address slice and the second half of a read split at a 4 KB boundary whose
+first half has entered the slice), every outstanding row read is marked
+stale, and all bags in flight are dropped without status words.
+Reads still waiting in a port's AR queue, or in the miss tracker's AR
+register, are withdrawn: no AR leaves the block for them, so no response can
+come, and their entries are freed at once. Write bursts already issued
+complete. A burst counts as issued once the
 writer has committed it to its AW register, so up to two bursts that the AW
 slice and the register behind it hold while AWREADY is low may first be
 offered on AW after the abort, and complete with their data. The engine then waits for every
@@ -1472,7 +1581,7 @@ dropped. It then writes a status record with result ABORTED for every job in
 flight (in ring order), advances ``CONSUMER`` past them, clears
 ``CONTROL.ENABLE`` and ``STATUS.ABORTING``, and sets
 ``INT_STATUS.ABORT_DONE``. The engine reaches idle within 2,000 cycles of the
-last row response or watchdog expiry, provided both masters' ports accept
+last row response or watchdog expiry, provided every master's ports accept
 and answer their transfers within that time. Embedding and status words of aborted jobs may be partly
 written. An abort written while no job is in flight still completes with
 ``ABORT_DONE``. An abort while an abort is running is ignored. A job whose
@@ -1511,6 +1620,14 @@ Ordering and shared resources
      - the read samples after the write has landed and returns the new value
    * - abort and ``ENABLE`` set in one write
      - the abort runs and clears ``ENABLE`` at its end
+   * - ARs on both row ports in one cycle
+     - both issued; each port issues its own reads in allocation order
+   * - R beats on both row ports in one cycle
+     - both accepted into their slices; the port arbiter takes them in turn,
+       so the order between the ports is free and each port's own order is
+       kept
+   * - a row port's AR queue full while the next read is for the other port
+     - the read waits; issue stays in allocation order
 
 Bounds
 ------
@@ -1664,8 +1781,11 @@ these hold:
 
 - The job's ``control`` bit 3 (keep cache) is set.
 - Every valid table of the job with a nonzero mask has the same ``base``,
-  ``rows``, R, ``hashed``, ``seed`` and ``mask`` as the table of the same
-  number in the resident set, and that table is in the resident set.
+  ``rows``, R, ``hashed``, ``seed``, ``mask`` and ``place`` as the table of
+  the same number in the resident set, and that table is in the resident
+  set.
+- When any of those tables has ``place`` 1 or 2, the job's ``row1_offset``
+  equals that of the job that made the resident set.
 - The job's L equals that of the resident set.
 
 An invalid table takes no part in the comparison, whatever its mask. Its bags
@@ -1847,9 +1967,24 @@ Performance targets
    * - every good bag bit-exact, every bad bag flagged with the right cause,
        abort to idle within 2,000 cycles
      - 1% malformed bags and 1% of row reads with an error response
+   * - at least 88% of cycles with row read-data beats, counting both ports
+       together
+     - the bandwidth workload above at 192 +/- 64 cycles with every table
+       striped (``place`` 2), each port's memory giving at most one R beat
+       every two cycles
+   * - at least 80%
+     - the same at 480 +/- 64 cycles
+   * - the first two targets
+     - the bandwidth workloads with every table striped, and with every
+       table on port 1, with no cap on either port
+   * - every good bag bit-exact, every bad bag flagged with the right cause,
+       abort to idle within 2,000 cycles
+     - the error workload with striped, port-0 and port-1 tables and 1% of
+       row reads on each port with an error response
 
 "Busy" is the fraction of cycles with ``rvalid`` and ``rready`` both high on
-the row port, over the window from the first row AR of the second job to the
+the row port, or the number of such cycles of both ports together divided by
+the cycles when two ports carry the workload, over the window from the first row AR of the second job to the
 last row beat of the last job. Latency is from the AR handshake to the first
 R beat offered. A beat of an INT4 format takes two pool passes, so its target
 is set on the pool, which takes a pass when it adds a beat of an INT8 format,
