@@ -11,6 +11,7 @@ TOP ?= vd_top
 TOP_F ?= rtl/vd_top.f
 SVA_F ?= dv/sva/sva.f
 SWEEP_MIN := -GNUM_SLOTS=16 -GNUM_READS=32 -GCACHE_KB=0 -GTILE_DIM=8
+ONE_PORT := -GROW_PORTS=1
 
 TEST_LIST ?= dv/tests/tests.list $(wildcard dv/unit/*/tests.list) $(wildcard dv/tests/top.list)
 TEST_LONG_LIST ?= dv/tests/top_long.list
@@ -91,16 +92,17 @@ lint-generated:
 	$(PYTHON) dv/numpy/gen_format_vectors.py --check
 	$(PYTHON) dv/numpy/gen_varint_vectors.py --check
 
-# Each tool runs at both parameter points, JOBS runs at a time.
+# Each tool runs at the three parameter points (default, smallest, one row port), JOBS runs at a time.
 LINT_RUN_verilator = $(VERILATOR_LINT) -f $(TOP_F)
 LINT_RUN_verilator-sva = $(VERILATOR_LINT) --assert -f $(TOP_F) -f $(SVA_F)
 LINT_RUN_slang = $(SLANG_LINT) -f $(TOP_F)
 LINT_RUN_slang-sva = $(SLANG_LINT) -f $(TOP_F) -f $(SVA_F)
 # The top-level testbench with the design and its checkers, at slang's default warnings
 LINT_RUN_slang-tb = slang -f dv/tb/tb.f --top tb -Werror --error-limit=0
-LINT_RUNS := $(foreach point,default min,$(addsuffix .$(point),verilator verilator-sva slang slang-sva slang-tb))
+LINT_RUNS := $(foreach point,default min one,$(addsuffix .$(point),verilator verilator-sva slang slang-sva slang-tb))
 POINT_PARAMS_default :=
 POINT_PARAMS_min := $(SWEEP_MIN)
+POINT_PARAMS_one := $(ONE_PORT)
 
 lint-rtl: $(TOP_F) $(SVA_F)
 	@mkdir -p $(BUILD)/lint
@@ -115,10 +117,10 @@ $(BUILD)/lint/%.ok: FORCE
 	  cat $(BUILD)/lint/$*.log; echo "== $(basename $*), $(subst .,,$(suffix $*)) parameters: failed"; exit 1; \
 	fi
 
-# Every output of the top a flop or a constant, at both parameter points
+# Every output of the top a flop or a constant, at the three parameter points
 lint-ports: $(TOP_F)
 	@mkdir -p $(BUILD)/ports
-	@+$(MAKE) -j$(JOBS) -k --no-print-directory $(BUILD)/ports/default.ok $(BUILD)/ports/min.ok
+	@+$(MAKE) -j$(JOBS) -k --no-print-directory $(BUILD)/ports/default.ok $(BUILD)/ports/min.ok $(BUILD)/ports/one.ok
 	@echo "port flop check passed"
 
 $(BUILD)/ports/%.ok: FORCE
@@ -182,7 +184,7 @@ coverage: verilator-build test-verilator
 
 elab: $(TOP_F)
 	@mkdir -p $(BUILD)/elab
-	@+$(MAKE) -j$(JOBS) -k --no-print-directory $(BUILD)/elab/default.ok $(BUILD)/elab/min.ok
+	@+$(MAKE) -j$(JOBS) -k --no-print-directory $(BUILD)/elab/default.ok $(BUILD)/elab/min.ok $(BUILD)/elab/one.ok
 	@echo "elaboration check passed"
 
 $(BUILD)/elab/%.ok: FORCE
