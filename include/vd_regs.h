@@ -68,10 +68,14 @@
 #define VD_REG_ERR_QPARAM 0x0B4u
 #define VD_REG_CNT_DQ_CLAMP 0x0B8u
 #define VD_REG_ERR_BAD_IDS 0x0BCu
+#define VD_REG_CNT_ROW1_AR 0x0C0u
+#define VD_REG_CNT_ROW1_BEATS 0x0C4u
+#define VD_REG_CNT_ROW1_HOLD 0x0C8u
+#define VD_REG_CONFIG2 0x0CCu
 
 /* RESET AND FIXED VALUES */
 #define VD_ID_VALUE 0x5644454Du
-#define VD_VERSION_VALUE 0x00010200u
+#define VD_VERSION_VALUE 0x00010300u
 #define VD_COAL_COUNT_RESET 1u
 #define VD_WDOG_CYCLES_RESET 100000u
 
@@ -88,6 +92,10 @@
 #define VD_CONFIG1_TILE_DIM_MASK 0x00FF0000u
 #define VD_CONFIG1_MAX_FANOUT_SHIFT 24
 #define VD_CONFIG1_MAX_FANOUT_MASK 0xFF000000u
+
+/* CONFIG2 */
+#define VD_CONFIG2_ROW_PORTS_SHIFT 0
+#define VD_CONFIG2_ROW_PORTS_MASK 0x000000FFu
 
 /* VERSION */
 #define VD_VERSION_PATCH_SHIFT 0
@@ -169,6 +177,8 @@
 #define VD_JD_INTER_MULT 0x70u
 #define VD_JD_INTER_SHIFT 0x74u
 #define VD_JD_TAG 0x78u
+#define VD_JD_ROW1_OFFSET 0x7Cu
+#define VD_JD_ROW1_OFFSET_UNIT 4096u /* bytes per unit of row1_offset */
 
 /* JOB DESCRIPTOR control word */
 #define VD_JD_CONTROL_INTERACT_SHIFT 0
@@ -210,7 +220,7 @@ struct vd_job_desc {
   uint8_t inter_shift;
   uint8_t reserved_75[3];
   uint32_t tag;
-  uint32_t reserved_7c;
+  uint32_t row1_offset;
 };
 
 /* FEATURE MAP ENTRY, one 64-bit word */
@@ -260,8 +270,10 @@ struct vd_job_desc {
 /* TABLE DESCRIPTOR dequantization byte (byte 31) */
 #define VD_TD_DEQUANT_FRAC_SHIFT 0
 #define VD_TD_DEQUANT_FRAC_MASK 0x1Fu
-#define VD_TD_DEQUANT_RESERVED_SHIFT 5
-#define VD_TD_DEQUANT_RESERVED_MASK 0xE0u
+#define VD_TD_DEQUANT_PLACE_SHIFT 5
+#define VD_TD_DEQUANT_PLACE_MASK 0x60u
+#define VD_TD_DEQUANT_RESERVED_SHIFT 7
+#define VD_TD_DEQUANT_RESERVED_MASK 0x80u
 
 /* TABLE DESCRIPTOR encodings */
 #define VD_POLICY_ZERO 0u
@@ -275,6 +287,9 @@ struct vd_job_desc {
 #define VD_FORMAT_INT4 1u
 #define VD_FORMAT_INT8_ROWWISE 2u
 #define VD_FORMAT_INT4_ROWWISE 3u
+#define VD_PLACE_PORT0 0u
+#define VD_PLACE_PORT1 1u
+#define VD_PLACE_STRIPED 2u
 #define VD_TD_SHIFT_MAX 31u
 #define VD_TD_FRAC_MAX 24u
 

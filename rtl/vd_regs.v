@@ -5,7 +5,8 @@ module vd_regs #(
     parameter NUM_SLOTS = 64,
     parameter NUM_READS = 256,
     parameter CACHE_KB  = 256,
-    parameter TILE_DIM  = 16
+    parameter TILE_DIM  = 16,
+    parameter ROW_PORTS = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -59,6 +60,9 @@ module vd_regs #(
     input wire                     evt_row_ar,
     input wire                     evt_row_beat,
     input wire                     evt_row_hold,
+    input wire                     evt_row_ar1,
+    input wire                     evt_row_beat1,
+    input wire                     evt_row_hold1,
     input wire                     evt_merge,
     input wire                     evt_expire,
     input wire                     evt_cache_hit,
@@ -108,10 +112,15 @@ module vd_regs #(
   localparam C_SAMPLES = 25;
   localparam C_QPARAM = 26;
   localparam C_BAD_IDS = 27;
-  localparam NUM_EVENTS = 28;
+  localparam C_ROW1_AR = 28;
+  localparam C_ROW1_BEATS = 29;
+  localparam C_ROW1_HOLD = 30;
+  localparam NUM_EVENTS = 31;
 
   localparam [31:0] CONFIG0_VALUE = (NUM_SLOTS << 16) | NUM_READS;
   localparam [31:0] CONFIG1_VALUE = (`VD_MAX_FANOUT << 24) | (TILE_DIM << 16) | CACHE_KB;
+  localparam [31:0] CONFIG2_VALUE = ROW_PORTS;
+  localparam HAS_ROW1 = (ROW_PORTS == 2);
 
   wire [31:0] ring_lo_merged;
   wire [31:0] doorbell_merged;
@@ -360,6 +369,11 @@ module vd_regs #(
     events[C_SAMPLES]     = evt_sample;
     events[C_QPARAM]      = evt_bag_valid && bag_cause[`VD_CAUSE_ROW_QPARAM];
     events[C_BAD_IDS]     = evt_bag_valid && bag_cause[`VD_CAUSE_BAD_IDS];
+    // A one-port build ignores the port-1 events and reads their counters as zero, so synthesis
+    // removes those flops.
+    events[C_ROW1_AR]     = HAS_ROW1 && evt_row_ar1;
+    events[C_ROW1_BEATS]  = HAS_ROW1 && evt_row_beat1;
+    events[C_ROW1_HOLD]   = HAS_ROW1 && evt_row_hold1;
   end
 
   // A clear drops the events of its own cycle.
@@ -495,6 +509,7 @@ module vd_regs #(
       `VD_REG_ID:              read_value = `VD_ID_VALUE;
       `VD_REG_CONFIG0:         read_value = CONFIG0_VALUE;
       `VD_REG_CONFIG1:         read_value = CONFIG1_VALUE;
+      `VD_REG_CONFIG2:         read_value = CONFIG2_VALUE;
       `VD_REG_VERSION:         read_value = `VD_VERSION_VALUE;
       `VD_REG_CONTROL:         read_value[`VD_CTRL_ENABLE] = enable_reg;
       `VD_REG_STATUS: begin
@@ -545,6 +560,9 @@ module vd_regs #(
       `VD_REG_ERR_QPARAM:      read_value = count_reg[C_QPARAM];
       `VD_REG_CNT_DQ_CLAMP:    read_value = dq_clamp_value;
       `VD_REG_ERR_BAD_IDS:     read_value = count_reg[C_BAD_IDS];
+      `VD_REG_CNT_ROW1_AR:     read_value = HAS_ROW1 ? count_reg[C_ROW1_AR] : 32'd0;
+      `VD_REG_CNT_ROW1_BEATS:  read_value = HAS_ROW1 ? count_reg[C_ROW1_BEATS] : 32'd0;
+      `VD_REG_CNT_ROW1_HOLD:   read_value = HAS_ROW1 ? count_reg[C_ROW1_HOLD] : 32'd0;
       default:                 read_value = 32'd0;
     endcase
   end

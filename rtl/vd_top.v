@@ -527,7 +527,8 @@ module vd_top #(
       .NUM_SLOTS(NUM_SLOTS),
       .NUM_READS(NUM_READS),
       .CACHE_KB (CACHE_KB),
-      .TILE_DIM (TILE_DIM)
+      .TILE_DIM (TILE_DIM),
+      .ROW_PORTS(ROW_PORTS)
   ) u_regs (
       .clk            (clk),
       .rst_n          (regs_rst_n_reg),
@@ -573,6 +574,9 @@ module vd_top #(
       .evt_row_ar     (evt_row_ar),
       .evt_row_beat   (evt_row_beat),
       .evt_row_hold   (evt_row_hold),
+      .evt_row_ar1    (1'b0),
+      .evt_row_beat1  (1'b0),
+      .evt_row_hold1  (1'b0),
       .evt_merge      (evt_merge),
       .evt_expire     (evt_expire),
       .evt_cache_hit  (evt_cache_hit),

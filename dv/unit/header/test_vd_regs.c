@@ -68,11 +68,19 @@ IN_ORDER(VD_REG_ERR_RECORD, VD_REG_ERR_INTER_SAT);
 IN_ORDER(VD_REG_ERR_INTER_SAT, VD_REG_ERR_QPARAM);
 IN_ORDER(VD_REG_ERR_QPARAM, VD_REG_CNT_DQ_CLAMP);
 IN_ORDER(VD_REG_CNT_DQ_CLAMP, VD_REG_ERR_BAD_IDS);
-IN_ORDER(VD_REG_ERR_BAD_IDS, 0x1000u);
+IN_ORDER(VD_REG_ERR_BAD_IDS, VD_REG_CNT_ROW1_AR);
+IN_ORDER(VD_REG_CNT_ROW1_AR, VD_REG_CNT_ROW1_BEATS);
+IN_ORDER(VD_REG_CNT_ROW1_BEATS, VD_REG_CNT_ROW1_HOLD);
+IN_ORDER(VD_REG_CNT_ROW1_HOLD, VD_REG_CONFIG2);
+IN_ORDER(VD_REG_CONFIG2, 0x1000u);
 _Static_assert(VD_REG_ERR_INTER_SAT == VD_REG_ERR_RECORD + 4u, "ERR_INTER_SAT does not follow ERR_RECORD");
 _Static_assert(VD_REG_ERR_QPARAM == VD_REG_ERR_INTER_SAT + 4u, "ERR_QPARAM does not follow ERR_INTER_SAT");
 _Static_assert(VD_REG_CNT_DQ_CLAMP == VD_REG_ERR_QPARAM + 4u, "CNT_DQ_CLAMP does not follow ERR_QPARAM");
 _Static_assert(VD_REG_ERR_BAD_IDS == VD_REG_CNT_DQ_CLAMP + 4u, "ERR_BAD_IDS does not follow CNT_DQ_CLAMP");
+_Static_assert(VD_REG_CNT_ROW1_AR == VD_REG_ERR_BAD_IDS + 4u, "CNT_ROW1_AR does not follow ERR_BAD_IDS");
+_Static_assert(VD_REG_CNT_ROW1_BEATS == VD_REG_CNT_ROW1_AR + 4u, "CNT_ROW1_BEATS does not follow CNT_ROW1_AR");
+_Static_assert(VD_REG_CNT_ROW1_HOLD == VD_REG_CNT_ROW1_BEATS + 4u, "CNT_ROW1_HOLD does not follow CNT_ROW1_BEATS");
+_Static_assert(VD_REG_CONFIG2 == VD_REG_CNT_ROW1_HOLD + 4u, "CONFIG2 does not follow CNT_ROW1_HOLD");
 
 /* REGISTER FIELDS */
 CHECK_FIELD(VD_CONFIG0_NUM_READS);
@@ -91,6 +99,10 @@ CHECK_FIELD(VD_VERSION_MAJOR);
 _Static_assert(DISJOINT3(VD_VERSION_PATCH_MASK, VD_VERSION_MINOR_MASK, VD_VERSION_MAJOR_MASK),
                "VERSION fields overlap");
 _Static_assert(VD_FIELD_GET(VD_VERSION_VALUE, VD_VERSION_MAJOR) == 1u, "VERSION major is not 1");
+_Static_assert(VD_FIELD_GET(VD_VERSION_VALUE, VD_VERSION_MINOR) == 3u, "VERSION minor is not 3");
+
+CHECK_FIELD(VD_CONFIG2_ROW_PORTS);
+_Static_assert((VD_CONFIG2_ROW_PORTS_MASK >> VD_CONFIG2_ROW_PORTS_SHIFT) >= 2u, "CONFIG2 ROW_PORTS too narrow");
 
 CHECK_FIELD(VD_CONTROL_ENABLE);
 CHECK_FIELD(VD_CONTROL_ABORT);
@@ -153,7 +165,10 @@ AT(vd_job_desc, inter_mult, VD_JD_INTER_MULT);
 AT(vd_job_desc, inter_shift, VD_JD_INTER_SHIFT);
 AT(vd_job_desc, reserved_75, 0x75u);
 AT(vd_job_desc, tag, VD_JD_TAG);
-AT(vd_job_desc, reserved_7c, 0x7Cu);
+AT(vd_job_desc, row1_offset, VD_JD_ROW1_OFFSET);
+_Static_assert(VD_JD_ROW1_OFFSET == 0x7Cu, "row1_offset is not the reserved word of release 1.2");
+_Static_assert(VD_JD_ROW1_OFFSET + sizeof(uint32_t) == VD_JD_BYTES, "row1_offset is not the last word");
+_Static_assert(VD_JD_ROW1_OFFSET_UNIT == 4096u, "row1_offset is not in 4 KB units");
 
 CHECK_FIELD(VD_JD_CONTROL_INTERACT);
 CHECK_FIELD(VD_JD_CONTROL_PROJECT);
@@ -220,13 +235,17 @@ _Static_assert(DISJOINT3(VD_TD_POOLING_MODE_MASK, VD_TD_POOLING_FORMAT_MASK, VD_
 _Static_assert((VD_TD_POOLING_MODE_MASK | VD_TD_POOLING_FORMAT_MASK | VD_TD_POOLING_CACHE_MASK_MASK) == 0xFFu,
                "table pooling fields leave a gap");
 CHECK_FIELD(VD_TD_DEQUANT_FRAC);
+CHECK_FIELD(VD_TD_DEQUANT_PLACE);
 CHECK_FIELD(VD_TD_DEQUANT_RESERVED);
-_Static_assert(DISJOINT3(VD_TD_DEQUANT_FRAC_MASK, VD_TD_DEQUANT_RESERVED_MASK, 0u), "table dequantization fields overlap");
-_Static_assert((VD_TD_DEQUANT_FRAC_MASK | VD_TD_DEQUANT_RESERVED_MASK) == 0xFFu,
+_Static_assert(DISJOINT3(VD_TD_DEQUANT_FRAC_MASK, VD_TD_DEQUANT_PLACE_MASK, VD_TD_DEQUANT_RESERVED_MASK),
+               "table dequantization fields overlap");
+_Static_assert((VD_TD_DEQUANT_FRAC_MASK | VD_TD_DEQUANT_PLACE_MASK | VD_TD_DEQUANT_RESERVED_MASK) == 0xFFu,
                "table dequantization fields leave a gap");
 _Static_assert(VD_FORMAT_INT4_ROWWISE <= (VD_TD_POOLING_FORMAT_MASK >> VD_TD_POOLING_FORMAT_SHIFT),
                "format field too narrow");
 _Static_assert(VD_TD_FRAC_MAX <= (VD_TD_DEQUANT_FRAC_MASK >> VD_TD_DEQUANT_FRAC_SHIFT), "frac field too narrow");
+_Static_assert(VD_PLACE_STRIPED <= (VD_TD_DEQUANT_PLACE_MASK >> VD_TD_DEQUANT_PLACE_SHIFT), "place field too narrow");
+_Static_assert(VD_PLACE_PORT0 == 0u, "a release 1.2 descriptor does not place its table on port 0");
 _Static_assert(VD_MAX_INT4_ROW_BEATS * 2u * VD_ROW_BEAT_BYTES == VD_MAX_ROW_ELEMS, "INT4 rows do not fill a slot");
 _Static_assert(VD_MODE_MAX <= (VD_TD_POOLING_MODE_MASK >> VD_TD_POOLING_MODE_SHIFT), "mode field too narrow");
 _Static_assert(VD_POLICY_ERROR <= (VD_TD_FORMAT_POLICY_MASK >> VD_TD_FORMAT_POLICY_SHIFT), "policy field too narrow");

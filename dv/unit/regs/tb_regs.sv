@@ -9,7 +9,8 @@ module tb_regs #(
     parameter NUM_SLOTS = 64,
     parameter NUM_READS = 256,
     parameter CACHE_KB  = 256,
-    parameter TILE_DIM  = 16
+    parameter TILE_DIM  = 16,
+    parameter ROW_PORTS = 2
 );
 
   localparam WATCHDOG_CYCLES = 400000;
@@ -70,6 +71,10 @@ module tb_regs #(
   localparam REG_ERR_INTER_SAT = 'h0B0;
   localparam REG_ERR_QPARAM = 'h0B4;
   localparam REG_CNT_DQ_CLAMP = 'h0B8;
+  localparam REG_CNT_ROW1_AR = 'h0C0;
+  localparam REG_CNT_ROW1_BEATS = 'h0C4;
+  localparam REG_CNT_ROW1_HOLD = 'h0C8;
+  localparam REG_CONFIG2 = 'h0CC;
 
   reg         clk;
   reg         rst_n;
@@ -120,6 +125,9 @@ module tb_regs #(
   reg         evt_row_ar;
   reg         evt_row_beat;
   reg         evt_row_hold;
+  reg         evt_row_ar1;
+  reg         evt_row_beat1;
+  reg         evt_row_hold1;
   reg         evt_merge;
   reg         evt_expire;
   reg         evt_cache_hit;
@@ -137,7 +145,8 @@ module tb_regs #(
       .NUM_SLOTS(NUM_SLOTS),
       .NUM_READS(NUM_READS),
       .CACHE_KB (CACHE_KB),
-      .TILE_DIM (TILE_DIM)
+      .TILE_DIM (TILE_DIM),
+      .ROW_PORTS(ROW_PORTS)
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -183,6 +192,9 @@ module tb_regs #(
       .evt_row_ar     (evt_row_ar),
       .evt_row_beat   (evt_row_beat),
       .evt_row_hold   (evt_row_hold),
+      .evt_row_ar1    (evt_row_ar1),
+      .evt_row_beat1  (evt_row_beat1),
+      .evt_row_hold1  (evt_row_hold1),
       .evt_merge      (evt_merge),
       .evt_expire     (evt_expire),
       .evt_cache_hit  (evt_cache_hit),
@@ -250,7 +262,8 @@ module tb_regs #(
       int offset = word * 4;
       bit in_counters = offset >= REG_CNT_BUSY && offset <= REG_CNT_SAMPLES;
       bit in_errors = offset >= REG_ERR_BAD_LEN && offset <= REG_CNT_DQ_CLAMP;
-      return in_counters || in_errors;
+      bit in_row1 = offset >= REG_CNT_ROW1_AR && offset <= REG_CNT_ROW1_HOLD;
+      return in_counters || in_errors || in_row1;
     endfunction
 
     static function bit [31:0] merge(bit [31:0] old_value, bit [31:0] data, bit [3:0] strb);
@@ -266,7 +279,8 @@ module tb_regs #(
         REG_ID: return 32'h5644454D;
         REG_CONFIG0: return {NUM_SLOTS[15:0], NUM_READS[15:0]};
         REG_CONFIG1: return {8'd32, TILE_DIM[7:0], CACHE_KB[15:0]};
-        REG_VERSION: return 32'h00010200;
+        REG_CONFIG2: return ROW_PORTS;
+        REG_VERSION: return 32'h00010300;
         REG_CONTROL: return {31'd0, enable};
         REG_STATUS: return {27'd0, enable, state[3:0]};
         REG_RING_BASE_LO: return ring_lo & 32'hFFFF_FF80;
@@ -330,7 +344,8 @@ module tb_regs #(
     function void step(longint cycle, bit window, bit busy, bit row_ar, bit row_beat,
                        bit merge_event, bit bag_valid, bit [31:0] bag_status, bit job_valid,
                        bit [7:0] job_result, bit item, bit row_hold, bit abort_done, bit record_err,
-                       bit [6:0] unit_events, bit [15:0] sample_sat, bit [6:0] dq_clamp);
+                       bit [6:0] unit_events, bit [15:0] sample_sat, bit [6:0] dq_clamp,
+                       bit [2:0] row1_events);
       bit [3:0] sets;
       bit job_done;
       int limit;
@@ -358,6 +373,13 @@ module tb_regs #(
       count(REG_ERR_INTER_SAT, unit_events[6] ? sample_sat : 0, window);
       count(REG_ERR_QPARAM, bag_valid && bag_status[7], window);
       count(REG_CNT_DQ_CLAMP, dq_clamp, window);
+
+      // AR, beat and hold of row port 1, which a one-port build ignores
+      if (ROW_PORTS == 2) begin
+        count(REG_CNT_ROW1_AR, row1_events[0], window);
+        count(REG_CNT_ROW1_BEATS, row1_events[1], window);
+        count(REG_CNT_ROW1_HOLD, row1_events[2], window);
+      end
 
       // coalescing
       limit = (coal_count == 0) ? 1 : coal_count;
@@ -570,7 +592,7 @@ module tb_regs #(
                  evt_cache_fill,
                  evt_cache_miss,
                  evt_cache_hit
-                 }, evt_sample_sat, evt_dq_clamp);
+                 }, evt_sample_sat, evt_dq_clamp, {evt_row_hold1, evt_row_beat1, evt_row_ar1});
       if (cmd_clr_enable) model.enable = 0;
 
       if (s_axil_bvalid && s_axil_bready) begin
@@ -720,6 +742,9 @@ module tb_regs #(
     evt_row_ar      = 0;
     evt_row_beat    = 0;
     evt_row_hold    = 0;
+    evt_row_ar1     = 0;
+    evt_row_beat1   = 0;
+    evt_row_hold1   = 0;
     evt_merge       = 0;
     evt_expire      = 0;
     evt_cache_hit   = 0;
@@ -750,6 +775,9 @@ module tb_regs #(
       evt_row_ar      = chance(event_percent);
       evt_row_beat    = chance(event_percent);
       evt_row_hold    = chance(event_percent);
+      evt_row_ar1     = chance(event_percent);
+      evt_row_beat1   = chance(event_percent);
+      evt_row_hold1   = chance(event_percent);
       evt_merge       = chance(event_percent);
       evt_expire      = chance(event_percent);
       evt_cache_hit   = chance(event_percent);
@@ -824,7 +852,11 @@ module tb_regs #(
       REG_ERR_RECORD,
       REG_ERR_INTER_SAT,
       REG_ERR_QPARAM,
-      REG_CNT_DQ_CLAMP
+      REG_CNT_DQ_CLAMP,
+      REG_CNT_ROW1_AR,
+      REG_CNT_ROW1_BEATS,
+      REG_CNT_ROW1_HOLD,
+      REG_CONFIG2
   };
 
   function automatic bit [11:0] random_address();
