@@ -1,7 +1,9 @@
 // Command processor: job ring, two job banks, status records and abort.
 `include "vd_defines.vh"
 
-module vd_cmd (
+module vd_cmd #(
+    parameter ROW_PORTS = 2
+) (
     input wire clk,
     input wire rst_n,
 
@@ -45,6 +47,7 @@ module vd_cmd (
     output wire                  tbl_wr_bank,
     output wire [ `VD_TBL_W-1:0] tbl_wr_index,
     output wire [  `VD_TD_W-1:0] tbl_wr_data,
+    output wire [`VD_ROW1_W-1:0] tbl_wr_row1,
     output wire                  fm_wr_valid,
     output wire                  fm_wr_bank,
     output wire [`VD_FEAT_W-1:0] fm_wr_index,
@@ -156,7 +159,9 @@ module vd_cmd (
   wire flush_start = aborting_reg && !flush_reg && drained;
   wire flush_end = flush_reg && (busy_reg == {NUM_BANKS{1'b0}}) && (seq_state_reg == SEQ_IDLE);
 
-  vd_cmd_load u_load (
+  vd_cmd_load #(
+      .ROW_PORTS(ROW_PORTS)
+  ) u_load (
       .clk             (clk),
       .rst_n           (rst_n),
       .launch_ok       (launch_ok),
@@ -189,6 +194,7 @@ module vd_cmd (
       .tbl_wr_bank     (tbl_wr_bank),
       .tbl_wr_index    (tbl_wr_index),
       .tbl_wr_data     (tbl_wr_data),
+      .tbl_wr_row1     (tbl_wr_row1),
       .fm_wr_valid     (fm_wr_valid),
       .fm_wr_bank      (fm_wr_bank),
       .fm_wr_index     (fm_wr_index),

@@ -1,7 +1,9 @@
 // Descriptor, table and feature map loader of the command processor.
 `include "vd_defines.vh"
 
-module vd_cmd_load (
+module vd_cmd_load #(
+    parameter ROW_PORTS = 2
+) (
     input wire clk,
     input wire rst_n,
 
@@ -40,6 +42,7 @@ module vd_cmd_load (
     output wire                  tbl_wr_bank,
     output wire [ `VD_TBL_W-1:0] tbl_wr_index,
     output wire [  `VD_TD_W-1:0] tbl_wr_data,
+    output wire [`VD_ROW1_W-1:0] tbl_wr_row1,
     output wire                  fm_wr_valid,
     output wire                  fm_wr_bank,
     output wire [`VD_FEAT_W-1:0] fm_wr_index,
@@ -132,6 +135,8 @@ module vd_cmd_load (
   localparam MULT_LSB = lsb_of(`VD_JD_INTER_MULT);
   localparam SHIFT_BEAT = beat_of(`VD_JD_INTER_SHIFT);
   localparam SHIFT_LSB = lsb_of(`VD_JD_INTER_SHIFT);
+  localparam ROW1_BEAT = beat_of(`VD_JD_ROW1_OFFSET);
+  localparam ROW1_LSB = lsb_of(`VD_JD_ROW1_OFFSET);
 
   localparam [31:0] MAX_SAMPLES = 32'd65535;
   localparam [7:0] MAX_TABLES = `VD_MAX_TABLES;
@@ -200,6 +205,7 @@ module vd_cmd_load (
   reg [`VD_ADDR_W-1:0] proj_addr_reg;
   reg [31:0] inter_mult_reg;
   reg [4:0] inter_shift_reg;
+  reg [`VD_ROW1_W-1:0] row1_reg;
   reg proj_over_reg;
   reg ij_valid_reg;
   wire [`VD_BEATS_W-1:0] max_beats;
@@ -613,6 +619,9 @@ module vd_cmd_load (
       if (desc_index == SHIFT_BEAT) begin
         inter_shift_reg <= beat_shift[4:0];
       end
+      if (desc_index == ROW1_BEAT) begin
+        row1_reg <= resp_beat[ROW1_LSB+:`VD_ROW1_W];
+      end
     end
   end
 
@@ -632,15 +641,17 @@ module vd_cmd_load (
   wire [`VD_MODE_W-1:0] table_mode = resp_beat[`VD_TDM_MODE];
   wire [`VD_FMT_W-1:0] table_format = resp_beat[`VD_TDM_FORMAT];
   wire [`VD_FRAC_W-1:0] table_frac = resp_beat[`VD_TDM_FRAC];
+  wire [`VD_PLACE_W-1:0] table_place = resp_beat[`VD_TDM_PLACE];
   wire rows_ok = (rows_raw != 64'd0) && (rows_raw[63:33] == 31'd0) &&
       !(rows_raw[32] && (rows_raw[31:0] != 32'd0));
   wire beats_ok = (table_row_beats != 4'd0) && (table_row_beats <= 4'd8);
   wire format_ok = !table_format[`VD_FMT_NIBBLE] || (table_row_beats <= `VD_MAX_INT4_BEATS);
   wire frac_ok = (table_frac <= `VD_MAX_FRAC);
+  wire place_ok = (ROW_PORTS == 2) ? (table_place != `VD_PLACE_BAD) :
+      (table_place == `VD_PLACE_PORT0);
   wire table_ok = !resp_err_reg && (resp_beat[5:0] == 6'd0) && rows_ok &&
       (shift_raw[7:5] == 3'd0) && beats_ok && (table_policy != 2'd3) &&
-      !resp_beat[`VD_TDM_RSVD0] && format_ok && frac_ok && !resp_beat[`VD_TDM_RSVD2] &&
-      (resp_beat[`VD_TDM_PLACE] == `VD_PLACE_PORT0);
+      !resp_beat[`VD_TDM_RSVD0] && format_ok && frac_ok && !resp_beat[`VD_TDM_RSVD2] && place_ok;
 
   reg [`VD_TD_W-1:0] table_record;
   always @(*) begin
@@ -656,6 +667,7 @@ module vd_cmd_load (
     table_record[`VD_TD_MODE]   = table_mode;
     table_record[`VD_TD_MASK]   = resp_beat[`VD_TDM_MASK];
     table_record[`VD_TD_VALID]  = table_ok;
+    table_record[`VD_TD_PLACE]  = table_place;
   end
 
   reg                 tbl_valid_reg;
@@ -681,6 +693,9 @@ module vd_cmd_load (
   assign tbl_wr_bank  = bank_reg;
   assign tbl_wr_index = tbl_index_reg;
   assign tbl_wr_data  = tbl_data_reg;
+
+  // One job loads at a time, and its table writes have all left before the next descriptor is read.
+  assign tbl_wr_row1  = row1_reg;
 
   // FEATURE MAP
   wire fmap_busy;

@@ -6,9 +6,7 @@ module vd_top #(
     parameter NUM_READS = 256,  // row reads in flight, 32 to 256
     parameter CACHE_KB  = 256,  // 0 (no cache), 64 or 256
     parameter TILE_DIM  = 16,   // 8 or 16
-    /* verilator lint_off UNUSEDPARAM */
     parameter ROW_PORTS = 2     // row read ports, 1 or 2
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input wire clk,
     input wire rst_n, // synchronous, also the AXI interfaces' reset
@@ -211,6 +209,10 @@ module vd_top #(
   wire                         tbl_wr_bank;
   wire [        `VD_TBL_W-1:0] tbl_wr_index;
   wire [         `VD_TD_W-1:0] tbl_wr_data;
+  // Read by the address stage once it places rows on port 1.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       `VD_ROW1_W-1:0] tbl_wr_row1;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                         fm_wr_valid;
   wire                         fm_wr_bank;
   wire [       `VD_FEAT_W-1:0] fm_wr_index;
@@ -592,7 +594,9 @@ module vd_top #(
   );
 
   // COMMAND PROCESSOR
-  vd_cmd u_cmd (
+  vd_cmd #(
+      .ROW_PORTS(ROW_PORTS)
+  ) u_cmd (
       .clk              (clk),
       .rst_n            (cmd_rst_n_reg),
       .cfg_enable       (cfg_enable),
@@ -625,6 +629,7 @@ module vd_top #(
       .tbl_wr_bank      (tbl_wr_bank),
       .tbl_wr_index     (tbl_wr_index),
       .tbl_wr_data      (tbl_wr_data),
+      .tbl_wr_row1      (tbl_wr_row1),
       .fm_wr_valid      (fm_wr_valid),
       .fm_wr_bank       (fm_wr_bank),
       .fm_wr_index      (fm_wr_index),

@@ -6,7 +6,8 @@
 /* verilator lint_off WIDTHTRUNC */
 
 module tb_cmd #(
-    parameter NUM_READS = 256
+    parameter NUM_READS = 256,
+    parameter ROW_PORTS = 2
 );
 
   localparam WATCHDOG_CYCLES = 3000000;
@@ -98,6 +99,7 @@ module tb_cmd #(
   wire tbl_wr_bank;
   wire [`VD_TBL_W-1:0] tbl_wr_index;
   wire [`VD_TD_W-1:0] tbl_wr_data;
+  wire [`VD_ROW1_W-1:0] tbl_wr_row1;
   wire fm_wr_valid;
   wire fm_wr_bank;
   wire [`VD_FEAT_W-1:0] fm_wr_index;
@@ -131,7 +133,8 @@ module tb_cmd #(
   reg rec_done_err;
 
   vd_regs #(
-      .NUM_READS(NUM_READS)
+      .NUM_READS(NUM_READS),
+      .ROW_PORTS(ROW_PORTS)
   ) u_regs (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -194,7 +197,9 @@ module tb_cmd #(
       .irq            (irq)
   );
 
-  vd_cmd u_cmd (
+  vd_cmd #(
+      .ROW_PORTS(ROW_PORTS)
+  ) u_cmd (
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg_enable       (cfg_enable),
@@ -227,6 +232,7 @@ module tb_cmd #(
       .tbl_wr_bank      (tbl_wr_bank),
       .tbl_wr_index     (tbl_wr_index),
       .tbl_wr_data      (tbl_wr_data),
+      .tbl_wr_row1      (tbl_wr_row1),
       .fm_wr_valid      (fm_wr_valid),
       .fm_wr_bank       (fm_wr_bank),
       .fm_wr_index      (fm_wr_index),
@@ -312,6 +318,7 @@ module tb_cmd #(
     bit [63:0] tables_seen;
     bit [63:0] features_seen;
     int features_compared;
+    int tables_compared;
 
     function new(int index_in);
       index = index_in;
@@ -358,6 +365,9 @@ module tb_cmd #(
     endfunction
     function bit [31:0] tag();
       return field('h78, 4);
+    endfunction
+    function bit [31:0] row1_offset();
+      return field('h7C, 4);
     endfunction
     function int fmap_beats();
       return (features() + 3) / 4;
@@ -425,9 +435,15 @@ module tb_cmd #(
       if (shift > 31) return 0;
       if (byte29[3:0] < 1 || byte29[3:0] > 8) return 0;
       if (byte29[6:5] == 3 || byte29[7]) return 0;
-      if (byte31[4:0] > `VD_MAX_FRAC || byte31[7:5] != 0) return 0;
+      if (byte31[4:0] > `VD_MAX_FRAC || byte31[7]) return 0;
+      if (!place_ok(byte31[6:5])) return 0;
       if (byte30[2] && byte29[3:0] > 4) return 0;
       return 1;
+    endfunction
+
+    // Place 3 is bad in every build, and a one-port build takes place 0 only.
+    static function bit place_ok(bit [1:0] place);
+      return (ROW_PORTS == 2) ? place != 3 : place == 0;
     endfunction
 
     // row-wise header in element positions: 4 bytes, or 8 nibbles
@@ -476,6 +492,7 @@ module tb_cmd #(
       record[`VD_TD_MODE]   = raw[241:240];
       record[`VD_TD_MASK]   = raw[247:244];
       record[`VD_TD_VALID]  = table_ok(raw);
+      record[`VD_TD_PLACE]  = raw[254:253];
       return record;
     endfunction
 
@@ -644,7 +661,7 @@ module tb_cmd #(
       raw[239] = 0;
       raw[243:242] = $urandom_range(3);
       raw[252:248] = $urandom_range(`VD_MAX_FRAC);
-      raw[255:253] = 0;
+      raw[255:253] = (ROW_PORTS == 2) ? $urandom_range(2) : 0;
       if (raw[242]) raw[235:232] = $urandom_range(1, 4);
       if (chance(8)) begin
         case ($urandom_range(
@@ -833,6 +850,8 @@ module tb_cmd #(
   int cover_ij;
   int cover_proj_err;
   int cover_cj_keep[2];
+  int cover_row1_two_jobs;
+  int cover_place[4];
 
   task automatic fail(string text);
     $error("%0d: %s", cycle, text);
@@ -1003,6 +1022,7 @@ module tb_cmd #(
   // BROADCAST MONITOR
   task automatic monitor_broadcasts();
     bit [`VD_TD_W-1:0] table_expected;
+    bit [`VD_TD_W-1:0] table_mask;
     bit [`VD_FM_W-1:0] feature_expected;
     bit [`VD_FM_W-1:0] mask;
     bit table_known;
@@ -1014,9 +1034,14 @@ module tb_cmd #(
       end else if (tbl_wr_index >= loading.table_count()) begin
         fail("table write beyond the table count");
       end else begin
-        // a job with a read error never runs, so its records are not compared
+        // A job with a read error never runs, so its records are not compared. Place is given
+        // for valid tables only.
         table_expected = job_t::table_record(loading.tables[tbl_wr_index]);
-        if (loading.outcome() == OUT_RUN && tbl_wr_data !== table_expected) begin
+        table_mask = {`VD_TD_W{1'b1}};
+        if (!table_expected[`VD_TD_VALID]) table_mask[`VD_TD_PLACE] = 0;
+        if (loading.outcome() == OUT_RUN) loading.tables_compared++;
+        if (loading.outcome() == OUT_RUN &&
+            (tbl_wr_data & table_mask) !== (table_expected & table_mask)) begin
           fail($sformatf(
                "job %0d table %0d: %h, expected %h",
                loading.index,
@@ -1025,6 +1050,22 @@ module tb_cmd #(
                table_expected
                ));
         end
+
+        // every table write carries its own job's port-1 offset
+        if (tbl_wr_row1 !== loading.row1_offset()) begin
+          fail($sformatf(
+               "job %0d table %0d: row1_offset %h, expected %h",
+               loading.index,
+               tbl_wr_index,
+               tbl_wr_row1,
+               loading.row1_offset()
+               ));
+        end
+        if (in_flight.size() == 2 && in_flight[1] == loading &&
+            in_flight[0].row1_offset() != loading.row1_offset()) begin
+          cover_row1_two_jobs++;
+        end
+        if (table_expected[`VD_TD_VALID]) cover_place[table_expected[`VD_TD_PLACE]]++;
         if (loading.tables_seen[tbl_wr_index]) fail("table written twice");
         loading.tables_seen[tbl_wr_index] = 1;
       end
@@ -1583,7 +1624,7 @@ module tb_cmd #(
       '{3, 4, 24, 0, 8, 0, 1, 504},
       '{3, 5, 0, 0, 8, 0, 0, 504},
       '{2, 3, 12, 0, 3, 0, 1, 188},
-      '{0, 1, 0, 1, 1, 0, 0, 64},
+      '{0, 1, 0, 3, 1, 0, 0, 64},
       '{2, 1, 0, 4, 1, 0, 0, 60},
       '{1, 1, 31, 0, 2, 0, 0, 128},
       // element counts around the capacity
@@ -1704,6 +1745,116 @@ module tb_cmd #(
         fail($sformatf(
              "format job %0d: %0d of %0d feature records compared",
              batch[i].index,
+             batch[i].features_compared,
+             batch[i].features()
+             ));
+      end
+    end
+  endtask
+
+  // TABLE PLACEMENT
+  // Byte 31 bits 7:5 of a table, and whether the table is valid in a two-port and in a one-port
+  // build, worked out by hand from the placement rules.
+  typedef struct {
+    int bits;
+    bit ok_two;
+    bit ok_one;
+  } place_case_t;
+
+  localparam place_case_t PLACE_CASES[] = '{
+      '{0, 1, 1},
+      '{1, 1, 0},
+      '{2, 1, 0},
+      '{3, 0, 0},
+      '{4, 0, 0},
+      '{5, 0, 0},
+      '{6, 0, 0},
+      '{7, 0, 0}
+  };
+
+  // Every case twice in a shuffled order, one feature a table, and the given port-1 offset.
+  function automatic job_t make_place_job(int index, bit [31:0] row1_offset);
+    job_t job = make_job(index);
+    int order[$];
+    for (int n = 0; n < 2 * PLACE_CASES.size(); n++) order.push_back(n % PLACE_CASES.size());
+    order.shuffle();
+    job.set_field('h00, 4, job.control() & ~32'h3);
+    job.set_field('h08, 1, order.size());
+    job.set_field('h09, 1, order.size());
+    job.set_field('h0C, 4, 64 * 8);
+    job.set_field('h10, 8, random_area(32 * order.size(), 32));
+    job.set_field('h18, 8, random_area(8 * order.size(), 32));
+    job.set_field('h7C, 4, row1_offset);
+    job.tables.delete();
+    job.fmap.delete();
+    foreach (order[n]) begin
+      bit [255:0] raw = {
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      };
+      bit [63:0] entry = random64();
+      raw[5:0] = 0;
+      raw[127:64] = {32'd0, $urandom_range(1, 32'hFFFF_FFFF)};
+      raw[231:224] = $urandom_range(31);
+      raw[235:232] = $urandom_range(1, 8);
+      raw[238:237] = $urandom_range(2);
+      raw[239] = 0;
+      raw[243:242] = 0;
+      raw[252:248] = $urandom_range(`VD_MAX_FRAC);
+      raw[255:253] = PLACE_CASES[order[n]].bits;
+      job.tables.push_back(raw);
+      entry[7:0]   = n;
+      entry[11:8]  = raw[235:232];
+      entry[21:12] = 0;
+      entry[63:32] = 0;
+      job.fmap.push_back(entry);
+    end
+    job.label = "placement";
+    return job;
+  endfunction
+
+  // Three jobs back to back, so that each loads its tables while the one before drains, with
+  // offsets of all zeros, all ones and a random value.
+  task automatic place_phase();
+    job_t batch[$];
+    bit [31:0] offsets[3];
+    offsets[0] = 32'h0;
+    offsets[1] = 32'hFFFF_FFFF;
+    offsets[2] = $urandom;
+    for (int copy = 0; copy < 3; copy++) begin
+      job_t job = make_place_job(produced + copy, offsets[copy]);
+      for (int t = 0; t < job.table_count(); t++) begin
+        bit [2:0] bits = job.tables[t][255:253];
+        bit expected_ok = 0;
+        foreach (PLACE_CASES[n]) begin
+          if (PLACE_CASES[n].bits == bits) begin
+            expected_ok = (ROW_PORTS == 2) ? PLACE_CASES[n].ok_two : PLACE_CASES[n].ok_one;
+          end
+        end
+        checks++;
+        if (job_t::table_ok(job.tables[t]) !== expected_ok) begin
+          fail($sformatf(
+               "place bits %0d: model gives valid %0d, expected %0d",
+               bits,
+               job_t::table_ok(
+                   job.tables[t]
+               ),
+               expected_ok
+               ));
+        end
+      end
+      batch.push_back(job);
+    end
+    submit(batch);
+    wait_done();
+    foreach (batch[i]) begin
+      checks++;
+      if (batch[i].outcome() != OUT_RUN || batch[i].tables_compared != batch[i].table_count() ||
+          batch[i].features_compared != batch[i].features()) begin
+        fail($sformatf(
+             "placement job %0d: %0d of %0d table and %0d of %0d feature records compared",
+             batch[i].index,
+             batch[i].tables_compared,
+             batch[i].table_count(),
              batch[i].features_compared,
              batch[i].features()
              ));
@@ -1886,6 +2037,7 @@ module tb_cmd #(
     wait_done();
     rules_phase();
     format_phase();
+    place_phase();
     interrupt_phase();
     abort_phase();
 
@@ -1913,10 +2065,15 @@ module tb_cmd #(
              tally_result[0], tally_result[1], tally_result[2], tally_result[3], tally_result[4],
              tally_result[5]);
     $display("table sets closed: keep %0d, no keep %0d", cover_cj_keep[1], cover_cj_keep[0]);
+    $display("valid tables by place: %0d %0d %0d, offsets differing with two in flight %0d",
+             cover_place[0], cover_place[1], cover_place[2], cover_row1_two_jobs);
     if (cover_two_in_flight == 0 || cover_split_bursts == 0 || cover_abort_idle == 0 ||
         cover_abort_running == 0 || cover_abort_reads == 0 || cover_no_record < 4 ||
         cover_abort_offer == 0 || cover_abort_record_offer == 0 || cover_abort_record_wait == 0 ||
         cover_record_race == 0 || cover_cj_keep[0] == 0 || cover_cj_keep[1] == 0 || cover_ij < 10 || cover_proj_err < 3 ||
+        cover_row1_two_jobs == 0 || cover_place[0] == 0 || cover_place[3] != 0 ||
+        (ROW_PORTS == 2 && (cover_place[1] == 0 || cover_place[2] == 0)) ||
+        (ROW_PORTS == 1 && (cover_place[1] != 0 || cover_place[2] != 0)) ||
         tally_result[RES_BAD_DESC] < NUM_RULES || tally_result[RES_ABORTED] == 0 ||
         tally_result[RES_WRITE_ERR] == 0 || tally_result[RES_BAGS_BAD] == 0) begin
       fail("a scenario was not reached");
