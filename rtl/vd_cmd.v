@@ -125,7 +125,7 @@ module vd_cmd #(
   reg [`VD_RING_IDX_W-1:0] ring_index_reg[0:NUM_BANKS-1];
   reg [31:0] tag_reg[0:NUM_BANKS-1];
   reg [`VD_ADDR_W-1:REC_ALIGN] record_addr_reg[0:NUM_BANKS-1];
-  reg [COUNT_W-1:0] start_reg[0:NUM_BANKS-1];
+  reg [COUNT_W-1:0] elapsed_reg[0:NUM_BANKS-1];  // cycles since the descriptor request
   reg [COUNT_W-1:0] bags_reg[0:NUM_BANKS-1];
   reg [COUNT_W-1:0] bad_bags_reg[0:NUM_BANKS-1];
   reg [COUNT_W-1:0] sat_reg[0:NUM_BANKS-1];
@@ -134,7 +134,6 @@ module vd_cmd #(
   reg [`VD_RING_IDX_W-1:0] consumer_reg;
   reg launch_bank_reg;
   reg head_reg;
-  reg [COUNT_W-1:0] stamp_reg;
   reg [1:0] seq_state_reg;
 
   // LOADER
@@ -289,7 +288,7 @@ module vd_cmd #(
     head_record[`VD_SR_BAGS]     = bags_reg[head_reg];
     head_record[`VD_SR_BAD_BAGS] = bad_bags_reg[head_reg];
     head_record[`VD_SR_SAT]      = sat_reg[head_reg];
-    head_record[`VD_SR_CYCLES]   = stamp_reg - start_reg[head_reg];
+    head_record[`VD_SR_CYCLES]   = elapsed_reg[head_reg];
     head_record[`VD_SR_RING_IDX] = ring_index_reg[head_reg];
   end
 
@@ -360,14 +359,12 @@ module vd_cmd #(
   assign evt_record_err = record_err_reg;
   assign cmd_consumer   = consumer_reg;
 
-  // LAUNCH AND CYCLE STAMP
+  // LAUNCH
   always @(posedge clk) begin
     if (!rst_n) begin
       fetch_index_reg <= {`VD_RING_IDX_W{1'b0}};
       launch_bank_reg <= 1'b0;
-      stamp_reg       <= {COUNT_W{1'b0}};
     end else begin
-      stamp_reg <= stamp_reg + 1'b1;
       if (launched) begin
         fetch_index_reg <= fetch_index_reg + 1'b1;
         launch_bank_reg <= !launch_bank_reg;
@@ -457,9 +454,15 @@ module vd_cmd #(
       if (launched && (launch_bank_reg == bank[0])) begin
         ring_index_reg[bank] <= fetch_index_reg;
       end
+
+      // Each bank counts its own job's cycles, so the record takes the count without a subtract
+      // on the path from the head pointer.
       if (desc_sent && (load_bank == bank[0])) begin
-        start_reg[bank] <= stamp_reg;
+        elapsed_reg[bank] <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      end else if (busy_reg[bank]) begin
+        elapsed_reg[bank] <= elapsed_reg[bank] + 1'b1;
       end
+
       if (desc_done && (load_bank == bank[0])) begin
         tag_reg[bank]         <= desc_tag;
         record_addr_reg[bank] <= desc_record_addr[`VD_ADDR_W-1:REC_ALIGN];

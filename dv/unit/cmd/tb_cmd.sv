@@ -1267,8 +1267,7 @@ module tb_cmd #(
   task automatic monitor_records();
     job_t job;
     bit [255:0] expected;
-    longint low;
-    longint high;
+    longint expected_cycles;
     bit [31:0] cycles;
     if (rec_valid && !prev_rec_valid && in_flight.size() != 0) begin
       in_flight[0].rec_rise_cycle = cycle;
@@ -1283,8 +1282,9 @@ module tb_cmd #(
     end
     job = in_flight[0];
     expected = 0;
-    low = job.rec_rise_cycle - job.desc_cycle - 1;
-    high = job.rec_rise_cycle - job.desc_cycle;
+    // counted from the cycle the descriptor read is accepted to the cycle before the record is
+    // offered, in which its data is fixed
+    expected_cycles = job.rec_rise_cycle - job.desc_cycle - 1;
     cycles = rec_data[191:160];
     if (job.outcome() == OUT_NO_RECORD) fail($sformatf("record for job %0d", job.index));
     if (job.outcome() == OUT_RUN && !job.aborted && !job.drained) begin
@@ -1307,8 +1307,8 @@ module tb_cmd #(
            "job %0d (%s) record\n  %h\n  expected\n  %h", job.index, job.label, rec_data, expected
            ));
     end
-    if (cycles < low || cycles > high) begin
-      fail($sformatf("job %0d cycles %0d, expected %0d to %0d", job.index, cycles, low, high));
+    if (cycles !== 32'(expected_cycles)) begin
+      fail($sformatf("job %0d cycles %0d, expected %0d", job.index, cycles, expected_cycles));
     end
     job.rec_taken = 1;
     rec_pending = job;
