@@ -1,21 +1,28 @@
 // Assertions of the command processor's loader.
 `include "vd_defines.vh"
 
-module vd_cmd_load_sva (
-    input wire                 clk,
-    input wire                 rst_n,
-    input wire                 rd_resp_valid,
-    input wire [          7:0] outstanding_reg,
-    input wire                 req_valid_reg,
-    input wire [          3:0] state_reg,
-    input wire                 job_valid,
+module vd_cmd_load_sva #(
+    parameter ROW_PORTS = 2
+) (
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  rd_resp_valid,
+    input wire [           7:0] outstanding_reg,
+    input wire                  req_valid_reg,
+    input wire [           3:0] state_reg,
+    input wire                  job_valid,
     // only the packed flag and the two stream addresses are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [`VD_JOB_W-1:0] job_data,
+    input wire [ `VD_JOB_W-1:0] job_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire                 quiet,
-    input wire                 tbl_wr_valid,
-    input wire                 fm_wr_valid
+    input wire                  quiet,
+    input wire                  tbl_wr_valid,
+    // only the valid flag and the place are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [  `VD_TD_W-1:0] tbl_wr_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`VD_ROW1_W-1:0] tbl_wr_row1,
+    input wire                  fm_wr_valid
 );
 
   // rst_n at the last edge, low until the first reset. A disable condition reads rst_n after the
@@ -33,6 +40,7 @@ module vd_cmd_load_sva (
   end
 
   localparam [3:0] LD_IDLE = 4'd0;
+  localparam [3:0] LD_DESC_WAIT = 4'd3;
 
   // RESPONSE ACCOUNTING
   response_expected :
@@ -54,6 +62,20 @@ module vd_cmd_load_sva (
       (job_data[`VD_JOB_PACKED] ? job_data[`VD_JOB_OFFSETS_ADDR] % 8 == 0 :
        job_data[`VD_JOB_OFFSETS_ADDR] % 4 == 0 && job_data[`VD_JOB_IDS_ADDR] % 8 == 0));
 
+  // TABLE RECORDS
+  valid_table_placed :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
+      tbl_wr_valid && tbl_wr_data[`VD_TD_VALID] |->
+      tbl_wr_data[`VD_TD_PLACE] != `VD_PLACE_BAD &&
+      (ROW_PORTS == 2 || tbl_wr_data[`VD_TD_PLACE] == `VD_PLACE_PORT0));
+
+  // The offset changes only while a descriptor arrives, which is after the previous job's last
+  // table write and before the next job's first.
+  row1_changes_with_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) $changed(
+      tbl_wr_row1
+  ) |-> state_reg == LD_DESC_WAIT && !tbl_wr_valid);
+
   // COVER POINTS
   c_request_stalled :
   cover property (@(posedge clk) disable iff (!rst_n || !rst_q)
@@ -70,4 +92,4 @@ module vd_cmd_load_sva (
 
 endmodule
 
-bind vd_cmd_load vd_cmd_load_sva u_sva (.*);
+bind vd_cmd_load vd_cmd_load_sva #(.ROW_PORTS(ROW_PORTS)) u_sva (.*);
