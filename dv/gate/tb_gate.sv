@@ -244,7 +244,7 @@ module tb_gate #(
     repeat (KnownCycles) @(posedge clk);
 
     expect_register(12'h000, 32'hffff_ffff, 32'h5644_454d, "ID");
-    expect_register(12'h00c, 32'hffff_ffff, 32'h0001_0200, "VERSION");
+    expect_register(12'h00c, 32'hffff_ffff, 32'h0001_0300, "VERSION");
     expect_register(12'h004, 32'hffff_ffff, {NUM_SLOTS[15:0], NUM_READS[15:0]}, "CONFIG0");
     expect_register(12'h008, 32'h00ff_ffff, {8'd0, TILE_DIM[7:0], CACHE_KB[15:0]}, "CONFIG1");
     expect_register(12'h010, 32'hffff_ffff, 32'h0000_0000, "CONTROL");

@@ -113,7 +113,7 @@ package vd_tb_pkg;
   localparam bit [11:0] REG_ERR_BAD_IDS = 12'h0BC;
 
   localparam bit [31:0] ID_VALUE = 32'h5644_454D;
-  localparam bit [31:0] VERSION_VALUE = 32'h0001_0200;
+  localparam bit [31:0] VERSION_VALUE = 32'h0001_0300;
 
   // CONTROL, STATUS AND INTERRUPT BITS
   localparam int CONTROL_ENABLE = 0;
