@@ -40,6 +40,8 @@ module vd_fetch_varint #(
   localparam [`VD_IFLAG_W-1:0] FLAG_FETCH = 1 << `VD_IFLAG_FETCH;
   localparam [`VD_IFLAG_W-1:0] FLAG_BAD = 1 << `VD_IFLAG_BAD_IDS;
   localparam [SLOT_W:0] ALL_SLOTS = SLOTS;
+  localparam CONT_COPIES = 2;  // pointer copies for the continuation shift
+  localparam CONT_GROUP = `VD_MAX_VARINT / CONT_COPIES;
 
   // RECORDS
   wire                               next_valid;
@@ -112,7 +114,8 @@ module vd_fetch_varint #(
   reg                    bag_reg;  // a bag is loaded
   reg                    decided_reg;  // an event decided the bag
   reg  [      POS_W-1:0] ptr_reg;
-  reg  [      POS_W-1:0] ptr_data_reg;  // copy of ptr_reg for the data bytes
+  reg  [      POS_W-1:0] ptr_check_reg;  // copy for the error flags and loaded slots
+  reg  [      POS_W-1:0] ptr_data_reg;  // copy for the data bytes
   reg  [      POS_W-1:0] ptr_next;
   reg  [`VD_BYTES_W-1:0] left_reg;  // bytes of the bag from the pointer on
   reg  [  `VD_LEN_W-1:0] items_reg;  // items still to issue
@@ -122,6 +125,7 @@ module vd_fetch_varint #(
   reg  [     OWED_W-1:0] owed_reg;  // items issued and not yet taken
   wire                   credit;
   wire [     SLOT_W-1:0] ptr_slot;
+  wire [     SLOT_W-1:0] check_slot;
   wire [     SLOT_W-1:0] end_slot;
   wire [     SLOT_W-1:0] ptr_rank;
   wire                   here_loaded;
@@ -136,7 +140,8 @@ module vd_fetch_varint #(
   assign credit = (owed_reg < OUT_DEPTH[OWED_W-1:0]);
   assign ptr_slot = ptr_reg[POS_W-1:5];
   assign end_slot = end_reg[POS_W-1:5];
-  assign ptr_rank = ptr_slot - head_slot_reg;
+  assign check_slot = ptr_check_reg[POS_W-1:5];
+  assign ptr_rank = check_slot - head_slot_reg;
   assign here_loaded = ({1'b0, ptr_rank} < loaded_reg);
   assign next_loaded = ({1'b0, ptr_rank} + 1'b1 < loaded_reg);
   assign last_item = (items_reg == {{(`VD_LEN_W - 1) {1'b0}}, 1'b1});
@@ -146,23 +151,21 @@ module vd_fetch_varint #(
       4'd15;
   assign look_need = last_item ? 4'd11 : 4'd10;
   assign need = (left_small < look_need) ? left_small : look_need;
-  assign need_end = {1'b0, ptr_reg[4:0]} + {2'd0, need};
+  assign need_end = {1'b0, ptr_check_reg[4:0]} + {2'd0, need};
   assign data_ok = here_loaded && ((need_end <= 6'd32) || next_loaded);
 
   // LOOKAHEAD BYTES
-  // The loop takes the continuation bits by one shift of the window's bit 7s, and the error flags
-  // of the pointer's beat and the next. The data bytes read a copy of the pointer, which keeps
-  // the loop's copy lightly loaded.
+  // The loop takes the continuation bits by shifts of the window's bit 7s, and the error flags of
+  // the pointer's beat and the next. Each half of the continuation bits, the flags and the data
+  // bytes read their own copy of the pointer, which keeps every copy lightly loaded.
   wire [       WIN_BYTES-1:0] cont_all;
-  // Only the bits at the pointer are used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [     2*WIN_BYTES-1:0] cont_shift;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [  `VD_MAX_VARINT-1:0] cont;
   wire [`VD_MAX_VARINT*8-1:0] look_byte;
   wire [            LOOK-1:0] look_err;
   wire                        err_here;
   wire                        err_next;
+
+  reg  [           POS_W-1:0] ptr_cont_reg[0:CONT_COPIES-1];  // copies for the continuation bits
 
   genvar byte_index;
   generate
@@ -171,10 +174,25 @@ module vd_fetch_varint #(
     end
   endgenerate
 
-  assign cont_shift = {cont_all, cont_all} >> ptr_reg;
-  assign cont = cont_shift[`VD_MAX_VARINT-1:0];
-  assign err_here = slot_err_reg[ptr_slot];
-  assign err_next = slot_err_reg[ptr_slot+1'b1];
+  genvar copy;
+  generate
+    for (copy = 0; copy < CONT_COPIES; copy = copy + 1) begin : g_cont_copy
+      // Only the bits of the copy's group are used.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [2*WIN_BYTES-1:0] shifted = {cont_all, cont_all} >> ptr_cont_reg[copy];
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      (* keep *)
+      always @(posedge clk) begin
+        ptr_cont_reg[copy] <= ptr_next;
+      end
+
+      assign cont[copy*CONT_GROUP+:CONT_GROUP] = shifted[copy*CONT_GROUP+:CONT_GROUP];
+    end
+  endgenerate
+
+  assign err_here = slot_err_reg[check_slot];
+  assign err_next = slot_err_reg[check_slot+1'b1];
 
   generate
     for (byte_index = 0; byte_index < LOOK; byte_index = byte_index + 1) begin : g_look
@@ -184,7 +202,7 @@ module vd_fetch_varint #(
         localparam integer NEXT_FROM_INT = 32 - byte_index;
         localparam [4:0] NEXT_FROM = NEXT_FROM_INT[4:0];  // first lane whose byte is in the next beat
 
-        assign look_err[byte_index] = (ptr_reg[4:0] >= NEXT_FROM) ? err_next : err_here;
+        assign look_err[byte_index] = (ptr_check_reg[4:0] >= NEXT_FROM) ? err_next : err_here;
       end
       if (byte_index < `VD_MAX_VARINT) begin : g_data
         wire [POS_W-1:0] position = ptr_data_reg + byte_index[POS_W-1:0];
@@ -375,6 +393,15 @@ module vd_fetch_varint #(
     first_reg   <= first_next;
     kind_reg    <= kind_next;
     ptr_reg     <= ptr_next;
+  end
+
+  // POINTER COPIES
+  // Each copy is loaded like ptr_reg and written in its own keep block, so that synthesis does
+  // not join the equal registers back into one with every load of the pointer. The copies for
+  // the continuation bits are written with their shifts.
+  (* keep *)
+  always @(posedge clk) begin
+    ptr_check_reg <= ptr_next;
   end
 
   (* keep *)

@@ -220,6 +220,12 @@ module vd_fetch_varint_formal #(
       assert (owed_items == dut.owed_reg + (dut.bag_reg ? dut.items_reg : 0) + queued_items);
       assert (dut.loaded_reg <= ALL_SLOTS);
 
+      // pointer copies
+      assert (dut.ptr_cont_reg[0] == dut.ptr_reg);
+      assert (dut.ptr_cont_reg[1] == dut.ptr_reg);
+      assert (dut.ptr_check_reg == dut.ptr_reg);
+      assert (dut.ptr_data_reg == dut.ptr_reg);
+
       // the current bag
       if (dut.bag_reg) begin
         assert (dut.retain_reg);

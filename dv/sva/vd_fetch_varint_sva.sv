@@ -2,8 +2,9 @@
 `include "vd_defines.vh"
 
 module vd_fetch_varint_sva #(
-    parameter SLOTS     = 4,
-    parameter OUT_DEPTH = 8
+    parameter SLOTS       = 4,
+    parameter OUT_DEPTH   = 8,
+    parameter CONT_COPIES = 2
 ) (
     input wire                           clk,
     input wire                           rst_n,
@@ -25,10 +26,10 @@ module vd_fetch_varint_sva #(
     input wire                           drop,
     input wire                           bag_reg,
     input wire                           decided_reg,
-    // the slot bits come in as ptr_slot
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [      $clog2(SLOTS)+4:0] ptr_reg,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [      $clog2(SLOTS)+4:0] ptr_cont_reg  [CONT_COPIES],
+    input wire [      $clog2(SLOTS)+4:0] ptr_check_reg,
+    input wire [      $clog2(SLOTS)+4:0] ptr_data_reg,
     input wire [      $clog2(SLOTS)-1:0] ptr_slot,
     input wire [        `VD_BYTES_W-1:0] left_reg,
     input wire [          `VD_LEN_W-1:0] items_reg,
@@ -115,6 +116,16 @@ module vd_fetch_varint_sva #(
       {1'b0, end_slot - head_slot_reg} < loaded_reg);
 
   // POINTER LOOP
+  logic copies_equal;
+
+  always_comb begin
+    copies_equal = ptr_check_reg == ptr_reg && ptr_data_reg == ptr_reg;
+    foreach (ptr_cont_reg[copy]) if (ptr_cont_reg[copy] != ptr_reg) copies_equal = 1'b0;
+  end
+
+  pointer_copies :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) copies_equal);
+
   // The pointer never passes the bag's last byte, and every byte it reads is loaded.
   varint_in_bag :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
@@ -357,6 +368,7 @@ module vd_fetch_varint_sva #(
 endmodule
 
 bind vd_fetch_varint vd_fetch_varint_sva #(
-    .SLOTS    (SLOTS),
-    .OUT_DEPTH(OUT_DEPTH)
+    .SLOTS      (SLOTS),
+    .OUT_DEPTH  (OUT_DEPTH),
+    .CONT_COPIES(CONT_COPIES)
 ) u_sva (.*);
