@@ -434,6 +434,14 @@ more stages and no longer appear among the worst ten. An edit elsewhere in
 the design moves these figures by tens of picoseconds, because synthesis
 draws its cells anew.
 
+The decoder's pointer now has copies for its groups of loads (section Unit
+notes, Fetcher). Just before they were added, ``make synth`` gave the
+loop -73.9 ps before buffering, over 24 levels into the item count with a
+largest fan-out of 37. With the copies it gave +4.8 ps over 28 levels into
+the byte count with a largest fan-out of 24. The design's worst path then
+lay in the emitter's sample base at -63.3 ps, in a unit that had not
+changed.
+
 Synthesis trades all spare time for area, so splitting a
 path moves the worst slack to another path that ends near the clock rather
 than raising it. Margin in the layout estimate comes from the constraints
@@ -635,8 +643,11 @@ Fetcher
   of the ten bytes at the pointer that ends the varint: a clear
   continuation bit, an error flag or the bag's last byte, known from the
   bytes left. The new pointer and byte count are selected from sums of the
-  registers, and the data bytes are selected from a copy of the pointer
-  register, which keeps the loop's copy lightly loaded. When a bag's last
+  registers. The pointer register feeds the sums, the skip and the slot
+  release. Four copies of it, which synthesis keeps apart, feed the rest:
+  one for each half of the continuation bits, one for the error flags and
+  the check that the bytes are loaded, and one for the data bytes. No
+  pointer bit then drives the whole loop. When a bag's last
   varint ends at its last byte and the next record starts at the byte
   after, the next bag is loaded in the same step and the pointer moves as
   for any varint, so adjacent good bags decode without an idle cycle. A bag
