@@ -1370,7 +1370,7 @@ replaced.
 Keep decision
 ~~~~~~~~~~~~~
 
-Three table copies in 1R1W RAMs (64 x 170 bits each) hold the two banks and
+Three table copies in 1R1W RAMs (64 x 172 bits each) hold the two banks and
 the resident set. A bank that starts a new table set (index 0) takes the copy
 that neither the other bank nor the resident set uses, so an invalidation
 only moves the resident pointer. The compare of a job's copy with the
@@ -1593,7 +1593,7 @@ RAMs
      - 4 ways x W x 512 bits
      - ``vd_ram_sp``
    * - Cache table copies
-     - 3 copies x 64 x 170 bits
+     - 3 copies x 64 x 172 bits
      - ``vd_ram_1r1w``
 
 Every wrapper has a registered read: the word addressed in a cycle with the
@@ -1761,7 +1761,7 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      - 1
      - 468.2
    * - ``u_hash.u_table_ram``
-     - 128 x 163
+     - 128 x 165
      - fakeregfile_64x64
      - 2 x 3
      - 6
@@ -1803,7 +1803,7 @@ fakeram7 2048 x 39: 3,387.0 um2, 256 x 256: 2,793.0 um2), without halos.
      - 8
      - 14,981.1
    * - ``g_cache.u_cache.u_keep.g_copy[0..2].u_copy``
-     - 64 x 170 each
+     - 64 x 172 each
      - fakeregfile_64x64
      - 1 x 3
      - 9
