@@ -28,7 +28,7 @@ Block
                                                                   |  |      |    ^
                                                                   |  |      |    | fill beats
                                                                   |  |      v    |
-                                                                  |  |   vd_mshr <--> vd_axi_rd <--> m_axi_row
+                                                                  |  |   vd_mshr <--> vd_axi_rd <--> m_axi_row0, m_axi_row1
                                                                   |  |      | fan-out beats
                                                       counted     |  |      v
                                                                   |  |   vd_beat_arb (walker and hit beats)
@@ -73,9 +73,11 @@ Units
      - Miss entries with the two-stage key CAM, merging into fan-out node
        lists, credit reserve, fan-out walker, watchdog expiry walk, abort
        staleness.
-   * - ``vd_axi_rd``, ``vd_axi_slice``
-     - Row AR issue with 4 KB split, port register slices, R routing by ID,
-       per-entry beat count.
+   * - ``vd_axi_rd``, ``vd_axi_rd_port``, ``vd_axi_slice``
+     - One or two row ports (``ROW_PORTS``), each with an AR queue, the 4 KB
+       split and register slices, the round-robin port arbiter into one beat
+       register, R routing by ID, per-entry beat count, withdrawal of queued
+       reads at an abort.
    * - ``vd_beat_arb``
      - Round robin between the walker's beats and the cache's hit beats into
        the pool, one beat per cycle.
@@ -174,15 +176,20 @@ Oldest bag (``oldest_*``)
   The slot of the oldest unretired bag, for the credit reserve.
 
 Row AR and R (``ar_*``, ``rb_*``)
-  ``ar_*`` asks the read master for one row read with ID = entry. ``rb_*``
+  ``ar_*`` asks the read master for one row read with ID = entry on port
+  ``ar_port``, which the miss tracker keeps in the entry beside the address
+  and the beat count. ``rb_*``
   returns every accepted R beat with its entry, its beat index within the row,
   the error flag (SLVERR or DECERR) and ``rb_last`` on the row's last beat
   (after both halves of a split). ``rb_ready`` low fills the port slice,
-  which then holds RREADY low. ``ar_start`` names the entry whose first
-  burst was accepted at the port in the cycle before, and ``row_hold``
-  marks, one cycle late, a cycle with RVALID high and RREADY low, which the
-  watchdog prescaler does not count. Both are delayed by the same cycle, so
-  the prescaler counts exactly the cycles that the specification counts.
+  which then holds RREADY low. ``ar_start0`` and ``ar_start1`` name the
+  entries whose first bursts were accepted on each port in the cycle before
+  (both can be set in one cycle), and ``row_pause`` marks, one cycle late, a
+  cycle in which a port held a beat at its pins and neither port took one,
+  which the watchdog prescaler does not count. Both are delayed by the same
+  cycle, so the prescaler counts exactly the cycles that the specification
+  counts. ``wd_*`` hands back, one a cycle, the entries of reads withdrawn
+  from the port queues at an abort, and the miss tracker frees them.
 
 Fan-out beats (``wb_*``, ``hb_*``, ``pb_*``)
   One record per (beat, node): slot, generation, beat index, data, weight,
@@ -454,6 +461,12 @@ At 128-byte rows a full port needs about 130 rows in flight at 192 cycles of
 latency and about 250 at 480. With 256 entries less the reserve of 8, the
 measured figures sit at the accumulator port's bound of L/(L+1) (95% at
 pooling 20, 97% at pooling 32) at both latencies.
+
+With two ports the engine's rate stays one beat a cycle, the pool's. Two
+memories that each give half of it, at 0.45 beats a cycle each, hold about
+115 rows in flight at 192 + 64 cycles and about 245 at 480 + 64, within the
+256 shared entries less the reserve. Striped tables split their reads
+evenly by the row's low bit, which the hash makes uniform.
 
 Skewed traffic
 ~~~~~~~~~~~~~~
@@ -789,17 +802,34 @@ Beat arbiter
   bound.
 
 Row read master
-  One AR per row, two at a 4 KB crossing. Both halves enter a register
-  slice (``vd_axi_slice``: output register, skid register and a registered
-  ready), so every AR output comes from a flop and the miss tracker sees
-  only the slice's ready. Each burst carries a flag for the row's first
-  burst, and the read master reports that burst's port handshake a cycle
-  later on ``ar_start``. The entry's age starts there and the entry counts
-  as outstanding from then on, so a read waiting in the slice cannot age.
-  R passes through a second slice before the beat register, so RREADY is a
-  flop and RVALID and RDATA meet only the slice. A per-entry beat counter
+  Each port (``vd_axi_rd_port``) takes the reads routed to it into an AR
+  queue of four, splits a row at a 4 KB crossing into two bursts and passes
+  both into a register slice (``vd_axi_slice``: output register, skid
+  register and a registered ready), so every AR output comes from a flop.
+  The miss tracker's AR register waits while the queue of its read's port
+  is full, so reads leave the tracker in allocation order. Four reads cover
+  a run of reads for one port while the other is served, and the bandwidth
+  workload never finds a queue full. Each burst carries a flag for the
+  row's first burst, and the port reports that burst's handshake a cycle
+  later on its own ``ar_start``. The entry's age starts there and the entry
+  counts as outstanding from then on, so a read waiting in a queue or slice
+  cannot age.
+
+  R passes each port's slice, whose output register holds the port's beat
+  while the arbiter serves the other port. The arbiter picks from flops
+  alone and alternates when both ports hold a beat, so the 512-bit select
+  in front of the beat register waits for no ready, and a port never waits
+  behind more than one beat of the other. The beat register and everything
+  behind it (the fill context read, the header, stale drains, entry frees,
+  the walker) still see at most one beat a cycle. A per-entry beat counter
   gives the beat index and the row's last beat. A last beat without RLAST
   is treated as an error beat.
+
+  At an abort a port takes no new read, and the reads in its queue are
+  withdrawn and handed back on ``wd_*``. Only the reads already in the AR
+  slice and the second half of a split whose first half has entered it can
+  still leave, three a port at most. A one-port build generates neither the
+  queue nor the arbiter, and port 0 runs as in release 1.2.
 
 Writer
   A 32-beat embedding buffer, AW only for a fully buffered burst, one
