@@ -1,12 +1,21 @@
-// Row read master issuing ARs with the 4 KB split and routing R beats by entry.
+// Row read master routing reads to one or two ports and merging their beats by entry.
 `include "vd_defines.vh"
 
 module vd_axi_rd #(
-    parameter NUM_READS = 256
+    parameter NUM_READS = 256,
+    parameter ROW_PORTS = 2     // 1 or 2
 ) (
     input wire clk,
     input wire rst_n,
-    input wire port_rst_n, // port slices
+    input wire port_rst_n0,  // port 0 slices
+    // Port 1 has no slices in a one-port build.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire port_rst_n1,  // port 1 slices
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Port name shared by every unit of the top level
+    /* verilator lint_off SYMRSVDWORD */
+    input wire abort,
+    /* verilator lint_on SYMRSVDWORD */
 
     // Row reads from the miss tracker
     input  wire                   ar_valid,
@@ -14,6 +23,10 @@ module vd_axi_rd #(
     input  wire [`VD_ENTRY_W-1:0] ar_entry,
     input  wire [ `VD_ADDR_W-1:0] ar_addr,
     input  wire [`VD_BEATS_W-1:0] ar_beats,
+    // A one-port build sends every read to port 0.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                   ar_port,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Row beats to the miss tracker
     output wire                     rb_valid,
@@ -26,14 +39,25 @@ module vd_axi_rd #(
     output wire                     rb_load,       // the beat register loads this cycle
     output wire [  `VD_ENTRY_W-1:0] rb_load_entry,
 
-    output wire                   ar_start,       // first burst accepted last cycle
-    output wire [`VD_ENTRY_W-1:0] ar_start_entry,
+    output wire                   ar_start0,        // first burst accepted on port 0 last cycle
+    output wire [`VD_ENTRY_W-1:0] ar_start0_entry,
+    output wire                   ar_start1,        // first burst accepted on port 1 last cycle
+    output wire [`VD_ENTRY_W-1:0] ar_start1_entry,
 
-    output wire row_hold,  // registered, one cycle behind the port
-    output wire evt_row_ar,
-    output wire evt_row_beat,
+    // Reads withdrawn from the port queues at an abort
+    output wire                   wd_valid,
+    input  wire                   wd_ready,
+    output wire [`VD_ENTRY_W-1:0] wd_entry,
 
-    // AXI4 row read port
+    output wire row_pause,  // registered, one cycle behind the ports
+    output wire evt_row_ar0,
+    output wire evt_row_ar1,
+    output wire evt_row_beat0,
+    output wire evt_row_beat1,
+    output wire evt_row_hold0,
+    output wire evt_row_hold1,
+
+    // AXI4 row read port 0
     output wire [  `VD_ENTRY_W-1:0] m_axi_row0_arid,
     output wire [   `VD_ADDR_W-1:0] m_axi_row0_araddr,
     output wire [              7:0] m_axi_row0_arlen,
@@ -41,135 +65,246 @@ module vd_axi_rd #(
     output wire [              1:0] m_axi_row0_arburst,
     output wire                     m_axi_row0_arvalid,
     input  wire                     m_axi_row0_arready,
-    // IDs at or above NUM_READS are never issued, which leaves the top bits unused.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [  `VD_ENTRY_W-1:0] m_axi_row0_rid,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`VD_ROWDATA_W-1:0] m_axi_row0_rdata,
-    // Bit 1 of RRESP alone tells SLVERR and DECERR from OKAY and EXOKAY.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [              1:0] m_axi_row0_rresp,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                     m_axi_row0_rlast,
     input  wire                     m_axi_row0_rvalid,
-    output wire                     m_axi_row0_rready
+    output wire                     m_axi_row0_rready,
+
+    // AXI4 row read port 1
+    output wire [  `VD_ENTRY_W-1:0] m_axi_row1_arid,
+    output wire [   `VD_ADDR_W-1:0] m_axi_row1_araddr,
+    output wire [              7:0] m_axi_row1_arlen,
+    output wire [              2:0] m_axi_row1_arsize,
+    output wire [              1:0] m_axi_row1_arburst,
+    output wire                     m_axi_row1_arvalid,
+    // A one-port build ignores every input of port 1.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                     m_axi_row1_arready,
+    input  wire [  `VD_ENTRY_W-1:0] m_axi_row1_rid,
+    input  wire [`VD_ROWDATA_W-1:0] m_axi_row1_rdata,
+    input  wire [              1:0] m_axi_row1_rresp,
+    input  wire                     m_axi_row1_rlast,
+    input  wire                     m_axi_row1_rvalid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                     m_axi_row1_rready
 );
 
   localparam INDEX_W = $clog2(NUM_READS);
-  localparam PAGE_W = 12;
-  localparam BEAT_SHIFT = 6;  // 64-byte beats
-  localparam ROOM_W = PAGE_W - BEAT_SHIFT + 1;
-  localparam [ROOM_W-1:0] PAGE_BEATS = 1 << (PAGE_W - BEAT_SHIFT);
-  localparam AR_W = 1 + `VD_ENTRY_W + `VD_ADDR_W + 8;
-  localparam R_W = `VD_ENTRY_W + `VD_ROWDATA_W + 2;
+  // Four reads a port cover a run of reads for one port while the other is being served.
+  localparam QUEUE_DEPTH = (ROW_PORTS == 2) ? 4 : 0;
 
-  // AR SPLIT
-  // The second half of a split row follows from a local register. Both halves enter the port
-  // slice, whose registered ready is all the miss tracker sees of ARREADY.
-  reg                    second_valid_reg;
-  reg  [`VD_ENTRY_W-1:0] second_entry_reg;
-  reg  [ `VD_ADDR_W-1:0] second_addr_reg;
-  reg  [`VD_BEATS_W-1:0] second_beats_reg;
+  // PORT 0
+  wire                     rd0_valid;
+  wire                     rd0_ready;
+  wire                     wd0_valid;
+  wire                     wd0_ready;
+  wire [  `VD_ENTRY_W-1:0] wd0_entry;
+  wire                     beat0_valid;
+  wire                     beat0_ready;
+  wire [  `VD_ENTRY_W-1:0] beat0_id;
+  wire [`VD_ROWDATA_W-1:0] beat0_data;
+  wire                     beat0_err;
+  wire                     beat0_last;
+  wire                     pin0_wait;
+  wire                     pin0_take;
 
-  wire                   ar_slice_ready;
-  wire [     ROOM_W-1:0] room = PAGE_BEATS - {1'b0, ar_addr[PAGE_W-1:BEAT_SHIFT]};
-  wire                   split = {{(ROOM_W - `VD_BEATS_W) {1'b0}}, ar_beats} > room;
-  wire [`VD_BEATS_W-1:0] first_beats = split ? room[`VD_BEATS_W-1:0] : ar_beats;
-  wire [`VD_BEATS_W-1:0] burst_beats = second_valid_reg ? second_beats_reg : first_beats;
-  wire                   ar_fire = ar_valid && ar_ready;
-
-  assign ar_ready = !second_valid_reg && ar_slice_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      second_valid_reg <= 1'b0;
-    end else if (ar_fire && split) begin
-      second_valid_reg <= 1'b1;
-    end else if (ar_slice_ready) begin
-      second_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ar_fire && split) begin
-      second_entry_reg <= ar_entry;
-      second_addr_reg  <= {ar_addr[`VD_ADDR_W-1:PAGE_W] + 1'b1, {PAGE_W{1'b0}}};
-      second_beats_reg <= ar_beats - first_beats;
-    end
-  end
-
-  // AR SLICE
-  // Each burst carries a flag marking the row's first burst, whose handshake starts the age.
-  wire                   burst_first = !second_valid_reg;
-  wire [`VD_ENTRY_W-1:0] burst_entry = second_valid_reg ? second_entry_reg : ar_entry;
-  wire [ `VD_ADDR_W-1:0] burst_addr = second_valid_reg ? second_addr_reg : ar_addr;
-  wire [            7:0] burst_len = {{(8 - `VD_BEATS_W) {1'b0}}, burst_beats - 1'b1};
-  wire                   port_first;
-  wire                   port_ar_fire = m_axi_row0_arvalid && m_axi_row0_arready;
-
-  vd_axi_slice #(
-      .WIDTH(AR_W)
-  ) u_ar_slice (
-      .clk      (clk),
-      .rst_n    (port_rst_n),
-      .in_valid (second_valid_reg || ar_valid),
-      .in_ready (ar_slice_ready),
-      .in_data  ({burst_first, burst_entry, burst_addr, burst_len}),
-      .out_valid(m_axi_row0_arvalid),
-      .out_ready(m_axi_row0_arready),
-      .out_data ({port_first, m_axi_row0_arid, m_axi_row0_araddr, m_axi_row0_arlen})
+  vd_axi_rd_port #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_port0 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .port_rst_n   (port_rst_n0),
+      .abort        (abort),
+      .rd_valid     (rd0_valid),
+      .rd_ready     (rd0_ready),
+      .rd_entry     (ar_entry),
+      .rd_addr      (ar_addr),
+      .rd_beats     (ar_beats),
+      .wd_valid     (wd0_valid),
+      .wd_ready     (wd0_ready),
+      .wd_entry     (wd0_entry),
+      .start        (ar_start0),
+      .start_entry  (ar_start0_entry),
+      .beat_valid   (beat0_valid),
+      .beat_ready   (beat0_ready),
+      .beat_id      (beat0_id),
+      .beat_data    (beat0_data),
+      .beat_err     (beat0_err),
+      .beat_last    (beat0_last),
+      .pin_wait     (pin0_wait),
+      .pin_take     (pin0_take),
+      .evt_ar       (evt_row_ar0),
+      .evt_beat     (evt_row_beat0),
+      .evt_hold     (evt_row_hold0),
+      .m_axi_arid   (m_axi_row0_arid),
+      .m_axi_araddr (m_axi_row0_araddr),
+      .m_axi_arlen  (m_axi_row0_arlen),
+      .m_axi_arsize (m_axi_row0_arsize),
+      .m_axi_arburst(m_axi_row0_arburst),
+      .m_axi_arvalid(m_axi_row0_arvalid),
+      .m_axi_arready(m_axi_row0_arready),
+      .m_axi_rid    (m_axi_row0_rid),
+      .m_axi_rdata  (m_axi_row0_rdata),
+      .m_axi_rresp  (m_axi_row0_rresp),
+      .m_axi_rlast  (m_axi_row0_rlast),
+      .m_axi_rvalid (m_axi_row0_rvalid),
+      .m_axi_rready (m_axi_row0_rready)
   );
 
-  assign m_axi_row0_arsize  = `VD_AXI_SIZE_64B;
-  assign m_axi_row0_arburst = `VD_AXI_BURST_INCR;
+  // PORT 1, ROUTING AND ARBITER
+  // The beat register takes one beat a cycle. With two ports it alternates between them
+  // whenever both hold a beat, so neither waits behind more than one beat of the other.
+  wire                     beat_free;
+  wire [  `VD_ENTRY_W-1:0] sel_id;
+  wire [`VD_ROWDATA_W-1:0] sel_data;
+  wire                     sel_err;
+  wire                     sel_last;
+  wire                     r_fire;
+  reg                      pause_reg;
 
-  // AGE START
-  reg                   start_reg;
-  reg [`VD_ENTRY_W-1:0] start_entry_reg;
+  generate
+    if (ROW_PORTS == 2) begin : g_port1
+      wire                     rd1_ready;
+      wire                     wd1_valid;
+      wire [  `VD_ENTRY_W-1:0] wd1_entry;
+      wire                     beat1_valid;
+      wire [  `VD_ENTRY_W-1:0] beat1_id;
+      wire [`VD_ROWDATA_W-1:0] beat1_data;
+      wire                     beat1_err;
+      wire                     beat1_last;
+      wire                     pin1_wait;
+      wire                     pin1_take;
+      reg                      prefer1_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      start_reg <= 1'b0;
-    end else begin
-      start_reg <= port_ar_fire && port_first;
+      // The choice comes from flops alone, so the 512-bit select does not wait for rb_ready.
+      wire                     take1 = beat1_valid && (!beat0_valid || prefer1_reg);
+
+      vd_axi_rd_port #(
+          .QUEUE_DEPTH(QUEUE_DEPTH)
+      ) u_port1 (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .port_rst_n   (port_rst_n1),
+          .abort        (abort),
+          .rd_valid     (ar_valid && ar_port),
+          .rd_ready     (rd1_ready),
+          .rd_entry     (ar_entry),
+          .rd_addr      (ar_addr),
+          .rd_beats     (ar_beats),
+          .wd_valid     (wd1_valid),
+          .wd_ready     (wd_ready && !wd0_valid),
+          .wd_entry     (wd1_entry),
+          .start        (ar_start1),
+          .start_entry  (ar_start1_entry),
+          .beat_valid   (beat1_valid),
+          .beat_ready   (beat_free && take1),
+          .beat_id      (beat1_id),
+          .beat_data    (beat1_data),
+          .beat_err     (beat1_err),
+          .beat_last    (beat1_last),
+          .pin_wait     (pin1_wait),
+          .pin_take     (pin1_take),
+          .evt_ar       (evt_row_ar1),
+          .evt_beat     (evt_row_beat1),
+          .evt_hold     (evt_row_hold1),
+          .m_axi_arid   (m_axi_row1_arid),
+          .m_axi_araddr (m_axi_row1_araddr),
+          .m_axi_arlen  (m_axi_row1_arlen),
+          .m_axi_arsize (m_axi_row1_arsize),
+          .m_axi_arburst(m_axi_row1_arburst),
+          .m_axi_arvalid(m_axi_row1_arvalid),
+          .m_axi_arready(m_axi_row1_arready),
+          .m_axi_rid    (m_axi_row1_rid),
+          .m_axi_rdata  (m_axi_row1_rdata),
+          .m_axi_rresp  (m_axi_row1_rresp),
+          .m_axi_rlast  (m_axi_row1_rlast),
+          .m_axi_rvalid (m_axi_row1_rvalid),
+          .m_axi_rready (m_axi_row1_rready)
+      );
+
+      // In-order issue: a read for a full queue holds the next read for either port.
+      assign rd0_valid = ar_valid && !ar_port;
+      assign ar_ready = ar_port ? rd1_ready : rd0_ready;
+
+      // Port 0 first, as the queues empty in a few cycles.
+      assign wd_valid = wd0_valid || wd1_valid;
+      assign wd_entry = wd0_valid ? wd0_entry : wd1_entry;
+      assign wd0_ready = wd_ready;
+
+      assign beat0_ready = beat_free && !take1;
+      assign sel_id = take1 ? beat1_id : beat0_id;
+      assign sel_data = take1 ? beat1_data : beat0_data;
+      assign sel_err = take1 ? beat1_err : beat0_err;
+      assign sel_last = take1 ? beat1_last : beat0_last;
+      assign r_fire = beat_free && (beat0_valid || beat1_valid);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          prefer1_reg <= 1'b0;
+        end else if (r_fire) begin
+          prefer1_reg <= !take1;
+        end
+      end
+
+      // The watchdog pauses only while a beat waits at a port and neither port takes one.
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          pause_reg <= 1'b0;
+        end else begin
+          pause_reg <= (pin0_wait || pin1_wait) && !pin0_take && !pin1_take;
+        end
+      end
+    end else begin : g_one_port
+      assign rd0_valid   = ar_valid;
+      assign ar_ready    = rd0_ready;
+      assign wd_valid    = wd0_valid;
+      assign wd_entry    = wd0_entry;
+      assign wd0_ready   = wd_ready;
+      assign beat0_ready = beat_free;
+      assign sel_id      = beat0_id;
+      assign sel_data    = beat0_data;
+      assign sel_err     = beat0_err;
+      assign sel_last    = beat0_last;
+      assign r_fire      = beat_free && beat0_valid;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          pause_reg <= 1'b0;
+        end else begin
+          pause_reg <= pin0_wait;
+        end
+      end
+
+      assign ar_start1          = 1'b0;
+      assign ar_start1_entry    = {`VD_ENTRY_W{1'b0}};
+      assign evt_row_ar1        = 1'b0;
+      assign evt_row_beat1      = 1'b0;
+      assign evt_row_hold1      = 1'b0;
+      assign m_axi_row1_arid    = {`VD_ENTRY_W{1'b0}};
+      assign m_axi_row1_araddr  = {`VD_ADDR_W{1'b0}};
+      assign m_axi_row1_arlen   = 8'd0;
+      assign m_axi_row1_arsize  = `VD_AXI_SIZE_64B;
+      assign m_axi_row1_arburst = `VD_AXI_BURST_INCR;
+      assign m_axi_row1_arvalid = 1'b0;
+      assign m_axi_row1_rready  = 1'b0;
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_one_port = pin0_take;
+      /* verilator lint_on UNUSEDSIGNAL */
     end
-  end
+  endgenerate
 
-  always @(posedge clk) begin
-    start_entry_reg <= m_axi_row0_arid;
-  end
-
-  assign ar_start       = start_reg;
-  assign ar_start_entry = start_entry_reg;
-
-  // R SLICE
-  wire                     r_valid;
-  wire                     r_ready;
-  wire [  `VD_ENTRY_W-1:0] r_id;
-  wire [`VD_ROWDATA_W-1:0] r_data;
-  wire                     r_resp_err;
-  wire                     r_last;
-
-  vd_axi_slice #(
-      .WIDTH(R_W)
-  ) u_r_slice (
-      .clk      (clk),
-      .rst_n    (port_rst_n),
-      .in_valid (m_axi_row0_rvalid),
-      .in_ready (m_axi_row0_rready),
-      .in_data  ({m_axi_row0_rid, m_axi_row0_rdata, m_axi_row0_rresp[1], m_axi_row0_rlast}),
-      .out_valid(r_valid),
-      .out_ready(r_ready),
-      .out_data ({r_id, r_data, r_resp_err, r_last})
-  );
+  assign row_pause = pause_reg;
 
   // BEAT COUNTERS
   reg  [`VD_BEAT_W-1:0] next_beat_reg                                   [0:NUM_READS-1];
   reg  [`VD_BEAT_W-1:0] last_beat_reg                                   [0:NUM_READS-1];
 
-  wire [   INDEX_W-1:0] r_index = r_id[INDEX_W-1:0];
+  wire                  ar_fire = ar_valid && ar_ready;
+  wire [   INDEX_W-1:0] r_index = sel_id[INDEX_W-1:0];
   wire [`VD_BEAT_W-1:0] r_beat = next_beat_reg[r_index];
-  wire                  r_fire = r_valid && r_ready;
   // The entry's beat count marks the row's last beat, and a last beat without RLAST poisons it.
   wire                  r_row_last = (r_beat == last_beat_reg[r_index]);
 
@@ -195,7 +330,7 @@ module vd_axi_rd #(
   reg                     beat_err_reg;
   reg                     beat_last_reg;
 
-  assign r_ready = !beat_valid_reg || rb_ready;
+  assign beat_free = !beat_valid_reg || rb_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -209,10 +344,10 @@ module vd_axi_rd #(
 
   always @(posedge clk) begin
     if (r_fire) begin
-      beat_entry_reg <= r_id;
+      beat_entry_reg <= sel_id;
       beat_index_reg <= r_beat;
-      beat_data_reg  <= r_data;
-      beat_err_reg   <= r_resp_err || (r_row_last && !r_last);
+      beat_data_reg  <= sel_data;
+      beat_err_reg   <= sel_err || (r_row_last && !sel_last);
       beat_last_reg  <= r_row_last;
     end
   end
@@ -224,29 +359,6 @@ module vd_axi_rd #(
   assign rb_err        = beat_err_reg;
   assign rb_last       = beat_last_reg;
   assign rb_load       = r_fire;
-  assign rb_load_entry = r_id;
-
-  // EVENTS
-  // Port events are registered, so the watchdog prescaler and the counters see them one cycle
-  // late. The prescaler's age start is delayed by the same cycle.
-  reg row_hold_reg;
-  reg row_ar_reg;
-  reg row_beat_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      row_hold_reg <= 1'b0;
-      row_ar_reg   <= 1'b0;
-      row_beat_reg <= 1'b0;
-    end else begin
-      row_hold_reg <= m_axi_row0_rvalid && !m_axi_row0_rready;
-      row_ar_reg   <= port_ar_fire;
-      row_beat_reg <= m_axi_row0_rvalid && m_axi_row0_rready;
-    end
-  end
-
-  assign row_hold     = row_hold_reg;
-  assign evt_row_ar   = row_ar_reg;
-  assign evt_row_beat = row_beat_reg;
+  assign rb_load_entry = sel_id;
 
 endmodule

@@ -27,6 +27,7 @@ module vd_mshr #(
     input  wire [  `VD_TBL_W-1:0] mq_table,
     input  wire [  `VD_ROW_W-1:0] mq_row,
     input  wire [ `VD_ADDR_W-1:0] mq_addr,
+    input  wire                   mq_port,
     input  wire [`VD_BEATS_W-1:0] mq_beats,
     input  wire [  `VD_WGT_W-1:0] mq_weight,
     input  wire [ `VD_MODE_W-1:0] mq_mode,
@@ -42,10 +43,21 @@ module vd_mshr #(
     output wire [`VD_ENTRY_W-1:0] ar_entry,
     output wire [ `VD_ADDR_W-1:0] ar_addr,
     output wire [`VD_BEATS_W-1:0] ar_beats,
-    input  wire                   ar_start,       // a row's first burst left the port
-    // Only the index bits of the started ID are used.
+    output wire                   ar_port,
+    input  wire                   ar_start0,        // a row's first burst left port 0
+    input  wire                   ar_start1,        // a row's first burst left port 1
+    // Only the index bits of the started IDs are used.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`VD_ENTRY_W-1:0] ar_start_entry,
+    input  wire [`VD_ENTRY_W-1:0] ar_start0_entry,
+    input  wire [`VD_ENTRY_W-1:0] ar_start1_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Reads withdrawn from the read master's port queues at an abort
+    input  wire                   wd_valid,
+    output wire                   wd_ready,
+    // Only the index bits of a withdrawn ID are used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`VD_ENTRY_W-1:0] wd_entry,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Row beats from the read master
@@ -59,7 +71,7 @@ module vd_mshr #(
     input  wire [`VD_ROWDATA_W-1:0] rb_data,
     input  wire                     rb_err,
     input  wire                     rb_last,
-    input  wire                     row_hold,
+    input  wire                     row_pause,     // watchdog holds its count
     input  wire                     rb_load,       // the read master's beat register loads
     // Only the index bits of the loading beat's ID are used.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -107,9 +119,9 @@ module vd_mshr #(
   localparam FANOUT_W = 6;
   localparam SEQ_W = 2;
   localparam FILL_W = 1 + SEQ_W + `VD_FCTX_W;
-  localparam REQ_W = `VD_SLOT_W + `VD_GEN_W + KEY_W + `VD_ADDR_W + `VD_BEATS_W + `VD_WGT_W +
+  localparam REQ_W = `VD_SLOT_W + `VD_GEN_W + KEY_W + `VD_ADDR_W + 1 + `VD_BEATS_W + `VD_WGT_W +
       `VD_MODE_W + `VD_FMT_W + `VD_FRAC_W + FILL_W;
-  localparam ENTRY_DATA_W = `VD_ADDR_W + `VD_BEATS_W;
+  localparam ENTRY_DATA_W = `VD_ADDR_W + 1 + `VD_BEATS_W;
   localparam REQ_DEPTH = 2;
   localparam AR_QUEUE_DEPTH = 4;
   localparam [FANOUT_W-1:0] LAST_FANOUT = `VD_MAX_FANOUT - 1;
@@ -137,6 +149,7 @@ module vd_mshr #(
   wire [         `VD_GEN_W-1:0] req_gen;
   wire [             KEY_W-1:0] req_key;
   wire [        `VD_ADDR_W-1:0] req_addr;
+  wire                          req_port;
   wire [       `VD_BEATS_W-1:0] req_beats;
   wire [         `VD_WGT_W-1:0] req_weight;
   wire [        `VD_MODE_W-1:0] req_mode;
@@ -153,6 +166,7 @@ module vd_mshr #(
   wire [        `VD_SLOT_W-1:0] s2_slot;
   wire [         `VD_GEN_W-1:0] s2_gen;
   wire [        `VD_ADDR_W-1:0] s2_addr;
+  wire                          s2_port;
   wire [       `VD_BEATS_W-1:0] s2_beats;
   wire [         `VD_WGT_W-1:0] s2_weight;
   wire [        `VD_MODE_W-1:0] s2_mode;
@@ -195,6 +209,9 @@ module vd_mshr #(
   wire                          ar_drop;
   reg                           ar_valid_reg;
   reg  [           INDEX_W-1:0] ar_entry_reg;
+  reg                           ar_cancel_reg;
+  wire                          ar_cancel_free;
+  wire                          wd_fire;
   wire [      ENTRY_DATA_W-1:0] entry_rd_data;
 
   wire [           INDEX_W-1:0] rb_index = rb_entry[INDEX_W-1:0];
@@ -254,7 +271,8 @@ module vd_mshr #(
       wire append_here = append && (target == entry);
       wire event_here = (event_entry == entry);
       wire free_here = (free_entry_push && (free_entry_index == entry));
-      wire issue_here = ar_start && (ar_start_entry[INDEX_W-1:0] == entry);
+      wire issue_here = (ar_start0 && (ar_start0_entry[INDEX_W-1:0] == entry)) ||
+          (ar_start1 && (ar_start1_entry[INDEX_W-1:0] == entry));
       wire expire_here = expire_valid && (expire_entry == entry);
 
       // Later assignments win: closing, expiry, abort and finally freeing.
@@ -355,6 +373,7 @@ module vd_mshr #(
         mq_table,
         mq_row,
         mq_addr,
+        mq_port,
         mq_beats,
         mq_weight,
         mq_mode,
@@ -370,8 +389,8 @@ module vd_mshr #(
       .count(req_count)
   );
 
-  assign {req_slot, req_gen, req_key, req_addr, req_beats, req_weight, req_mode, req_fmt, req_frac,
-          req_fill} = req_data;
+  assign {req_slot, req_gen, req_key, req_addr, req_port, req_beats, req_weight, req_mode, req_fmt,
+          req_frac, req_fill} = req_data;
 
   // KEY MATCH
   vd_mshr_cam #(
@@ -393,6 +412,7 @@ module vd_mshr #(
       .req_slot        (req_slot),
       .req_gen         (req_gen),
       .req_addr        (req_addr),
+      .req_port        (req_port),
       .req_beats       (req_beats),
       .req_weight      (req_weight),
       .req_mode        (req_mode),
@@ -422,6 +442,7 @@ module vd_mshr #(
       .s2_slot         (s2_slot),
       .s2_gen          (s2_gen),
       .s2_addr         (s2_addr),
+      .s2_port         (s2_port),
       .s2_beats        (s2_beats),
       .s2_weight       (s2_weight),
       .s2_mode         (s2_mode),
@@ -432,9 +453,14 @@ module vd_mshr #(
   );
 
   // FREE LISTS
-  // The walker frees at most one entry a cycle and a dropped AR waits for a cycle without one.
-  assign free_entry_push  = event_free || ar_drop;
-  assign free_entry_index = event_free ? event_entry : ar_queue_entry;
+  // The walker frees at most one entry a cycle. Entries of reads that never left the engine
+  // wait for a cycle without one: the read cancelled in the AR register, then a stale read at
+  // the queue's head, then a read the read master withdrew.
+  assign free_entry_push = event_free || ar_cancel_free || ar_drop || wd_fire;
+  assign free_entry_index = event_free ? event_entry :
+                            ar_cancel_reg ? ar_entry_reg :
+                            ar_drop ? ar_queue_entry :
+                            wd_entry[INDEX_W-1:0];
 
   vd_mshr_queue #(
       .COUNT(NUM_READS),
@@ -476,9 +502,11 @@ module vd_mshr #(
       .rst_n          (rst_n),
       .abort          (abort),
       .cfg_wdog_cycles(cfg_wdog_cycles),
-      .row_hold       (row_hold),
-      .start_valid    (ar_start),
-      .start_entry    (ar_start_entry[INDEX_W-1:0]),
+      .pause          (row_pause),
+      .start0_valid   (ar_start0),
+      .start0_entry   (ar_start0_entry[INDEX_W-1:0]),
+      .start1_valid   (ar_start1),
+      .start1_entry   (ar_start1_entry[INDEX_W-1:0]),
       .outstanding    (entry_outstanding),
       .last_valid     (rb_fire && rb_last),
       .last_entry     (rb_index),
@@ -583,8 +611,12 @@ module vd_mshr #(
 
   wire ar_head_stale = entry_stale[ar_queue_entry];
 
-  assign ar_issue = ar_queue_valid && !ar_head_stale && !abort && (!ar_valid_reg || ar_ready);
-  assign ar_drop  = ar_queue_valid && ar_head_stale && !event_free;
+  assign ar_issue = ar_queue_valid && !ar_head_stale && !abort && !ar_cancel_reg &&
+      (!ar_valid_reg || ar_ready);
+  assign ar_drop = ar_queue_valid && ar_head_stale && !event_free && !ar_cancel_reg;
+  assign ar_cancel_free = ar_cancel_reg && !event_free;
+  assign wd_ready = !event_free && !ar_cancel_reg && !(ar_queue_valid && ar_head_stale);
+  assign wd_fire = wd_valid && wd_ready;
 
   // An allocation always takes the head of the free list, so the RAMs written only by
   // allocations take their address from there and not from the hit decision.
@@ -596,19 +628,29 @@ module vd_mshr #(
       .clk    (clk),
       .wr_en  (rst_n && alloc),
       .wr_addr(free_entry),
-      .wr_data({s2_addr, s2_beats}),
+      .wr_data({s2_addr, s2_port, s2_beats}),
       .rd_en  (rst_n && ar_issue),
       .rd_addr(ar_queue_entry),
       .rd_data(entry_rd_data)
   );
 
+  // A read still in the AR register at an abort never reaches a port. It is taken back, and
+  // its entry goes to the free list like a withdrawn read's.
   always @(posedge clk) begin
     if (!rst_n) begin
-      ar_valid_reg <= 1'b0;
-    end else if (ar_issue) begin
-      ar_valid_reg <= 1'b1;
-    end else if (ar_ready) begin
-      ar_valid_reg <= 1'b0;
+      ar_valid_reg  <= 1'b0;
+      ar_cancel_reg <= 1'b0;
+    end else begin
+      if (ar_issue) begin
+        ar_valid_reg <= 1'b1;
+      end else if (ar_ready || abort) begin
+        ar_valid_reg <= 1'b0;
+      end
+      if (abort && ar_valid_reg && !ar_ready) begin
+        ar_cancel_reg <= 1'b1;
+      end else if (!event_free) begin
+        ar_cancel_reg <= 1'b0;
+      end
     end
   end
 
@@ -626,7 +668,7 @@ module vd_mshr #(
       assign ar_entry = ar_entry_reg;
     end
   endgenerate
-  assign {ar_addr, ar_beats} = entry_rd_data;
+  assign {ar_addr, ar_port, ar_beats} = entry_rd_data;
 
   // FILL TAP
   // Every allocation writes its fill context, which keeps the epoch check off the RAM's enable.
@@ -676,8 +718,7 @@ module vd_mshr #(
     end else begin
       init_done_reg <= init_done_next;
       idle_reg <= (free_entry_count == ALL_ENTRIES) && (req_count == 2'd0) && !cam_busy &&
-          (ar_queue_count == 3'd0) &&
-          !ar_valid_reg && walk_idle && (timeout_count == {ENTRY_COUNT_W{1'b0}});
+          (ar_queue_count == 3'd0) && !ar_valid_reg && !ar_cancel_reg && walk_idle && (timeout_count == {ENTRY_COUNT_W{1'b0}});
     end
   end
 

@@ -22,6 +22,7 @@ module vd_mshr_cam #(
     input  wire [ `VD_SLOT_W-1:0] req_slot,
     input  wire [  `VD_GEN_W-1:0] req_gen,
     input  wire [ `VD_ADDR_W-1:0] req_addr,
+    input  wire                   req_port,
     input  wire [`VD_BEATS_W-1:0] req_beats,
     input  wire [  `VD_WGT_W-1:0] req_weight,
     input  wire [ `VD_MODE_W-1:0] req_mode,
@@ -57,6 +58,7 @@ module vd_mshr_cam #(
     output wire [ `VD_SLOT_W-1:0] s2_slot,
     output wire [  `VD_GEN_W-1:0] s2_gen,
     output wire [ `VD_ADDR_W-1:0] s2_addr,
+    output wire                   s2_port,
     output wire [`VD_BEATS_W-1:0] s2_beats,
     output wire [  `VD_WGT_W-1:0] s2_weight,
     output wire [ `VD_MODE_W-1:0] s2_mode,
@@ -112,6 +114,7 @@ module vd_mshr_cam #(
   reg [ `VD_SLOT_W-1:0] s2_slot_reg;
   reg [  `VD_GEN_W-1:0] s2_gen_reg;
   reg [ `VD_ADDR_W-1:0] s2_addr_reg;
+  reg                   s2_port_reg;
   reg [`VD_BEATS_W-1:0] s2_beats_reg;
   reg [  `VD_WGT_W-1:0] s2_weight_reg;
   reg [ `VD_MODE_W-1:0] s2_mode_reg;
@@ -168,6 +171,7 @@ module vd_mshr_cam #(
       s2_slot_reg   <= req_slot;
       s2_gen_reg    <= req_gen;
       s2_addr_reg   <= req_addr;
+      s2_port_reg   <= req_port;
       s2_beats_reg  <= req_beats;
       s2_weight_reg <= req_weight;
       s2_mode_reg   <= req_mode;
@@ -194,6 +198,7 @@ module vd_mshr_cam #(
   assign s2_slot   = s2_slot_reg;
   assign s2_gen    = s2_gen_reg;
   assign s2_addr   = s2_addr_reg;
+  assign s2_port   = s2_port_reg;
   assign s2_beats  = s2_beats_reg;
   assign s2_weight = s2_weight_reg;
   assign s2_mode   = s2_mode_reg;

@@ -9,9 +9,11 @@ module vd_mshr_expire #(
     input  wire                 rst_n,
     input  wire                 abort,
     input  wire [         31:0] cfg_wdog_cycles,
-    input  wire                 row_hold,
-    input  wire                 start_valid,      // AR handshake, the age restarts
-    input  wire [  INDEX_W-1:0] start_entry,
+    input  wire                 pause,            // a row beat waits and none is taken
+    input  wire                 start0_valid,     // AR handshake on port 0, the age restarts
+    input  wire [  INDEX_W-1:0] start0_entry,
+    input  wire                 start1_valid,     // AR handshake on port 1
+    input  wire [  INDEX_W-1:0] start1_entry,
     input  wire [NUM_READS-1:0] outstanding,      // issued, live and still missing beats
     input  wire                 last_valid,       // last beat taken this cycle
     input  wire [  INDEX_W-1:0] last_entry,
@@ -33,7 +35,7 @@ module vd_mshr_expire #(
   reg                 enable_reg;
   reg  [PERIOD_W-1:0] prescale_reg;
 
-  wire                counted = enable_reg && !row_hold;
+  wire                counted = enable_reg && !pause;
   wire                tick = counted && (prescale_reg == {PERIOD_W{1'b0}});
 
   // A shorter setting takes effect at once, a longer one at the next step.
@@ -56,13 +58,15 @@ module vd_mshr_expire #(
   end
 
   // AGES
+  // Both ports can start a read in one cycle, always of two different entries.
   reg [AGE_W-1:0] age_reg[0:NUM_READS-1];
 
   genvar entry;
   generate
     for (entry = 0; entry < NUM_READS; entry = entry + 1) begin : g_age
       always @(posedge clk) begin
-        if (start_valid && (start_entry == entry)) begin
+        if ((start0_valid && (start0_entry == entry)) || (start1_valid && (start1_entry == entry)))
+        begin
           age_reg[entry] <= {AGE_W{1'b0}};
         end else if (tick && outstanding[entry] && (age_reg[entry] != AGE_LIMIT)) begin
           age_reg[entry] <= age_reg[entry] + 1'b1;

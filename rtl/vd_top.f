@@ -22,6 +22,7 @@ rtl/vd_mshr_walk.v
 rtl/vd_mshr_expire.v
 rtl/vd_mshr.v
 rtl/vd_axi_slice.v
+rtl/vd_axi_rd_port.v
 rtl/vd_axi_rd.v
 rtl/vd_beat_arb.v
 rtl/vd_cache_keep.v

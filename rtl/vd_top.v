@@ -6,9 +6,7 @@ module vd_top #(
     parameter NUM_READS = 256,  // row reads in flight, 32 to 256
     parameter CACHE_KB  = 256,  // 0 (no cache), 64 or 256
     parameter TILE_DIM  = 16,   // 8 or 16
-    /* verilator lint_off UNUSEDPARAM */
     parameter ROW_PORTS = 2     // row read ports, 1 or 2
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input wire clk,
     input wire rst_n, // synchronous, also the AXI interfaces' reset
@@ -56,14 +54,12 @@ module vd_top #(
     output wire [  2:0] m_axi_row1_arsize,   // always 3'b110 (64 bytes)
     output wire [  1:0] m_axi_row1_arburst,  // always INCR
     output wire         m_axi_row1_arvalid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire         m_axi_row1_arready,
     input  wire [  7:0] m_axi_row1_rid,
     input  wire [511:0] m_axi_row1_rdata,
     input  wire [  1:0] m_axi_row1_rresp,
     input  wire         m_axi_row1_rlast,
     input  wire         m_axi_row1_rvalid,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire         m_axi_row1_rready,
 
     // AXI4 256-bit master
@@ -323,8 +319,15 @@ module vd_top #(
   wire [      `VD_ENTRY_W-1:0] ar_entry;
   wire [       `VD_ADDR_W-1:0] ar_addr;
   wire [      `VD_BEATS_W-1:0] ar_beats;
-  wire                         ar_start;
-  wire [      `VD_ENTRY_W-1:0] ar_start_entry;
+  wire                         ar_port;
+  wire                         ar_start0;
+  wire [      `VD_ENTRY_W-1:0] ar_start0_entry;
+  wire                         ar_start1;
+  wire [      `VD_ENTRY_W-1:0] ar_start1_entry;
+  wire                         wd_valid;
+  wire                         wd_ready;
+  wire [      `VD_ENTRY_W-1:0] wd_entry;
+  wire                         row_pause;
   wire                         rb_valid;
   wire                         rb_ready;
   wire [      `VD_ENTRY_W-1:0] rb_entry;
@@ -510,6 +513,9 @@ module vd_top #(
   wire                         evt_row_ar;
   wire                         evt_row_beat;
   wire                         evt_row_hold;
+  wire                         evt_row_ar1;
+  wire                         evt_row_beat1;
+  wire                         evt_row_hold1;
   wire                         evt_merge;
   wire                         evt_expire;
   wire                         evt_tile_stall;
@@ -967,6 +973,7 @@ module vd_top #(
       .mq_table       (mq_table),
       .mq_row         (mq_row),
       .mq_addr        (mq_addr),
+      .mq_port        (1'b0),
       .mq_beats       (mq_beats),
       .mq_weight      (mq_weight),
       .mq_mode        (mq_mode),
@@ -980,8 +987,14 @@ module vd_top #(
       .ar_entry       (ar_entry),
       .ar_addr        (ar_addr),
       .ar_beats       (ar_beats),
-      .ar_start       (ar_start),
-      .ar_start_entry (ar_start_entry),
+      .ar_port        (ar_port),
+      .ar_start0      (ar_start0),
+      .ar_start0_entry(ar_start0_entry),
+      .ar_start1      (ar_start1),
+      .ar_start1_entry(ar_start1_entry),
+      .wd_valid       (wd_valid),
+      .wd_ready       (wd_ready),
+      .wd_entry       (wd_entry),
       .rb_valid       (rb_valid),
       .rb_ready       (rb_ready),
       .rb_entry       (rb_entry),
@@ -989,7 +1002,7 @@ module vd_top #(
       .rb_data        (rb_data),
       .rb_err         (rb_err),
       .rb_last        (rb_last),
-      .row_hold       (evt_row_hold),
+      .row_pause      (row_pause),
       .rb_load        (rb_load),
       .rb_load_entry  (rb_load_entry),
       .pb_valid       (wb_valid),
@@ -1064,32 +1077,62 @@ module vd_top #(
       .pb_last  (pb_last)
   );
 
+  // Row port 1 holds its slices on a copy of its own, which a one-port build does not have.
+  wire axi_rd1_port_rst_n;
+
+  generate
+    if (ROW_PORTS == 2) begin : g_row1_rst
+      (* keep *) reg axi_rd1_rst_n_reg;
+
+      always @(posedge clk) begin
+        axi_rd1_rst_n_reg <= first_rst_n_reg;
+      end
+
+      assign axi_rd1_port_rst_n = rst_n && first_rst_n_reg && axi_rd1_rst_n_reg;
+    end else begin : g_row1_no_rst
+      assign axi_rd1_port_rst_n = 1'b0;
+    end
+  endgenerate
+
   // ROW READ MASTER
   vd_axi_rd #(
-      .NUM_READS(NUM_READS)
+      .NUM_READS(NUM_READS),
+      .ROW_PORTS(ROW_PORTS)
   ) u_axi_rd (
-      .clk              (clk),
-      .rst_n            (axi_rd_rst_n_reg),
-      .port_rst_n       (axi_rd_port_rst_n),
-      .ar_valid         (ar_valid),
-      .ar_ready         (ar_ready),
-      .ar_entry         (ar_entry),
-      .ar_addr          (ar_addr),
-      .ar_beats         (ar_beats),
-      .rb_valid         (rb_valid),
-      .rb_ready         (rb_ready),
-      .rb_entry         (rb_entry),
-      .rb_beat          (rb_beat),
-      .rb_data          (rb_data),
-      .rb_err           (rb_err),
-      .rb_last          (rb_last),
-      .rb_load          (rb_load),
-      .rb_load_entry    (rb_load_entry),
-      .ar_start         (ar_start),
-      .ar_start_entry   (ar_start_entry),
-      .row_hold         (evt_row_hold),
-      .evt_row_ar       (evt_row_ar),
-      .evt_row_beat     (evt_row_beat),
+      .clk               (clk),
+      .rst_n             (axi_rd_rst_n_reg),
+      .port_rst_n0       (axi_rd_port_rst_n),
+      .port_rst_n1       (axi_rd1_port_rst_n),
+      .abort             (abort),
+      .ar_valid          (ar_valid),
+      .ar_ready          (ar_ready),
+      .ar_entry          (ar_entry),
+      .ar_addr           (ar_addr),
+      .ar_beats          (ar_beats),
+      .ar_port           (ar_port),
+      .rb_valid          (rb_valid),
+      .rb_ready          (rb_ready),
+      .rb_entry          (rb_entry),
+      .rb_beat           (rb_beat),
+      .rb_data           (rb_data),
+      .rb_err            (rb_err),
+      .rb_last           (rb_last),
+      .rb_load           (rb_load),
+      .rb_load_entry     (rb_load_entry),
+      .ar_start0         (ar_start0),
+      .ar_start0_entry   (ar_start0_entry),
+      .ar_start1         (ar_start1),
+      .ar_start1_entry   (ar_start1_entry),
+      .wd_valid          (wd_valid),
+      .wd_ready          (wd_ready),
+      .wd_entry          (wd_entry),
+      .row_pause         (row_pause),
+      .evt_row_ar0       (evt_row_ar),
+      .evt_row_ar1       (evt_row_ar1),
+      .evt_row_beat0     (evt_row_beat),
+      .evt_row_beat1     (evt_row_beat1),
+      .evt_row_hold0     (evt_row_hold),
+      .evt_row_hold1     (evt_row_hold1),
       .m_axi_row0_arid   (m_axi_row0_arid),
       .m_axi_row0_araddr (m_axi_row0_araddr),
       .m_axi_row0_arlen  (m_axi_row0_arlen),
@@ -1102,18 +1145,26 @@ module vd_top #(
       .m_axi_row0_rresp  (m_axi_row0_rresp),
       .m_axi_row0_rlast  (m_axi_row0_rlast),
       .m_axi_row0_rvalid (m_axi_row0_rvalid),
-      .m_axi_row0_rready (m_axi_row0_rready)
+      .m_axi_row0_rready (m_axi_row0_rready),
+      .m_axi_row1_arid   (m_axi_row1_arid),
+      .m_axi_row1_araddr (m_axi_row1_araddr),
+      .m_axi_row1_arlen  (m_axi_row1_arlen),
+      .m_axi_row1_arsize (m_axi_row1_arsize),
+      .m_axi_row1_arburst(m_axi_row1_arburst),
+      .m_axi_row1_arvalid(m_axi_row1_arvalid),
+      .m_axi_row1_arready(m_axi_row1_arready),
+      .m_axi_row1_rid    (m_axi_row1_rid),
+      .m_axi_row1_rdata  (m_axi_row1_rdata),
+      .m_axi_row1_rresp  (m_axi_row1_rresp),
+      .m_axi_row1_rlast  (m_axi_row1_rlast),
+      .m_axi_row1_rvalid (m_axi_row1_rvalid),
+      .m_axi_row1_rready (m_axi_row1_rready)
   );
 
-  // ROW PORT 1
-  // Port 1 carries no reads yet, so its outputs are held low and its inputs are ignored.
-  assign m_axi_row1_arid    = 8'd0;
-  assign m_axi_row1_araddr  = 64'd0;
-  assign m_axi_row1_arlen   = 8'd0;
-  assign m_axi_row1_arsize  = `VD_AXI_SIZE_64B;
-  assign m_axi_row1_arburst = `VD_AXI_BURST_INCR;
-  assign m_axi_row1_arvalid = 1'b0;
-  assign m_axi_row1_rready  = 1'b0;
+  // The register file counts port 0 alone for now.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_row1_events = &{1'b0, evt_row_ar1, evt_row_beat1, evt_row_hold1};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // POOLING UNIT
   vd_pool #(

@@ -37,13 +37,16 @@ proc take_ports {ports patterns} {
   return $matched
 }
 
-proc reference_options {pattern} {
-  set cells [get_cells -quiet $pattern]
-  if {[llength $cells]} {
-    return [list -reference_pin [get_pins [get_full_name [lindex $cells 0]]/CLK]]
+# The first pattern that matches a flop gives the reference.
+proc reference_options {patterns} {
+  foreach pattern $patterns {
+    set cells [get_cells -quiet $pattern]
+    if {[llength $cells]} {
+      return [list -reference_pin [get_pins [get_full_name [lindex $cells 0]]/CLK]]
+    }
   }
   if {[info exists ::env(PLATFORM)]} {
-    error "no reference flop matches $pattern"
+    error "no reference flop matches $patterns"
   }
   return {}
 }
@@ -52,15 +55,20 @@ proc reference_options {pattern} {
 # ports from the ideal clock.
 set handshake_names {
   s_axil_awvalid s_axil_wvalid s_axil_arvalid s_axil_bready s_axil_rready
-  m_axi_row0_arready m_axi_row0_rvalid m_axi_arready m_axi_rvalid m_axi_awready m_axi_wready
+  m_axi_row0_arready m_axi_row0_rvalid m_axi_row1_arready m_axi_row1_rvalid
+  m_axi_arready m_axi_rvalid m_axi_awready m_axi_wready
   m_axi_bvalid rst_n
 }
 set input_min 0.05
 set output_max 0.60
 set taken_names(clk) 1
+# A one-port build has no port 1 slice and times port 1 from port 0's.
 foreach {patterns reference} {
   {m_axi_row0_*}
-  {u_axi_rd.u_r_slice.out_valid_reg*}
+  {u_axi_rd.u_port0.u_r_slice.out_valid_reg*}
+
+  {m_axi_row1_*}
+  {u_axi_rd.g_port1.u_port1.u_r_slice.out_valid_reg* u_axi_rd.u_port0.u_r_slice.out_valid_reg*}
 
   {m_axi_aw* m_axi_ar* m_axi_w* m_axi_b* m_axi_rdata* m_axi_rid* m_axi_rresp* m_axi_rlast
     m_axi_rvalid m_axi_rready}

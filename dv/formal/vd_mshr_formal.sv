@@ -20,6 +20,12 @@ module vd_mshr_formal #(
     input wire                   rq_epoch,
     input wire [            1:0] rq_fctx_pick,
     input wire                   ar_ready,
+    input wire                   start0_valid,
+    input wire [`VD_ENTRY_W-1:0] start0_entry,
+    input wire                   start1_valid,
+    input wire [`VD_ENTRY_W-1:0] start1_entry,
+    input wire                   wd_valid,
+    input wire [`VD_ENTRY_W-1:0] wd_entry,
     input wire                   beat_load,
     input wire [`VD_ENTRY_W-1:0] beat_load_entry,
     input wire                   beat_load_err,
@@ -34,9 +40,11 @@ module vd_mshr_formal #(
   localparam ROW_BYTES = 64 * ROW_BEATS;
 
   // REQUEST FIELDS
-  // Two rows of one table, so merges, closes and reuse of entries all meet.
+  // Two rows of one table, so merges, closes and reuse of entries all meet. Row 1 is placed on
+  // port 1.
   wire [    `VD_ROW_W-1:0] rq_row = {{(`VD_ROW_W - 1) {1'b0}}, rq_row_pick};
   wire [   `VD_ADDR_W-1:0] rq_addr = ROW_BYTES * rq_row;
+  wire                     rq_port = rq_row_pick;
   reg  [    `VD_GEN_W-1:0] rq_gen;
   wire [    `VD_WGT_W-1:0] rq_weight = {2'b00, rq_slot};
   wire [   `VD_MODE_W-1:0] rq_mode = `VD_MODE_SUM;
@@ -55,6 +63,8 @@ module vd_mshr_formal #(
   wire [  `VD_ENTRY_W-1:0] ar_entry;
   wire [   `VD_ADDR_W-1:0] ar_addr;
   wire [  `VD_BEATS_W-1:0] ar_beats;
+  wire                     ar_port;
+  wire                     wd_ready;
   wire                     rb_load;
   wire                     rb_valid;
   wire [  `VD_ENTRY_W-1:0] rb_entry;
@@ -63,7 +73,7 @@ module vd_mshr_formal #(
   wire [   `VD_BEAT_W-1:0] rb_beat;
   wire [`VD_ROWDATA_W-1:0] rb_data;
   wire                     rb_last;
-  wire                     row_hold;
+  wire                     row_pause;
   wire                     pb_valid;
   wire [   `VD_SLOT_W-1:0] pb_slot;
   wire [    `VD_GEN_W-1:0] pb_gen;
@@ -107,6 +117,7 @@ module vd_mshr_formal #(
       .mq_table       ({`VD_TBL_W{1'b0}}),
       .mq_row         (rq_row),
       .mq_addr        (rq_addr),
+      .mq_port        (rq_port),
       .mq_beats       (BEATS),
       .mq_weight      (rq_weight),
       .mq_mode        (rq_mode),
@@ -120,8 +131,14 @@ module vd_mshr_formal #(
       .ar_entry       (ar_entry),
       .ar_addr        (ar_addr),
       .ar_beats       (ar_beats),
-      .ar_start       (ar_valid && ar_ready),
-      .ar_start_entry (ar_entry),
+      .ar_port        (ar_port),
+      .ar_start0      (start0_valid),
+      .ar_start0_entry(start0_entry),
+      .ar_start1      (start1_valid),
+      .ar_start1_entry(start1_entry),
+      .wd_valid       (wd_valid),
+      .wd_ready       (wd_ready),
+      .wd_entry       (wd_entry),
       .rb_valid       (rb_valid),
       .rb_ready       (rb_ready),
       .rb_entry       (rb_entry),
@@ -129,7 +146,7 @@ module vd_mshr_formal #(
       .rb_data        (rb_data),
       .rb_err         (rb_err),
       .rb_last        (rb_last),
-      .row_hold       (row_hold),
+      .row_pause      (row_pause),
       .rb_load        (rb_load),
       .rb_load_entry  (beat_load_entry),
       .pb_valid       (pb_valid),
@@ -183,9 +200,15 @@ module vd_mshr_formal #(
   wire pb_current = (pb_gen == rq_gen);
 
   // MEMORY SIDE
-  // Each issued read loads its beats in order under its own ID, interleaved with other IDs,
-  // into a beat register that holds its beat until the walker takes it.
+  // A read taken from the AR register waits in its port's queue until its first burst starts
+  // it, on either port and on both in one cycle. An abort lets the reads still waiting be
+  // withdrawn one at a time. A started read loads its beats in order under its own ID,
+  // interleaved with other IDs, into a beat register that holds its beat until the walker
+  // takes it.
   reg [NUM_READS-1:0] read_busy;  // beats still to load
+  reg [NUM_READS-1:0] read_started;
+  reg [NUM_READS-1:0] read_port;
+  reg [NUM_READS-1:0] withdrawable;  // waiting at the last abort and not started since
   reg read_row[NUM_READS];
   reg [`VD_BEAT_W-1:0] read_next[NUM_READS];
   reg beat_valid;
@@ -197,22 +220,61 @@ module vd_mshr_formal #(
   wire [$clog2(NUM_READS)-1:0] load_index = beat_load_entry[$clog2(NUM_READS)-1:0];
   wire [$clog2(NUM_READS)-1:0] rb_index = rb_entry[$clog2(NUM_READS)-1:0];
   wire beat_free = !beat_valid || rb_ready;
-  assign rb_load  = beat_load && beat_free;
+  assign rb_load = beat_load && beat_free;
 
   assign rb_valid = beat_valid;
   assign rb_entry = beat_entry;
-  assign rb_err   = beat_err;
-  assign rb_beat  = beat_number;
-  assign rb_last  = (beat_number == LAST_BEAT);
-  assign rb_data  = {{(`VD_ROWDATA_W - 1 - `VD_BEAT_W) {1'b0}}, beat_row, beat_number};
-  assign row_hold = rb_valid && !rb_ready;
+  assign rb_err = beat_err;
+  assign rb_beat = beat_number;
+  assign rb_last = (beat_number == LAST_BEAT);
+  assign rb_data = {{(`VD_ROWDATA_W - 1 - `VD_BEAT_W) {1'b0}}, beat_row, beat_number};
+  assign row_pause = rb_valid && !rb_ready;
 
   wire ar_taken = ar_valid && ar_ready;
   wire rb_taken = rb_valid && rb_ready;
+  wire wd_taken = wd_valid && wd_ready;
   wire [$clog2(NUM_READS)-1:0] ar_index = ar_entry[$clog2(NUM_READS)-1:0];
+  wire [$clog2(NUM_READS)-1:0] start0_index = start0_entry[$clog2(NUM_READS)-1:0];
+  wire [$clog2(NUM_READS)-1:0] start1_index = start1_entry[$clog2(NUM_READS)-1:0];
+  wire [$clog2(NUM_READS)-1:0] wd_index = wd_entry[$clog2(NUM_READS)-1:0];
   wire load_last = (read_next[load_index] == LAST_BEAT);
 
+  // A start may come in the cycle its read is taken, which keeps the watchdog runs as short as
+  // they were with the read master left out.
+  wire start0_waits = read_busy[start0_index] && !read_started[start0_index] &&
+      !read_port[start0_index];
+  wire start0_now = ar_taken && (ar_index == start0_index) && !ar_port;
+  wire start1_waits = read_busy[start1_index] && !read_started[start1_index] &&
+      read_port[start1_index];
+  wire start1_now = ar_taken && (ar_index == start1_index) && ar_port;
+
   integer e;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_started <= {NUM_READS{1'b0}};
+      withdrawable <= {NUM_READS{1'b0}};
+    end else begin
+      if (abort) begin
+        withdrawable <= read_busy & ~read_started;
+      end
+      if (ar_taken) begin
+        read_started[ar_index] <= 1'b0;
+        read_port[ar_index]    <= ar_port;
+      end
+      if (start0_valid) begin
+        read_started[start0_index] <= 1'b1;
+        withdrawable[start0_index] <= 1'b0;
+      end
+      if (start1_valid) begin
+        read_started[start1_index] <= 1'b1;
+        withdrawable[start1_index] <= 1'b0;
+      end
+      if (wd_taken) begin
+        withdrawable[wd_index] <= 1'b0;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       read_busy  <= {NUM_READS{1'b0}};
@@ -234,6 +296,9 @@ module vd_mshr_formal #(
         if (load_last) begin
           read_busy[load_index] <= 1'b0;
         end
+      end
+      if (wd_taken) begin
+        read_busy[wd_index] <= 1'b0;
       end
       if (ar_taken) begin
         read_busy[ar_index] <= 1'b1;
@@ -353,6 +418,8 @@ module vd_mshr_formal #(
   reg [1:0] rq_fctx_last;
   reg wdog_first;
   reg wdog_set = 1'b0;
+  reg wd_hold;
+  reg [`VD_ENTRY_W-1:0] wd_entry_last;
 
   always @(posedge clk) begin
     rq_hold       <= rst_n && !abort && rq_valid && !rq_ready;
@@ -361,6 +428,8 @@ module vd_mshr_formal #(
     rq_fill_last  <= rq_fill;
     rq_epoch_last <= rq_epoch;
     rq_fctx_last  <= rq_fctx_pick;
+    wd_hold       <= rst_n && !abort && wd_valid && !wd_ready;
+    wd_entry_last <= wd_entry;
     if (!wdog_set) begin
       wdog_first <= wdog_on;
       wdog_set   <= 1'b1;
@@ -380,7 +449,21 @@ module vd_mshr_formal #(
       assume (rq_fctx_pick == rq_fctx_last);
     end
     if (beat_load) begin
-      assume ((beat_load_entry < entry_limit) && read_busy[load_index]);
+      assume ((beat_load_entry < entry_limit) && read_busy[load_index] && read_started[load_index]);
+    end
+    if (start0_valid) begin
+      assume ((start0_entry < entry_limit) && (start0_waits || start0_now));
+    end
+    if (start1_valid) begin
+      assume ((start1_entry < entry_limit) && (start1_waits || start1_now));
+    end
+    if (wd_valid) begin
+      assume ((wd_entry < entry_limit) && withdrawable[wd_index] && read_busy[wd_index]);
+      assume (!(start0_valid && (start0_index == wd_index)));
+      assume (!(start1_valid && (start1_index == wd_index)));
+    end
+    if (wd_hold) begin
+      assume (wd_valid && (wd_entry == wd_entry_last));
     end
     if (WDOG_FOCUS != 0) begin
       assume (!beat_load_err && !oldest_valid && pb_ready);
@@ -448,10 +531,20 @@ module vd_mshr_formal #(
     end
   end
 
-  // Reads go out only for a row that a requester is waiting for.
+  // Reads go out only for a row that a requester is waiting for, each on its row's port. The
+  // AR register is empty after an abort.
+  reg abort_last;
   always @(posedge clk) begin
+    abort_last <= abort;
+  end
+
+  always @(posedge clk) begin
+    if (checking && abort_last) begin
+      assert (!ar_valid);
+    end
     if (checking && ar_taken) begin
       assert (ar_beats == BEATS);
+      assert (ar_port == ar_addr[$clog2(ROW_BYTES)]);
       assert (ar_entry < entry_limit);
       assert (!read_busy[ar_index]);
       assert (!(beat_valid && (beat_entry == ar_entry)));
@@ -489,6 +582,9 @@ module vd_mshr_formal #(
       always @(posedge clk) begin
         if (checking) begin
           cover (rb_taken && dut.entry_stale[rb_index]);
+          cover (wd_taken);
+          cover (start0_valid && start1_valid);
+          cover (dut.ar_cancel_reg);
         end
       end
     end

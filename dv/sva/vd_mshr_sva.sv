@@ -25,6 +25,17 @@ module vd_mshr_sva #(
     input logic [  `VD_ENTRY_W-1:0] ar_entry,
     input logic [   `VD_ADDR_W-1:0] ar_addr,
     input logic [  `VD_BEATS_W-1:0] ar_beats,
+    input logic                     ar_port,
+    input logic                     ar_start0,
+    input logic [  `VD_ENTRY_W-1:0] ar_start0_entry,
+    input logic                     ar_start1,
+    input logic [  `VD_ENTRY_W-1:0] ar_start1_entry,
+    input logic                     wd_valid,
+    input logic                     wd_ready,
+    input logic [  `VD_ENTRY_W-1:0] wd_entry,
+    input logic                     ar_cancel_reg,
+    input logic [      INDEX_W-1:0] ar_entry_reg,
+    input logic                     event_free,
     input logic                     rb_valid,
     input logic                     rb_ready,
     input logic [      INDEX_W-1:0] rb_index,
@@ -121,21 +132,26 @@ module vd_mshr_sva #(
   ))
   else report("a_no_x");
 
+  // The read in the AR register is taken back at an abort.
   a_ar_held :
-  assert property (disable iff (!rst_n || !rst_q) ar_valid && !ar_ready |=> ar_valid)
+  assert property (disable iff (!rst_n || !rst_q) ar_valid && !ar_ready && !abort |=> ar_valid)
   else report("a_ar_held");
 
   a_ar_stable :
-  assert property (disable iff (!rst_n || !rst_q) ar_valid && !ar_ready |=> $stable(
-      {ar_entry, ar_addr, ar_beats}
+  assert property (disable iff (!rst_n || !rst_q) ar_valid && !ar_ready && !abort |=> $stable(
+      {ar_entry, ar_addr, ar_beats, ar_port}
   ))
   else report("a_ar_stable");
 
   a_ar_known :
   assert property (disable iff (!rst_n || !rst_q) ar_valid |-> !$isunknown(
-      {ar_entry, ar_addr, ar_beats}
+      {ar_entry, ar_addr, ar_beats, ar_port}
   ))
   else report("a_ar_known");
+
+  a_ar_cancelled :
+  assert property (disable iff (!rst_n || !rst_q) abort |=> !ar_valid)
+  else report("a_ar_cancelled");
 
   a_pb_held :
   assert property (disable iff (!rst_n || !rst_q) pb_valid && !pb_ready |=> pb_valid)
@@ -229,6 +245,32 @@ module vd_mshr_sva #(
   a_beat_issued :
   assert property (disable iff (!rst_n || !rst_q) rb_valid |-> entry_used[rb_index] && issued_reg[rb_index])
   else report("a_beat_issued");
+
+  // WITHDRAWN AND CANCELLED READS
+  // Their entries went stale at the abort and never started, so they wait for no response.
+  a_withdraw_stale :
+  assert property (disable iff (!rst_n || !rst_q) wd_valid && wd_ready |->
+                   int'(wd_entry) < NUM_READS && entry_stale[wd_entry[INDEX_W-1:0]] &&
+                   !issued_reg[wd_entry[INDEX_W-1:0]])
+  else report("a_withdraw_stale");
+
+  a_cancel_stale :
+  assert property (disable iff (!rst_n || !rst_q) ar_cancel_reg |->
+                   entry_stale[ar_entry_reg] && !issued_reg[ar_entry_reg])
+  else report("a_cancel_stale");
+
+  // The free list takes one entry a cycle, and the walker's frees never wait.
+  a_free_one_source :
+  assert property (disable iff (!rst_n || !rst_q) wd_valid && wd_ready |-> !event_free && !ar_cancel_reg)
+  else report("a_free_one_source");
+
+  a_start_used :
+  assert property (disable iff (!rst_n || !rst_q)
+                   (ar_start0 |-> int'(ar_start0_entry) < NUM_READS &&
+                    entry_used[ar_start0_entry[INDEX_W-1:0]]) and
+                   (ar_start1 |-> int'(ar_start1_entry) < NUM_READS &&
+                    entry_used[ar_start1_entry[INDEX_W-1:0]]))
+  else report("a_start_used");
 
   a_issue_live :
   assert property (disable iff (!rst_n || !rst_q) ar_issue |-> entry_used[ar_queue_entry] && !entry_stale[ar_queue_entry])
@@ -387,6 +429,7 @@ module vd_mshr_sva #(
       id_busy <= '0;
     end else begin
       if (rb_valid && rb_ready && rb_last) id_busy[rb_index] <= 1'b0;
+      if (wd_valid && wd_ready) id_busy[wd_entry[INDEX_W-1:0]] <= 1'b0;
       if (ar_valid && ar_ready && int'(ar_entry) < NUM_READS)
         id_busy[ar_entry[INDEX_W-1:0]] <= 1'b1;
     end
@@ -465,6 +508,12 @@ module vd_mshr_sva #(
 
   c_timeout_walk :
   cover property (@(posedge clk) disable iff (!rst_n || !rst_q) timeout_valid && timeout_pop);
+
+  c_withdraw_waits :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) wd_valid && !wd_ready);
+
+  c_ar_cancelled :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) ar_cancel_reg);
 
 endmodule
 
@@ -803,6 +852,17 @@ bind vd_mshr vd_mshr_sva #(
     .ar_entry         (ar_entry),
     .ar_addr          (ar_addr),
     .ar_beats         (ar_beats),
+    .ar_port          (ar_port),
+    .ar_start0        (ar_start0),
+    .ar_start0_entry  (ar_start0_entry),
+    .ar_start1        (ar_start1),
+    .ar_start1_entry  (ar_start1_entry),
+    .wd_valid         (wd_valid),
+    .wd_ready         (wd_ready),
+    .wd_entry         (wd_entry),
+    .ar_cancel_reg    (ar_cancel_reg),
+    .ar_entry_reg     (ar_entry_reg),
+    .event_free       (event_free),
     .rb_valid         (rb_valid),
     .rb_ready         (rb_ready),
     .rb_index         (rb_index),

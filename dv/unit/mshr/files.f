@@ -7,6 +7,7 @@ rtl/vd_mshr_cam.v
 rtl/vd_mshr_walk.v
 rtl/vd_mshr.v
 rtl/vd_axi_slice.v
+rtl/vd_axi_rd_port.v
 rtl/vd_axi_rd.v
 dv/sva/vd_fifo_sva.sv
 dv/sva/vd_ram_1r1w_sva.sv

@@ -2,7 +2,8 @@
 `include "vd_defines.vh"
 
 module tb_mshr #(
-    parameter NUM_READS = 32
+    parameter NUM_READS = 32,
+    parameter ROW_PORTS = 2
 );
 
   localparam NUM_SLOTS = 64;
@@ -16,6 +17,11 @@ module tb_mshr #(
   localparam [7:0] CAUSE_TIMEOUT = 8'(1 << `VD_CAUSE_ROW_TIMEOUT);
   // Input buffer and stage 2 of the tracker hold requests beyond its nodes.
   localparam PIPE_REQUESTS = 3;
+  // Row ARs a port may still accept from the abort cycle on: its AR slice and a split's second
+  // half
+  localparam ABORT_ARS = 3;
+  // Beats of the other port that the arbiter can let ahead of a beat in a port's slice
+  localparam OTHER_PORT_BEATS = (ROW_PORTS == 2) ? 2 : 0;
 
   // REQUEST STATES
   localparam REQ_QUEUED = 0;
@@ -45,6 +51,7 @@ module tb_mshr #(
   reg  [    `VD_TBL_W-1:0] mq_table;
   reg  [    `VD_ROW_W-1:0] mq_row;
   reg  [   `VD_ADDR_W-1:0] mq_addr;
+  reg                      mq_port;
   reg  [  `VD_BEATS_W-1:0] mq_beats;
   reg  [    `VD_WGT_W-1:0] mq_weight;
   reg  [   `VD_MODE_W-1:0] mq_mode;
@@ -58,6 +65,7 @@ module tb_mshr #(
   wire [  `VD_ENTRY_W-1:0] ar_entry;
   wire [   `VD_ADDR_W-1:0] ar_addr;
   wire [  `VD_BEATS_W-1:0] ar_beats;
+  wire                     ar_port;
   wire                     rb_valid;
   wire                     rb_ready;
   wire [  `VD_ENTRY_W-1:0] rb_entry;
@@ -65,9 +73,14 @@ module tb_mshr #(
   wire [`VD_ROWDATA_W-1:0] rb_data;
   wire                     rb_err;
   wire                     rb_last;
-  wire                     row_hold;
-  wire                     ar_start;
-  wire [  `VD_ENTRY_W-1:0] ar_start_entry;
+  wire                     row_pause;
+  wire                     ar_start0;
+  wire [  `VD_ENTRY_W-1:0] ar_start0_entry;
+  wire                     ar_start1;
+  wire [  `VD_ENTRY_W-1:0] ar_start1_entry;
+  wire                     wd_valid;
+  wire                     wd_ready;
+  wire [  `VD_ENTRY_W-1:0] wd_entry;
   wire                     rb_load;
   wire [  `VD_ENTRY_W-1:0] rb_load_entry;
   wire                     fb_valid;
@@ -94,21 +107,24 @@ module tb_mshr #(
   wire                     pb_last;
   wire                     evt_merge;
   wire                     evt_expire;
-  wire                     evt_row_ar;
-  wire                     evt_row_beat;
-  wire [  `VD_ENTRY_W-1:0] m_axi_row0_arid;
-  wire [   `VD_ADDR_W-1:0] m_axi_row0_araddr;
-  wire [              7:0] m_axi_row0_arlen;
-  wire [              2:0] m_axi_row0_arsize;
-  wire [              1:0] m_axi_row0_arburst;
-  wire                     m_axi_row0_arvalid;
-  reg                      m_axi_row0_arready;
-  reg  [  `VD_ENTRY_W-1:0] m_axi_row0_rid;
-  reg  [`VD_ROWDATA_W-1:0] m_axi_row0_rdata;
-  reg  [              1:0] m_axi_row0_rresp;
-  reg                      m_axi_row0_rlast;
-  reg                      m_axi_row0_rvalid;
-  wire                     m_axi_row0_rready;
+  wire                     evt_row_ar      [2];
+  wire                     evt_row_beat    [2];
+  wire                     evt_row_hold    [2];
+
+  // ROW PORTS
+  wire [  `VD_ENTRY_W-1:0] arid            [2];
+  wire [   `VD_ADDR_W-1:0] araddr          [2];
+  wire [              7:0] arlen           [2];
+  wire [              2:0] arsize          [2];
+  wire [              1:0] arburst         [2];
+  wire                     arvalid         [2];
+  reg                      arready         [2];
+  reg  [  `VD_ENTRY_W-1:0] rid             [2];
+  reg  [`VD_ROWDATA_W-1:0] rdata           [2];
+  reg  [              1:0] rresp           [2];
+  reg                      rlast           [2];
+  reg                      rvalid          [2];
+  wire                     rready          [2];
 
   vd_mshr #(
       .NUM_READS(NUM_READS)
@@ -129,6 +145,7 @@ module tb_mshr #(
       .mq_table       (mq_table),
       .mq_row         (mq_row),
       .mq_addr        (mq_addr),
+      .mq_port        (mq_port),
       .mq_beats       (mq_beats),
       .mq_weight      (mq_weight),
       .mq_mode        (mq_mode),
@@ -142,8 +159,14 @@ module tb_mshr #(
       .ar_entry       (ar_entry),
       .ar_addr        (ar_addr),
       .ar_beats       (ar_beats),
-      .ar_start       (ar_start),
-      .ar_start_entry (ar_start_entry),
+      .ar_port        (ar_port),
+      .ar_start0      (ar_start0),
+      .ar_start0_entry(ar_start0_entry),
+      .ar_start1      (ar_start1),
+      .ar_start1_entry(ar_start1_entry),
+      .wd_valid       (wd_valid),
+      .wd_ready       (wd_ready),
+      .wd_entry       (wd_entry),
       .rb_valid       (rb_valid),
       .rb_ready       (rb_ready),
       .rb_entry       (rb_entry),
@@ -151,7 +174,7 @@ module tb_mshr #(
       .rb_data        (rb_data),
       .rb_err         (rb_err),
       .rb_last        (rb_last),
-      .row_hold       (row_hold),
+      .row_pause      (row_pause),
       .rb_load        (rb_load),
       .rb_load_entry  (rb_load_entry),
       .pb_valid       (pb_valid),
@@ -181,43 +204,69 @@ module tb_mshr #(
   );
 
   vd_axi_rd #(
-      .NUM_READS(NUM_READS)
+      .NUM_READS(NUM_READS),
+      .ROW_PORTS(ROW_PORTS)
   ) u_axi_rd (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .port_rst_n       (rst_n),
-      .ar_valid         (ar_valid),
-      .ar_ready         (ar_ready),
-      .ar_entry         (ar_entry),
-      .ar_addr          (ar_addr),
-      .ar_beats         (ar_beats),
-      .rb_valid         (rb_valid),
-      .rb_ready         (rb_ready),
-      .rb_entry         (rb_entry),
-      .rb_beat          (rb_beat),
-      .rb_data          (rb_data),
-      .rb_err           (rb_err),
-      .rb_last          (rb_last),
-      .rb_load          (rb_load),
-      .rb_load_entry    (rb_load_entry),
-      .ar_start         (ar_start),
-      .ar_start_entry   (ar_start_entry),
-      .row_hold         (row_hold),
-      .evt_row_ar       (evt_row_ar),
-      .evt_row_beat     (evt_row_beat),
-      .m_axi_row0_arid   (m_axi_row0_arid),
-      .m_axi_row0_araddr (m_axi_row0_araddr),
-      .m_axi_row0_arlen  (m_axi_row0_arlen),
-      .m_axi_row0_arsize (m_axi_row0_arsize),
-      .m_axi_row0_arburst(m_axi_row0_arburst),
-      .m_axi_row0_arvalid(m_axi_row0_arvalid),
-      .m_axi_row0_arready(m_axi_row0_arready),
-      .m_axi_row0_rid    (m_axi_row0_rid),
-      .m_axi_row0_rdata  (m_axi_row0_rdata),
-      .m_axi_row0_rresp  (m_axi_row0_rresp),
-      .m_axi_row0_rlast  (m_axi_row0_rlast),
-      .m_axi_row0_rvalid (m_axi_row0_rvalid),
-      .m_axi_row0_rready (m_axi_row0_rready)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .port_rst_n0       (rst_n),
+      .port_rst_n1       (rst_n),
+      .abort             (abort),
+      .ar_valid          (ar_valid),
+      .ar_ready          (ar_ready),
+      .ar_entry          (ar_entry),
+      .ar_addr           (ar_addr),
+      .ar_beats          (ar_beats),
+      .ar_port           (ar_port),
+      .rb_valid          (rb_valid),
+      .rb_ready          (rb_ready),
+      .rb_entry          (rb_entry),
+      .rb_beat           (rb_beat),
+      .rb_data           (rb_data),
+      .rb_err            (rb_err),
+      .rb_last           (rb_last),
+      .rb_load           (rb_load),
+      .rb_load_entry     (rb_load_entry),
+      .ar_start0         (ar_start0),
+      .ar_start0_entry   (ar_start0_entry),
+      .ar_start1         (ar_start1),
+      .ar_start1_entry   (ar_start1_entry),
+      .wd_valid          (wd_valid),
+      .wd_ready          (wd_ready),
+      .wd_entry          (wd_entry),
+      .row_pause         (row_pause),
+      .evt_row_ar0       (evt_row_ar[0]),
+      .evt_row_ar1       (evt_row_ar[1]),
+      .evt_row_beat0     (evt_row_beat[0]),
+      .evt_row_beat1     (evt_row_beat[1]),
+      .evt_row_hold0     (evt_row_hold[0]),
+      .evt_row_hold1     (evt_row_hold[1]),
+      .m_axi_row0_arid   (arid[0]),
+      .m_axi_row0_araddr (araddr[0]),
+      .m_axi_row0_arlen  (arlen[0]),
+      .m_axi_row0_arsize (arsize[0]),
+      .m_axi_row0_arburst(arburst[0]),
+      .m_axi_row0_arvalid(arvalid[0]),
+      .m_axi_row0_arready(arready[0]),
+      .m_axi_row0_rid    (rid[0]),
+      .m_axi_row0_rdata  (rdata[0]),
+      .m_axi_row0_rresp  (rresp[0]),
+      .m_axi_row0_rlast  (rlast[0]),
+      .m_axi_row0_rvalid (rvalid[0]),
+      .m_axi_row0_rready (rready[0]),
+      .m_axi_row1_arid   (arid[1]),
+      .m_axi_row1_araddr (araddr[1]),
+      .m_axi_row1_arlen  (arlen[1]),
+      .m_axi_row1_arsize (arsize[1]),
+      .m_axi_row1_arburst(arburst[1]),
+      .m_axi_row1_arvalid(arvalid[1]),
+      .m_axi_row1_arready(arready[1]),
+      .m_axi_row1_rid    (rid[1]),
+      .m_axi_row1_rdata  (rdata[1]),
+      .m_axi_row1_rresp  (rresp[1]),
+      .m_axi_row1_rlast  (rlast[1]),
+      .m_axi_row1_rvalid (rvalid[1]),
+      .m_axi_row1_rready (rready[1])
   );
 
   // MODEL OBJECTS
@@ -229,6 +278,7 @@ module tb_mshr #(
     bit [           5:0] table_id;
     bit [ `VD_ROW_W-1:0] row;
     bit [`VD_ADDR_W-1:0] addr;
+    bit                  port;
     int                  beats;
     bit [ `VD_FMT_W-1:0] fmt;
     bit [`VD_FRAC_W-1:0] frac;
@@ -238,6 +288,7 @@ module tb_mshr #(
     int             serial;
     row_c           row;
     int             id;
+    int             port;
     longint         ar_cycle;
     longint         ar_counted;
     longint         latency;
@@ -294,118 +345,137 @@ module tb_mshr #(
   endclass
 
   // MODEL STATE
-  row_c                      rows                  [        $];
-  row_c                      row_by_addr           [longint];
-  read_c                     reads                 [int];
-  read_c                     reads_of_row          [int]       [$];
-  burst_c                    bursts                [NUM_READS] [$];
-  read_c                     rb_side               [NUM_READS] [$];
-  read_c                     split_open            [NUM_READS];
-  bit                        hold_rows             [int];
-  bit                        bad_rows              [int];
-  bit                        bad_first_rows        [int];
-  request_c                  tokens                [int];
-  request_c                  send_q                [        $];
-  bag_c                      bags                  [        $];
-  bit                        slot_busy             [NUM_SLOTS];
-  row_c                      hot                   [        $];
+  row_c rows[$];
+  row_c row_by_addr[longint];
+  read_c reads[int];
+  read_c reads_of_row[int][$];
+  burst_c bursts[NUM_READS][$];
+  read_c rb_side[NUM_READS][$];
+  read_c split_open[NUM_READS];
+  bit hold_rows[int];
+  bit bad_rows[int];
+  bit bad_first_rows[int];
+  request_c tokens[int];
+  request_c send_q[$];
+  bag_c bags[$];
+  bit slot_busy[NUM_SLOTS];
+  row_c hot[$];
 
-  int                        errors;
-  int                        checks;
-  longint                    cycle;
-  longint                    counted;
-  bit                        port_hold_last = 0;
-  bit                        port_ar_last = 0;
-  bit                        port_beat_last = 0;
-  int                        next_serial;
-  int                        next_request;
-  int                        next_bag;
-  bit       [ `VD_GEN_W-1:0] gen;
+  int errors;
+  int checks;
+  longint cycle;
+  longint counted;
+  bit pause_last = 0;
+  bit port_hold_last[2];
+  bit port_ar_last[2];
+  bit port_beat_last[2];
+  int next_serial;
+  int next_request;
+  int next_bag;
+  bit [`VD_GEN_W-1:0] gen;
 
   // FILL MODEL
-  request_c                  entry_owner           [NUM_READS];
-  bit                        entry_fill            [NUM_READS];
-  bit                        entry_expired         [NUM_READS];
-  bit                        entry_cleared         [NUM_READS];
-  int                        entry_fb_next         [NUM_READS];
-  bit                        send_epoch;
-  bit                        tracker_epoch;
-  int                        epoch_count;
+  request_c entry_owner[NUM_READS];
+  bit entry_fill[NUM_READS];
+  bit entry_expired[NUM_READS];
+  bit entry_cleared[NUM_READS];
+  int entry_fb_next[NUM_READS];
+  bit send_epoch;
+  bit tracker_epoch;
+  int epoch_count;
 
   // KNOBS
-  int                        ar_ready_pct;
-  int                        r_gap_pct;
-  int                        lat_min;
-  int                        lat_max;
-  int                        late_pct;
-  int                        late_min;
-  int                        late_max;
-  int                        err_read_pct;
-  bit                        freeze;
-  int                        pb_ready_pct;
-  int                        mq_pct;
-  int                        hot_pct;
-  int                        split_pct;
-  int                        beats_max;
-  int                        abort_per_mille;
-  bit                        bound_check;
-  bit                        strict_abort;
-  bit                        oldest_override;
-  bit       [`VD_SLOT_W-1:0] oldest_override_slot;
-  bit                        oldest_override_valid;
-  int                        fill_pct;
-  int                        epoch_pct;
-  bit                        int4_passes;
-  bit                        second_pass;
+  int ar_ready_pct;
+  bit ar_hold[2];  // ARREADY held low
+  bit rate_cap[2];  // one R beat in two cycles
+  int port1_pct;  // rows placed on port 1
+  int r_gap_pct;
+  int lat_min;
+  int lat_max;
+  int late_pct;
+  int late_min;
+  int late_max;
+  int err_read_pct;
+  bit freeze;
+  int pb_ready_pct;
+  int mq_pct;
+  int hot_pct;
+  int split_pct;
+  int beats_max;
+  int abort_per_mille;
+  bit bound_check;
+  bit strict_abort;
+  bit oldest_override;
+  bit [`VD_SLOT_W-1:0] oldest_override_slot;
+  bit oldest_override_valid;
+  int fill_pct;
+  int epoch_pct;
+  bit int4_passes;
+  bit second_pass;
 
   // COUNTERS
-  int                        merges;
-  int                        live_requests;
-  int                        live_reads;
-  int                        live_history          [        2];
-  int                        reads_history         [        2];
-  int                        expiries;
-  int                        row_reads;
-  int                        accepted;
-  int                        outcomes              [        4];
-  int                        aborts;
-  int                        leaks;
-  longint                    abort_cycle;
-  int                        reads_after_abort;
-  int                        max_fanout_seen;
-  int                        bound_checks;
-  longint                    last_bus_beat_cycle;
-  int                        fill_allocs;
-  int                        fill_records;
-  int                        fill_rows;
-  int                        fill_expiries;
-  int                        epoch_changes;
-  int                        header_checks;
+  int merges;
+  int live_requests;
+  int live_reads;
+  int live_history[2];
+  int reads_history[2];
+  int expiries;
+  int row_reads;
+  int accepted;
+  int outcomes[4];
+  int aborts;
+  int leaks;
+  longint abort_cycle;
+  int ars_after_abort[2];
+  int most_ars_after_abort;
+  int wrong_port;
+  int max_fanout_seen;
+  int bound_checks;
+  longint last_bus_beat_cycle;
+  int fill_allocs;
+  int fill_records;
+  int fill_rows;
+  int fill_expiries;
+  int epoch_changes;
+  int header_checks;
 
   // race coverage
-  int                        cov_first_beat_race;
-  int                        cov_expiry_merge;
-  int                        cov_abort_merge;
-  int                        cov_expiry_race;
-  int                        cov_fanout_close;
-  int                        cov_entry_reserve;
-  int                        cov_node_reserve;
-  int                        cov_split;
-  int                        cov_stale_drop;
-  int                        cov_abort_stalled;
-  int                        cov_fill_cleared;
-  int                        cov_merge_fill;
-  int                        cov_fill_split;
-  int                        cov_header_next_cycle;
-  int                        cov_header_merged;
-  int                        cov_header_split;
-  int                        cov_header_error;
-  int                        cov_int4_hold;
+  int cov_first_beat_race;
+  int cov_expiry_merge;
+  int cov_abort_merge;
+  int cov_expiry_race;
+  int cov_fanout_close;
+  int cov_entry_reserve;
+  int cov_node_reserve;
+  int cov_split;
+  int cov_stale_drop;
+  int cov_abort_stalled;
+  int cov_fill_cleared;
+  int cov_merge_fill;
+  int cov_fill_split;
+  int cov_header_next_cycle;
+  int cov_header_merged;
+  int cov_header_split;
+  int cov_header_error;
+  int cov_int4_hold;
+  int cov_both_start;
+  int cov_both_start_lost;
+  int cov_withdraw;
+  int cov_withdraw_both;
+  int cov_ar_cancel;
+  bit queues_full;  // both port queues full in the last cycle
+  int port1_sva_failures = 0;
+  int cov_port_held[2];
+  int cov_queue_full[2];
+  int cov_capped_beats[2];
+  int port_reads[2];
+  int port_expiries[2];
 
   // memory driver state
-  bit                        r_presenting;
-  int                        r_id;
-  bit                        mq_taken;
+  bit r_presenting[2];
+  int r_id[2];
+  longint last_r_cycle[2];
+  bit mq_taken;
 
   // CLOCK AND WATCHDOG
   initial begin
@@ -474,6 +544,7 @@ module tb_mshr #(
     row.table_id = 6'($urandom_range(63, 0));
     row.row      = row.index * 7 + 3;
     row.beats    = beats;
+    row.port     = (ROW_PORTS == 2) && ($urandom_range(99, 0) < port1_pct);
     row.fmt      = 2'(mix64(64'(row.index)) >> 8);
     row.frac     = 5'((mix64(64'(row.index)) >> 16) % (`VD_MAX_FRAC + 1));
     if (crossing && beats > 1) begin
@@ -484,6 +555,13 @@ module tb_mshr #(
     row.addr = 64'h0000_0040_0000_0000 + 64'(row.index) * 64'h2000 + 64'(offset);
     rows.push_back(row);
     row_by_addr[row.addr] = row;
+    return row;
+  endfunction
+
+  function automatic row_c new_row_on(int port, int beats, bit crossing);
+    row_c row;
+    row = new_row(beats, crossing);
+    row.port = (ROW_PORTS == 2) && port != 0;
     return row;
   endfunction
 
@@ -544,6 +622,12 @@ module tb_mshr #(
     return bag;
   endfunction
 
+  // A read the memory holds back until the test releases it
+  function automatic bit hold_entry(bit [`VD_ENTRY_W-1:0] id);
+    if (int'(id) >= NUM_READS || rb_side[id].size() == 0) return 0;
+    return rb_side[id][rb_side[id].size()-1].latency == HOLD;
+  endfunction
+
   function automatic int open_requests();
     return send_q.size() + live_requests;
   endfunction
@@ -553,49 +637,62 @@ module tb_mshr #(
   endfunction
 
   // MEMORY: AR SIDE
-  task automatic take_ar();
+  // Each port answers its own reads. An ID is outstanding on one port at a time, so the bursts
+  // of an ID all belong to the port of its current read.
+  task automatic take_ar(int port);
     int     id;
     int     beats;
     read_c  rd;
     burst_c burst;
     row_c   row;
-    id    = int'(m_axi_row0_arid);
-    beats = int'(m_axi_row0_arlen) + 1;
+    id    = int'(arid[port]);
+    beats = int'(arlen[port]) + 1;
     checks++;
     if (id >= NUM_READS) begin
-      fail($sformatf("ARID %0d beyond the entries", id));
+      fail($sformatf("ARID %0d beyond the entries on port %0d", id, port));
       return;
     end
-    if (m_axi_row0_arsize != 3'd6 || m_axi_row0_arburst != 2'b01 || m_axi_row0_araddr[5:0] != 0)
-      fail("AR size, burst or alignment wrong");
-    if (m_axi_row0_arlen > 7) fail("AR longer than a row");
-    if ((m_axi_row0_araddr & 64'hfff) + 64 * beats > 4096) fail("burst crosses 4 KB");
+    if (arsize[port] != 3'd6 || arburst[port] != 2'b01 || araddr[port][5:0] != 0)
+      fail($sformatf("AR size, burst or alignment wrong on port %0d", port));
+    if (arlen[port] > 7) fail("AR longer than a row");
+    if ((araddr[port] & 64'hfff) + 64 * beats > 4096) fail("burst crosses 4 KB");
+    if (abort || (abort_cycle >= 0 && cycle > abort_cycle)) begin
+      ars_after_abort[port]++;
+      if (ars_after_abort[port] > most_ars_after_abort)
+        most_ars_after_abort = ars_after_abort[port];
+    end
 
     burst = new();
     if (split_open[id] != null) begin
       rd = split_open[id];
       split_open[id] = null;
       burst.first_beat = rd.row.beats - beats;
-      if (m_axi_row0_araddr != ((rd.row.addr | 64'hfff) + 1) ||
+      if (rd.port != port) fail($sformatf("second half of ID %0d on the other port", id));
+      if (araddr[port] != ((rd.row.addr | 64'hfff) + 1) ||
           64'(burst.first_beat) != ((rd.row.addr | 64'hfff) + 1 - rd.row.addr) / 64)
-        fail($sformatf("second half of ID %0d at %h does not continue its row", id, m_axi_row0_araddr
-             ));
+        fail($sformatf("second half of ID %0d at %h does not continue its row", id, araddr[port]));
     end else begin
       if (bursts[id].size() != 0) fail($sformatf("ID %0d reused with beats outstanding", id));
-      if (!row_by_addr.exists(m_axi_row0_araddr)) begin
-        fail($sformatf("AR for unknown address %h", m_axi_row0_araddr));
+      if (!row_by_addr.exists(araddr[port])) begin
+        fail($sformatf("AR for unknown address %h", araddr[port]));
         return;
       end
-      row               = row_by_addr[m_axi_row0_araddr];
+      row               = row_by_addr[araddr[port]];
       rd                = new();
       rd.serial         = next_serial++;
       rd.row            = row;
       rd.id             = id;
+      rd.port           = port;
       rd.ar_cycle       = cycle;
       rd.ar_counted     = counted;
       rd.first_err      = 8;
       rd.first_rb_cycle = -1;
       rd.last_rb_cycle  = -1;
+      if (row.port != port) begin
+        wrong_port++;
+        fail($sformatf("read of row %0d on port %0d, placed on port %0d", row.index, port, row.port
+             ));
+      end
       for (int beat = 0; beat < 8; beat++) begin
         rd.err[beat]  = 0;
         rd.resp[beat] = 2'b00;
@@ -635,13 +732,13 @@ module tb_mshr #(
       reads[rd.serial] = rd;
       reads_of_row[row.index].push_back(rd);
       rb_side[id].push_back(rd);
-      if (abort_cycle >= 0 && cycle > abort_cycle) reads_after_abort++;
       row_reads++;
+      port_reads[port]++;
       live_reads++;
       burst.first_beat = 0;
       if (beats < row.beats) begin
         cov_split++;
-        if (m_axi_row0_araddr + 64 * beats != ((row.addr | 64'hfff) + 1))
+        if (araddr[port] + 64 * beats != ((row.addr | 64'hfff) + 1))
           fail("short burst does not end at the 4 KB boundary");
         split_open[id] = rd;
       end else if (beats != row.beats) begin
@@ -669,45 +766,53 @@ module tb_mshr #(
   endfunction
 
   // MEMORY: R SIDE
-  task automatic take_r();
+  task automatic take_r(int port);
     burst_c burst;
     read_c  rd;
-    burst = bursts[r_id][0];
+    int     id;
+    id    = r_id[port];
+    burst = bursts[id][0];
     rd    = burst.rd;
     burst.sent++;
     rd.bus_beats++;
     last_bus_beat_cycle = cycle;
-    if (burst.sent == burst.beats) void'(bursts[r_id].pop_front());
+    last_r_cycle[port]  = cycle;
+    if (rate_cap[port]) cov_capped_beats[port]++;
+    if (burst.sent == burst.beats) void'(bursts[id].pop_front());
     if (rd.bus_beats == rd.row.beats) begin
       rd.bus_done       = 1;
       rd.last_bus_cycle = cycle;
     end
-    r_presenting = 0;
+    r_presenting[port] = 0;
   endtask
 
-  task automatic drive_r();
+  // A capped port offers a beat at most every other cycle, counted from its last handshake.
+  task automatic drive_r(int port);
     int     ready_ids[$];
     int     id;
     int     beat;
     burst_c burst;
-    if (r_presenting) return;
-    m_axi_row0_rvalid = 0;
+    if (r_presenting[port]) return;
+    rvalid[port] = 0;
     if (freeze || $urandom_range(99, 0) < r_gap_pct) return;
+    if (rate_cap[port] && last_r_cycle[port] >= cycle) return;
     for (int i = 0; i < NUM_READS; i++) begin
-      if (bursts[i].size() != 0 && bursts[i][0].ready_cycle <= cycle) ready_ids.push_back(i);
+      if (bursts[i].size() != 0 && bursts[i][0].rd.port == port &&
+          bursts[i][0].ready_cycle <= cycle)
+        ready_ids.push_back(i);
     end
     if (ready_ids.size() == 0) return;
-    id    = ready_ids[$urandom_range(ready_ids.size() - 1, 0)];
-    burst = bursts[id][0];
-    beat  = burst.first_beat + burst.sent;
-    m_axi_row0_rvalid = 1;
-    m_axi_row0_rid = 8'(id);
-    m_axi_row0_rdata = beat_data(burst.rd.serial, beat, burst.rd.row.addr);
-    if (burst.rd.err[beat]) m_axi_row0_rdata = ~m_axi_row0_rdata;
-    m_axi_row0_rresp = burst.rd.resp[beat];
-    m_axi_row0_rlast = (burst.sent == burst.beats - 1);
-    r_presenting = 1;
-    r_id = id;
+    id           = ready_ids[$urandom_range(ready_ids.size()-1, 0)];
+    burst        = bursts[id][0];
+    beat         = burst.first_beat + burst.sent;
+    rvalid[port] = 1;
+    rid[port]    = 8'(id);
+    rdata[port]  = beat_data(burst.rd.serial, beat, burst.rd.row.addr);
+    if (burst.rd.err[beat]) rdata[port] = ~rdata[port];
+    rresp[port] = burst.rd.resp[beat];
+    rlast[port] = (burst.sent == burst.beats - 1);
+    r_presenting[port] = 1;
+    r_id[port] = id;
   endtask
 
   // BEATS INTO THE TRACKER
@@ -845,7 +950,8 @@ module tb_mshr #(
           fail($sformatf("read %0d delivered data after it must have expired", rd.serial));
         if (bound_check && request.bag.oldest_since <= rd.last_bus_cycle) begin
           bound_checks++;
-          if (cycle - rd.last_bus_cycle > MAX_FANOUT * rd.row.beats + 64)
+          // The other port's slice can pass two beats ahead of the row's last one.
+          if (cycle - rd.last_bus_cycle > MAX_FANOUT * (rd.row.beats + OTHER_PORT_BEATS) + 64)
             fail($sformatf(
                  "oldest bag's outcome %0d cycles after the last beat", cycle - rd.last_bus_cycle));
         end
@@ -1008,9 +1114,10 @@ module tb_mshr #(
     for (int id = 0; id < NUM_READS; id++) entry_fill[id] = 0;
     gen++;
     aborts++;
-    leaks             = 0;
-    abort_cycle       = cycle;
-    reads_after_abort = 0;
+    leaks              = 0;
+    abort_cycle        = cycle;
+    ars_after_abort[0] = 0;
+    ars_after_abort[1] = 0;
   endtask
 
   always @(posedge clk) begin
@@ -1020,8 +1127,13 @@ module tb_mshr #(
   // MONITOR
   always @(posedge clk) begin
     if (rst_n) begin
+      bit pause_now;
       cycle++;
-      if (!(m_axi_row0_rvalid && !m_axi_row0_rready)) counted++;
+
+      // The watchdog stops only while a beat waits and neither port takes one.
+      pause_now = (rvalid[0] && !rready[0] || rvalid[1] && !rready[1]) &&
+          !(rvalid[0] && rready[0]) && !(rvalid[1] && rready[1]);
+      if (!pause_now) counted++;
 
       // idle is registered, so it reflects the state left by the edge before the last one
       checks++;
@@ -1031,14 +1143,16 @@ module tb_mshr #(
       reads_history[1] = reads_history[0];
 
       // The read master registers its port events for one cycle.
-      if (row_hold !== port_hold_last) fail("row_hold wrong");
+      if (row_pause !== pause_last) fail("row_pause wrong");
 
       // records first: one accepted in the abort cycle is a normal outcome
       if (pb_valid && pb_ready) take_pb();
       if (pb_valid && !pb_ready && second_pass) cov_int4_hold++;
       if (!pb_valid || pb_ready) second_pass = 0;
-      if (m_axi_row0_arvalid && m_axi_row0_arready) take_ar();
-      if (m_axi_row0_rvalid && m_axi_row0_rready) take_r();
+      for (int port = 0; port < 2; port++) begin
+        if (arvalid[port] && arready[port]) take_ar(port);
+        if (rvalid[port] && rready[port]) take_r(port);
+      end
       check_fill();
       check_expiry();
       if (rb_valid && rb_ready) take_rb();
@@ -1053,16 +1167,33 @@ module tb_mshr #(
       end
       observe_alloc();
       if (evt_merge) merges++;
-      if (evt_expire) expiries++;
-      if (evt_row_ar !== port_ar_last) fail("evt_row_ar wrong");
-      if (evt_row_beat !== port_beat_last) fail("evt_row_beat wrong");
-      port_hold_last = m_axi_row0_rvalid && !m_axi_row0_rready;
-      port_ar_last   = m_axi_row0_arvalid && m_axi_row0_arready;
-      port_beat_last = m_axi_row0_rvalid && m_axi_row0_rready;
+      if (evt_expire) begin
+        expiries++;
+        if (rb_side[u_mshr.expire_entry].size() != 0)
+          port_expiries[rb_side[u_mshr.expire_entry][0].port]++;
+      end
+      for (int port = 0; port < 2; port++) begin
+        if (evt_row_ar[port] !== port_ar_last[port]) fail($sformatf("evt_row_ar%0d wrong", port));
+        if (evt_row_beat[port] !== port_beat_last[port])
+          fail($sformatf("evt_row_beat%0d wrong", port));
+        if (evt_row_hold[port] !== port_hold_last[port])
+          fail($sformatf("evt_row_hold%0d wrong", port));
+        port_hold_last[port] = rvalid[port] && !rready[port];
+        port_ar_last[port]   = arvalid[port] && arready[port];
+        port_beat_last[port] = rvalid[port] && rready[port];
+      end
+      pause_last = pause_now;
+      if (ROW_PORTS == 1 && (arvalid[1] || rready[1])) fail("port 1 active in a one-port build");
       if (abort) take_abort();
 
       live_history[0]  = live_requests;
       reads_history[0] = live_reads;
+
+      if (ar_start0 && ar_start1) begin
+        cov_both_start++;
+        if (hold_entry(ar_start0_entry) && hold_entry(ar_start1_entry)) cov_both_start_lost++;
+      end
+      if (wd_valid && wd_ready) cov_withdraw++;
 
       // white-box race coverage, counted only
       if (u_mshr.u_cam.s2_valid_reg && u_mshr.u_cam.still_open && u_mshr.u_cam.closing)
@@ -1081,29 +1212,57 @@ module tb_mshr #(
           u_mshr.free_node_count <= RESERVE && u_mshr.free_node_count != 0)
         cov_node_reserve++;
       if (u_mshr.ar_drop) cov_stale_drop++;
+      if (u_mshr.ar_cancel_reg) cov_ar_cancel++;
     end else begin
-      port_hold_last = 0;
-      port_ar_last   = 0;
-      port_beat_last = 0;
+      pause_last = 0;
+      for (int port = 0; port < 2; port++) begin
+        port_hold_last[port] = 0;
+        port_ar_last[port]   = 0;
+        port_beat_last[port] = 0;
+      end
     end
   end
+
+  // Arbiter and queue coverage, from the read master's own flags
+  generate
+    if (ROW_PORTS == 2) begin : g_two_ports
+      always @(posedge clk) begin
+        if (rst_n) begin
+          if (rb_load && u_axi_rd.beat0_valid && u_axi_rd.g_port1.take1) cov_port_held[0]++;
+          if (rb_load && u_axi_rd.g_port1.beat1_valid && !u_axi_rd.g_port1.take1)
+            cov_port_held[1]++;
+          if (!u_axi_rd.u_port0.g_queue.queue_ready) cov_queue_full[0]++;
+          if (!u_axi_rd.g_port1.u_port1.g_queue.queue_ready) cov_queue_full[1]++;
+          if (u_axi_rd.wd0_valid && u_axi_rd.g_port1.wd1_valid) cov_withdraw_both++;
+          queues_full <= !u_axi_rd.u_port0.g_queue.queue_ready &&
+              !u_axi_rd.g_port1.u_port1.g_queue.queue_ready;
+        end
+        port1_sva_failures = u_axi_rd.g_port1.u_port1.u_axi_rd_port_sva.failures;
+      end
+    end
+  endgenerate
 
   // DRIVERS
   always @(negedge clk) begin
     if (!rst_n) begin
-      m_axi_row0_arready = 0;
-      m_axi_row0_rvalid  = 0;
-      mq_valid          = 0;
-      mq_fill           = 0;
-      mq_fctx           = 0;
-      mq_epoch          = 0;
-      pb_ready          = 0;
-      second_pass       = 0;
-      r_presenting      = 0;
-      mq_taken          = 0;
+      for (int port = 0; port < 2; port++) begin
+        arready[port]      = 0;
+        rvalid[port]       = 0;
+        r_presenting[port] = 0;
+        last_r_cycle[port] = -2;
+      end
+      mq_valid    = 0;
+      mq_fill     = 0;
+      mq_fctx     = 0;
+      mq_epoch    = 0;
+      pb_ready    = 0;
+      second_pass = 0;
+      mq_taken    = 0;
     end else begin
-      m_axi_row0_arready = $urandom_range(99, 0) < ar_ready_pct;
-      drive_r();
+      for (int port = 0; port < 2; port++) begin
+        arready[port] = !ar_hold[port] && $urandom_range(99, 0) < ar_ready_pct;
+        drive_r(port);
+      end
       pb_ready = $urandom_range(99, 0) < pb_ready_pct;
       if (int4_passes && pb_valid && pb_fmt[`VD_FMT_NIBBLE] && pb_cause == 8'd0 && !second_pass)
       begin
@@ -1121,6 +1280,7 @@ module tb_mshr #(
           mq_table  = send_q[0].row.table_id;
           mq_row    = send_q[0].row.row;
           mq_addr   = send_q[0].row.addr;
+          mq_port   = send_q[0].row.port;
           mq_beats  = 4'(send_q[0].row.beats);
           mq_weight = send_q[0].weight;
           mq_mode   = send_q[0].mode;
@@ -1153,6 +1313,11 @@ module tb_mshr #(
   // SEQUENCES
   task automatic set_defaults();
     ar_ready_pct    = 80;
+    ar_hold[0]      = 0;
+    ar_hold[1]      = 0;
+    rate_cap[0]     = 0;
+    rate_cap[1]     = 0;
+    port1_pct       = 50;
     r_gap_pct       = 10;
     lat_min         = 10;
     lat_max         = 60;
@@ -1232,10 +1397,13 @@ module tb_mshr #(
       end
     end
 
-    // The row port's address slice holds two reads and the tracker's AR register a third, and
-    // none can be withdrawn.
-    if (reads_after_abort > 3)
-      fail($sformatf("%s: %0d row reads after the abort", phase, reads_after_abort));
+    // Each port's address slice holds two bursts and its split register a third, which AXI does
+    // not let the engine take back. Reads behind them are withdrawn.
+    for (int port = 0; port < 2; port++) begin
+      if (ars_after_abort[port] > ABORT_ARS)
+        fail($sformatf(
+             "%s: %0d row ARs on port %0d from the abort on", phase, ars_after_abort[port], port));
+    end
     begin
       int stale_keys[$];
       foreach (tokens[key]) begin
@@ -1710,6 +1878,110 @@ module tb_mshr #(
     hot.delete();
   endtask
 
+  // Wait for the given requests' outcomes, or fail after the limit.
+  task automatic wait_done(request_c requests[$], int limit, string phase);
+    longint start;
+    bit     open;
+    start = cycle;
+    do begin
+      open = 0;
+      foreach (requests[i]) if (requests[i].state != REQ_DONE) open = 1;
+      if (open) step();
+      if (cycle - start > longint'(limit)) begin
+        fail($sformatf("%s: outcomes missing after %0d cycles", phase, limit));
+        return;
+      end
+    end while (open);
+  endtask
+
+  // Both ports accept a row's first burst in the same cycle, and neither read ever answers on
+  // its own: each must expire on its own port's start.
+  task automatic directed_both_start();
+    row_c     lost   [2];
+    row_c     one    [$];
+    request_c waiting[$];
+    longint   start;
+    set_defaults();
+    pb_ready_pct    = 100;
+    mq_pct          = 100;
+    ar_ready_pct    = 100;
+    r_gap_pct       = 0;
+    cfg_wdog_cycles = 64;
+    for (int round = 0; round < 4; round++) begin
+      ar_hold[0] = 1;
+      ar_hold[1] = 1;
+      waiting.delete();
+      for (int port = 0; port < 2; port++) begin
+        lost[port] = new_row_on(port, 1 + round, round % 2 == 1);
+        hold_rows[lost[port].index] = 1;
+        one.delete();
+        one.push_back(lost[port]);
+        void'(add_bag(free_slot(), one));
+        waiting.push_back(send_q[send_q.size()-1]);
+      end
+      start = cycle;
+      while (!(arvalid[0] && (arvalid[1] || ROW_PORTS == 1)) && cycle - start < 1000) step();
+      ar_hold[0] = 0;
+      ar_hold[1] = 0;
+      wait_done(waiting, 20_000, "both start");
+      foreach (waiting[i]) begin
+        checks++;
+        if (waiting[i].outcome != OUT_TIMEOUT)
+          fail($sformatf("lost read of port %0d ended with outcome %0d", i, waiting[i].outcome));
+      end
+
+      // The memory answers at last, and the expired entries drain their beats.
+      release_row(lost[0], cycle + 5);
+      release_row(lost[1], cycle + 5);
+      drain("both start");
+    end
+    cfg_wdog_cycles = 32'd100000;
+  endtask
+
+  // An abort with both ports' AR queues and AR slices full behind ARREADY low. Each port still
+  // issues what its slice holds, and every queued read is withdrawn and freed.
+  task automatic directed_abort_queues();
+    row_c   item_rows [$];
+    int     withdrawn;
+    longint start;
+    set_defaults();
+    mq_pct       = 100;
+    pb_ready_pct = 100;
+    ar_ready_pct = 100;
+    strict_abort = 1;
+    for (int round = 0; round < 2; round++) begin
+      ar_hold[0] = 1;
+      ar_hold[1] = 1;
+      item_rows.delete();
+      for (int i = 0; i < 20; i++) item_rows.push_back(new_row_on(i % 2, 1 + i % 2, round == 1));
+      void'(add_bag(free_slot(), item_rows));
+      start = cycle;
+      while (!queues_full && cycle - start < 2000) step();
+      checks++;
+      if (!queues_full) fail("abort queues: the port queues never filled");
+      wait_cycles(5);
+      withdrawn = cov_withdraw;
+      pulse_abort();
+      wait_cycles(3);
+      ar_hold[0] = 0;
+      ar_hold[1] = 0;
+      settle_abort("abort queues");
+      checks++;
+      if (cov_withdraw - withdrawn != 8)
+        fail($sformatf(
+             "abort queues: %0d reads withdrawn, expected both full queues of 4",
+             cov_withdraw - withdrawn
+             ));
+      if (round == 0 && (ars_after_abort[0] != 2 || ars_after_abort[1] != 2))
+        fail($sformatf(
+             "abort queues: %0d and %0d ARs after the abort, expected each slice's 2",
+             ars_after_abort[0],
+             ars_after_abort[1]
+             ));
+    end
+    strict_abort = 0;
+  endtask
+
   // RANDOM PHASES
   task automatic random_phases(int scale);
     set_defaults();
@@ -1767,6 +2039,31 @@ module tb_mshr #(
     split_pct    = 30;
     beats_max    = 8;
     run_bags("int4", 20 * scale, 16);
+
+    // both ports capped at one beat in two cycles
+    set_defaults();
+    rate_cap[0]  = 1;
+    rate_cap[1]  = 1;
+    r_gap_pct    = 0;
+    lat_min      = 20;
+    lat_max      = 120;
+    err_read_pct = 5;
+    run_bags("capped", 30 * scale, 24);
+
+    // most rows on port 1, port 0 capped, ARs taken slowly, lost reads and aborts while the
+    // port queues fill
+    set_defaults();
+    port1_pct       = 80;
+    rate_cap[0]     = 1;
+    ar_ready_pct    = 25;
+    err_read_pct    = 5;
+    cfg_wdog_cycles = 600;
+    late_pct        = 10;
+    late_min        = 500;
+    late_max        = 900;
+    abort_per_mille = 15;
+    run_bags("port stalls", 30 * scale, 16);
+    cfg_wdog_cycles = 32'd100000;
   endtask
 
   // MAIN
@@ -1833,6 +2130,12 @@ module tb_mshr #(
       directed_header();
       $display("%0d: abort_full", cycle);
       directed_abort_full();
+      $display("%0d: both_start", cycle);
+      directed_both_start();
+      if (ROW_PORTS == 2) begin
+        $display("%0d: abort_queues", cycle);
+        directed_abort_queues();
+      end
 
       // every node came back with the abort
       $display("%0d: reserve_nodes after the abort", cycle);
@@ -1858,7 +2161,23 @@ module tb_mshr #(
         "headers: checks %0d, next cycle %0d, merged %0d, split %0d, error %0d, INT4 holds %0d",
         header_checks, cov_header_next_cycle, cov_header_merged, cov_header_split,
         cov_header_error, cov_int4_hold);
+    $display(
+        "ports: reads %0d/%0d, expiries %0d/%0d, capped beats %0d/%0d, most ARs after an abort %0d",
+        port_reads[0], port_reads[1], port_expiries[0], port_expiries[1], cov_capped_beats[0],
+        cov_capped_beats[1], most_ars_after_abort);
+    $display("coverage: both start %0d (lost %0d), held %0d/%0d, queue full %0d/%0d",
+             cov_both_start, cov_both_start_lost, cov_port_held[0], cov_port_held[1],
+             cov_queue_full[0], cov_queue_full[1]);
+    $display("coverage: withdrawn %0d (both ports %0d), AR register cancelled %0d", cov_withdraw,
+             cov_withdraw_both, cov_ar_cancel);
     if (merges == 0) fail("no merge seen");
+    if (wrong_port != 0) fail($sformatf("%0d reads on the wrong port", wrong_port));
+    if (ROW_PORTS == 1 && port_reads[1] != 0) fail("reads on port 1 of a one-port build");
+    if (ROW_PORTS == 2) begin
+      if (port_reads[0] == 0 || port_reads[1] == 0) fail("a port carried no read");
+      if (cov_port_held[0] == 0 || cov_port_held[1] == 0)
+        fail("no port held by the arbiter while the other was granted");
+    end
     if (header_checks == 0 || cov_header_merged == 0 || cov_header_split == 0 || cov_int4_hold == 0)
       fail("header scenarios missing");
     if (fill_rows == 0 || cov_merge_fill == 0 || epoch_changes == 0 || cov_fill_cleared == 0)
@@ -1875,18 +2194,28 @@ module tb_mshr #(
       if (fill_expiries == 0) fail("no fill entry expired");
       if (cov_header_next_cycle == 0 || cov_header_error == 0)
         fail("no second beat in the cycle after its header, or no error on a header beat");
+      if (ROW_PORTS == 2 && (cov_both_start_lost == 0 || cov_withdraw_both == 0 ||
+                             cov_queue_full[0] == 0 || cov_queue_full[1] == 0))
+        fail("no lost reads started together, or no withdrawal with both queues full");
+      if ((ROW_PORTS == 2 && cov_withdraw == 0) || cov_ar_cancel == 0)
+        fail("no withdrawal or cancelled AR register");
     end
     if (test == "all" || test == "random") begin
       if (bound_checks == 0) fail("oldest-bag bound never checked");
       if (outcomes[OUT_ERR] == 0 || outcomes[OUT_TIMEOUT] == 0 || aborts == 0)
         fail("random phases missed errors, timeouts or aborts");
+      if (port_expiries[0] == 0 || (ROW_PORTS == 2 && port_expiries[1] == 0))
+        fail("no expiry on each port");
+      if (cov_capped_beats[0] == 0 || (ROW_PORTS == 2 && cov_capped_beats[1] == 0))
+        fail("no beat under the rate cap on each port");
     end
 
     // failures of the tracker's and read master's own checkers
     assertion_failures = u_mshr.u_mshr_sva.failures + u_mshr.u_cam.u_cam_sva.failures +
         u_mshr.u_walk.u_walk_sva.failures + u_mshr.u_free_entries.u_queue_sva.failures +
         u_mshr.u_free_nodes.u_queue_sva.failures + u_mshr.u_timeouts.u_queue_sva.failures +
-        u_axi_rd.u_axi_rd_sva.failures;
+        u_axi_rd.u_axi_rd_sva.failures + u_axi_rd.u_port0.u_axi_rd_port_sva.failures +
+        port1_sva_failures;
     if (assertion_failures != 0) fail($sformatf("%0d assertion failures", assertion_failures));
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
