@@ -7,7 +7,8 @@ module vd_top_sva #(
     parameter int INDEX_W       = 8,
     parameter int RET_BOUND     = 48,
     parameter int MAX_FANOUT    = 32,
-    parameter int FEATURE_BANKS = 4
+    parameter int FEATURE_BANKS = 4,
+    parameter int ROW_PORTS     = 2
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -17,7 +18,7 @@ module vd_top_sva #(
     input logic                    fq_hdr,
     input logic [            10:0] fq_count,
     input logic [ `VD_BEATS_W-1:0] fq_beats,
-    input logic                    fq_nibble,          // the bag's table holds INT4 rows
+    input logic                    fq_nibble,           // the bag's table holds INT4 rows
     input logic [  `VD_ADDR_W-1:0] fq_emb_addr,
     input logic [ `VD_CAUSE_W-1:0] fq_cause,
     input logic                    rq_valid,
@@ -78,6 +79,12 @@ module vd_top_sva #(
     input logic                    row_rvalid,
     input logic                    row_rready,
     input logic [     INDEX_W-1:0] row_rid,
+    input logic                    row1_rvalid,
+    input logic                    row1_rready,
+    input logic [     INDEX_W-1:0] row1_rid,
+    input logic                    row_arready,
+    input logic                    row1_arvalid,
+    input logic                    row1_arready,
     input logic                    cam_alloc,
     input logic                    cam_append,
     input logic [     INDEX_W-1:0] cam_target,
@@ -130,8 +137,8 @@ module vd_top_sva #(
   wire checks_off = !rst_n || |rst_low;
 
   wire port_handshakes = s_axil_awready || s_axil_wready || s_axil_bvalid || s_axil_arready ||
-      s_axil_rvalid || m_axi_row0_arvalid || row_rready || m_axi_arvalid || m_axi_rready ||
-      m_axi_awvalid || m_axi_wvalid || m_axi_bready;
+      s_axil_rvalid || m_axi_row0_arvalid || row_rready || row1_arvalid || row1_rready ||
+      m_axi_arvalid || m_axi_rready || m_axi_awvalid || m_axi_wvalid || m_axi_bready;
 
   a_reset_ports_quiet :
   assert property (@(posedge clk) clocked && |rst_low[RESET_DEPTH:0] |-> !port_handshakes)
@@ -321,12 +328,16 @@ module vd_top_sva #(
   // a request of the bag leaves the hash unit or merges into a read, a beat of a read serving
   // the bag is accepted on the row port, and a timeout walk of such a read starts. It ends
   // when the bag's last outcome is counted.
-  localparam int WALK_RECORDS = 7 * MAX_FANOUT + 3;  // job, 3 waiting beats, a timeout walk each
+  // Beats that can reach the walker ahead of the bag's last beat, that one included: the beat
+  // register and each port's R slice. The arbiter alternates, so of the other port's beats only
+  // the two its slice held can pass.
+  localparam int WAITING_BEATS = 1 + 2 * ROW_PORTS;
+  localparam int WALK_RECORDS = (1 + 2 * WAITING_BEATS) * MAX_FANOUT + 3;  // a timeout walk each
   localparam int RETURN_FIFO = 16;
   localparam int POOL_STAGES = 32;
   localparam int DEQ_STAGES = 10;  // Q, five stages that can each wait a readout cycle
   localparam int KEEP_DECISION = 70;  // cancelled early walk, then a full walk of 64 tables
-  localparam int TAG_WRITES = 6;  // first beats between the row port and fill stage 3
+  localparam int TAG_WRITES = WAITING_BEATS + 3;  // first beats from the ports to fill stage 3
 
   // Readout takes every other cycle of the accumulator port while bags ahead of the oldest
   // retire, so the beats to deliver are counted twice. R is the longest row of the bags in
@@ -389,6 +400,9 @@ module vd_top_sva #(
       end
       if (row_rvalid && row_rready) begin
         for (int s = 0; s < 64; s++) if (entry_slots[row_rid][s]) last_event[s] <= cycle;
+      end
+      if (row1_rvalid && row1_rready) begin
+        for (int s = 0; s < 64; s++) if (entry_slots[row1_rid][s]) last_event[s] <= cycle;
       end
       if (timeout_pop) begin
         for (int s = 0; s < 64; s++) if (entry_slots[timeout_entry][s]) last_event[s] <= cycle;
@@ -467,6 +481,40 @@ module vd_top_sva #(
       else $error("vd_top_sva: more than %0d 256-bit reads issued during an abort", ABORT_READS);
     end
   end
+
+  // ROW READS AFTER AN ABORT
+  // Each row port may still issue the two bursts of its AR slice and a split row's second half
+  // once an abort has started. The read master withdraws the reads queued behind them.
+  localparam int ABORT_ROW_ARS = 3;
+  int unsigned row_ars_after_abort[2];
+
+  always_ff @(posedge clk) begin
+    if (ports_held || !aborting) begin
+      row_ars_after_abort[0] <= 0;
+      row_ars_after_abort[1] <= 0;
+    end else begin
+      if (m_axi_row0_arvalid && row_arready) begin
+        row_ars_after_abort[0] <= row_ars_after_abort[0] + 1;
+        a_abort_row0_ars :
+        assert (row_ars_after_abort[0] < ABORT_ROW_ARS)
+        else $error("vd_top_sva: more than %0d row ARs on port 0 during an abort", ABORT_ROW_ARS);
+      end
+      if (row1_arvalid && row1_arready) begin
+        row_ars_after_abort[1] <= row_ars_after_abort[1] + 1;
+        a_abort_row1_ars :
+        assert (row_ars_after_abort[1] < ABORT_ROW_ARS)
+        else $error("vd_top_sva: more than %0d row ARs on port 1 during an abort", ABORT_ROW_ARS);
+      end
+    end
+  end
+
+  generate
+    if (ROW_PORTS == 1) begin : g_one_port
+      a_row1_quiet :
+      assert property (@(posedge clk) disable iff (checks_off) !row1_arvalid && !row1_rready)
+      else $error("vd_top_sva: row port 1 active in a one-port build");
+    end
+  endgenerate
 
   // TILE STALL COUNT
   // Cycles in which an interaction beat waits at the tile while a tile job is active and all
@@ -649,102 +697,109 @@ bind vd_top vd_top_sva #(
     .NUM_SLOTS(NUM_SLOTS),
     .CACHE_KB(CACHE_KB),
     .INDEX_W($clog2(NUM_READS)),
-    .FEATURE_BANKS(FEATURE_BANKS)
+    .FEATURE_BANKS(FEATURE_BANKS),
+    .ROW_PORTS(ROW_PORTS)
 ) u_top_sva (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .abort            (abort),
-    .fq_valid         (fq_valid),
-    .fq_ready         (fq_ready),
-    .fq_hdr           (fq_hdr),
-    .fq_count         (fq_count),
-    .fq_beats         (fq_beats),
-    .fq_nibble        (fq_fmt[`VD_FMT_NIBBLE]),
-    .fq_emb_addr      (fq_emb_addr),
-    .fq_cause         (fq_cause),
-    .rq_valid         (rq_valid),
-    .rq_ready         (rq_ready),
-    .rq_slot          (rq_slot),
-    .rq_gen           (rq_gen),
-    .mq_valid         (mq_valid),
-    .mq_ready         (mq_ready),
-    .mq_slot          (mq_slot),
-    .mq_gen           (mq_gen),
-    .wb_valid         (wb_valid),
-    .wb_ready         (wb_ready),
-    .wb_slot          (wb_slot),
-    .wb_gen           (wb_gen),
-    .wb_last          (wb_last),
-    .hb_valid         (hb_valid),
-    .hb_ready         (hb_ready),
-    .hb_slot          (hb_slot),
-    .hb_gen           (hb_gen),
-    .hb_cause         (hb_cause),
-    .hb_last          (hb_last),
-    .hc_valid         (hc_valid),
-    .hc_slot          (hc_slot),
-    .hc_gen           (hc_gen),
-    .pc_valid         (pc_valid),
-    .pc_slot          (pc_slot),
-    .pc_gen           (pc_gen),
-    .cur_gen          (cur_gen),
-    .oldest_valid     (oldest_valid),
-    .oldest_slot      (oldest_slot),
-    .rt_valid         (rt_valid),
-    .rt_ready         (rt_ready),
-    .rt_slot          (rt_slot),
-    .rt_count         (rt_count),
-    .rt_emb_addr      (rt_emb_addr),
-    .rt_cause         (rt_cause),
-    .aborting         (cmd_aborting),
-    .ij_valid         (ij_valid),
-    .ij_ready         (ij_ready),
-    .ij_bank          (ij_bank),
-    .iw_valid         (iw_valid),
-    .iw_ready         (iw_ready),
-    .iw_last          (iw_last),
-    .iw_bank          (iw_bank),
-    .iw_job_last      (iw_job_last),
-    .m_axi_awid       (m_axi_awid),
-    .m_axi_awvalid    (m_axi_awvalid),
-    .m_axi_awready    (m_axi_awready),
-    .m_axi_bid        (m_axi_bid),
-    .m_axi_bvalid     (m_axi_bvalid),
-    .m_axi_bready     (m_axi_bready),
-    .rec_valid        (rec_valid),
-    .rec_ready        (rec_ready),
-    .rec_bank         (rec_bank),
-    .dn_valid         (dn_valid),
-    .dn_last          (dn_last),
-    .dn_release       (dn_release),
-    .row_rvalid       (m_axi_row0_rvalid),
-    .row_rready       (m_axi_row0_rready),
-    .row_rid          (m_axi_row0_rid[$clog2(NUM_READS)-1:0]),
-    .cam_alloc        (u_mshr.alloc),
-    .cam_append       (u_mshr.append),
-    .cam_target       (u_mshr.target),
-    .cam_slot         (u_mshr.s2_slot),
-    .cam_gen          (u_mshr.s2_gen),
-    .timeout_pop      (u_mshr.timeout_pop),
-    .timeout_entry    (u_mshr.timeout_entry),
-    .tj_valid         (tj_valid),
-    .tj_ready         (tj_ready),
-    .tj_features      (tj_features),
-    .tj_samples       (tj_samples),
-    .fe_valid         (fe_valid),
-    .fe_ready         (fe_ready),
-    .fe_last          (fe_last),
-    .clr_counters     (u_regs.clr_counters_reg),
-    .cnt_tile_stall   (u_regs.count_reg[u_regs.C_TILE_STALL]),
-    .m_axi_arvalid    (m_axi_arvalid),
-    .m_axi_arready    (m_axi_arready),
-    .s_axil_awready   (s_axil_awready),
-    .s_axil_wready    (s_axil_wready),
-    .s_axil_bvalid    (s_axil_bvalid),
-    .s_axil_arready   (s_axil_arready),
-    .s_axil_rvalid    (s_axil_rvalid),
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .abort             (abort),
+    .fq_valid          (fq_valid),
+    .fq_ready          (fq_ready),
+    .fq_hdr            (fq_hdr),
+    .fq_count          (fq_count),
+    .fq_beats          (fq_beats),
+    .fq_nibble         (fq_fmt[`VD_FMT_NIBBLE]),
+    .fq_emb_addr       (fq_emb_addr),
+    .fq_cause          (fq_cause),
+    .rq_valid          (rq_valid),
+    .rq_ready          (rq_ready),
+    .rq_slot           (rq_slot),
+    .rq_gen            (rq_gen),
+    .mq_valid          (mq_valid),
+    .mq_ready          (mq_ready),
+    .mq_slot           (mq_slot),
+    .mq_gen            (mq_gen),
+    .wb_valid          (wb_valid),
+    .wb_ready          (wb_ready),
+    .wb_slot           (wb_slot),
+    .wb_gen            (wb_gen),
+    .wb_last           (wb_last),
+    .hb_valid          (hb_valid),
+    .hb_ready          (hb_ready),
+    .hb_slot           (hb_slot),
+    .hb_gen            (hb_gen),
+    .hb_cause          (hb_cause),
+    .hb_last           (hb_last),
+    .hc_valid          (hc_valid),
+    .hc_slot           (hc_slot),
+    .hc_gen            (hc_gen),
+    .pc_valid          (pc_valid),
+    .pc_slot           (pc_slot),
+    .pc_gen            (pc_gen),
+    .cur_gen           (cur_gen),
+    .oldest_valid      (oldest_valid),
+    .oldest_slot       (oldest_slot),
+    .rt_valid          (rt_valid),
+    .rt_ready          (rt_ready),
+    .rt_slot           (rt_slot),
+    .rt_count          (rt_count),
+    .rt_emb_addr       (rt_emb_addr),
+    .rt_cause          (rt_cause),
+    .aborting          (cmd_aborting),
+    .ij_valid          (ij_valid),
+    .ij_ready          (ij_ready),
+    .ij_bank           (ij_bank),
+    .iw_valid          (iw_valid),
+    .iw_ready          (iw_ready),
+    .iw_last           (iw_last),
+    .iw_bank           (iw_bank),
+    .iw_job_last       (iw_job_last),
+    .m_axi_awid        (m_axi_awid),
+    .m_axi_awvalid     (m_axi_awvalid),
+    .m_axi_awready     (m_axi_awready),
+    .m_axi_bid         (m_axi_bid),
+    .m_axi_bvalid      (m_axi_bvalid),
+    .m_axi_bready      (m_axi_bready),
+    .rec_valid         (rec_valid),
+    .rec_ready         (rec_ready),
+    .rec_bank          (rec_bank),
+    .dn_valid          (dn_valid),
+    .dn_last           (dn_last),
+    .dn_release        (dn_release),
+    .row_rvalid        (m_axi_row0_rvalid),
+    .row_rready        (m_axi_row0_rready),
+    .row_rid           (m_axi_row0_rid[$clog2(NUM_READS)-1:0]),
+    .row1_rvalid       (m_axi_row1_rvalid),
+    .row1_rready       (m_axi_row1_rready),
+    .row1_rid          (m_axi_row1_rid[$clog2(NUM_READS)-1:0]),
+    .row_arready       (m_axi_row0_arready),
+    .row1_arvalid      (m_axi_row1_arvalid),
+    .row1_arready      (m_axi_row1_arready),
+    .cam_alloc         (u_mshr.alloc),
+    .cam_append        (u_mshr.append),
+    .cam_target        (u_mshr.target),
+    .cam_slot          (u_mshr.s2_slot),
+    .cam_gen           (u_mshr.s2_gen),
+    .timeout_pop       (u_mshr.timeout_pop),
+    .timeout_entry     (u_mshr.timeout_entry),
+    .tj_valid          (tj_valid),
+    .tj_ready          (tj_ready),
+    .tj_features       (tj_features),
+    .tj_samples        (tj_samples),
+    .fe_valid          (fe_valid),
+    .fe_ready          (fe_ready),
+    .fe_last           (fe_last),
+    .clr_counters      (u_regs.clr_counters_reg),
+    .cnt_tile_stall    (u_regs.count_reg[u_regs.C_TILE_STALL]),
+    .m_axi_arvalid     (m_axi_arvalid),
+    .m_axi_arready     (m_axi_arready),
+    .s_axil_awready    (s_axil_awready),
+    .s_axil_wready     (s_axil_wready),
+    .s_axil_bvalid     (s_axil_bvalid),
+    .s_axil_arready    (s_axil_arready),
+    .s_axil_rvalid     (s_axil_rvalid),
     .m_axi_row0_arvalid(m_axi_row0_arvalid),
-    .m_axi_rready     (m_axi_rready),
-    .m_axi_wvalid     (m_axi_wvalid),
-    .irq              (irq)
+    .m_axi_rready      (m_axi_rready),
+    .m_axi_wvalid      (m_axi_wvalid),
+    .irq               (irq)
 );
