@@ -120,7 +120,7 @@ module vd_axi_rd_port #(
         if (!rst_n) begin
           withdraw_reg <= 1'b0;
         end else if (abort) begin
-          withdraw_reg <= queue_valid;
+          withdraw_reg <= queue_valid && !(wd_fire && queue_last);
         end else if (wd_fire && queue_last) begin
           withdraw_reg <= 1'b0;
         end

@@ -402,6 +402,7 @@ module tb_mshr #(
   int hot_pct;
   int split_pct;
   int beats_max;
+  int beats_min;
   int abort_per_mille;
   bit bound_check;
   bit strict_abort;
@@ -469,6 +470,10 @@ module tb_mshr #(
   int cov_queue_full[2];
   int cov_capped_beats[2];
   int port_reads[2];
+  int queue_waits;  // a read waits for a full port queue
+  int r_busy;  // cycles with an R beat on either port
+  int bandwidth_cycles;
+  bit bandwidth_window;
   int port_expiries[2];
 
   // memory driver state
@@ -570,7 +575,7 @@ module tb_mshr #(
     if (hot.size() > 0 && $urandom_range(99, 0) < hot_pct) begin
       return hot[$urandom_range(hot.size()-1, 0)];
     end
-    beats = $urandom_range(beats_max, 1);
+    beats = $urandom_range(beats_max, beats_min);
     return new_row(beats, $urandom_range(99, 0) < split_pct);
   endfunction
 
@@ -1194,6 +1199,11 @@ module tb_mshr #(
         if (hold_entry(ar_start0_entry) && hold_entry(ar_start1_entry)) cov_both_start_lost++;
       end
       if (wd_valid && wd_ready) cov_withdraw++;
+      if (bandwidth_window) begin
+        bandwidth_cycles++;
+        if (rvalid[0] && rready[0] || rvalid[1] && rready[1]) r_busy++;
+        if (ar_valid && !ar_ready) queue_waits++;
+      end
 
       // white-box race coverage, counted only
       if (u_mshr.u_cam.s2_valid_reg && u_mshr.u_cam.still_open && u_mshr.u_cam.closing)
@@ -1331,6 +1341,7 @@ module tb_mshr #(
     hot_pct         = 30;
     split_pct       = 20;
     beats_max       = 4;
+    beats_min       = 1;
     abort_per_mille = 0;
     bound_check     = 0;
     strict_abort    = 0;
@@ -2049,6 +2060,37 @@ module tb_mshr #(
     lat_max      = 120;
     err_read_pct = 5;
     run_bags("capped", 30 * scale, 24);
+
+    // The bandwidth workload's shape: 128-byte rows spread evenly over both ports, each capped
+    // at one beat in two cycles and taking every AR, 192 +/- 64 cycles of latency. With both
+    // ports keeping up, no read may wait for a full port queue.
+    if (ROW_PORTS == 2) begin
+      set_defaults();
+      rate_cap[0]      = 1;
+      rate_cap[1]      = 1;
+      ar_ready_pct     = 100;
+      r_gap_pct        = 0;
+      pb_ready_pct     = 100;
+      mq_pct           = 100;
+      hot_pct          = 0;
+      split_pct        = 0;
+      beats_min        = 2;
+      beats_max        = 2;
+      lat_min          = 128;
+      lat_max          = 256;
+      fill_pct         = 0;
+      queue_waits      = 0;
+      r_busy           = 0;
+      bandwidth_cycles = 0;
+      bandwidth_window = 1;
+      run_bags("bandwidth", 20 * scale, 32);
+      bandwidth_window = 0;
+      checks++;
+      if (queue_waits != 0)
+        fail($sformatf("bandwidth: reads waited %0d cycles for a full port queue", queue_waits));
+      $display("bandwidth: R beats in %0d of %0d cycles, reads waiting for a port queue %0d cycles",
+               r_busy, bandwidth_cycles, queue_waits);
+    end
 
     // most rows on port 1, port 0 capped, ARs taken slowly, lost reads and aborts while the
     // port queues fill
