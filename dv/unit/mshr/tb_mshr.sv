@@ -466,6 +466,8 @@ module tb_mshr #(
   int cov_ar_cancel;
   bit queues_full;  // both port queues full in the last cycle
   int port1_sva_failures = 0;
+  int cov_split_port[2];
+  int cov_queue_blocks_other;
   int cov_port_held[2];
   int cov_queue_full[2];
   int cov_capped_beats[2];
@@ -743,6 +745,7 @@ module tb_mshr #(
       burst.first_beat = 0;
       if (beats < row.beats) begin
         cov_split++;
+        cov_split_port[port]++;
         if (araddr[port] + 64 * beats != ((row.addr | 64'hfff) + 1))
           fail("short burst does not end at the 4 KB boundary");
         split_open[id] = rd;
@@ -1244,6 +1247,9 @@ module tb_mshr #(
           if (!u_axi_rd.u_port0.g_queue.queue_ready) cov_queue_full[0]++;
           if (!u_axi_rd.g_port1.u_port1.g_queue.queue_ready) cov_queue_full[1]++;
           if (u_axi_rd.wd0_valid && u_axi_rd.g_port1.wd1_valid) cov_withdraw_both++;
+          if (ar_valid && !ar_ready && (ar_port ? u_axi_rd.u_port0.g_queue.queue_ready :
+                                        u_axi_rd.g_port1.u_port1.g_queue.queue_ready))
+            cov_queue_blocks_other++;
           queues_full <= !u_axi_rd.u_port0.g_queue.queue_ready &&
               !u_axi_rd.g_port1.u_port1.g_queue.queue_ready;
         end
@@ -1993,6 +1999,31 @@ module tb_mshr #(
     strict_abort = 0;
   endtask
 
+  // Reads issue in order: with port 0 taking no AR, a read for port 1 waits behind the reads
+  // for port 0 that its full queue holds back.
+  task automatic directed_in_order();
+    row_c item_rows[$];
+    row_c late;
+    int port1_start;
+    set_defaults();
+    mq_pct       = 100;
+    pb_ready_pct = 100;
+    ar_ready_pct = 100;
+    ar_hold[0]   = 1;
+    for (int i = 0; i < 8; i++) item_rows.push_back(new_row_on(0, 1, 0));
+    late = new_row_on(1, 1, 0);
+    item_rows.push_back(late);
+    port1_start = port_reads[1];
+    void'(add_bag(free_slot(), item_rows));
+    wait_cycles(300);
+    checks++;
+    if (port_reads[1] != port1_start) fail("in order: a read for port 1 passed reads for port 0");
+    ar_hold[0] = 0;
+    drain("in order");
+    checks++;
+    if (row_reads_of(late) != 1) fail("in order: the read for port 1 never issued");
+  endtask
+
   // RANDOM PHASES
   task automatic random_phases(int scale);
     set_defaults();
@@ -2177,6 +2208,8 @@ module tb_mshr #(
       if (ROW_PORTS == 2) begin
         $display("%0d: abort_queues", cycle);
         directed_abort_queues();
+        $display("%0d: in_order", cycle);
+        directed_in_order();
       end
 
       // every node came back with the abort
@@ -2212,6 +2245,8 @@ module tb_mshr #(
              cov_queue_full[0], cov_queue_full[1]);
     $display("coverage: withdrawn %0d (both ports %0d), AR register cancelled %0d", cov_withdraw,
              cov_withdraw_both, cov_ar_cancel);
+    $display("coverage: splits %0d/%0d, a full queue holding a read for the other port %0d",
+             cov_split_port[0], cov_split_port[1], cov_queue_blocks_other);
     if (merges == 0) fail("no merge seen");
     if (wrong_port != 0) fail($sformatf("%0d reads on the wrong port", wrong_port));
     if (ROW_PORTS == 1 && port_reads[1] != 0) fail("reads on port 1 of a one-port build");
@@ -2219,6 +2254,8 @@ module tb_mshr #(
       if (port_reads[0] == 0 || port_reads[1] == 0) fail("a port carried no read");
       if (cov_port_held[0] == 0 || cov_port_held[1] == 0)
         fail("no port held by the arbiter while the other was granted");
+      if (cov_split_port[0] == 0 || cov_split_port[1] == 0) fail("no split read on each port");
+      if (cov_queue_blocks_other == 0) fail("no full queue holding a read for the other port");
     end
     if (header_checks == 0 || cov_header_merged == 0 || cov_header_split == 0 || cov_int4_hold == 0)
       fail("header scenarios missing");
