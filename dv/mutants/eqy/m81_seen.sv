@@ -20,6 +20,7 @@ module m81_seen #(
     input  wire [    `VD_TBL_W-1:0] mq_table,
     input  wire [    `VD_ROW_W-1:0] mq_row,
     input  wire [   `VD_ADDR_W-1:0] mq_addr,
+    input  wire                     mq_port,
     input  wire [  `VD_BEATS_W-1:0] mq_beats,
     input  wire [    `VD_WGT_W-1:0] mq_weight,
     input  wire [   `VD_MODE_W-1:0] mq_mode,
@@ -33,8 +34,12 @@ module m81_seen #(
     output wire [  `VD_ENTRY_W-1:0] ar_entry,
     output wire [   `VD_ADDR_W-1:0] ar_addr,
     output wire [  `VD_BEATS_W-1:0] ar_beats,
-    input  wire                     ar_start,
-    input  wire [  `VD_ENTRY_W-1:0] ar_start_entry,
+    output wire                     ar_port,
+    input  wire                     ar_start0,
+    input  wire [  `VD_ENTRY_W-1:0] ar_start0_entry,
+    input  wire                     ar_start1,
+    input  wire [  `VD_ENTRY_W-1:0] ar_start1_entry,
+    output wire                     wd_ready,
     input  wire                     rb_valid,
     output wire                     rb_ready,
     input  wire [  `VD_ENTRY_W-1:0] rb_entry,
@@ -42,7 +47,7 @@ module m81_seen #(
     input  wire [`VD_ROWDATA_W-1:0] rb_data,
     input  wire                     rb_err,
     input  wire                     rb_last,
-    input  wire                     row_hold,
+    input  wire                     row_pause,
     input  wire                     rb_load,
     input  wire [  `VD_ENTRY_W-1:0] rb_load_entry,
     output wire                     pb_valid,
@@ -72,6 +77,8 @@ module m81_seen #(
     output wire                     live_enable
 );
 
+  // No read is withdrawn. A free withdrawal could hand back an entry still in use, which the
+  // read master never does, and the induction does not close from such states.
   vd_mshr #(
       .NUM_READS(NUM_READS)
   ) u_mshr (
@@ -91,6 +98,7 @@ module m81_seen #(
       .mq_table(mq_table),
       .mq_row(mq_row),
       .mq_addr(mq_addr),
+      .mq_port(mq_port),
       .mq_beats(mq_beats),
       .mq_weight(mq_weight),
       .mq_mode(mq_mode),
@@ -104,8 +112,14 @@ module m81_seen #(
       .ar_entry(ar_entry),
       .ar_addr(ar_addr),
       .ar_beats(ar_beats),
-      .ar_start(ar_start),
-      .ar_start_entry(ar_start_entry),
+      .ar_port(ar_port),
+      .ar_start0(ar_start0),
+      .ar_start0_entry(ar_start0_entry),
+      .ar_start1(ar_start1),
+      .ar_start1_entry(ar_start1_entry),
+      .wd_valid(1'b0),
+      .wd_ready(wd_ready),
+      .wd_entry({`VD_ENTRY_W{1'b0}}),
       .rb_valid(rb_valid),
       .rb_ready(rb_ready),
       .rb_entry(rb_entry),
@@ -113,7 +127,7 @@ module m81_seen #(
       .rb_data(rb_data),
       .rb_err(rb_err),
       .rb_last(rb_last),
-      .row_hold(row_hold),
+      .row_pause(row_pause),
       .rb_load(rb_load),
       .rb_load_entry(rb_load_entry),
       .pb_valid(pb_valid),
