@@ -199,7 +199,8 @@ module vd_mshr #(
   wire                          event_done;
   wire                          event_clear_pending;
   wire                          event_free;
-  wire                          event_end;
+  reg                           walk_free_reg;
+  reg  [           INDEX_W-1:0] walk_free_entry_reg;
   wire                          walk_idle;
 
   wire                          ar_queue_ready;
@@ -454,13 +455,26 @@ module vd_mshr #(
   );
 
   // FREE LISTS
-  // The walker frees at most one entry a cycle. Entries of reads that never left the engine
-  // wait for a cycle without one: the read cancelled in the AR register, then a stale read at
-  // the queue's head, then a read the read master withdrew. They also give way to a last beat
-  // or a timeout walk that frees nothing, which keeps the entry state lookup off the free
-  // list's write data.
-  assign free_entry_push = event_free || ar_cancel_free || ar_drop || wd_fire;
-  assign free_entry_index = event_end ? event_entry :
+  // An entry the walker frees reaches the free list a cycle later, which keeps the entry state
+  // lookup behind the walker's choice off the list's RAM pins. Entries of reads that never left
+  // the engine wait for a cycle without one: the read cancelled in the AR register, then a stale
+  // read at the queue's head, then a read the read master withdrew.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_free_reg <= 1'b0;
+    end else begin
+      walk_free_reg <= event_free;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (event_free) begin
+      walk_free_entry_reg <= event_entry;
+    end
+  end
+
+  assign free_entry_push = walk_free_reg || ar_cancel_free || ar_drop || wd_fire;
+  assign free_entry_index = walk_free_reg ? walk_free_entry_reg :
                             ar_cancel_reg ? ar_entry_reg :
                             ar_drop ? ar_queue_entry :
                             wd_entry[INDEX_W-1:0];
@@ -567,7 +581,6 @@ module vd_mshr #(
       .event_done         (event_done),
       .event_clear_pending(event_clear_pending),
       .event_free         (event_free),
-      .event_end          (event_end),
       .node_wr_en         (alloc || append),
       .node_wr_index      (node),
       .node_wr_slot       (s2_slot),
@@ -617,9 +630,9 @@ module vd_mshr #(
 
   assign ar_issue = ar_queue_valid && !ar_head_stale && !abort && !ar_cancel_reg &&
       (!ar_valid_reg || ar_ready);
-  assign ar_drop = ar_queue_valid && ar_head_stale && !event_end && !ar_cancel_reg;
-  assign ar_cancel_free = ar_cancel_reg && !event_end;
-  assign wd_ready = !event_end && !ar_cancel_reg && !(ar_queue_valid && ar_head_stale);
+  assign ar_drop = ar_queue_valid && ar_head_stale && !walk_free_reg && !ar_cancel_reg;
+  assign ar_cancel_free = ar_cancel_reg && !walk_free_reg;
+  assign wd_ready = !walk_free_reg && !ar_cancel_reg && !(ar_queue_valid && ar_head_stale);
   assign wd_fire = wd_valid && wd_ready;
 
   // An allocation always takes the head of the free list, so the RAMs written only by
@@ -652,7 +665,7 @@ module vd_mshr #(
       end
       if (abort && ar_valid_reg && !ar_ready) begin
         ar_cancel_reg <= 1'b1;
-      end else if (!event_end) begin
+      end else if (!walk_free_reg) begin
         ar_cancel_reg <= 1'b0;
       end
     end

@@ -42,7 +42,6 @@ module vd_mshr_walk #(
     output wire               event_done,
     output wire               event_clear_pending,
     output wire               event_free,
-    output wire               event_end,            // a last beat or a timeout walk, may free
 
     // Node writes from the key match
     input wire                  node_wr_en,
@@ -162,7 +161,6 @@ module vd_mshr_walk #(
   assign event_poison = beat_live && rb_err;
   assign event_done = take_beat && rb_last;
   assign event_clear_pending = take_timeout;
-  assign event_end = (take_beat && rb_last) || take_timeout;
   assign event_free = (take_beat && rb_last && (beat_entry_live || !beat_entry_pending)) ||
       (take_timeout && timeout_entry_done);
 

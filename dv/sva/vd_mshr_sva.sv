@@ -35,7 +35,7 @@ module vd_mshr_sva #(
     input logic [  `VD_ENTRY_W-1:0] wd_entry,
     input logic                     ar_cancel_reg,
     input logic [      INDEX_W-1:0] ar_entry_reg,
-    input logic                     event_free,
+    input logic                     walk_free_reg,
     input logic                     rb_valid,
     input logic                     rb_ready,
     input logic [      INDEX_W-1:0] rb_index,
@@ -261,7 +261,7 @@ module vd_mshr_sva #(
 
   // The free list takes one entry a cycle, and the walker's frees never wait.
   a_free_one_source :
-  assert property (disable iff (!rst_n || !rst_q) wd_valid && wd_ready |-> !event_free && !ar_cancel_reg)
+  assert property (disable iff (!rst_n || !rst_q) wd_valid && wd_ready |-> !walk_free_reg && !ar_cancel_reg)
   else report("a_free_one_source");
 
   a_start_used :
@@ -862,7 +862,7 @@ bind vd_mshr vd_mshr_sva #(
     .wd_entry         (wd_entry),
     .ar_cancel_reg    (ar_cancel_reg),
     .ar_entry_reg     (ar_entry_reg),
-    .event_free       (event_free),
+    .walk_free_reg    (walk_free_reg),
     .rb_valid         (rb_valid),
     .rb_ready         (rb_ready),
     .rb_index         (rb_index),
