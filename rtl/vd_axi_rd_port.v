@@ -72,19 +72,19 @@ module vd_axi_rd_port #(
   // The split takes the head of the port's queue, or the tracker's read where there is none.
   // A read is withheld in the abort cycle, so that only the slice and a split's second half
   // can still reach the pins afterwards.
-  reg                    second_valid_reg;
-  reg  [`VD_ENTRY_W-1:0] second_entry_reg;
-  reg  [ `VD_ADDR_W-1:0] second_addr_reg;
-  reg  [`VD_BEATS_W-1:0] second_beats_reg;
+  reg                        second_valid_reg;
+  reg  [    `VD_ENTRY_W-1:0] second_entry_reg;
+  reg  [`VD_ADDR_W-1:PAGE_W] second_page_reg;  // page of the first half
+  reg  [    `VD_BEATS_W-1:0] second_beats_reg;
 
-  wire                   ar_slice_ready;
-  wire                   head_valid;
-  wire                   head_hold;
-  wire [`VD_ENTRY_W-1:0] head_entry;
-  wire [ `VD_ADDR_W-1:0] head_addr;
-  wire [`VD_BEATS_W-1:0] head_beats;
-  wire                   head_go = head_valid && !head_hold && !second_valid_reg && !abort;
-  wire                   head_fire = head_go && ar_slice_ready;
+  wire                       ar_slice_ready;
+  wire                       head_valid;
+  wire                       head_hold;
+  wire [    `VD_ENTRY_W-1:0] head_entry;
+  wire [     `VD_ADDR_W-1:0] head_addr;
+  wire [    `VD_BEATS_W-1:0] head_beats;
+  wire                       head_go = head_valid && !head_hold && !second_valid_reg && !abort;
+  wire                       head_fire = head_go && ar_slice_ready;
 
   generate
     if (QUEUE_DEPTH > 0) begin : g_queue
@@ -168,7 +168,7 @@ module vd_axi_rd_port #(
   always @(posedge clk) begin
     if (head_fire && split) begin
       second_entry_reg <= head_entry;
-      second_addr_reg  <= {head_addr[`VD_ADDR_W-1:PAGE_W] + 1'b1, {PAGE_W{1'b0}}};
+      second_page_reg  <= head_addr[`VD_ADDR_W-1:PAGE_W];
       second_beats_reg <= head_beats - first_beats;
     end
   end
@@ -177,7 +177,10 @@ module vd_axi_rd_port #(
   // Each burst carries a flag marking the row's first burst, whose handshake starts the age.
   wire                   burst_first = !second_valid_reg;
   wire [`VD_ENTRY_W-1:0] burst_entry = second_valid_reg ? second_entry_reg : head_entry;
-  wire [ `VD_ADDR_W-1:0] burst_addr = second_valid_reg ? second_addr_reg : head_addr;
+  // The second half starts the next page. Its adder follows the register, which keeps it off
+  // the path from the queue's read select.
+  wire [ `VD_ADDR_W-1:0] second_addr = {second_page_reg + 1'b1, {PAGE_W{1'b0}}};
+  wire [ `VD_ADDR_W-1:0] burst_addr = second_valid_reg ? second_addr : head_addr;
   wire [            7:0] burst_len = {{(8 - `VD_BEATS_W) {1'b0}}, burst_beats - 1'b1};
   wire                   port_first;
   wire                   port_ar_fire = m_axi_arvalid && m_axi_arready;
