@@ -641,7 +641,7 @@ endclass
 
 // Read IDs reissued to another row just as the old row is asked for again
 class vd_realloc_watch extends vd_row_watch;
-  int window = 9;
+  int window = 10;
   bit done_valid[256];
   longint done_cycle[256];
   longint unsigned done_row[256];
@@ -718,7 +718,7 @@ class vd_test_merge_realloc extends vd_test;
 
   virtual task body();
     watch = new();
-    watch.window = env.arg("WINDOW", 9);
+    watch.window = env.arg("WINDOW", 10);
     env.row.watch = watch;
     env.setup_ring(3);
     for (int j = 0; j < env.arg("JOBS", 3); j++) env.submit(env.make_job());
