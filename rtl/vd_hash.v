@@ -2,7 +2,8 @@
 `include "vd_defines.vh"
 
 module vd_hash #(
-    parameter CACHE_KB = 256  // 0, 64 or 256
+    parameter CACHE_KB  = 256,  // 0, 64 or 256
+    parameter ROW_PORTS = 2     // row read ports, 1 or 2
 ) (
     input  wire clk,
     input  wire rst_n,
@@ -13,12 +14,14 @@ module vd_hash #(
     output wire idle,
 
     // table copy writes
-    input wire                 tbl_wr_valid,
-    input wire                 tbl_wr_bank,
-    input wire [`VD_TBL_W-1:0] tbl_wr_index,
+    input wire                  tbl_wr_valid,
+    input wire                  tbl_wr_bank,
+    input wire [ `VD_TBL_W-1:0] tbl_wr_index,
     /* verilator lint_off UNUSEDSIGNAL */
-    // multiplier, shift and mode of the record belong to the requantizer
-    input wire [ `VD_TD_W-1:0] tbl_wr_data,
+    // multiplier, shift and mode of the record belong to the requantizer, and a one-port build
+    // has no use for the placement and the port-1 offset
+    input wire [  `VD_TD_W-1:0] tbl_wr_data,
+    input wire [`VD_ROW1_W-1:0] tbl_wr_row1,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // stamped items
@@ -44,6 +47,7 @@ module vd_hash #(
     output wire [  `VD_TBL_W-1:0] rq_table,
     output wire [  `VD_ROW_W-1:0] rq_row,
     output wire [ `VD_ADDR_W-1:0] rq_addr,
+    output wire                   rq_port,
     output wire [`VD_BEATS_W-1:0] rq_beats,
     output wire [  `VD_WGT_W-1:0] rq_weight,
     output wire [ `VD_MODE_W-1:0] rq_mode,
@@ -104,6 +108,11 @@ module vd_hash #(
   localparam ST_SET_SECT = ST_SET_PART + 1;
   localparam ST_SET_SUM = ST_SET_SECT + 1;
 
+  // The port-1 offset is added in two stages behind the address, within the set's latency.
+  localparam ST_OFFSET = ST_ADDR + 1;
+  localparam ST_OFFSET_HIGH = ST_OFFSET + 1;
+  localparam ADDR_LAST = (ROW_PORTS > 1) ? ST_ADDR : ST_SET_SUM;
+
   // Every item in flight may still need a FIFO entry, so the FIFO covers the whole pipeline
   // (25 stages from acceptance to the FIFO) and one more entry for full rate.
   localparam OUT_DEPTH = 26;
@@ -114,16 +123,21 @@ module vd_hash #(
       `VD_FRAC_W + `VD_WGT_W + `VD_BEATS_W;
   localparam ITEM_BEATS_LSB = 0;
   localparam ITEM_TABLE_LSB = `VD_BEATS_W + `VD_WGT_W + `VD_FRAC_W + `VD_FMT_W + `VD_MODE_W;
-  localparam ITEM_GEN_LSB = ITEM_TABLE_LSB + `VD_TBL_W + 1;
+  localparam ITEM_BANK = ITEM_TABLE_LSB + `VD_TBL_W;
+  localparam ITEM_GEN_LSB = ITEM_BANK + 1;
   localparam ITEM_SLOT_LSB = ITEM_GEN_LSB + `VD_GEN_W;
   localparam ADDR_SECTION_W = 8;
   localparam ADDR_SECTIONS = (SCALED_W + ADDR_SECTION_W) / ADDR_SECTION_W;  // with the carry out
   localparam LOW_PAD_W = ADDR_SECTIONS * ADDR_SECTION_W;
   localparam DIRECT_W = 1 + `VD_ROW_W;
-  localparam REQ_W = ITEM_W + `VD_ROW_W + `VD_SET_W + BASE_W;
+  localparam PORT_BITS = ROW_PORTS - 1;  // port of the read in the FIFO
+  localparam REQ_W = ITEM_W + `VD_ROW_W + `VD_SET_W + BASE_W + PORT_BITS;
+  localparam PAGE_SHIFT = 6;  // 4 KB pages, in beats
+  localparam OFFSET_TOP = PAGE_SHIFT + `VD_ROW1_W;  // address bits above the offset
 
   // table record fields kept in the copy
-  localparam TREC_W = 1 + BASE_W + `VD_RCNT_W + 64 + `VD_BEATS_W + 1 + `VD_POL_W;
+  localparam PLACE_BITS = (ROW_PORTS > 1) ? `VD_PLACE_W : 0;
+  localparam TREC_W = 1 + BASE_W + `VD_RCNT_W + 64 + `VD_BEATS_W + 1 + `VD_POL_W + PLACE_BITS;
 
   integer                   k;
 
@@ -142,24 +156,47 @@ module vd_hash #(
   wire    [`VD_BEATS_W-1:0] rec_beats;
   wire                      rec_hashed;
   wire    [  `VD_POL_W-1:0] rec_policy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a one-port build places every table on port 0
+  wire    [`VD_PLACE_W-1:0] rec_place;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_off UNUSEDSIGNAL */
   // a legal base is 64-byte aligned, so its low bits are dropped
   wire    [ `VD_ADDR_W-1:0] wr_base = tbl_wr_data[`VD_TD_BASE];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign table_wr_word = {
-    tbl_wr_data[`VD_TD_VALID],
-    wr_base[`VD_ADDR_W-1:LINE_SHIFT],
-    tbl_wr_data[`VD_TD_ROWS],
-    tbl_wr_data[`VD_TD_SEED],
-    tbl_wr_data[`VD_TD_BEATS],
-    tbl_wr_data[`VD_TD_HASHED],
-    tbl_wr_data[`VD_TD_POLICY]
-  };
+  generate
+    if (ROW_PORTS > 1) begin : g_place_copy
+      assign table_wr_word = {
+        tbl_wr_data[`VD_TD_VALID],
+        wr_base[`VD_ADDR_W-1:LINE_SHIFT],
+        tbl_wr_data[`VD_TD_ROWS],
+        tbl_wr_data[`VD_TD_SEED],
+        tbl_wr_data[`VD_TD_BEATS],
+        tbl_wr_data[`VD_TD_HASHED],
+        tbl_wr_data[`VD_TD_POLICY],
+        tbl_wr_data[`VD_TD_PLACE]
+      };
 
-  assign {rec_valid, rec_base, rec_rows, rec_seed, rec_beats, rec_hashed, rec_policy} =
-      table_rd_word;
+      assign {rec_valid, rec_base, rec_rows, rec_seed, rec_beats, rec_hashed, rec_policy,
+              rec_place} = table_rd_word;
+    end else begin : g_copy
+      assign table_wr_word = {
+        tbl_wr_data[`VD_TD_VALID],
+        wr_base[`VD_ADDR_W-1:LINE_SHIFT],
+        tbl_wr_data[`VD_TD_ROWS],
+        tbl_wr_data[`VD_TD_SEED],
+        tbl_wr_data[`VD_TD_BEATS],
+        tbl_wr_data[`VD_TD_HASHED],
+        tbl_wr_data[`VD_TD_POLICY]
+      };
+
+      assign {rec_valid, rec_base, rec_rows, rec_seed, rec_beats, rec_hashed, rec_policy} =
+          table_rd_word;
+      assign rec_place = `VD_PLACE_PORT0;
+    end
+  endgenerate
 
   vd_ram_1r1w #(
       .WIDTH(TREC_W),
@@ -511,17 +548,20 @@ module vd_hash #(
     end
   end
 
+  wire [`VD_ROW_W-1:0] row_select = direct_hashed ? reduce_product[64+:`VD_ROW_W] : direct_row;
+
   always @(posedge clk) begin
-    row_pipe[ST_ROW] <= direct_hashed ? reduce_product[64+:`VD_ROW_W] : direct_row;
+    row_pipe[ST_ROW] <= row_select;
     for (k = ST_ROW + 1; k <= ST_SET_SUM; k = k + 1) begin
       row_pipe[k] <= row_pipe[k-1];
     end
   end
 
   // ROW ADDRESS
-  // Stage 18 adds the low part of base and the row times its beats in carry-save form and
-  // sums 8-bit sections. Stage 19 passes the section carries along, and the carry out of the
-  // low part goes into the upper part of base.
+  // Stage 18 adds the low part of base and the row's index on its port times its beats in
+  // carry-save form and sums 8-bit sections. Stage 19 passes the section carries along, and the
+  // carry out of the low part goes into the upper part of base.
+  wire [`VD_ROW_W-1:0] addr_row;
   wire [`VD_BEATS_W-1:0] row_beats = item_pipe[ST_ROW][ITEM_BEATS_LSB+:`VD_BEATS_W];
   wire [`VD_TBL_W-1:0] row_table = item_pipe[ST_ROW][ITEM_TABLE_LSB+:`VD_TBL_W];
   reg [LOW_PAD_W-1:0] addr_term;
@@ -532,13 +572,13 @@ module vd_hash #(
   reg [LOW_PAD_W-1:0] s18_sum_reg;  // section sums without their carry-in
   reg [ADDR_SECTIONS-1:0] s18_carry_reg;  // section carries out
   reg [ADDR_SECTIONS-1:0] s18_pass_reg;  // section passes a carry through
-  reg [BASE_W-1:0] addr_pipe[ST_ADDR:ST_SET_SUM];
+  reg [BASE_W-1:0] addr_pipe[ST_ADDR:ADDR_LAST];
 
   always @(*) begin
     addr_sum   = {{(LOW_PAD_W - SCALED_W) {1'b0}}, base_pipe[ST_ROW][SCALED_W-1:0]};
     addr_carry = {LOW_PAD_W{1'b0}};
     for (k = 0; k < `VD_BEATS_W; k = k + 1) begin
-      addr_term = row_beats[k] ? ({{(LOW_PAD_W - `VD_ROW_W) {1'b0}}, row_pipe[ST_ROW]} << k) :
+      addr_term = row_beats[k] ? ({{(LOW_PAD_W - `VD_ROW_W) {1'b0}}, addr_row} << k) :
           {LOW_PAD_W{1'b0}};
       addr_next_carry = ((addr_sum & addr_carry) | (addr_sum & addr_term) |
                          (addr_carry & addr_term)) << 1;
@@ -588,10 +628,102 @@ module vd_hash #(
       addr_base[BASE_W-1:SCALED_W] + {{(BASE_UPPER_W - 1) {1'b0}}, addr_low[SCALED_W]},
       addr_low[SCALED_W-1:0]
     };
-    for (k = ST_ADDR + 1; k <= ST_SET_SUM; k = k + 1) begin
+    for (k = ST_ADDR + 1; k <= ADDR_LAST; k = k + 1) begin
       addr_pipe[k] <= addr_pipe[k-1];
     end
   end
+
+  // ROW PORTS
+  // A striped table keeps odd rows on port 1 and even rows on port 0, each port packed from base
+  // by r >> 1. Every read on port 1 adds its job's offset, which is a whole number of 4 KB pages,
+  // so only the address bits above the page change.
+  wire [BASE_W-1:0] port_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a one-port build leaves the port out of the FIFO
+  wire port_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    if (ROW_PORTS > 1) begin : g_ports
+      reg [`VD_ROW1_W-1:0] row1_offset_reg[0:1];
+
+      always @(posedge clk) begin
+        if (tbl_wr_valid) begin
+          row1_offset_reg[tbl_wr_bank] <= tbl_wr_row1;
+        end
+      end
+
+      // placement beside the multiplies
+      reg [`VD_PLACE_W-1:0] s2_place_reg;
+      reg [`VD_PLACE_W-1:0] place_pipe[ST_FOLD+1:ST_REDUCE_OUT];
+
+      always @(posedge clk) begin
+        if (s1_valid_reg) begin
+          s2_place_reg <= rec_place;
+        end
+      end
+
+      always @(posedge clk) begin
+        place_pipe[ST_FOLD+1] <= s2_place_reg;
+        for (k = ST_FOLD + 2; k <= ST_REDUCE_OUT; k = k + 1) begin
+          place_pipe[k] <= place_pipe[k-1];
+        end
+      end
+
+      // stage 17 port and row on the port
+      wire [`VD_PLACE_W-1:0] row_place = place_pipe[ST_REDUCE_OUT];
+      wire row_striped = (row_place == `VD_PLACE_STRIPED);
+      reg [`VD_ROW_W-1:0] s17_addr_row_reg;
+      reg port_pipe[ST_ROW:ST_SET_SUM];
+
+      always @(posedge clk) begin
+        s17_addr_row_reg  <= row_striped ? {1'b0, row_select[`VD_ROW_W-1:1]} : row_select;
+        port_pipe[ST_ROW] <= (row_place == `VD_PLACE_PORT1) || (row_striped && row_select[0]);
+        for (k = ST_ROW + 1; k <= ST_SET_SUM; k = k + 1) begin
+          port_pipe[k] <= port_pipe[k-1];
+        end
+      end
+
+      assign addr_row = s17_addr_row_reg;
+
+      // stage 20 offset into the low 32 page bits
+      wire [BASE_W-1:0] page_addr = addr_pipe[ST_ADDR];
+      wire offset_bank = item_pipe[ST_ADDR][ITEM_BANK];
+      wire [`VD_ROW1_W-1:0] offset_add = port_pipe[ST_ADDR] ? row1_offset_reg[offset_bank] :
+          {`VD_ROW1_W{1'b0}};
+      wire [`VD_ROW1_W:0] offset_sum = {1'b0, page_addr[PAGE_SHIFT+:`VD_ROW1_W]} +
+          {1'b0, offset_add};
+      reg [BASE_W-1:0] s20_addr_reg;
+      reg s20_carry_reg;
+
+      always @(posedge clk) begin
+        s20_addr_reg <= {
+          page_addr[BASE_W-1:OFFSET_TOP], offset_sum[`VD_ROW1_W-1:0], page_addr[PAGE_SHIFT-1:0]
+        };
+        s20_carry_reg <= offset_sum[`VD_ROW1_W];
+      end
+
+      // stage 21 carry into the upper page bits
+      reg [BASE_W-1:0] port_addr_pipe[ST_OFFSET_HIGH:ST_SET_SUM];
+
+      always @(posedge clk) begin
+        port_addr_pipe[ST_OFFSET_HIGH] <= {
+          s20_addr_reg[BASE_W-1:OFFSET_TOP] + {{(BASE_W - OFFSET_TOP - 1) {1'b0}}, s20_carry_reg},
+          s20_addr_reg[OFFSET_TOP-1:0]
+        };
+        for (k = ST_OFFSET_HIGH + 1; k <= ST_SET_SUM; k = k + 1) begin
+          port_addr_pipe[k] <= port_addr_pipe[k-1];
+        end
+      end
+
+      assign port_addr = port_addr_pipe[ST_SET_SUM];
+      assign port_out  = port_pipe[ST_SET_SUM];
+    end else begin : g_one_port
+      assign addr_row  = row_pipe[ST_ROW];
+      assign port_addr = addr_pipe[ST_SET_SUM];
+      assign port_out  = 1'b0;
+    end
+  endgenerate
 
   // SET HASH MULTIPLY
   wire set_valid;
@@ -749,12 +881,14 @@ module vd_hash #(
   wire [ITEM_W-1:0] out_item;
   wire [BASE_W-1:0] out_addr;
 
-  assign req_in_data = {
-    item_pipe[ST_SET_SUM], row_pipe[ST_SET_SUM], s24_set_reg, addr_pipe[ST_SET_SUM]
+  wire [REQ_W-PORT_BITS-1:0] req_in_read = {
+    item_pipe[ST_SET_SUM], row_pipe[ST_SET_SUM], s24_set_reg, port_addr
   };
+  wire [REQ_W-PORT_BITS-1:0] req_out_read;
+
   assign fifo_push = s24_valid_reg;
   assign fifo_take = fifo_push && req_in_ready;
-  assign fifo_pop = rq_valid && rq_ready;
+  assign fifo_pop  = rq_valid && rq_ready;
 
   vd_fifo #(
       .WIDTH(REQ_W),
@@ -772,7 +906,18 @@ module vd_hash #(
       .count    (fifo_count)
   );
 
-  assign {out_item, rq_row, rq_set, out_addr} = req_out_data;
+  generate
+    if (ROW_PORTS > 1) begin : g_port_fifo
+      assign req_in_data = {port_out, req_in_read};
+      assign {rq_port, req_out_read} = req_out_data;
+    end else begin : g_fifo
+      assign req_in_data = req_in_read;
+      assign req_out_read = req_out_data;
+      assign rq_port = 1'b0;
+    end
+  endgenerate
+
+  assign {out_item, rq_row, rq_set, out_addr} = req_out_read;
   assign {rq_slot, rq_gen, rq_bank, rq_table, rq_mode, rq_fmt, rq_frac, rq_weight, rq_beats} =
       out_item;
   assign rq_addr = {out_addr, {LINE_SHIFT{1'b0}}};

@@ -211,6 +211,7 @@ module vd_top #(
   wire                         tbl_wr_bank;
   wire [        `VD_TBL_W-1:0] tbl_wr_index;
   wire [         `VD_TD_W-1:0] tbl_wr_data;
+  wire [       `VD_ROW1_W-1:0] tbl_wr_row1;
   wire                         fm_wr_valid;
   wire                         fm_wr_bank;
   wire [       `VD_FEAT_W-1:0] fm_wr_index;
@@ -265,6 +266,7 @@ module vd_top #(
   wire [        `VD_TBL_W-1:0] rq_table;
   wire [        `VD_ROW_W-1:0] rq_row;
   wire [       `VD_ADDR_W-1:0] rq_addr;
+  wire                         rq_port;
   wire [      `VD_BEATS_W-1:0] rq_beats;
   wire [        `VD_WGT_W-1:0] rq_weight;
   wire [       `VD_MODE_W-1:0] rq_mode;
@@ -766,8 +768,12 @@ module vd_top #(
   );
 
   // HASH UNIT
+  // The command processor does not send the port-1 offset yet, so every job's offset is zero.
+  assign tbl_wr_row1 = {`VD_ROW1_W{1'b0}};
+
   vd_hash #(
-      .CACHE_KB(CACHE_KB)
+      .CACHE_KB (CACHE_KB),
+      .ROW_PORTS(ROW_PORTS)
   ) u_hash (
       .clk         (clk),
       .rst_n       (hash_rst_n_reg),
@@ -777,6 +783,7 @@ module vd_top #(
       .tbl_wr_bank (tbl_wr_bank),
       .tbl_wr_index(tbl_wr_index),
       .tbl_wr_data (tbl_wr_data),
+      .tbl_wr_row1 (tbl_wr_row1),
       .hq_valid    (hq_valid),
       .hq_ready    (hq_ready),
       .hq_slot     (hq_slot),
@@ -797,6 +804,7 @@ module vd_top #(
       .rq_table    (rq_table),
       .rq_row      (rq_row),
       .rq_addr     (rq_addr),
+      .rq_port     (rq_port),
       .rq_beats    (rq_beats),
       .rq_weight   (rq_weight),
       .rq_mode     (rq_mode),
@@ -948,6 +956,11 @@ module vd_top #(
   endgenerate
 
   // MISS TRACKER
+  // The miss tracker does not take the row's port yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_port = rq_port;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   vd_mshr #(
       .NUM_READS(NUM_READS)
   ) u_mshr (

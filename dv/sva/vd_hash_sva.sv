@@ -3,7 +3,8 @@
 
 module vd_hash_sva #(
     parameter OUT_DEPTH = 32,
-    parameter PEND_W = 6
+    parameter PEND_W = 6,
+    parameter ROW_PORTS = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -13,6 +14,7 @@ module vd_hash_sva #(
     input wire                 tbl_wr_valid,
     input wire                 tbl_wr_bank,
     input wire [`VD_TBL_W-1:0] tbl_wr_index,
+    input wire [ `VD_TD_W-1:0] tbl_wr_data,
     input wire                 table_rd_en,
     input wire [  `VD_TBL_W:0] table_rd_addr,
 
@@ -28,6 +30,7 @@ module vd_hash_sva #(
     input wire [  `VD_TBL_W-1:0] rq_table,
     input wire [  `VD_ROW_W-1:0] rq_row,
     input wire [ `VD_ADDR_W-1:0] rq_addr,
+    input wire                   rq_port,
     input wire [`VD_BEATS_W-1:0] rq_beats,
     input wire [  `VD_WGT_W-1:0] rq_weight,
     input wire [ `VD_MODE_W-1:0] rq_mode,
@@ -68,7 +71,7 @@ module vd_hash_sva #(
   localparam [PEND_W:0] CREDITS = OUT_DEPTH;
 
   // PAYLOAD AND HELPERS
-  wire [`VD_SLOT_W+`VD_GEN_W+1+`VD_TBL_W+`VD_ROW_W+`VD_ADDR_W+`VD_BEATS_W+`VD_WGT_W+`VD_MODE_W+`VD_FMT_W+`VD_FRAC_W+`VD_SET_W-1:0]
+  wire [`VD_SLOT_W+`VD_GEN_W+1+`VD_TBL_W+`VD_ROW_W+`VD_ADDR_W+1+`VD_BEATS_W+`VD_WGT_W+`VD_MODE_W+`VD_FMT_W+`VD_FRAC_W+`VD_SET_W-1:0]
       rq_payload;
   wire [PEND_W:0] credits_used;
   wire rq_waiting;
@@ -83,6 +86,7 @@ module vd_hash_sva #(
     rq_table,
     rq_row,
     rq_addr,
+    rq_port,
     rq_beats,
     rq_weight,
     rq_mode,
@@ -119,6 +123,11 @@ module vd_hash_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       rq_valid |-> rq_beats >= 4'd1 && rq_beats <= 4'd8 && rq_addr[5:0] == 6'd0);
 
+  rq_port_built :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) rq_valid |-> !$isunknown(
+      rq_port
+  ) && (ROW_PORTS > 1 || !rq_port));
+
   // OUTPUT FIFO AND CREDITS
   fifo_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_q) fifo_push |-> req_in_ready);
@@ -143,6 +152,13 @@ module vd_hash_sva #(
   )));
 
   // TABLE COPY
+  // The command processor marks a table bad when its placement names a port the build lacks.
+  table_place_legal :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
+      tbl_wr_valid && tbl_wr_data[`VD_TD_VALID] |->
+      tbl_wr_data[`VD_TD_PLACE] != `VD_PLACE_BAD &&
+      (ROW_PORTS > 1 || tbl_wr_data[`VD_TD_PLACE] == `VD_PLACE_PORT0));
+
   // A bank is rewritten only while none of its items is in flight.
   table_no_collision :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
@@ -174,5 +190,6 @@ endmodule
 
 bind vd_hash vd_hash_sva #(
     .OUT_DEPTH(OUT_DEPTH),
-    .PEND_W   (PEND_W)
+    .PEND_W   (PEND_W),
+    .ROW_PORTS(ROW_PORTS)
 ) u_sva (.*);

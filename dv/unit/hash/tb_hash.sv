@@ -2,7 +2,8 @@
 `include "vd_defines.vh"
 
 module tb_hash #(
-    parameter CACHE_KB = 256
+    parameter CACHE_KB  = 256,
+    parameter ROW_PORTS = 2
 );
 
   localparam ITEMS_PER_PHASE = 3000;
@@ -20,6 +21,7 @@ module tb_hash #(
   reg                    tbl_wr_bank;
   reg  [  `VD_TBL_W-1:0] tbl_wr_index;
   reg  [   `VD_TD_W-1:0] tbl_wr_data;
+  reg  [ `VD_ROW1_W-1:0] tbl_wr_row1;
 
   reg                    hq_valid;
   wire                   hq_ready;
@@ -42,6 +44,7 @@ module tb_hash #(
   wire [  `VD_TBL_W-1:0] rq_table;
   wire [  `VD_ROW_W-1:0] rq_row;
   wire [ `VD_ADDR_W-1:0] rq_addr;
+  wire                   rq_port;
   wire [`VD_BEATS_W-1:0] rq_beats;
   wire [  `VD_WGT_W-1:0] rq_weight;
   wire [ `VD_MODE_W-1:0] rq_mode;
@@ -56,7 +59,8 @@ module tb_hash #(
   wire                   hc_zero;
 
   vd_hash #(
-      .CACHE_KB(CACHE_KB)
+      .CACHE_KB (CACHE_KB),
+      .ROW_PORTS(ROW_PORTS)
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -66,6 +70,7 @@ module tb_hash #(
       .tbl_wr_bank (tbl_wr_bank),
       .tbl_wr_index(tbl_wr_index),
       .tbl_wr_data (tbl_wr_data),
+      .tbl_wr_row1 (tbl_wr_row1),
       .hq_valid    (hq_valid),
       .hq_ready    (hq_ready),
       .hq_slot     (hq_slot),
@@ -86,6 +91,7 @@ module tb_hash #(
       .rq_table    (rq_table),
       .rq_row      (rq_row),
       .rq_addr     (rq_addr),
+      .rq_port     (rq_port),
       .rq_beats    (rq_beats),
       .rq_weight   (rq_weight),
       .rq_mode     (rq_mode),
@@ -109,6 +115,7 @@ module tb_hash #(
     bit                   hashed;
     bit [1:0]             policy;
     bit [3:0]             mask;
+    bit [1:0]             place;
   } table_t;
 
   // Row counts worth covering: the extremes of the legal range and both sides of 2^31.
@@ -139,7 +146,28 @@ module tb_hash #(
     t.hashed = $urandom_range(2) == 0;
     t.policy = 2'($urandom_range(2));
     t.mask   = ($urandom_range(2) == 0) ? 4'd0 : 4'($urandom_range(15, 1));
+
+    // A bad placement, or a port-1 placement in a one-port build, comes only with an invalid
+    // record, as the command processor writes it.
+    if (!t.valid) t.place = 2'($urandom);
+    else if (ROW_PORTS > 1) t.place = 2'($urandom_range(2));
+    else t.place = `VD_PLACE_PORT0;
     return t;
+  endfunction
+
+  // Port-1 offsets in 4 KB units: none, the top of the field and anything between. Loads take
+  // the choices in turn, so each one is reached in every run.
+  int loads;
+
+  function automatic bit [`VD_ROW1_W-1:0] draw_offset();
+    loads++;
+    case (loads % 6)
+      0: return '0;
+      1: return '1;
+      2: return '1 - `VD_ROW1_W'($urandom_range(255));
+      3: return `VD_ROW1_W'($urandom_range(16, 1));
+      default: return `VD_ROW1_W'($urandom);
+    endcase
   endfunction
 
   // The fields the hash unit ignores are filled at random, so a wrong slice shows up.
@@ -154,6 +182,7 @@ module tb_hash #(
     word[`VD_TD_HASHED] = t.hashed;
     word[`VD_TD_POLICY] = t.policy;
     word[`VD_TD_MASK] = t.mask;
+    word[`VD_TD_PLACE] = t.place;
     return word;
   endfunction
 
@@ -184,6 +213,30 @@ module tb_hash #(
     return scaled[41:32];
   endfunction
 
+  // Row placement as the interface specification states it: a whole table holds row r at
+  // base + r * R * 64 on its port, a striped table holds it on port r[0] at
+  // base + (r >> 1) * R * 64, and a read on port 1 adds row1_offset << 12, all modulo 2^64.
+  function automatic void place_row(table_t t, bit [31:0] offset, bit [31:0] row, output bit port,
+                                    output bit [63:0] addr);
+    longint unsigned index;
+    case (t.place)
+      `VD_PLACE_PORT1: begin
+        port  = 1'b1;
+        index = row;
+      end
+      `VD_PLACE_STRIPED: begin
+        port  = row % 2;
+        index = row / 2;
+      end
+      default: begin
+        port  = 1'b0;
+        index = row;
+      end
+    endcase
+    addr = t.base + index * t.beats * 64;
+    if (port) addr = addr + longint'(offset) * 4096;
+  endfunction
+
   typedef struct {
     bit [`VD_SLOT_W-1:0]  slot;
     bit [`VD_GEN_W-1:0]   gen;
@@ -195,6 +248,7 @@ module tb_hash #(
     bit [`VD_WGT_W-1:0]   weight;
     bit [`VD_ROW_W-1:0]   row;
     bit [`VD_ADDR_W-1:0]  addr;
+    bit                   port;
     bit [`VD_BEATS_W-1:0] beats;
     bit [`VD_SET_W-1:0]   set;
   } read_t;
@@ -218,24 +272,42 @@ module tb_hash #(
     KIND_ROWS_MAX,
     KIND_ADDR_WRAP,
     KIND_SET_NONZERO,
+    KIND_PORT1,
+    KIND_PORT1_OFFSET_ZERO,
+    KIND_PORT1_OFFSET_TOP,
+    KIND_PORT1_WRAP,
+    KIND_STRIPED_EVEN,
+    KIND_STRIPED_ODD,
+    KIND_STRIPED_HASHED,
+    KIND_STRIPED_DIRECT,
+    KIND_STRIPED_CLAMP_ODD_ROWS,
+    KIND_STRIPED_CLAMP_EVEN_ROWS,
+    KIND_STRIPED_ROWS_ONE,
+    KIND_STRIPED_ROWS_TWO,
+    KIND_STRIPED_ROWS_MAX,
     KIND_COUNT
   } kind_e;
 
-  table_t                   tables            [         2] [64];
-  int                       table_count       [         2];
-  int                       line_beats        [         2];
-  read_t                    reads             [         $];
-  outcome_t                 outcomes          [         $];
-  int                       kind_hits         [KIND_COUNT];
+  // kinds that only a two-port build reaches
+  localparam kind_e KIND_FIRST_PORT = KIND_PORT1;
 
-  int                       errors;
-  int                       read_checks;
-  int                       outcome_checks;
-  int                       full_cycles;
-  int                       stall_cycles;
-  int                       aborts_with_work;
-  int                       throughput_misses;
-  bit       [`VD_GEN_W-1:0] gen;
+  table_t                    tables            [         2]                               [64];
+  bit       [`VD_ROW1_W-1:0] row1_offset       [         2];
+  int                        port_beats        [         9];  // port-1 reads by row beats
+  int                        table_count       [         2];
+  int                        line_beats        [         2];
+  read_t                     reads             [         $];
+  outcome_t                  outcomes          [         $];
+  int                        kind_hits         [KIND_COUNT];
+
+  int                        errors;
+  int                        read_checks;
+  int                        outcome_checks;
+  int                        full_cycles;
+  int                        stall_cycles;
+  int                        aborts_with_work;
+  int                        throughput_misses;
+  bit       [ `VD_GEN_W-1:0] gen;
 
   function automatic int sets_of_bank(bit bank);
     if (line_beats[bank] == 0) return 0;
@@ -250,7 +322,9 @@ module tb_hash #(
     read_t    r;
     outcome_t o;
     bit       read;
+    bit       clamp;
     t = tables[bank][table_index];
+    clamp = 1'b0;
     o = '{slot, gen, 8'd0, 1'b0};
     read = 1'b0;
     if (!t.valid) begin
@@ -269,6 +343,7 @@ module tb_hash #(
       kind_hits[KIND_DIRECT]++;
     end else if (t.policy == `VD_POL_CLAMP) begin
       read  = 1'b1;
+      clamp = 1'b1;
       r.row = 32'(t.rows - 33'd1);
       kind_hits[KIND_CLAMP]++;
     end else if (t.policy == `VD_POL_ZERO) begin
@@ -292,12 +367,27 @@ module tb_hash #(
     r.frac = frac;
     r.weight = weight;
     r.beats = t.beats;
-    r.addr = t.base + 64'(r.row) * 64 * 64'(t.beats);
+    place_row(t, row1_offset[bank], r.row, r.port, r.addr);
     r.set = set_of(table_index, r.row, sets_of_bank(bank));
     if (t.rows == 33'd1) kind_hits[KIND_ROWS_ONE]++;
     if (t.rows == 33'h1_0000_0000) kind_hits[KIND_ROWS_MAX]++;
-    if (r.addr < t.base) kind_hits[KIND_ADDR_WRAP]++;
+    if (r.addr < t.base && !r.port) kind_hits[KIND_ADDR_WRAP]++;
     if (r.set != 0) kind_hits[KIND_SET_NONZERO]++;
+    if (r.port) begin
+      kind_hits[KIND_PORT1]++;
+      port_beats[t.beats]++;
+      if (row1_offset[bank] == 0) kind_hits[KIND_PORT1_OFFSET_ZERO]++;
+      if (row1_offset[bank] >= ~`VD_ROW1_W'(255)) kind_hits[KIND_PORT1_OFFSET_TOP]++;
+      if (r.addr < t.base) kind_hits[KIND_PORT1_WRAP]++;
+    end
+    if (t.place == `VD_PLACE_STRIPED) begin
+      kind_hits[r.port?KIND_STRIPED_ODD : KIND_STRIPED_EVEN]++;
+      kind_hits[t.hashed?KIND_STRIPED_HASHED : KIND_STRIPED_DIRECT]++;
+      if (clamp) kind_hits[t.rows[0]?KIND_STRIPED_CLAMP_ODD_ROWS : KIND_STRIPED_CLAMP_EVEN_ROWS]++;
+      if (t.rows == 33'd1) kind_hits[KIND_STRIPED_ROWS_ONE]++;
+      if (t.rows == 33'd2) kind_hits[KIND_STRIPED_ROWS_TWO]++;
+      if (t.rows == 33'h1_0000_0000) kind_hits[KIND_STRIPED_ROWS_MAX]++;
+    end
     reads.push_back(r);
   endfunction
 
@@ -383,9 +473,9 @@ module tb_hash #(
       $error("read format %0d F %0d, expected %0d %0d", rq_fmt, rq_frac, r.fmt, r.frac);
       errors++;
     end
-    if (rq_row !== r.row || rq_addr !== r.addr || rq_beats !== r.beats) begin
-      $error("read row %h addr %h beats %0d, expected row %h addr %h beats %0d", rq_row, rq_addr,
-             rq_beats, r.row, r.addr, r.beats);
+    if (rq_row !== r.row || rq_addr !== r.addr || rq_port !== r.port || rq_beats !== r.beats) begin
+      $error("read row %h port %b addr %h beats %0d, expected row %h port %b addr %h beats %0d",
+             rq_row, rq_port, rq_addr, rq_beats, r.row, r.port, r.addr, r.beats);
       errors++;
     end
     if (rq_set !== r.set) begin
@@ -414,13 +504,20 @@ module tb_hash #(
   // A load writes records 0 to count-1 of one bank, one per cycle, and the model keeps the
   // line length of the cache-enabled valid tables. Loads differ in their longest rows, so a
   // line length left over from the previous load shows up in the sets.
-  task automatic load_bank(bit bank, int count);
+  // A sweep load holds valid tables of every R, the first eight on port 1 and the rest striped.
+  task automatic load_bank(bit bank, int count, bit sweep = 1'b0);
     int longest;
     int max_beats;
-    longest   = 0;
+    longest = 0;
     max_beats = $urandom_range(8, 1);
+    row1_offset[bank] = draw_offset();
     for (int index = 0; index < count; index++) begin
       tables[bank][index] = draw_table(max_beats);
+      if (sweep) begin
+        tables[bank][index].valid = 1'b1;
+        tables[bank][index].beats = 4'(index % 8 + 1);
+        tables[bank][index].place = (index < 8) ? `VD_PLACE_PORT1 : `VD_PLACE_STRIPED;
+      end
       if (tables[bank][index].valid && tables[bank][index].mask != 0 &&
           int'(tables[bank][index].beats) > longest)
         longest = int'(tables[bank][index].beats);
@@ -428,6 +525,7 @@ module tb_hash #(
       tbl_wr_bank  = bank;
       tbl_wr_index = 6'(index);
       tbl_wr_data  = pack_table(tables[bank][index]);
+      tbl_wr_row1  = row1_offset[bank];
       @(negedge clk);
     end
     tbl_wr_valid = 1'b0;
@@ -527,6 +625,7 @@ module tb_hash #(
     tbl_wr_bank  = 1'b0;
     tbl_wr_index = '0;
     tbl_wr_data  = '0;
+    tbl_wr_row1  = '0;
     hq_valid     = 1'b0;
     hq_slot      = '0;
     hq_gen       = '0;
@@ -571,15 +670,36 @@ module tb_hash #(
     end
     drain();
 
+    // every R on port 1 and striped
+    if (ROW_PORTS > 1) begin
+      load_bank(bank, 16, 1'b1);
+      next_pattern();
+      items_accepted = 0;
+      while (items_accepted < ITEMS_PER_PHASE / 2) run_cycle(bank, 1'b0, aborted);
+      drain();
+    end
+
     $display("reads %0d, outcomes %0d, full %0d, stalled %0d, aborts with work %0d", read_checks,
              outcome_checks, full_cycles, stall_cycles, aborts_with_work);
     for (int kind = 0; kind < KIND_COUNT; kind++) begin
       kind_name = kind_e'(kind);
       $display("  %s: %0d", kind_name.name(), kind_hits[kind]);
 
-      // with no cache every set is zero
-      if (kind_hits[kind] == 0 && !(kind == KIND_SET_NONZERO && CACHE_KB == 0)) begin
+      // with no cache every set is zero, and a one-port build reads nothing on port 1
+      if (kind_hits[kind] == 0 && !(kind == KIND_SET_NONZERO && CACHE_KB == 0) &&
+          !(kind >= KIND_FIRST_PORT && ROW_PORTS == 1)) begin
         $error("case %s never reached", kind_name.name());
+        errors++;
+      end
+      if (kind_hits[kind] != 0 && kind >= KIND_FIRST_PORT && ROW_PORTS == 1) begin
+        $error("case %s reached in a one-port build", kind_name.name());
+        errors++;
+      end
+    end
+    for (int beats = 1; beats <= 8; beats++) begin
+      $display("  port-1 reads of %0d-beat rows: %0d", beats, port_beats[beats]);
+      if (ROW_PORTS > 1 && port_beats[beats] == 0) begin
+        $error("no port-1 read of %0d-beat rows", beats);
         errors++;
       end
     end
