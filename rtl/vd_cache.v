@@ -16,10 +16,11 @@ module vd_cache #(
     input wire [`VD_WAYS-1:0] way_rst_n,
 
     // table copy writes
-    input wire                 tbl_wr_valid,
-    input wire                 tbl_wr_bank,
-    input wire [`VD_TBL_W-1:0] tbl_wr_index,
-    input wire [ `VD_TD_W-1:0] tbl_wr_data,
+    input wire                  tbl_wr_valid,
+    input wire                  tbl_wr_bank,
+    input wire [ `VD_TBL_W-1:0] tbl_wr_index,
+    input wire [  `VD_TD_W-1:0] tbl_wr_data,
+    input wire [`VD_ROW1_W-1:0] tbl_wr_row1,
 
     // job start
     input wire cj_valid,
@@ -35,6 +36,7 @@ module vd_cache #(
     input  wire [  `VD_TBL_W-1:0] rq_table,
     input  wire [  `VD_ROW_W-1:0] rq_row,
     input  wire [ `VD_ADDR_W-1:0] rq_addr,
+    input  wire                   rq_port,
     input  wire [`VD_BEATS_W-1:0] rq_beats,
     input  wire [  `VD_WGT_W-1:0] rq_weight,
     input  wire [ `VD_MODE_W-1:0] rq_mode,
@@ -51,6 +53,7 @@ module vd_cache #(
     output wire [  `VD_TBL_W-1:0] mq_table,
     output wire [  `VD_ROW_W-1:0] mq_row,
     output wire [ `VD_ADDR_W-1:0] mq_addr,
+    output wire                   mq_port,
     output wire [`VD_BEATS_W-1:0] mq_beats,
     output wire [  `VD_WGT_W-1:0] mq_weight,
     output wire [ `VD_MODE_W-1:0] mq_mode,
@@ -102,8 +105,8 @@ module vd_cache #(
   localparam HIT_COUNT_W = 4;
   localparam MISS_DEPTH = 4;
   localparam MISS_COUNT_W = 3;
-  localparam REQ_W = `VD_FMT_W + `VD_FRAC_W + `VD_SLOT_W + `VD_GEN_W + 1 + `VD_TBL_W + `VD_ROW_W +
-      `VD_ADDR_W + `VD_BEATS_W + `VD_WGT_W + `VD_MODE_W + `VD_SET_W;
+  localparam REQ_W = 1 + `VD_FMT_W + `VD_FRAC_W + `VD_SLOT_W + `VD_GEN_W + 1 + `VD_TBL_W +
+      `VD_ROW_W + `VD_ADDR_W + `VD_BEATS_W + `VD_WGT_W + `VD_MODE_W + `VD_SET_W;
   localparam REQ_TABLE_LSB = `VD_SET_W + `VD_MODE_W + `VD_WGT_W + `VD_BEATS_W + `VD_ADDR_W +
       `VD_ROW_W;
   localparam REQ_BANK = REQ_TABLE_LSB + `VD_TBL_W;
@@ -161,6 +164,7 @@ module vd_cache #(
   always @(posedge clk) begin
     if (rq_take) begin
       s0_req_reg <= {
+        rq_port,
         rq_fmt,
         rq_frac,
         rq_slot,
@@ -212,6 +216,7 @@ module vd_cache #(
       .tbl_wr_bank (tbl_wr_bank),
       .tbl_wr_index(tbl_wr_index),
       .tbl_wr_data (tbl_wr_data),
+      .tbl_wr_row1 (tbl_wr_row1),
       .cj_valid    (cj_valid),
       .cj_bank     (cj_bank),
       .cj_keep     (cj_keep),
@@ -392,7 +397,8 @@ module vd_cache #(
   wire [ `VD_SLOT_W-1:0] s2_slot;
   wire [  `VD_GEN_W-1:0] s2_gen;
   /* verilator lint_off UNUSEDSIGNAL */
-  // bank and address only travel on to the miss tracker
+  // bank, address and port only travel on to the miss tracker
+  wire                   s2_port;
   wire                   s2_bank;
   wire [ `VD_ADDR_W-1:0] s2_addr;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -405,7 +411,7 @@ module vd_cache #(
   wire [ `VD_FRAC_W-1:0] s2_frac;
   wire [  `VD_SET_W-1:0] s2_set;
 
-  assign {s2_fmt, s2_frac, s2_slot, s2_gen, s2_bank, s2_table, s2_row, s2_addr, s2_beats,
+  assign {s2_port, s2_fmt, s2_frac, s2_slot, s2_gen, s2_bank, s2_table, s2_row, s2_addr, s2_beats,
           s2_weight, s2_mode, s2_set} = s2_req_reg;
 
   wire s2_lookup = (s2_mask_reg != {WAYS{1'b0}});
@@ -575,7 +581,7 @@ module vd_cache #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign miss_count = miss_fifo_count;
-  assign {mq_fmt, mq_frac, mq_slot, mq_gen, mq_bank, mq_table, mq_row, mq_addr, mq_beats,
+  assign {mq_port, mq_fmt, mq_frac, mq_slot, mq_gen, mq_bank, mq_table, mq_row, mq_addr, mq_beats,
           mq_weight, mq_mode, mq_set, mq_fill, mq_fctx, mq_epoch} = miss_out;
 
   // EVENTS

@@ -10,13 +10,14 @@ module vd_cache_keep (
     /* verilator lint_on SYMRSVDWORD */
 
     // table copy writes
-    input wire                 tbl_wr_valid,
-    input wire                 tbl_wr_bank,
-    input wire [`VD_TBL_W-1:0] tbl_wr_index,
+    input wire                  tbl_wr_valid,
+    input wire                  tbl_wr_bank,
+    input wire [ `VD_TBL_W-1:0] tbl_wr_index,
     /* verilator lint_off UNUSEDSIGNAL */
     // multiplier, shift, policy and mode do not matter to the cache
-    input wire [ `VD_TD_W-1:0] tbl_wr_data,
+    input wire [  `VD_TD_W-1:0] tbl_wr_data,
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`VD_ROW1_W-1:0] tbl_wr_row1,
 
     // job start
     input wire cj_valid,
@@ -40,7 +41,7 @@ module vd_cache_keep (
   localparam SLOTS = 3;
   localparam SLOT_W = 2;
   localparam SLOT_CODES = 4;  // the fourth code names no copy and reads as empty
-  localparam REC_W = `VD_ADDR_W + `VD_RCNT_W + 64 + `VD_BEATS_W + 1 + `VD_WAYS;
+  localparam REC_W = `VD_ADDR_W + `VD_RCNT_W + 64 + `VD_BEATS_W + 1 + `VD_WAYS + `VD_PLACE_W;
 
   // DECISION STATES
   localparam STATE_W = 2;
@@ -57,6 +58,7 @@ module vd_cache_keep (
   reg [`VD_TBL_W-1:0] tw_index_reg;
   reg [REC_W-1:0] tw_rec_reg;
   reg tw_enabled_reg;
+  reg [`VD_ROW1_W-1:0] tw_row1_reg;
 
   wire wr_enabled = tbl_wr_data[`VD_TD_VALID] && (tbl_wr_data[`VD_TD_MASK] != {`VD_WAYS{1'b0}});
 
@@ -73,7 +75,9 @@ module vd_cache_keep (
       tw_bank_reg <= tbl_wr_bank;
       tw_index_reg <= tbl_wr_index;
       tw_enabled_reg <= wr_enabled;
+      tw_row1_reg <= tbl_wr_row1;
       tw_rec_reg <= {
+        tbl_wr_data[`VD_TD_PLACE],
         tbl_wr_data[`VD_TD_BASE],
         tbl_wr_data[`VD_TD_ROWS],
         tbl_wr_data[`VD_TD_SEED],
@@ -118,26 +122,44 @@ module vd_cache_keep (
     end
   end
 
-  // ENABLED TABLES AND LINE LENGTH PER COPY
-  reg [     TABLES-1:0] slot_enabled_reg[0:SLOT_CODES-1];
-  reg [`VD_BEATS_W-1:0] slot_line_reg   [0:SLOT_CODES-1];
+  // ENABLED TABLES, LINE LENGTH AND PORT 1 PER COPY
+  reg [TABLES-1:0] slot_enabled_reg[0:SLOT_CODES-1];
+  reg [`VD_BEATS_W-1:0] slot_line_reg[0:SLOT_CODES-1];
+  reg slot_port1_reg[0:SLOT_CODES-1];
+  reg [`VD_ROW1_W-1:0] slot_row1_reg[0:SLOT_CODES-1];
+
+  // an enabled table that reads port 1
+  wire tw_port1 = tw_enabled_reg && (tw_rec_reg[REC_W-1-:`VD_PLACE_W] != `VD_PLACE_PORT0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (k = 0; k < SLOT_CODES; k = k + 1) begin
         slot_enabled_reg[k] <= {TABLES{1'b0}};
         slot_line_reg[k] <= {`VD_BEATS_W{1'b0}};
+        slot_port1_reg[k] <= 1'b0;
       end
     end else if (tw_valid_reg) begin
       if (tw_first) begin
         slot_enabled_reg[write_slot] <= {{(TABLES - 1) {1'b0}}, tw_enabled_reg};
         slot_line_reg[write_slot] <= tw_enabled_reg ? tw_beats : {`VD_BEATS_W{1'b0}};
+        slot_port1_reg[write_slot] <= tw_port1;
       end else begin
         slot_enabled_reg[write_slot][tw_index_reg] <= tw_enabled_reg;
         if (tw_enabled_reg && (tw_beats > slot_line_reg[write_slot])) begin
           slot_line_reg[write_slot] <= tw_beats;
         end
+        if (tw_port1) begin
+          slot_port1_reg[write_slot] <= 1'b1;
+        end
       end
+    end
+  end
+
+  // Every record of a job carries the job's offset, and a copy is read only once its job has
+  // written it.
+  always @(posedge clk) begin
+    if (tw_valid_reg) begin
+      slot_row1_reg[write_slot] <= tw_row1_reg;
     end
   end
 
@@ -308,13 +330,23 @@ module vd_cache_keep (
   endgenerate
 
   // DECISION
-  wire quick_refuse = !keep_reg[look_bank] || !resident_valid_reg ||
-      (slot_line_reg[bank_slot_reg[look_bank]] != slot_line_reg[resident_slot_reg]);
+  // A copy matches the resident set on its own flags when its L is the same and, if it reads
+  // port 1, so is its offset. The tables are compared by the walk.
+  function copy_matches;
+    input [SLOT_W-1:0] copy;
+    begin
+      copy_matches = (slot_line_reg[copy] == slot_line_reg[resident_slot_reg]) &&
+          (!slot_port1_reg[copy] || (slot_row1_reg[copy] == slot_row1_reg[resident_slot_reg]));
+    end
+  endfunction
+
+  wire quick_refuse = !keep_reg[look_bank] || !resident_valid_reg || !copy_matches(
+      bank_slot_reg[look_bank]
+  );
   wire walk_last = (walk_index_reg == TABLES[`VD_TBL_W-1:0] - 1'b1);
   wire [1:0] early_want;
   wire early_bank = !early_want[0];
-  wire early_line_ok = resident_valid_reg &&
-      (slot_line_reg[bank_slot_reg[early_bank]] == slot_line_reg[resident_slot_reg]);
+  wire early_line_ok = resident_valid_reg && copy_matches(bank_slot_reg[early_bank]);
 
   genvar bank;
   generate
@@ -409,7 +441,7 @@ module vd_cache_keep (
     end
   end
 
-  // Read data is registered once before the compare, which leaves the 170-bit equality alone
+  // Read data is registered once before the compare, which leaves the 172-bit equality alone
   // in its stage.
   always @(posedge clk) begin
     if (!rst_n || abort || walk_cancel) begin

@@ -283,6 +283,7 @@ module vd_top #(
   wire [        `VD_TBL_W-1:0] mq_table;
   wire [        `VD_ROW_W-1:0] mq_row;
   wire [       `VD_ADDR_W-1:0] mq_addr;
+  wire                         mq_port;
   wire [      `VD_BEATS_W-1:0] mq_beats;
   wire [        `VD_WGT_W-1:0] mq_weight;
   wire [       `VD_MODE_W-1:0] mq_mode;
@@ -848,6 +849,7 @@ module vd_top #(
           .tbl_wr_bank    (tbl_wr_bank),
           .tbl_wr_index   (tbl_wr_index),
           .tbl_wr_data    (tbl_wr_data),
+          .tbl_wr_row1    (tbl_wr_row1),
           .cj_valid       (cj_valid),
           .cj_bank        (cj_bank),
           .cj_keep        (cj_keep),
@@ -859,6 +861,7 @@ module vd_top #(
           .rq_table       (rq_table),
           .rq_row         (rq_row),
           .rq_addr        (rq_addr),
+          .rq_port        (rq_port),
           .rq_beats       (rq_beats),
           .rq_weight      (rq_weight),
           .rq_mode        (rq_mode),
@@ -873,6 +876,7 @@ module vd_top #(
           .mq_table       (mq_table),
           .mq_row         (mq_row),
           .mq_addr        (mq_addr),
+          .mq_port        (mq_port),
           .mq_beats       (mq_beats),
           .mq_weight      (mq_weight),
           .mq_mode        (mq_mode),
@@ -921,6 +925,7 @@ module vd_top #(
       assign mq_table        = rq_table;
       assign mq_row          = rq_row;
       assign mq_addr         = rq_addr;
+      assign mq_port         = rq_port;
       assign mq_beats        = rq_beats;
       assign mq_weight       = rq_weight;
       assign mq_mode         = rq_mode;
@@ -958,7 +963,7 @@ module vd_top #(
   // MISS TRACKER
   // The miss tracker does not take the row's port yet.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_port = rq_port;
+  wire unused_port = mq_port;
   /* verilator lint_on UNUSEDSIGNAL */
 
   vd_mshr #(

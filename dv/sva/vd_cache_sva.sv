@@ -329,6 +329,15 @@ module vd_cache_sva #(
     else report("a_keep_read_copy");
   end
 
+  // A job kept while it reads port 1 reads it at the resident set's offset.
+  a_keep_row1 :
+  assert property (disable iff (!rst_n || !rst_q)
+      vd_cache.u_keep.state_reg == 2'd3 && !vd_cache.u_keep.refuse_reg &&
+      vd_cache.u_keep.slot_port1_reg[vd_cache.u_keep.job_slot] |->
+      vd_cache.u_keep.slot_row1_reg[vd_cache.u_keep.job_slot] ==
+      vd_cache.u_keep.slot_row1_reg[vd_cache.u_keep.resident_slot_reg])
+  else report("a_keep_row1");
+
   // FIRST-FILL RACE
   // A lookup whose row is valid in its set, unevicted and of the current epoch, misses while a
   // first fill beat of its set is in the fill's stage 3. Such lookups are counted against all

@@ -14,7 +14,10 @@ module vd_hash_sva #(
     input wire                 tbl_wr_valid,
     input wire                 tbl_wr_bank,
     input wire [`VD_TBL_W-1:0] tbl_wr_index,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the valid bit and the placement are checked
     input wire [ `VD_TD_W-1:0] tbl_wr_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire                 table_rd_en,
     input wire [  `VD_TBL_W:0] table_rd_addr,
 

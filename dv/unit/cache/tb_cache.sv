@@ -25,7 +25,8 @@ module tb_cache #(
   reg                      tbl_wr_valid;
   reg                      tbl_wr_bank;
   reg  [              5:0] tbl_wr_index;
-  reg  [            211:0] tbl_wr_data;
+  reg  [     `VD_TD_W-1:0] tbl_wr_data;
+  reg  [   `VD_ROW1_W-1:0] tbl_wr_row1;
   reg                      cj_valid;
   reg                      cj_bank;
   reg                      cj_keep;
@@ -37,6 +38,7 @@ module tb_cache #(
   reg  [    `VD_TBL_W-1:0] rq_table;
   reg  [    `VD_ROW_W-1:0] rq_row;
   reg  [   `VD_ADDR_W-1:0] rq_addr;
+  reg                      rq_port;
   reg  [  `VD_BEATS_W-1:0] rq_beats;
   reg  [    `VD_WGT_W-1:0] rq_weight;
   reg  [   `VD_MODE_W-1:0] rq_mode;
@@ -51,6 +53,7 @@ module tb_cache #(
   wire [    `VD_TBL_W-1:0] mq_table;
   wire [    `VD_ROW_W-1:0] mq_row;
   wire [   `VD_ADDR_W-1:0] mq_addr;
+  wire                     mq_port;
   wire [  `VD_BEATS_W-1:0] mq_beats;
   wire [    `VD_WGT_W-1:0] mq_weight;
   wire [   `VD_MODE_W-1:0] mq_mode;
@@ -100,6 +103,7 @@ module tb_cache #(
       .tbl_wr_bank    (tbl_wr_bank),
       .tbl_wr_index   (tbl_wr_index),
       .tbl_wr_data    (tbl_wr_data),
+      .tbl_wr_row1    (tbl_wr_row1),
       .cj_valid       (cj_valid),
       .cj_bank        (cj_bank),
       .cj_keep        (cj_keep),
@@ -111,6 +115,7 @@ module tb_cache #(
       .rq_table       (rq_table),
       .rq_row         (rq_row),
       .rq_addr        (rq_addr),
+      .rq_port        (rq_port),
       .rq_beats       (rq_beats),
       .rq_weight      (rq_weight),
       .rq_mode        (rq_mode),
@@ -125,6 +130,7 @@ module tb_cache #(
       .mq_table       (mq_table),
       .mq_row         (mq_row),
       .mq_addr        (mq_addr),
+      .mq_port        (mq_port),
       .mq_beats       (mq_beats),
       .mq_weight      (mq_weight),
       .mq_mode        (mq_mode),
@@ -174,6 +180,7 @@ module tb_cache #(
     bit [`VD_BEATS_W-1:0] beats;
     bit                   hashed;
     bit [            3:0] mask;
+    bit [            1:0] place;
     int                   version;
 
     function bit enabled();
@@ -182,7 +189,12 @@ module tb_cache #(
 
     function bit same(table_c other);
       return base == other.base && rows == other.rows && seed == other.seed &&
-          beats == other.beats && hashed == other.hashed && mask == other.mask;
+          beats == other.beats && hashed == other.hashed && mask == other.mask &&
+          place == other.place;
+    endfunction
+
+    function bit reads_port1();
+      return enabled() && place != `VD_PLACE_PORT0;
     endfunction
 
     function table_c copy();
@@ -194,22 +206,24 @@ module tb_cache #(
       result.beats   = beats;
       result.hashed  = hashed;
       result.mask    = mask;
+      result.place   = place;
       result.version = version;
       return result;
     endfunction
   endclass
 
   class job_c;
-    int       number;
-    bit       bank;
-    int       count;
-    table_c   tables       [64];
-    bit       keep;
-    int       line;
-    bit       decided;
-    bit       refused;
-    int       era;
-    request_c first_lookup;
+    int                        number;
+    bit                        bank;
+    int                        count;
+    table_c                    tables                 [64];
+    bit                        keep;
+    bit       [`VD_ROW1_W-1:0] row1;  // port-1 offset
+    int                        line;
+    bit                        decided;
+    bit                        refused;
+    int                        era;
+    request_c                  first_lookup;
   endclass
 
   class request_c;
@@ -221,6 +235,7 @@ module tb_cache #(
     bit     [           3:0] mask;
     int                      set;
     bit     [`VD_ADDR_W-1:0] addr;
+    bit                      port;
     bit     [`VD_MODE_W-1:0] mode;
     bit     [ `VD_FMT_W-1:0] fmt;
     bit     [`VD_FRAC_W-1:0] frac;
@@ -256,7 +271,8 @@ module tb_cache #(
   longint filled[string];
   job_c jobs_in_flight[$];
   bit [2:0] bc_kind[$];  // 0 table write, 1 job start
-  bit [211:0] bc_data[$];
+  bit [`VD_TD_W-1:0] bc_data[$];
+  bit [`VD_ROW1_W-1:0] bc_row1[$];
   bit [6:0] bc_addr[$];
   bit bc_keep[$];
 
@@ -264,6 +280,7 @@ module tb_cache #(
   bit resident_valid;
   table_c resident[64];
   int resident_line;
+  bit [`VD_ROW1_W-1:0] resident_row1;
   int era;  // counts invalidations
   int next_version;
   int next_job;
@@ -297,6 +314,7 @@ module tb_cache #(
   int hits;
   int hits_done;  // hits whose last beat was handed on
   int lookup_misses;
+  int port_misses[2];  // misses handed on for each port
   int bypasses;
   int clean_fills;
   int clean_first_beats;
@@ -388,6 +406,7 @@ module tb_cache #(
     t.beats   = 4'(beats);
     t.hashed  = 1'($urandom_range(1, 0));
     t.mask    = mask;
+    t.place   = `VD_PLACE_PORT0;
     t.version = next_version++;
     return t;
   endfunction
@@ -400,6 +419,13 @@ module tb_cache #(
     return line;
   endfunction
 
+  function automatic bit reads_port1(job_c job);
+    for (int t = 0; t < job.count; t++) begin
+      if (job.tables[t].reads_port1()) return 1;
+    end
+    return 0;
+  endfunction
+
   // KEEP DECISION OF THE MODEL
   function automatic bit keep_allowed(job_c job);
     if (!job.keep || !resident_valid || line_of(job) != resident_line) return 0;
@@ -409,6 +435,7 @@ module tb_cache #(
           return 0;
       end
     end
+    if (reads_port1(job) && job.row1 != resident_row1) return 0;
     return 1;
   endfunction
 
@@ -430,6 +457,7 @@ module tb_cache #(
       for (int t = 0; t < job.count; t++) job.tables[t].version = next_version++;
       resident_valid = 1;
       resident_line  = line_of(job);
+      resident_row1  = job.row1;
       for (int t = 0; t < 64; t++) resident[t] = null;
       for (int t = 0; t < job.count; t++) begin
         if (job.tables[t].enabled()) resident[t] = job.tables[t].copy();
@@ -438,8 +466,8 @@ module tb_cache #(
     job.era = era;
   endfunction
 
-  function automatic bit [211:0] table_record(table_c t);
-    bit [211:0] record = '0;
+  function automatic bit [`VD_TD_W-1:0] table_record(table_c t);
+    bit [`VD_TD_W-1:0] record = '0;
     record[`VD_TD_BASE]   = t.base;
     record[`VD_TD_ROWS]   = t.rows;
     record[`VD_TD_SEED]   = t.seed;
@@ -451,6 +479,7 @@ module tb_cache #(
     record[`VD_TD_MODE]   = 2'($urandom);
     record[`VD_TD_MASK]   = t.mask;
     record[`VD_TD_VALID]  = t.valid;
+    record[`VD_TD_PLACE]  = t.place;
     return record;
   endfunction
 
@@ -459,6 +488,7 @@ module tb_cache #(
   function automatic job_c job_like(job_c from);
     job_c job = new_job(from.count);
     for (int t = 0; t < from.count; t++) job.tables[t] = from.tables[t].copy();
+    job.row1 = from.row1;
     return job;
   endfunction
 
@@ -483,11 +513,13 @@ module tb_cache #(
       bc_kind.push_back(0);
       bc_addr.push_back({job.bank, 6'(t)});
       bc_data.push_back(table_record(job.tables[t]));
+      bc_row1.push_back(job.row1);
       bc_keep.push_back(0);
     end
     bc_kind.push_back(1);
     bc_addr.push_back({job.bank, 6'd0});
     bc_data.push_back('0);
+    bc_row1.push_back('0);
     bc_keep.push_back(keep);
     jobs_in_flight.push_back(job);
     while (bc_kind.size() > 0) @(posedge clk);
@@ -505,6 +537,7 @@ module tb_cache #(
     request.mask      = t.enabled() ? t.mask : 4'd0;
     request.set       = set_of(table_id, row, line_of(job));
     request.addr      = t.base + 64'(row) * 64 * 64'(t.beats);
+    request.port      = (t.place == `VD_PLACE_PORT1) || (t.place == `VD_PLACE_STRIPED && row[0]);
     request.mode      = 2'($urandom);
     request.state     = REQ_QUEUED;
     request.next_beat = 0;
@@ -636,6 +669,7 @@ module tb_cache #(
     bc_kind.delete();
     bc_addr.delete();
     bc_data.delete();
+    bc_row1.delete();
     bc_keep.delete();
     mshr_epoch = 0;
     repeat (3) @(negedge clk);
@@ -734,6 +768,7 @@ module tb_cache #(
           rq_table  <= 6'(request.table_id);
           rq_row    <= request.row;
           rq_addr   <= request.addr;
+          rq_port   <= request.port;
           rq_beats  <= 4'(request.beats);
           rq_mode   <= request.mode;
           rq_fmt    <= request.fmt;
@@ -753,6 +788,7 @@ module tb_cache #(
           tbl_wr_bank  <= bc_addr[0][6];
           tbl_wr_index <= bc_addr[0][5:0];
           tbl_wr_data  <= bc_data[0];
+          tbl_wr_row1  <= bc_row1[0];
         end else begin
           cj_valid <= 1;
           cj_bank  <= bc_addr[0][6];
@@ -761,6 +797,7 @@ module tb_cache #(
         void'(bc_kind.pop_front());
         void'(bc_addr.pop_front());
         void'(bc_data.pop_front());
+        void'(bc_row1.pop_front());
         void'(bc_keep.pop_front());
       end
 
@@ -853,7 +890,8 @@ module tb_cache #(
     end
     request.state = REQ_MISS;
     if (mq_bank != request.job.bank || mq_table != 6'(request.table_id) || mq_row != request.row ||
-        mq_addr != request.addr || mq_beats != 4'(request.beats) || mq_mode != request.mode ||
+        mq_addr != request.addr || mq_port !== request.port || mq_beats != 4'(request.beats) ||
+        mq_mode != request.mode ||
         mq_set != 10'(request.set) || mq_fmt !== request.fmt || mq_frac !== request.frac)
       fail($sformatf("miss of request %0d changed its fields", id));
     if (mq_fill != (request.mask != 0))
@@ -862,6 +900,7 @@ module tb_cache #(
       fail($sformatf("request %0d (row %0d) missed, a hit was due", id, request.row));
     if (request.mask != 0) lookup_misses++;
     else bypasses++;
+    port_misses[mq_port]++;
 
     // MISS TRACKER STAND-IN
     if (mq_epoch != mshr_epoch) begin
@@ -1122,7 +1161,10 @@ module tb_cache #(
         cov_early_used, cov_late_decisions, cov_early_cancelled);
     $display("headers: checks %0d, later beats %0d, rows back to back %0d", header_checks,
              cov_header_later_beats, cov_header_next_row);
+    $display("misses for port 0 %0d, for port 1 %0d", port_misses[0], port_misses[1]);
     if (hits == 0 || evt_fills == 0) fail("no hit or no fill seen");
+    if (test != "lines" && (port_misses[0] == 0 || port_misses[1] == 0))
+      fail("misses did not reach both ports");
     if (cov_header_later_beats == 0) fail("no header checked past a row's first beat");
     if ((test == "all" || test == "directed") && cov_header_next_row == 0)
       fail("no hit row right behind another");

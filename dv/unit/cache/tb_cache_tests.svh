@@ -461,6 +461,127 @@
     fill_and_hit(next, rows, 4, 1);
   endtask
 
+  // KEEP CACHE WITH TWO PORTS
+  // Placement and the port-1 offset join the keep decision. Pairs of jobs are loaded before
+  // either looks up, so both are in flight and the second one's early compare runs against a
+  // resident set that the first may still replace.
+  task automatic keep_expect(job_c job, bit kept);
+    if (keep_allowed(job) != kept)
+      fail($sformatf("the model %s job %0d", kept ? "refuses" : "keeps", job.number));
+  endtask
+
+  task automatic directed_keep_ports();
+    job_c      job;
+    job_c      first;
+    job_c      second;
+    bit [31:0] rows[$];
+    $display("%0d: keep with two ports", cycle);
+    job = new_job(5);
+    job.tables[0] = new_table(2, 4'hF);
+    job.tables[1] = new_table(4, 4'h3);
+    job.tables[2] = new_table(2, 4'hC);
+    job.tables[3] = new_table(8, 4'h0);
+    job.tables[4] = new_table(8, 4'hF);
+    job.tables[0].place = `VD_PLACE_STRIPED;
+    job.tables[1].place = `VD_PLACE_PORT1;
+    job.tables[3].place = `VD_PLACE_PORT1;
+    job.tables[4].place = `VD_PLACE_BAD;
+    job.tables[4].valid = 0;
+    job.row1 = 32'hFFFF_FFF0;
+    load_job(job, 0);
+    rows_apart_all(5, 8, rows);
+    fill_and_hit(job, rows, 5, 0);
+
+    // same placement and offset, kept
+    first = job_like(job);
+    load_job(first, 1);
+    keep_expect(first, 1);
+    fill_and_hit(first, rows, 5, 1);
+
+    // a kept job and one whose offset differs, both in flight
+    first  = job_like(job);
+    second = job_like(job);
+    second.row1 = job.row1 + 1;
+    load_job(first, 1);
+    load_job(second, 1);
+    keep_expect(first, 1);
+    fill_and_hit(first, rows, 5, 1);
+    keep_expect(second, 0);
+    fill_and_hit(second, rows, 5, 0);
+    fill_and_hit(second, rows, 5, 1);
+    job = second;
+
+    // A placement change replaces the resident set while the next job's early answer, taken
+    // against the old one, waits. That answer must be dropped.
+    first = job_like(job);
+    first.tables[1].place = `VD_PLACE_STRIPED;
+    second = job_like(job);
+    load_job(first, 1);
+    load_job(second, 1);
+    wait_cycles(100);
+    keep_expect(first, 0);
+    fill_and_hit(first, rows, 5, 0);
+    fill_and_hit(first, rows, 5, 1);
+    keep_expect(second, 0);
+    fill_and_hit(second, rows, 5, 0);
+    fill_and_hit(second, rows, 5, 1);
+    job = second;
+
+    // each placement change of an enabled table refuses
+    for (int change = 0; change < 3; change++) begin
+      first = job_like(job);
+      case (change)
+        0: first.tables[0].place = `VD_PLACE_PORT1;
+        1: first.tables[1].place = `VD_PLACE_PORT0;
+        default: first.tables[2].place = `VD_PLACE_STRIPED;
+      endcase
+      load_job(first, 1);
+      keep_expect(first, 0);
+      fill_and_hit(first, rows, 5, 0);
+      fill_and_hit(first, rows, 5, 1);
+      job = first;
+    end
+
+    // Without an enabled table on port 1 the offset takes no part, even with a port-1 table of
+    // mask 0 and a bad placement on an invalid table.
+    first = job_like(job);
+    for (int t = 0; t < 3; t++) first.tables[t].place = `VD_PLACE_PORT0;
+    load_job(first, 1);
+    keep_expect(first, 0);
+    fill_and_hit(first, rows, 5, 0);
+    job = first;
+    first = job_like(job);
+    first.row1 = ~job.row1;
+    second = job_like(job);
+    second.row1 = 32'd0;
+    load_job(first, 1);
+    load_job(second, 1);
+    keep_expect(first, 1);
+    fill_and_hit(first, rows, 5, 1);
+    keep_expect(second, 1);
+    fill_and_hit(second, rows, 5, 1);
+
+    // Back on port 1 the offset counts again, and the resident set still holds the offset of
+    // the job that made it, not that of the jobs kept since.
+    first = job_like(job);
+    first.tables[1].place = `VD_PLACE_PORT1;
+    load_job(first, 1);
+    keep_expect(first, 0);
+    fill_and_hit(first, rows, 5, 0);
+    job = first;
+    first = job_like(job);
+    first.tables[0].mask = 4'h0;
+    second = job_like(job);
+    second.row1 = job.row1 ^ 32'h8000_0000;
+    load_job(first, 1);
+    load_job(second, 1);
+    keep_expect(first, 1);
+    fill_and_hit(first, rows, 5, 1);
+    keep_expect(second, 0);
+    fill_and_hit(second, rows, 5, 0);
+    fill_and_hit(second, rows, 5, 1);
+  endtask
+
   // ONE ROW, ONE WAY
   // Row A misses twice with reads of their own, as when its first read is closed for merging.
   // The second read's first beat comes while the first fill is in flight (case 0), after it
@@ -617,6 +738,7 @@
     $display("%0d: fill cut by an abort", cycle);
     directed_cut(2);
     directed_keep();
+    directed_keep_ports();
   endtask
 
   // LINE LENGTHS
@@ -678,15 +800,26 @@
   endtask
 
   // RANDOM
+  // Few offsets, so that similar jobs often keep the same one.
+  function automatic bit [`VD_ROW1_W-1:0] draw_row1();
+    case ($urandom_range(2, 0))
+      0: return '0;
+      1: return '1;
+      default: return 32'h0000_1000;
+    endcase
+  endfunction
+
   task automatic random_job(ref job_c job, input bit similar);
     int count;
     if (similar && job != null) begin
       job = job_like(job);
       if ($urandom_range(3, 0) == 0) begin
-        case ($urandom_range(3, 0))
+        case ($urandom_range(5, 0))
           0: job.tables[0].seed = job.tables[0].seed + 1;
           1: job.tables[0].mask = 4'($urandom_range(15, 1));
           2: job.tables[job.count-1].beats = 4'($urandom_range(8, 1));
+          3: job.tables[0].place = 2'($urandom_range(2, 0));
+          4: job.row1 = draw_row1();
           default: job.tables[0].base = job.tables[0].base + 64'h40_0000;
         endcase
       end
@@ -694,6 +827,7 @@
     end
     count = $urandom_range(6, 1);
     job = new_job(count);
+    job.row1 = draw_row1();
     for (int t = 0; t < count; t++) begin : g_table
       bit [3:0] mask;
       case ($urandom_range(5, 0))
@@ -703,7 +837,11 @@
         default: mask = 4'hF;
       endcase
       job.tables[t] = new_table($urandom_range(8, 1), mask);
-      if (t > 0 && $urandom_range(19, 0) == 0) job.tables[t].valid = 0;
+      job.tables[t].place = 2'($urandom_range(2, 0));
+      if (t > 0 && $urandom_range(19, 0) == 0) begin
+        job.tables[t].valid = 0;
+        job.tables[t].place = 2'($urandom);
+      end
     end
   endtask
 
