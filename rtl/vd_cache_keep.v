@@ -332,21 +332,20 @@ module vd_cache_keep (
   // DECISION
   // A copy matches the resident set on its own flags when its L is the same and, if it reads
   // port 1, so is its offset. The tables are compared by the walk.
-  function copy_matches;
-    input [SLOT_W-1:0] copy;
-    begin
-      copy_matches = (slot_line_reg[copy] == slot_line_reg[resident_slot_reg]) &&
-          (!slot_port1_reg[copy] || (slot_row1_reg[copy] == slot_row1_reg[resident_slot_reg]));
-    end
-  endfunction
-
-  wire quick_refuse = !keep_reg[look_bank] || !resident_valid_reg || !copy_matches(
-      bank_slot_reg[look_bank]
-  );
-  wire walk_last = (walk_index_reg == TABLES[`VD_TBL_W-1:0] - 1'b1);
   wire [1:0] early_want;
   wire early_bank = !early_want[0];
-  wire early_line_ok = resident_valid_reg && copy_matches(bank_slot_reg[early_bank]);
+  wire [SLOT_W-1:0] look_slot = bank_slot_reg[look_bank];
+  wire [SLOT_W-1:0] early_slot = bank_slot_reg[early_bank];
+  wire look_matches = (slot_line_reg[look_slot] == slot_line_reg[resident_slot_reg]) &&
+      (!slot_port1_reg[look_slot] ||
+       (slot_row1_reg[look_slot] == slot_row1_reg[resident_slot_reg]));
+  wire early_matches = (slot_line_reg[early_slot] == slot_line_reg[resident_slot_reg]) &&
+      (!slot_port1_reg[early_slot] ||
+       (slot_row1_reg[early_slot] == slot_row1_reg[resident_slot_reg]));
+
+  wire quick_refuse = !keep_reg[look_bank] || !resident_valid_reg || !look_matches;
+  wire walk_last = (walk_index_reg == TABLES[`VD_TBL_W-1:0] - 1'b1);
+  wire early_line_ok = resident_valid_reg && early_matches;
 
   genvar bank;
   generate
