@@ -58,6 +58,7 @@ module vd_cache_keep (
   reg [`VD_TBL_W-1:0] tw_index_reg;
   reg [REC_W-1:0] tw_rec_reg;
   reg tw_enabled_reg;
+  reg tw_port1_reg;  // enabled and on port 1
   reg [`VD_ROW1_W-1:0] tw_row1_reg;
 
   wire wr_enabled = tbl_wr_data[`VD_TD_VALID] && (tbl_wr_data[`VD_TD_MASK] != {`VD_WAYS{1'b0}});
@@ -75,6 +76,7 @@ module vd_cache_keep (
       tw_bank_reg <= tbl_wr_bank;
       tw_index_reg <= tbl_wr_index;
       tw_enabled_reg <= wr_enabled;
+      tw_port1_reg <= wr_enabled && (tbl_wr_data[`VD_TD_PLACE] != `VD_PLACE_PORT0);
       tw_row1_reg <= tbl_wr_row1;
       tw_rec_reg <= {
         tbl_wr_data[`VD_TD_PLACE],
@@ -123,32 +125,29 @@ module vd_cache_keep (
   end
 
   // ENABLED TABLES, LINE LENGTH AND PORT 1 PER COPY
-  reg [TABLES-1:0] slot_enabled_reg[0:SLOT_CODES-1];
-  reg [`VD_BEATS_W-1:0] slot_line_reg[0:SLOT_CODES-1];
-  reg slot_port1_reg[0:SLOT_CODES-1];
-  reg [`VD_ROW1_W-1:0] slot_row1_reg[0:SLOT_CODES-1];
-
-  // an enabled table that reads port 1
-  wire tw_port1 = tw_enabled_reg && (tw_rec_reg[REC_W-1-:`VD_PLACE_W] != `VD_PLACE_PORT0);
+  reg [     TABLES-1:0] slot_enabled_reg[0:SLOT_CODES-1];
+  reg [`VD_BEATS_W-1:0] slot_line_reg   [0:SLOT_CODES-1];
+  reg [ SLOT_CODES-1:0] slot_port1_reg;
+  reg [ `VD_ROW1_W-1:0] slot_row1_reg   [0:SLOT_CODES-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (k = 0; k < SLOT_CODES; k = k + 1) begin
         slot_enabled_reg[k] <= {TABLES{1'b0}};
         slot_line_reg[k] <= {`VD_BEATS_W{1'b0}};
-        slot_port1_reg[k] <= 1'b0;
       end
+      slot_port1_reg <= {SLOT_CODES{1'b0}};
     end else if (tw_valid_reg) begin
       if (tw_first) begin
         slot_enabled_reg[write_slot] <= {{(TABLES - 1) {1'b0}}, tw_enabled_reg};
         slot_line_reg[write_slot] <= tw_enabled_reg ? tw_beats : {`VD_BEATS_W{1'b0}};
-        slot_port1_reg[write_slot] <= tw_port1;
+        slot_port1_reg[write_slot] <= tw_port1_reg;
       end else begin
         slot_enabled_reg[write_slot][tw_index_reg] <= tw_enabled_reg;
         if (tw_enabled_reg && (tw_beats > slot_line_reg[write_slot])) begin
           slot_line_reg[write_slot] <= tw_beats;
         end
-        if (tw_port1) begin
+        if (tw_port1_reg) begin
           slot_port1_reg[write_slot] <= 1'b1;
         end
       end
