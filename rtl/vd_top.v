@@ -207,10 +207,7 @@ module vd_top #(
   wire                         tbl_wr_bank;
   wire [        `VD_TBL_W-1:0] tbl_wr_index;
   wire [         `VD_TD_W-1:0] tbl_wr_data;
-  // Read by the address stage once it places rows on port 1.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [       `VD_ROW1_W-1:0] tbl_wr_row1;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                         fm_wr_valid;
   wire                         fm_wr_bank;
   wire [       `VD_FEAT_W-1:0] fm_wr_index;
@@ -265,6 +262,7 @@ module vd_top #(
   wire [        `VD_TBL_W-1:0] rq_table;
   wire [        `VD_ROW_W-1:0] rq_row;
   wire [       `VD_ADDR_W-1:0] rq_addr;
+  wire                         rq_port;
   wire [      `VD_BEATS_W-1:0] rq_beats;
   wire [        `VD_WGT_W-1:0] rq_weight;
   wire [       `VD_MODE_W-1:0] rq_mode;
@@ -281,6 +279,7 @@ module vd_top #(
   wire [        `VD_TBL_W-1:0] mq_table;
   wire [        `VD_ROW_W-1:0] mq_row;
   wire [       `VD_ADDR_W-1:0] mq_addr;
+  wire                         mq_port;
   wire [      `VD_BEATS_W-1:0] mq_beats;
   wire [        `VD_WGT_W-1:0] mq_weight;
   wire [       `VD_MODE_W-1:0] mq_mode;
@@ -584,9 +583,9 @@ module vd_top #(
       .evt_row_ar     (evt_row_ar),
       .evt_row_beat   (evt_row_beat),
       .evt_row_hold   (evt_row_hold),
-      .evt_row_ar1    (1'b0),
-      .evt_row_beat1  (1'b0),
-      .evt_row_hold1  (1'b0),
+      .evt_row_ar1    (evt_row_ar1),
+      .evt_row_beat1  (evt_row_beat1),
+      .evt_row_hold1  (evt_row_hold1),
       .evt_merge      (evt_merge),
       .evt_expire     (evt_expire),
       .evt_cache_hit  (evt_cache_hit),
@@ -784,7 +783,8 @@ module vd_top #(
 
   // HASH UNIT
   vd_hash #(
-      .CACHE_KB(CACHE_KB)
+      .CACHE_KB (CACHE_KB),
+      .ROW_PORTS(ROW_PORTS)
   ) u_hash (
       .clk         (clk),
       .rst_n       (hash_rst_n_reg),
@@ -794,6 +794,7 @@ module vd_top #(
       .tbl_wr_bank (tbl_wr_bank),
       .tbl_wr_index(tbl_wr_index),
       .tbl_wr_data (tbl_wr_data),
+      .tbl_wr_row1 (tbl_wr_row1),
       .hq_valid    (hq_valid),
       .hq_ready    (hq_ready),
       .hq_slot     (hq_slot),
@@ -814,6 +815,7 @@ module vd_top #(
       .rq_table    (rq_table),
       .rq_row      (rq_row),
       .rq_addr     (rq_addr),
+      .rq_port     (rq_port),
       .rq_beats    (rq_beats),
       .rq_weight   (rq_weight),
       .rq_mode     (rq_mode),
@@ -857,6 +859,7 @@ module vd_top #(
           .tbl_wr_bank    (tbl_wr_bank),
           .tbl_wr_index   (tbl_wr_index),
           .tbl_wr_data    (tbl_wr_data),
+          .tbl_wr_row1    (tbl_wr_row1),
           .cj_valid       (cj_valid),
           .cj_bank        (cj_bank),
           .cj_keep        (cj_keep),
@@ -868,6 +871,7 @@ module vd_top #(
           .rq_table       (rq_table),
           .rq_row         (rq_row),
           .rq_addr        (rq_addr),
+          .rq_port        (rq_port),
           .rq_beats       (rq_beats),
           .rq_weight      (rq_weight),
           .rq_mode        (rq_mode),
@@ -882,6 +886,7 @@ module vd_top #(
           .mq_table       (mq_table),
           .mq_row         (mq_row),
           .mq_addr        (mq_addr),
+          .mq_port        (mq_port),
           .mq_beats       (mq_beats),
           .mq_weight      (mq_weight),
           .mq_mode        (mq_mode),
@@ -930,6 +935,7 @@ module vd_top #(
       assign mq_table        = rq_table;
       assign mq_row          = rq_row;
       assign mq_addr         = rq_addr;
+      assign mq_port         = rq_port;
       assign mq_beats        = rq_beats;
       assign mq_weight       = rq_weight;
       assign mq_mode         = rq_mode;
@@ -984,7 +990,7 @@ module vd_top #(
       .mq_table       (mq_table),
       .mq_row         (mq_row),
       .mq_addr        (mq_addr),
-      .mq_port        (1'b0),
+      .mq_port        (mq_port),
       .mq_beats       (mq_beats),
       .mq_weight      (mq_weight),
       .mq_mode        (mq_mode),
@@ -1171,11 +1177,6 @@ module vd_top #(
       .m_axi_row1_rvalid (m_axi_row1_rvalid),
       .m_axi_row1_rready (m_axi_row1_rready)
   );
-
-  // The register file counts port 0 alone for now.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_row1_events = &{1'b0, evt_row_ar1, evt_row_beat1, evt_row_hold1};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // POOLING UNIT
   vd_pool #(
