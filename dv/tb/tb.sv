@@ -3,7 +3,8 @@ module tb #(
     parameter NUM_SLOTS = 64,
     parameter NUM_READS = 256,
     parameter CACHE_KB  = 256,
-    parameter TILE_DIM  = 16
+    parameter TILE_DIM  = 16,
+    parameter ROW_PORTS = 2
 );
   import vd_tb_pkg::*;
 
@@ -14,6 +15,8 @@ module tb #(
   // BUNDLES
   row_req_t row_req;
   row_rsp_t row_rsp;
+  row_req_t row1_req;
+  row_rsp_t row1_rsp;
   axi_req_t axi_req;
   axi_rsp_t axi_rsp;
   lite_req_t lite_req;
@@ -27,30 +30,31 @@ module tb #(
       .NUM_SLOTS(NUM_SLOTS),
       .NUM_READS(NUM_READS),
       .CACHE_KB (CACHE_KB),
-      .TILE_DIM (TILE_DIM)
+      .TILE_DIM (TILE_DIM),
+      .ROW_PORTS(ROW_PORTS)
 `endif
   ) dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_axil_awaddr    (lite_req.awaddr),
-      .s_axil_awprot    (3'b000),
-      .s_axil_awvalid   (lite_req.awvalid),
-      .s_axil_awready   (lite_rsp.awready),
-      .s_axil_wdata     (lite_req.wdata),
-      .s_axil_wstrb     (lite_req.wstrb),
-      .s_axil_wvalid    (lite_req.wvalid),
-      .s_axil_wready    (lite_rsp.wready),
-      .s_axil_bresp     (lite_rsp.bresp),
-      .s_axil_bvalid    (lite_rsp.bvalid),
-      .s_axil_bready    (lite_req.bready),
-      .s_axil_araddr    (lite_req.araddr),
-      .s_axil_arprot    (3'b000),
-      .s_axil_arvalid   (lite_req.arvalid),
-      .s_axil_arready   (lite_rsp.arready),
-      .s_axil_rdata     (lite_rsp.rdata),
-      .s_axil_rresp     (lite_rsp.rresp),
-      .s_axil_rvalid    (lite_rsp.rvalid),
-      .s_axil_rready    (lite_req.rready),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axil_awaddr     (lite_req.awaddr),
+      .s_axil_awprot     (3'b000),
+      .s_axil_awvalid    (lite_req.awvalid),
+      .s_axil_awready    (lite_rsp.awready),
+      .s_axil_wdata      (lite_req.wdata),
+      .s_axil_wstrb      (lite_req.wstrb),
+      .s_axil_wvalid     (lite_req.wvalid),
+      .s_axil_wready     (lite_rsp.wready),
+      .s_axil_bresp      (lite_rsp.bresp),
+      .s_axil_bvalid     (lite_rsp.bvalid),
+      .s_axil_bready     (lite_req.bready),
+      .s_axil_araddr     (lite_req.araddr),
+      .s_axil_arprot     (3'b000),
+      .s_axil_arvalid    (lite_req.arvalid),
+      .s_axil_arready    (lite_rsp.arready),
+      .s_axil_rdata      (lite_rsp.rdata),
+      .s_axil_rresp      (lite_rsp.rresp),
+      .s_axil_rvalid     (lite_rsp.rvalid),
+      .s_axil_rready     (lite_req.rready),
       .m_axi_row0_arid   (row_req.arid),
       .m_axi_row0_araddr (row_req.araddr),
       .m_axi_row0_arlen  (row_req.arlen),
@@ -64,67 +68,70 @@ module tb #(
       .m_axi_row0_rlast  (row_rsp.rlast),
       .m_axi_row0_rvalid (row_rsp.rvalid),
       .m_axi_row0_rready (row_req.rready),
-      .m_axi_row1_arid   (),
-      .m_axi_row1_araddr (),
-      .m_axi_row1_arlen  (),
-      .m_axi_row1_arsize (),
-      .m_axi_row1_arburst(),
-      .m_axi_row1_arvalid(),
-      .m_axi_row1_arready(1'b1),
-      .m_axi_row1_rid    (8'd0),
-      .m_axi_row1_rdata  (512'd0),
-      .m_axi_row1_rresp  (2'd0),
-      .m_axi_row1_rlast  (1'b0),
-      .m_axi_row1_rvalid (1'b0),
-      .m_axi_row1_rready (),
-      .m_axi_awid       (axi_req.awid),
-      .m_axi_awaddr     (axi_req.awaddr),
-      .m_axi_awlen      (axi_req.awlen),
-      .m_axi_awsize     (axi_req.awsize),
-      .m_axi_awburst    (axi_req.awburst),
-      .m_axi_awvalid    (axi_req.awvalid),
-      .m_axi_awready    (axi_rsp.awready),
-      .m_axi_wdata      (axi_req.wdata),
-      .m_axi_wstrb      (axi_req.wstrb),
-      .m_axi_wlast      (axi_req.wlast),
-      .m_axi_wvalid     (axi_req.wvalid),
-      .m_axi_wready     (axi_rsp.wready),
-      .m_axi_bid        (axi_rsp.bid),
-      .m_axi_bresp      (axi_rsp.bresp),
-      .m_axi_bvalid     (axi_rsp.bvalid),
-      .m_axi_bready     (axi_req.bready),
-      .m_axi_arid       (axi_req.arid),
-      .m_axi_araddr     (axi_req.araddr),
-      .m_axi_arlen      (axi_req.arlen),
-      .m_axi_arsize     (axi_req.arsize),
-      .m_axi_arburst    (axi_req.arburst),
-      .m_axi_arvalid    (axi_req.arvalid),
-      .m_axi_arready    (axi_rsp.arready),
-      .m_axi_rid        (axi_rsp.rid),
-      .m_axi_rdata      (axi_rsp.rdata),
-      .m_axi_rresp      (axi_rsp.rresp),
-      .m_axi_rlast      (axi_rsp.rlast),
-      .m_axi_rvalid     (axi_rsp.rvalid),
-      .m_axi_rready     (axi_req.rready),
-      .irq              (irq)
+      .m_axi_row1_arid   (row1_req.arid),
+      .m_axi_row1_araddr (row1_req.araddr),
+      .m_axi_row1_arlen  (row1_req.arlen),
+      .m_axi_row1_arsize (row1_req.arsize),
+      .m_axi_row1_arburst(row1_req.arburst),
+      .m_axi_row1_arvalid(row1_req.arvalid),
+      .m_axi_row1_arready(row1_rsp.arready),
+      .m_axi_row1_rid    (row1_rsp.rid),
+      .m_axi_row1_rdata  (row1_rsp.rdata),
+      .m_axi_row1_rresp  (row1_rsp.rresp),
+      .m_axi_row1_rlast  (row1_rsp.rlast),
+      .m_axi_row1_rvalid (row1_rsp.rvalid),
+      .m_axi_row1_rready (row1_req.rready),
+      .m_axi_awid        (axi_req.awid),
+      .m_axi_awaddr      (axi_req.awaddr),
+      .m_axi_awlen       (axi_req.awlen),
+      .m_axi_awsize      (axi_req.awsize),
+      .m_axi_awburst     (axi_req.awburst),
+      .m_axi_awvalid     (axi_req.awvalid),
+      .m_axi_awready     (axi_rsp.awready),
+      .m_axi_wdata       (axi_req.wdata),
+      .m_axi_wstrb       (axi_req.wstrb),
+      .m_axi_wlast       (axi_req.wlast),
+      .m_axi_wvalid      (axi_req.wvalid),
+      .m_axi_wready      (axi_rsp.wready),
+      .m_axi_bid         (axi_rsp.bid),
+      .m_axi_bresp       (axi_rsp.bresp),
+      .m_axi_bvalid      (axi_rsp.bvalid),
+      .m_axi_bready      (axi_req.bready),
+      .m_axi_arid        (axi_req.arid),
+      .m_axi_araddr      (axi_req.araddr),
+      .m_axi_arlen       (axi_req.arlen),
+      .m_axi_arsize      (axi_req.arsize),
+      .m_axi_arburst     (axi_req.arburst),
+      .m_axi_arvalid     (axi_req.arvalid),
+      .m_axi_arready     (axi_rsp.arready),
+      .m_axi_rid         (axi_rsp.rid),
+      .m_axi_rdata       (axi_rsp.rdata),
+      .m_axi_rresp       (axi_rsp.rresp),
+      .m_axi_rlast       (axi_rsp.rlast),
+      .m_axi_rvalid      (axi_rsp.rvalid),
+      .m_axi_rready      (axi_req.rready),
+      .irq               (irq)
   );
 
   // OUTPUT SAMPLES
   // The flops of a netlist change its outputs in the same time step as the rising edge, in a race
   // with the models, so the netlist build samples every output at the falling edge before it.
   row_req_t  row_seen;
+  row_req_t  row1_seen;
   axi_req_t  axi_seen;
   lite_rsp_t lite_seen;
   logic      irq_seen;
 `ifdef VD_NETLIST
   always @(negedge clk) begin : output_samples
     row_seen  <= row_req;
+    row1_seen <= row1_req;
     axi_seen  <= axi_req;
     lite_seen <= lite_rsp;
     irq_seen  <= irq;
   end
 `else
   assign row_seen  = row_req;
+  assign row1_seen = row1_req;
   assign axi_seen  = axi_req;
   assign lite_seen = lite_rsp;
   assign irq_seen  = irq;
@@ -137,6 +144,9 @@ module tb #(
   end
 
   vd_env env;
+  bit    env_ready;
+  bit    port1_ready;
+  event  models_ticked;
 
 
   // MODELS
@@ -145,11 +155,13 @@ module tb #(
     axi_rsp_t  axi_next;
     lite_req_t lite_next;
     bit        rst_n_next;
-    env.tick(row_seen, axi_seen, lite_seen, irq_seen, row_next, axi_next, lite_next, rst_n_next);
+    env.tick(row_seen, row1_seen, axi_seen, lite_seen, irq_seen, row_next, axi_next, lite_next,
+             rst_n_next);
     row_rsp  <= row_next;
     axi_rsp  <= axi_next;
     lite_req <= lite_next;
     rst_n    <= rst_n_next;
+    ->models_ticked;
   end
 
   // BAGS IN FLIGHT
@@ -198,9 +210,12 @@ module tb #(
     vd_test test;
     rst_n = 0;
     row_rsp = '0;
+    row1_rsp = '0;
     axi_rsp = '0;
     lite_req = '0;
-    env = new(clk_if, NUM_SLOTS, NUM_READS, CACHE_KB, TILE_DIM);
+    env = new(clk_if, NUM_SLOTS, NUM_READS, CACHE_KB, TILE_DIM, ROW_PORTS);
+    env_ready = 1;
+    wait (port1_ready);
     if (!$value$plusargs("CASE=%s", name)) name = "smoke";
     env.test_name = name;
     test = make_test(name, env);
@@ -217,7 +232,12 @@ module tb #(
       if (row_seen.arvalid === 1'b1 && row_rsp.arready && $isunknown(
               {row_seen.arid, row_seen.araddr, row_seen.arlen, row_seen.arsize, row_seen.arburst}
           )) begin
-        vd_log::error($sformatf("row port: unknown AR payload at cycle %0d", env.cycle));
+        vd_log::error($sformatf("row port 0: unknown AR payload at cycle %0d", env.cycle));
+      end
+      if (row1_seen.arvalid === 1'b1 && row1_rsp.arready && $isunknown(
+              {row1_seen.arid, row1_seen.araddr, row1_seen.arlen, row1_seen.arsize, row1_seen.arburst}
+          )) begin
+        vd_log::error($sformatf("row port 1: unknown AR payload at cycle %0d", env.cycle));
       end
       if (axi_seen.arvalid === 1'b1 && axi_rsp.arready && $isunknown(
               {axi_seen.arid, axi_seen.araddr, axi_seen.arlen, axi_seen.arsize, axi_seen.arburst}
@@ -249,6 +269,24 @@ module tb #(
       if (lite_seen.bvalid === 1'b1 && lite_req.bready && $isunknown(lite_seen.bresp)) begin
         vd_log::error($sformatf("register slave: unknown bresp at cycle %0d", env.cycle));
       end
+    end
+  end
+
+  // ROW PORT 1
+  // Port 1's model draws its latencies, stalls and errors in a process of its own, placed after
+  // every other, so the draws of the older processes stay as they were. It answers after the
+  // models block in each cycle, which works out the watchdog pause of both ports.
+  initial begin : row_port1
+    vd_row_mem    port1;
+    vd_row_window window;
+    wait (env_ready);
+    port1  = new(1);
+    window = new();
+    env.attach_port1(port1, window);
+    port1_ready = 1;
+    forever begin
+      @(models_ticked);
+      row1_rsp <= env.tick_port1(row1_seen);
     end
   end
 endmodule

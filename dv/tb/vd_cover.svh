@@ -114,6 +114,27 @@ class vd_cover;
     }
   endgroup
 
+  // ROW PORTS
+  // The place of a good bag's table, or 4 plus the place of a BAD_TABLE bag whose table breaks
+  // no rule but its place, and the port-1 offset of a job that reads port 1
+  int place_kind;
+  int row1_kind;  // 0 zero, 1 nonzero, 2 within 255 of 2^32 - 1
+
+  covergroup cg_place;
+    cp_place: coverpoint place_kind {
+      bins port0 = {PLACE_PORT0};
+      bins port1 = {PLACE_PORT1};
+      bins striped = {PLACE_STRIPED};
+      bins bad_place3 = {4 + PLACE_BAD};
+      bins one_port_port1 = {4 + PLACE_PORT1};
+      bins one_port_striped = {4 + PLACE_STRIPED};
+    }
+  endgroup
+
+  covergroup cg_row1;
+    cp_offset: coverpoint row1_kind {bins zero = {0}; bins nonzero = {1}; bins near_top = {2};}
+  endgroup
+
   // BAG LENGTH, CAUSES AND RESULTS
   int bag_length;
   int cause;
@@ -329,6 +350,8 @@ class vd_cover;
     cg_corner_bag_extremes = new();
     cg_corner_abort_full = new();
     cg_corner_evict_race = new();
+    cg_place = new();
+    cg_row1 = new();
   endfunction
 
   // BIN NAMES FOR THE LOG
@@ -382,6 +405,11 @@ class vd_cover;
     endcase
   endfunction
 
+  // Rows are counted by address, with bit 63 set apart for port 1 as the row memory does
+  static function longint unsigned row_key(row_site_t site);
+    return site.port ? site.address ^ 64'h8000_0000_0000_0000 : site.address;
+  endfunction
+
   // A reset or an abort drops every bag in flight
   function void drop_bags();
     checker_bags = 0;
@@ -433,8 +461,10 @@ class vd_cover;
     if (!job.bounds_ok(bag.k)) return;
     job.bag_ids(bag.k, list);
     foreach (list[i]) begin
+      row_site_t site;
       longint unsigned address;
-      if (vd_scoreboard::resolve_row(table_desc, list[i], address)) begin
+      if (vd_scoreboard::locate_row(job, table_desc, list[i], site)) begin
+        address = row_key(site);
         if (bag.want.exists(address)) bag.want[address]++;
         else bag.want[address] = 1;
       end
@@ -543,6 +573,11 @@ class vd_cover;
   // SCOREBOARD TRANSACTIONS
   function void on_job_added(vd_job job);
     if (job.desc_bad()) return;
+    if (job.uses_port1()) begin
+      row1_kind = job.row1_offset == 0 ? 0 : (job.row1_offset >= 32'hFFFF_FF00 ? 2 : 1);
+      cg_row1.sample();
+      note("cg_row1", "cp_offset", pick(row1_kind, '{"zero", "nonzero", "near_top"}));
+    end
     foreach (job.tbl[t]) begin
       longint unsigned region;
       int kind;
@@ -595,6 +630,7 @@ class vd_cover;
       note("cg_table", "cp_format_rows", $sformatf(
            "%s_r[%0d]", pick(format, '{"int8", "int4", "int8_rw", "int4_rw"}), beats - 1));
     end
+    if (table_number < job.tables) on_place(job.tbl[table_number], word, valid_table);
     if (word[CAUSE_ROW_QPARAM]) begin
       qparam_kind = (word[NUM_CAUSES-1:0] == 1 << CAUSE_ROW_QPARAM) ? 1 : 2;
       cg_qparam.sample();
@@ -632,6 +668,18 @@ class vd_cover;
       count_good_requests(table_desc, job, k, lo, hi);
       on_format_bag(job, k, table_desc, expected, hi > lo);
     end
+  endfunction
+
+  function void on_place(vd_table table_desc, bit [31:0] word, bit valid_table);
+    string names[8] = '{
+        "port0", "port1", "striped", "", "", "one_port_port1", "one_port_striped", "bad_place3"
+    };
+    if (valid_table && word[NUM_CAUSES-1:0] == 0) place_kind = table_desc.place;
+    else if (word[CAUSE_BAD_TABLE] && table_desc.place_bad() && !table_desc.bad_fields())
+      place_kind = 4 + table_desc.place;
+    else return;
+    cg_place.sample();
+    note("cg_place", "cp_place", names[place_kind]);
   endfunction
 
   function void on_packed_bag(vd_job job, int k, bit [31:0] word, vd_bag_result expected);
@@ -717,8 +765,10 @@ class vd_cover;
     end
     job.bag_ids(k, list);
     foreach (list[i]) begin
+      row_site_t site;
       longint unsigned address;
-      if (vd_scoreboard::resolve_row(table_desc, list[i], address)) begin
+      if (vd_scoreboard::locate_row(job, table_desc, list[i], site)) begin
+        address = row_key(site);
         if (good_requests.exists(address)) good_requests[address]++;
         else good_requests[address] = 1;
       end
@@ -861,6 +911,8 @@ class vd_cover;
     $display("cover format %0.1f clamp %0.1f qparam %0.1f packed %0.1f",
              cg_format.get_inst_coverage(), cg_clamp.get_inst_coverage(),
              cg_qparam.get_inst_coverage(), cg_packed.get_inst_coverage());
+    $display("cover place %0.1f row1 %0.1f", cg_place.get_inst_coverage(),
+             cg_row1.get_inst_coverage());
     $display("cover bag headers %0d, %0d not matched to a bag", headers, unknown_headers);
     foreach (bin_hits[name]) $display("COVER_BIN %s %0d", name, bin_hits[name]);
     $display(

@@ -1,7 +1,10 @@
 // ENVIRONMENT
 class vd_env;
   virtual vd_clk_if vif;
-  vd_row_mem row;
+  vd_row_mem row;  // row port 0
+  vd_row_mem row1;  // row port 1
+  vd_row_window both;  // busy window over both row ports
+  bit row1_follows = 1;  // port 1 takes port 0's latency, stall and error knobs
   vd_axi_mem mem;
   vd_lite lite;
   vd_scoreboard sb;
@@ -13,6 +16,7 @@ class vd_env;
   int num_reads;
   int cache_kb;
   int tile_dim;
+  int row_ports;
 
   // clock, reset and watchdog
   longint cycle;
@@ -23,6 +27,8 @@ class vd_env;
   longint since_release;
   longint release_cycle;  // last edge that sampled rst_n low
   longint master_offers;  // cycles with a VALID out of either master port since the release
+  bit row_in_reset;  // reset and watchdog pause of the cycle, for the port-1 model
+  bit row_pause;
 
   // host state
   longint unsigned ring_base;
@@ -49,12 +55,15 @@ class vd_env;
   bit [31:0] sat_deposit[bit [11:0]];  // ERR_SAT and ERR_INTER_SAT, held apart from the array
   bit [31:0] counter_raw[bit [11:0]];  // register to the value it last read
 
-  function new(virtual vd_clk_if vif, int num_slots, int num_reads, int cache_kb, int tile_dim);
+  function new(virtual vd_clk_if vif, int num_slots, int num_reads, int cache_kb, int tile_dim,
+               int row_ports = 2);
     this.vif = vif;
     this.num_slots = num_slots;
     this.num_reads = num_reads;
     this.cache_kb = cache_kb;
     this.tile_dim = tile_dim;
+    this.row_ports = row_ports;
+    vd_table::row_ports = row_ports;
     row = new();
     row.num_reads = num_reads;
     mem = new();
@@ -72,6 +81,52 @@ class vd_env;
     reset_left = 10;
   endfunction
 
+  // Port 1's model is made by the process that runs it, since a new object takes a seed from
+  // the process that makes it and the test's own draws must stay as they were
+  function void attach_port1(vd_row_mem port1, vd_row_window window);
+    row1 = port1;
+    row1.num_reads = num_reads;
+    row1.cov = cov;
+    row1.other = row;
+    row.other = row1;
+    both = window;
+    row.both = both;
+    row1.both = both;
+    sb.rows[1] = row1;
+  endfunction
+
+  function int reads_outstanding();
+    return row.outstanding + row1.outstanding;
+  endfunction
+
+  function longint last_row_beat();
+    return row.last_beat_cycle > row1.last_beat_cycle ? row.last_beat_cycle : row1.last_beat_cycle;
+  endfunction
+
+  // Busy window of both ports over the rows of a run of jobs, with each job's port-1 offset
+  function void measure_rows(vd_job jobs[$]);
+    longint unsigned lo[2];
+    longint unsigned hi[2];
+    lo = '{64'hFFFF_FFFF_FFFF_FFFF, 64'hFFFF_FFFF_FFFF_FFFF};
+    hi = '{0, 0};
+    foreach (jobs[j]) begin
+      foreach (jobs[j].tbl[t]) begin
+        vd_table table_desc = jobs[j].tbl[t];
+        for (int port = 0; port < 2; port++) begin
+          longint unsigned first;
+          longint unsigned span;
+          if (table_desc.port_rows(port) == 0) continue;
+          first = table_desc.base + (port ? longint'(jobs[j].row1_offset) << 12 : 64'd0);
+          span  = table_desc.port_rows(port) * 64 * table_desc.beats;
+          if (first < lo[port]) lo[port] = first;
+          if (first + span > hi[port]) hi[port] = first + span;
+        end
+      end
+    end
+    both.clear();
+    both.measure_lo = lo;
+    both.measure_hi = hi;
+  endfunction
   // PLUSARGS
   static function int arg(string name, int value);
     int parsed;
@@ -137,6 +192,25 @@ class vd_env;
     row.r_stall_pct = arg("ROW_R_STALL", row.r_stall_pct);
     row.r_stall_run = arg("ROW_R_STALL_RUN", row.r_stall_run);
     row.err_ppm = arg("ROW_ERR_PPM", row.err_ppm);
+
+    // Port 1 follows port 0 unless a case set it apart, and ROW1_ plusargs override it
+    if (row1_follows) row1.follow(row);
+    row1.interleave_pct = arg("ROW1_INTERLEAVE", row1.interleave_pct);
+    row1.lat_min = arg("ROW1_LAT_MIN", row1.lat_min);
+    row1.lat_max = arg("ROW1_LAT_MAX", row1.lat_max);
+    row1.ar_stall_pct = arg("ROW1_AR_STALL", row1.ar_stall_pct);
+    row1.ar_stall_run = arg("ROW1_AR_STALL_RUN", row1.ar_stall_run);
+    row1.r_stall_pct = arg("ROW1_R_STALL", row1.r_stall_pct);
+    row1.r_stall_run = arg("ROW1_R_STALL_RUN", row1.r_stall_run);
+    row1.err_ppm = arg("ROW1_ERR_PPM", row1.err_ppm);
+    if ($test$plusargs("ROW0_HALF")) row.half_rate = 1;
+    if ($test$plusargs("ROW1_HALF")) row1.half_rate = 1;
+    knobs.place_mask = arg("PLACES", knobs.place_mask);
+    knobs.row1_kinds = arg("ROW1_KINDS", knobs.row1_kinds);
+    if ($test$plusargs("ROW1_OFFSET=")) begin
+      knobs.row1_kinds = 1 << ROW1_FIXED;
+      knobs.row1_fixed = arg("ROW1_OFFSET", 0);
+    end
     mem.aw_stall_pct = arg("AW_STALL", mem.aw_stall_pct);
     mem.aw_stall_run = arg("AW_STALL_RUN", mem.aw_stall_run);
     mem.w_stall_pct = arg("W_STALL", mem.w_stall_pct);
@@ -167,9 +241,9 @@ class vd_env;
   endfunction
 
   // CYCLE
-  function void tick(input row_req_t row_in, input axi_req_t axi_in, input lite_rsp_t lite_in,
-                     input logic irq_in, output row_rsp_t row_out, output axi_rsp_t axi_out,
-                     output lite_req_t lite_out, output bit rst_n_out);
+  function void tick(input row_req_t row_in, input row_req_t row1_in, input axi_req_t axi_in,
+                     input lite_rsp_t lite_in, input logic irq_in, output row_rsp_t row_out,
+                     output axi_rsp_t axi_out, output lite_req_t lite_out, output bit rst_n_out);
     bit in_reset;
     bit reset_next;
     cycle++;
@@ -181,12 +255,16 @@ class vd_env;
     reset_next = reset_left > 0;
     if (in_reset) since_release = 0;
     else since_release++;
-    if (reset_seen[RESET_DEPTH:0] != 0) check_quiet(row_in, axi_in, lite_in, irq_in);
+    if (reset_seen[RESET_DEPTH:0] != 0) check_quiet(row_in, row1_in, axi_in, lite_in, irq_in);
     if (reset_seen == 1 << (RESET_DEPTH + 1)) check_slave_ready(lite_in);
     reset_seen = {reset_seen[RESET_DEPTH:0], in_reset};
     if (in_reset) master_offers = 0;
-    else if (row_in.arvalid || axi_in.arvalid || axi_in.awvalid || axi_in.wvalid) master_offers++;
-    row_out  = row.tick(row_in, in_reset, cycle);
+    else if (row_in.arvalid || row1_in.arvalid || axi_in.arvalid || axi_in.awvalid || axi_in.wvalid)
+      master_offers++;
+    row_in_reset = in_reset;
+    row_pause = (row.waiting(row_in) || row1.waiting(row1_in)) &&
+        !(row.taken(row_in) || row1.taken(row1_in));
+    row_out = row.tick(row_in, in_reset, cycle, row_pause);
     axi_out  = mem.tick(axi_in, in_reset, since_release >= RESET_DEPTH + 2, cycle);
     lite_out = lite.tick(lite_in, in_reset, reset_next, cycle);
     if (!in_reset) begin
@@ -203,11 +281,43 @@ class vd_env;
     rst_n_out = rst_n;
   endfunction
 
-  function void check_quiet(row_req_t row_in, axi_req_t axi_in, lite_rsp_t lite_in, logic irq_in);
+  // Port 1's answer, after port 0's model has run in the same cycle. A one-port design must
+  // hold port 1's outputs low and ignore its inputs, which get changing values with RVALID low.
+  function row_rsp_t tick_port1(row_req_t row1_in);
+    row_rsp_t junk;
+    if (row_ports == 1) begin
+      if (!row_in_reset) begin
+        vd_log::check({row1_in.arvalid, row1_in.rready, row1_in.arid, row1_in.araddr, row1_in.arlen} === '0,
+                      $sformatf("one-port design: row port 1 outputs not low at cycle %0d", cycle));
+      end
+      junk = '0;
+      junk.arready = $urandom_range(1);
+      junk.rid = 8'($urandom);
+      junk.rdata = {16{$urandom}};
+      junk.rresp = 2'($urandom);
+      junk.rlast = $urandom_range(1);
+      return junk;
+    end
+    if (row_in_reset) both.clear();
+    junk = row1.tick(row1_in, row_in_reset, cycle, row_pause);
+    if (row1.outstanding != 0) begin
+      vd_log::check(row.outstanding + row1.outstanding <= num_reads, $sformatf(
+                    "%0d row reads outstanding on port 0 and %0d on port 1, above NUM_READS",
+                    row.outstanding,
+                    row1.outstanding
+                    ));
+    end
+    return junk;
+  endfunction
+
+  function void check_quiet(row_req_t row_in, row_req_t row1_in, axi_req_t axi_in,
+                            lite_rsp_t lite_in, logic irq_in);
     logic [15:0] outputs;
     outputs = {
       row_in.arvalid,
       row_in.rready,
+      row1_in.arvalid,
+      row1_in.rready,
       axi_in.awvalid,
       axi_in.wvalid,
       axi_in.bready,
@@ -219,7 +329,7 @@ class vd_env;
       lite_in.arready,
       lite_in.rvalid,
       irq_in,
-      3'b000
+      1'b0
     };
     vd_log::check(outputs === 16'd0, $sformatf(
                   "ready, valid or irq not low in reset (0x%04h) at cycle %0d", outputs, cycle));
@@ -270,6 +380,7 @@ class vd_env;
     coal_timer = 0;
     int_enable = 0;
     row.wdog = wdog_cycles;
+    row1.wdog = wdog_cycles;
     cycle_counter_clear = cycle;
   endtask
 
@@ -281,6 +392,7 @@ class vd_env;
       REG_WDOG_CYCLES: begin
         wdog_cycles = data;
         row.wdog = data;
+        row1.wdog = data;
       end
       REG_INT_ENABLE: int_enable = data & 32'hF;
       REG_COAL_COUNT: coal_count = data[15:0];
@@ -309,6 +421,8 @@ class vd_env;
     for (bit [11:0] address = REG_CNT_BUSY; address <= REG_CNT_SAMPLES; address += 4)
     list.push_back(address);
     for (bit [11:0] address = REG_ERR_BASE; address <= REG_ERR_INTER_SAT; address += 4)
+    list.push_back(address);
+    for (bit [11:0] address = REG_CNT_ROW1_AR; address <= REG_CNT_ROW1_HOLD; address += 4)
     list.push_back(address);
   endfunction
 
@@ -344,7 +458,10 @@ class vd_env;
         12'h0B0: "ERR_INTER_SAT",
         12'h0B4: "ERR_QPARAM",
         12'h0B8: "CNT_DQ_CLAMP",
-        12'h0BC: "ERR_BAD_IDS"
+        12'h0BC: "ERR_BAD_IDS",
+        12'h0C0: "CNT_ROW1_AR",
+        12'h0C4: "CNT_ROW1_BEATS",
+        12'h0C8: "CNT_ROW1_HOLD"
     };
     return names.exists(address) ? names[address] : $sformatf("0x%03h", address);
   endfunction
@@ -504,6 +621,13 @@ class vd_env;
       if (job.tbl[t].rowwise() && job.tbl[t].beats inside {[1 : 8]}) begin
         vd_ref::note_rowwise(job.tbl[t].base, job.tbl[t].beats, job.tbl[t].nonfinite_pm,
                              job.tbl[t].header_mask);
+        if (job.tbl[t].port_rows(1) != 0) begin
+          longint unsigned first;
+          first = job.tbl[t].base + (longint'(job.row1_offset) << 12);
+          vd_ref::note_rowwise_port1(first, first + job.tbl[t].port_rows(1) * 64 * job.tbl[t].beats,
+                                     job.tbl[t].beats, job.tbl[t].nonfinite_pm,
+                                     job.tbl[t].header_mask);
+        end
       end
       job.tbl[t].pack(table_bytes);
       bytes = new[32];
@@ -712,13 +836,15 @@ class vd_env;
                      ));
       sb.cache.check(hits, cache_counts[0], cache_counts[1], cache_counts[2], cache_counts[3]);
     end
-    if (check_merges && sb.counters_exact && sb.items_exact && row.err_ppm == 0) begin
+    if (check_merges && sb.counters_exact && sb.items_exact && row.err_ppm == 0 &&
+        row1.err_ppm == 0) begin
+      longint reads;
+      reads = row.reads_count + row1.reads_count;
       vd_log::check(
-          row.reads_count + value + hits >= sb.requests_min &&
-          row.reads_count + value + hits <= sb.requests_max,
+          reads + value + hits >= sb.requests_min && reads + value + hits <= sb.requests_max,
           $sformatf(
           "row reads %0d plus CNT_MERGES %0d plus CNT_CACHE_HIT %0d outside the %0d to %0d requests",
-          row.reads_count,
+          reads,
           value,
           hits,
           sb.requests_min,
@@ -730,6 +856,20 @@ class vd_env;
         value <= cycle - cycle_counter_clear, $sformatf(
         "CNT_BUSY %0d above the %0d cycles since reset", value, cycle - cycle_counter_clear));
     if (sb.jobs_recorded != 0) vd_log::check(value != 0, "CNT_BUSY is zero after jobs ran");
+
+    // Port 1's counters come last, so the reads before them keep the timing of release 1.2
+    expect_reg(REG_CNT_ROW1_AR, row1.ar_count, '1, "CNT_ROW1_AR");
+    expect_reg(REG_CNT_ROW1_BEATS, row1.beat_count, '1, "CNT_ROW1_BEATS");
+    expect_reg(REG_CNT_ROW1_HOLD, row1.hold_count, '1, "CNT_ROW1_HOLD");
+    if (row1.reads_count != 0) begin
+      vd_log::info($sformatf(
+                   "row reads on port 0 %0d, on port 1 %0d (%0d split), most outstanding on port 1 %0d",
+                   row.reads_count,
+                   row1.reads_count,
+                   row1.ar_count - row1.reads_count,
+                   row1.max_outstanding
+                   ));
+    end
   endtask
 
   task check_status_and_irq();
@@ -766,7 +906,42 @@ class vd_env;
     sb.check_areas();
     check_counters();
     check_status_and_irq();
+    if (knobs.place_mask != 1 << PLACE_PORT0) check_places();
   endtask
+
+  // PLACES
+  // A run that draws places must have given good bags of each place the design has a port for,
+  // BAD_TABLE bags of each place it has none for, and row reads on each port that a good bag
+  // needed.
+  function void check_places();
+    longint good[4];
+    longint bad[4];
+    string names[4] = '{"port 0", "port 1", "striped", "bad"};
+    foreach (sb.jobs[j]) begin
+      vd_job job = sb.jobs[j];
+      for (int k = 0; k < job.bags() && k < job.status_words.size(); k++) begin
+        int table_number;
+        bit [31:0] word;
+        table_number = job.fmap_table[k%job.features];
+        if (table_number >= job.tables) continue;
+        word = job.status_words[k];
+        if (word[CAUSE_BAD_TABLE]) bad[job.tbl[table_number].place]++;
+        else if (word[NUM_CAUSES-1:0] == 0 && job.offsets[k+1] > job.offsets[k])
+          good[job.tbl[table_number].place]++;
+      end
+    end
+    for (int place = 0; place < 4; place++) begin
+      if (!knobs.place_mask[place]) continue;
+      vd_log::info($sformatf("place %s: %0d good bags with IDs, %0d BAD_TABLE bags", names[place],
+                             good[place], bad[place]));
+      if (vd_table::bad_place(2'(place))) vd_log::check(bad[place] != 0, {"no BAD_TABLE bag of place ", names[place]});
+      else vd_log::check(good[place] != 0, {"no good bag with IDs of place ", names[place]});
+    end
+    if (good[PLACE_PORT0] + good[PLACE_STRIPED] != 0)
+      vd_log::check(row.reads_count != 0, "no row read on port 0");
+    if (good[PLACE_PORT1] + good[PLACE_STRIPED] != 0)
+      vd_log::check(row1.reads_count != 0, "no row read on port 1");
+  endfunction
 
   function void finish();
     cov.report();

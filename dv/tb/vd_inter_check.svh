@@ -170,11 +170,15 @@ class vd_inter_check;
         if (sb.cov.cache_kb != 0 && table_desc.mask != 0) continue;
         job.bag_ids(k, list);
         foreach (list[i]) begin
+          row_site_t site;
+          vd_row_mem port_mem;
           longint unsigned address;
-          if (!vd_scoreboard::resolve_row(table_desc, list[i], address)) continue;
+          if (!vd_scoreboard::locate_row(job, table_desc, list[i], site)) continue;
+          port_mem = sb.rows[site.port];
+          address  = site.address;
           dense_rows_checked++;
-          vd_log::check(sb.row.first_return.exists(address
-                        ) && sb.row.first_return[address] < first_read[s], $sformatf(
+          vd_log::check(port_mem.first_return.exists(address
+                        ) && port_mem.first_return[address] < first_read[s], $sformatf(
                         "job %0d: dense vector of sample %0d read at cycle %0d before row 0x%0h of bag %0d (sample %0d) returned",
                         job.index,
                         s,

@@ -67,7 +67,21 @@ class vd_knobs;
   int range_gap_pct = 0;  // bags that read no IDs and get junk bytes as their range
   int stream_lead_max = 40;  // junk bytes before the first range
   int stream_tail_max = 8;  // junk bytes after the last range
+
+  // row ports
+  // Nothing below is drawn while every table is on port 0 and no offset kind is chosen, so the
+  // random streams of release 1.2 cases stay as they were.
+  int place_mask = 1 << PLACE_PORT0;  // places a new table draws from, one bit a place
+  int row1_kinds = 0;  // port-1 offset kinds a job draws from, ROW1_* bits
+  bit [31:0] row1_fixed;  // the offset of kind ROW1_FIXED
 endclass
+
+// PORT-1 OFFSET KINDS
+localparam int ROW1_ZERO = 0;
+localparam int ROW1_SMALL = 1;  // 1 to 2^16 - 1 pages
+localparam int ROW1_ANY = 2;  // any 32-bit value
+localparam int ROW1_TOP = 3;  // within 255 of 2^32 - 1, an offset near 2^44 bytes
+localparam int ROW1_FIXED = 4;
 
 // VARINT CODING
 class vd_varint;
@@ -155,7 +169,8 @@ class vd_table;
   bit [1:0] format;
   bit [4:0] frac;
   bit reserved29;
-  bit [2:0] reserved31;  // byte 31 bits 7:5
+  bit reserved31;  // byte 31 bit 7
+  bit [1:0] place;  // byte 31 bits 6:5
   longint unsigned fixed_rows;
   int hashed_pct = 50;
   int cache_mask_pct = 0;
@@ -166,6 +181,8 @@ class vd_table;
   int int4_wide_pct = 0;
   int nonfinite_pm = 0;
   int header_mask = 1 << HDR_RANGE;
+  int place_mask = 1 << PLACE_PORT0;
+  static int row_ports = 2;  // ROW_PORTS of the design
 
   constraint c_beats {
     beats >= beats_min;
@@ -210,10 +227,27 @@ class vd_table;
       mask = 4'($urandom_range(15, 1));
     reserved29 = 0;
     reserved31 = 0;
+    place = PLACE_PORT0;
     format = FMT_INT8;
     frac = 0;
     base = region + 64 * longint'($urandom_range(32'h00FF_FFFF, 0));
     if (fmt_mask != 1 << FMT_INT8) draw_format();
+    if (place_mask != 1 << PLACE_PORT0) draw_place();
+  endfunction
+
+  function void draw_place();
+    int choices[$];
+    for (int p = 0; p < 4; p++) if (place_mask[p]) choices.push_back(p);
+    if (choices.size() != 0) place = 2'(choices[$urandom_range(choices.size() - 1)]);
+  endfunction
+
+  // A place the design has no port for
+  static function bit bad_place(bit [1:0] place);
+    return place == PLACE_BAD || (row_ports == 1 && place != PLACE_PORT0);
+  endfunction
+
+  function bit place_bad();
+    return bad_place(place);
   endfunction
 
   function void draw_format();
@@ -231,8 +265,13 @@ class vd_table;
   endfunction
 
   function bit bad();
+    return bad_fields() || place_bad();
+  endfunction
+
+  // Every rule but the place
+  function bit bad_fields();
     return base[5:0] != 0 || rows == 0 || rows > (64'd1 << 32) || shift > 31 || beats == 0 ||
-        beats > 8 || policy == 3 || reserved29 || reserved31 != 0 || frac > MAX_FRAC ||
+        beats > 8 || policy == 3 || reserved29 || reserved31 || frac > MAX_FRAC ||
         (format[0] && beats > MAX_INT4_BEATS);
   endfunction
 
@@ -262,13 +301,22 @@ class vd_table;
       7: reserved29 = 1;
       // The draws of release 1.0 stay, mapped onto fields that are still reserved or out of range
       default: begin
-        if ($urandom_range(1)) reserved31 = 3'($urandom_range(3, 1));
+        if ($urandom_range(1)) break_high_bits(3'($urandom_range(3, 1)));
         else begin
-          {reserved31, frac} = 8'($urandom_range(255, 1));
-          if (reserved31 == 0 && frac <= MAX_FRAC) frac = 5'(MAX_FRAC + 1 + frac % 7);
+          bit [2:0] high;
+          {high, frac} = 8'($urandom_range(255, 1));
+          break_high_bits(high);
+          if (high == 0 && frac <= MAX_FRAC) frac = 5'(MAX_FRAC + 1 + frac % 7);
         end
       end
     endcase
+  endfunction
+
+  // Byte 31 bits 7:5 from a draw of release 1.2, when all three were reserved. A nonzero draw
+  // that would now name port 1 or striping sets bit 7 as well, so it stays a bad table.
+  function void break_high_bits(bit [2:0] high);
+    {reserved31, place} = high;
+    if (high != 0 && !reserved31 && place != PLACE_BAD) reserved31 = 1;
   endfunction
 
   // Break one format rule of the table descriptor
@@ -279,8 +327,8 @@ class vd_table;
         return "F above 24";
       end
       1: begin
-        reserved31 = 3'($urandom_range(7, 1));
-        return "byte 31 bits 7:5 set";
+        break_high_bits(3'($urandom_range(7, 1)));
+        return "byte 31 bit 7 set or place 3";
       end
       default: begin
         format[0] = 1;
@@ -300,11 +348,43 @@ class vd_table;
     data[28] = shift;
     data[29] = {reserved29, policy, hashed, beats};
     data[30] = {mask, format, mode};
-    data[31] = {reserved31, frac};
+    data[31] = {reserved31, place, frac};
   endfunction
 
+  // Address of row r as if the table were on port 0
   function longint unsigned row_address(longint unsigned row);
     return base + row * 64 * beats;
+  endfunction
+
+  // Port and byte address of row r, with the job's port-1 offset in 4 KB units
+  function void locate(input longint unsigned row, input bit [31:0] row1_offset, output bit port,
+                       output longint unsigned address);
+    longint unsigned offset;
+    offset = longint'(row1_offset) << 12;
+    case (place)
+      PLACE_PORT1: begin
+        port = 1;
+        address = base + row * 64 * beats + offset;
+      end
+      PLACE_STRIPED: begin
+        port = row[0];
+        address = base + (row >> 1) * 64 * beats + (port ? offset : 64'd0);
+      end
+      default: begin
+        port = 0;
+        address = base + row * 64 * beats;
+      end
+    endcase
+  endfunction
+
+  // Rows the table keeps on a port
+  function longint unsigned port_rows(bit port);
+    case (place)
+      PLACE_PORT0: return port ? 0 : rows;
+      PLACE_PORT1: return port ? rows : 0;
+      PLACE_STRIPED: return port ? rows / 2 : rows - rows / 2;
+      default: return 0;
+    endcase
   endfunction
 
   function string describe();
@@ -321,6 +401,7 @@ class vd_table;
         shift
     );
     if (format != FMT_INT8 || frac != 0) text = {text, $sformatf(" format %0d F %0d", format, frac)};
+    if (place != PLACE_PORT0) text = {text, $sformatf(" place %0d", place)};
     return text;
   endfunction
 endclass
@@ -353,6 +434,8 @@ class vd_job;
   int inter_mult;
   bit [7:0] inter_shift;
   bit [31:0] tag;
+  bit [31:0] row1_offset;  // port-1 offset in 4 KB units
+  bit row1_set;  // drawn by the generator or set by a case, else a new word at each packing
 
   vd_table tbl[$];
   bit [7:0] fmap_table[$];
@@ -497,6 +580,7 @@ class vd_job;
       table_desc.int4_wide_pct = knobs.int4_wide_pct;
       table_desc.nonfinite_pm = knobs.nonfinite_pm;
       table_desc.header_mask = knobs.header_mask;
+      table_desc.place_mask = knobs.place_mask;
       table_desc.region = alloc.table_region();
       if (!table_desc.randomize()) vd_log::error("table randomization failed");
       if ($urandom_range(99) < knobs.bad_table_pct) table_desc.break_rule($urandom);
@@ -616,6 +700,25 @@ class vd_job;
     inter_mult = $urandom;
     inter_shift = 8'($urandom);
     if (knobs.packed_pct != 0 && $urandom_range(99) < knobs.packed_pct) pack_ids();
+    if (knobs.row1_kinds != 0) draw_row1();
+  endfunction
+
+  function void draw_row1();
+    int kinds[$];
+    for (int kind = 0; kind <= ROW1_FIXED; kind++) if (knobs.row1_kinds[kind]) kinds.push_back(kind);
+    case (kinds[$urandom_range(kinds.size() - 1)])
+      ROW1_ZERO: row1_offset = 0;
+      ROW1_SMALL: row1_offset = $urandom_range(16'hFFFF, 1);
+      ROW1_TOP: row1_offset = 32'hFFFF_FFFF - $urandom_range(255);
+      ROW1_FIXED: row1_offset = knobs.row1_fixed;
+      default: row1_offset = $urandom;
+    endcase
+    row1_set = 1;
+  endfunction
+
+  function bit uses_port1();
+    foreach (tbl[t]) if (!tbl[t].bad() && tbl[t].place inside {PLACE_PORT1, PLACE_STRIPED}) return 1;
+    return 0;
   endfunction
 
   // Df of a new feature entry
@@ -1052,7 +1155,9 @@ class vd_job;
     data['h76] = 8'($urandom);
     data['h77] = 8'($urandom);
     put32(data, 'h78, tag);
-    put32(data, 'h7C, $urandom);
+    // A job without an offset of its own takes the random word that release 1.2 wrote there
+    if (!row1_set) row1_offset = $urandom;
+    put32(data, 'h7C, row1_offset);
     data['h0A] = proj_cols[7:0];
     data['h0B] = proj_cols[15:8];
   endfunction
@@ -1078,6 +1183,7 @@ class vd_job;
         tag
     );
     if (is_packed()) text = {text, $sformatf(" packed L %0d at 0x%0h", id_bytes, ids_addr)};
+    if (uses_port1()) text = {text, $sformatf(" row1_offset 0x%0h", row1_offset)};
     return text;
   endfunction
 endclass

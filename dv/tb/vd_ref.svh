@@ -2,6 +2,7 @@
 class vd_header_area;
   int beats;
   longint unsigned bases[$];
+  longint unsigned limit;  // end of the rows on port 1, whose areas are kept in a list
   int nonfinite_pm;  // per mille of rows with a non-finite scale or bias
   int class_mask = 1 << HDR_RANGE;
 endclass
@@ -21,6 +22,7 @@ endclass
 class vd_ref;
   static longint unsigned row_salt = ROW_SALT;
   static vd_header_area header_areas[longint unsigned];  // by table region (address bits 63:42)
+  static vd_header_area port1_areas[$];
   static bit [31:0] header_pin[longint unsigned];  // row address to a header set by a case
   static bit [511:0] beat_pin[longint unsigned];  // beat address to its whole content
   static longint clamped_high;  // terms clamped by each clamp, for coverage
@@ -367,6 +369,29 @@ class vd_ref;
     area.bases.push_back(base);
   endfunction
 
+  // The port-1 rows of a table start at base and end at limit. The port-1 offset can move them
+  // across a region boundary, so they are found by their bounds.
+  static function void note_rowwise_port1(longint unsigned base, longint unsigned limit, int beats,
+                                          int nonfinite_pm, int class_mask);
+    vd_header_area area;
+    foreach (port1_areas[a]) begin
+      if (port1_areas[a].bases[0] == base && port1_areas[a].beats == beats) begin
+        area = port1_areas[a];
+        if (limit > area.limit) area.limit = limit;
+        area.nonfinite_pm = nonfinite_pm;
+        area.class_mask = class_mask;
+        return;
+      end
+    end
+    area = new();
+    area.bases.push_back(base);
+    area.limit = limit;
+    area.beats = beats;
+    area.nonfinite_pm = nonfinite_pm;
+    area.class_mask = class_mask;
+    port1_areas.push_back(area);
+  endfunction
+
   static function bit [15:0] fp16_bits(bit negative, int exponent, bit [9:0] mantissa);
     return {negative, 5'(exponent), mantissa};
   endfunction
@@ -437,29 +462,47 @@ class vd_ref;
     end
   endfunction
 
+  static function void apply_port1_header(longint unsigned address, inout bit [511:0] beat);
+    foreach (port1_areas[a]) begin
+      vd_header_area area = port1_areas[a];
+      if (address >= area.bases[0] && address < area.limit &&
+          (address - area.bases[0]) % (64 * area.beats) == 0) begin
+        beat[31:0] = drawn_header(address ^ PORT1_SALT, area);
+        return;
+      end
+    end
+  endfunction
+
   // ROW MEMORY CONTENT
+  // Each port is a memory of its own, so the same address holds other data on port 1. Pins
+  // apply to port 0 alone.
   static function byte row_byte(longint unsigned address);
     longint unsigned word;
     word = mix64((address >> 3) ^ row_salt);
     return byte'(word >> (8 * address[2:0]));
   endfunction
 
-  static function bit [511:0] row_beat(longint unsigned address);
+  static function bit [511:0] row_beat(longint unsigned address, int port = 0);
     bit [511:0] beat;
+    longint unsigned salt;
+    salt = (port != 0) ? row_salt ^ PORT1_SALT : row_salt;
     for (int word = 0; word < 8; word++) begin
-      beat[64*word+:64] = mix64(((address >> 3) + word) ^ row_salt);
+      beat[64*word+:64] = mix64(((address >> 3) + word) ^ salt);
     end
-    if (header_areas.size() != 0 || header_pin.size() != 0 || beat_pin.size() != 0)
+    if (port != 0) begin
+      if (port1_areas.size() != 0) apply_port1_header(address, beat);
+    end else if (header_areas.size() != 0 || header_pin.size() != 0 || beat_pin.size() != 0) begin
       apply_header(address, beat);
+    end
     return beat;
   endfunction
 
   static function void row_bytes(input longint unsigned address, input int beats,
-                                 output byte row[]);
+                                 output byte row[], input int port = 0);
     bit [511:0] beat;
     row = new[64 * beats];
     for (int b = 0; b < beats; b++) begin
-      beat = row_beat(address + 64 * b);
+      beat = row_beat(address + 64 * b, port);
       for (int lane = 0; lane < 64; lane++) row[64*b+lane] = byte'(beat[8*lane+:8]);
     end
   endfunction

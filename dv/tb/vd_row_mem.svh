@@ -10,6 +10,55 @@ localparam byte OUTCOME_GOOD = 1;
 localparam byte OUTCOME_ERR = 2;
 localparam byte OUTCOME_TIMEOUT = 4;
 
+// Busy window over both row ports. It opens at the first AR of a measured row on either port and
+// closes at the last beat, and counts beats and cycles with a beat.
+class vd_row_window;
+  longint unsigned measure_lo[2];
+  longint unsigned measure_hi[2];
+  longint start = -1;
+  longint last = -1;
+  longint beats;
+  longint port_beats[2];
+  longint busy_cycles;
+  longint last_busy = -1;
+
+  function void clear();
+    start = -1;
+    last = -1;
+    beats = 0;
+    port_beats = '{0, 0};
+    busy_cycles = 0;
+    last_busy = -1;
+  endfunction
+
+  function void on_ar(int port, longint unsigned address, longint cycle);
+    if (start < 0 && address >= measure_lo[port] && address < measure_hi[port]) start = cycle;
+  endfunction
+
+  function void on_beat(int port, longint cycle);
+    if (start < 0) return;
+    beats++;
+    port_beats[port]++;
+    last = cycle;
+    if (last_busy != cycle) begin
+      busy_cycles++;
+      last_busy = cycle;
+    end
+  endfunction
+
+  function longint span();
+    return (start < 0 || last < start) ? 0 : last - start + 1;
+  endfunction
+
+  function real share();
+    return span() == 0 ? 0.0 : real'(beats) / real'(span());
+  endfunction
+
+  function real port_share(int port);
+    return beats == 0 ? 0.0 : real'(port_beats[port]) / real'(beats);
+  endfunction
+endclass
+
 // Observer of row reads for tests that follow read IDs
 virtual class vd_row_watch;
   pure virtual function void on_read(int id, longint unsigned address, longint cycle);
@@ -62,6 +111,12 @@ class vd_row_mem extends vd_stall_model;
   localparam int STALL_AR = 0;
   localparam int STALL_R = 1;
 
+  int port;
+  string label = "row port 0";
+  longint unsigned key_tag;  // sets port 1's row keys in the coverage apart from port 0's
+  vd_row_mem other;  // the other port, for the ID rules across ports
+  vd_row_window both;
+
   // knobs
   int lat_min = 20;
   int lat_max = 40;
@@ -71,6 +126,8 @@ class vd_row_mem extends vd_stall_model;
   int r_stall_run = 1;  // longest run of RVALID gaps
   int err_ppm = 0;
   int interleave_pct = 30;
+  bit half_rate;  // at most one beat every two cycles
+  bit ar_block;  // ARREADY held low
   int num_reads = 256;
   longint unsigned wdog = 100000;
   bit [1:0] poison[longint unsigned];  // beat address to response
@@ -119,10 +176,27 @@ class vd_row_mem extends vd_stall_model;
   byte outcome[longint unsigned];
   longint first_return[longint unsigned];  // row address to the last beat of its first read
 
-  function new();
+  function new(int port = 0);
+    this.port = port;
+    label = $sformatf("row port %0d", port);
+    key_tag = (port != 0) ? 64'h8000_0000_0000_0000 : 64'd0;
     reset_state();
     measure_lo = 0;
     measure_hi = 0;
+  endfunction
+
+  // Latency, stalls, errors and interleaving of another port
+  function void follow(vd_row_mem from);
+    lat_min = from.lat_min;
+    lat_max = from.lat_max;
+    ar_stall_pct = from.ar_stall_pct;
+    ar_stall_run = from.ar_stall_run;
+    r_stall_pct = from.r_stall_pct;
+    r_stall_run = from.r_stall_run;
+    err_ppm = from.err_ppm;
+    interleave_pct = from.interleave_pct;
+    num_reads = from.num_reads;
+    wdog = from.wdog;
   endfunction
 
   function void reset_state();
@@ -156,19 +230,30 @@ class vd_row_mem extends vd_stall_model;
     first_return.delete();
   endfunction
 
-  function row_rsp_t tick(row_req_t in, bit in_reset, longint cycle);
+  // Beat waiting and beat taken in the cycle that ended, for the watchdog pause of both ports
+  function bit waiting(row_req_t in);
+    return out.rvalid && !in.rready;
+  endfunction
+
+  function bit taken(row_req_t in);
+    return out.rvalid && in.rready;
+  endfunction
+
+  // pause: some port had a beat waiting and neither port took one, so the engine's prescaler
+  // did not count the cycle
+  function row_rsp_t tick(row_req_t in, bit in_reset, longint cycle, bit pause);
     if (in_reset) begin
       reset_state();
       return out;
     end
     if ($isunknown(in.arvalid) || $isunknown(in.rready)) begin
-      vd_log::error($sformatf("row port: arvalid or rready unknown at cycle %0d", cycle));
+      vd_log::error($sformatf("%s: arvalid or rready unknown at cycle %0d", label, cycle));
     end
     if (previous.arvalid && !previous_out.arready) begin
       vd_log::check(
           in.arvalid && in.arid == previous.arid && in.araddr == previous.araddr &&
                         in.arlen == previous.arlen,
-          $sformatf("row port: AR withdrawn or changed before its handshake at cycle %0d", cycle));
+          $sformatf("%s: AR withdrawn or changed before its handshake at cycle %0d", label, cycle));
     end
 
     if (in.arvalid && !out.arready) ar_wait++;
@@ -180,7 +265,7 @@ class vd_row_mem extends vd_stall_model;
       else hold_count++;
     end
     if (out.arready && in.arvalid) accept_ar(in, cycle);
-    if (!(out.rvalid && !in.rready)) counted++;
+    if (!pause) counted++;
     previous = in;
     previous_out = out;
 
@@ -190,12 +275,14 @@ class vd_row_mem extends vd_stall_model;
     end
 
     // NEXT OUTPUTS
-    out.arready = !stall_draw(STALL_AR, ar_stall_pct, ar_stall_run);
+    out.arready = ar_block ? 1'b0 : !stall_draw(STALL_AR, ar_stall_pct, ar_stall_run);
     if (!(out.rvalid && !in.rready)) begin
       int id;
       out.rvalid = 0;
       out.rlast  = 0;
-      if (!stall_draw(STALL_R, r_stall_pct, r_stall_run)) begin
+      // The half rate skips the cycle after a beat, and the stall draw with it
+      if (!(half_rate && last_beat_cycle == cycle) &&
+          !stall_draw(STALL_R, r_stall_pct, r_stall_run)) begin
         id = pick(cycle);
         if (id >= 0) present(id);
       end
@@ -234,7 +321,7 @@ class vd_row_mem extends vd_stall_model;
     address = bursts[id][0].address + 64 * bursts[id][0].sent;
     out.rvalid = 1;
     out.rid = 8'(id);
-    out.rdata = vd_ref::row_beat(address);
+    out.rdata = vd_ref::row_beat(address, port);
     out.rlast = (bursts[id][0].sent == bursts[id][0].beats - 1);
     out.rresp = RESP_OKAY;
     if (poison.exists(address)) out.rresp = poison[address];
@@ -248,12 +335,15 @@ class vd_row_mem extends vd_stall_model;
   function void accept_beat(longint cycle);
     int id;
     id = out.rid;
+    if (half_rate)
+      vd_log::check(last_beat_cycle != cycle - 1, {label, ": two beats in a row at half rate"});
     beat_count++;
     last_beat_cycle = cycle;
     if (window_start >= 0) begin
       window_beats++;
       window_last = cycle;
     end
+    if (both != null) both.on_beat(port, cycle);
     if (out.rresp != RESP_OKAY) begin
       read_err[id] = 1;
       error_beats++;
@@ -304,18 +394,19 @@ class vd_row_mem extends vd_stall_model;
     if (first_ar_cycle < 0) first_ar_cycle = cycle;
 
     // PROTOCOL RULES
-    vd_log::check(in.arsize == 3'd6, $sformatf("row AR: arsize %0d", in.arsize));
-    vd_log::check(in.arburst == BURST_INCR, $sformatf("row AR: arburst %0d", in.arburst));
-    vd_log::check(in.arlen <= 7, $sformatf("row AR: arlen %0d", in.arlen));
-    vd_log::check(address[5:0] == 0, $sformatf("row AR: address 0x%0h not 64-byte aligned", address
-                  ));
+    vd_log::check(in.arsize == 3'd6, $sformatf("%s AR: arsize %0d", label, in.arsize));
+    vd_log::check(in.arburst == BURST_INCR, $sformatf("%s AR: arburst %0d", label, in.arburst));
+    vd_log::check(in.arlen <= 7, $sformatf("%s AR: arlen %0d", label, in.arlen));
+    vd_log::check(address[5:0] == 0, $sformatf(
+                  "%s AR: address 0x%0h not 64-byte aligned", label, address));
     vd_log::check(address[11:0] + 64 * beats <= 4096, $sformatf(
-                  "row AR: burst at 0x%0h of %0d beats crosses 4 KB", address, beats));
-    vd_log::check(id < num_reads, $sformatf("row AR: ARID %0d at or above NUM_READS", id));
+                  "%s AR: burst at 0x%0h of %0d beats crosses 4 KB", label, address, beats));
+    vd_log::check(id < num_reads, $sformatf("%s AR: ARID %0d at or above NUM_READS", label, id));
 
     if (second_pending[id]) begin
       vd_log::check(address == second_address[id] && beats == second_beats[id], $sformatf(
-                    "row AR: ID %0d second half 0x%0h/%0d, expected 0x%0h/%0d",
+                    "%s AR: ID %0d second half 0x%0h/%0d, expected 0x%0h/%0d",
+                    label,
                     id,
                     address,
                     beats,
@@ -327,11 +418,24 @@ class vd_row_mem extends vd_stall_model;
       int total;
       int first_beats;
       vd_log::check(!busy[id], $sformatf(
-                    "row AR: ARID %0d reused while outstanding (0x%0h)", id, address));
+                    "%s AR: ARID %0d reused while outstanding (0x%0h)", label, id, address));
+      if (other != null) begin
+        vd_log::check(!other.busy[id] && !other.second_pending[id], $sformatf(
+                      "%s AR: ARID %0d at 0x%0h while outstanding on %s",
+                      label,
+                      id,
+                      address,
+                      other.label
+                      ));
+      end
       total = beats;
       if (row_expect.exists(address)) total = row_expect[address];
       else
-        vd_log::error($sformatf("row AR: address 0x%0h is not a row any bag asked for", address));
+        vd_log::error($sformatf(
+                      "%s AR: address 0x%0h is not a row any bag asked for on this port",
+                      label,
+                      address
+                      ));
       first_beats = total;
       if (address[11:0] + 64 * total > 4096) begin
         first_beats = (4096 - address[11:0]) / 64;
@@ -340,7 +444,8 @@ class vd_row_mem extends vd_stall_model;
         second_beats[id] = total - first_beats;
       end
       vd_log::check(beats == first_beats, $sformatf(
-                    "row AR: 0x%0h has %0d beats, expected %0d of a %0d-beat row",
+                    "%s AR: 0x%0h has %0d beats, expected %0d of a %0d-beat row",
+                    label,
                     address,
                     beats,
                     first_beats,
@@ -350,8 +455,8 @@ class vd_row_mem extends vd_stall_model;
       outstanding++;
       reads_count++;
       if (outstanding > max_outstanding) max_outstanding = outstanding;
-      if (cov != null) cov.on_row_read(id, address, outstanding, cycle);
-      vd_log::check(outstanding <= num_reads, "row port: more reads outstanding than NUM_READS");
+      if (cov != null) cov.on_row_read(id, address ^ key_tag, outstanding, cycle);
+      vd_log::check(outstanding <= num_reads, {label, ": more reads outstanding than NUM_READS"});
       read_row[id] = address;
       if (watch != null) watch.on_read(id, address, cycle);
       read_ar_counted[id] = counted;
@@ -360,6 +465,7 @@ class vd_row_mem extends vd_stall_model;
       read_ready[id] = cycle +
           (slow.exists(address) ? slow[address] : $urandom_range(lat_max, lat_min));
       if (window_start < 0 && address >= measure_lo && address < measure_hi) window_start = cycle;
+      if (both != null) both.on_ar(port, address, cycle);
     end
     burst.address = address;
     burst.beats = beats;

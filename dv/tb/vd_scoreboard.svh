@@ -7,6 +7,13 @@
 // once and nothing is evicted. Otherwise fills and evictions are checked by bounds.
 typedef class vd_scoreboard;
 
+// Where a request's row is read: the port, the byte address there and the table row
+typedef struct {
+  bit port;
+  longint unsigned address;
+  longint unsigned row;
+} row_site_t;
+
 class vd_cache_expect;
   int cache_kb;
   longint lookups_min;
@@ -19,6 +26,7 @@ class vd_cache_expect;
   bit resident_known;
   bit resident_valid;
   vd_table resident[int];
+  bit [31:0] resident_row1;  // port-1 offset of the job that made the set resident
   int resident_line;
   bit rows_seen[string];
   int rows_in_set[int];
@@ -56,18 +64,23 @@ class vd_cache_expect;
     return line;
   endfunction
 
-  // An invalid table never takes part, even with a nonzero mask
+  // An invalid table never takes part, even with a nonzero mask. The port-1 offset counts once
+  // a cached table of the job reads from port 1.
   function bit keep_honoured(vd_job job);
+    bit port1;
     if (!job.control[3] || !resident_valid || line_beats(job) != resident_line) return 0;
+    port1 = 0;
     foreach (job.tbl[t]) begin
       if (job.tbl[t].bad() || job.tbl[t].mask == 0) continue;
       if (!resident.exists(t)) return 0;
       if (job.tbl[t].base != resident[t].base || job.tbl[t].rows != resident[t].rows ||
           job.tbl[t].beats != resident[t].beats || job.tbl[t].hashed != resident[t].hashed ||
-          job.tbl[t].seed != resident[t].seed || job.tbl[t].mask != resident[t].mask)
+          job.tbl[t].seed != resident[t].seed || job.tbl[t].mask != resident[t].mask ||
+          job.tbl[t].place != resident[t].place)
         return 0;
+      if (job.tbl[t].place != PLACE_PORT0) port1 = 1;
     end
-    return 1;
+    return !port1 || job.row1_offset == resident_row1;
   endfunction
 
   function void make_resident(vd_job job);
@@ -76,6 +89,7 @@ class vd_cache_expect;
       if (!job.tbl[t].bad() && job.tbl[t].mask != 0) resident[t] = job.tbl[t];
     end
     resident_line  = line_beats(job);
+    resident_row1  = job.row1_offset;
     resident_valid = 1;
     resident_known = 1;
     lines_max += CACHE_WAYS * vd_cache_ref::sets(cache_kb, resident_line);
@@ -109,11 +123,11 @@ class vd_cache_expect;
 
   // Lookups of one item: 1 when it reads a row, 0 when it reads none, 2 when either can be
   function int id_lookups(vd_scoreboard sb, vd_job job, vd_table table_desc, int i,
-                          longint unsigned id, byte id_state, output longint unsigned address);
+                          longint unsigned id, byte id_state, output row_site_t site);
     byte weight_state;
     weight_state = (table_desc.mode == MODE_WEIGHTED) ? sb.block_state(job.weights_addr + i) : 8'd1;
     if (id_state == 2 || weight_state == 2) return 0;
-    if (!vd_scoreboard::resolve_row(table_desc, id, address)) return 0;
+    if (!vd_scoreboard::locate_row(job, table_desc, id, site)) return 0;
     if (id_state != 1 || weight_state != 1) return 2;
     return 1;
   endfunction
@@ -145,20 +159,22 @@ class vd_cache_expect;
       if (offset_state == 2) continue;
       sb.item_states(job, k, item_ids, item_state);
       foreach (item_ids[j]) begin
-        longint unsigned address;
+        row_site_t site;
+        vd_row_mem port_mem;
         int count;
         count = id_lookups(sb, job, table_desc, job.offsets[k] + j, item_ids[j], item_state[j],
-                           address);
+                           site);
         if (offset_state != 1 && count == 1) count = 2;
         if (!job.evaluated && count == 1) count = 2;
         if (count == 0) continue;
         high++;
         if (count == 1) low++;
-        if (table_desc.mask != 4'hF || count != 1 || !sb.row.outcome.exists(
-                address
-            ) || sb.row.outcome[address] != OUTCOME_GOOD)
+        port_mem = sb.rows[site.port];
+        if (table_desc.mask != 4'hF || count != 1 || !port_mem.outcome.exists(
+                site.address
+            ) || port_mem.outcome[site.address] != OUTCOME_GOOD)
           fills_fit = 0;
-        keys.push_back($sformatf("%0d/%0h", table_number, address));
+        keys.push_back($sformatf("%0d/%0h", table_number, site.row));
       end
     end
     lookups_min += low;
@@ -191,17 +207,12 @@ class vd_cache_expect;
     if (!fills_exact) return;
     foreach (keys[n]) begin
       int table_number;
-      longint unsigned address;
+      longint unsigned row_index;
       int set;
       if (rows_seen.exists(keys[n])) continue;
       rows_seen[keys[n]] = 1;
-      void'($sscanf(keys[n], "%d/%h", table_number, address));
-      set = vd_cache_ref::set_of(
-          cache_kb,
-          resident_line,
-          table_number,
-          (address - job.tbl[table_number].base) / (64 * job.tbl[table_number].beats)
-      );
+      void'($sscanf(keys[n], "%d/%h", table_number, row_index));
+      set = vd_cache_ref::set_of(cache_kb, resident_line, table_number, row_index);
       rows_in_set[set] = rows_in_set.exists(set) ? rows_in_set[set] + 1 : 1;
       if (rows_in_set[set] > CACHE_WAYS) fills_exact = 0;
       fills++;
@@ -265,7 +276,8 @@ class vd_bag_result;
 endclass
 
 class vd_scoreboard;
-  vd_row_mem row;
+  vd_row_mem row;  // port 0
+  vd_row_mem rows[2];
   vd_axi_mem mem;
   vd_inter_check inter;
   vd_cover cov;
@@ -307,6 +319,7 @@ class vd_scoreboard;
 
   function new(vd_row_mem row, vd_axi_mem mem);
     this.row = row;
+    rows[0] = row;
     this.mem = mem;
     inter = new(this);
     clear_totals();
@@ -368,22 +381,43 @@ class vd_scoreboard;
       if (!job.bounds_ok(k)) continue;
       job.bag_ids(k, list);
       foreach (list[j]) begin
-        longint unsigned address;
-        if (resolve_row(table_desc, list[j], address)) row.row_expect[address] = table_desc.beats;
+        row_site_t site;
+        if (locate_row(job, table_desc, list[j], site))
+          rows[site.port].row_expect[site.address] = table_desc.beats;
       end
     end
   endfunction
 
-  // Row address of an ID, 0 when the ID reads nothing
-  static function bit resolve_row(vd_table table_desc, longint unsigned id,
-                                  output longint unsigned address);
-    longint unsigned row_index;
+  // Table row of an ID, 0 when the ID reads nothing
+  static function bit row_of(vd_table table_desc, longint unsigned id,
+                             output longint unsigned row_index);
     if (table_desc.hashed) row_index = vd_ref::hash_row(id, table_desc.seed, table_desc.rows);
     else if (id < table_desc.rows) row_index = id;
     else if (table_desc.policy == POLICY_CLAMP) row_index = table_desc.rows - 1;
     else return 0;
+    return 1;
+  endfunction
+
+  // Row address of an ID as if its table were on port 0, 0 when the ID reads nothing
+  static function bit resolve_row(vd_table table_desc, longint unsigned id,
+                                  output longint unsigned address);
+    longint unsigned row_index;
+    if (!row_of(table_desc, id, row_index)) return 0;
     address = table_desc.row_address(row_index);
     return 1;
+  endfunction
+
+  // Port and address of an ID's row under the table's place and the job's port-1 offset
+  static function bit locate_row(vd_job job, vd_table table_desc, longint unsigned id,
+                                 output row_site_t site);
+    if (!row_of(table_desc, id, site.row)) return 0;
+    table_desc.locate(site.row, job.row1_offset, site.port, site.address);
+    return 1;
+  endfunction
+
+  // Outcome of a row read so far, 0 when it was never read
+  function byte row_outcome(row_site_t site);
+    return rows[site.port].outcome.exists(site.address) ? rows[site.port].outcome[site.address] : 8'd0;
   endfunction
 
   // AREAS
@@ -714,7 +748,7 @@ class vd_scoreboard;
       byte weight_state;
       id_state = block_state(job.ids_addr + 8 * i);
       weight_state = (table_desc.mode == MODE_WEIGHTED) ? block_state(job.weights_addr + i) : 8'd1;
-      contribute(result, table_desc, job.ids[i], job.weights[i], id_state, weight_state,
+      contribute(result, job, table_desc, job.ids[i], job.weights[i], id_state, weight_state,
                  offset_state, first, acc);
     end
     finish_bag(job, k, table_desc, count, acc, result);
@@ -723,11 +757,11 @@ class vd_scoreboard;
 
   // One item that may read a row: its ID and weight beats, its row's outcomes and header, and
   // its terms in the accumulator
-  function void contribute(vd_bag_result result, vd_table table_desc, longint unsigned id,
-                           byte weight, byte id_state, byte weight_state, byte offset_state,
-                           inout bit first, inout int acc[]);
+  function void contribute(vd_bag_result result, vd_job job, vd_table table_desc,
+                           longint unsigned id, byte weight, byte id_state, byte weight_state,
+                           byte offset_state, inout bit first, inout int acc[]);
     bit maybe;
-    longint unsigned address;
+    row_site_t site;
     byte row_data[];
     bit sure;
     int clamps;
@@ -742,7 +776,7 @@ class vd_scoreboard;
     end
     maybe = (id_state != 1 || weight_state != 1);
     if ((id_state | weight_state) & 2) result.may[CAUSE_FETCH] = 1;
-    if (!resolve_row(table_desc, id, address)) begin
+    if (!locate_row(job, table_desc, id, site)) begin
       if (table_desc.policy == POLICY_ERROR) begin
         if (maybe) result.may[CAUSE_RANGE] = 1;
         else begin
@@ -756,7 +790,7 @@ class vd_scoreboard;
       sure = !maybe;
     end else begin
       byte state;
-      state = row.outcome.exists(address) ? row.outcome[address] : 8'd0;
+      state = row_outcome(site);
       if (state == 0) result.unread = 1;
       if (state & OUTCOME_ERR) begin
         if (state == OUTCOME_ERR && !maybe) result.must[CAUSE_ROW_ERR] = 1;
@@ -767,7 +801,7 @@ class vd_scoreboard;
         else result.may[CAUSE_ROW_TIMEOUT] = 1;
       end
       if (!(state & OUTCOME_GOOD) && !maybe) result.good_possible = 0;
-      vd_ref::row_bytes(address, table_desc.beats, row_data);
+      vd_ref::row_bytes(site.address, table_desc.beats, row_data, site.port);
       sure = !maybe && state == OUTCOME_GOOD;
 
       // A good read of a non-finite header flags the contribution and pools nothing
@@ -875,7 +909,7 @@ class vd_scoreboard;
         if (weight_state == 3) result.may[CAUSE_FETCH] = 1;
         continue;
       end
-      contribute(result, table_desc, outcome.ids[j], job.weights[i], 8'd1, weight_state,
+      contribute(result, job, table_desc, outcome.ids[j], job.weights[i], 8'd1, weight_state,
                  offset_state, first, acc);
     end
     finish_bag(job, k, table_desc, count, acc, result);
@@ -965,14 +999,14 @@ class vd_scoreboard;
     if (job.is_packed() && job.byte_offsets[k+1] < job.byte_offsets[k]) return text;
     item_states(job, k, item_ids, item_state);
     foreach (item_ids[j]) begin
-      longint unsigned address;
+      row_site_t site;
       string row_text;
       int i;
       if (j >= 24) break;
       i = job.offsets[k] + j;
-      if (resolve_row(table_desc, item_ids[j], address)) begin
-        row_text = $sformatf("row 0x%0h outcome %0d", address,
-                             row.outcome.exists(address) ? row.outcome[address] : 0);
+      if (locate_row(job, table_desc, item_ids[j], site)) begin
+        row_text = $sformatf("row %0d on port %0d at 0x%0h outcome %0d", site.row, site.port,
+                             site.address, row_outcome(site));
       end else row_text = "no read";
       text = {
         text,
@@ -1315,8 +1349,8 @@ class vd_scoreboard;
       requests = 0;
       job.bag_ids(k, list);
       foreach (list[j]) begin
-        longint unsigned address;
-        if (resolve_row(table_desc, list[j], address)) requests++;
+        longint unsigned row_index;
+        if (row_of(table_desc, list[j], row_index)) requests++;
       end
       requests_max += requests;
       if (job.status_words.size() > k && job.status_words[k][NUM_CAUSES-1:0] == 0) begin

@@ -7,6 +7,7 @@ package vd_tb_pkg;
   localparam longint unsigned ROW_SALT = 64'h5DEE_CE66_D1B5_4A32;
   localparam longint unsigned CANARY_SALT = 64'hC0FF_EE00_A5A5_0F0F;
   localparam longint unsigned PACKED_ERR_SALT = 64'h9E37_79B9_7F4A_7C15;
+  localparam longint unsigned PORT1_SALT = 64'hA076_1D64_78BD_642F;
 
   // POOLING AND POLICIES
   localparam int MODE_SUM = 0;
@@ -111,6 +112,10 @@ package vd_tb_pkg;
   localparam bit [11:0] REG_ERR_QPARAM = 12'h0B4;
   localparam bit [11:0] REG_CNT_DQ_CLAMP = 12'h0B8;
   localparam bit [11:0] REG_ERR_BAD_IDS = 12'h0BC;
+  localparam bit [11:0] REG_CNT_ROW1_AR = 12'h0C0;
+  localparam bit [11:0] REG_CNT_ROW1_BEATS = 12'h0C4;
+  localparam bit [11:0] REG_CNT_ROW1_HOLD = 12'h0C8;
+  localparam bit [11:0] REG_CONFIG2 = 12'h0CC;
 
   localparam bit [31:0] ID_VALUE = 32'h5644_454D;
   localparam bit [31:0] VERSION_VALUE = 32'h0001_0200;
@@ -128,6 +133,12 @@ package vd_tb_pkg;
   localparam int INT_JOB_ERROR = 1;
   localparam int INT_ABORT_DONE = 2;
   localparam int INT_RECORD_ERR = 3;
+
+  // TABLE PLACEMENT ON THE ROW PORTS
+  localparam int PLACE_PORT0 = 0;
+  localparam int PLACE_PORT1 = 1;
+  localparam int PLACE_STRIPED = 2;
+  localparam int PLACE_BAD = 3;
 
   // RESET
   // The core takes rst_n through RESET_DEPTH registers, and the port VALID and READY flops stay

@@ -43,7 +43,7 @@ virtual class vd_test;
     txn = env.lite.post(1, REG_CONTROL, (1 << CONTROL_ABORT) | (1 << CONTROL_ENABLE), 4'hF, 1);
     while (txn.accept_cycle < 0) @(posedge env.vif.clk);
     env.sb.note_abort();
-    env.cov.on_abort(env.row.outstanding, txn.accept_cycle);
+    env.cov.on_abort(env.reads_outstanding(), txn.accept_cycle);
     env.sb.abort_lo = txn.accept_cycle - 2;
     env.sb.reads_in_abort = 0;
     env.sb.abort_hi = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -54,7 +54,7 @@ virtual class vd_test;
     vd_log::info($sformatf(
                  "abort accepted at cycle %0d with %0d row reads outstanding",
                  txn.accept_cycle,
-                 env.row.outstanding
+                 env.reads_outstanding()
                  ));
     while (env.irq_rise_cycle < 0 && env.cycle - start < limit) @(posedge env.vif.clk);
     vd_log::check(env.irq_rise_cycle >= 0, "abort never completed (no ABORT_DONE interrupt)");
@@ -63,7 +63,7 @@ virtual class vd_test;
 
     // The bound runs from the last row or 256-bit response, once the write port is open again
     last_response = txn.accept_cycle;
-    if (env.row.last_beat_cycle > last_response) last_response = env.row.last_beat_cycle;
+    if (env.last_row_beat() > last_response) last_response = env.last_row_beat();
     if (env.mem.last_r_cycle > last_response) last_response = env.mem.last_r_cycle;
     if (env.mem.aw_hold_until > last_response) last_response = env.mem.aw_hold_until;
     if (env.mem.w_hold_until > last_response) last_response = env.mem.w_hold_until;
@@ -73,7 +73,7 @@ virtual class vd_test;
     vd_log::check(
         env.irq_rise_cycle - last_response <= 2000 + 4, $sformatf(
         "abort done %0d cycles after the last response", env.irq_rise_cycle - last_response));
-    vd_log::check(env.row.outstanding == 0, "row reads still outstanding after ABORT_DONE");
+    vd_log::check(env.reads_outstanding() == 0, "row reads still outstanding after ABORT_DONE");
     vd_log::check(env.mem.writes.size() == 0 && env.mem.bresps.size() == 0,
                   "256-bit writes still outstanding after ABORT_DONE");
     env.read_reg(REG_STATUS, value);
@@ -93,7 +93,7 @@ virtual class vd_test;
   task wait_outstanding(int target, int limit = 100_000);
     longint start;
     start = env.cycle;
-    while (env.row.outstanding < target && env.cycle - start < limit) @(posedge env.vif.clk);
+    while (env.reads_outstanding() < target && env.cycle - start < limit) @(posedge env.vif.clk);
   endtask
 endclass
 

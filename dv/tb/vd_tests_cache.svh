@@ -60,6 +60,7 @@ virtual class vd_cache_test extends vd_test;
     copy.format = from.format;
     copy.frac = from.frac;
     copy.reserved31 = from.reserved31;
+    copy.place = from.place;
     copy.fixed_rows = from.fixed_rows;
     copy.region = from.region;
     return copy;

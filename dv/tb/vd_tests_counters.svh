@@ -194,6 +194,11 @@ class vd_test_counter_wrap extends vd_test_inter;
           end
           if (env.cache_kb == 0 && registers[r] inside {[REG_CNT_CACHE_HIT : REG_CNT_CACHE_FLUSH]})
             continue;
+
+          // Port 1's counters count only in runs that place rows there
+          if (registers[r] inside {REG_CNT_ROW1_AR, REG_CNT_ROW1_BEATS} && env.row1.ar_count == 0)
+            continue;
+          if (registers[r] == REG_CNT_ROW1_HOLD && env.row1.hold_count == 0) continue;
           required.push_back(registers[r]);
         end
       end

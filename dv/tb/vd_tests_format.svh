@@ -239,7 +239,7 @@ class vd_test_format extends vd_test;
     tables.push_back(format_table(FMT_INT8, 2, MODE_MAX, 1, POLICY_ZERO, MAX_FRAC));
     tables.push_back(format_table(FMT_INT4, 1, MODE_SUM, 1, POLICY_ZERO, 31));
     tables.push_back(format_table(FMT_INT8_RW, 1, MODE_SUM, 1, POLICY_ZERO, 3));
-    tables[9].reserved31 = 3'($urandom_range(7, 1));
+    tables[9].break_high_bits(3'($urandom_range(7, 1)));
     tables.push_back(format_table(FMT_INT4, 2, MODE_SUM, 1, POLICY_ZERO));
     tables.push_back(format_table(FMT_INT4_RW, 1, MODE_MAX, 1, POLICY_ZERO));
     tables.push_back(format_table(FMT_INT8_RW, 2, MODE_SUM, 1, POLICY_ZERO));
