@@ -173,6 +173,8 @@ class vd_row_mem extends vd_stall_model;
   longint window_last;
   longint window_beats;
   longint error_beats;
+  longint abort_cycle = -1;  // handshake of the last abort's register write
+  int ars_after_abort;  // AR handshakes after it
   byte outcome[longint unsigned];
   longint first_return[longint unsigned];  // row address to the last beat of its first read
 
@@ -391,6 +393,7 @@ class vd_row_mem extends vd_stall_model;
     address = in.araddr;
     beats = in.arlen + 1;
     ar_count++;
+    if (abort_cycle >= 0 && cycle > abort_cycle) ars_after_abort++;
     if (first_ar_cycle < 0) first_ar_cycle = cycle;
 
     // PROTOCOL RULES
@@ -455,7 +458,9 @@ class vd_row_mem extends vd_stall_model;
       outstanding++;
       reads_count++;
       if (outstanding > max_outstanding) max_outstanding = outstanding;
-      if (cov != null) cov.on_row_read(id, address ^ key_tag, outstanding, cycle);
+      if (cov != null)
+        cov.on_row_read(id, address ^ key_tag, outstanding + (other != null ? other.outstanding : 0),
+                        cycle);
       vd_log::check(outstanding <= num_reads, {label, ": more reads outstanding than NUM_READS"});
       read_row[id] = address;
       if (watch != null) watch.on_read(id, address, cycle);

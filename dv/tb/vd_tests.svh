@@ -44,6 +44,10 @@ virtual class vd_test;
     while (txn.accept_cycle < 0) @(posedge env.vif.clk);
     env.sb.note_abort();
     env.cov.on_abort(env.reads_outstanding(), txn.accept_cycle);
+    env.row.abort_cycle = txn.accept_cycle;
+    env.row.ars_after_abort = 0;
+    env.row1.abort_cycle = txn.accept_cycle;
+    env.row1.ars_after_abort = 0;
     env.sb.abort_lo = txn.accept_cycle - 2;
     env.sb.reads_in_abort = 0;
     env.sb.abort_hi = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -70,6 +74,8 @@ virtual class vd_test;
     if (env.mem.b_hold_period == 0 && env.mem.b_hold_cycles > last_response)
       last_response = env.mem.b_hold_cycles;
     vd_log::info($sformatf("MEASURE abort_to_idle %0d", env.irq_rise_cycle - last_response));
+    vd_log::info($sformatf("row ARs after the abort: %0d on port 0, %0d on port 1",
+                           env.row.ars_after_abort, env.row1.ars_after_abort));
     vd_log::check(
         env.irq_rise_cycle - last_response <= 2000 + 4, $sformatf(
         "abort done %0d cycles after the last response", env.irq_rise_cycle - last_response));
