@@ -118,7 +118,7 @@ package vd_tb_pkg;
   localparam bit [11:0] REG_CONFIG2 = 12'h0CC;
 
   localparam bit [31:0] ID_VALUE = 32'h5644_454D;
-  localparam bit [31:0] VERSION_VALUE = 32'h0001_0200;
+  localparam bit [31:0] VERSION_VALUE = 32'h0001_0300;
 
   // CONTROL, STATUS AND INTERRUPT BITS
   localparam int CONTROL_ENABLE = 0;
