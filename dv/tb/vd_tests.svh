@@ -938,6 +938,7 @@ class vd_test_regs extends vd_test;
     env.expect_reg(REG_CONFIG1, {8'(MAX_FANOUT), 8'(env.tile_dim), 16'(env.cache_kb)}, '1,
                    "CONFIG1");
     env.expect_reg(REG_VERSION, VERSION_VALUE, '1, "VERSION");
+    env.expect_reg(REG_CONFIG2, env.row_ports, '1, "CONFIG2");
     env.expect_reg(REG_CONTROL, 0, 32'h7, "CONTROL");
     env.expect_reg(REG_STATUS, 1 << STATUS_IDLE, 32'h1F, "STATUS after the sweep");
     env.expect_reg(REG_RING_BASE_LO, 0, '1, "RING_BASE_LO");
@@ -950,7 +951,7 @@ class vd_test_regs extends vd_test;
     env.expect_reg(REG_COAL_COUNT, 1, 32'hFFFF, "COAL_COUNT");
     env.expect_reg(REG_COAL_TIMER, 0, '1, "COAL_TIMER");
     env.expect_reg(REG_WDOG_CYCLES, 100_000, '1, "WDOG_CYCLES");
-    for (bit [11:0] address = REG_CNT_BUSY; address <= REG_ERR_BAD_IDS; address += 4) begin
+    for (bit [11:0] address = REG_CNT_BUSY; address <= REG_CNT_ROW1_HOLD; address += 4) begin
       if (address == REG_UNMAPPED_GAP) continue;
       env.expect_reg(address, 0, '1, $sformatf("counter 0x%03h", address));
     end
@@ -982,7 +983,10 @@ class vd_test_regs extends vd_test;
         REG_ERR_INTER_SAT,
         REG_ERR_QPARAM,
         REG_CNT_DQ_CLAMP,
-        REG_ERR_BAD_IDS
+        REG_ERR_BAD_IDS,
+        REG_CNT_ROW1_AR,
+        REG_CNT_ROW1_HOLD,
+        REG_CONFIG2
     };
     foreach (read_only[i]) begin
       env.read_reg(read_only[i], value);
@@ -994,7 +998,7 @@ class vd_test_regs extends vd_test;
     // unmapped addresses
     begin
       bit [11:0] unmapped[$];
-      unmapped = '{REG_UNMAPPED_GAP, REG_ERR_BAD_IDS + 12'h4, 12'h100, 12'h800, 12'hFFC};
+      unmapped = '{REG_UNMAPPED_GAP, REG_CONFIG2 + 12'h4, 12'h100, 12'h800, 12'hFFC};
       foreach (unmapped[i]) begin
         env.write_reg(unmapped[i], 32'hFFFF_FFFF);
         env.expect_reg(unmapped[i], 0, '1, "unmapped");
@@ -1038,7 +1042,7 @@ class vd_test_regs extends vd_test;
     env.final_checks();
     env.write_reg(REG_CONTROL, (1 << CONTROL_ENABLE) | (1 << CONTROL_CLR_COUNTERS));
     env.expect_reg(REG_CONTROL, 1, 32'h7, "CONTROL after CLR_COUNTERS");
-    for (bit [11:0] address = REG_CNT_BUSY; address <= REG_ERR_BAD_IDS; address += 4) begin
+    for (bit [11:0] address = REG_CNT_BUSY; address <= REG_CNT_ROW1_HOLD; address += 4) begin
       if (address == REG_UNMAPPED_GAP) continue;
       env.expect_reg(address, 0, '1, $sformatf("counter 0x%03h after CLR_COUNTERS", address));
     end
