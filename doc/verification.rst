@@ -22,9 +22,13 @@ the edge. The tests run as class tasks on top of it.
 
    * - Part
      - What it does
-   * - row memory
-     - 512-bit AXI4 read slave. Row data is a hash of the byte address, so it
-       needs no storage and the reference model computes the same bytes.
+   * - row memories
+     - One 512-bit AXI4 read slave for each row port. Row data is a hash of
+       the port and the byte address, so it needs no storage, the reference
+       model computes the same bytes, and the two ports hold different data
+       at the same address. Each memory accepts only the rows that the
+       model placed on its port, so a read on the wrong port or at a wrong
+       address fails at its AR.
        Latency is uniform between two knobs and is counted from the AR
        handshake to the first beat offered. Bursts of different IDs return
        out of order with interleaved beats. AR and R stalls, SLVERR and
@@ -33,7 +37,9 @@ the edge. The tests run as class tasks on top of it.
        stretches a fill across an expiry or an abort. It counts AR and R
        handshakes, hold cycles and the busy window. Rows of a row-wise table
        get a header drawn from their address and the table's header classes,
-       and a case can pin a row's header or a whole beat.
+       and a case can pin a row's header or a whole beat on port 0. Every
+       knob is kept per port, and each port can be capped at one beat every
+       two cycles.
    * - 256-bit memory
      - AXI4 slave for reads and writes over a sparse byte memory. Unwritten
        memory reads as a canary pattern. Latency, AR, AW and W backpressure,
@@ -66,7 +72,12 @@ the edge. The tests run as class tasks on top of it.
        cases keep their random streams. Packed knobs: the share of packed
        jobs, the varint lengths drawn, overlong forms, IDs at least 2^62 from
        the one before, ranges that step back and junk ranges for bags that
-       read no IDs. These too draw nothing at their defaults.
+       read no IDs. These too draw nothing at their defaults. Port knobs:
+       the places a table draws from (``+PLACES``, one bit a place) and the
+       kinds of port-1 offset a job draws (``+ROW1_KINDS``: bit 0 zero, bit 1
+       1 to 2^16 - 1, bit 2 any 32-bit value, bit 3 within 255 of 2^32 - 1),
+       or one offset for every job (``+ROW1_OFFSET``). A job that draws no
+       offset writes a random word at 0x7C, as release 1.2 did.
    * - reference model
      - Hash, direct indexing, policies, pooling, srdhm, the rounding shift,
        the reciprocal table, saturation, status words, records, counters
@@ -127,6 +138,17 @@ of the list line override them.
    * - ``+B_LAT_MIN``, ``+B_LAT_MAX``
      - 256-bit B
      - latency from the last W beat, 2 to 20 cycles
+   * - ``+ROW0_HALF``, ``+ROW1_HALF``
+     - row R of one port
+     - no beat offered in the cycle after a beat was taken
+
+The row knobs above set port 0. Port 1 takes port 0's latency, stall,
+interleave and error knobs, and ``+ROW1_LAT_MIN``, ``+ROW1_LAT_MAX``,
+``+ROW1_AR_STALL``, ``+ROW1_AR_STALL_RUN``, ``+ROW1_R_STALL``,
+``+ROW1_R_STALL_RUN``, ``+ROW1_ERR_PPM`` and ``+ROW1_INTERLEAVE`` override
+them. Poisoned beats, slow rows and beat gaps are set per port by the cases.
+Port 1's memory draws its numbers in a process of its own, so the traffic of
+every older case is the same as before for the same seed.
 
 The engine keeps RREADY and BREADY of the 256-bit port high, which the model
 checks, so the model is the only source of stalls on those channels.
@@ -991,6 +1013,29 @@ line adjust latency, backpressure and the job mix.
        cycles after the later of a write's AW and W, on ``COAL_TIMER`` and
        on the W1C bit ``ABORT_DONE``, against the old or the new value
      -
+   * - ``stripe_limits``
+     - striped tables of 1, 2 and 2^32 rows, hashed and direct, the clamp
+       row of striped tables with odd and even row counts, a port-1 table
+       of 2^32 rows, and port-1 offsets of 0, just below 2^32 - 1 and
+       2^32 - 1, the last with port-1 addresses that pass 2^64
+     -
+   * - ``stripe_cross4k``
+     - rows of 3, 5 and 7 beats on port 1 and striped with bases just below
+       a 4 KB line; at least one split read required on each port
+     -
+   * - ``stripe_keep``
+     - pairs of jobs in flight together on copies of one cached table set,
+       the second asking to keep the cache, with the port-1 offset or the
+       places changed or kept between them
+     - S2
+   * - ``stripe_queues``
+     - ``ARREADY`` held low for 3,000 cycles on both ports, then on port 1
+       alone and then on port 0 alone, with striped and port-1 tables
+     -
+   * - ``stripe_bandwidth``
+     - the bandwidth workload on striped, port-1 or port-0 tables, with or
+       without the half-rate cap
+     -
 
 The ``inter_abort_*`` cases run two projection jobs, abort at their point
 and then run one more projection job, at the default parameters and at the
@@ -1088,6 +1133,34 @@ One case runs ``modes`` with other row data (``+ROW_SALT``), and
 ``top_xstart_smoke`` starts the design from unknown values instead of a
 random two-state value.
 
+Row ports
+~~~~~~~~~
+
+The reference model places every row by its table's ``place``, the job's
+``row1_offset`` and the row index, as the specification's section Row ports
+and placement gives it, and the scoreboard fills each port's memory with
+the rows placed there. Pooled results do not depend on the place, but the
+row bytes do, since each port is a memory of its own. A row read on the
+wrong port, at a wrong address or as the wrong number of beats therefore
+fails at its AR, and a cache line kept across a change of offset or place
+fails the embedding check. The models also check the rules across ports:
+an ARID never outstanding on both, the second half of a split read on the
+first half's port, and at most ``NUM_READS`` reads on both together. The
+expected outcome of a read follows the watchdog's counted cycles, which
+pause only when a port holds a beat and neither port takes one.
+
+Most lines reuse older cases with ``+PLACES`` and ``+ROW1_KINDS``. Every
+such line fails unless it produced good bags of each place it draws that
+the design serves, BAD_TABLE bags of each place it does not, and row reads
+on each port a good bag needed. ``top_one_port_places`` runs every place on
+the one-port build (``-GROW_PORTS=1``), where places 1 and 2 are bad tables,
+and the testbench checks every cycle that port 1's outputs stay low while
+its inputs change. ``top_counter_wrap_ports`` runs ``counter_wrap_bags``
+with striped and port-1 tables and requires ``CNT_ROW1_AR``,
+``CNT_ROW1_BEATS`` and ``CNT_ROW1_HOLD`` to pass 2^32. Every case checks
+the three port-1 counters against the model's own bus counts at its end,
+and every abort logs the row ARs that each port took after it.
+
 Parameter sweep
 ~~~~~~~~~~~~~~~
 
@@ -1159,6 +1232,23 @@ second job to the last row beat. The test prints ``MEASURE row_busy_pP_lL
 value`` and fails below 0.88 at 192 cycles or 0.80 at 480 cycles. The targets
 hold for the default parameters. The abort tests print ``MEASURE
 abort_to_idle`` and fail above 2,000 cycles.
+
+The ``stripe_bandwidth`` case runs the same five jobs with every table
+striped (``+PLACE=2``, the default), on port 1 (``+PLACE=1``) or on port 0,
+each job with a port-1 offset of 1 to 2^16 - 1 pages. Busy counts the beats
+of both ports together over the same window, as the specification does for
+two ports. The case prints ``MEASURE row_busy_W_pP_lL`` and each port's share
+of those beats as ``MEASURE row_share_port0_W_pP_lL`` and
+``MEASURE row_share_port1_W_pP_lL``, where W names the workload. Without a
+cap the ``striped`` and ``port1`` workloads have the targets of release 1.2.
+With ``+HALF`` each port's memory gives at most one beat every two cycles.
+The case then runs the ``striped_half`` workload, which must meet 0.88 at
+192 cycles and 0.80 at 480, and after it the ``port0_half`` workload in the
+same run, which one port at half rate holds to 0.5 and which is only
+reported. ``make test`` runs the capped case at pooling 20 and 192 cycles
+and at pooling 32 and 480 cycles, and the striped and port-1 workloads
+without the cap at pooling 20 and 192 cycles. The other combinations run in
+``make test-long``.
 
 The ``bandwidth_corner`` case runs the same workload at other corners
 (``make test-long``). A read holds its ID for at least its latency and its
@@ -1692,6 +1782,13 @@ bags are relative to the parameters: ``one`` is 1, ``below_half`` 2 to N/2 -
        ``cp_bad_ids`` (range_below_n, range_above_10n,
        tenth_byte_above_one, varint_of_11_bytes, range_ends_inside,
        varint_missing, byte_left_over)
+   * - ``cg_place``
+     - every good bag, and every BAD_TABLE bag whose table breaks no rule
+       but its place
+     - port0, port1, striped, bad_place3, one_port_port1, one_port_striped
+   * - ``cg_row1``
+     - every job with a good table on port 1 or striped, as it is submitted
+     - zero, nonzero, near_top (within 255 of 2^32 - 1)
 
 Bags in flight are not visible at the ports. The testbench takes bag headers
 and retirements from the checker bound to the top (the signals it already
