@@ -27,6 +27,7 @@ virtual class vd_cache_test extends vd_test;
   bit resident_valid;
   vd_table resident[int];
   int resident_line;
+  bit [31:0] resident_row1;
 
   // expectations since the baseline
   vd_cache_counts baseline;
@@ -222,17 +223,21 @@ virtual class vd_cache_test extends vd_test;
 
   static function bit same_fields(vd_table a, vd_table b);
     return a.base == b.base && a.rows == b.rows && a.beats == b.beats && a.hashed == b.hashed &&
-        a.seed == b.seed && a.mask == b.mask;
+        a.seed == b.seed && a.mask == b.mask && a.place == b.place;
   endfunction
 
+  // The port-1 offset counts once a cached table of the job reads port 1
   function bit keep_honoured(vd_job job);
+    bit port1;
     if (!job.control[3] || !resident_valid || line_beats(job) != resident_line) return 0;
+    port1 = 0;
     foreach (job.tbl[t]) begin
       if (job.tbl[t].bad() || job.tbl[t].mask == 0) continue;
       if (!resident.exists(t)) return 0;
       if (!same_fields(job.tbl[t], resident[t])) return 0;
+      if (job.tbl[t].place != PLACE_PORT0) port1 = 1;
     end
-    return 1;
+    return !port1 || job.row1_offset == resident_row1;
   endfunction
 
   function void make_resident(vd_job job);
@@ -241,6 +246,7 @@ virtual class vd_cache_test extends vd_test;
       if (!job.tbl[t].bad() && job.tbl[t].mask != 0) resident[t] = clone_table(job.tbl[t]);
     end
     resident_line  = line_beats(job);
+    resident_row1  = job.row1_offset;
     resident_valid = 1;
   endfunction
 
