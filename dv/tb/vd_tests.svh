@@ -43,7 +43,11 @@ virtual class vd_test;
     txn = env.lite.post(1, REG_CONTROL, (1 << CONTROL_ABORT) | (1 << CONTROL_ENABLE), 4'hF, 1);
     while (txn.accept_cycle < 0) @(posedge env.vif.clk);
     env.sb.note_abort();
-    env.cov.on_abort(env.row.outstanding, txn.accept_cycle);
+    env.cov.on_abort(env.reads_outstanding(), txn.accept_cycle);
+    env.row.abort_cycle = txn.accept_cycle;
+    env.row.ars_after_abort = 0;
+    env.row1.abort_cycle = txn.accept_cycle;
+    env.row1.ars_after_abort = 0;
     env.sb.abort_lo = txn.accept_cycle - 2;
     env.sb.reads_in_abort = 0;
     env.sb.abort_hi = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -54,7 +58,7 @@ virtual class vd_test;
     vd_log::info($sformatf(
                  "abort accepted at cycle %0d with %0d row reads outstanding",
                  txn.accept_cycle,
-                 env.row.outstanding
+                 env.reads_outstanding()
                  ));
     while (env.irq_rise_cycle < 0 && env.cycle - start < limit) @(posedge env.vif.clk);
     vd_log::check(env.irq_rise_cycle >= 0, "abort never completed (no ABORT_DONE interrupt)");
@@ -63,17 +67,19 @@ virtual class vd_test;
 
     // The bound runs from the last row or 256-bit response, once the write port is open again
     last_response = txn.accept_cycle;
-    if (env.row.last_beat_cycle > last_response) last_response = env.row.last_beat_cycle;
+    if (env.last_row_beat() > last_response) last_response = env.last_row_beat();
     if (env.mem.last_r_cycle > last_response) last_response = env.mem.last_r_cycle;
     if (env.mem.aw_hold_until > last_response) last_response = env.mem.aw_hold_until;
     if (env.mem.w_hold_until > last_response) last_response = env.mem.w_hold_until;
     if (env.mem.b_hold_period == 0 && env.mem.b_hold_cycles > last_response)
       last_response = env.mem.b_hold_cycles;
     vd_log::info($sformatf("MEASURE abort_to_idle %0d", env.irq_rise_cycle - last_response));
+    vd_log::info($sformatf("row ARs after the abort: %0d on port 0, %0d on port 1",
+                           env.row.ars_after_abort, env.row1.ars_after_abort));
     vd_log::check(
         env.irq_rise_cycle - last_response <= 2000 + 4, $sformatf(
         "abort done %0d cycles after the last response", env.irq_rise_cycle - last_response));
-    vd_log::check(env.row.outstanding == 0, "row reads still outstanding after ABORT_DONE");
+    vd_log::check(env.reads_outstanding() == 0, "row reads still outstanding after ABORT_DONE");
     vd_log::check(env.mem.writes.size() == 0 && env.mem.bresps.size() == 0,
                   "256-bit writes still outstanding after ABORT_DONE");
     env.read_reg(REG_STATUS, value);
@@ -93,7 +99,7 @@ virtual class vd_test;
   task wait_outstanding(int target, int limit = 100_000);
     longint start;
     start = env.cycle;
-    while (env.row.outstanding < target && env.cycle - start < limit) @(posedge env.vif.clk);
+    while (env.reads_outstanding() < target && env.cycle - start < limit) @(posedge env.vif.clk);
   endtask
 endclass
 
@@ -932,6 +938,7 @@ class vd_test_regs extends vd_test;
     env.expect_reg(REG_CONFIG1, {8'(MAX_FANOUT), 8'(env.tile_dim), 16'(env.cache_kb)}, '1,
                    "CONFIG1");
     env.expect_reg(REG_VERSION, VERSION_VALUE, '1, "VERSION");
+    env.expect_reg(REG_CONFIG2, env.row_ports, '1, "CONFIG2");
     env.expect_reg(REG_CONTROL, 0, 32'h7, "CONTROL");
     env.expect_reg(REG_STATUS, 1 << STATUS_IDLE, 32'h1F, "STATUS after the sweep");
     env.expect_reg(REG_RING_BASE_LO, 0, '1, "RING_BASE_LO");
@@ -944,7 +951,7 @@ class vd_test_regs extends vd_test;
     env.expect_reg(REG_COAL_COUNT, 1, 32'hFFFF, "COAL_COUNT");
     env.expect_reg(REG_COAL_TIMER, 0, '1, "COAL_TIMER");
     env.expect_reg(REG_WDOG_CYCLES, 100_000, '1, "WDOG_CYCLES");
-    for (bit [11:0] address = REG_CNT_BUSY; address <= REG_ERR_BAD_IDS; address += 4) begin
+    for (bit [11:0] address = REG_CNT_BUSY; address <= REG_CNT_ROW1_HOLD; address += 4) begin
       if (address == REG_UNMAPPED_GAP) continue;
       env.expect_reg(address, 0, '1, $sformatf("counter 0x%03h", address));
     end
@@ -976,7 +983,10 @@ class vd_test_regs extends vd_test;
         REG_ERR_INTER_SAT,
         REG_ERR_QPARAM,
         REG_CNT_DQ_CLAMP,
-        REG_ERR_BAD_IDS
+        REG_ERR_BAD_IDS,
+        REG_CNT_ROW1_AR,
+        REG_CNT_ROW1_HOLD,
+        REG_CONFIG2
     };
     foreach (read_only[i]) begin
       env.read_reg(read_only[i], value);
@@ -988,7 +998,7 @@ class vd_test_regs extends vd_test;
     // unmapped addresses
     begin
       bit [11:0] unmapped[$];
-      unmapped = '{REG_UNMAPPED_GAP, REG_ERR_BAD_IDS + 12'h4, 12'h100, 12'h800, 12'hFFC};
+      unmapped = '{REG_UNMAPPED_GAP, REG_CONFIG2 + 12'h4, 12'h100, 12'h800, 12'hFFC};
       foreach (unmapped[i]) begin
         env.write_reg(unmapped[i], 32'hFFFF_FFFF);
         env.expect_reg(unmapped[i], 0, '1, "unmapped");
@@ -1032,7 +1042,7 @@ class vd_test_regs extends vd_test;
     env.final_checks();
     env.write_reg(REG_CONTROL, (1 << CONTROL_ENABLE) | (1 << CONTROL_CLR_COUNTERS));
     env.expect_reg(REG_CONTROL, 1, 32'h7, "CONTROL after CLR_COUNTERS");
-    for (bit [11:0] address = REG_CNT_BUSY; address <= REG_ERR_BAD_IDS; address += 4) begin
+    for (bit [11:0] address = REG_CNT_BUSY; address <= REG_CNT_ROW1_HOLD; address += 4) begin
       if (address == REG_UNMAPPED_GAP) continue;
       env.expect_reg(address, 0, '1, $sformatf("counter 0x%03h after CLR_COUNTERS", address));
     end
@@ -1426,6 +1436,7 @@ function vd_test make_test(string name, vd_env env);
     return make_counter_test(name, env);
   end
   if (name.len() > 6 && name.substr(0, 5) == "cache_") return make_cache_test(name, env);
+  if (name.substr(0, 6) == "stripe_") return make_stripe_test(name, env);
   if (name.substr(0, 5) == "inter_") return make_inter_test(name, env);
   if (name.substr(0, 4) == "zipf_") return make_zipf_test(name, env);
   if (name.substr(0, 6) == "review_") return make_review_test(name, env);
