@@ -276,5 +276,6 @@ package vd_tb_pkg;
   `include "vd_tests_carry.svh"
   `include "vd_tests_packed.svh"
   `include "vd_tests_packed_err.svh"
+  `include "vd_tests_stripe_err.svh"
 
 endpackage

@@ -1426,6 +1426,7 @@ function vd_test make_test(string name, vd_env env);
     return make_counter_test(name, env);
   end
   if (name.len() > 6 && name.substr(0, 5) == "cache_") return make_cache_test(name, env);
+  if (name.substr(0, 5) == "ports_") return make_stripe_err_test(name, env);
   if (name.substr(0, 5) == "inter_") return make_inter_test(name, env);
   if (name.substr(0, 4) == "zipf_") return make_zipf_test(name, env);
   if (name.substr(0, 6) == "review_") return make_review_test(name, env);
