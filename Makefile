@@ -13,7 +13,8 @@ SVA_F ?= dv/sva/sva.f
 SWEEP_MIN := -GNUM_SLOTS=16 -GNUM_READS=32 -GCACHE_KB=0 -GTILE_DIM=8
 ONE_PORT := -GROW_PORTS=1
 
-TEST_LIST ?= dv/tests/tests.list $(wildcard dv/unit/*/tests.list) $(wildcard dv/tests/top.list)
+TEST_LIST ?= dv/tests/tests.list $(wildcard dv/unit/*/tests.list) $(wildcard dv/tests/top.list) \
+  $(wildcard dv/tests/top_one_port.list)
 TEST_LONG_LIST ?= dv/tests/top_long.list
 KNOWN_ISSUES := dv/tests/known_issues.txt
 
