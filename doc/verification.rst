@@ -991,6 +991,56 @@ line adjust latency, backpressure and the job mix.
        cycles after the later of a write's AW and W, on ``COAL_TIMER`` and
        on the W1C bit ``ABORT_DONE``, against the old or the new value
      -
+   * - ``ports_poison``
+     - rows poisoned with SLVERR and DECERR, on every beat or on the last
+       beat alone, on port 1 alone (``+POISON_PORTS=2``) or on both ports,
+       with tables on port 0, on port 1 and striped
+     -
+   * - ``ports_lost``
+     - the row of the eighth first burst on each port (``+LOST_AT``) is
+       never answered, under a watchdog of 2,000 cycles. Every job must
+       finish while those reads are still open and the other port must take
+       beats meanwhile. The reads are then answered and drained. With
+       ``+PAIRS=n`` the rows lost are those of first bursts that leave both
+       ports in the same cycle, under ARREADY stalls, until n such cycles
+       are found
+     - S3
+   * - ``ports_abort_queues``
+     - ARREADY low on both ports for 2,000 cycles from the doorbell, then an
+       abort, with ARREADY back 100 cycles later. At most three ARs on each
+       port from the second edge after the abort write, idle within 2,000
+       cycles of the last response, ABORTED records, no ARVALID after
+       ``ABORT_DONE``, then a new job
+     - S5
+   * - ``ports_abort_slices``
+     - the same checks, with the abort in a cycle in which every row port
+       holds a beat with RREADY low behind hot rows of large fan-out
+     - S5
+   * - ``ports_reset``
+     - resets of 1, 2 and 3 edges while both ports have reads outstanding
+       and take beats, each with an ID read and a doorbell in the first
+       cycle after it. No master VALID while ``ENABLE`` is clear, no row AR
+       on either port for a row of the run before, and the doorbell's job
+       once the ring and ``ENABLE`` are written. With
+       ``+RESET_AFTER_RECORD`` each reset follows the first job's record
+     -
+   * - ``ports_stall_ar``, ``ports_stall_r``
+     - ARREADY low, or RVALID withheld, on port 1 for 4,000 cycles
+       (``+HOLD``) while three jobs run: one on port 0, one with a port-1 and
+       a striped table, one on port 0. The first must finish during the
+       stall. Port 0's beats a cycle in the stall and each later job's time
+       to finish after it are printed
+     -
+   * - ``ports_error_workload``
+     - the error workload with tables on port 0, on port 1 and striped,
+       random error beats and poisoned rows on each port, then an abort
+       under traffic
+     -
+   * - ``ports_places``
+     - one table of each place in every job, read after ``CONFIG2``. Every
+       bag of place 3, and in the one-port build of places 1 and 2, must be
+       BAD_TABLE, and no other bag
+     - S1
 
 The ``inter_abort_*`` cases run two projection jobs, abort at their point
 and then run one more projection job, at the default parameters and at the
@@ -1031,6 +1081,27 @@ must wrap (``top_counter_wrap_cache`` does this for the cache counters with
 ``counter_wrap_sat`` fails until the backdoor reaches them. The internal
 count of completions toward ``COAL_COUNT`` and the coalescing timer have no
 register and are not preloaded.
+
+The ``ports_*`` cases run in both builds of the row ports. Their lines in
+``top.list`` use the default build and those in ``top_one_port.list`` the
+build with one row port (``-GROW_PORTS=1``), where the checks on port 1 are
+left out and places 1 and 2 give BAD_TABLE bags. ``make test`` runs
+``top_one_port.list`` with the other lists. It also runs ``regs``,
+``smoke``, ``modes``, ``policies``, ``hash``, ``format_modes``,
+``format_mixed`` and ``packed_modes`` on that build with every table on
+port 0, while the environment checks in every cycle that port 1's outputs
+stay low and drives its inputs with changing values.
+
+A lost read gets a latency far beyond the case. It is answered once the
+case has seen every job finish, so that the engine can drain it and reach
+idle. Port 0's model takes each edge before port 1's, so ``ports_lost``
+finds a pair when port 1 accepts a first burst at the edge at which port 0
+accepted one, and holds port 0's read back after the fact.
+
+The ``ports_stall_*`` cases keep to in-order issue and retirement. A read
+waits behind a port-1 read whose queue is full, and a bag retires only after
+the bags ahead of it, so only the bags ahead of the first port-1 request can
+finish during a stall. The cases require those to finish and print the rest.
 
 The stall cases run ``stall_mix``, or an older case, under stall runs that
 fill the queues behind a channel. A chance of 2% with runs of up to 1,200
@@ -1817,8 +1888,8 @@ Running
        with the register map check, the port flop check and the generated
        files (CI)
    * - ``make test``
-     - the unit lists, ``dv/tests/tests.list`` and ``dv/tests/top.list`` in
-       the simulator (CI)
+     - the unit lists, ``dv/tests/tests.list``, ``dv/tests/top.list`` and
+       ``dv/tests/top_one_port.list`` in the simulator (CI)
    * - ``make test-long``
      - the longer seeds, extreme knobs and corner bandwidth runs of
        ``dv/tests/top_long.list`` (outside CI)
@@ -2564,6 +2635,10 @@ expect.
   contribution flagged for ROW_QPARAM pools nothing and counts none.
 - The cache keeps raw row bytes, so the keep rule ignores the format and F,
   and two tables of different formats may share rows and reads.
+- The row ARs that a port may still issue after an abort are counted from
+  the second edge after the abort write's handshake. The write lands at the
+  first of those edges, so an AR accepted there was offered before the abort
+  took effect.
 - A run of good packed bags with adjacent ranges must pass a header or an
   item to the hash unit in every cycle. Bags of one ID are held by the
   offset stream in raw and packed jobs alike (about 0.16 items a cycle at
