@@ -1127,27 +1127,6 @@ must wrap (``top_counter_wrap_cache`` does this for the cache counters with
 count of completions toward ``COAL_COUNT`` and the coalescing timer have no
 register and are not preloaded.
 
-The ``ports_*`` cases run in both builds of the row ports. Their lines in
-``top.list`` use the default build and those in ``top_one_port.list`` the
-build with one row port (``-GROW_PORTS=1``), where the checks on port 1 are
-left out and places 1 and 2 give BAD_TABLE bags. ``make test`` runs
-``top_one_port.list`` with the other lists. It also runs ``regs``,
-``smoke``, ``modes``, ``policies``, ``hash``, ``format_modes``,
-``format_mixed`` and ``packed_modes`` on that build with every table on
-port 0, while the environment checks in every cycle that port 1's outputs
-stay low and drives its inputs with changing values.
-
-A lost read gets a latency far beyond the case. It is answered once the
-case has seen every job finish, so that the engine can drain it and reach
-idle. Port 0's model takes each edge before port 1's, so ``ports_lost``
-finds a pair when port 1 accepts a first burst at the edge at which port 0
-accepted one, and holds port 0's read back after the fact.
-
-The ``ports_stall_*`` cases keep to in-order issue and retirement. A read
-waits behind a port-1 read whose queue is full, and a bag retires only after
-the bags ahead of it, so only the bags ahead of the first port-1 request can
-finish during a stall. The cases require those to finish and print the rest.
-
 The stall cases run ``stall_mix``, or an older case, under stall runs that
 fill the queues behind a channel. A chance of 2% with runs of up to 1,200
 cycles keeps a channel stalled about 90% of the time, in stretches long
@@ -1231,6 +1210,24 @@ with striped and port-1 tables and requires ``CNT_ROW1_AR``,
 ``CNT_ROW1_BEATS`` and ``CNT_ROW1_HOLD`` to pass 2^32. Every case checks
 the three port-1 counters against the model's own bus counts at its end,
 and every abort logs the row ARs that each port took after it.
+
+The ``ports_*`` cases run in both builds. Their lines in ``top.list`` use
+the default build and those in ``top_one_port.list`` the one-port build,
+where the checks on port 1 are left out. That list also runs ``smoke``,
+``modes``, ``policies``, ``hash``, ``format_modes``, ``format_mixed`` and
+``packed_modes`` with every table on port 0, and ``make test`` runs it with
+the other lists.
+
+A lost read gets a latency far beyond the case. It is answered once the
+case has seen every job finish, so that the engine can drain it and reach
+idle. Port 0's model takes each edge before port 1's, so ``ports_lost``
+finds a pair when port 1 accepts a first burst at the edge at which port 0
+accepted one, and holds port 0's read back after the fact.
+
+The ``ports_stall_*`` cases keep to in-order issue and retirement. A read
+waits behind a port-1 read whose queue is full, and a bag retires only after
+the bags ahead of it, so only the bags ahead of the first port-1 request can
+finish during a stall. The cases require those to finish and print the rest.
 
 Parameter sweep
 ~~~~~~~~~~~~~~~
