@@ -223,7 +223,7 @@ virtual class vd_test_stripe_err extends vd_test;
     longint start;
     start = env.sb.abort_lo + 2 + 2;
     for (int port = 0; port < env.row_ports; port++) begin
-      vd_log::info($sformatf("MEASURE row%0d_ars_after_abort %0d", port, ars_from(port, start)));
+      vd_log::info($sformatf("MEASURE row%0d_ars_once_aborting %0d", port, ars_from(port, start)));
       vd_log::check(ars_from(port, start) <= ABORT_ROW_ARS, $sformatf(
                     "row port %0d: %0d ARs from cycle %0d, after the abort started, above %0d",
                     port,
