@@ -120,19 +120,18 @@ class vd_lost_rows;
     return count;
   endfunction
 
-  // Every lost read returns from two cycles on, and later reads of its row as usual
+  // Every lost read may return at once, and later reads of its row as usual
   function int release_all();
     int released = 0;
-    longint ready = env.cycle + 2;
     for (int port = 0; port < 2; port++) begin
       vd_row_mem port_mem = port_model(port);
       for (int id = 0; id < 256; id++) begin
         if (!port_mem.busy[id] || !is_lost(port, port_mem.read_row[id])) continue;
-        port_mem.read_ready[id] = ready;
+        port_mem.read_ready[id] = env.cycle;
         for (int b = 0; b < port_mem.bursts[id].size(); b++) begin
-          if (port_mem.bursts[id][b].ready > ready) port_mem.bursts[id][b].ready = ready;
+          if (port_mem.bursts[id][b].ready > env.cycle) port_mem.bursts[id][b].ready = env.cycle;
         end
-        port_mem.wheel[ready].push_back(id);
+        port_mem.make_eligible(id, env.cycle);
         released++;
       end
       foreach (keys[k]) begin
@@ -449,7 +448,7 @@ class vd_test_ports_lost extends vd_test_stripe_err;
 
     // LATE ANSWERS
     released = lost.release_all();
-    vd_log::info($sformatf("%0d lost reads answered from cycle %0d", released, env.cycle + 2));
+    vd_log::info($sformatf("%0d lost reads answered from cycle %0d", released, env.cycle));
     env.wait_idle();
     env.check_merges = 0;
     env.final_checks();
