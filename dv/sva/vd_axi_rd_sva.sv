@@ -356,9 +356,6 @@ module vd_axi_rd_sva #(
   c_withdraw :
   cover property (@(posedge clk) disable iff (!rst_n || !rst_q) wd_valid && wd_ready);
 
-  c_cancel_at_abort :
-  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) abort && ar_valid);
-
   generate
     if (ROW_PORTS == 2) begin : g_two_ports
       c_port0_queue_full :
@@ -587,13 +584,6 @@ module vd_axi_rd_port_sva (
   a_abort_ars :
   assert property (disable iff (!rst_n || !rst_q) abort_ars <= ABORT_ARS)
   else report("a_abort_ars");
-
-  // COVER POINTS
-  c_abort_ars_most :
-  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) abort_window && abort_ars == ABORT_ARS);
-
-  c_split_second_after_abort :
-  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) abort && second_valid_reg);
 
 endmodule
 

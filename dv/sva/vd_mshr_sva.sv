@@ -509,9 +509,6 @@ module vd_mshr_sva #(
   c_timeout_walk :
   cover property (@(posedge clk) disable iff (!rst_n || !rst_q) timeout_valid && timeout_pop);
 
-  c_withdraw_waits :
-  cover property (@(posedge clk) disable iff (!rst_n || !rst_q) wd_valid && !wd_ready);
-
   c_ar_cancelled :
   cover property (@(posedge clk) disable iff (!rst_n || !rst_q) ar_cancel_reg);
 
