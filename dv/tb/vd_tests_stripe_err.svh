@@ -158,6 +158,13 @@ virtual class vd_test_stripe_err extends vd_test;
     return env.row_ports > 1;
   endfunction
 
+  // A ring that holds every job posted before the doorbell
+  static function int ring_for(int jobs);
+    int log2 = 3;
+    while ((1 << log2) - 1 < jobs) log2++;
+    return log2;
+  endfunction
+
   function vd_row_mem port_model(int port);
     return port != 0 ? env.row1 : env.row;
   endfunction
@@ -316,7 +323,7 @@ class vd_test_ports_poison extends vd_test_stripe_err;
     int ports;
     int poisoned[2];
     ports = env.arg("POISON_PORTS", 3);
-    env.setup_ring(3);
+    env.setup_ring(ring_for(env.arg("JOBS", 3)));
     for (int j = 0; j < env.arg("JOBS", 3); j++) env.submit(make_spread_job());
     for (int port = 0; port < 2; port++) begin
       poisoned[port] = ports[port] ? poison(port_model(port), 12) : 0;
@@ -389,7 +396,7 @@ class vd_test_ports_lost extends vd_test_stripe_err;
     lost = new(env);
     lost.pairs_wanted = env.arg("PAIRS", 0);
     lost.lose_at = lost.pairs_wanted != 0 ? 0 : env.arg("LOST_AT", 8);
-    env.setup_ring(3);
+    env.setup_ring(ring_for(env.arg("JOBS", 3)));
     for (int j = 0; j < env.arg("JOBS", 3); j++) begin
       env.submit(lost.pairs_wanted != 0 ? env.make_job() : make_spread_job());
     end
@@ -875,7 +882,7 @@ class vd_test_ports_error_workload extends vd_test_error_workload;
   endfunction
 
   virtual task body();
-    env.setup_ring(3);
+    env.setup_ring(vd_test_stripe_err::ring_for(env.arg("JOBS", 6)));
     for (int j = 0; j < env.arg("JOBS", 6); j++) env.submit(env.make_job());
     poison(env.row);
     poison(env.row1);
