@@ -2026,7 +2026,8 @@ Pins are placed by interface, so that each port's slices and the logic they
 feed sit at one edge. ``syn/vd_top_pins.tcl``, which the flow reads at the end
 of the floorplan (``IO_CONSTRAINTS``), constrains the pin placer:
 
-- Row port (``m_axi_row_*``): left edge.
+- Row port 0 (``m_axi_row0_*``): left edge.
+- Row port 1 (``m_axi_row1_*``): bottom edge.
 - 256-bit port (``m_axi_*``): right edge.
 - Register slave, ``clk``, ``rst_n`` and ``irq``: top edge.
 
