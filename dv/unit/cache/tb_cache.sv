@@ -303,6 +303,7 @@ module tb_cache #(
   int expire_pct;
   int merge_pct;
   int burst_pct;  // the last entry goes on with its next beat
+  int bc_pct;  // table writes and job starts
   bit hb_hold;
   bit int4_passes;  // the pool takes a beat at most every other cycle
   bit hold_new_entries;
@@ -782,7 +783,7 @@ module tb_cache #(
       // BROADCAST
       tbl_wr_valid <= 0;
       cj_valid     <= 0;
-      if (bc_kind.size() > 0 && $urandom_range(99, 0) < 80) begin
+      if (bc_kind.size() > 0 && $urandom_range(99, 0) < bc_pct) begin
         if (bc_kind[0] == 0) begin
           tbl_wr_valid <= 1;
           tbl_wr_bank  <= bc_addr[0][6];
@@ -1035,6 +1036,7 @@ module tb_cache #(
     expire_pct       = 0;
     merge_pct        = 50;
     burst_pct        = 0;
+    bc_pct           = 80;
     hb_hold          = 0;
     int4_passes      = 0;
     hold_new_entries = 0;

@@ -582,6 +582,59 @@
     fill_and_hit(second, rows, 5, 1);
   endtask
 
+  // OFFSET OF A ONE-TABLE JOB
+  // Three one-table jobs with offset A fill every copy, and the last two keep the resident set.
+  // The next job has offset B, and its table write and job start come in consecutive cycles,
+  // so its early compare can run in the second cycle after the write. It must not start a walk,
+  // because the offset of its copy already differs from the resident set's.
+  task automatic directed_keep_one_table();
+    job_c      job;
+    job_c      next;
+    bit [31:0] rows[$];
+    int        walks;
+    bit        watch;
+    $display("%0d: keep with one-table jobs", cycle);
+    job = new_job(1);
+    job.tables[0] = new_table(4, 4'hF);
+    job.tables[0].place = `VD_PLACE_PORT1;
+    job.row1 = 32'h0000_0A00;
+    load_job(job, 0);
+    rows_apart_all(1, 4, rows);
+    fill_and_hit(job, rows, 1, 0);
+    for (int round = 0; round < 2; round++) begin
+      next = job_like(job);
+      load_job(next, 1);
+      keep_expect(next, 1);
+      fill_and_hit(next, rows, 1, 1);
+    end
+    wait_quiet();
+
+    next = job_like(job);
+    next.row1 = 32'h0000_0B00;
+    walks = 0;
+    watch = 1;
+    bc_pct = 100;
+    fork
+      while (watch) begin
+        @(posedge clk);
+        if (u_dut.u_keep.idle_early && (u_dut.u_keep.early_bank == next.bank)) walks++;
+      end
+      begin
+        load_job(next, 1);
+        wait_cycles(8);
+        watch = 0;
+      end
+    join
+    bc_pct = 80;
+    checks++;
+    if (walks != 0)
+      fail($sformatf("job %0d started %0d early walks with an offset that differs", next.number,
+                     walks));
+    keep_expect(next, 0);
+    fill_and_hit(next, rows, 1, 0);
+    fill_and_hit(next, rows, 1, 1);
+  endtask
+
   // ONE ROW, ONE WAY
   // Row A misses twice with reads of their own, as when its first read is closed for merging.
   // The second read's first beat comes while the first fill is in flight (case 0), after it
@@ -739,6 +792,7 @@
     directed_cut(2);
     directed_keep();
     directed_keep_ports();
+    directed_keep_one_table();
   endtask
 
   // LINE LENGTHS
