@@ -312,8 +312,9 @@ beat per cycle with no bubble, and its ready output comes from a flop. Where
 the slice's outputs spread across the die, a second register stage stands
 behind it, so the slice can be placed at its pins:
 
-- Row port read data: a holding register for each port, which feed the
-  beat register of the miss tracker through the port arbiter.
+- Row port read data: the beat register that feeds the miss tracker,
+  behind the port arbiter. Each port's R slice holds that port's beat while
+  the arbiter serves the other port.
 - 256-bit port read data: the response register that feeds the requesters.
 - 256-bit port AW and W: the writer's AW and W registers, which feed the
   slices from the other side.
@@ -1637,32 +1638,35 @@ Bounds
   requantizer and the writer take the pool's output: the bag becomes the
   oldest bag whose contributions are not all in, a request of the bag leaves
   the hash unit or joins a read, a beat of a read serving the bag is accepted
-  on the row port, or a timeout walk of such a read starts. With
-  ``W = 7 * MAX_FANOUT + 3``, with the cache ``H = 11 * R + 6``, and
-  ``Q = 10``:
+  on a row port, or a timeout walk of such a read starts. With
+  ``P = 1 + 2 * ROW_PORTS`` waiting beats, ``W = (2 * P + 1) * MAX_FANOUT +
+  3``, with the cache ``H = 11 * R + 6``, and ``Q = 10``:
 
   .. list-table::
      :header-rows: 1
 
      * - ``CACHE_KB``
        - ``B``
-       - At R = 2
-       - At R = 2, INT4 formats
+       - At R = 2, one port (two ports)
+       - At R = 2, INT4 formats, one port (two ports)
      * - 0
        - ``2 * (W + 16) + 32 + Q``
-       - 528
-       - 1,014
+       - 528 (784)
+       - 1,014 (1,526)
      * - 64 or 256
-       - ``2 * (W + H + max(W, H) + 16) + 108 + Q``
-       - 1,114
-       - 2,110
+       - ``2 * (W + H + max(W, H) + 16) + 105 + P + Q``
+       - 1,114 (1,628)
+       - 2,110 (3,136)
 
   W counts the walker's records that can come first: the job it is on, the
-  three beats waiting for it, one timeout walk it may take before each of
-  these beats and the three records already past its node read. The waiting
-  beats are the one held in the read master's beat register and two in the
-  row port's register slice. A bag can become the oldest while the last
-  beats of its own read fill both, so all three come before its last record.
+  P beats waiting for it, one timeout walk it may take before each of these
+  beats and the three records already past its node read. The waiting beats
+  are the one held in the read master's beat register and two in each row
+  port's R register slice, whose output register holds the port's beat
+  while the arbiter serves the other port. The arbiter alternates, so of the
+  other port's beats only the two its slice holds can pass. A bag can become
+  the oldest while the last beats of its own read fill the beat register and
+  its port's slice, so all of them come before its last record.
   Beats and timeout walks take turns, so a timeout walk can go ahead of each
   waiting beat. H counts the hit beats that can come first: the lookups in
   the cache's input, its two compare stages and its hit queue of 8 (each a
@@ -1687,7 +1691,7 @@ Bounds
   stages, each of which can hold a pass for one readout cycle (Q), and,
   with the cache, the cycles in which the cache's input stage holds the
   bag's last lookup: a keep decision at the job's first lookup (70) and the
-  tag writes of allocations (6). The keep decision is longest when an early
+  tag writes of allocations (P + 3). The keep decision is longest when an early
   compare for the other bank is running as the lookup arrives:
 
   - 1 cycle in which the lookup cancels the early compare,
@@ -1706,10 +1710,10 @@ Bounds
   waits in the input, every request past it belongs to the bag or to an
   older bag, and older bags have all their contributions. Every read whose
   beats fill the cache then serves the bag, and each beat of it accepted on
-  the row port restarts the interval. Only first beats accepted by the
+  a row port restarts the interval. Only first beats accepted by the
   interval's start can allocate within it:
 
-  - 2 in the row port's register slice, counting one accepted in that
+  - 2 in each row port's R register slice, counting one accepted in that
     cycle,
   - 1 in the read master's beat register,
   - 3 in the fill's stages 1 to 3.
