@@ -5,7 +5,8 @@ The plan was reviewed before any design work by reviewers who had no part in
 it and saw only the requirements and the plan. Each finding below is a case
 that fails on the plan as first written, with the fix we took and the test or
 run that covers it. A second review of the revised plan added the cases S1 to
-S4.
+S4. Later features had reviews of their own, recorded in the sections
+below, the two row ports last.
 
 First review
 ------------
@@ -481,3 +482,88 @@ below.
        item, and an abort clears the decoder, so no bound changes.
      - ``top_packed_long_broken_l192``, ``top_packed_long_broken_l480``,
        ``top_min_packed_long_broken``
+
+Review of the two row ports
+---------------------------
+
+The plan for striping across two memory ports was reviewed in the same way
+before its specification was written. The reviewer worked cases through the
+new placement, issue, return, watchdog, abort and keep-cache rules and their
+joins with the miss tracker and the walker. The throughput budgets and the
+watchdog's pause rule held in every case worked. The five faults found are
+numbered P1 to P5, because S1 to S4 name the second review's rows above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 9 31 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A one-memory system leaves port 1 with ARREADY low, and a bad
+       descriptor places a table on port 1 or stripes it. The first read for
+       port 1 waits in its AR queue, where its age never starts, the queue
+       fills, in-order issue stops port 0 too, and an abort waits for the
+       queued reads forever. With ARREADY tied high, each read expires but
+       keeps its ID until a response that never comes, and after about 248
+       of them no entry is free.
+     - serious
+     - Parameter ``ROW_PORTS`` (1 or 2, read in ``CONFIG2``). A one-port
+       build has no port 1 logic and treats ``place`` 1 and 2 as a bad
+       table. In a two-port build both ports must reach a slave that
+       answers.
+     - ``top_one_port_place_rules``, ``top_one_port_places``, the rest of
+       ``dv/tests/top_one_port.list``, the one-port lint and elaboration
+       runs, ``hash_one_port``, ``cmd_one_port``, ``regs_one_port``
+   * - P2
+     - The host changes a 64-bit port-1 offset register by two 32-bit
+       writes. A job that starts between them, or one posted earlier that
+       starts after them, reads port-1 rows from the wrong half with OKAY
+       responses, and every bag is written as good with wrong data.
+     - serious
+     - The offset is a job field, ``row1_offset`` at descriptor word 0x7C
+       in 4 KB units, carried with each job's table records. There is no
+       register.
+     - ``top_stripe_keep``, ``top_stripe_cache_keep``,
+       ``top_stripe_offsets``, ``cache_directed`` (case
+       ``directed_keep_ports``)
+   * - P3
+     - Both ports start a burst in the same cycle, but the entry age logic
+       takes one start a cycle, so one entry is never aged and a lost read on
+       it never expires, or is freed while its response is due. With a beat
+       register per port, two loads in one cycle read the one-port fill
+       context RAM for two entries, and the cache commits a line under
+       another entry's key.
+     - serious
+     - Each port's start event reaches the age and issued flags on its own.
+       The port arbiter feeds release 1.2's single beat register, so the
+       fill context, header and stale drain paths stay one beat a cycle. A
+       port keeps only its slices.
+     - ``top_ports_lost_pair``, ``top_min_ports_lost_pair``,
+       ``mshr_n64_ports``, the arbiter proof ``vd_axi_rd_arb``
+       (``make formal``), ``top_stripe_cache``
+   * - P4
+     - With 128-byte rows the oldest bag's last beat waits behind the beats
+       of both ports' slices, each with a timeout walk ahead, so the walker
+       term of one port no longer bounds it and the bound checker fires.
+     - minor
+     - The specification restates W and B for P = 1 + 2 * ``ROW_PORTS``
+       waiting beats, with the INT4 and cache terms, and the bound checker
+       uses the same figures.
+     - the oldest-bag bound checker in every top-level case, among them
+       ``top_ports_lost_pair`` and ``top_stripe_stalls``
+   * - P5
+     - Reads waiting in a port's AR queue at an abort either go out after
+       it, past the stated limit of row ARs, or are dropped with their
+       entries still waiting for a response that cannot come, so the engine
+       never reaches idle.
+     - minor
+     - An abort withdraws every read not yet in a port's AR slice, and the
+       read in the miss tracker's AR register, and frees their entries at
+       once. At most three ARs leave each port after the abort.
+     - ``top_ports_abort_queues``, ``top_ports_abort_slices``,
+       ``top_min_ports_abort_queues``, ``top_review_abort_slice_bound``,
+       the per-port AR-after-abort checker
