@@ -1049,18 +1049,18 @@ line adjust latency, backpressure and the job mix.
        ``+PAIRS=n`` the rows lost are those of first bursts that leave both
        ports in the same cycle, under ARREADY stalls, until n such cycles
        are found
-     - S3
+     - P3
    * - ``ports_abort_queues``
      - ARREADY low on both ports for 2,000 cycles from the doorbell, then an
        abort, with ARREADY back 100 cycles later. At most three ARs on each
        port from the second edge after the abort write, idle within 2,000
        cycles of the last response, ABORTED records, no ARVALID after
        ``ABORT_DONE``, then a new job
-     - S5
+     - P5
    * - ``ports_abort_slices``
      - the same checks, with the abort in a cycle in which every row port
        holds a beat with RREADY low behind hot rows of large fan-out
-     - S5
+     - P5
    * - ``ports_reset``
      - resets of 1, 2 and 3 edges while both ports have reads outstanding
        and take beats, each with an ID read and a doorbell in the first
@@ -1085,7 +1085,7 @@ line adjust latency, backpressure and the job mix.
      - one table of each place in every job, read after ``CONFIG2``. Every
        bag of place 3, and in the one-port build of places 1 and 2, must be
        BAD_TABLE, and no other bag
-     - S1
+     - P1
 
 The ``inter_abort_*`` cases run two projection jobs, abort at their point
 and then run one more projection job, at the default parameters and at the

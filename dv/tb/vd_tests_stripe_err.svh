@@ -464,8 +464,8 @@ class vd_test_ports_lost extends vd_test_stripe_err;
 endclass
 
 // ABORT WITH BOTH PORTS BUSY
-// "queues": ARREADY low on both ports from the doorbell until the AR queues have filled, then
-// the abort, and ARREADY back 100 cycles later. "slices": hot rows of large fan-out hold the beat
+// "queues": striped tables, ARREADY low on both ports from the doorbell until the AR queues have
+// filled, then the abort, and ARREADY back 100 cycles later. "slices": hot rows of large fan-out hold the beat
 // path, and the abort comes in a cycle in which both ports hold a beat with RREADY low. In both,
 // at most three ARs may leave each port once the abort has started, and the next job must be
 // bit-exact.
@@ -511,6 +511,11 @@ class vd_test_ports_abort extends vd_test_stripe_err;
       env.row.lat_max = 120;
     end
     three_tables();
+
+    // Issue stops at the first read whose queue is full, so only striped tables fill both
+    if (variant == "queues") begin
+      env.knobs.place_mask = two_ports() ? 1 << PLACE_STRIPED : 1 << PLACE_PORT0;
+    end
   endfunction
 
   // ARREADY low on every port for the hold, then the abort with ARREADY back later
@@ -586,7 +591,8 @@ class vd_test_ports_abort extends vd_test_stripe_err;
       track_ars();
     join_none
     env.setup_ring(3);
-    for (int j = 0; j < 3; j++) env.submit(make_spread_job());
+    for (int j = 0; j < 3; j++)
+      env.submit(variant == "queues" ? env.make_job() : make_spread_job());
     if (variant == "queues") abort_with_queues_full();
     else abort_with_beats_held();
     check_ars_after_abort();
@@ -694,7 +700,7 @@ class vd_test_ports_reset extends vd_test_stripe_err;
       env.row1.lat_min = 100;
       env.row1.lat_max = 300;
       env.setup_ring(3);
-      for (int j = 0; j < 2; j++) env.submit(make_spread_job());
+      for (int j = 0; j < 3; j++) env.submit(make_spread_job());
       env.doorbell();
       if (env.arg("RESET_AFTER_RECORD", 0) != 0) begin
         while (env.sb.finished_count() == 0) env.wait_cycles(4);
