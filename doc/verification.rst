@@ -1051,11 +1051,11 @@ line adjust latency, backpressure and the job mix.
        are found
      - P3
    * - ``ports_abort_queues``
-     - ARREADY low on both ports for 2,000 cycles from the doorbell, then an
-       abort, with ARREADY back 100 cycles later. At most three ARs on each
-       port from the second edge after the abort write, idle within 2,000
-       cycles of the last response, ABORTED records, no ARVALID after
-       ``ABORT_DONE``, then a new job
+     - striped tables, ARREADY low on both ports for 2,000 cycles from the
+       doorbell, then an abort, with ARREADY back 100 cycles later. At most
+       three ARs on each port from the second edge after the abort write,
+       idle within 2,000 cycles of the last response, ABORTED records, no
+       ARVALID after ``ABORT_DONE``, then a new job
      - P5
    * - ``ports_abort_slices``
      - the same checks, with the abort in a cycle in which every row port
@@ -2594,6 +2594,56 @@ seed of its ``make test`` line. The cases on the RAM macro models
      - 0
      - coverage 2, smallest corner 2
      - see Running, stall cases
+   * - ``ports_poison``
+     - 2, one-port 1
+     - 1
+     - 0
+     - 27 s
+   * - ``ports_lost``
+     - 3, one-port 1
+     - 2
+     - 0
+     - 22 s
+   * - ``ports_abort_queues``
+     - 2, one-port 2
+     - 1
+     - 0
+     - 30 s
+   * - ``ports_abort_slices``
+     - 1, one-port 1
+     - 1
+     - 0
+     - 33 s
+   * - ``ports_reset``
+     - 2, one-port 1
+     - 1
+     - 0
+     - 28 s
+   * - ``ports_stall_ar``
+     - 1
+     - 1
+     - 0
+     - 25 s
+   * - ``ports_stall_r``
+     - 1
+     - 1
+     - 0
+     - 22 s
+   * - ``ports_error_workload``
+     - 1, one-port 1
+     - 3
+     - 0
+     - 26 s
+   * - ``ports_places``
+     - 1, one-port 1
+     - 0
+     - 0
+     - 15 s
+
+The ``ports_*`` rows count the lines of ``top_one_port.list`` as one-port,
+and their times were taken two cases at a time on a machine shared with other
+runs. The older cases that ``top_one_port.list`` runs again are counted in
+their own rows without those lines. Each took at most 18 s there.
 
 A failing test that stays failing is listed with its reason in
 ``dv/tests/known_issues.txt``. The runner then reports it as a known issue,
