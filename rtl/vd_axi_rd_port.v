@@ -72,10 +72,13 @@ module vd_axi_rd_port #(
   // The split takes the head of the port's queue, or the tracker's read where there is none.
   // A read is withheld in the abort cycle, so that only the slice and a split's second half
   // can still reach the pins afterwards.
+  reg                        second_wait_reg;  // next page being formed
   reg                        second_valid_reg;
   reg  [    `VD_ENTRY_W-1:0] second_entry_reg;
   reg  [`VD_ADDR_W-1:PAGE_W] second_page_reg;  // page of the first half
+  reg  [     `VD_ADDR_W-1:0] second_addr_reg;
   reg  [    `VD_BEATS_W-1:0] second_beats_reg;
+  wire                       second_busy = second_wait_reg || second_valid_reg;
 
   wire                       ar_slice_ready;
   wire                       head_valid;
@@ -83,7 +86,7 @@ module vd_axi_rd_port #(
   wire [    `VD_ENTRY_W-1:0] head_entry;
   wire [     `VD_ADDR_W-1:0] head_addr;
   wire [    `VD_BEATS_W-1:0] head_beats;
-  wire                       head_go = head_valid && !head_hold && !second_valid_reg && !abort;
+  wire                       head_go = head_valid && !head_hold && !second_busy && !abort;
   wire                       head_fire = head_go && ar_slice_ready;
 
   generate
@@ -131,7 +134,7 @@ module vd_axi_rd_port #(
       assign wd_valid   = withdraw_reg;
       assign wd_entry   = head_entry;
     end else begin : g_direct
-      assign rd_ready   = !second_valid_reg && ar_slice_ready && !abort;
+      assign rd_ready   = !second_busy && ar_slice_ready && !abort;
       assign head_valid = rd_valid;
       assign head_hold  = 1'b0;
       assign head_entry = rd_entry;
@@ -155,13 +158,19 @@ module vd_axi_rd_port #(
   wire [`VD_BEATS_W-1:0] first_beats = split ? room[`VD_BEATS_W-1:0] : head_beats;
   wire [`VD_BEATS_W-1:0] burst_beats = second_valid_reg ? second_beats_reg : first_beats;
 
+  // The second half waits one cycle while its page is incremented between two registers,
+  // which keeps the 52-bit add off the paths into the slice. Rows that cross a page are rare.
   always @(posedge clk) begin
     if (!rst_n) begin
+      second_wait_reg  <= 1'b0;
       second_valid_reg <= 1'b0;
-    end else if (head_fire && split) begin
-      second_valid_reg <= 1'b1;
-    end else if (ar_slice_ready) begin
-      second_valid_reg <= 1'b0;
+    end else begin
+      second_wait_reg <= head_fire && split;
+      if (second_wait_reg) begin
+        second_valid_reg <= 1'b1;
+      end else if (ar_slice_ready) begin
+        second_valid_reg <= 1'b0;
+      end
     end
   end
 
@@ -171,16 +180,16 @@ module vd_axi_rd_port #(
       second_page_reg  <= head_addr[`VD_ADDR_W-1:PAGE_W];
       second_beats_reg <= head_beats - first_beats;
     end
+    if (second_wait_reg) begin
+      second_addr_reg <= {second_page_reg + 1'b1, {PAGE_W{1'b0}}};
+    end
   end
 
   // AR SLICE
   // Each burst carries a flag marking the row's first burst, whose handshake starts the age.
   wire                   burst_first = !second_valid_reg;
   wire [`VD_ENTRY_W-1:0] burst_entry = second_valid_reg ? second_entry_reg : head_entry;
-  // The second half starts the next page. Its adder follows the register, which keeps it off
-  // the path from the queue's read select.
-  wire [ `VD_ADDR_W-1:0] second_addr = {second_page_reg + 1'b1, {PAGE_W{1'b0}}};
-  wire [ `VD_ADDR_W-1:0] burst_addr = second_valid_reg ? second_addr : head_addr;
+  wire [ `VD_ADDR_W-1:0] burst_addr = second_valid_reg ? second_addr_reg : head_addr;
   wire [            7:0] burst_len = {{(8 - `VD_BEATS_W) {1'b0}}, burst_beats - 1'b1};
   wire                   port_first;
   wire                   port_ar_fire = m_axi_arvalid && m_axi_arready;

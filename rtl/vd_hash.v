@@ -686,13 +686,19 @@ module vd_hash #(
 
       assign addr_row = s17_addr_row_reg;
 
+      // stage 19 offset of the read's job, beside the address
+      // The bank select and the port gate are registered here, so stage 20 is a bare add.
+      reg [`VD_ROW1_W-1:0] offset_add_reg;
+      wire offset_bank = item_pipe[ST_SCALE][ITEM_BANK];
+
+      always @(posedge clk) begin
+        offset_add_reg <= port_pipe[ST_SCALE] ? row1_offset_reg[offset_bank] : {`VD_ROW1_W{1'b0}};
+      end
+
       // stage 20 offset into the low 32 page bits
       wire [BASE_W-1:0] page_addr = addr_pipe[ST_ADDR];
-      wire offset_bank = item_pipe[ST_ADDR][ITEM_BANK];
-      wire [`VD_ROW1_W-1:0] offset_add = port_pipe[ST_ADDR] ? row1_offset_reg[offset_bank] :
-          {`VD_ROW1_W{1'b0}};
       wire [`VD_ROW1_W:0] offset_sum = {1'b0, page_addr[PAGE_SHIFT+:`VD_ROW1_W]} +
-          {1'b0, offset_add};
+          {1'b0, offset_add_reg};
       reg [BASE_W-1:0] s20_addr_reg;
       reg s20_carry_reg;
 

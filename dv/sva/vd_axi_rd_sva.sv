@@ -6,7 +6,10 @@ module vd_axi_rd_sva #(
     input logic         clk,
     input logic         rst_n,
     input logic         port_rst_n0,
+    // Only the two-port checks look at the abort.
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic         abort,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic         ar_valid,
     input logic         ar_ready,
     input logic [  7:0] ar_entry,
@@ -407,7 +410,10 @@ module vd_axi_rd_port_sva (
     input logic        wd_ready,
     input logic        head_fire,
     input logic        split,
+    // Kept for the bind's connection list; the split checks follow the slice's own order.
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic        second_valid_reg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic        port_first,
     input logic        start,
     input logic [ 7:0] start_entry,

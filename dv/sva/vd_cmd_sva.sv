@@ -47,13 +47,16 @@ module vd_cmd_sva (
   // copy is unknown until the pin reaches it.
   logic reset_seen;
   logic rst_q;
+  logic rst_qq;  // one more edge, for checks that look back a cycle
   initial begin
     reset_seen = 1'b0;
     rst_q = 1'b0;
+    rst_qq = 1'b0;
   end
   always @(posedge clk) begin
     if (rst_n === 1'b0) reset_seen <= 1'b1;
-    rst_q <= rst_n === 1'b1 && reset_seen;
+    rst_q  <= rst_n === 1'b1 && reset_seen;
+    rst_qq <= rst_q && rst_n === 1'b1;
   end
 
   localparam [1:0] SEQ_WAIT = 2'd2;
@@ -155,8 +158,9 @@ module vd_cmd_sva (
   assert property (@(posedge clk) disable iff (!rst_n || !rst_q) cj_valid |-> !tbl_wr_valid && !job_valid);
 
   // CONSUMER AND ABORT
+  // The index before a reset of one edge is still the past value in the first cycle after it.
   consumer_steps :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) cmd_consumer != $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q || !rst_qq) cmd_consumer != $past(
       cmd_consumer
   ) |-> evt_job_valid && (cmd_consumer == $past(
       cmd_consumer
