@@ -4,7 +4,7 @@ Valdivia-EMB is an INT8 embedding-bag and feature-interaction engine for
 recommendation inference. A host driver posts jobs in a ring in memory. For
 each job the engine reads the table set, the bag offsets, 64-bit categorical
 IDs (as an array or as a stream of delta varints) and optional per-ID
-weights, gathers rows from a 512-bit AXI4 read port
+weights, gathers rows from one or two 512-bit AXI4 read ports
 with up to 256 reads in flight and a 256 KB hot-row cache, pools them in
 INT32 lanes, requantizes to INT8 and writes one embedding and one status word
 per bag and a status record per job. Tables hold INT8 or INT4 rows, either
@@ -27,7 +27,9 @@ class-based SystemVerilog.
         ^                                             |   |   |   hits     vd_cache
         |                                             |   |   |  +-------- (4-way) -- misses --+
         |                                             |   |   |  |            ^ fill           v
-        |                                             |   |   |  |            +----------- vd_mshr <--> vd_axi_rd <--> m_axi_row
+        |                                             |   |   |  |            +----------- vd_mshr <--> vd_axi_rd <--+--> m_axi_row0
+        |                                             |   |   |  |                             |    (AR queues,  |
+        |                                             |   |   |  |                             |  port arbiter)  +--> m_axi_row1
         |                                             |   |   |  v                             | fan-out beats
         |                                             |   |   | vd_beat_arb <------------------+
         |                                             |   |   |  |
@@ -55,6 +57,16 @@ class-based SystemVerilog.
   registered.
 - Two jobs in flight with double-banked table copies, so the row port does
   not idle between jobs.
+- Two row ports (`ROW_PORTS` 2, or 1 for a one-memory system). A table
+  places its rows on port 0, on port 1 or striped by the row's low bit, and
+  a job's port-1 offset in 4 KB units is added to every port-1 address. Each
+  port has its own AR queue, 4 KB split, register slices and reset hold,
+  reads leave in allocation order, and a round-robin arbiter merges the two
+  ports' beats into one beat path, so the engine still takes one row beat a
+  cycle. An abort withdraws the reads still queued, the watchdog pauses only
+  while the engine itself holds both ports, and keep-cache compares the
+  placement and the offset. A one-port build has no port-1 logic and treats
+  port-1 and striped tables as bad tables.
 - Offset validation (monotone, length up to 1,024, inside the ID array,
   table, row size) that marks bad bags without stalling good ones; ID and
   weight reads by address range.
@@ -128,13 +140,13 @@ beside the mutants).
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the design with and without its checkers, and slang on the top-level testbench, at the default and smallest parameters; the C header's layout checks and the specification's register map against the header and the RTL defines; a check that every output of the top comes from a flop or a constant; the generated ROM, the interaction vectors, the row format vectors and the varint vectors against their generators |
-| `make test` | every unit test and the top-level tests in the simulator, with assertions on, many from a random initial state; the bandwidth, skewed-traffic, cache and tile targets are measured here |
-| `make elab` | the synthesis elaboration check of the whole design at both parameter points (no latch, loop, undriven or multiply driven net) |
+| `make lint` | Verilator `-Wall` and slang on the design with and without its checkers, and slang on the top-level testbench, at the default and smallest parameters and in the one-port build; the C header's layout checks and the specification's register map against the header and the RTL defines; a check that every output of the top comes from a flop or a constant; the generated ROM, the interaction vectors, the row format vectors and the varint vectors against their generators |
+| `make test` | every unit test and the top-level tests in the simulator (with the one-port build's own list, `dv/tests/top_one_port.list`), with assertions on, many from a random initial state; the bandwidth, skewed-traffic, cache and tile targets are measured here |
+| `make elab` | the synthesis elaboration check of the whole design at the default and smallest parameters and in the one-port build (no latch, loop, undriven or multiply driven net) |
 | `make test-verilator` | top-level cases of the testbench built once in Verilator with coverage, at the default parameters |
 | `make coverage` | line, branch, cover property and covergroup coverage under Verilator at the default and smallest parameters, reusing the same builds |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` against their catching tests |
-| `make formal` | the SymbiYosys proofs of the sequencer, the miss tracker (with a short watchdog in a job of its own), the tile's feature banks and the packed ID decoder's item count and pointer bound, and the cover jobs that show the miss tracker's expiries and stale returns within the proofs' depths |
+| `make formal` | the SymbiYosys proofs of the sequencer, the miss tracker (with a short watchdog in a job of its own), the tile's feature banks, the packed ID decoder's item count and pointer bound and the row port arbiter's exactly-once, in-order delivery, and the cover jobs that show the miss tracker's expiries and stale returns within the proofs' depths |
 | `make test-long` | longer seeds, extreme knobs and the parameter-corner bandwidth runs (not in CI) |
 | `make mutants-find`, `make mutants-top` | the search for a new row's catching test, and whether the top-level list alone kills each row (not in CI) |
 | `make model` | the Murphi protocol models (needs the `rumur` package; not in CI) |
