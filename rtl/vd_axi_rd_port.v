@@ -72,13 +72,14 @@ module vd_axi_rd_port #(
   // The split takes the head of the port's queue, or the tracker's read where there is none.
   // A read is withheld in the abort cycle, so that only the slice and a split's second half
   // can still reach the pins afterwards.
-  reg                        second_wait_reg;  // next page being formed
+  reg                        second_wait_reg;  // low half of the next page being formed
+  reg                        second_high_reg;  // high half of the next page being formed
   reg                        second_valid_reg;
   reg  [    `VD_ENTRY_W-1:0] second_entry_reg;
   reg  [`VD_ADDR_W-1:PAGE_W] second_page_reg;  // page of the first half
   reg  [     `VD_ADDR_W-1:0] second_addr_reg;
   reg  [    `VD_BEATS_W-1:0] second_beats_reg;
-  wire                       second_busy = second_wait_reg || second_valid_reg;
+  wire                       second_busy = second_wait_reg || second_high_reg || second_valid_reg;
 
   wire                       ar_slice_ready;
   wire                       head_valid;
@@ -158,15 +159,24 @@ module vd_axi_rd_port #(
   wire [`VD_BEATS_W-1:0] first_beats = split ? room[`VD_BEATS_W-1:0] : head_beats;
   wire [`VD_BEATS_W-1:0] burst_beats = second_valid_reg ? second_beats_reg : first_beats;
 
-  // The second half waits one cycle while its page is incremented between two registers,
-  // which keeps the 52-bit add off the paths into the slice. Rows that cross a page are rare.
+  // The second half waits two cycles while its page is incremented in two 26-bit sections
+  // between registers, because synthesis builds a long add as one ripple chain. Rows that
+  // cross a page are rare.
+  localparam PAGE_BITS = `VD_ADDR_W - PAGE_W;
+  localparam PAGE_LOW_W = PAGE_BITS / 2;
+  wire [PAGE_LOW_W:0] page_low_next = {1'b0, second_page_reg[PAGE_W+:PAGE_LOW_W]} + 1'b1;
+  wire [`VD_ADDR_W-1:PAGE_W+PAGE_LOW_W] page_high = second_page_reg[`VD_ADDR_W-1:PAGE_W+PAGE_LOW_W];
+  reg page_carry_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       second_wait_reg  <= 1'b0;
+      second_high_reg  <= 1'b0;
       second_valid_reg <= 1'b0;
     end else begin
       second_wait_reg <= head_fire && split;
-      if (second_wait_reg) begin
+      second_high_reg <= second_wait_reg;
+      if (second_high_reg) begin
         second_valid_reg <= 1'b1;
       end else if (ar_slice_ready) begin
         second_valid_reg <= 1'b0;
@@ -181,7 +191,15 @@ module vd_axi_rd_port #(
       second_beats_reg <= head_beats - first_beats;
     end
     if (second_wait_reg) begin
-      second_addr_reg <= {second_page_reg + 1'b1, {PAGE_W{1'b0}}};
+      second_page_reg[PAGE_W+:PAGE_LOW_W] <= page_low_next[PAGE_LOW_W-1:0];
+      page_carry_reg <= page_low_next[PAGE_LOW_W];
+    end
+    if (second_high_reg) begin
+      second_addr_reg <= {
+        page_high + {{(PAGE_BITS - PAGE_LOW_W - 1) {1'b0}}, page_carry_reg},
+        second_page_reg[PAGE_W+:PAGE_LOW_W],
+        {PAGE_W{1'b0}}
+      };
     end
   end
 

@@ -111,6 +111,7 @@ module vd_hash #(
   // The port-1 offset is added in two stages behind the address, within the set's latency.
   localparam ST_OFFSET = ST_ADDR + 1;
   localparam ST_OFFSET_HIGH = ST_OFFSET + 1;
+  localparam ST_OFFSET_UPPER = ST_OFFSET_HIGH + 1;
   localparam ADDR_LAST = (ROW_PORTS > 1) ? ST_ADDR : ST_SET_SUM;
 
   // Every item in flight may still need a FIFO entry, so the FIFO covers the whole pipeline
@@ -695,29 +696,56 @@ module vd_hash #(
         offset_add_reg <= port_pipe[ST_SCALE] ? row1_offset_reg[offset_bank] : {`VD_ROW1_W{1'b0}};
       end
 
-      // stage 20 offset into the low 32 page bits
+      // stage 20 offset into the low 32 page bits, as two 16-bit sections
+      // Each section's carry is added in the next stage, because synthesis builds a long add
+      // between two registers as one ripple chain.
+      localparam OFFSET_SECTION_W = `VD_ROW1_W / 2;
+      localparam OFFSET_SECTION_TOP = PAGE_SHIFT + OFFSET_SECTION_W;
       wire [BASE_W-1:0] page_addr = addr_pipe[ST_ADDR];
-      wire [`VD_ROW1_W:0] offset_sum = {1'b0, page_addr[PAGE_SHIFT+:`VD_ROW1_W]} +
-          {1'b0, offset_add_reg};
+      wire [OFFSET_SECTION_W:0] offset_low = {1'b0, page_addr[PAGE_SHIFT+:OFFSET_SECTION_W]} +
+          {1'b0, offset_add_reg[OFFSET_SECTION_W-1:0]};
+      wire [OFFSET_SECTION_W:0] offset_high = {1'b0, page_addr[OFFSET_SECTION_TOP+:OFFSET_SECTION_W]} +
+          {1'b0, offset_add_reg[`VD_ROW1_W-1:OFFSET_SECTION_W]};
+      // The high section's bits travel in s20_high_reg, so these bits of the word are not read.
+      /* verilator lint_off UNUSEDSIGNAL */
       reg [BASE_W-1:0] s20_addr_reg;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg [OFFSET_SECTION_W:0] s20_high_reg;
       reg s20_carry_reg;
 
       always @(posedge clk) begin
         s20_addr_reg <= {
-          page_addr[BASE_W-1:OFFSET_TOP], offset_sum[`VD_ROW1_W-1:0], page_addr[PAGE_SHIFT-1:0]
+          page_addr[BASE_W-1:OFFSET_SECTION_TOP],
+          offset_low[OFFSET_SECTION_W-1:0],
+          page_addr[PAGE_SHIFT-1:0]
         };
-        s20_carry_reg <= offset_sum[`VD_ROW1_W];
+        s20_high_reg <= offset_high;
+        s20_carry_reg <= offset_low[OFFSET_SECTION_W];
       end
 
-      // stage 21 carry into the upper page bits
-      reg [BASE_W-1:0] port_addr_pipe[ST_OFFSET_HIGH:ST_SET_SUM];
+      // stage 21 carry into the high section
+      wire [OFFSET_SECTION_W:0] high_sum = s20_high_reg + {{OFFSET_SECTION_W{1'b0}}, s20_carry_reg};
+      reg [BASE_W-1:0] s21_addr_reg;
+      reg s21_carry_reg;
 
       always @(posedge clk) begin
-        port_addr_pipe[ST_OFFSET_HIGH] <= {
-          s20_addr_reg[BASE_W-1:OFFSET_TOP] + {{(BASE_W - OFFSET_TOP - 1) {1'b0}}, s20_carry_reg},
-          s20_addr_reg[OFFSET_TOP-1:0]
+        s21_addr_reg <= {
+          s20_addr_reg[BASE_W-1:OFFSET_TOP],
+          high_sum[OFFSET_SECTION_W-1:0],
+          s20_addr_reg[OFFSET_SECTION_TOP-1:0]
         };
-        for (k = ST_OFFSET_HIGH + 1; k <= ST_SET_SUM; k = k + 1) begin
+        s21_carry_reg <= high_sum[OFFSET_SECTION_W];
+      end
+
+      // stage 22 carry into the upper page bits
+      reg [BASE_W-1:0] port_addr_pipe[ST_OFFSET_UPPER:ST_SET_SUM];
+
+      always @(posedge clk) begin
+        port_addr_pipe[ST_OFFSET_UPPER] <= {
+          s21_addr_reg[BASE_W-1:OFFSET_TOP] + {{(BASE_W - OFFSET_TOP - 1) {1'b0}}, s21_carry_reg},
+          s21_addr_reg[OFFSET_TOP-1:0]
+        };
+        for (k = ST_OFFSET_UPPER + 1; k <= ST_SET_SUM; k = k + 1) begin
           port_addr_pipe[k] <= port_addr_pipe[k-1];
         end
       end
