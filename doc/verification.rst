@@ -1318,6 +1318,38 @@ and at pooling 32 and 480 cycles, and the striped and port-1 workloads
 without the cap at pooling 20 and 192 cycles. The other combinations run in
 ``make test-long``.
 
+Measured on the current design (busy, and port 1's share of the beats in
+parentheses):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Workload
+     - p20 l192
+     - p20 l480
+     - p32 l192
+     - p32 l480
+   * - striped, both ports at half rate
+     - 0.9363 (0.491)
+     - 0.9452 (0.501)
+     - 0.9605 (0.499)
+     - 0.9555 (0.501)
+   * - port 0, at half rate (reported only)
+     - 0.4978
+     - 0.5000
+     - 0.5000
+     - 0.5000
+   * - striped, no cap
+     - 0.9520 (0.499)
+     - 0.9517 (0.505)
+     - 0.9694 (0.503)
+     - 0.9690 (0.495)
+   * - port 1, no cap
+     - 0.9508
+     - 0.9520
+     - 0.9695
+     - 0.9692
+
 The ``bandwidth_corner`` case runs the same workload at other corners
 (``make test-long``). A read holds its ID for at least its latency and its
 beats, so by Little's law ``NUM_READS`` IDs carry at most ``NUM_READS * R /
