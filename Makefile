@@ -33,8 +33,9 @@ SLANG_LINT := slang -f lint/slang.f --top $(TOP)
 
 # VERILATOR TESTBENCH
 # One build with line, branch and user coverage serves test-verilator and coverage, at the default
-# parameters and at SWEEP_MIN. The testbench mixes int arithmetic with sized fields, so width
-# warnings are off for its build; the design itself is linted with -Wall by the lint target.
+# parameters, at SWEEP_MIN and with one row port (ONE_PORT). The testbench mixes int arithmetic
+# with sized fields, so width warnings are off for its build; the design itself is linted with
+# -Wall by the lint target.
 VERILATOR_DIR := $(BUILD)/verilator
 VERILATOR_TB_FLAGS := --main --exe --timing --assert --x-assign unique --x-initial unique \
   --coverage-line --coverage-user -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --output-groups $(JOBS) \
@@ -51,6 +52,7 @@ TEST_VERILATOR_LIST ?= dv/tests/tests_verilator.list
 # COVERAGE
 COVERAGE_LIST ?= dv/tests/coverage.list
 COVERAGE_MIN_LIST ?= dv/tests/coverage_min.list
+COVERAGE_ONE_LIST ?= dv/tests/coverage_one.list
 COVERAGE_MIN ?= 90
 
 # ONLY names tests to run alone, separated by commas
@@ -141,11 +143,12 @@ test-long:
 	$(RUN_TESTS) --list $(TEST_LONG_LIST) --log-dir $(BUILD)/test \
 	  --run '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)'
 
-# The builds take their compiles from make's job server, so two at once never run more than JOBS.
+# The builds take their compiles from make's job server, so three at once never run more than JOBS.
 .PRECIOUS: $(VERILATOR_DIR)/%/Vtb.mk $(VERILATOR_DIR)/%/sim
 
 verilator-build:
-	+$(MAKE) -j$(JOBS) --no-print-directory $(VERILATOR_DIR)/default/sim $(VERILATOR_DIR)/min/sim
+	+$(MAKE) -j$(JOBS) --no-print-directory $(VERILATOR_DIR)/default/sim $(VERILATOR_DIR)/min/sim \
+	  $(VERILATOR_DIR)/one/sim
 
 verilator-build-default:
 	+$(MAKE) -j$(JOBS) --no-print-directory $(VERILATOR_DIR)/default/sim
@@ -172,15 +175,18 @@ test-verilator: verilator-build-default
 	  --run '$(call VERILATOR_RUN,default,verilator)' --random-init '$(VERILATOR_RANDOM_INIT)'
 
 coverage: verilator-build test-verilator
-	@rm -rf $(BUILD)/coverage/default $(BUILD)/coverage/min
-	@mkdir -p $(BUILD)/coverage/default $(BUILD)/coverage/min
+	@rm -rf $(BUILD)/coverage/default $(BUILD)/coverage/min $(BUILD)/coverage/one
+	@mkdir -p $(BUILD)/coverage/default $(BUILD)/coverage/min $(BUILD)/coverage/one
 	$(RUN_TESTS) --list $(COVERAGE_LIST) --log-dir $(BUILD)/coverage/log \
 	  --run '$(call VERILATOR_RUN,default,default)' --random-init '$(VERILATOR_RANDOM_INIT)'
 	$(RUN_TESTS) --list $(COVERAGE_MIN_LIST) --log-dir $(BUILD)/coverage/log \
 	  --run '$(call VERILATOR_RUN,min,min)' --random-init '$(VERILATOR_RANDOM_INIT)'
+	$(RUN_TESTS) --list $(COVERAGE_ONE_LIST) --log-dir $(BUILD)/coverage/log \
+	  --run '$(call VERILATOR_RUN,one,one)' --random-init '$(VERILATOR_RANDOM_INIT)'
 	$(PYTHON) scripts/coverage_report.py --min $(COVERAGE_MIN) \
 	  --corner 'default=$(BUILD)/coverage/verilator/*.dat $(BUILD)/coverage/default/*.dat' \
-	  --corner 'min=$(BUILD)/coverage/min/*.dat' --declared dv/sva dv/tb \
+	  --corner 'min=$(BUILD)/coverage/min/*.dat' --corner 'one=$(BUILD)/coverage/one/*.dat' \
+	  --declared dv/sva dv/tb \
 	  --exclusions dv/coverage/exclusions.txt --known-issues $(KNOWN_ISSUES)
 
 elab: $(TOP_F)

@@ -182,16 +182,21 @@ def main():
     print(f"{'file':32} {'lines':>16} {'branches':>16}")
     for name in sorted(files):
         print(row(name, files[name]["line"], files[name]["branch"]))
+    failures = []
     for corner, paths in corners:
         corner_totals, _ = tally(per_corner[corner])
         print(row(f"corner {corner} ({len(paths)} files)", corner_totals["line"], corner_totals["branch"]))
+        # Each corner must meet the target on its own, not only the merge of all of them
+        for kind in ("line", "branch"):
+            if percent(corner_totals[kind]) < args.min:
+                failures.append(f"{kind} coverage {percent(corner_totals[kind]):.1f}% at {corner}"
+                                f" is below {args.min:g}%")
     print(row("total, all corners", totals["line"], totals["branch"]))
     print(f"{len(excluded)} exclusions")
 
     # USER POINTS
     # Every point built at a corner must be hit there, or be a known issue by name.
     known = read_known_issues(args.known_issues)
-    failures = []
     all_points = set()
     for corner, _ in corners:
         points = users[corner]
