@@ -1992,9 +1992,10 @@ Running
        that ``make coverage`` counts (CI)
    * - ``make coverage``
      - the runs of ``make test-verilator``, the cases of
-       ``dv/tests/coverage.list`` at the default parameters and those of
-       ``dv/tests/coverage_min.list`` at the smallest corner, then the
-       coverage report (CI)
+       ``dv/tests/coverage.list`` at the default parameters, those of
+       ``dv/tests/coverage_min.list`` at the smallest corner and those of
+       ``dv/tests/coverage_one.list`` with one row port, then the coverage
+       report (CI)
    * - ``make mutants``
      - the deliberate test bugs of ``dv/mutants/table.tsv``, each against
        its catching test (CI)
@@ -2005,13 +2006,14 @@ Running
 
 CI runs ``.ci/run``, which installs what is missing and then runs
 ``make lint test elab``, ``make mutants``, ``make formal`` and
-``make test-verilator coverage``. The two Verilator builds start beside the
-test command, and the proofs run beside the mutants, so that the long serial
-ends of the builds and of the miss tracker's proof do not leave cores idle. Every target runs as many jobs at once as the machine has
-cores (``nproc``), or ``JOBS`` where it is given: test runs, lint runs,
-mutants and formal jobs alike. The two Verilator builds of the testbench
-(default parameters and smallest corner) take their compiles from one job
-server of ``JOBS`` slots, and each splits its C++ into ``JOBS`` groups.
+``make test-verilator coverage``. The three Verilator builds start beside
+the test command, and the proofs run beside the mutants, so that the long
+serial ends of the builds and of the miss tracker's proof do not leave cores
+idle. Every target runs as many jobs at once as the machine has cores
+(``nproc``), or ``JOBS`` where it is given: test runs, lint runs, mutants and
+formal jobs alike. The three Verilator builds of the testbench (default
+parameters, smallest corner and one row port) take their compiles from one
+job server of ``JOBS`` slots, and each splits its C++ into ``JOBS`` groups.
 
 The testbench's Verilator build compiles the generated code that runs every
 cycle at -O1 and the code that runs once at -O0. We chose this by measuring
@@ -3119,29 +3121,36 @@ Coverage
 --------
 
 ``make coverage`` counts line, branch and user coverage of the top-level
-testbench under Verilator at two parameter points. One build at the default
+testbench under Verilator at three parameter points. One build at the default
 parameters serves the runs of ``make test-verilator`` and the cases of
 ``dv/tests/coverage.list``. A second build at the smallest corner
 (``NUM_SLOTS`` 16, ``NUM_READS`` 32, ``CACHE_KB`` 0, ``TILE_DIM`` 8) runs
 ``dv/tests/coverage_min.list``: registers, every pooling mode, merges,
 errors, aborts, resets and interaction jobs on the 8 x 8 tile, so that the
-points that exist at that corner are reached there.
+points that exist at that corner are reached there. A third build has one
+row port (``ROW_PORTS`` 1) and the default parameters otherwise. It runs
+``dv/tests/coverage_one.list``, which holds the cases of
+``dv/tests/top_one_port.list``, every place on the one-port build, and cases
+of merges, the cache, interaction, aborts, resets and stalls, because port 0
+has no AR queue in that build and its read master is built differently.
 ``scripts/coverage_report.py`` merges the files of each corner.
 
 - Lines and branches of every design file under ``rtl/``. Verilator's line
   points are statement blocks, and its branch points are each arm of every
-  ``if``, ``case`` and conditional operator. A point counts as hit when any
-  instance of it was hit in any run at either corner, and the target is 90%
-  of each. The only exclusion, in ``dv/coverage/exclusions.txt``, is the
-  reciprocal ROM's table, whose entries ``make lint`` checks one by one
-  against the generator.
+  ``if``, ``case`` and conditional operator. A point counts as hit at a
+  corner when any instance of it was hit in any run there. The target is
+  90% of each at every corner on its own and for the merge of all three.
+  The only exclusion, in ``dv/coverage/exclusions.txt``, is the reciprocal
+  ROM's table, whose entries ``make lint`` checks one by one against the
+  generator.
 - User points: the cover properties of the bound checkers, named
   ``checker.label``, and the covergroup bins of the testbench, named
   ``group.coverpoint.bin``. Every point built at a corner must be hit at
   that corner, or be listed by name in ``dv/tests/known_issues.txt`` with
-  its reason. A name there followed by ``@default`` or ``@min`` excuses one
-  corner only. The points of a unit that a corner leaves out (the cache at
-  ``CACHE_KB`` 0) are printed by name as not built there. A cover property
+  its reason. A name there followed by ``@default``, ``@min`` or ``@one``
+  excuses one corner only. The points of a unit that a corner leaves out
+  (the cache at ``CACHE_KB`` 0, the two-port points of the read master at
+  ``ROW_PORTS`` 1) are printed by name as not built there. A cover property
   or covergroup of the sources that is in no coverage file fails the report,
   as do an unparsed line and a point of an unknown kind.
 
@@ -3154,14 +3163,46 @@ fill table full, the tile's result ring full, pool forwarding at distances 1,
 for its data, stalls on every AXI channel, interleaved read data and aborts
 with reads, writes or interaction work outstanding.
 
-The last ``make test-verilator coverage``, on release 1.2, gave 98.7% of
-lines (867 of 878) and 99.3% of branches (1,677 of 1,688) at the default
-parameters, and 98.0% (745 of 760) and 98.0% (1,411 of 1,440) at the
-smallest corner. Of the user points, 615 of 624 were hit at the default
-parameters and 590 of 611 at the smallest corner, where 13 points of the
-cache are not built. ``cov_counter_wrap_bags`` joined the default list for
-the bin of a bag with every lane saturated, and the packed cases joined both
-lists for the decoder's points.
+We ran the three builds and their lists on release 1.3 with ``JOBS`` at 3,
+on a machine shared with other jobs (a load average of 40 to 130 on eight
+cores). The builds took 383 s, 284 s and 374 s in Verilator and 1,573 s,
+1,440 s and 1,596 s of C++ at the default parameters, the smallest corner and
+one row port, 33.0 minutes in all. The runs took 58 s for
+``tests_verilator.list``, 349 s for ``coverage.list``, 324 s for
+``coverage_min.list`` (two jobs, before its place and offset cases joined)
+and 197 s for ``coverage_one.list``, which ran in three parts as its cases
+joined it.
+
+.. list-table:: Coverage on release 1.3
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Corner
+     - Lines
+     - Branches
+     - User points hit
+   * - default parameters
+     - 98.6% (891 of 904)
+     - 99.2% (1,726 of 1,740)
+     - 630 of 643
+   * - smallest corner
+     - 98.0% (769 of 785)
+     - 98.1% (1,460 of 1,488)
+     - 604 of 630
+   * - one row port
+     - 98.4% (875 of 889)
+     - 98.8% (1,695 of 1,716)
+     - 620 of 635
+   * - all corners
+     - 98.7% (893 of 905)
+     - 99.5% (1,733 of 1,742)
+     -
+
+The read master, its port and the miss tracker are fully covered, and so are
+the cache and the registers. The keep rule of the cache misses one line and
+one branch, the command loader four lines and two branches, and the hash
+unit one line. The report passed on these files, and every point missed is a
+known issue.
 Every point missed is listed by name in
 ``dv/tests/known_issues.txt`` with its reason:
 
@@ -3176,6 +3217,76 @@ Every point missed is listed by name in
   second source (``CACHE_KB`` 0), an abort with 200 reads outstanding
   (``NUM_READS`` 32) and a row wanted by 32 bags in flight (``NUM_SLOTS``
   16).
+- At both two-port corners, port 1's AR queue full and a withdrawal from
+  both queues at one abort. The cases that aim at them fail under Verilator
+  (below).
+- With one row port, the places and port-1 offsets that such a build cannot
+  serve, and a withdrawal at an abort, since port 0 has no AR queue there.
+  With two ports, the one-port bins of ``cg_place``.
+- At the smallest corner, the writer's command FIFO full, which
+  ``cmin_stall_write`` reached on release 1.2 and no longer reaches.
+
+.. list-table:: Row port cover points and the cases that reach them
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Cover point
+     - Default parameters
+     - Smallest corner
+     - One row port
+   * - ``cg_place``: ``port0``, ``bad_place3``
+     - ``cov_ports_places``
+     - ``cmin_ports_places``
+     - ``cone_place_rules``
+   * - ``cg_place``: ``port1``, ``striped``
+     - ``cov_ports_places``, ``cov_stripe_cross4k``
+     - ``cmin_ports_places``, ``cmin_stripe_modes``
+     - unreachable
+   * - ``cg_place``: ``one_port_port1``, ``one_port_striped``
+     - unreachable
+     - unreachable
+     - ``cone_place_rules``
+   * - ``cg_row1``: ``zero``, ``nonzero``, ``near_top``
+     - ``cov_stripe_offsets``, ``cov_stripe_limits``
+     - ``cmin_ports_places``
+     - unreachable
+   * - ``vd_axi_rd_sva.c_both_start``
+     - ``cov_stripe_offsets``, ``cov_ports_reset``
+     - ``cmin_ports_places``
+     - not built
+   * - ``vd_axi_rd_sva.c_port0_held``, ``c_port1_held``
+     - ``cov_stripe_cross4k``, ``cov_ports_places``
+     - ``cmin_stripe_modes``
+     - not built
+   * - ``vd_axi_rd_sva.c_port0_queue_full``, ``c_queue_blocks_other``
+     - ``cov_corner_abort_full_oldest`` and others
+     - ``cmin_stall_write``, ``cmin_review_abort_slice``
+     - not built
+   * - ``vd_axi_rd_sva.c_port1_queue_full``, ``c_withdraw_both``
+     - not hit
+     - not hit
+     - not built
+   * - ``vd_axi_rd_sva.c_withdraw``
+     - ``cov_review_abort_slice``, ``cov_ports_abort_slices``
+     - ``cmin_review_abort_slice``, ``cmin_packed_abort``
+     - unreachable
+   * - ``vd_axi_rd_sva.c_port1_split_4k``
+     - ``cov_stripe_cross4k``
+     - ``cmin_stripe_modes``
+     - not built
+
+Twelve port cases fail under Verilator and stay in their lists as known
+issues. ``cov_stripe_queues``, ``cov_stripe_stalls``,
+``cov_ports_lost_pair``, ``cmin_ports_lost_pair`` and ``cmin_stripe_stalls``
+stop when port 1's model sees its AR withdrawn or changed before the
+handshake. The simulator runs ``top_min_ports_lost_pair`` with the same knobs
+and seed and passes, and the cause is not traced yet.
+``cov_ports_abort_queues`` and ``cmin_ports_abort_queues`` find no AR
+waiting behind port 0's held ARREADY, and ``top_min_ports_abort_queues``
+fails the same way in the simulator. ``cov_ports_stall_ar`` finds its first
+job unfinished during the stall. ``cov_stripe_modes`` (and
+``vl_stripe_modes``, the same run), ``cov_counter_wrap_ports`` and
+``cone_places`` draw no good bag of a place that they require.
 
 .. list-table:: Queue cover points and the cases that fill them
    :header-rows: 1
@@ -3229,6 +3340,9 @@ Every point missed is listed by name in
    * - ``vd_writer_sva.c_burst_waits_data``
      - not hit
      - not hit
+
+With one row port, ``coverage_one.list`` reaches every point of the table
+that the other corners reach, through its ``cone_*`` runs of the same cases.
 
 The queues that stay empty of a full state do so under the stall runs that
 fill the queues around them:
