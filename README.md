@@ -165,11 +165,46 @@ run took 73.0 minutes there).
 ## Measured results
 
 Every figure below comes from a run by the make target named with it. The
-`make test` figures come from the test logs of a `make test` of the current
-RTL (release 1.2, with the packed ID streams and the pool's split
-multiplies). We did not run the whole of `make test-long` on it, so the
-figures marked `make test-long` are those of release 1.0 or 1.1, as each
-says.
+figures of the two row ports come from runs of the current RTL (release
+1.3). The other `make test` figures come from the test logs of a `make test`
+of release 1.2, and the figures marked `make test-long` are those of release
+1.0 or 1.1, as each says. Release 1.3 leaves a one-port table's path as it
+was, and its own runs of those cases match them where we compared
+(`top_bw_p20_l192` gave 95.15% against 94.8%).
+
+Two row ports (`make test`, `top_stripe_bw_*` and `top_port1_bw_*`, and
+`make test-long`, `top_long_stripe_bw_*` and `top_long_port1_bw_*`): the
+bandwidth workload above (26 tables, 128-byte rows, uniform random IDs over
+1M rows, cache off) with every table striped or every table on port 1.
+Busy counts the read-data beats of both ports together over the window.
+Under the half-rate cap each port's memory gives at most one R beat every
+two cycles, so one port alone can carry half the engine's rate. Port 1's
+share of the beats is in brackets.
+
+| Workload | Target | Pooling 20, 192 +/- 64 | Pooling 20, 480 +/- 64 | Pooling 32, 192 +/- 64 | Pooling 32, 480 +/- 64 |
+| --- | --- | --- | --- | --- | --- |
+| striped, both ports capped | 88% / 80% | 93.9% (49.2%) | 94.5% (50.1%) | 96.1% (49.9%) | 95.4% (50.1%) |
+| every table on port 0, capped (reported) | | 49.9% | 50.0% | 50.0% | 50.0% |
+| striped, no cap | 88% / 80% | 94.9% (49.8%) | 95.2% (50.5%) | 96.9% (50.3%) | 96.9% (49.5%) |
+| every table on port 1, no cap | 88% / 80% | 95.2% | 95.2% | 97.0% | 96.9% |
+
+The pooling 20 at 192 cycles and pooling 32 at 480 cycles figures of the
+striped and port-1 rows are from `make test` on release 1.3, the other
+columns from the testbench's runs of the same files before the last two
+timing changes of the release (registered offset and page sections, which
+move no cycle of a read that does not cross a 4 KB page); `make test-long` reran them on
+the release (see Release 1.3).
+
+With port 1 stalled for 4,000 cycles while port-0 tables flow
+(`top_ports_stall_ar`, `top_ports_stall_r`), port 0 kept 0.36 beats a
+cycle with port 1's ARREADY low, until in-order issue reached a port-1
+read, and 0.60 with its RVALID withheld. The error workload with striped,
+port-0 and port-1 tables and 1% of the reads on each port answered with an
+error (`top_ports_error_workload`) and the one-port build's
+(`top_one_port_error_workload`) kept every good bag bit-exact and every bad
+bag's cause right, and the aborts after them, and every abort case of the two
+ports, reached idle 42 to 56 cycles after the last response, with at most two
+ARs leaving a port after the abort (limit three).
 
 Row port read-data beats busy (RVALID and RREADY), measured by the testbench
 on the bus over jobs 2 to 5 of five back-to-back jobs of 208 bags (26 tables,
@@ -334,27 +369,30 @@ tracker's proofs are bounded, see the known issues).
 
 Synthesis of the whole design at the ASAP7 slow corner, 480 MHz (see
 `tools/README.rst`; per-unit figures are in its summary), with the RAMs as
-black boxes (`make synth`, run twice on release 1.2, with the same netlist
-and figures both times) and with the RAM macros
-(`make synth TOP_F=rtl/vd_top_macros.f`, run once):
+black boxes (`make synth`) and with the RAM macros
+(`make synth TOP_F=rtl/vd_top_macros.f`), each run twice on release 1.3's
+RTL with the same netlist and figures both times:
 
 | Measure | RAMs as black boxes | With the RAM macros |
 | --- | --- | --- |
-| Cells | 887,281 (192,174 registers) | 950,945 (206,464 registers), 532 macros |
-| Area | 130,680 um2 of cells | 392,783 um2 of cells and macros |
-| Worst setup slack, layout estimate (aim +100 ps) | +8.7 ps (the command processor's status record, `u_cmd.consumer_reg` to `rec_data_reg`) | +7.2 ps (the abort flag into the miss tracker's free node list) |
-| Worst setup slack, netlist before buffering (aim 0 ps) | -161.4 ps (the packed ID decoder's pointer loop, `u_fetch.u_varint.ptr_reg` to `items_reg`, from a pointer bit of fan-out 40) | -213.4 ps (a miss tracker macro row's read register into the read master's second address, fan-out 89); the decoder's loop is third at -177.2 ps |
+| Cells | 899,147 (194,698 registers) | 954,214 (208,996 registers), 532 macros |
+| Area | 132,345 um2 of cells | 394,194 um2 of cells and macros |
+| Worst setup slack, layout estimate (aim +100 ps) | +34.3 ps (the sequencer's launch pointer into its header RAM's read enable) | +28.6 ps (the miss tracker's request buffer pointer into its key match) |
+| Worst setup slack, netlist before buffering (aim 0 ps) | -3.2 ps (the miss tracker's expiry walk into its timeout queue, from a walk pointer bit of fan-out 145) | -203.6 ps (the fetcher's emitter, `u_fetch.u_emit.next_sample_end_reg` to `sample_base_reg`, 15 adders in one cycle) |
 | Latches, combinational loops | none | none |
 
-The netlist before buffering leaves every high fan-out net unbuffered, which
-layout buffers. The pool's scale and weight multiplies, which led release
-1.1's runs (+44.3 ps in that release's estimate, which a later run of the
-same files did not repeat at -15.6 ps, and -265.7 ps before buffering), are now
-split over five dequantization stages ahead of the pool's head (three
-before), the weight product among them, and no pool path is among the worst
-ten. The decoder's running sum, the second
-one-cycle loop of the packed path, has 563.8 ps to spare. The misses
-against both aims are listed as known issues.
+Release 1.2 gave +8.7 ps and -161.4 ps with the RAMs as black boxes, and
++7.2 ps and -213.4 ps with the macros. Its two worst paths are mended: the
+command processor's status record now takes each bank's own cycle count, with
+no subtract (its worst endpoint is now +268 ps in a unit run), and the packed
+ID decoder's pointer has kept copies for each half of the continuation bits
+and for the error checks, so no pointer bit drives the whole loop. Neither the
+port arbiter nor the address stage is among the worst ten of any list in
+these runs. Synthesis builds a long add between two registers as one ripple
+chain, so the port-1 offset add and a split row's next page are each done in
+sections over two stages. The netlist before buffering leaves every high
+fan-out net unbuffered, which layout buffers. The misses against both aims
+are listed as known issues.
 
 Layout (`make pnr`, outside CI) of the whole top at 480 MHz, at the smallest
 corner (`NUM_SLOTS` 16, `NUM_READS` 32, `CACHE_KB` 0, `TILE_DIM` 8) and at
