@@ -278,7 +278,12 @@ Pipelines and budgets
        carries and the upper part) beside the set hash (constant multiply,
        4, then the 32 x 11 scaling: its eleven rows reduced to two in
        carry-save form, 16-bit section sums, and the carry into the set
-       bits, 3). 25 cycles from acceptance to ``rq_valid``. Outcomes without
+       bits, 3). With two row ports the row select also forms the port and
+       the row on it (``r >> 1`` for a striped table), and the job's port-1
+       offset is selected beside the address and added to its page bits in
+       two 16-bit sections and a carry into the upper bits, three stages
+       within the set hash's latency. 25 cycles from acceptance to
+       ``rq_valid``. Outcomes without
        a read leave at stage 3. The pipeline never stalls: an output FIFO of
        26 entries, the 25 stages and one more for full rate, and a credit
        count gate the input.

@@ -512,10 +512,18 @@ found by reasoning. The test runner and the coverage report read it by name.
 No known issue corrupts data or hangs the engine in simulation. The main
 misses are:
 
-- Synthesis meets the clock by 8.7 ps in the layout estimate against the
-  100 ps we aim at, and misses by 161.4 ps before buffering (`make synth`),
-  in the packed ID decoder's pointer loop, whose pointer bits drive up to 40
-  pins before layout buffers them.
+- Synthesis meets the clock by 34.3 ps in the layout estimate (28.6 ps with
+  the RAM macros) against the 100 ps we aim at, and misses by 3.2 ps before
+  buffering (203.6 ps with the macros, in the fetcher's emitter), in
+  `make synth` on release 1.3.
+- The default-size layout was not run on release 1.3, so its layout figures
+  are release 1.2's. `.ci/run` was not timed on two cores.
+- Under Verilator several two-port cases of the coverage lists stop on the
+  testbench's own port 1 AR check, which the same cases pass in the
+  simulator with the read master's AR assertions on. We suspect the order
+  of the two port models under Verilator and have not traced it, and two
+  cover points that need those cases (port 1's AR queue full, withdrawal
+  from both queues) are not reached under Verilator.
 - A few release 1.1 figures that are no target moved down with the pool's
   two added stages: pooling 20 at 192 cycles keeps the row port busy 94.8%
   against 95.2% with the cache off, INT4 row-wise rows keep the pool taking
@@ -530,5 +538,5 @@ misses are:
 - The 8x8 tile stalls the embedding path in 51.5% of cycles at pooling 20
   (the target is for the default 16x16 tile).
 - At `NUM_SLOTS` 16 with 256 reads, pooling 20 keeps the row port busy
-  82.7% and 71.8% of cycles against 88% and 80% (release 1.0's
-  `make test-long` figures).
+  82.0% and 71.9% of cycles against 88% and 80% (`make test-long` on
+  release 1.3).
