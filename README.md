@@ -395,33 +395,56 @@ fan-out net unbuffered, which layout buffers. The misses against both aims
 are listed as known issues.
 
 Layout (`make pnr`, outside CI) of the whole top at 480 MHz, at the smallest
-corner (`NUM_SLOTS` 16, `NUM_READS` 32, `CACHE_KB` 0, `TILE_DIM` 8) and at
-default parameters, from release 1.2's RTL and the shipped `syn/config.mk`
-and `syn/vd_top.sdc`, on a machine shared with other runs:
+corner (`NUM_SLOTS` 16, `NUM_READS` 32, `CACHE_KB` 0, `TILE_DIM` 8, two row
+ports) from release 1.3's RTL, and at default parameters from release 1.2's
+RTL, with the shipped `syn/config.mk` and `syn/vd_top.sdc`, on a machine
+shared with other runs. Release 1.3's smallest-corner run used a hold repair
+margin of 30 ps:
 
-| Measure | Smallest corner | Default parameters |
+| Measure | Smallest corner, release 1.3 | Default parameters, release 1.2 |
 | --- | --- | --- |
-| Setup slack at WC (at BC) | +193.2 ps (+286.6 ps) | +159.6 ps (+252.5 ps) |
-| Setup slack at WC, flop to flop | +193.2 ps | +235.4 ps |
-| Hold slack at BC (at WC) | +4.3 ps (+48.4 ps) | +1.9 ps (+45.2 ps) |
+| Setup slack at WC (at BC) | +198.5 ps (+294.0 ps) | +159.6 ps (+252.5 ps) |
+| Setup slack at WC, flop to flop | +198.5 ps | +235.4 ps |
+| Hold slack at BC (at WC) | -5.0 ps (+39.9 ps), missed on five data pins of the tile's weight buffer macros | +1.9 ps (+45.2 ps) |
 | Routing DRC, antenna violations | 0, 0 | 0, 0 |
-| Cells after synthesis, macros | 650,329 (140,323 registers), 164 | 950,945 (206,464 registers), 532 |
-| Standard-cell area, core, utilization | 113,371 um2, 497,478 um2, 38.3% | 168,317 um2, 1,135,290 um2, 37.5% |
-| Clock insertion at WC, at BC | 512 to 600 ps, 313 to 383 ps | 749 to 877 ps, 466 to 552 ps |
-| Synthesis, layout, peak memory | 19 min, 36 min, 8.9 GB | 29 min, 23 + 17 min, 13.4 GB |
-| `make pnr-eq` | equivalent, 164 macros at their pins (5 min, 13.1 GB) | equivalent, 532 macros at their pins (8 min, 16.2 GB) |
-| `make pnr-sim`, from unknown values | 5 of 5 passed (146 s) | 5 of 5 passed (221 s) |
+| Cells after synthesis, macros | 661,338 (142,599 registers), 164 | 950,945 (206,464 registers), 532 |
+| Standard-cell area, core, utilization | 115,295 um2, 501,294 um2, 38.4% | 168,317 um2, 1,135,290 um2, 37.5% |
+| Clock insertion at WC, at BC | 499 to 606 ps, 304 to 386 ps | 749 to 877 ps, 466 to 552 ps |
+| Synthesis, layout, peak memory | 4 min, 34 min, 9.1 GB | 29 min, 23 + 17 min, 13.4 GB |
+| `make pnr-eq` | PNR_EQ_RESULT | equivalent, 532 macros at their pins (8 min, 16.2 GB) |
+| `make pnr-sim`, from unknown values | PNR_SIM_RESULT | 5 of 5 passed (221 s) |
 
-Both layouts meet the clock at both corners with no routing DRC. The two ran
-side by side, and the out-of-memory killer ended the default-size run in
-clock tree synthesis after 23 minutes of layout. We resumed it from its
-placed database with the same settings (the flow's own make targets, six
-threads instead of four), and it ran to its end in 17 minutes. `make
-pnr-report` therefore reads the killed run's exit 2 beside the resumed
-run's exit 0 and fails on it, though every slack, DRC and antenna figure
-above is met. The equivalence checks read release 1.2's RTL files, whose
-only difference from the files laid out is two comments in the pool. The
-architecture note's Layout section has the paths.
+PNR_SECOND_RUN
+
+## Release 1.3
+
+Release 1.3 adds striping across two memory ports to release 1.2. The row
+port becomes `m_axi_row0_*` and a second, identical port `m_axi_row1_*`
+joins it (parameter `ROW_PORTS`, read in `CONFIG2`). Table descriptor byte
+31 bits 6:5 (`place`) put a table on port 0, on port 1 or striped over both
+by the row's low bit, and job descriptor word 0x7C (`row1_offset`) gives
+each job its port-1 offset in 4 KB units. `CNT_ROW1_AR`, `CNT_ROW1_BEATS`
+and `CNT_ROW1_HOLD` count port 1. The release also mends release 1.2's two
+worst synthesis paths, in the command processor's status record and the
+packed ID decoder's pointer loop. `VERSION` reads 0x00010300, which
+`top_regs` reads through the register slave. A 1.x descriptor places every
+table on port 0 and runs as before. Its figures are those of Measured
+results:
+
+- The two-port targets are met: striped tables under the half-rate cap on
+  each port keep read-data beats busy 93.9% to 96.1% of cycles against 88%
+  and 80%, with each port carrying 49% to 51% of the beats, and without the
+  cap striped and port-1 tables keep release 1.2's figures (94.9% to 97.0%).
+  The error workload on both ports is bit-exact with every cause right.
+- Every earlier target is still met. `make test-long` passed on the
+  release's RTL: 103 cases, and the two listed `NUM_SLOTS` 16 misses.
+- Synthesis gives +34.3 ps in the layout estimate (+8.7 ps in release 1.2)
+  and -3.2 ps before buffering (-161.4 ps), against aims of +100 ps and
+  0 ps, which stay listed.
+- RELEASE_LAYOUT_LINE
+- RELEASE_CI_LINE
+
+No known issue corrupts data or hangs the engine.
 
 ## Release 1.2
 
