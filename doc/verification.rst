@@ -1994,7 +1994,7 @@ reset with reads outstanding, register accesses and a doorbell in the first
 cycle after reset, the ring index, ``DOORBELL`` and ``CONSUMER`` through
 65535 to 0, ``CNT_JOBS`` above 2^16, ``CLR_COUNTERS`` and a cleared
 ``ENABLE`` with row reads outstanding, a job of 65,535 samples, rows split at
-4 KB and a read ID reissued to another row within 8 cycles of its last beat.
+4 KB and a read ID reissued to another row within 10 cycles of its last beat.
 
 A counter passing 2^32 is not reached in simulation, so the wrap of a 32-bit
 counter is not tested. The host can observe a counter only by reading it,
@@ -3518,9 +3518,10 @@ follows.
      - the random runs of the miss tracker at 32 entries, and
        ``top_merge_realloc_32`` and ``top_merge_realloc_64`` (with 40, 48
        and 96 in ``make test-long``), which reissue a read ID to another row
-       within 6 to 8 cycles of its last beat while the old row is asked for
-       again. Below about 32 cycles of latency the 32 IDs are never all in
-       use, and an ID is not reissued within 8 cycles.
+       within 10 cycles of its last beat while the old row is asked for
+       again (8 cycles before the row ports' AR queues and the registered
+       entry free added two). Below about 32 cycles of latency the 32 IDs are
+       never all in use, and an ID is not reissued within 10 cycles.
    * - two back-to-back requests for one row open two entries
      - ``mshr_n32_directed`` (one row from 64 slots), ``top_repeat_ids``
    * - a late response for an expired entry; an entry freed before its

@@ -153,14 +153,12 @@ beside the mutants).
 | `make synth` | synthesis of the whole design at the slow corner with a timing summary and the cells, registers and area of each unit; `TOP_F=rtl/vd_top_macros.f` builds it with the RAM macros (not in CI) |
 | `make pnr`, `make pnr-eq`, `make pnr-sim` | layout of one block with the stock OpenROAD flow on ASAP7, the equivalence check of its routed netlist, and a gate-level reset test and four testbench cases (`dv/gate/netlist.list`) on the top netlist from unknown values (not in CI) |
 
-We ran `.ci/run` on release 1.2 on a clean clone with an empty `HOME`. It
-passed every step in 12.7 minutes on eight idle cores: lint, 449 tests,
-elaboration, 109 of 109 enabled deliberate test bugs killed, seven formal
-jobs and coverage. A last testbench change after that run (an exact count
-of each packed stream beat's reads, and named varint length bins) was
-checked by its 33 packed cases and a rerun of `make test-verilator coverage`,
-with the same figures. We did not time `.ci/run` on two cores (release 1.0's
-run took 73.0 minutes there).
+We ran `.ci/run` on release 1.3 on a clean clone with an empty `HOME`. It
+passed every step in 20.8 minutes on the eight-core machine while a
+layout ran beside it: lint at three parameter points, 506 tests,
+elaboration, 127 of 127 enabled deliberate test bugs killed, nine formal
+jobs and coverage at three corners. We did not time `.ci/run` on two cores
+(release 1.0's run took 73.0 minutes there).
 
 ## Measured results
 
@@ -168,9 +166,11 @@ Every figure below comes from a run by the make target named with it. The
 figures of the two row ports come from runs of the current RTL (release
 1.3). The other `make test` figures come from the test logs of a `make test`
 of release 1.2, and the figures marked `make test-long` are those of release
-1.0 or 1.1, as each says. Release 1.3 leaves a one-port table's path as it
-was, and its own runs of those cases match them where we compared
-(`top_bw_p20_l192` gave 95.15% against 94.8%).
+1.0 or 1.1, as each says. `make test` and `make test-long` passed every
+case on release 1.3 but the listed misses, and where we compared its own
+figures with the older ones they are within a point (`top_bw_p20_l192`
+gave 95.15% against 94.8%, the `NUM_SLOTS` 16 runs 82.0% and 71.9% against
+82.7% and 71.8%).
 
 Two row ports (`make test`, `top_stripe_bw_*` and `top_port1_bw_*`, and
 `make test-long`, `top_long_stripe_bw_*` and `top_long_port1_bw_*`): the
@@ -183,17 +183,16 @@ share of the beats is in brackets.
 
 | Workload | Target | Pooling 20, 192 +/- 64 | Pooling 20, 480 +/- 64 | Pooling 32, 192 +/- 64 | Pooling 32, 480 +/- 64 |
 | --- | --- | --- | --- | --- | --- |
-| striped, both ports capped | 88% / 80% | 93.9% (49.2%) | 94.5% (50.1%) | 96.1% (49.9%) | 95.4% (50.1%) |
+| striped, both ports capped | 88% / 80% | 94.1% (49.1%) | 94.5% (50.1%) | 95.7% (49.9%) | 95.5% (50.1%) |
 | every table on port 0, capped (reported) | | 49.9% | 50.0% | 50.0% | 50.0% |
-| striped, no cap | 88% / 80% | 94.9% (49.8%) | 95.2% (50.5%) | 96.9% (50.3%) | 96.9% (49.5%) |
-| every table on port 1, no cap | 88% / 80% | 95.2% | 95.2% | 97.0% | 96.9% |
+| striped, no cap | 88% / 80% | 95.1% (49.8%) | 95.2% (50.5%) | 96.8% (50.3%) | 96.9% (49.5%) |
+| every table on port 1, no cap | 88% / 80% | 95.2% | 95.1% | 97.0% | 96.9% |
 
-The pooling 20 at 192 cycles and pooling 32 at 480 cycles figures of the
-striped and port-1 rows are from `make test` on release 1.3, the other
-columns from the testbench's runs of the same files before the last two
-timing changes of the release (registered offset and page sections, which
-move no cycle of a read that does not cross a 4 KB page); `make test-long` reran them on
-the release (see Release 1.3).
+The columns at pooling 20 and 192 cycles, and the capped column at pooling
+32 and 480 cycles, come from `make test` in the CI run of release 1.3, the
+others from `make test-long` on the same RTL. Without the cap, striped and
+port-1 tables keep release 1.2's figures (95.2% and 97.0%, within 0.3 of a
+point), at the accumulator port's bound.
 
 With port 1 stalled for 4,000 cycles while port-0 tables flow
 (`top_ports_stall_ar`, `top_ports_stall_r`), port 0 kept 0.36 beats a
@@ -351,21 +350,26 @@ response, and 55 at the smallest corner (45 and 46 in release 1.0).
 
 Coverage under Verilator (`make test-verilator coverage`, the test-verilator
 runs and the coverage lists, one build at each corner, in the CI run of
-release 1.2 above): 98.7%
-of lines and 99.3% of branches at the default parameters, 98.0% and 98.0% at
-the smallest corner, against 90%. Of the user cover points (cover properties
-of the bound checkers and covergroup bins), 615 of 624 were hit at the
-default parameters and 590 of 611 at the smallest corner, 13 of them in the
-cache, which that corner leaves out. Every point missed is listed by name in
-`dv/tests/known_issues.txt` with its reason. The packed path's points (each
-varint length, each BAD_IDS kind, FETCH before and after a break, starts
-after a gap and stepping back, shared beats, the window's refill edge) are
-hit at both corners. In the same CI run `make mutants` killed all 109
-enabled rows of the deliberate test bugs with their catching tests, 16 rows are
-proved equivalent and 2 waived, and the seven jobs of `make formal` passed,
-among them the packed ID decoder's item count and pointer bound, proved by
-induction with the decoder's queues cut to 2 records and 4 items (the miss
-tracker's proofs are bounded, see the known issues).
+release 1.3 above): 98.6% of lines and 99.0% of branches at the default
+parameters, 98.0% and 98.1% at the smallest corner and 98.4% and 98.8% in
+the one-port build, against 90% at every corner. Of the user cover points
+(cover properties of the bound checkers and covergroup bins), 631 of 643
+were hit at the default parameters, 605 of 630 at the smallest corner and
+620 of 635 in the one-port build. Every point
+missed is listed by name in `dv/tests/known_issues.txt` with its reason. The
+two-port points (each `place` value, a nonzero and a near-top `row1_offset`,
+both ports starting a burst in one cycle, each port held by the arbiter,
+port 0's AR queue full and a full queue holding back a read for the other
+port, port 1's AR queue full, withdrawal at an abort, a split on port 1)
+are hit at the default parameters. A withdrawal from both queues at one
+abort is not, because the cases that reach it stop under Verilator on the
+testbench's own port 1 check (known issues), while the simulator runs of
+the same cases pass. In the same CI run `make mutants` killed
+all 127 enabled rows of the deliberate test bugs with their catching tests,
+18 rows are proved equivalent and 2 waived, and the nine jobs of
+`make formal` passed, among them the row port arbiter's exactly-once,
+in-order delivery, proved by k-induction of depth 12 at four entries (the
+miss tracker's proofs are bounded, see the known issues).
 
 Synthesis of the whole design at the ASAP7 slow corner, 480 MHz (see
 `tools/README.rst`; per-unit figures are in its summary), with the RAMs as
@@ -411,10 +415,18 @@ margin of 30 ps:
 | Standard-cell area, core, utilization | 115,295 um2, 501,294 um2, 38.4% | 168,317 um2, 1,135,290 um2, 37.5% |
 | Clock insertion at WC, at BC | 499 to 606 ps, 304 to 386 ps | 749 to 877 ps, 466 to 552 ps |
 | Synthesis, layout, peak memory | 4 min, 34 min, 9.1 GB | 29 min, 23 + 17 min, 13.4 GB |
-| `make pnr-eq` | PNR_EQ_RESULT | equivalent, 532 macros at their pins (8 min, 16.2 GB) |
-| `make pnr-sim`, from unknown values | PNR_SIM_RESULT | 5 of 5 passed (221 s) |
+| `make pnr-eq` | equivalent, 164 macros at their pins (16 min, 13.8 GB) | equivalent, 532 macros at their pins (8 min, 16.2 GB) |
+| `make pnr-sim`, from unknown values | 5 of 5 passed (146 s) | 5 of 5 passed (221 s) |
 
-PNR_SECOND_RUN
+The smallest-corner layout meets setup at both corners with no routing DRC,
+is proved equal to the RTL and passes the netlist runs, but misses hold at
+the fast corner by 5.0 ps on five data pins of the tile's weight buffer
+macros, which release 1.3 did not change: detailed routing took about 35 ps
+from them after the 30 ps margin of hold repair. A second run with a 45 ps
+margin (the shipped `syn/config.mk`) was started from the same RTL;
+it had not ended when these figures were written, so the table gives the
+first run. The default-size layout was not run on release 1.3 (known
+issues).
 
 ## Release 1.3
 
@@ -432,17 +444,23 @@ table on port 0 and runs as before. Its figures are those of Measured
 results:
 
 - The two-port targets are met: striped tables under the half-rate cap on
-  each port keep read-data beats busy 93.9% to 96.1% of cycles against 88%
+  each port keep read-data beats busy 94.1% to 95.7% of cycles against 88%
   and 80%, with each port carrying 49% to 51% of the beats, and without the
-  cap striped and port-1 tables keep release 1.2's figures (94.9% to 97.0%).
+  cap striped and port-1 tables keep release 1.2's figures (95.1% to 97.0%).
   The error workload on both ports is bit-exact with every cause right.
 - Every earlier target is still met. `make test-long` passed on the
   release's RTL: 103 cases, and the two listed `NUM_SLOTS` 16 misses.
 - Synthesis gives +34.3 ps in the layout estimate (+8.7 ps in release 1.2)
   and -3.2 ps before buffering (-161.4 ps), against aims of +100 ps and
   0 ps, which stay listed.
-- RELEASE_LAYOUT_LINE
-- RELEASE_CI_LINE
+- The smallest-corner layout meets 480 MHz setup at both corners with 0
+  routing DRC, is proved equal to the RTL and passes the netlist runs
+  (`make pnr`, `make pnr-eq`, `make pnr-sim`), but misses hold at the fast
+  corner by 5.0 ps in its first run (known issues). The default-size layout
+  was not run on this release.
+- `.ci/run` passed on a clean clone in 20.8 minutes beside a layout: lint,
+  506 tests, elaboration, the 127 enabled deliberate test bugs killed, nine
+  formal jobs and coverage at three corners.
 
 No known issue corrupts data or hangs the engine.
 
@@ -539,8 +557,11 @@ misses are:
   the RAM macros) against the 100 ps we aim at, and misses by 3.2 ps before
   buffering (203.6 ps with the macros, in the fetcher's emitter), in
   `make synth` on release 1.3.
-- The default-size layout was not run on release 1.3, so its layout figures
-  are release 1.2's. `.ci/run` was not timed on two cores.
+- The smallest-corner layout of release 1.3 misses hold at the fast corner
+  by 5.0 ps on the tile's weight buffer macro pins with the 30 ps hold
+  margin it ran with (`make pnr`). The default-size layout was not run on
+  release 1.3, so its layout figures are release 1.2's. `.ci/run` was not
+  timed on two cores.
 - Under Verilator several two-port cases of the coverage lists stop on the
   testbench's own port 1 AR check, which the same cases pass in the
   simulator with the read master's AR assertions on. We suspect the order
