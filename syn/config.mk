@@ -32,11 +32,12 @@ export IO_CONSTRAINTS = $(dir $(DESIGN_CONFIG))vd_top_pins.tcl
 
 # REPAIR
 # Hold is repaired with a margin so that the fast corner keeps it after routing. The last
-# repair sees global routing parasitics, and detailed routing and extraction then took up to
-# 20.1 ps from an accumulator macro's data pin at default parameters and 35 ps from the tile's
-# weight buffer macro data pins at the smallest corner, so the margin is 45 ps. Hold repair
-# inserts no buffer that would break setup.
-export HOLD_SLACK_MARGIN = 45
+# repair sees global routing parasitics, and at default parameters an accumulator macro's
+# data pin lost at least 20.1 ps after it to detailed routing and extraction, so the margin
+# is 30 ps. At the smallest corner the tile's weight buffer macro data pins still lost 35 ps,
+# and a 45 ps margin lost 56 ps there, so the margin stays at 30 ps. Hold repair inserts no
+# buffer that would break setup.
+export HOLD_SLACK_MARGIN = 30
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT = 100
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold_repair.tcl

@@ -422,11 +422,12 @@ The smallest-corner layout meets setup at both corners with no routing DRC,
 is proved equal to the RTL and passes the netlist runs, but misses hold at
 the fast corner by 5.0 ps on five data pins of the tile's weight buffer
 macros, which release 1.3 did not change: detailed routing took about 35 ps
-from them after the 30 ps margin of hold repair. A second run with a 45 ps
-margin (the shipped `syn/config.mk`) was started from the same RTL;
-it had not ended when these figures were written, so the table gives the
-first run. The default-size layout was not run on release 1.3 (known
-issues).
+from them after the 30 ps margin of hold repair. A second run of the same
+RTL with a 45 ps margin met setup by +200.3 ps with 0 DRC but missed hold
+on the same macro pins by 13.2 ps, so the shipped `syn/config.mk` keeps
+30 ps and the table gives the first run, the best of the two. We did not
+run the equivalence check or the netlist runs on the second. The
+default-size layout was not run on release 1.3 (known issues).
 
 ## Release 1.3
 
@@ -456,8 +457,8 @@ results:
 - The smallest-corner layout meets 480 MHz setup at both corners with 0
   routing DRC, is proved equal to the RTL and passes the netlist runs
   (`make pnr`, `make pnr-eq`, `make pnr-sim`), but misses hold at the fast
-  corner by 5.0 ps in its first run (known issues). The default-size layout
-  was not run on this release.
+  corner by 5.0 ps in the better of two runs (known issues). The
+  default-size layout was not run on this release.
 - `.ci/run` passed on a clean clone in 20.8 minutes beside a layout: lint,
   506 tests, elaboration, the 127 enabled deliberate test bugs killed, nine
   formal jobs and coverage at three corners.
@@ -558,8 +559,8 @@ misses are:
   buffering (203.6 ps with the macros, in the fetcher's emitter), in
   `make synth` on release 1.3.
 - The smallest-corner layout of release 1.3 misses hold at the fast corner
-  by 5.0 ps on the tile's weight buffer macro pins with the 30 ps hold
-  margin it ran with (`make pnr`). The default-size layout was not run on
+  by 5.0 ps on the tile's weight buffer macro pins, the better of two runs
+  (-13.2 ps with a 45 ps repair margin, `make pnr`). The default-size layout was not run on
   release 1.3, so its layout figures are release 1.2's. `.ci/run` was not
   timed on two cores.
 - Under Verilator several two-port cases of the coverage lists stop on the
