@@ -35,7 +35,7 @@ export IO_CONSTRAINTS = $(dir $(DESIGN_CONFIG))vd_top_pins.tcl
 # repair sees global routing parasitics, and at default parameters an accumulator macro's
 # data pin lost at least 20.1 ps after it to detailed routing and extraction, so the margin
 # is 30 ps. At the smallest corner the tile's weight buffer macro data pins still lost 35 ps,
-# and a 45 ps margin lost 56 ps there, so the margin stays at 30 ps. Hold repair inserts no
+# and a 45 ps margin lost about 58 ps there, so the margin stays at 30 ps. Hold repair inserts no
 # buffer that would break setup.
 export HOLD_SLACK_MARGIN = 30
 export SETUP_SLACK_MARGIN = 0
