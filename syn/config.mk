@@ -31,16 +31,19 @@ export PLACE_DENSITY ?= 0.60
 export IO_CONSTRAINTS = $(dir $(DESIGN_CONFIG))vd_top_pins.tcl
 
 # REPAIR
-# Hold is repaired with a margin so that the fast corner keeps it after routing. The last
-# repair sees global routing parasitics, and at default parameters an accumulator macro's
-# data pin lost at least 20.1 ps after it to detailed routing and extraction, so the margin
-# is 30 ps. At the smallest corner the tile's weight buffer macro data pins still lost 35 ps,
-# and a 45 ps margin lost about 58 ps there, so the margin stays at 30 ps. Hold repair inserts no
-# buffer that would break setup.
+# Hold is repaired with a 30 ps margin so that the fast corner keeps it after routing,
+# because the last repair sees global routing parasitics. Detailed routing took 20 to 58 ps
+# from RAM macro data pins after it, so both repairs count 40 ps more of hold uncertainty at
+# the macro clock pins, which the written constraints and the final timing do not carry.
+# Hold repair inserts no buffer that would break setup.
 export HOLD_SLACK_MARGIN = 30
+export MACRO_HOLD_MARGIN = 40
+export MACRO_HOLD_TCL = $(dir $(DESIGN_CONFIG))macro_hold.tcl
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT = 100
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(MACRO_HOLD_TCL)
+export POST_GLOBAL_ROUTE_TCL = $(MACRO_HOLD_TCL)
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_slack.tcl
