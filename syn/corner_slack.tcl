@@ -21,10 +21,13 @@ foreach corner {WC BC} {
 close $channel
 
 # WORST PATHS
-report_checks -path_delay max -corner WC -group_path_count 5 -format end \
-  > $::env(REPORTS_DIR)/6_setup_wc.rpt
-report_checks -path_delay min -corner BC -group_path_count 5 -format end \
-  > $::env(REPORTS_DIR)/6_hold_bc.rpt
+foreach corner {WC BC} {
+  set name [string tolower $corner]
+  report_checks -path_delay max -corner $corner -group_path_count 5 -format end \
+    > $::env(REPORTS_DIR)/6_setup_$name.rpt
+  report_checks -path_delay min -corner $corner -group_path_count 5 -format end \
+    > $::env(REPORTS_DIR)/6_hold_$name.rpt
+}
 
 # Register to register, apart from the port budgets of a unit laid out alone
 report_checks -path_delay max -corner WC -group_path_count 5 -format end \

@@ -9,6 +9,9 @@ class ReportError(Exception):
     pass
 
 
+CORNER_CHECKS = [("setup", "WC"), ("setup", "BC"), ("hold", "WC"), ("hold", "BC")]
+
+
 def read(path):
     if not path.is_file():
         raise ReportError(f"missing report {path}")
@@ -31,7 +34,7 @@ def corner_slack(path):
         if not match:
             raise ReportError(f"{path}: cannot parse {line!r}")
         slack[match[1], match[2]] = float(match[3])
-    for key in [("setup", "WC"), ("hold", "BC")]:
+    for key in CORNER_CHECKS:
         if key not in slack:
             raise ReportError(f"{path} has no {key[0]} slack at {key[1]}")
     return slack
@@ -121,11 +124,12 @@ def main():
         print(f"layout report failed: {error}")
         return 1
 
-    setup = slack["setup", "WC"]
-    hold = slack["hold", "BC"]
     checks = [
-        ("Setup slack at WC (ps)", f"{setup:.2f}", setup >= 0),
-        ("Hold slack at BC (ps)", f"{hold:.2f}", hold >= 0),
+        (f"{kind.capitalize()} slack at {corner} (ps)", f"{slack[kind, corner]:.2f}",
+         slack[kind, corner] >= 0)
+        for kind, corner in CORNER_CHECKS
+    ]
+    checks += [
         ("Setup slack at WC, flop to flop (ps)",
          "none" if internal is None else f"{internal:.2f}", None),
         ("Routing DRC violations", f"{drc}", drc == 0),
