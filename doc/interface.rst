@@ -387,8 +387,9 @@ Registers
 
 All registers are 32 bits. RW fields keep what was written; RO fields ignore
 writes; W1C bits clear where a one is written; W1S bits act when a one is
-written and read as zero. Counters are 32 bits, wrap, reset to zero and are
-cleared together by ``CONTROL.CLR_COUNTERS``.
+written and read as zero. Bits outside the listed fields read as zero and
+ignore writes. Counters are 32 bits, wrap, reset to zero and are cleared
+together by ``CONTROL.CLR_COUNTERS``.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -480,8 +481,7 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
      - ``COAL_TIMER``
      - RW
      - 0
-     - [31:0] ``JOB_DONE`` is set T + 1 cycles after the first uncounted
-       completion if the count has not set it before; 0 disables the timer
+     - [31:0] coalescing timeout in cycles; 0 disables the timer
    * - 0x03C
      - ``WDOG_CYCLES``
      - RW
@@ -669,18 +669,24 @@ cleared together by ``CONTROL.CLR_COUNTERS``.
      - 
      - [7:0] ``ROW_PORTS``
 
-A bag with several cause bits counts once in each matching counter. Every
-completion counts toward ``COAL_COUNT``, error results included. The
+A bag with several cause bits counts once in each matching counter. A
+counter read accepted in cycle a returns the count of the events of cycles
+up to a - 1.
+
+A completion is the first cycle in which ``CONSUMER`` reads past a job, with
+or without a status record. Every completion counts toward ``COAL_COUNT``,
+error results included. ``INT_STATUS.JOB_DONE`` reads 1 from the cycle after
+the completion that reaches ``COAL_COUNT``, or from T + 1 cycles after the
+first uncounted completion, with T the value of ``COAL_TIMER``. The
 completion count and the coalescing timer never wrap, because both are
 cleared when they set ``JOB_DONE``, at the latest when the count reaches
-``COAL_COUNT`` (up to 65,535) or the timer reaches ``COAL_TIMER`` (up to
-2^32 - 1 cycles). An event that
-sets an ``INT_STATUS`` bit in the cycle a W1C write clears it leaves the bit
-set. Register writes take effect in the cycle after both AW and W have been
-accepted. When the abort's clearing of ``CONTROL.ENABLE`` meets a host write
-of ``CONTROL`` in the same cycle, the clear wins. Counters
-count an event in the cycle after it, and a read returns the value of the
-cycle after the one in which the read is accepted.
+``COAL_COUNT`` (up to 65,535) or the timer reaches T (up to 2^32 - 1
+cycles).
+
+An event that sets an ``INT_STATUS`` bit in the cycle a W1C write clears it
+leaves the bit set. Register writes take effect in the cycle after both AW
+and W have been accepted. When the abort's clearing of ``CONTROL.ENABLE``
+meets a host write of ``CONTROL`` in the same cycle, the clear wins.
 
 Job ring and doorbell
 ---------------------
@@ -831,7 +837,9 @@ without ``packed_ids``. A descriptor of release 1.2 or earlier places no
 table on port 1, so whatever it holds at 0x7C is never used.
 A descriptor that breaks any rule above, or whose feature map breaks a rule
 below, is a bad descriptor: no stream is read, nothing is written but the
-status record, and the result is BAD_DESC. An error response while reading
+status record, and the result is BAD_DESC. The table descriptors and
+feature map of a descriptor that breaks a rule of its own fields are not
+read, and its result is BAD_DESC. An error response while reading
 the descriptor, the table descriptors or the feature map gives result
 DESC_FETCH with the same effect (it wins over a rule broken in the feature
 map), except that an error on the descriptor
@@ -1039,7 +1047,10 @@ feature f, uses the table of feature f, and holds the IDs
 ``ids[offsets[k] .. offsets[k+1] - 1]``. Its weights are
 ``weights[offsets[k] .. offsets[k+1] - 1]`` when its table's mode is weighted
 sum. The engine reads each offset, ID and weight once per job in the common
-case; the order and size of its stream bursts are free.
+case, and the order and size of its stream bursts are free. Every stream
+read (offsets, IDs or the packed stream, weights, dense vectors and
+projection weights) lies inside its array, rounded out to whole 32-byte
+beats.
 
 Bag validation uses the feature's table and the two bounds of the bag:
 
@@ -1257,6 +1268,9 @@ Status record
      - reserved
      - zero
 
+In a record with result ABORTED, ``bags``, ``bad_bags`` and ``sat`` count
+the bags whose status words were written.
+
 .. list-table:: Result codes
    :header-rows: 1
 
@@ -1449,9 +1463,10 @@ neither the status word nor the status record counts them.
 
 ``CNT_DQ_CLAMP`` counts the clamped terms of every pass in which the pool
 adds the data of a live beat into an accumulator word, whatever the bag's
-outcome, and the lanes past Df are included. Flagged contributions (ROW_ERR,
-ROW_TIMEOUT, ROW_QPARAM), zero rows and beats dropped by an abort make no
-pass.
+outcome, and the lanes past Df are included. Zero rows, ROW_QPARAM
+contributions and beats dropped by an abort make no pass. A row read that
+ends in ROW_ERR or ROW_TIMEOUT makes no pass from its failed beat or its
+expiry on, and the passes of its earlier beats count.
 
 The accumulator of a row-wise table holds F fraction bits, and mean and
 requantization act on it as on any other. The host folds 2^-F into the
@@ -1579,13 +1594,15 @@ slice and the register behind it hold while AWREADY is low may first be
 offered on AW after the abort, and complete with their data. The engine then waits for every
 outstanding transfer on both masters; stale row responses are accepted and
 dropped. It then writes a status record with result ABORTED for every job in
-flight (in ring order), advances ``CONSUMER`` past them, clears
-``CONTROL.ENABLE`` and ``STATUS.ABORTING``, and sets
+flight (in ring order), advances ``CONSUMER`` past them and clears
+``STATUS.ABORTING``, and one cycle later clears ``CONTROL.ENABLE`` and sets
 ``INT_STATUS.ABORT_DONE``. The engine reaches idle within 2,000 cycles of the
 last row response or watchdog expiry, provided every master's ports accept
 and answer their transfers within that time. Embedding and status words of aborted jobs may be partly
 written. An abort written while no job is in flight still completes with
-``ABORT_DONE``. An abort while an abort is running is ignored. A job whose
+``ABORT_DONE``. An abort while an abort is running is ignored, but an
+``ABORT`` write that lands at the edge at which ``STATUS.ABORTING`` falls
+starts a new abort. A job whose
 record was written before the abort started keeps its record. A stale read
 can never deliver data, whatever the number of later aborts.
 
@@ -1611,9 +1628,10 @@ Ordering and shared resources
      - undefined contents; the engine does not order writes against reads of
        another stream
    * - abort racing a job's completion
-     - the job's record is written exactly once, with its normal result if
-       the record write had started when the abort arrived and ABORTED
-       otherwise; ``CONSUMER`` passes it once
+     - the job's record is written once, with result ABORTED if the abort
+       lands before the B response of the job's last output write, its
+       normal result if it lands after the record's AW is offered, and
+       either in between. ``CONSUMER`` passes it once
    * - register read and write in one cycle
      - both accepted; the read samples in the cycle the write lands and
        returns the old value
