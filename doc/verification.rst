@@ -2776,7 +2776,6 @@ expect.
 - A doorbell written in the first cycle after reset may be followed by the
   ring registers and ``ENABLE`` while ``ENABLE`` is clear, before any job is
   fetched.
-- Stream reads stay within their arrays, counted in whole 32-byte blocks.
 - The performance targets apply at the default parameters.
 - At an abort the engine may be a few reads short of ``NUM_READS``
   outstanding because of the credit reserve, so the abort test asks for at
@@ -2808,9 +2807,6 @@ expect.
 - ``CNT_SAMPLES`` is checked by ``inter_gram``, ``inter_random``,
   ``inter_reset`` and ``inter_stall``, in runs without aborts and write
   errors. The other interaction cases print it.
-- A bag that ends with RANGE, FETCH or a row cause still pools its other
-  contributions, so their clamped terms count in ``CNT_DQ_CLAMP``. A
-  contribution flagged for ROW_QPARAM pools nothing and counts none.
 - The cache keeps raw row bytes, so the keep rule ignores the format and F,
   and two tables of different formats may share rows and reads.
 - The row ARs that a port may still issue after an abort are counted from
@@ -3364,8 +3360,10 @@ stop when port 1's model sees its AR withdrawn or changed before the
 handshake. The simulator runs ``top_min_ports_lost_pair`` with the same knobs
 and seed and passes, and the cause is not traced yet.
 ``cov_ports_abort_queues`` and ``cmin_ports_abort_queues`` find no AR
-waiting behind port 0's held ARREADY, and ``top_min_ports_abort_queues``
-fails the same way in the simulator. ``cov_ports_stall_ar`` finds its first
+waiting behind port 0's held ARREADY. The simulator runs
+``top_min_ports_abort_queues`` with the knobs and seed of
+``cmin_ports_abort_queues`` and passes, so only the Verilator run fails, and
+its cause is not traced. ``cov_ports_stall_ar`` finds its first
 job unfinished during the stall. ``cov_stripe_modes`` (and
 ``vl_stripe_modes``, the same run), ``cov_counter_wrap_ports`` and
 ``cone_places`` draw no good bag of a place that they require.
