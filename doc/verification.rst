@@ -807,6 +807,7 @@ line adjust latency, backpressure and the job mix.
        SLVERR, a row three watchdogs late, an ID beat answered with SLVERR,
        all four or none. It fails unless the model gives ROW_QPARAM alone,
        with each of RANGE, FETCH, ROW_ERR and ROW_TIMEOUT, and with all four.
+     -
    * - ``packed_modes``
      - packed jobs of every pooling mode and policy on hashed and direct
        tables with a fifth of the varints overlong; it fails without a good
