@@ -1658,7 +1658,7 @@ side by side.
      - ``vd_top_sva.a_abort_reads`` and the scoreboard's count, in every
        abort case
    * - at most five row ARs accepted once an abort has taken effect (Abort)
-     - ``top_review_abort_slice_bound``, ``top_review_abort_slice_bound_min
+     - ``top_review_abort_slice_bound``, ``top_review_abort_slice_bound_min``
    * - at most two write bursts first offered after an abort (Abort)
      - ``inter_abort_*``
    * - idle within 2,000 cycles of the last response (Abort, Bounds)
