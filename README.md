@@ -360,11 +360,10 @@ missed is listed by name in `dv/tests/known_issues.txt` with its reason. The
 two-port points (each `place` value, a nonzero and a near-top `row1_offset`,
 both ports starting a burst in one cycle, each port held by the arbiter,
 port 0's AR queue full and a full queue holding back a read for the other
-port, port 1's AR queue full, withdrawal at an abort, a split on port 1)
-are hit at the default parameters. A withdrawal from both queues at one
-abort is not, because the cases that reach it stop under Verilator on the
-testbench's own port 1 check (known issues), while the simulator runs of
-the same cases pass. In the same CI run `make mutants` killed
+port, withdrawal at an abort, a split on port 1) are hit at the default
+parameters. Port 1's AR queue full and a withdrawal from both queues at one
+abort are not, because the cases that reach them fail under Verilator
+(known issues). In the same CI run `make mutants` killed
 all 127 enabled rows of the deliberate test bugs with their catching tests,
 18 rows are proved equivalent and 2 waived, and the nine jobs of
 `make formal` passed, among them the row port arbiter's exactly-once,
@@ -563,12 +562,14 @@ misses are:
   (-13.2 ps with a 45 ps repair margin, `make pnr`). The default-size layout was not run on
   release 1.3, so its layout figures are release 1.2's. `.ci/run` was not
   timed on two cores.
-- Under Verilator several two-port cases of the coverage lists stop on the
-  testbench's own port 1 AR check, which the same cases pass in the
-  simulator with the read master's AR assertions on. We suspect the order
-  of the two port models under Verilator and have not traced it, and two
-  cover points that need those cases (port 1's AR queue full, withdrawal
-  from both queues) are not reached under Verilator.
+- Under Verilator several two-port cases of the coverage lists fail. Some
+  stop on the testbench's own port 1 AR check, and in others the port
+  stalls do not build the full queues or the unfinished job that the case
+  requires. The simulator runs with the same knobs and seeds
+  (`top_min_ports_lost_pair`, `top_min_ports_abort_queues`) pass, and the
+  causes are not traced. Two cover points that need those cases (port 1's
+  AR queue full, withdrawal from both queues) are not reached under
+  Verilator.
 - A few release 1.1 figures that are no target moved down with the pool's
   two added stages: pooling 20 at 192 cycles keeps the row port busy 94.8%
   against 95.2% with the cache off, INT4 row-wise rows keep the pool taking
