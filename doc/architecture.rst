@@ -2017,10 +2017,21 @@ netlist synthesized for it at the slow corner. The settings are in
 ``make synth`` reads. Setup is closed at the slow corner (WC) and hold at the
 fast one (BC). ``PNR_TOP``, ``PNR_PARAMS`` and ``PNR_NAME`` choose the block,
 its parameters and its folder in ``build/pnr``, and the run ends with a table
-of both slacks, area, utilization, macros, the clock insertion delay at each
-corner, and the router's DRC and antenna counts (``make pnr-report``). A
-missing report or a line that cannot be read fails the target, and so does a
-missed setup, hold or DRC target.
+of the setup and hold slack at each corner, area, utilization, macros, the
+clock insertion delay at each corner, and the router's DRC and antenna counts
+(``make pnr-report``). A missing report or a line that cannot be read fails
+the target, and so does a negative setup or hold slack at either corner or a
+routing DRC violation.
+
+Hold is repaired after the clock tree and again after global routing, with a
+30 ps margin, because detailed routing and extraction take hold from data
+pins after the last repair. The global routing estimate makes the long nets
+into RAM macro data pins slow, and their extracted delay is far shorter. In
+a smallest-corner layout the write data pins of the tile's buffers lost up
+to 90 ps of hold between the two, so both repairs count 70 ps more of hold
+uncertainty at the macro clock pins. The uncertainty is removed after each
+repair, so the constraints that later steps read and the sign-off figures do
+not carry it.
 
 The layout build reads ``rtl/vd_top_macros.f``, so RAM wrappers over 4,096
 bits are grids of the kit's fakeram7 and fakeregfile macros, which synthesis
