@@ -2026,12 +2026,13 @@ routing DRC violation.
 Hold is repaired after the clock tree and again after global routing, with a
 30 ps margin, because detailed routing and extraction take hold from data
 pins after the last repair. The global routing estimate makes the long nets
-into RAM macro data pins slow, and their extracted delay is far shorter. In
-a smallest-corner layout the write data pins of the tile's buffers lost up
-to 90 ps of hold between the two, so both repairs count 70 ps more of hold
-uncertainty at the macro clock pins. The uncertainty is removed after each
-repair, so the constraints that later steps read and the sign-off figures do
-not carry it.
+into RAM macro data pins slow, and their extracted delay is far shorter, so
+both repairs count 40 ps more of hold uncertainty at the macro clock pins.
+The uncertainty is removed after each repair, so the constraints that later
+steps read and the sign-off figures do not carry it. At the smallest corner
+one net, from an inverter to the same data pin of seven weight buffer
+macros, still loses about 90 ps between the estimate and extraction, more
+than the margin covers (known issues).
 
 The layout build reads ``rtl/vd_top_macros.f``, so RAM wrappers over 4,096
 bits are grids of the kit's fakeram7 and fakeregfile macros, which synthesis

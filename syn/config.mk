@@ -33,12 +33,12 @@ export IO_CONSTRAINTS = $(dir $(DESIGN_CONFIG))vd_top_pins.tcl
 # REPAIR
 # Hold is repaired with a 30 ps margin so that the fast corner keeps it after routing,
 # because the last repair sees global routing parasitics. Those overestimate the long nets
-# into RAM macro data pins, and detailed routing took up to 90 ps of hold from such pins
-# after repair, so both repairs count 70 ps more of hold uncertainty at the macro clock
-# pins, which the written constraints and the final timing do not carry. Hold repair
-# inserts no buffer that would break setup.
+# into RAM macro data pins, which lose 35 to 100 ps of hold to detailed routing, so both
+# repairs count 40 ps more of hold uncertainty at the macro clock pins. The written
+# constraints and the final timing do not carry it. A 70 ps margin left the worst pin
+# worse, so the margin stays at 40 ps. Hold repair inserts no buffer that would break setup.
 export HOLD_SLACK_MARGIN = 30
-export MACRO_HOLD_MARGIN = 70
+export MACRO_HOLD_MARGIN = 40
 export MACRO_HOLD_TCL = $(dir $(DESIGN_CONFIG))macro_hold.tcl
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT = 100
