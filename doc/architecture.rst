@@ -2157,7 +2157,12 @@ row port's R slice, and hold by 1.9 ps, on the write data pin of a hit queue
 data macro. Neither has a routing DRC or antenna violation. The default-size
 run was ended by the out-of-memory killer in clock tree synthesis while the
 other run used the rest of the machine's memory, and was resumed from its
-placed database. The figures are in the README's Measured results.
+placed database.
+
+Release 1.3 was laid out at both sizes from the shipped settings, one run
+each, and the README's Measured results give setup and hold at both
+corners for each. The default size meets all four. The smallest corner
+misses hold at the fast corner by 7.81 ps on the one net described above.
 
 Release 1.0 was laid out at both sizes from the shipped settings, on a
 machine shared with other runs:
