@@ -154,8 +154,8 @@ beside the mutants).
 | `make pnr`, `make pnr-eq`, `make pnr-sim` | layout of one block with the stock OpenROAD flow on ASAP7, the equivalence check of its routed netlist, and a gate-level reset test and four testbench cases (`dv/gate/netlist.list`) on the top netlist from unknown values (not in CI) |
 
 We ran `.ci/run` on release 1.3 on a clean clone with an empty `HOME`. It
-passed every step in 20.8 minutes on the eight-core machine while a
-layout ran beside it: lint at three parameter points, 506 tests,
+passed every step in 17.4 minutes on the eight-core machine while an
+equivalence check of a layout ran beside it: lint at three parameter points, 506 tests,
 elaboration, 127 of 127 enabled deliberate test bugs killed, nine formal
 jobs and coverage at three corners. We did not time `.ci/run` on two cores
 (release 1.0's run took 73.0 minutes there).
@@ -399,34 +399,37 @@ are listed as known issues.
 
 Layout (`make pnr`, outside CI) of the whole top at 480 MHz, at the smallest
 corner (`NUM_SLOTS` 16, `NUM_READS` 32, `CACHE_KB` 0, `TILE_DIM` 8, two row
-ports) from release 1.3's RTL, and at default parameters from release 1.2's
-RTL, with the shipped `syn/config.mk` and `syn/vd_top.sdc`, on a machine
-shared with other runs. Release 1.3's smallest-corner run used a hold repair
-margin of 30 ps:
+ports) and at default parameters, one run each from release 1.3's RTL with
+the shipped `syn/config.mk` and `syn/vd_top.sdc`, on the eight-core machine
+with `PNR_CORES=8`. The setup and hold figures are the verdicts of the
+layout report (`make pnr-report`), which fails on a negative slack at
+either corner:
 
-| Measure | Smallest corner, release 1.3 | Default parameters, release 1.2 |
+| Measure | Smallest corner | Default parameters |
 | --- | --- | --- |
-| Setup slack at WC (at BC) | +198.5 ps (+294.0 ps) | +159.6 ps (+252.5 ps) |
-| Setup slack at WC, flop to flop | +198.5 ps | +235.4 ps |
-| Hold slack at BC (at WC) | -5.0 ps (+39.9 ps), missed on five data pins of the tile's weight buffer macros | +1.9 ps (+45.2 ps) |
+| Setup slack at WC, at BC | +214.45 ps, +297.15 ps | +107.35 ps, +210.04 ps |
+| Hold slack at WC, at BC | +39.50 ps, -7.81 ps (missed) | +48.35 ps, +10.18 ps |
+| Setup slack at WC, flop to flop | +240.09 ps | +227.15 ps |
 | Routing DRC, antenna violations | 0, 0 | 0, 0 |
-| Cells after synthesis, macros | 661,338 (142,599 registers), 164 | 950,945 (206,464 registers), 532 |
-| Standard-cell area, core, utilization | 115,295 um2, 501,294 um2, 38.4% | 168,317 um2, 1,135,290 um2, 37.5% |
-| Clock insertion at WC, at BC | 499 to 606 ps, 304 to 386 ps | 749 to 877 ps, 466 to 552 ps |
-| Synthesis, layout, peak memory | 4 min, 34 min, 9.1 GB | 29 min, 23 + 17 min, 13.4 GB |
-| `make pnr-eq` | equivalent, 164 macros at their pins (16 min, 13.8 GB) | equivalent, 532 macros at their pins (8 min, 16.2 GB) |
-| `make pnr-sim`, from unknown values | 5 of 5 passed (146 s) | 5 of 5 passed (221 s) |
+| Cells after synthesis, macros | 661,338 (142,599 registers), 164 | 954,214 (208,996 registers), 532 |
+| Standard-cell area, core, utilization | 115,922 um2, 501,294 um2, 38.5% | 173,675 um2, 1,139,320 um2, 37.9% |
+| Clock insertion at WC, at BC | 499 to 610 ps, 304 to 390 ps | 740 to 848 ps, 455 to 544 ps |
+| Synthesis, layout, peak memory | 67 s, 8.5 min, 9.1 GB | 95 s, 18.7 min, 14.0 GB |
+| `make pnr-eq` | equivalent, 164 macros at their pins (3.4 min, 14.9 GB) | equivalent, 532 macros at their pins (5.4 min, 20.4 GB) |
+| `make pnr-sim`, from unknown values | 5 of 5 passed (81 s) | 5 of 5 passed (190 s) |
 
-The smallest-corner layout meets setup at both corners with no routing DRC,
-is proved equal to the RTL and passes the netlist runs, but misses hold at
-the fast corner by 5.0 ps on five data pins of the tile's weight buffer
-macros, which release 1.3 did not change: detailed routing took about 35 ps
-from them after the 30 ps margin of hold repair. A second run of the same
-RTL with a 45 ps margin met setup by +200.3 ps with 0 DRC but missed hold
-on the same macro pins by 13.2 ps, so the shipped `syn/config.mk` keeps
-30 ps and the table gives the first run, the best of the two. We did not
-run the equivalence check or the netlist runs on the second. The
-default-size layout was not run on release 1.3 (known issues).
+The default-size layout meets setup and hold at both corners with no
+routing DRC. Its worst setup endpoints are data flops of port 1's R slice,
+and its worst hold endpoint a write address pin of a register file macro in
+the cache's fill unit. The smallest-corner layout meets setup at both corners and
+hold at the slow one, but misses hold at the fast corner by 7.81 ps and
+1.26 ps on two write data pins of the tile's weight buffer macros (known
+issues). Both layouts use the RAM macros' 40 ps of extra hold repair margin
+(architecture note, Layout). A smallest-corner run with 70 ps missed by
+10.55 ps on the same pin. The first equivalence check of the default-size
+layout, started beside the netlist runs, was short of memory and ended
+undecided after 41 minutes, which the target reports as a failure. Run
+alone it proved the netlist equal.
 
 ## Release 1.3
 
@@ -453,12 +456,13 @@ results:
 - Synthesis gives +34.3 ps in the layout estimate (+8.7 ps in release 1.2)
   and -3.2 ps before buffering (-161.4 ps), against aims of +100 ps and
   0 ps, which stay listed.
-- The smallest-corner layout meets 480 MHz setup at both corners with 0
-  routing DRC, is proved equal to the RTL and passes the netlist runs
-  (`make pnr`, `make pnr-eq`, `make pnr-sim`), but misses hold at the fast
-  corner by 5.0 ps in the better of two runs (known issues). The
-  default-size layout was not run on this release.
-- `.ci/run` passed on a clean clone in 20.8 minutes beside a layout: lint,
+- The default-size layout meets 480 MHz setup and hold at both corners
+  with 0 routing DRC. The smallest-corner layout meets setup at both
+  corners and hold at the slow one with 0 routing DRC, but misses hold at
+  the fast corner by 7.81 ps on the tile's weight buffer macros (known
+  issues). Both are proved equal to the RTL and pass the netlist runs
+  (`make pnr`, `make pnr-eq`, `make pnr-sim`).
+- `.ci/run` passed on a clean clone in 17.4 minutes: lint,
   506 tests, elaboration, the 127 enabled deliberate test bugs killed, nine
   formal jobs and coverage at three corners.
 
@@ -558,10 +562,10 @@ misses are:
   buffering (203.6 ps with the macros, in the fetcher's emitter), in
   `make synth` on release 1.3.
 - The smallest-corner layout of release 1.3 misses hold at the fast corner
-  by 5.0 ps on the tile's weight buffer macro pins, the better of two runs
-  (-13.2 ps with a 45 ps repair margin, `make pnr`). The default-size layout was not run on
-  release 1.3, so its layout figures are release 1.2's. `.ci/run` was not
-  timed on two cores.
+  by 7.81 ps on a write data pin of the tile's weight buffer macros, whose
+  net the global routing estimate makes about 90 ps slower than extraction
+  does, so hold repair leaves it alone (`make pnr`; -10.55 ps with a 70 ps
+  macro margin). `.ci/run` was not timed on two cores.
 - Under Verilator several two-port cases of the coverage lists fail. Some
   stop on the testbench's own port 1 AR check, and in others the port
   stalls do not build the full queues or the unfinished job that the case
