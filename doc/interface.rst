@@ -1578,21 +1578,23 @@ the read's ID stays in use until its response has arrived and been drained.
 Abort
 ~~~~~
 
-Writing ``CONTROL.ABORT`` starts an abort: ``STATUS.ABORTING`` is set, no
-new descriptor, stream read or row read is requested (256-bit reads already
-queued inside the engine, at most six, may still be issued and their data is
-dropped, and so may up to three row ARs on each row port: two in its
-address slice and the second half of a read split at a 4 KB boundary whose
-first half has entered the slice), every outstanding row read is marked
-stale, and all bags in flight are dropped without status words.
-Reads still waiting in a port's AR queue, or in the miss tracker's AR
-register, are withdrawn: no AR leaves the block for them, so no response can
-come, and their entries are freed at once. Write bursts already issued
-complete. A burst counts as issued once the
-writer has committed it to its AW register, so up to two bursts that the AW
-slice and the register behind it hold while AWREADY is low may first be
-offered on AW after the abort, and complete with their data. The engine then waits for every
-outstanding transfer on both masters; stale row responses are accepted and
+Writing ``CONTROL.ABORT`` starts an abort one cycle after the write lands:
+``STATUS.ABORTING`` is set, no new descriptor, stream read or row read is
+requested (256-bit reads already queued inside the engine, at most six, may
+still be issued and their data is dropped, and so may up to three row ARs on
+each row port: two in its address slice and the second half of a read split
+at a 4 KB boundary whose first half has entered the slice), every
+outstanding row read is marked stale, and all bags in flight are dropped
+without status words. A STATUS read accepted one cycle after the later
+handshake of the ``ABORT`` write still returns ``ABORTING`` 0; one accepted
+two cycles after returns 1. Reads still waiting in a port's AR queue, or in
+the miss tracker's AR register, are withdrawn: no AR leaves the block for
+them, so no response can come, and their entries are freed at once. Write
+bursts already issued complete. A burst counts as issued once the writer has
+committed it to its AW register, so up to two bursts that the AW slice and
+the register behind it hold while AWREADY is low may first be offered on AW
+after the abort starts, and complete with their data. The engine then waits
+for every outstanding transfer on both masters; stale row responses are accepted and
 dropped. It then writes a status record with result ABORTED for every job in
 flight (in ring order), advances ``CONSUMER`` past them and clears
 ``STATUS.ABORTING``, and one cycle later clears ``CONTROL.ENABLE`` and sets
@@ -1637,6 +1639,8 @@ Ordering and shared resources
        returns the old value
    * - register read accepted in the cycle after the write's AW and W
      - the read samples after the write has landed and returns the new value
+       of the written register; ``STATUS.ABORTING`` rises one cycle later
+       than an ``ABORT`` write lands (see Abort)
    * - abort and ``ENABLE`` set in one write
      - the abort runs and clears ``ENABLE`` at its end
    * - ARs on both row ports in one cycle

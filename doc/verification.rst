@@ -3465,8 +3465,8 @@ the smallest corner, where ``cmin_inter_abort_ring`` also reaches
 ``c_read_after_write``. The ``inter_abort_writer`` lines of the coverage lists
 fail under Verilator and are known issues: their random stream leaves no
 open interaction burst in the writer during the hold. Up to two bursts that
-the writer committed before the abort may reach AW after it (specification,
-Abort), which the abort cases allow. ``vd_cache_sva.c_race_keep_epoch`` is
+the writer committed before the abort started may reach AW after it
+(specification, Abort), which the abort cases allow. ``vd_cache_sva.c_race_keep_epoch`` is
 unreachable, because the cache's stages 1 and 2 never hold a lookup and the
 epoch changes two cycles after the keep decision starts; ``cache_keep_race``
 runs the race and checks both jobs and the counters. The last ``.ci/run``
