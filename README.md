@@ -157,8 +157,11 @@ We ran `.ci/run` on release 1.3 on a clean clone with an empty `HOME`. It
 passed every step in 17.4 minutes on the eight-core machine while an
 equivalence check of a layout ran beside it: lint at three parameter points, 506 tests,
 elaboration, 127 of 127 enabled deliberate test bugs killed, nine formal
-jobs and coverage at three corners. We did not time `.ci/run` on two cores
-(release 1.0's run took 73.0 minutes there).
+jobs and coverage at three corners. A later run of the same RTL and tests,
+on a clean clone on an otherwise idle eight-core machine, passed every step
+in 34.9 minutes, over the 25 minutes that CI is held to; there `make test`
+alone took 20.6 minutes and 154 minutes of CPU (known issues). We did not
+time `.ci/run` on two cores (release 1.0's run took 73.0 minutes there).
 
 ## Measured results
 
@@ -566,6 +569,11 @@ misses are:
   net the global routing estimate makes about 90 ps slower than extraction
   does, so hold repair leaves it alone (`make pnr`; -10.55 ps with a 70 ps
   macro margin). `.ci/run` was not timed on two cores.
+- One clean-clone `.ci/run` of release 1.3's RTL and tests took 34.9
+  minutes on an idle eight-core machine, against 17.4 minutes in an earlier
+  run and a 25-minute budget. The cause is not traced: the simulator's
+  build threads are not it (capping them at one cut a 32-case sample by
+  10%).
 - Under Verilator several two-port cases of the coverage lists fail. Some
   stop on the testbench's own port 1 AR check, and in others the port
   stalls do not build the full queues or the unfinished job that the case
